@@ -1,0 +1,467 @@
+Renown-IQ cluster interface
+===========================
+
+Renown-IQ takes renamed micro-ops from rename, holds them in eight scheduler
+partitions until their sources are ready, issues the oldest ready micro-op of
+each partition on its port, reads its operands from the register file or the
+bypass, and executes it. Rename, the ROB, the front end and the load-store unit
+(LSU) sit outside the block. This note defines every port of ``rn_cluster``,
+the timing seen at those ports, and the outcome wherever two requests meet on
+one resource. All types are packed structs of ``rn_pkg``.
+
+Configuration
+-------------
+
+The configuration is chosen at compile time by one define.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - ``RN_CFG_DEFAULT``
+     - ``RN_CFG_MIN``
+     - ``RN_CFG_MAX``
+     - ``RN_CFG_PNR``
+   * - ALU partitions and ports (``NUM_ALU``)
+     - 4
+     - 2
+     - 4
+     - 2
+   * - Entries per ALU partition
+     - 24
+     - 8
+     - 32
+     - 8
+   * - MDU, AGU (each), STD entries
+     - 16, 20, 16
+     - 8, 8, 8
+     - 32, 32, 32
+     - 8, 8, 8
+   * - Physical registers (``NUM_PREGS``)
+     - 192
+     - 128
+     - 256
+     - 96
+   * - Tracked loads (``NUM_LD_TRACK``)
+     - 8
+     - 4
+     - 8
+     - 8
+
+Fixed in every configuration: dispatch width 6, branch mask 16 bits, ROB index
+8 bits, four read epochs, one MDU port, two AGU ports with their load write
+ports (LD0, LD1), and one store-data (STD) port.
+
+Clock and reset
+---------------
+
+There is one clock (``clk``) and one active-low asynchronous reset
+(``rst_n``), which the integrator must release synchronously to ``clk``.
+While ``rst_n`` is low every control flop takes its post-flush state: every
+partition entry is free, every register is ready with an empty shadow, and no
+port accepts a transfer. After release the register file is written with zero
+and valid check bits, one register per write port per cycle, which takes
+``PRF_INIT_CYCLES`` (``ceil(NUM_PREGS / (NUM_ALU + 3))``, 28 in the default
+build) cycles. Until that is done ``dsp_ren_ready`` and
+``cls_lsu_fill_ready`` stay low. The first cycle in which ``dsp_ren_ready`` is
+high accepts a group like any later cycle, and a consumer of any register
+(every register reads zero and is ready) can be dispatched in it.
+
+APB accesses are refused (``apb_pready`` low) while ``rst_n`` is low and are
+served from the first rising edge after its release. Register-file
+initialization does not hold APB back.
+
+Every valid output (completions, requests, resolutions, kill and clear masks,
+``cls_irq``) is low during reset.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - Clock and asynchronous active-low reset
+   * - ``ren_dsp_valid``
+     - in
+     - logic
+     - Rename offers a group
+   * - ``ren_dsp_group``
+     - in
+     - ``dsp_group_t``
+     - Six micro-op slots, slot 0 oldest
+   * - ``dsp_ren_ready``
+     - out
+     - logic
+     - The group is taken at the end of this cycle when valid
+   * - ``rob_cls_flush``
+     - in
+     - logic
+     - Full flush, one cycle
+   * - ``cls_rob_cmp[NUM_CMP]``
+     - out
+     - ``cmp_t``
+     - Completion channels (below)
+   * - ``cls_all_kill_mask``
+     - out
+     - ``br_mask_t``
+     - Branch tags killed this cycle
+   * - ``cls_all_clear_mask``
+     - out
+     - ``br_mask_t``
+     - Branch tags cleared this cycle
+   * - ``cls_fe_resolve[2]``
+     - out
+     - ``br_resolve_t``
+     - Branch and jump resolutions of ALU0 and ALU1
+   * - ``cls_fe_pc_req[2]``
+     - out
+     - ``pc_req_t``
+     - PC read request of ALU0 and ALU1
+   * - ``fe_cls_pc_rsp[2]``
+     - in
+     - ``pc_rsp_t``
+     - PC and predicted next PC, one cycle after the request
+   * - ``cls_lsu_req[2]``
+     - out
+     - ``lsu_req_t``
+     - Load or store-address request of AGU0 and AGU1
+   * - ``lsu_cls_rsp[2]``
+     - in
+     - ``lsu_rsp_t``
+     - Load outcome, three cycles after the request
+   * - ``lsu_cls_fill_notice[2]``
+     - in
+     - ``fill_notice_t``
+     - Fill notice of a missed load on LD0 and LD1
+   * - ``cls_lsu_fill_ready[2]``
+     - out
+     - logic
+     - The notice is taken at the end of this cycle when valid
+   * - ``lsu_cls_fill_data[2]``
+     - in
+     - ``fill_data_t``
+     - Fill data, two cycles after the notice is taken
+   * - ``cls_lsu_std``
+     - out
+     - ``std_data_t``
+     - Store data
+   * - ``apb_*``
+     - in/out
+     - logic
+     - APB3 slave, 12-bit address, 32-bit data
+   * - ``cls_irq``
+     - out
+     - logic
+     - Error interrupt, level
+
+Micro-ops
+---------
+
+A micro-op (``dsp_uop_t``) carries its operation (``uop_e``), up to two source
+tags, one destination tag, an immediate, its ROB index, and its branch mask.
+
+* Physical register 0 reads as zero and is always ready. An unused source is
+  given as tag 0, and a micro-op with no destination has destination tag 0.
+  Register 0 is never a destination.
+* ``use_imm`` replaces the second operand with ``imm``, sign-extended from 32
+  bits. LUI is ``UOP_ADD`` with source 1 at tag 0 and the shifted immediate.
+  AUIPC adds the shifted immediate to its PC.
+* The ALU ops follow RV64I. The W forms operate on the low 32 bits and
+  sign-extend the result. Shifts take the low six bits of the shift amount
+  (five for the W forms).
+* Branches (``UOP_BEQ`` to ``UOP_BGEU``) compare source 1 with source 2 and
+  target ``PC + imm``. JAL targets ``PC + imm`` and JALR targets
+  ``(source 1 + imm) & ~1``. JAL and JALR write ``PC + 4`` to their
+  destination. A branch writes nothing.
+* The MDU ops follow RV64M, including the results for division by zero
+  (quotient all ones, remainder the dividend) and overflow (quotient the
+  dividend, remainder zero).
+* Loads (``UOP_LB`` to ``UOP_LWU``) and store addresses (``UOP_SB`` to
+  ``UOP_SD``) compute ``source 1 + imm``. A store is two micro-ops with one ROB
+  index: the store address (``part`` 0, base in source 1) and the store data
+  (``UOP_STD``, ``part`` 1, data in source 1).
+* A micro-op that resolves a branch (any branch, JAL or JALR) has ``br_owner``
+  set and its own tag in ``br_tag``. ``br_mask`` holds the tags of every older
+  unresolved branch, never its own.
+
+Dispatch
+--------
+
+Rename offers a group with ``ren_dsp_valid`` and holds it, unchanged, until
+``dsp_ren_ready`` is high. Valid slots are in program order by slot index and
+need not be contiguous. A group that needs a partition without enough free
+entries waits whole. ``dsp_ren_ready`` is low during reset, during
+register-file initialization, in a flush cycle, and while the group in the
+first dispatch stage cannot move on.
+
+Rename must apply the kill and clear masks it sees in cycle ``c`` to every group
+it offers from cycle ``c + 1``. The cluster applies the masks of the cycle in
+which a group is taken to that group, so a group offered in the kill cycle
+itself is handled correctly.
+
+A micro-op taken in cycle ``d`` can be selected in cycle ``d + 3`` at the
+earliest (one cycle each in the two dispatch stages). Its destination is
+marked not ready from the cycle it is written.
+
+Rename must keep the usual renaming rules: a destination is not handed out
+again until the micro-op that overwrote its architectural register has
+retired, or the micro-op that held it was killed or flushed and that kill or
+flush has been seen. The ROB must not reuse a ROB index until that micro-op has
+retired or was killed or flushed.
+
+Execution timing
+----------------
+
+Times are given relative to the select cycle ``S`` of a micro-op. Select is
+not visible at the ports, but every micro-op class has a visible event at a
+fixed distance from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Micro-op
+     - Visible events
+     - Completion
+     - Earliest dependent completion
+   * - ALU op
+     - PC request in ``S`` (ALU0 and ALU1 PC ops)
+     - ``S + 3``
+     - ``S + 4``
+   * - Branch, JAL, JALR
+     - PC request in ``S``, resolution, kill and clear in ``S + 3``
+     - ``S + 3``
+     - ``S + 4``
+   * - Multiply
+     -
+     - ``S + 6``
+     - ``S + 7``
+   * - Divide
+     -
+     - ``F + 1``, ``F >= S + 5``
+     - ``F + 2``
+   * - Load hit
+     - request in ``A = S + 2``, outcome in ``A + 3``
+     - ``A + 4``
+     - ``A + 5``
+   * - Load miss
+     - request in ``A``, outcome in ``A + 3``, fill notice taken in ``Y``
+     - ``Y + 3``
+     - ``Y + 4``
+   * - Store address
+     - request in ``A = S + 2``
+     - ``A + 1``
+     -
+   * - Store data
+     - store data in ``S + 2``
+     - ``S + 3``
+     -
+
+A dependent completes one cycle after its producer at the earliest, so a chain
+of dependent ALU ops completes one per cycle and the dependent of a load hit
+executes in ``A + 4``. A divide takes at least four divider cycles and ends
+when its write slot is free.
+
+Completion
+----------
+
+Every micro-op taken from rename that is not killed or flushed completes
+exactly once, on the channel of its port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Index
+     - Micro-ops
+     - ``data``
+   * - ALU0 to ALU3
+     - ``0`` to ``NUM_ALU - 1``
+     - ALU ops, branches, JAL, JALR, AUIPC
+     - Result, or 0 for a branch
+   * - MDU
+     - ``CMP_MDU``
+     - Multiply and divide
+     - Result
+   * - LD0, LD1
+     - ``CMP_LD0``, ``CMP_LD1``
+     - Loads, by hit or by fill on that load port
+     - Loaded value, extended
+   * - STA0, STA1
+     - ``CMP_STA0``, ``CMP_STA1``
+     - Store addresses
+     - Address
+   * - STD
+     - ``CMP_STD``
+     - Store data
+     - Store data
+
+``dest_tag`` is the destination of the micro-op, and ``data`` is exactly what
+was written to it. ``mcheck`` marks a micro-op that saw an uncorrectable
+register-file error or a payload parity error. Such a micro-op writes 0,
+sends nothing to the LSU, resolves no branch, and must cause a precise
+machine-check flush when it reaches the head of the ROB. Completions arrive out
+of program order. Several channels can complete in one cycle.
+
+Branches, kill and clear
+------------------------
+
+ALU0 and ALU1 resolve branches and jumps. In ``S + 3`` a resolution is
+reported on ``cls_fe_resolve`` with the ROB index, branch tag, ``taken``, the
+resolved next PC, and ``mispredict`` (the resolved next PC differs from the
+predicted next PC). In the same cycle ``cls_all_kill_mask`` carries the tag of
+a mispredicted branch and ``cls_all_clear_mask`` the tag of a correctly
+predicted one.
+
+* Every micro-op in the cluster whose branch mask meets the kill mask is
+  removed in that cycle. It never completes, writes, broadcasts, sends to the
+  LSU or resolves a branch from that cycle on.
+* The clear mask removes its bits from every branch mask in the cluster.
+* The entries of killed micro-ops are free to the group in the first dispatch
+  stage in the next cycle, so a group taken in the kill cycle (the second
+  cycle after the branch executes) can use them.
+* When both branch ALUs resolve in one cycle, both kills apply. A resolution
+  whose branch mask holds the tag of the other, mispredicted, branch is on the
+  wrong path and is not reported.
+* A resolution is not reported when the branch is to be reissued (its read
+  epoch was cancelled by a register-file error on another ALU op selected in
+  the same cycle). The branch then resolves again later.
+
+The LSU must drop every load whose branch mask meets the kill mask of cycle
+``K`` from cycle ``K + 1`` on, and rename and the front end recover as usual.
+
+Front-end PC read
+-----------------
+
+A PC op selected on ALU0 or ALU1 in ``S`` drives ``cls_fe_pc_req`` (valid and
+ROB index) in ``S``. In ``S + 1`` the front end must drive ``fe_cls_pc_rsp``
+with the PC of that micro-op and the next PC it predicted. The response is
+not checked for validity. A request is made again when the micro-op reissues.
+
+Load-store unit
+---------------
+
+Requests
+  In the address cycle ``A`` an AGU port drives ``cls_lsu_req`` with the ROB
+  index, destination, branch mask, size, signedness and address. The LSU takes
+  every request. A request is not made when the micro-op was cancelled,
+  killed, or its base showed a register-file error.
+
+Outcomes
+  For every load request the LSU must drive ``lsu_cls_rsp`` exactly three
+  cycles later (``A + 3``) with ``LD_HIT`` and the extended data,
+  ``LD_MISS``, or ``LD_REPLAY`` (store-forwarding replay). It does so even
+  for a load killed in between, and the cluster ignores it then. No outcome is
+  given for a store-address request.
+
+Miss and fill
+  After a miss the LSU owns the load. It later offers a fill notice
+  (destination, ROB index, branch mask) with valid/ready on either load port,
+  no earlier than ``A + 4``. Exactly two cycles after a notice is taken the
+  LSU must drive ``lsu_cls_fill_data`` on the same port with valid set. The
+  cluster applies the kill of the cycle in which a notice is taken, so a
+  notice for a load killed in that cycle is taken and dropped.
+
+Replay
+  After ``LD_REPLAY`` the load returns to waiting in its entry and sends a new
+  request when it is selected again.
+
+Store data
+  ``cls_lsu_std`` carries the ROB index and data of a store-data micro-op in
+  ``S + 2``. Every store-data micro-op that is not killed or flushed sends its
+  data exactly once, and never sends data that came from a register with a
+  register-file error.
+
+Fill ready
+  A notice is refused while a load hit owns the load port's broadcast slot
+  (a load in ``A + 1`` on that port), and a pending notice holds new loads off
+  that port, so a notice waits a few cycles at most.
+
+Full flush
+----------
+
+``rob_cls_flush`` removes every micro-op from the cluster at the end of its
+cycle and makes every register ready. Completions, LSU requests, store data
+and resolutions presented in the flush cycle itself belong to removed
+micro-ops and must be ignored. From the cycle after the flush nothing that was
+in the cluster appears on any port. The LSU must drop every outstanding load at
+a flush, and a fill notice taken in the flush cycle is void. A flush wins over
+a kill or a cancel in the same cycle.
+
+Register-file errors
+--------------------
+
+The register file holds 64 data bits and 8 Hsiao check bits per register. A
+testbench may flip bits through the hierarchical path
+``u_prf.u_array.mem[tag]`` (bits 63 to 0 data, 71 to 64 check). Operands
+taken from the bypass are not checked.
+
+* A single-bit error is corrected and scrubbed, and the micro-op that saw it
+  is reissued. The ROB sees only the correct result, at most five cycles later
+  than without the error. Errors on several registers found in one cycle may
+  take longer, as the microarchitecture notes state.
+* A double-bit error completes the micro-op with ``mcheck``.
+* A payload parity error (flip through ``g_part[p].u_payload.u_ram.mem[entry]``)
+  completes the micro-op with ``mcheck``.
+
+Every error is counted and the first is logged in the APB registers.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A micro-op is in the second dispatch stage in the cycle its producer
+       broadcasts
+     - It is written ready and can be selected in the next cycle.
+   * - Producer and consumer in one group
+     - The consumer waits for the producer's broadcast.
+   * - A group is taken in the cycle a kill or clear is output
+     - The masks of that cycle are applied to the group as it is taken.
+   * - Fill notice and a load hit on one load port
+     - The notice waits while a load is in ``A + 1``. A pending notice stops
+       new loads on that port.
+   * - Multiply and divide on the MDU write port
+     - A multiply reserves its slot at select. The divider takes the next free
+       slot and holds its result, never starving.
+   * - Kill, cancel and flush in one cycle
+     - Flush wins. Kill and cancel both apply.
+   * - Two branches resolve in one cycle
+     - Both kills apply. A wrong-path resolution is not reported.
+   * - Scrub write and a normal write to one register
+     - The scrub is dropped and the normal write stands.
+   * - Fill notice in the cycle its load's miss is cancelled
+     - The fill's wakeup stands.
+   * - Several completions in one cycle
+     - Each on its own channel, order free.
+
+Performance
+-----------
+
+These are the stated targets. The figures measured against them are in the
+README.
+
+* A chain of 1,000 dependent single-cycle ALU ops executes one per cycle.
+* The dependent of a load hit executes four cycles after the load's address
+  cycle.
+* Independent ALU micro-ops sustain at least 3.9 issues per cycle over 10,000
+  cycles after warm-up, in the builds with four ALU ports.
+* After a miss, the first dependent executes no more than one cycle after the
+  fill data reaches the bypass.
+* A corrected register-file error delays its consumer by at most five cycles.
+* Entries killed by a mispredict are free to dispatch in the second cycle
+  after the branch resolves.
+
+APB registers
+-------------
+
+.. include:: registers.rst
