@@ -1,0 +1,202 @@
+The error registers sit behind an APB3 slave on the core clock, with a 12-bit
+byte address and 32-bit data. Every access completes in its first access
+cycle (``apb_pready`` high), except while ``rst_n`` is low and in the first
+cycle after its release. An access to an address that is not in the map below,
+unaligned ones included, completes with ``apb_pslverr`` and has no effect.
+Reserved bits read as zero and ignore writes, and a write to a read-only
+register is ignored without an error.
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - ``0x000``
+     - ``ID``
+     - RO
+     - ``0x524E0100``
+     - Block identifier
+   * - ``0x004``
+     - ``CTRL``
+     - RW
+     - ``0x0``
+     - Interrupt enable per error kind
+   * - ``0x008``
+     - ``STATUS``
+     - W1C
+     - ``0x0``
+     - Sticky error kinds and the log valid bit
+   * - ``0x00C``
+     - ``CNT_CORR``
+     - RW
+     - ``0x0``
+     - Corrected register-file errors
+   * - ``0x010``
+     - ``CNT_UNCORR``
+     - RW
+     - ``0x0``
+     - Uncorrected register-file errors, scrub results included
+   * - ``0x014``
+     - ``CNT_PARITY``
+     - RW
+     - ``0x0``
+     - Payload parity errors
+   * - ``0x018``
+     - ``LOG_CLEAR``
+     - WO
+     - ``0x0``
+     - Clears the first-error log
+   * - ``0x01C``
+     - ``LOG_INFO``
+     - RO
+     - ``0x0``
+     - First error: kind, port, entry and ROB index
+   * - ``0x020``
+     - ``LOG_DATA``
+     - RO
+     - ``0x0``
+     - First error: register and syndrome
+
+Fields
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Meaning
+   * - ``CTRL``
+     - 0
+     - ``IE_ECC_SINGLE``
+     - RW
+     - Interrupt on ``STATUS.ECC_SINGLE``
+   * - ``CTRL``
+     - 1
+     - ``IE_ECC_DOUBLE``
+     - RW
+     - Interrupt on ``STATUS.ECC_DOUBLE``
+   * - ``CTRL``
+     - 2
+     - ``IE_PARITY``
+     - RW
+     - Interrupt on ``STATUS.PARITY``
+   * - ``CTRL``
+     - 3
+     - ``IE_SCRUB_DOUBLE``
+     - RW
+     - Interrupt on ``STATUS.SCRUB_DOUBLE``
+   * - ``STATUS``
+     - 0
+     - ``ECC_SINGLE``
+     - W1C
+     - An operand read found a correctable register-file error
+   * - ``STATUS``
+     - 1
+     - ``ECC_DOUBLE``
+     - W1C
+     - An operand read found an uncorrectable register-file error
+   * - ``STATUS``
+     - 2
+     - ``PARITY``
+     - W1C
+     - A payload read failed its parity check
+   * - ``STATUS``
+     - 3
+     - ``SCRUB_DOUBLE``
+     - W1C
+     - The scrub read of a register found an uncorrectable error
+   * - ``STATUS``
+     - 8
+     - ``LOGGED``
+     - W1C
+     - The log holds an error. Writing 1 clears the log.
+   * - ``CNT_*``
+     - 15:0
+     - ``COUNT``
+     - RW
+     - Saturating count at ``0xFFFF``. Any write clears it.
+   * - ``LOG_CLEAR``
+     - 0
+     - ``CLEAR``
+     - WO
+     - Writing 1 clears the log. Reads as zero.
+   * - ``LOG_INFO``
+     - 2:0
+     - ``KIND``
+     - RO
+     - 1 correctable, 2 uncorrectable, 3 parity, 4 scrub uncorrectable
+   * - ``LOG_INFO``
+     - 6:4
+     - ``PORT``
+     - RO
+     - Issue port, in partition order (ALU0 up, MDU, AGU0, AGU1, STD), 0 for a scrub
+   * - ``LOG_INFO``
+     - 12:8
+     - ``ENTRY``
+     - RO
+     - Scheduler entry of the micro-op, 0 for a scrub
+   * - ``LOG_INFO``
+     - 23:16
+     - ``ROB_IDX``
+     - RO
+     - ROB index of the micro-op, 0 for a scrub
+   * - ``LOG_INFO``
+     - 31
+     - ``VALID``
+     - RO
+     - Same as ``STATUS.LOGGED``
+   * - ``LOG_DATA``
+     - 7:0
+     - ``REG``
+     - RO
+     - Physical register of an ECC error, 0 for parity
+   * - ``LOG_DATA``
+     - 15:8
+     - ``SYNDROME``
+     - RO
+     - Syndrome of an ECC error, 0 for parity
+
+``LOG_INFO`` and ``LOG_DATA`` read as zero while the log is empty.
+
+Counting and logging
+~~~~~~~~~~~~~~~~~~~~
+
+Every error event of an issue port is counted once, in the cycle after the
+micro-op's execute cycle. The scrub engine adds an event only when its own read
+finds an uncorrectable word. A corrected scrub is not counted again, because
+the operand read that queued it was already counted. A register with one
+flipped bit is counted once for every micro-op that reads it before its scrub
+lands.
+
+``rcv_irq`` is high while any ``STATUS`` kind bit is set together with its
+``CTRL`` enable.
+
+The log takes the first error after it was last cleared, and holds it until it
+is cleared again.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Several errors in one cycle
+     - Every one is counted. The one on the lowest port is logged, and the
+       scrub engine comes after every port.
+   * - Write 1 to a ``STATUS`` bit in the cycle of an error of that kind
+     - The bit stays set.
+   * - Write to a counter in the cycle of errors it counts
+     - The counter holds the number of errors of that cycle.
+   * - Log clear in the cycle of an error
+     - The new error is logged.

@@ -1,0 +1,9 @@
++define+RN_CFG_DEFAULT
+rtl/rn_pkg.sv
+rtl/rn_secded_pkg.sv
+rtl/rn_secded_enc.sv
+rtl/rn_secded_dec.sv
+rtl/rn_prf_array.sv
+rtl/rn_prf.sv
+rtl/chk/rn_prf_chk.sv
+dv/unit/prf/rn_prf_tb.sv

@@ -1,0 +1,218 @@
+// Physical register file with SECDED, scrub engine and initialization.
+module rn_prf
+  import rn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic rob_all_flush,
+
+    input  rd_req_t   [NUM_RD-1:0] port_prf_rd_req,
+    output xdata_t    [NUM_RD-1:0] prf_byp_rd_data,
+    output ecc_flag_t [NUM_RD-1:0] prf_port_ecc,
+    output ecc_t      [NUM_RD-1:0] prf_port_syndrome,
+
+    input wb_t [NUM_WR-1:0] port_prf_wr,
+
+    input  scrub_req_t  rpl_prf_scrub_req,
+    output logic        prf_rpl_scrub_ready,
+    output scrub_done_t prf_all_scrub_done,
+
+    output logic prf_dsp_init_done
+);
+
+  localparam int NUM_ARRAY_WR = NUM_WR + 1;  // scrub port last
+  localparam int NUM_ARRAY_RD = NUM_RD + 1;  // scrub port last
+  localparam int SCRUB_PORT_WR = NUM_WR;
+  localparam int SCRUB_PORT_RD = NUM_RD;
+  localparam int INIT_BASE_W = PREG_W + 1;
+
+  typedef logic [WORD_W-1:0] word_t;
+
+  logic  [NUM_ARRAY_WR-1:0] array_wr_en;
+  preg_t [NUM_ARRAY_WR-1:0] array_wr_addr;
+  word_t [NUM_ARRAY_WR-1:0] array_wr_data;
+  preg_t [NUM_ARRAY_RD-1:0] array_rd_addr;
+  word_t [NUM_ARRAY_RD-1:0] array_rd_data;
+
+  // INITIALIZATION
+  logic                     init_done_q;
+  logic  [ INIT_BASE_W-1:0] init_base_q;  // first word cleared this cycle
+  logic                     init_last;
+
+  assign init_last = (init_base_q + INIT_BASE_W'(NUM_WR)) >= INIT_BASE_W'(NUM_PREGS);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done_q <= 1'b0;
+      init_base_q <= '0;
+    end else if (!init_done_q) begin
+      init_base_q <= init_base_q + INIT_BASE_W'(NUM_WR);
+      if (init_last) init_done_q <= 1'b1;
+    end
+  end
+
+  assign prf_dsp_init_done = init_done_q;
+
+  // WRITE PORTS
+  xdata_t [NUM_WR-1:0] enc_data;
+  ecc_t   [NUM_WR-1:0] enc_check;
+
+  for (genvar w = 0; w < NUM_WR; w++) begin : g_wr
+    logic [INIT_BASE_W-1:0] init_addr;
+
+    assign init_addr   = init_base_q + INIT_BASE_W'(w);
+    assign enc_data[w] = init_done_q ? port_prf_wr[w].data : '0;
+
+    rn_secded_enc u_enc (
+        .data (enc_data[w]),
+        .check(enc_check[w])
+    );
+
+    always_comb begin
+      if (init_done_q) begin
+        array_wr_en[w]   = port_prf_wr[w].valid && (port_prf_wr[w].tag != '0);
+        array_wr_addr[w] = port_prf_wr[w].tag;
+      end else begin
+        array_wr_en[w]   = init_addr < INIT_BASE_W'(NUM_PREGS);
+        array_wr_addr[w] = init_addr[PREG_W-1:0];
+      end
+      array_wr_data[w] = {enc_check[w], enc_data[w]};
+    end
+  end
+
+  // READ PORTS
+  word_t  [NUM_RD-1:0] rd_word_ex;
+  logic   [NUM_RD-1:0] rd_valid_ex;
+  xdata_t [NUM_RD-1:0] rd_fixed_unused;
+  ecc_t   [NUM_RD-1:0] rd_check_fixed_unused;
+
+  for (genvar r = 0; r < NUM_RD; r++) begin : g_rd
+    logic rd_zero;
+    logic err_single;
+    logic err_double;
+
+    assign array_rd_addr[r] = port_prf_rd_req[r].tag;
+    assign rd_zero = (port_prf_rd_req[r].tag == '0);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) rd_valid_ex[r] <= 1'b0;
+      else rd_valid_ex[r] <= port_prf_rd_req[r].valid;
+    end
+
+    // Register 0 is forced to zero so that flipped bits in its word stay invisible.
+    always_ff @(posedge clk) begin
+      if (port_prf_rd_req[r].valid) rd_word_ex[r] <= rd_zero ? '0 : array_rd_data[r];
+    end
+
+    rn_secded_dec u_dec (
+        .data       (rd_word_ex[r][XLEN-1:0]),
+        .check      (rd_word_ex[r][WORD_W-1:XLEN]),
+        .syndrome   (prf_port_syndrome[r]),
+        .err_single (err_single),
+        .err_double (err_double),
+        .data_fixed (rd_fixed_unused[r]),
+        .check_fixed(rd_check_fixed_unused[r])
+    );
+
+    assign prf_byp_rd_data[r]     = rd_word_ex[r][XLEN-1:0];
+    assign prf_port_ecc[r].single = rd_valid_ex[r] & err_single;
+    assign prf_port_ecc[r].double = rd_valid_ex[r] & err_double;
+  end
+
+  // SCRUB READ
+  // The scrub reads in the cycle it is accepted and writes in the next one.
+  logic  scrub_accept;
+  logic  scrub_rd_hit;
+  logic  scrub_valid_q;
+  preg_t scrub_tag_q;
+  logic  scrub_rd_hit_q;  // a normal write landed in the read cycle
+  word_t scrub_word_q;
+
+  assign prf_rpl_scrub_ready = init_done_q && !rob_all_flush;
+  assign scrub_accept = rpl_prf_scrub_req.valid && prf_rpl_scrub_ready;
+  assign array_rd_addr[SCRUB_PORT_RD] = rpl_prf_scrub_req.tag;
+
+  always_comb begin
+    scrub_rd_hit = 1'b0;
+    for (int w = 0; w < NUM_WR; w++) begin
+      if (port_prf_wr[w].valid && (port_prf_wr[w].tag == rpl_prf_scrub_req.tag)) begin
+        scrub_rd_hit = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scrub_valid_q <= 1'b0;
+    else scrub_valid_q <= scrub_accept;
+  end
+
+  always_ff @(posedge clk) begin
+    if (scrub_accept) begin
+      scrub_tag_q    <= rpl_prf_scrub_req.tag;
+      scrub_rd_hit_q <= scrub_rd_hit;
+      scrub_word_q   <= (rpl_prf_scrub_req.tag == '0) ? '0 : array_rd_data[SCRUB_PORT_RD];
+    end
+  end
+
+  // SCRUB CHECK AND WRITE
+  ecc_t   scrub_syndrome;
+  logic   scrub_single;
+  logic   scrub_double;
+  xdata_t scrub_data_fixed;
+  ecc_t   scrub_check_fixed;
+  logic   scrub_wr_hit;
+  logic   scrub_dropped;
+  logic   scrub_write;
+
+  rn_secded_dec u_scrub_dec (
+      .data       (scrub_word_q[XLEN-1:0]),
+      .check      (scrub_word_q[WORD_W-1:XLEN]),
+      .syndrome   (scrub_syndrome),
+      .err_single (scrub_single),
+      .err_double (scrub_double),
+      .data_fixed (scrub_data_fixed),
+      .check_fixed(scrub_check_fixed)
+  );
+
+  always_comb begin
+    scrub_wr_hit = 1'b0;
+    for (int w = 0; w < NUM_WR; w++) begin
+      if (port_prf_wr[w].valid && (port_prf_wr[w].tag == scrub_tag_q)) scrub_wr_hit = 1'b1;
+    end
+  end
+
+  assign scrub_dropped = rob_all_flush || scrub_rd_hit_q || scrub_wr_hit;
+  assign scrub_write = scrub_valid_q && !scrub_dropped && scrub_single;
+
+  assign array_wr_en[SCRUB_PORT_WR] = scrub_write;
+  assign array_wr_addr[SCRUB_PORT_WR] = scrub_tag_q;
+  assign array_wr_data[SCRUB_PORT_WR] = {scrub_check_fixed, scrub_data_fixed};
+
+  // SCRUB END
+  always_comb begin
+    prf_all_scrub_done.valid    = scrub_valid_q;
+    prf_all_scrub_done.tag      = scrub_tag_q;
+    prf_all_scrub_done.syndrome = scrub_syndrome;
+    if (scrub_dropped) prf_all_scrub_done.result = SCRUB_DROPPED;
+    else if (scrub_single) prf_all_scrub_done.result = SCRUB_CORRECTED;
+    else if (scrub_double) prf_all_scrub_done.result = SCRUB_DOUBLE;
+    else prf_all_scrub_done.result = SCRUB_CLEAN;
+  end
+
+  // STORAGE
+  rn_prf_array #(
+      .NUM_WORDS(NUM_PREGS),
+      .WIDTH    (WORD_W),
+      .NUM_WRITE(NUM_ARRAY_WR),
+      .NUM_READ (NUM_ARRAY_RD)
+  ) u_array (
+      .clk    (clk),
+      .wr_en  (array_wr_en),
+      .wr_addr(array_wr_addr),
+      .wr_data(array_wr_data),
+      .rd_addr(array_rd_addr),
+      .rd_data(array_rd_data)
+  );
+
+endmodule

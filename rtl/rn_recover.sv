@@ -1,0 +1,309 @@
+// Branch kill and clear, full flush, error log and APB registers.
+module rn_recover
+  import rn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                         rob_all_flush,
+    input br_result_t  [NUM_BR_ALU-1:0] alu_rcv_result,
+    input shadow_t                      rpl_all_cancel,
+    input err_event_t  [ NUM_PARTS-1:0] port_rcv_err,
+    input scrub_done_t                  prf_rcv_scrub_done,
+
+    output br_mask_t                     rcv_all_kill_mask,
+    output br_mask_t                     rcv_all_clear_mask,
+    output br_resolve_t [NUM_BR_ALU-1:0] rcv_fe_resolve,
+
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
+    output logic                  rcv_irq
+);
+
+  // REGISTER MAP
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_CORR = 12'h00c;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_UNCORR = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_PARITY = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOG_CLEAR = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOG_INFO = 12'h01c;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOG_DATA = 12'h020;
+
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h524e_0100;
+
+  localparam int NUM_KINDS = 4;  // ECC single, ECC double, parity, scrub double
+  localparam int KIND_SINGLE = 0;
+  localparam int KIND_DOUBLE = 1;
+  localparam int KIND_PARITY = 2;
+  localparam int KIND_SCRUB = 3;
+  localparam int STATUS_LOG_BIT = 8;
+
+  localparam int CNT_W = 16;
+  localparam int NUM_EVENTS = NUM_PARTS + 1;  // every port, then the scrub engine
+  localparam int EVENT_CNT_W = $clog2(NUM_EVENTS + 1);
+
+  typedef logic [CNT_W-1:0] count_t;
+
+  typedef struct packed {
+    err_kind_e kind;
+    part_idx_t part;
+    ent_idx_t  idx;
+    preg_t     tag;
+    ecc_t      syndrome;
+    rob_idx_t  rob_idx;
+  } log_t;
+
+  // BRANCH RESOLUTION
+  logic [NUM_BR_ALU-1:0] br_live;
+  logic [NUM_BR_ALU-1:0] br_wrong_path;
+  logic [NUM_BR_ALU-1:0] br_report;
+
+  for (genvar b = 0; b < NUM_BR_ALU; b++) begin : g_branch
+    localparam int Other = NUM_BR_ALU - 1 - b;
+
+    assign br_live[b] = alu_rcv_result[b].valid && !rob_all_flush && !shadow_hit(
+        alu_rcv_result[b].shadow, rpl_all_cancel
+    );
+
+    // A branch under the other branch's mispredicted tag is on its wrong path.
+    assign br_wrong_path[b] = br_live[Other] && alu_rcv_result[Other].mispredict &&
+        alu_rcv_result[b].br_mask[alu_rcv_result[Other].br_tag];
+
+    assign br_report[b] = br_live[b] && !br_wrong_path[b];
+
+    always_comb begin
+      rcv_fe_resolve[b].valid      = br_report[b];
+      rcv_fe_resolve[b].rob_idx    = alu_rcv_result[b].rob_idx;
+      rcv_fe_resolve[b].br_tag     = alu_rcv_result[b].br_tag;
+      rcv_fe_resolve[b].mispredict = alu_rcv_result[b].mispredict;
+      rcv_fe_resolve[b].taken      = alu_rcv_result[b].taken;
+      rcv_fe_resolve[b].next_pc    = alu_rcv_result[b].next_pc;
+    end
+  end
+
+  always_comb begin
+    rcv_all_kill_mask  = '0;
+    rcv_all_clear_mask = '0;
+    for (int b = 0; b < NUM_BR_ALU; b++) begin
+      if (br_report[b]) begin
+        if (alu_rcv_result[b].mispredict) begin
+          rcv_all_kill_mask[alu_rcv_result[b].br_tag] = 1'b1;
+        end else begin
+          rcv_all_clear_mask[alu_rcv_result[b].br_tag] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ERROR EVENTS
+  err_event_t [NUM_EVENTS-1:0] events;
+
+  always_comb begin
+    events[NUM_PARTS-1:0] = port_rcv_err;
+    events[NUM_PARTS] = '0;
+    events[NUM_PARTS].valid      = prf_rcv_scrub_done.valid &&
+        (prf_rcv_scrub_done.result == SCRUB_DOUBLE);
+    events[NUM_PARTS].kind = ERR_SCRUB_DOUBLE;
+    events[NUM_PARTS].tag = prf_rcv_scrub_done.tag;
+    events[NUM_PARTS].syndrome = prf_rcv_scrub_done.syndrome;
+  end
+
+  logic [  NUM_KINDS-1:0][NUM_EVENTS-1:0] kind_hits;
+  logic [  NUM_KINDS-1:0]                 kind_seen;
+  logic [EVENT_CNT_W-1:0]                 count_single;
+  logic [EVENT_CNT_W-1:0]                 count_uncorr;
+  logic [EVENT_CNT_W-1:0]                 count_parity;
+
+  always_comb begin
+    for (int e = 0; e < NUM_EVENTS; e++) begin
+      kind_hits[KIND_SINGLE][e] = events[e].valid && (events[e].kind == ERR_ECC_SINGLE);
+      kind_hits[KIND_DOUBLE][e] = events[e].valid && (events[e].kind == ERR_ECC_DOUBLE);
+      kind_hits[KIND_PARITY][e] = events[e].valid && (events[e].kind == ERR_PARITY);
+      kind_hits[KIND_SCRUB][e]  = events[e].valid && (events[e].kind == ERR_SCRUB_DOUBLE);
+    end
+    for (int k = 0; k < NUM_KINDS; k++) kind_seen[k] = |kind_hits[k];
+    count_single = EVENT_CNT_W'($countones(kind_hits[KIND_SINGLE]));
+    count_uncorr = EVENT_CNT_W'($countones(kind_hits[KIND_DOUBLE])) +
+        EVENT_CNT_W'($countones(kind_hits[KIND_SCRUB]));
+    count_parity = EVENT_CNT_W'($countones(kind_hits[KIND_PARITY]));
+  end
+
+  // The lowest event index wins the log
+  logic any_event;
+  log_t first_event;
+
+  always_comb begin
+    any_event   = 1'b0;
+    first_event = '0;
+    for (int e = NUM_EVENTS - 1; e >= 0; e--) begin
+      if (kind_hits[KIND_SINGLE][e] || kind_hits[KIND_DOUBLE][e] || kind_hits[KIND_PARITY][e] ||
+          kind_hits[KIND_SCRUB][e]) begin
+        any_event = 1'b1;
+        first_event = '{
+            kind: events[e].kind,
+            part: events[e].part,
+            idx: events[e].idx,
+            tag: events[e].tag,
+            syndrome: events[e].syndrome,
+            rob_idx: events[e].rob_idx
+        };
+      end
+    end
+  end
+
+  // APB ACCESS
+  logic apb_ready_q;
+  logic apb_access;
+  logic apb_write;
+  logic addr_mapped;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) apb_ready_q <= 1'b0;
+    else apb_ready_q <= 1'b1;
+  end
+
+  assign apb_pready = apb_ready_q;
+  assign apb_access = apb_psel && apb_penable && apb_ready_q;
+  assign apb_write  = apb_access && apb_pwrite;
+
+  always_comb begin
+    unique case (apb_paddr)
+      ADDR_ID, ADDR_CTRL, ADDR_STATUS, ADDR_CNT_CORR, ADDR_CNT_UNCORR, ADDR_CNT_PARITY,
+          ADDR_LOG_CLEAR, ADDR_LOG_INFO, ADDR_LOG_DATA:
+      addr_mapped = 1'b1;
+      default: addr_mapped = 1'b0;
+    endcase
+  end
+
+  assign apb_pslverr = apb_access && !addr_mapped;
+
+  logic wr_ctrl;
+  logic wr_status;
+  logic wr_cnt_corr;
+  logic wr_cnt_uncorr;
+  logic wr_cnt_parity;
+  logic wr_log_clear;
+
+  assign wr_ctrl       = apb_write && (apb_paddr == ADDR_CTRL);
+  assign wr_status     = apb_write && (apb_paddr == ADDR_STATUS);
+  assign wr_cnt_corr   = apb_write && (apb_paddr == ADDR_CNT_CORR);
+  assign wr_cnt_uncorr = apb_write && (apb_paddr == ADDR_CNT_UNCORR);
+  assign wr_cnt_parity = apb_write && (apb_paddr == ADDR_CNT_PARITY);
+  assign wr_log_clear  = apb_write && (apb_paddr == ADDR_LOG_CLEAR);
+
+  // CONTROL
+  logic [NUM_KINDS-1:0] ctrl_irq_en_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ctrl_irq_en_q <= '0;
+    else if (wr_ctrl) ctrl_irq_en_q <= apb_pwdata[NUM_KINDS-1:0];
+  end
+
+  // STATUS
+  // An error in the cycle of a clearing write sets its bit again, so none is missed.
+  logic [NUM_KINDS-1:0] status_q;
+  logic [NUM_KINDS-1:0] status_clear;
+
+  assign status_clear = wr_status ? apb_pwdata[NUM_KINDS-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) status_q <= '0;
+    else if (wr_status || (|kind_seen)) status_q <= (status_q & ~status_clear) | kind_seen;
+  end
+
+  assign rcv_irq = |(status_q & ctrl_irq_en_q);
+
+  // COUNTERS
+  function automatic count_t count_next(count_t count, logic clear, logic [EVENT_CNT_W-1:0] added);
+    logic [CNT_W:0] sum;
+    sum = {1'b0, (clear ? '0 : count)} + (CNT_W + 1)'(added);
+    return sum[CNT_W] ? '1 : sum[CNT_W-1:0];
+  endfunction
+
+  count_t cnt_corr_q;
+  count_t cnt_uncorr_q;
+  count_t cnt_parity_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_corr_q   <= '0;
+      cnt_uncorr_q <= '0;
+      cnt_parity_q <= '0;
+    end else begin
+      if (wr_cnt_corr || kind_seen[KIND_SINGLE]) begin
+        cnt_corr_q <= count_next(cnt_corr_q, wr_cnt_corr, count_single);
+      end
+      if (wr_cnt_uncorr || kind_seen[KIND_DOUBLE] || kind_seen[KIND_SCRUB]) begin
+        cnt_uncorr_q <= count_next(cnt_uncorr_q, wr_cnt_uncorr, count_uncorr);
+      end
+      if (wr_cnt_parity || kind_seen[KIND_PARITY]) begin
+        cnt_parity_q <= count_next(cnt_parity_q, wr_cnt_parity, count_parity);
+      end
+    end
+  end
+
+  // FIRST-ERROR LOG
+  // A clear and a new error in one cycle leave the new error logged.
+  logic log_valid_q;
+  log_t log_q;
+  logic log_clear;
+  logic log_take;
+
+  assign log_clear = (wr_status && apb_pwdata[STATUS_LOG_BIT]) || (wr_log_clear && apb_pwdata[0]);
+  assign log_take  = any_event && (!log_valid_q || log_clear);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) log_valid_q <= 1'b0;
+    else if (log_take || log_clear) log_valid_q <= log_take;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) log_q <= '0;
+    else if (log_take) log_q <= first_event;
+  end
+
+  // READ DATA
+  logic [APB_DATA_W-1:0] read_data;
+
+  always_comb begin
+    read_data = '0;
+    unique case (apb_paddr)
+      ADDR_ID:         read_data = ID_VALUE;
+      ADDR_CTRL:       read_data[NUM_KINDS-1:0] = ctrl_irq_en_q;
+      ADDR_STATUS: begin
+        read_data[NUM_KINDS-1:0]  = status_q;
+        read_data[STATUS_LOG_BIT] = log_valid_q;
+      end
+      ADDR_CNT_CORR:   read_data[CNT_W-1:0] = cnt_corr_q;
+      ADDR_CNT_UNCORR: read_data[CNT_W-1:0] = cnt_uncorr_q;
+      ADDR_CNT_PARITY: read_data[CNT_W-1:0] = cnt_parity_q;
+      ADDR_LOG_INFO: begin
+        if (log_valid_q) begin
+          read_data[2:0]   = log_q.kind;
+          read_data[6:4]   = log_q.part;
+          read_data[12:8]  = log_q.idx;
+          read_data[23:16] = log_q.rob_idx;
+          read_data[31]    = 1'b1;
+        end
+      end
+      ADDR_LOG_DATA: begin
+        if (log_valid_q) begin
+          read_data[PREG_W-1:0] = log_q.tag;
+          read_data[15:8]       = log_q.syndrome;
+        end
+      end
+      default:         read_data = '0;
+    endcase
+  end
+
+  assign apb_prdata = (apb_psel && !apb_pwrite) ? read_data : '0;
+
+endmodule

@@ -1,0 +1,230 @@
+// Store-data port.
+module rn_std
+  import rn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic     rob_all_flush,
+    input br_mask_t rcv_all_kill_mask,
+    input br_mask_t rcv_all_clear_mask,
+    input shadow_t  rpl_all_cancel,
+    input shadow_t  rpl_all_confirm,
+
+    input  sel_t     prt_std_sel,
+    output ent_idx_t std_pld_rd_idx,
+    input  payload_t pld_std_rd_data,
+    input  logic     pld_std_rd_perr,
+
+    output rd_req_t   std_prf_rd_req,
+    input  xdata_t    byp_std_operand,
+    input  logic      byp_std_use_rf,
+    input  ecc_flag_t prf_std_ecc,
+    input  ecc_t      prf_std_syndrome,
+
+    output std_data_t std_lsu_data,
+    output cmp_t      std_rob_cmp,
+
+    output port_open_t         std_prt_open,
+    output ent_release_t [1:0] std_prt_release,
+    output ent_revert_t  [1:0] std_prt_revert,
+    output err_event_t         std_all_err
+);
+
+  // Store-data record carried from RR to R1
+  typedef struct packed {
+    logic     valid;
+    ent_idx_t idx;
+    preg_t    src_tag;
+    rob_idx_t rob_idx;
+    logic     part;
+    br_mask_t br_mask;
+    shadow_t  shadow;
+  } std_rec_t;
+
+  typedef struct packed {
+    logic   perr;
+    logic   ecc_single;
+    logic   ecc_double;
+    ecc_t   syndrome;
+    xdata_t data;
+  } std_result_t;
+
+  localparam logic [1:0] HoldSrc1 = 2'b01;
+
+  std_rec_t    rec_rr_q;
+  std_rec_t    rec_ex_q;
+  std_rec_t    rec_r1_q;
+  std_rec_t    rec_rr_d;
+  std_rec_t    rec_ex_d;
+  std_rec_t    rec_r1_d;
+  logic        perr_ex_q;
+  std_result_t res_r1_q;
+  std_result_t res_r1_d;
+
+  // Applies this cycle's kill, clear, cancel, confirm and flush to a record
+  function automatic std_rec_t advance(std_rec_t rec, logic flush, br_mask_t kill, br_mask_t clear,
+                                       shadow_t cancel, shadow_t confirm);
+    std_rec_t next;
+    next = rec;
+    next.valid = rec.valid && !flush && !br_killed(rec.br_mask, kill) &&
+        !shadow_hit(rec.shadow, cancel);
+    next.br_mask = br_cleared(rec.br_mask, clear);
+    next.shadow = shadow_confirmed(rec.shadow, confirm);
+    return next;
+  endfunction
+
+  // SC TO RR
+  // Store data has one source and no destination
+  logic [2*PREG_W+$bits(op_kind_t)-1:0] sel_unused;
+  assign sel_unused = {prt_std_sel.src2_tag, prt_std_sel.dest_tag, prt_std_sel.kind};
+
+  always_comb begin
+    rec_rr_d = '{
+        valid: prt_std_sel.valid,
+        idx: prt_std_sel.idx,
+        src_tag: prt_std_sel.src1_tag,
+        rob_idx: prt_std_sel.rob_idx,
+        part: prt_std_sel.part,
+        br_mask: prt_std_sel.br_mask,
+        shadow: prt_std_sel.shadow
+    };
+    rec_rr_d = advance(
+      rec_rr_d,
+      rob_all_flush,
+      rcv_all_kill_mask,
+      rcv_all_clear_mask,
+      rpl_all_cancel,
+      rpl_all_confirm
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rec_rr_q <= '0;
+    else rec_rr_q <= rec_rr_d;
+  end
+
+  // RR READS
+  assign std_pld_rd_idx       = rec_rr_q.idx;
+  assign std_prf_rd_req.valid = rec_rr_q.valid;
+  assign std_prf_rd_req.tag   = rec_rr_q.src_tag;
+
+  // Only the parity of the payload matters here
+  payload_t payload_unused;
+  assign payload_unused = pld_std_rd_data;
+
+  assign rec_ex_d = advance(
+      rec_rr_q,
+      rob_all_flush,
+      rcv_all_kill_mask,
+      rcv_all_clear_mask,
+      rpl_all_cancel,
+      rpl_all_confirm
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_ex_q  <= '0;
+      perr_ex_q <= 1'b0;
+    end else begin
+      rec_ex_q  <= rec_ex_d;
+      perr_ex_q <= rec_rr_q.valid && pld_std_rd_perr;
+    end
+  end
+
+  // EX SEND
+  logic rf_single_ex;
+  logic rf_double_ex;
+
+  assign rec_r1_d = advance(
+      rec_ex_q,
+      rob_all_flush,
+      rcv_all_kill_mask,
+      rcv_all_clear_mask,
+      rpl_all_cancel,
+      rpl_all_confirm
+  );
+  assign rf_single_ex = byp_std_use_rf && prf_std_ecc.single;
+  assign rf_double_ex = byp_std_use_rf && prf_std_ecc.double;
+
+  always_comb begin
+    std_lsu_data.valid   = rec_r1_d.valid && !perr_ex_q && !rf_single_ex && !rf_double_ex;
+    std_lsu_data.rob_idx = rec_ex_q.rob_idx;
+    std_lsu_data.data    = byp_std_operand;
+  end
+
+  always_comb begin
+    res_r1_d.perr       = perr_ex_q;
+    res_r1_d.ecc_single = rf_single_ex;
+    res_r1_d.ecc_double = rf_double_ex;
+    res_r1_d.syndrome   = prf_std_syndrome;
+    res_r1_d.data       = byp_std_operand;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rec_r1_q <= '0;
+    else rec_r1_q <= rec_r1_d;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rec_r1_d.valid) res_r1_q <= res_r1_d;
+  end
+
+  // R1 COMPLETE OR REVERT
+  logic      live_r1;
+  logic      mcheck_r1;
+  logic      replay_r1;
+  err_kind_e err_kind_r1;
+
+  assign live_r1 = rec_r1_q.valid && !rob_all_flush && !br_killed(
+      rec_r1_q.br_mask, rcv_all_kill_mask
+  ) && !shadow_hit(
+      rec_r1_q.shadow, rpl_all_cancel
+  );
+  assign mcheck_r1 = res_r1_q.perr || res_r1_q.ecc_double;
+  assign replay_r1 = !mcheck_r1 && res_r1_q.ecc_single;
+
+  always_comb begin
+    if (res_r1_q.perr) err_kind_r1 = ERR_PARITY;
+    else if (res_r1_q.ecc_double) err_kind_r1 = ERR_ECC_DOUBLE;
+    else err_kind_r1 = ERR_ECC_SINGLE;
+  end
+
+  always_comb begin
+    std_rob_cmp.valid    = live_r1 && !replay_r1;
+    std_rob_cmp.rob_idx  = rec_r1_q.rob_idx;
+    std_rob_cmp.part     = rec_r1_q.part;
+    std_rob_cmp.mcheck   = mcheck_r1;
+    std_rob_cmp.dest_tag = '0;
+    std_rob_cmp.data     = mcheck_r1 ? '0 : res_r1_q.data;
+  end
+
+  always_comb begin
+    std_prt_release          = '0;
+    std_prt_release[0].valid = live_r1 && !replay_r1;
+    std_prt_release[0].idx   = rec_r1_q.idx;
+
+    std_prt_revert           = '0;
+    std_prt_revert[0].valid  = live_r1 && replay_r1;
+    std_prt_revert[0].idx    = rec_r1_q.idx;
+    std_prt_revert[0].hold   = HoldSrc1;
+  end
+
+  // ERROR EVENT
+  always_comb begin
+    std_all_err.valid    = live_r1 && (mcheck_r1 || replay_r1);
+    std_all_err.kind     = err_kind_r1;
+    std_all_err.part     = part_idx_t'(PART_STD);
+    std_all_err.idx      = rec_r1_q.idx;
+    std_all_err.tag      = res_r1_q.perr ? '0 : rec_r1_q.src_tag;
+    std_all_err.syndrome = res_r1_q.perr ? '0 : res_r1_q.syndrome;
+    std_all_err.rob_idx  = rec_r1_q.rob_idx;
+  end
+
+  // PORT CONDITIONS
+  always_comb begin
+    std_prt_open          = '0;
+    std_prt_open.any_open = 1'b1;
+  end
+
+endmodule
