@@ -1,0 +1,6 @@
+rtl/rn_pkg.sv
+rtl/rn_alu_exec.sv
+rtl/rn_branch_unit.sv
+rtl/rn_alu.sv
+rtl/chk/rn_alu_chk.sv
+dv/unit/alu/rn_alu_tb.sv

@@ -1,0 +1,9 @@
+rtl/rn_pkg.sv
+rtl/rn_csa_tree.sv
+rtl/rn_mul.sv
+rtl/rn_div.sv
+rtl/rn_mdu.sv
+rtl/rn_wbsched.sv
+rtl/chk/rn_mdu_chk.sv
+rtl/chk/rn_wbsched_chk.sv
+dv/unit/mdu/rn_mdu_tb.sv

@@ -1,0 +1,751 @@
+// Unit testbench of the MDU port with its write-slot table.
+module rn_mdu_tb;
+  import rn_pkg::*;
+
+  localparam int RandomCycles = 12000;
+  localparam int WatchdogCycles = 40000;
+  localparam int DivLimit = 60;  // select to R1 of any divide
+  localparam int MulR1 = 6;
+
+  typedef enum int {
+    PH_RANDOM,
+    PH_MUL_STREAM,
+    PH_DIV_KILL,
+    PH_DIV_FLUSH
+  } phase_e;
+
+  // MODEL RECORD
+  typedef struct {
+    bit       valid;
+    bit       alive;
+    bit       is_div;
+    uop_e     uop;
+    xdata_t   src1;
+    xdata_t   src2;
+    preg_t    src1_tag;
+    preg_t    src2_tag;
+    preg_t    dest_tag;
+    ent_idx_t idx;
+    rob_idx_t rob_idx;
+    bit       part;
+    br_mask_t br_mask;
+    shadow_t  shadow;
+    bit       perr;
+    bit [1:0] use_rf;
+    bit [1:0] single;
+    bit [1:0] double;
+    ecc_t     syndrome[2];
+    int       sel_cycle;
+    int       claim_slot;   // absolute R1 cycle claimed by a divide
+    int       bus_cycle;
+    int       wb_ex_cycle;
+    bit       done;
+  } op_t;
+
+  logic                         clk = 1'b0;
+  logic                         rst_n = 1'b0;
+  int                           cycle = 0;
+  int                           errors = 0;
+  phase_e                       phase = PH_RANDOM;
+
+  // DUT SIGNALS
+  logic                         rob_all_flush;
+  br_mask_t                     rcv_all_kill_mask;
+  br_mask_t                     rcv_all_clear_mask;
+  shadow_t                      rpl_all_cancel;
+  shadow_t                      rpl_all_confirm;
+  sel_t                         sel;
+  ent_idx_t                     pld_idx;
+  payload_t                     pld_data;
+  logic                         pld_perr;
+  rd_req_t      [          1:0] rd_req;
+  xdata_t       [          1:0] operand;
+  logic         [          1:0] use_rf;
+  ecc_flag_t    [          1:0] ecc;
+  ecc_t         [          1:0] syndrome;
+  logic         [WBS_SLOTS-1:0] slot_busy;
+  slot_claim_t                  div_claim;
+  bus_t                         bus;
+  tag_valid_t                   wb_ex;
+  wb_t                          wb_r1;
+  wb_t                          wb_r2;
+  cmp_t                         cmp;
+  port_open_t                   port_open;
+  ent_release_t [          1:0] release_ch;
+  ent_revert_t  [          1:0] revert_ch;
+  err_event_t                   err;
+  sel_t         [          1:0] agu_sel;
+  logic         [          1:0] fill_open;
+
+  always #5 clk = !clk;
+
+  rn_mdu u_mdu (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prt_mdu_sel       (sel),
+      .mdu_pld_rd_idx    (pld_idx),
+      .pld_mdu_rd_data   (pld_data),
+      .pld_mdu_rd_perr   (pld_perr),
+      .mdu_prf_rd_req    (rd_req),
+      .byp_mdu_operand   (operand),
+      .byp_mdu_use_rf    (use_rf),
+      .prf_mdu_ecc       (ecc),
+      .prf_mdu_syndrome  (syndrome),
+      .wbs_mdu_slot_busy (slot_busy),
+      .mdu_wbs_div_claim (div_claim),
+      .mdu_all_bus       (bus),
+      .mdu_all_wb_ex     (wb_ex),
+      .mdu_all_wb_r1     (wb_r1),
+      .mdu_all_wb_r2     (wb_r2),
+      .mdu_rob_cmp       (cmp),
+      .mdu_prt_open      (port_open),
+      .mdu_prt_release   (release_ch),
+      .mdu_prt_revert    (revert_ch),
+      .mdu_all_err       (err)
+  );
+
+  rn_wbsched u_wbsched (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rob_all_flush    (rob_all_flush),
+      .prt_wbs_mdu_sel  (sel),
+      .mdu_wbs_div_claim(div_claim),
+      .wbs_mdu_slot_busy(slot_busy),
+      .prt_wbs_agu_sel  (agu_sel),
+      .wbs_agu_fill_open(fill_open)
+  );
+
+  // REFERENCE SEMANTICS
+  function automatic logic signed [127:0] signed128(xdata_t value);
+    return {{64{value[63]}}, value};
+  endfunction
+
+  function automatic logic signed [127:0] unsigned128(xdata_t value);
+    return {64'd0, value};
+  endfunction
+
+  function automatic xdata_t word_result(logic [31:0] value);
+    return {{32{value[31]}}, value};
+  endfunction
+
+  function automatic xdata_t ref_result(op_t op);
+    logic signed [127:0] a;
+    logic signed [127:0] b;
+    logic signed [127:0] product;
+    logic        [ 31:0] a32 = op.src1[31:0];
+    logic        [ 31:0] b32 = op.src2[31:0];
+    logic signed [ 63:0] a32s = {{32{a32[31]}}, a32};
+    logic signed [ 63:0] b32s = {{32{b32[31]}}, b32};
+    case (op.uop)
+      UOP_MUL: begin
+        product = signed128(op.src1) * signed128(op.src2);
+        return product[63:0];
+      end
+      UOP_MULH: begin
+        product = signed128(op.src1) * signed128(op.src2);
+        return product[127:64];
+      end
+      UOP_MULHSU: begin
+        product = signed128(op.src1) * unsigned128(op.src2);
+        return product[127:64];
+      end
+      UOP_MULHU: begin
+        product = unsigned128(op.src1) * unsigned128(op.src2);
+        return product[127:64];
+      end
+      UOP_MULW: begin
+        product = signed128(op.src1) * signed128(op.src2);
+        return word_result(product[31:0]);
+      end
+      UOP_DIV: begin
+        if (op.src2 == 0) return '1;
+        if (op.src1 == 64'h8000_0000_0000_0000 && op.src2 == '1) return op.src1;
+        a = signed128(op.src1);
+        b = signed128(op.src2);
+        return 64'(a / b);
+      end
+      UOP_DIVU: begin
+        if (op.src2 == 0) return '1;
+        return 64'(unsigned128(op.src1) / unsigned128(op.src2));
+      end
+      UOP_REM: begin
+        if (op.src2 == 0) return op.src1;
+        if (op.src1 == 64'h8000_0000_0000_0000 && op.src2 == '1) return '0;
+        a = signed128(op.src1);
+        b = signed128(op.src2);
+        return 64'(a % b);
+      end
+      UOP_REMU: begin
+        if (op.src2 == 0) return op.src1;
+        return 64'(unsigned128(op.src1) % unsigned128(op.src2));
+      end
+      UOP_DIVW: begin
+        if (b32 == 0) return '1;
+        if (a32 == 32'h8000_0000 && b32 == '1) return word_result(a32);
+        return word_result(32'(signed128(a32s) / signed128(b32s)));
+      end
+      UOP_DIVUW: begin
+        if (b32 == 0) return '1;
+        return word_result(32'({96'd0, a32} / {96'd0, b32}));
+      end
+      UOP_REMW: begin
+        if (b32 == 0) return word_result(a32);
+        if (a32 == 32'h8000_0000 && b32 == '1) return '0;
+        return word_result(32'(signed128(a32s) % signed128(b32s)));
+      end
+      UOP_REMUW: begin
+        if (b32 == 0) return word_result(a32);
+        return word_result(32'({96'd0, a32} % {96'd0, b32}));
+      end
+      default: return 'x;
+    endcase
+  endfunction
+
+  function automatic bit op_mcheck(op_t op);
+    bit [1:0] checked;
+    checked[0] = op.use_rf[0] && op.src1_tag != 0;
+    checked[1] = op.use_rf[1] && op.src2_tag != 0;
+    return op.perr || |(checked & op.double);
+  endfunction
+
+  function automatic bit [1:0] single_sources(op_t op);
+    bit [1:0] checked;
+    checked[0] = op.use_rf[0] && op.src1_tag != 0;
+    checked[1] = op.use_rf[1] && op.src2_tag != 0;
+    return checked & op.single;
+  endfunction
+
+  function automatic bit op_replay(op_t op);
+    return !op_mcheck(op) && |single_sources(op);
+  endfunction
+
+  function automatic xdata_t expected_data(op_t op);
+    return op_mcheck(op) ? '0 : ref_result(op);
+  endfunction
+
+  // STIMULUS
+  localparam xdata_t Edge[10] = '{
+      64'd0,
+      64'hffff_ffff_ffff_ffff,
+      64'h8000_0000_0000_0000,
+      64'h7fff_ffff_ffff_ffff,
+      64'd1,
+      64'd3,
+      64'h0000_0000_8000_0000,
+      64'h0000_0000_ffff_ffff,
+      64'hffff_ffff_8000_0000,
+      64'h0000_0000_7fff_ffff
+  };
+
+  uop_e mul_uops[$] = '{UOP_MUL, UOP_MULH, UOP_MULHSU, UOP_MULHU, UOP_MULW};
+  uop_e div_uops[$] = '{
+      UOP_DIV,
+      UOP_DIVU,
+      UOP_REM,
+      UOP_REMU,
+      UOP_DIVW,
+      UOP_DIVUW,
+      UOP_REMW,
+      UOP_REMUW
+  };
+
+  int error_rate = 1;  // errors injected in one op of this many tens
+
+  function automatic xdata_t pick_value();
+    int choice = $urandom_range(0, 4);
+    if (choice == 0) return Edge[$urandom_range(0, 9)];
+    if (choice == 1) return 64'($urandom_range(0, 40));
+    if (choice == 2) return {32'($signed($urandom)), $urandom} >> $urandom_range(0, 63);
+    return {$urandom, $urandom};
+  endfunction
+
+  function automatic op_t new_op(bit is_div, int now);
+    op_t op;
+    op = '{uop: UOP_ADD, default: 0};
+    op.valid = 1'b1;
+    op.alive = 1'b1;
+    op.is_div = is_div;
+    op.uop = is_div ? div_uops[$urandom_range(0, div_uops.size()-1)] :
+        mul_uops[$urandom_range(0, mul_uops.size()-1)];
+    op.src1_tag = ($urandom_range(0, 9) == 0) ? '0 : preg_t'($urandom_range(1, NUM_PREGS - 1));
+    op.src2_tag = ($urandom_range(0, 9) == 0) ? '0 : preg_t'($urandom_range(1, NUM_PREGS - 1));
+    op.src1 = (op.src1_tag == 0) ? '0 : pick_value();
+    op.src2 = (op.src2_tag == 0) ? '0 : pick_value();
+    op.dest_tag = ($urandom_range(0, 9) == 0) ? '0 : preg_t'($urandom_range(1, NUM_PREGS - 1));
+    op.idx = ent_idx_t'($urandom_range(0, MDU_ENTRIES - 1));
+    op.rob_idx = rob_idx_t'($urandom);
+    op.part = $urandom_range(0, 1);
+    op.br_mask = br_mask_t'($urandom) & br_mask_t'($urandom) & br_mask_t'($urandom);
+    op.shadow = shadow_t'($urandom) & shadow_t'($urandom) & shadow_t'($urandom);
+    op.sel_cycle = now;
+    op.claim_slot = -1;
+    op.bus_cycle = -1;
+    op.wb_ex_cycle = -1;
+    if ($urandom_range(0, 9) < error_rate) begin
+      op.perr = ($urandom_range(0, 2) == 0);
+      for (int src = 0; src < 2; src++) begin
+        op.use_rf[src] = 1'b1;
+        op.single[src] = $urandom_range(0, 1);
+        op.double[src] = ($urandom_range(0, 3) == 0);
+      end
+    end else begin
+      op.use_rf = 2'($urandom);
+    end
+    for (int src = 0; src < 2; src++) op.syndrome[src] = ecc_t'($urandom);
+    return op;
+  endfunction
+
+  // MODEL STATE
+  op_t flight[$];
+  int reserved[int];  // absolute R1 cycles held in the write-slot table
+  bit load_sel_hist[2][int];
+  int flush_cycle = -100;
+  op_t r2_expect;
+  bit div_pending;  // a divide selected and not yet finished or dead
+  int div_free_cycle = -1;
+  int seen[string];
+  int claim_owner;
+
+  task automatic fail(string what);
+    errors++;
+    if (errors <= 20) begin
+      $display("cycle %0d: %s", cycle, what);
+      foreach (flight[i]) begin
+        $display("   %s sel %0d alive %0b claim %0d mask %h replay %0b", flight[i].uop.name(),
+                 flight[i].sel_cycle, flight[i].alive, flight[i].claim_slot, flight[i].br_mask,
+                 op_replay(flight[i]));
+      end
+    end
+  endtask
+
+  function automatic bit killed_now(op_t op);
+    return rob_all_flush || |(op.br_mask & rcv_all_kill_mask);
+  endfunction
+
+  function automatic bit dies_now(op_t op, int now);
+    int age = now - op.sel_cycle;
+    return killed_now(op) || (age <= 2 && |(op.shadow & rpl_all_cancel));
+  endfunction
+
+  // CONTROLS
+  br_mask_t kill_next = '0;
+  bit flush_next = 1'b0;
+
+  task automatic drive_controls(int now);
+    br_mask_t kill = kill_next;
+    br_mask_t clear = '0;
+    shadow_t  cancel = '0;
+    shadow_t  confirm = '0;
+    if (phase == PH_RANDOM && $urandom_range(0, 24) == 0)
+      kill[$urandom_range(0, BR_MASK_W-1)] = 1'b1;
+    if ($urandom_range(0, 5) == 0) clear = br_mask_t'($urandom) & ~kill;
+    if ($urandom_range(0, 9) == 0) cancel[$urandom_range(0, SHADOW_W-1)] = 1'b1;
+    if ($urandom_range(0, 3) == 0) confirm = shadow_t'($urandom) & ~cancel;
+    rob_all_flush      = flush_next || (phase == PH_RANDOM && $urandom_range(0, 199) == 0);
+    rcv_all_kill_mask  = kill;
+    rcv_all_clear_mask = clear;
+    rpl_all_cancel     = cancel;
+    rpl_all_confirm    = confirm;
+    kill_next          = '0;
+    flush_next         = 1'b0;
+  endtask
+
+  task automatic quiet_controls();
+    rob_all_flush      = 1'b0;
+    rcv_all_kill_mask  = '0;
+    rcv_all_clear_mask = '0;
+    rpl_all_cancel     = '0;
+    rpl_all_confirm    = '0;
+  endtask
+
+  // SELECT AND PORT INPUTS
+  task automatic drive_ports(int now, int want_mul, int want_div);
+    op_t rr = '{uop: UOP_ADD, default: 0};
+    op_t ex = '{uop: UOP_ADD, default: 0};
+    op_t op = '{uop: UOP_ADD, default: 0};
+    bit  mul_pick = 1'b0;
+    bit  div_pick = 1'b0;
+
+    // The select follows the port conditions the way the partition does.
+    if ($urandom_range(0, 99) < want_div && port_open.div_open) div_pick = 1'b1;
+    else if ($urandom_range(0, 99) < want_mul && port_open.mul_open) mul_pick = 1'b1;
+    if (div_pick || mul_pick) begin
+      op = new_op(div_pick, now);
+      flight.push_back(op);
+    end
+
+    sel             = '0;
+    sel.valid       = op.valid;
+    sel.idx         = op.idx;
+    sel.src1_tag    = op.src1_tag;
+    sel.src2_tag    = op.src2_tag;
+    sel.dest_tag    = op.dest_tag;
+    sel.rob_idx     = op.rob_idx;
+    sel.part        = op.part;
+    sel.br_mask     = op.br_mask;
+    sel.shadow      = op.shadow;
+    sel.kind.is_mul = op.valid && !op.is_div;
+    sel.kind.is_div = op.valid && op.is_div;
+
+    foreach (flight[i]) begin
+      if (flight[i].sel_cycle == now - 1) rr = flight[i];
+      if (flight[i].sel_cycle == now - 2) ex = flight[i];
+    end
+    pld_data     = '0;
+    pld_data.uop = rr.uop;
+    pld_data.imm = $urandom;
+    pld_perr     = rr.perr;
+    for (int src = 0; src < 2; src++) begin
+      operand[src]    = (src == 0) ? ex.src1 : ex.src2;
+      use_rf[src]     = ex.use_rf[src];
+      ecc[src].single = ex.single[src];
+      ecc[src].double = ex.double[src];
+      syndrome[src]   = ex.syndrome[src];
+    end
+
+    for (int port = 0; port < 2; port++) begin
+      agu_sel[port]              = '0;
+      agu_sel[port].valid        = $urandom_range(0, 1);
+      agu_sel[port].kind.is_load = $urandom_range(0, 1);
+      load_sel_hist[port][now]   = agu_sel[port].valid && agu_sel[port].kind.is_load;
+    end
+  endtask
+
+  // CHECKS
+  task automatic check_outputs(int now);
+    bit       bus_expected = 1'b0;
+    bit       wb_ex_expected = 1'b0;
+    bit       cmp_expected = 1'b0;
+    ent_idx_t release_idx = '0;
+    bit       revert_expected = 1'b0;
+    bit       err_expected = 1'b0;
+    bit       div_open_expected;
+    claim_owner = -1;
+
+    // Write-slot table against its own model
+    for (int ofs = 0; ofs < WBS_SLOTS; ofs++) begin
+      if (slot_busy[ofs] !== reserved.exists(now + ofs)) begin
+        fail($sformatf("slot table bit %0d is %0b", ofs, slot_busy[ofs]));
+        break;
+      end
+    end
+    if (port_open.mul_open !== !reserved.exists(now + MUL_SLOT_OFS)) fail("mul_open");
+    for (int port = 0; port < 2; port++) begin
+      bit load_a1 = load_sel_hist[port].exists(
+          now - 3
+      ) && load_sel_hist[port][now-3] && flush_cycle < now - 3;
+      if (fill_open[port] !== !load_a1) fail($sformatf("fill open %0d", port));
+    end
+
+    foreach (flight[i]) begin
+      op_t op = flight[i];
+      int  age = now - op.sel_cycle;
+      if (!op.alive) continue;
+      if (age == 1) begin
+        if (pld_idx !== op.idx) fail("payload index");
+        if (!rd_req[0].valid || rd_req[0].tag !== op.src1_tag || !rd_req[1].valid ||
+            rd_req[1].tag !== op.src2_tag)
+          fail("register read request");
+      end
+      if (age == 3) begin
+        if (op_mcheck(op) || op_replay(op)) begin
+          err_kind_e kind = op.perr ? ERR_PARITY : (op_mcheck(
+              op
+          ) ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
+          bit [1:0] checked = {op.use_rf[1] && op.src2_tag != 0, op.use_rf[0] && op.src1_tag != 0};
+          bit err_src = op_mcheck(
+              op
+          ) ? !(checked[0] && op.double[0]) : !(checked[0] && op.single[0]);
+          err_expected = 1'b1;
+          if (!err.valid || err.kind !== kind || err.idx !== op.idx || err.rob_idx !== op.rob_idx ||
+              err.part !== part_idx_t'(PART_MDU))
+            fail($sformatf("error event of %s", op.uop.name()));
+          else if (!op.perr && (err.tag !== (err_src ? op.src2_tag : op.src1_tag) ||
+                                err.syndrome !== op.syndrome[err_src]))
+            fail("error event register");
+          seen[kind.name()]++;
+        end
+        if (op_replay(op) && !killed_now(op)) begin
+          bit [1:0] hold = single_sources(op);
+          revert_expected = 1'b1;
+          hold = hold[0] ? 2'b01 : 2'b10;
+          if (!revert_ch[0].valid || revert_ch[0].idx !== op.idx || revert_ch[0].hold !== hold)
+            fail("revert");
+          seen[op.is_div?"divide replay" : "multiply replay"]++;
+        end
+      end
+      if (op.is_div || op_replay(op)) continue;
+      if (age == 4 && op.dest_tag != 0) begin
+        bus_expected = 1'b1;
+        if (!bus.valid || bus.tag !== op.dest_tag || bus.shadow !== '0) fail("multiply broadcast");
+      end
+      if (age == 5 && !killed_now(op) && op.dest_tag != 0) begin
+        wb_ex_expected = 1'b1;
+        if (!wb_ex.valid || wb_ex.tag !== op.dest_tag) fail("multiply wb_ex");
+      end
+      if (age == MulR1 && !killed_now(op)) begin
+        cmp_expected = 1'b1;
+        release_idx  = op.idx;
+        if (!cmp.valid || cmp.rob_idx !== op.rob_idx || cmp.dest_tag !== op.dest_tag ||
+            cmp.part !== op.part || cmp.mcheck !== op_mcheck(
+                op
+            ))
+          fail($sformatf("multiply completion of %s", op.uop.name()));
+        else if (cmp.data !== expected_data(op))
+          fail($sformatf(
+               "%s %h %h: got %h, expected %h",
+               op.uop.name(),
+               op.src1,
+               op.src2,
+               cmp.data,
+               expected_data(
+                   op
+               )
+               ));
+        else seen[op.uop.name()]++;
+      end
+    end
+
+    // Divides in flight: claim, broadcast, wb_ex and R1 follow the claimed slot.
+    foreach (flight[i]) begin
+      op_t div_op = flight[i];
+      int  age = now - div_op.sel_cycle;
+      int  div_slot = div_op.claim_slot;
+      if (!div_op.is_div || !div_op.alive || op_replay(div_op) || age < 2) continue;
+      if (div_slot >= 0 && now == div_slot - 2 && div_op.dest_tag != 0) begin
+        bus_expected = 1'b1;
+        if (!bus.valid || bus.tag !== div_op.dest_tag) fail("divide broadcast");
+      end
+      if (div_slot >= 0 && now == div_slot - 1 && div_op.dest_tag != 0 && !killed_now(div_op)) begin
+        wb_ex_expected = 1'b1;
+        if (!wb_ex.valid || wb_ex.tag !== div_op.dest_tag) fail("divide wb_ex");
+      end
+      if (div_slot >= 0 && now == div_slot && !killed_now(div_op)) begin
+        cmp_expected = 1'b1;
+        release_idx  = div_op.idx;
+        if (!cmp.valid || cmp.rob_idx !== div_op.rob_idx || cmp.dest_tag !== div_op.dest_tag ||
+            cmp.mcheck !== op_mcheck(
+                div_op
+            ))
+          fail($sformatf("divide completion of %s", div_op.uop.name()));
+        else if (cmp.data !== expected_data(div_op))
+          fail($sformatf(
+               "%s %h %h: got %h, expected %h",
+               div_op.uop.name(),
+               div_op.src1,
+               div_op.src2,
+               cmp.data,
+               expected_data(
+                   div_op
+               )
+               ));
+        else seen[div_op.uop.name()]++;
+        if (div_slot < div_op.sel_cycle + MulR1) fail("divide completed before S+6");
+      end
+      if (div_slot < 0) begin
+        if (age > DivLimit) fail("divide never claimed a slot");
+        if (div_claim.valid) begin
+          int slot = now + div_claim.offset;
+          claim_owner = i;
+          if (age < 3) fail("claim before S+3");
+          if (div_claim.offset < 3 || div_claim.offset == MUL_SLOT_OFS) fail("claim offset");
+          if (reserved.exists(slot)) fail("claim of a busy slot");
+          for (int ofs = 3; ofs < div_claim.offset; ofs++) begin
+            if (reserved.exists(now + ofs)) seen["divide past a reserved slot"]++;
+          end
+          if (phase == PH_MUL_STREAM) seen["divide claim under a multiply stream"]++;
+        end
+      end
+    end
+    if (div_claim.valid && claim_owner < 0) fail("claim without a divide");
+
+    if (bus.valid !== bus_expected) fail("broadcast valid");
+    if (wb_ex.valid !== wb_ex_expected) fail("wb_ex valid");
+    if (cmp.valid !== cmp_expected) fail("completion valid");
+    if (release_ch[0].valid !== cmp_expected || (cmp_expected && release_ch[0].idx !== release_idx))
+      fail("release valid");
+    if (wb_r1.valid !== (cmp_expected && cmp.dest_tag != 0) ||
+        (wb_r1.valid && (wb_r1.tag !== cmp.dest_tag || wb_r1.data !== cmp.data)))
+      fail("wb_r1");
+    if (wb_r2.valid !== r2_expect.valid ||
+        (wb_r2.valid && (wb_r2.tag !== r2_expect.dest_tag || wb_r2.data !== expected_data(
+            r2_expect
+        ))))
+      fail("wb_r2");
+    if (revert_ch[0].valid !== revert_expected) fail("revert valid");
+    if (err.valid !== err_expected) fail("error event valid");
+    if (release_ch[1].valid || revert_ch[1].valid) fail("channel 1");
+    if (port_open.any_open || port_open.load_open) fail("port conditions");
+
+    div_open_expected = !div_pending;
+    if (port_open.div_open !== div_open_expected) fail("div_open");
+  endtask
+
+  // MODEL ADVANCE
+  task automatic advance(int now);
+    op_t kept[$];
+    r2_expect = '{uop: UOP_ADD, default: 0};
+    if (div_claim.valid) begin
+      reserved[now+div_claim.offset] = 1;
+      if (claim_owner >= 0) flight[claim_owner].claim_slot = now + div_claim.offset;
+    end
+    if (sel.valid && sel.kind.is_mul) reserved[now+MUL_SLOT_OFS] = 1;
+    if (rob_all_flush) begin
+      reserved.delete();
+      flush_cycle = now;
+    end
+    foreach (flight[i]) begin
+      op_t op = flight[i];
+      int  age = now - op.sel_cycle;
+      bit  finished;
+      if (!op.alive) continue;
+      if (op.is_div) finished = op_replay(op) ? age == 3 : (op.claim_slot == now);
+      else finished = op_replay(op) ? age == 3 : age == MulR1;
+      if (op.is_div && op_replay(op) && age == 2) div_pending = 1'b0;
+      if (dies_now(op, now)) begin
+        op.alive = 1'b0;
+        if (op.is_div) seen[age>3?"divide killed in flight" : "divide squashed early"]++;
+        if (op.is_div) div_pending = 1'b0;
+        continue;
+      end
+      if (finished) begin
+        if (!op_replay(op) && op.dest_tag != 0) r2_expect = op;
+        if (op.is_div) div_pending = 1'b0;
+        continue;
+      end
+      if (op.is_div && age == 0) div_pending = 1'b1;
+      // The divider is free again once its result moves to R1.
+      if (op.is_div && op.claim_slot == now + 1) div_pending = 1'b0;
+      op.br_mask &= ~rcv_all_clear_mask;
+      op.shadow &= ~rpl_all_confirm;
+      kept.push_back(op);
+    end
+    flight = kept;
+  endtask
+
+  string required_cases[$] = '{
+      "divide killed in flight",
+      "divide past a reserved slot",
+      "divide claim under a multiply stream",
+      "divide replay",
+      "multiply replay",
+      "ERR_ECC_SINGLE",
+      "ERR_ECC_DOUBLE",
+      "ERR_PARITY",
+      "reset"
+  };
+
+  // WATCHDOG
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("RN_TEST FAIL mdu watchdog expired after %0d cycles", WatchdogCycles);
+    $fatal(1, "watchdog");
+  end
+
+  task automatic run_cycle(int want_mul, int want_div);
+    @(posedge clk);
+    #1;
+    drive_controls(cycle);
+    drive_ports(cycle, want_mul, want_div);
+    @(negedge clk);
+    check_outputs(cycle);
+    advance(cycle);
+    cycle++;
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    quiet_controls();
+    sel = '0;
+    agu_sel = '0;
+    flight.delete();
+    reserved.delete();
+    load_sel_hist[0].delete();
+    load_sel_hist[1].delete();
+    r2_expect   = '{uop: UOP_ADD, default: 0};
+    div_pending = 1'b0;
+    #1;
+    if (cmp.valid || wb_r1.valid || wb_r2.valid || bus.valid || wb_ex.valid || err.valid ||
+        revert_ch[0].valid || div_claim.valid || slot_busy != '0)
+      fail("output valid during reset");
+    repeat (2) @(posedge clk);
+    #1 rst_n = 1'b1;
+  endtask
+
+  // One divide while the multiplier takes every cycle it can
+  task automatic divide_under_multiplies();
+    while (!port_open.div_open) run_cycle(0, 0);
+    run_cycle(0, 100);
+    for (int step = 0; step < DivLimit + 10; step++) run_cycle(100, 0);
+  endtask
+
+  // MAIN
+  initial begin
+    r2_expect = '{uop: UOP_ADD, default: 0};
+    quiet_controls();
+    sel = '0;
+    agu_sel = '0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Random mix
+    phase = PH_RANDOM;
+    for (int step = 0; step < RandomCycles; step++) begin
+      if (step == RandomCycles / 2) begin
+        reset_all();
+        run_cycle(100, 0);
+        seen["reset"]++;
+      end
+      run_cycle(50, 20);
+    end
+
+    // Multiply every cycle with a divide in flight
+    phase = PH_MUL_STREAM;
+    error_rate = 0;
+    repeat (60) divide_under_multiplies();
+
+    // Kill and flush of a divide in flight
+    for (int trial = 0; trial < 40; trial++) begin
+      automatic int delay = $urandom_range(2, 30);
+      phase = (trial % 2 == 0) ? PH_DIV_KILL : PH_DIV_FLUSH;
+      while (!port_open.div_open) run_cycle(0, 0);
+      run_cycle(0, 100);
+      repeat (delay) run_cycle(30, 0);
+      foreach (flight[i]) begin
+        if (flight[i].is_div && flight[i].alive) begin
+          if (phase == PH_DIV_KILL && flight[i].br_mask != 0) begin
+            for (int bit_index = 0; bit_index < BR_MASK_W; bit_index++) begin
+              if (flight[i].br_mask[bit_index]) begin
+                kill_next = '0;
+                kill_next[bit_index] = 1'b1;
+              end
+            end
+          end else if (phase == PH_DIV_FLUSH) begin
+            flush_next = 1'b1;
+          end
+        end
+      end
+      repeat (DivLimit) run_cycle(30, 0);
+    end
+
+    foreach (mul_uops[i])
+    if (!seen.exists(mul_uops[i].name())) fail({"never completed: ", mul_uops[i].name()});
+    foreach (div_uops[i])
+    if (!seen.exists(div_uops[i].name())) fail({"never completed: ", div_uops[i].name()});
+    foreach (required_cases[i]) begin
+      if (!seen.exists(required_cases[i])) fail({"case not reached: ", required_cases[i]});
+    end
+    foreach (seen[name]) $display("  %s: %0d", name, seen[name]);
+
+    if (errors == 0) $display("RN_TEST PASS mdu");
+    else $display("RN_TEST FAIL mdu %0d mismatches", errors);
+    if (errors != 0) $error("mdu unit test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,374 @@
+// Integer ALU port from RR to R2, with branch resolution on ALU0 and ALU1.
+module rn_alu
+  import rn_pkg::*;
+#(
+    parameter int   ALU_ID     = 0,
+    parameter logic HAS_BRANCH = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic     rob_all_flush,
+    input br_mask_t rcv_all_kill_mask,
+    input br_mask_t rcv_all_clear_mask,
+    input shadow_t  rpl_all_cancel,
+    input shadow_t  rpl_all_confirm,
+
+    input  sel_t     prt_alu_sel,
+    output ent_idx_t alu_pld_rd_idx,
+    input  payload_t pld_alu_rd_data,
+    input  logic     pld_alu_rd_perr,
+
+    output rd_req_t   [1:0] alu_prf_rd_req,
+    input  xdata_t    [1:0] byp_alu_operand,
+    input  logic      [1:0] byp_alu_use_rf,
+    input  ecc_flag_t [1:0] prf_alu_ecc,
+    input  ecc_t      [1:0] prf_alu_syndrome,
+
+    output pc_req_t    alu_fe_pc_req,
+    input  pc_rsp_t    fe_alu_pc_rsp,
+    output br_result_t alu_rcv_result,
+
+    output tag_valid_t alu_all_wb_ex,
+    output wb_t        alu_all_wb_r1,
+    output wb_t        alu_all_wb_r2,
+    output cmp_t       alu_rob_cmp,
+
+    output port_open_t         alu_prt_open,
+    output ent_release_t [1:0] alu_prt_release,
+    output ent_revert_t  [1:0] alu_prt_revert,
+    output err_event_t         alu_all_err
+);
+
+  // STAGE RECORDS
+  typedef struct packed {
+    ent_idx_t idx;
+    preg_t    src1_tag;
+    preg_t    src2_tag;
+    preg_t    dest_tag;
+    rob_idx_t rob_idx;
+    logic     part;
+    br_mask_t br_mask;
+    shadow_t  shadow;
+  } rr_rec_t;
+
+  typedef struct packed {
+    ent_idx_t idx;
+    preg_t    src1_tag;
+    preg_t    src2_tag;
+    preg_t    dest_tag;
+    rob_idx_t rob_idx;
+    logic     part;
+    br_mask_t br_mask;
+    shadow_t  shadow;
+    payload_t payload;
+    logic     perr;
+    pc_rsp_t  pc;
+  } ex_rec_t;
+
+  typedef struct packed {
+    ent_idx_t   idx;
+    preg_t      dest_tag;
+    rob_idx_t   rob_idx;
+    logic       part;
+    br_mask_t   br_mask;
+    shadow_t    shadow;
+    logic       replay;    // single-bit operand error, reverted instead of completed
+    logic [1:0] hold;
+    logic       mcheck;
+    xdata_t     result;
+  } r1_rec_t;
+
+  localparam part_idx_t PortIdx = part_idx_t'(ALU_ID);
+
+  logic             rr_valid_q;
+  rr_rec_t          rr_q;
+  logic             rr_load;
+  logic             rr_squash;
+
+  logic             ex_valid_q;
+  ex_rec_t          ex_q;
+  logic             ex_load;
+  logic             ex_squash;
+  logic             ex_live;
+
+  logic       [1:0] ex_src_rf;
+  logic       [1:0] ex_src_single;
+  logic       [1:0] ex_src_double;
+  logic             ex_mcheck;
+  logic             ex_replay;
+  logic             ex_err_src;  // source named by the error event
+  logic       [1:0] ex_hold;
+  xdata_t           ex_imm;
+  xdata_t           ex_src2;
+  xdata_t           ex_alu_result;
+
+  logic             r1_valid_q;
+  r1_rec_t          r1_q;
+  logic             r1_load;
+  logic             r1_squash;
+  logic             r1_complete;
+  logic             r1_revert;
+
+  logic             r2_valid_q;
+  preg_t            r2_tag_q;
+  xdata_t           r2_data_q;
+  err_event_t       err_d;
+  logic             err_valid_q;
+  err_event_t       err_data_q;
+
+  // SELECT INTO RR
+  assign rr_load = prt_alu_sel.valid && !rob_all_flush && !br_killed(
+      prt_alu_sel.br_mask, rcv_all_kill_mask
+  ) && !shadow_hit(
+      prt_alu_sel.shadow, rpl_all_cancel
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rr_valid_q <= 1'b0;
+    else rr_valid_q <= rr_load;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rr_load) begin
+      rr_q.idx      <= prt_alu_sel.idx;
+      rr_q.src1_tag <= prt_alu_sel.src1_tag;
+      rr_q.src2_tag <= prt_alu_sel.src2_tag;
+      rr_q.dest_tag <= prt_alu_sel.dest_tag;
+      rr_q.rob_idx  <= prt_alu_sel.rob_idx;
+      rr_q.part     <= prt_alu_sel.part;
+      rr_q.br_mask  <= br_cleared(prt_alu_sel.br_mask, rcv_all_clear_mask);
+      rr_q.shadow   <= shadow_confirmed(prt_alu_sel.shadow, rpl_all_confirm);
+    end
+  end
+
+  // PC READ
+  assign alu_fe_pc_req.valid = HAS_BRANCH && prt_alu_sel.valid && prt_alu_sel.kind.is_pc;
+  assign alu_fe_pc_req.rob_idx = prt_alu_sel.rob_idx;
+
+  // RR READS
+  assign alu_pld_rd_idx = rr_q.idx;
+  assign alu_prf_rd_req[0].valid = rr_valid_q;
+  assign alu_prf_rd_req[0].tag = rr_q.src1_tag;
+  assign alu_prf_rd_req[1].valid = rr_valid_q;
+  assign alu_prf_rd_req[1].tag = rr_q.src2_tag;
+
+  assign rr_squash = rob_all_flush || br_killed(
+      rr_q.br_mask, rcv_all_kill_mask
+  ) || shadow_hit(
+      rr_q.shadow, rpl_all_cancel
+  );
+  assign ex_load = rr_valid_q && !rr_squash;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ex_valid_q <= 1'b0;
+    else ex_valid_q <= ex_load;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ex_load) begin
+      ex_q.idx      <= rr_q.idx;
+      ex_q.src1_tag <= rr_q.src1_tag;
+      ex_q.src2_tag <= rr_q.src2_tag;
+      ex_q.dest_tag <= rr_q.dest_tag;
+      ex_q.rob_idx  <= rr_q.rob_idx;
+      ex_q.part     <= rr_q.part;
+      ex_q.br_mask  <= br_cleared(rr_q.br_mask, rcv_all_clear_mask);
+      ex_q.shadow   <= shadow_confirmed(rr_q.shadow, rpl_all_confirm);
+      ex_q.payload  <= pld_alu_rd_data;
+      ex_q.perr     <= pld_alu_rd_perr;
+      ex_q.pc       <= HAS_BRANCH ? fe_alu_pc_rsp : '0;
+    end
+  end
+
+  // EXECUTE
+  assign ex_squash = rob_all_flush || br_killed(
+      ex_q.br_mask, rcv_all_kill_mask
+  ) || shadow_hit(
+      ex_q.shadow, rpl_all_cancel
+  );
+  assign ex_live = ex_valid_q && !ex_squash;
+
+  assign ex_imm = XLEN'($signed(ex_q.payload.imm));
+  assign ex_src2 = ex_q.payload.use_imm ? ex_imm : byp_alu_operand[1];
+
+  rn_alu_exec u_exec (
+      .uop_ex   (ex_q.payload.uop),
+      .src1_ex  (byp_alu_operand[0]),
+      .src2_ex  (ex_src2),
+      .pc_ex    (ex_q.pc.pc),
+      .imm_ex   (ex_imm),
+      .result_ex(ex_alu_result)
+  );
+
+  // OPERAND CHECK
+  // Only a register-file operand with a real tag is checked. When both
+  // sources carry a single-bit error the event names source 1 and only
+  // that source is held, so source 2 is found again on the reissue.
+  assign ex_src_rf[0]        = byp_alu_use_rf[0] && (ex_q.src1_tag != '0);
+  assign ex_src_rf[1]        = byp_alu_use_rf[1] && (ex_q.src2_tag != '0) && !ex_q.payload.use_imm;
+  assign ex_src_single       = ex_src_rf & {prf_alu_ecc[1].single, prf_alu_ecc[0].single};
+  assign ex_src_double       = ex_src_rf & {prf_alu_ecc[1].double, prf_alu_ecc[0].double};
+  assign ex_mcheck           = ex_q.perr || (|ex_src_double);
+  assign ex_replay           = !ex_mcheck && (|ex_src_single);
+  assign ex_err_src          = ex_mcheck ? !ex_src_double[0] : !ex_src_single[0];
+  assign ex_hold             = ex_replay ? (ex_src_single[0] ? 2'b01 : 2'b10) : 2'b00;
+
+  // EARLY TAG FOR THE BYPASS
+  assign alu_all_wb_ex.valid = ex_live && (ex_q.dest_tag != '0);
+  assign alu_all_wb_ex.tag   = ex_q.dest_tag;
+
+  // EX INTO R1
+  assign r1_load             = ex_live;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r1_valid_q <= 1'b0;
+    else r1_valid_q <= r1_load;
+  end
+
+  always_ff @(posedge clk) begin
+    if (r1_load) begin
+      r1_q.idx      <= ex_q.idx;
+      r1_q.dest_tag <= ex_q.dest_tag;
+      r1_q.rob_idx  <= ex_q.rob_idx;
+      r1_q.part     <= ex_q.part;
+      r1_q.br_mask  <= br_cleared(ex_q.br_mask, rcv_all_clear_mask);
+      r1_q.shadow   <= shadow_confirmed(ex_q.shadow, rpl_all_confirm);
+      r1_q.replay   <= ex_replay;
+      r1_q.hold     <= ex_hold;
+      r1_q.mcheck   <= ex_mcheck;
+      r1_q.result   <= ex_mcheck ? '0 : ex_alu_result;
+    end
+  end
+
+  // BRANCH OUTCOME
+  if (HAS_BRANCH) begin : g_branch
+    logic       taken_ex;
+    xdata_t     next_pc_ex;
+    logic       mispredict_ex;
+    br_result_t result_d;
+    logic       result_valid_q;
+    br_result_t result_q;
+
+    rn_branch_unit u_branch (
+        .uop_ex         (ex_q.payload.uop),
+        .src1_ex        (byp_alu_operand[0]),
+        .src2_ex        (ex_src2),
+        .pc_ex          (ex_q.pc.pc),
+        .imm_ex         (ex_imm),
+        .pred_next_pc_ex(ex_q.pc.pred_next_pc),
+        .taken_ex       (taken_ex),
+        .next_pc_ex     (next_pc_ex),
+        .mispredict_ex  (mispredict_ex)
+    );
+
+    always_comb begin
+      result_d            = '0;
+      result_d.valid      = ex_live && ex_q.payload.br_owner && !ex_mcheck && !ex_replay;
+      result_d.rob_idx    = ex_q.rob_idx;
+      result_d.br_tag     = ex_q.payload.br_tag;
+      result_d.br_mask    = br_cleared(ex_q.br_mask, rcv_all_clear_mask);
+      result_d.shadow     = shadow_confirmed(ex_q.shadow, rpl_all_confirm);
+      result_d.mispredict = mispredict_ex;
+      result_d.taken      = taken_ex;
+      result_d.next_pc    = next_pc_ex;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) result_valid_q <= 1'b0;
+      else result_valid_q <= result_d.valid;
+    end
+
+    always_ff @(posedge clk) begin
+      if (result_d.valid) result_q <= result_d;
+    end
+
+    always_comb begin
+      alu_rcv_result       = result_q;
+      alu_rcv_result.valid = result_valid_q;
+    end
+  end else begin : g_no_branch
+    assign alu_rcv_result = '0;
+  end
+
+  // ERROR EVENT
+  always_comb begin
+    err_d          = '0;
+    err_d.valid    = ex_live && (ex_mcheck || ex_replay);
+    err_d.kind     = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
+    err_d.part     = PortIdx;
+    err_d.idx      = ex_q.idx;
+    err_d.rob_idx  = ex_q.rob_idx;
+    err_d.tag      = ex_q.perr ? '0 : (ex_err_src ? ex_q.src2_tag : ex_q.src1_tag);
+    err_d.syndrome = ex_q.perr ? '0 : prf_alu_syndrome[ex_err_src];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) err_valid_q <= 1'b0;
+    else err_valid_q <= err_d.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (err_d.valid) err_data_q <= err_d;
+  end
+
+  always_comb begin
+    alu_all_err       = err_data_q;
+    alu_all_err.valid = err_valid_q;
+  end
+
+  // R1 WRITE, COMPLETION AND RELEASE
+  assign r1_squash = rob_all_flush || br_killed(
+      r1_q.br_mask, rcv_all_kill_mask
+  ) || shadow_hit(
+      r1_q.shadow, rpl_all_cancel
+  );
+  assign r1_complete = r1_valid_q && !r1_squash && !r1_q.replay;
+
+  // The replayed op sees the cancel of its own epoch in this cycle, so the
+  // revert is gated only by kill and flush.
+  assign r1_revert = r1_valid_q && r1_q.replay && !rob_all_flush && !br_killed(
+      r1_q.br_mask, rcv_all_kill_mask
+  );
+
+  assign alu_all_wb_r1.valid = r1_complete && (r1_q.dest_tag != '0);
+  assign alu_all_wb_r1.tag = r1_q.dest_tag;
+  assign alu_all_wb_r1.data = r1_q.result;
+
+  assign alu_rob_cmp.valid = r1_complete;
+  assign alu_rob_cmp.rob_idx = r1_q.rob_idx;
+  assign alu_rob_cmp.part = r1_q.part;
+  assign alu_rob_cmp.mcheck = r1_q.mcheck;
+  assign alu_rob_cmp.dest_tag = r1_q.dest_tag;
+  assign alu_rob_cmp.data = r1_q.result;
+
+  assign alu_prt_release[0].valid = r1_complete;
+  assign alu_prt_release[0].idx = r1_q.idx;
+  assign alu_prt_release[1] = '0;
+
+  assign alu_prt_revert[0].valid = r1_revert;
+  assign alu_prt_revert[0].idx = r1_q.idx;
+  assign alu_prt_revert[0].hold = r1_q.hold;
+  assign alu_prt_revert[1] = '0;
+
+  // R2 BYPASS STAGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r2_valid_q <= 1'b0;
+    else r2_valid_q <= alu_all_wb_r1.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (alu_all_wb_r1.valid) begin
+      r2_tag_q  <= alu_all_wb_r1.tag;
+      r2_data_q <= alu_all_wb_r1.data;
+    end
+  end
+
+  assign alu_all_wb_r2.valid = r2_valid_q;
+  assign alu_all_wb_r2.tag = r2_tag_q;
+  assign alu_all_wb_r2.data = r2_data_q;
+
+  // PORT CONDITIONS
+  assign alu_prt_open = '{mul_open: 1'b0, div_open: 1'b0, load_open: 1'b0, any_open: 1'b1};
+
+endmodule

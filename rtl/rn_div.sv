@@ -1,0 +1,311 @@
+// Radix-4 early-out divider with write-slot claim, one divide at a time.
+module rn_div
+  import rn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic     rob_all_flush,
+    input br_mask_t rcv_all_kill_mask,
+    input br_mask_t rcv_all_clear_mask,
+
+    input logic     mdu_div_start_ex,
+    input uop_e     mdu_div_uop_ex,
+    input xdata_t   mdu_div_src1_ex,
+    input xdata_t   mdu_div_src2_ex,
+    input preg_t    mdu_div_dest_tag_ex,
+    input rob_idx_t mdu_div_rob_idx_ex,
+    input ent_idx_t mdu_div_idx_ex,
+    input logic     mdu_div_part_ex,
+    input br_mask_t mdu_div_br_mask_ex,
+    input logic     mdu_div_mcheck_ex,
+
+    input  logic        [WBS_SLOTS-1:0] wbs_div_slot_busy,
+    output slot_claim_t                 div_wbs_claim,
+
+    output logic     div_mdu_busy,
+    output logic     div_mdu_launch,
+    output logic     div_mdu_last,
+    output preg_t    div_mdu_dest_tag,
+    output rob_idx_t div_mdu_rob_idx,
+    output ent_idx_t div_mdu_idx,
+    output logic     div_mdu_part,
+    output br_mask_t div_mdu_br_mask,
+    output logic     div_mdu_mcheck,
+    output xdata_t   div_mdu_result
+);
+
+  localparam int WordW = 32;
+  localparam int DigitCount = XLEN / 2;
+  localparam int DigitCountW = $clog2(DigitCount + 1);
+  localparam int RemW = XLEN + 2;  // partial remainder shifted by one digit
+  localparam int ReadyW = $clog2(DigitCount + 4);
+  localparam int MinClaimOfs = 3;
+  localparam int MaxNearOfs = 5;
+  localparam int FarClaimOfs = 7;
+
+  typedef enum logic [2:0] {
+    DIV_IDLE,
+    DIV_PREP,
+    DIV_ITER,
+    DIV_FIX,
+    DIV_HOLD
+  } div_state_e;
+
+  typedef struct packed {
+    preg_t    dest_tag;
+    rob_idx_t rob_idx;
+    ent_idx_t idx;
+    logic     part;
+    logic     mcheck;
+    logic     is_rem;
+    logic     is_word;
+    logic     quotient_neg;
+    logic     remainder_neg;
+  } div_info_t;
+
+  div_state_e                   state_q;
+  div_state_e                   state_d;
+  div_info_t                    info_q;
+  br_mask_t                     br_mask_q;
+  logic                         dead;
+
+  logic                         is_word_ex;
+  logic                         is_signed_ex;
+  xdata_t                       dividend_ex;
+  xdata_t                       divisor_ex;
+  logic                         dividend_neg_ex;
+  logic                         divisor_neg_ex;
+
+  xdata_t                       shift_q;  // dividend bits, quotient digits enter at the bottom
+  xdata_t                       divisor_q;
+  logic       [       RemW-1:0] divisor3_q;
+  xdata_t                       remainder_q;
+  logic       [DigitCountW-1:0] count_q;
+  xdata_t                       result_q;
+
+  logic       [DigitCountW-1:0] lead_digits;
+  logic       [DigitCountW-1:0] digits_prep;
+  xdata_t                       shift_prep;
+  logic       [       RemW-1:0] partial;
+  logic       [         RemW:0] less_one;
+  logic       [         RemW:0] less_two;
+  logic       [         RemW:0] less_three;
+  logic       [            1:0] digit;
+  xdata_t                       remainder_next;
+  xdata_t                       quotient_fixed;
+  xdata_t                       remainder_fixed;
+  xdata_t                       result_fix;
+
+  logic                         claimed_q;
+  logic       [  WBS_OFS_W-1:0] slot_in_q;  // cycles from now to the claimed R1 slot
+  logic       [     ReadyW-1:0] ready_in_q;  // cycles from now to the earliest usable slot
+  logic       [     ReadyW-1:0] ready_in;
+  logic       [     ReadyW-1:0] want_ofs;
+  logic                         claim_ok;
+  logic       [  WBS_OFS_W-1:0] claim_ofs;
+
+  // OPERANDS IN EX
+  assign is_word_ex   = mdu_div_uop_ex inside {UOP_DIVW, UOP_DIVUW, UOP_REMW, UOP_REMUW};
+  assign is_signed_ex = mdu_div_uop_ex inside {UOP_DIV, UOP_REM, UOP_DIVW, UOP_REMW};
+
+  always_comb begin
+    dividend_ex = mdu_div_src1_ex;
+    divisor_ex  = mdu_div_src2_ex;
+    if (is_word_ex) begin
+      dividend_ex = {
+        {(XLEN - WordW) {is_signed_ex && mdu_div_src1_ex[WordW-1]}}, mdu_div_src1_ex[WordW-1:0]
+      };
+      divisor_ex = {
+        {(XLEN - WordW) {is_signed_ex && mdu_div_src2_ex[WordW-1]}}, mdu_div_src2_ex[WordW-1:0]
+      };
+    end
+  end
+
+  assign dividend_neg_ex = is_signed_ex && dividend_ex[XLEN-1];
+  assign divisor_neg_ex = is_signed_ex && divisor_ex[XLEN-1];
+
+  // KILL AND FLUSH
+  assign dead = rob_all_flush || br_killed(br_mask_q, rcv_all_kill_mask);
+
+  // STATE
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      DIV_IDLE: if (mdu_div_start_ex) state_d = DIV_PREP;
+      DIV_PREP: state_d = (digits_prep == '0) ? DIV_FIX : DIV_ITER;
+      DIV_ITER: if (count_q == DigitCountW'(1)) state_d = DIV_FIX;
+      DIV_FIX:  state_d = DIV_HOLD;
+      DIV_HOLD: ;
+      default:  state_d = DIV_IDLE;
+    endcase
+    if (state_q != DIV_IDLE && (dead || div_mdu_last)) state_d = DIV_IDLE;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) state_q <= DIV_IDLE;
+    else state_q <= state_d;
+  end
+
+  // OP RECORD
+  always_ff @(posedge clk) begin
+    if (mdu_div_start_ex && state_q == DIV_IDLE) begin
+      info_q.dest_tag      <= mdu_div_dest_tag_ex;
+      info_q.rob_idx       <= mdu_div_rob_idx_ex;
+      info_q.idx           <= mdu_div_idx_ex;
+      info_q.part          <= mdu_div_part_ex;
+      info_q.mcheck        <= mdu_div_mcheck_ex;
+      info_q.is_rem        <= mdu_div_uop_ex inside {UOP_REM, UOP_REMU, UOP_REMW, UOP_REMUW};
+      info_q.is_word       <= is_word_ex;
+      info_q.quotient_neg  <= dividend_neg_ex ^ divisor_neg_ex;
+      info_q.remainder_neg <= dividend_neg_ex;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mdu_div_start_ex && state_q == DIV_IDLE) begin
+      br_mask_q <= br_cleared(mdu_div_br_mask_ex, rcv_all_clear_mask);
+    end else if (state_q != DIV_IDLE) begin
+      br_mask_q <= br_cleared(br_mask_q, rcv_all_clear_mask);
+    end
+  end
+
+  // PREP: LEADING ZERO DIGITS, THREE TIMES THE DIVISOR
+  always_comb begin
+    lead_digits = DigitCountW'(DigitCount);
+    for (int pair = 0; pair < DigitCount; pair++) begin
+      if (shift_q[2*pair+:2] != 2'b00) lead_digits = DigitCountW'(DigitCount - 1 - pair);
+    end
+  end
+
+  assign digits_prep = DigitCountW'(DigitCount) - lead_digits;
+  assign shift_prep  = shift_q << {lead_digits, 1'b0};
+
+  // ITERATION: ONE RADIX-4 DIGIT
+  assign partial    = {remainder_q, shift_q[XLEN-1-:2]};
+  assign less_one   = {1'b0, partial} - {3'b000, divisor_q};
+  assign less_two   = {1'b0, partial} - {2'b00, divisor_q, 1'b0};
+  assign less_three = {1'b0, partial} - {1'b0, divisor3_q};
+
+  always_comb begin
+    if (!less_three[RemW]) begin
+      digit          = 2'd3;
+      remainder_next = less_three[XLEN-1:0];
+    end else if (!less_two[RemW]) begin
+      digit          = 2'd2;
+      remainder_next = less_two[XLEN-1:0];
+    end else if (!less_one[RemW]) begin
+      digit          = 2'd1;
+      remainder_next = less_one[XLEN-1:0];
+    end else begin
+      digit          = 2'd0;
+      remainder_next = partial[XLEN-1:0];
+    end
+  end
+
+  // FIX: SIGNS, DIVIDE BY ZERO, WORD RESULTS
+  // Overflow needs no case of its own: the magnitudes give a quotient of
+  // 2^63 (2^31 for W forms), which reads back as the dividend.
+  always_comb begin
+    quotient_fixed  = info_q.quotient_neg ? -shift_q : shift_q;
+    remainder_fixed = info_q.remainder_neg ? -remainder_q : remainder_q;
+    if (divisor_q == '0) quotient_fixed = '1;
+    result_fix = info_q.is_rem ? remainder_fixed : quotient_fixed;
+    if (info_q.is_word)
+      result_fix = {{(XLEN - WordW) {result_fix[WordW-1]}}, result_fix[WordW-1:0]};
+    if (info_q.mcheck) result_fix = '0;
+  end
+
+  // DATAPATH REGISTERS
+  always_ff @(posedge clk) begin
+    unique case (state_q)
+      DIV_IDLE: begin
+        if (mdu_div_start_ex) begin
+          shift_q   <= dividend_neg_ex ? -dividend_ex : dividend_ex;
+          divisor_q <= divisor_neg_ex ? -divisor_ex : divisor_ex;
+        end
+      end
+      DIV_PREP: begin
+        shift_q     <= shift_prep;
+        divisor3_q  <= {2'b00, divisor_q} + {1'b0, divisor_q, 1'b0};
+        remainder_q <= '0;
+        count_q     <= digits_prep;
+      end
+      DIV_ITER: begin
+        shift_q     <= {shift_q[XLEN-3:0], digit};
+        remainder_q <= remainder_next;
+        count_q     <= count_q - DigitCountW'(1);
+      end
+      DIV_FIX: result_q <= result_fix;
+      default: ;
+    endcase
+  end
+
+  // SLOT CLAIM
+  // The earliest slot is three cycles past the last iteration. A claim
+  // takes the first free slot from that point up to five cycles ahead, or
+  // else seven cycles ahead, which no multiply can hold yet. Six cycles
+  // ahead is never claimed because a multiply selected now may be taking it.
+  assign ready_in = (state_q == DIV_PREP) ? ReadyW'(digits_prep) + ReadyW'(MinClaimOfs) : ready_in_q;
+  assign want_ofs = (ready_in < ReadyW'(MinClaimOfs)) ? ReadyW'(MinClaimOfs) : ready_in;
+
+  always_comb begin
+    claim_ok  = 1'b0;
+    claim_ofs = '0;
+    if (want_ofs <= ReadyW'(MaxNearOfs)) begin
+      for (int ofs = MaxNearOfs; ofs >= MinClaimOfs; ofs--) begin
+        if (ofs >= int'(want_ofs) && !wbs_div_slot_busy[ofs]) begin
+          claim_ok  = 1'b1;
+          claim_ofs = WBS_OFS_W'(ofs);
+        end
+      end
+      if (!claim_ok && !wbs_div_slot_busy[FarClaimOfs]) begin
+        claim_ok  = 1'b1;
+        claim_ofs = WBS_OFS_W'(FarClaimOfs);
+      end
+    end else if (want_ofs >= ReadyW'(FarClaimOfs) && want_ofs < ReadyW'(WBS_SLOTS)) begin
+      claim_ok  = !wbs_div_slot_busy[want_ofs[WBS_OFS_W-1:0]];
+      claim_ofs = want_ofs[WBS_OFS_W-1:0];
+    end
+  end
+
+  assign div_wbs_claim.valid  = (state_q != DIV_IDLE) && !claimed_q && !dead && claim_ok;
+  assign div_wbs_claim.offset = claim_ofs;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      claimed_q <= 1'b0;
+    end else if (state_d == DIV_IDLE) begin
+      claimed_q <= 1'b0;
+    end else if (div_wbs_claim.valid) begin
+      claimed_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (div_wbs_claim.valid) slot_in_q <= claim_ofs - WBS_OFS_W'(1);
+    else if (claimed_q) slot_in_q <= slot_in_q - WBS_OFS_W'(1);
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == DIV_PREP || ready_in_q != '0) ready_in_q <= ready_in - ReadyW'(1);
+  end
+
+  // LAUNCH AND LAST CYCLE
+  // The launch is three cycles before the R1 slot, so a claim three cycles
+  // ahead launches in its own cycle.
+  assign div_mdu_launch = !dead && ((div_wbs_claim.valid && claim_ofs == WBS_OFS_W'(MinClaimOfs)) ||
+                                    (claimed_q && slot_in_q == WBS_OFS_W'(MinClaimOfs)));
+  assign div_mdu_last = !dead && claimed_q && (slot_in_q == WBS_OFS_W'(1));
+
+  // OUTPUTS
+  assign div_mdu_busy = state_q != DIV_IDLE;
+  assign div_mdu_dest_tag = info_q.dest_tag;
+  assign div_mdu_rob_idx = info_q.rob_idx;
+  assign div_mdu_idx = info_q.idx;
+  assign div_mdu_part = info_q.part;
+  assign div_mdu_br_mask = br_cleared(br_mask_q, rcv_all_clear_mask);
+  assign div_mdu_mcheck = info_q.mcheck;
+  assign div_mdu_result = result_q;
+
+endmodule

@@ -1,0 +1,487 @@
+// Multiply and divide port: pipelined multiplier and radix-4 divider.
+module rn_mdu
+  import rn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic     rob_all_flush,
+    input br_mask_t rcv_all_kill_mask,
+    input br_mask_t rcv_all_clear_mask,
+    input shadow_t  rpl_all_cancel,
+    input shadow_t  rpl_all_confirm,
+
+    input  sel_t     prt_mdu_sel,
+    output ent_idx_t mdu_pld_rd_idx,
+    input  payload_t pld_mdu_rd_data,
+    input  logic     pld_mdu_rd_perr,
+
+    output rd_req_t   [1:0] mdu_prf_rd_req,
+    input  xdata_t    [1:0] byp_mdu_operand,
+    input  logic      [1:0] byp_mdu_use_rf,
+    input  ecc_flag_t [1:0] prf_mdu_ecc,
+    input  ecc_t      [1:0] prf_mdu_syndrome,
+
+    input  logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy,
+    output slot_claim_t                 mdu_wbs_div_claim,
+
+    output bus_t       mdu_all_bus,
+    output tag_valid_t mdu_all_wb_ex,
+    output wb_t        mdu_all_wb_r1,
+    output wb_t        mdu_all_wb_r2,
+    output cmp_t       mdu_rob_cmp,
+
+    output port_open_t         mdu_prt_open,
+    output ent_release_t [1:0] mdu_prt_release,
+    output ent_revert_t  [1:0] mdu_prt_revert,
+    output err_event_t         mdu_all_err
+);
+
+  localparam int WordW = 32;
+  localparam part_idx_t PortIdx = part_idx_t'(PART_MDU);
+
+  // STAGE RECORDS
+  typedef struct packed {
+    ent_idx_t idx;
+    preg_t    src1_tag;
+    preg_t    src2_tag;
+    preg_t    dest_tag;
+    rob_idx_t rob_idx;
+    logic     part;
+    br_mask_t br_mask;
+    shadow_t  shadow;
+    logic     is_div;
+  } rr_rec_t;
+
+  typedef struct packed {
+    ent_idx_t idx;
+    preg_t    src1_tag;
+    preg_t    src2_tag;
+    preg_t    dest_tag;
+    rob_idx_t rob_idx;
+    logic     part;
+    br_mask_t br_mask;
+    shadow_t  shadow;
+    logic     is_div;
+    uop_e     uop;
+    logic     perr;
+  } ex_rec_t;
+
+  // Multiplier records past EX1 carry no shadow.
+  typedef struct packed {
+    ent_idx_t idx;
+    preg_t    dest_tag;
+    rob_idx_t rob_idx;
+    logic     part;
+    br_mask_t br_mask;
+    logic     mcheck;
+    logic     high;      // upper product half
+    logic     word;      // MULW
+  } mul_rec_t;
+
+  typedef struct packed {
+    ent_idx_t idx;
+    preg_t    dest_tag;
+    rob_idx_t rob_idx;
+    logic     part;
+    br_mask_t br_mask;
+    logic     mcheck;
+    xdata_t   result;
+  } r1_rec_t;
+
+  typedef struct packed {
+    ent_idx_t   idx;
+    br_mask_t   br_mask;
+    logic [1:0] hold;
+  } revert_rec_t;
+
+  localparam int MulStages = 3;  // EX2, EX3, EX4
+
+  logic                        rr_valid_q;
+  rr_rec_t                     rr_q;
+  logic                        rr_load;
+  logic                        rr_squash;
+
+  logic                        ex_valid_q;
+  ex_rec_t                     ex_q;
+  logic                        ex_load;
+  logic                        ex_live;
+  logic        [          1:0] ex_src_rf;
+  logic        [          1:0] ex_src_single;
+  logic        [          1:0] ex_src_double;
+  logic                        ex_mcheck;
+  logic                        ex_replay;
+  logic                        ex_err_src;
+  logic                        ex_is_mul;
+  logic                        ex_is_div;
+  logic                        ex_src1_signed;
+  logic                        ex_src2_signed;
+  logic                        mul_start;
+  logic                        div_start;
+
+  logic        [MulStages-1:0] mul_valid_q;
+  mul_rec_t    [MulStages-1:0] mul_q;
+  logic        [MulStages-1:0] mul_live;
+  mul_rec_t                    mul_ex1;
+  logic        [   2*XLEN-1:0] mul_product;
+  xdata_t                      mul_result;
+
+  logic                        div_busy;
+  logic                        div_launch;
+  logic                        div_last;
+  preg_t                       div_dest_tag;
+  rob_idx_t                    div_rob_idx;
+  ent_idx_t                    div_idx;
+  logic                        div_part;
+  br_mask_t                    div_br_mask;
+  logic                        div_mcheck;
+  xdata_t                      div_result;
+
+  logic                        bus_valid_q;
+  preg_t                       bus_tag_q;
+  logic                        bus_load;
+  preg_t                       bus_tag_d;
+
+  logic                        r1_valid_q;
+  r1_rec_t                     r1_q;
+  logic                        r1_load;
+  r1_rec_t                     r1_d;
+  logic                        r1_complete;
+
+  logic                        r2_valid_q;
+  preg_t                       r2_tag_q;
+  xdata_t                      r2_data_q;
+
+  logic                        revert_valid_q;
+  revert_rec_t                 revert_q;
+  err_event_t                  err_d;
+  logic                        err_valid_q;
+  err_event_t                  err_data_q;
+
+  // SELECT INTO RR
+  assign rr_load = prt_mdu_sel.valid && !rob_all_flush && !br_killed(
+      prt_mdu_sel.br_mask, rcv_all_kill_mask
+  ) && !shadow_hit(
+      prt_mdu_sel.shadow, rpl_all_cancel
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rr_valid_q <= 1'b0;
+    else rr_valid_q <= rr_load;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rr_load) begin
+      rr_q.idx      <= prt_mdu_sel.idx;
+      rr_q.src1_tag <= prt_mdu_sel.src1_tag;
+      rr_q.src2_tag <= prt_mdu_sel.src2_tag;
+      rr_q.dest_tag <= prt_mdu_sel.dest_tag;
+      rr_q.rob_idx  <= prt_mdu_sel.rob_idx;
+      rr_q.part     <= prt_mdu_sel.part;
+      rr_q.br_mask  <= br_cleared(prt_mdu_sel.br_mask, rcv_all_clear_mask);
+      rr_q.shadow   <= shadow_confirmed(prt_mdu_sel.shadow, rpl_all_confirm);
+      rr_q.is_div   <= prt_mdu_sel.kind.is_div;
+    end
+  end
+
+  // RR READS
+  assign mdu_pld_rd_idx = rr_q.idx;
+  assign mdu_prf_rd_req[0].valid = rr_valid_q;
+  assign mdu_prf_rd_req[0].tag = rr_q.src1_tag;
+  assign mdu_prf_rd_req[1].valid = rr_valid_q;
+  assign mdu_prf_rd_req[1].tag = rr_q.src2_tag;
+
+  assign rr_squash = rob_all_flush || br_killed(
+      rr_q.br_mask, rcv_all_kill_mask
+  ) || shadow_hit(
+      rr_q.shadow, rpl_all_cancel
+  );
+  assign ex_load = rr_valid_q && !rr_squash;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ex_valid_q <= 1'b0;
+    else ex_valid_q <= ex_load;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ex_load) begin
+      ex_q.idx      <= rr_q.idx;
+      ex_q.src1_tag <= rr_q.src1_tag;
+      ex_q.src2_tag <= rr_q.src2_tag;
+      ex_q.dest_tag <= rr_q.dest_tag;
+      ex_q.rob_idx  <= rr_q.rob_idx;
+      ex_q.part     <= rr_q.part;
+      ex_q.br_mask  <= br_cleared(rr_q.br_mask, rcv_all_clear_mask);
+      ex_q.shadow   <= shadow_confirmed(rr_q.shadow, rpl_all_confirm);
+      ex_q.is_div   <= rr_q.is_div;
+      ex_q.uop      <= pld_mdu_rd_data.uop;
+      ex_q.perr     <= pld_mdu_rd_perr;
+    end
+  end
+
+  // EX AND OPERAND CHECK
+  // As on the ALU ports, two single-bit errors name and hold source 1 only.
+  assign ex_live = ex_valid_q && !rob_all_flush && !br_killed(
+      ex_q.br_mask, rcv_all_kill_mask
+  ) && !shadow_hit(
+      ex_q.shadow, rpl_all_cancel
+  );
+
+  assign ex_src_rf[0] = byp_mdu_use_rf[0] && (ex_q.src1_tag != '0);
+  assign ex_src_rf[1] = byp_mdu_use_rf[1] && (ex_q.src2_tag != '0);
+  assign ex_src_single = ex_src_rf & {prf_mdu_ecc[1].single, prf_mdu_ecc[0].single};
+  assign ex_src_double = ex_src_rf & {prf_mdu_ecc[1].double, prf_mdu_ecc[0].double};
+  assign ex_mcheck = ex_q.perr || (|ex_src_double);
+  assign ex_replay = !ex_mcheck && (|ex_src_single);
+  assign ex_err_src = ex_mcheck ? !ex_src_double[0] : !ex_src_single[0];
+
+  // The payload may be corrupt under a parity error, so the op kind comes
+  // from the CAM-side kind bit and the payload only picks the variant.
+  assign ex_is_div = ex_q.is_div;
+  assign ex_is_mul = !ex_is_div;
+
+  assign mul_start = ex_live && ex_is_mul && !ex_replay;
+  assign div_start = ex_live && ex_is_div && !ex_replay;
+
+  assign ex_src1_signed = ex_q.uop inside {UOP_MULH, UOP_MULHSU};
+  assign ex_src2_signed = ex_q.uop == UOP_MULH;
+
+  // MULTIPLIER
+  rn_mul u_mul (
+      .clk            (clk),
+      .ex1_valid      (mul_start),
+      .src1_ex1       (byp_mdu_operand[0]),
+      .src2_ex1       (byp_mdu_operand[1]),
+      .src1_signed_ex1(ex_src1_signed),
+      .src2_signed_ex1(ex_src2_signed),
+      .ex2_valid      (mul_live[0]),
+      .ex3_valid      (mul_live[1]),
+      .product_ex4    (mul_product)
+  );
+
+  always_comb begin
+    mul_ex1.idx      = ex_q.idx;
+    mul_ex1.dest_tag = ex_q.dest_tag;
+    mul_ex1.rob_idx  = ex_q.rob_idx;
+    mul_ex1.part     = ex_q.part;
+    mul_ex1.br_mask  = br_cleared(ex_q.br_mask, rcv_all_clear_mask);
+    mul_ex1.mcheck   = ex_mcheck;
+    mul_ex1.high     = ex_q.uop inside {UOP_MULH, UOP_MULHSU, UOP_MULHU};
+    mul_ex1.word     = ex_q.uop == UOP_MULW;
+  end
+
+  for (genvar stage = 0; stage < MulStages; stage++) begin : g_mul_stage
+    assign mul_live[stage] = mul_valid_q[stage] && !rob_all_flush && !br_killed(
+        mul_q[stage].br_mask, rcv_all_kill_mask
+    );
+
+    if (stage == 0) begin : g_first
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) mul_valid_q[stage] <= 1'b0;
+        else mul_valid_q[stage] <= mul_start;
+      end
+
+      always_ff @(posedge clk) begin
+        if (mul_start) mul_q[stage] <= mul_ex1;
+      end
+    end else begin : g_next
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) mul_valid_q[stage] <= 1'b0;
+        else mul_valid_q[stage] <= mul_live[stage-1];
+      end
+
+      always_ff @(posedge clk) begin
+        if (mul_live[stage-1]) begin
+          mul_q[stage]         <= mul_q[stage-1];
+          mul_q[stage].br_mask <= br_cleared(mul_q[stage-1].br_mask, rcv_all_clear_mask);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    mul_result = mul_product[XLEN-1:0];
+    if (mul_q[MulStages-1].high) mul_result = mul_product[2*XLEN-1:XLEN];
+    if (mul_q[MulStages-1].word) begin
+      mul_result = {{(XLEN - WordW) {mul_product[WordW-1]}}, mul_product[WordW-1:0]};
+    end
+  end
+
+  // DIVIDER
+  rn_div u_div (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rob_all_flush      (rob_all_flush),
+      .rcv_all_kill_mask  (rcv_all_kill_mask),
+      .rcv_all_clear_mask (rcv_all_clear_mask),
+      .mdu_div_start_ex   (div_start),
+      .mdu_div_uop_ex     (ex_q.uop),
+      .mdu_div_src1_ex    (byp_mdu_operand[0]),
+      .mdu_div_src2_ex    (byp_mdu_operand[1]),
+      .mdu_div_dest_tag_ex(ex_q.dest_tag),
+      .mdu_div_rob_idx_ex (ex_q.rob_idx),
+      .mdu_div_idx_ex     (ex_q.idx),
+      .mdu_div_part_ex    (ex_q.part),
+      .mdu_div_br_mask_ex (ex_q.br_mask),
+      .mdu_div_mcheck_ex  (ex_mcheck),
+      .wbs_div_slot_busy  (wbs_mdu_slot_busy),
+      .div_wbs_claim      (mdu_wbs_div_claim),
+      .div_mdu_busy       (div_busy),
+      .div_mdu_launch     (div_launch),
+      .div_mdu_last       (div_last),
+      .div_mdu_dest_tag   (div_dest_tag),
+      .div_mdu_rob_idx    (div_rob_idx),
+      .div_mdu_idx        (div_idx),
+      .div_mdu_part       (div_part),
+      .div_mdu_br_mask    (div_br_mask),
+      .div_mdu_mcheck     (div_mcheck),
+      .div_mdu_result     (div_result)
+  );
+
+  // BROADCAST
+  // A multiply launches in EX2 and the divider three cycles before its slot.
+  // Both are three cycles before R1, so distinct slots never share the bus.
+  assign bus_load = (mul_live[0] && (mul_q[0].dest_tag != '0)) ||
+      (div_launch && (div_dest_tag != '0));
+  assign bus_tag_d = mul_live[0] ? mul_q[0].dest_tag : div_dest_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bus_valid_q <= 1'b0;
+    else bus_valid_q <= bus_load;
+  end
+
+  always_ff @(posedge clk) begin
+    if (bus_load) bus_tag_q <= bus_tag_d;
+  end
+
+  assign mdu_all_bus.valid = bus_valid_q;
+  assign mdu_all_bus.tag = bus_tag_q;
+  assign mdu_all_bus.shadow = '0;
+
+  // EARLY TAG FOR THE BYPASS
+  assign mdu_all_wb_ex.valid = (mul_live[MulStages-1] && (mul_q[MulStages-1].dest_tag != '0)) ||
+      (div_last && (div_dest_tag != '0));
+  assign mdu_all_wb_ex.tag = mul_live[MulStages-1] ? mul_q[MulStages-1].dest_tag : div_dest_tag;
+
+  // INTO R1
+  assign r1_load = mul_live[MulStages-1] || div_last;
+
+  always_comb begin
+    if (mul_live[MulStages-1]) begin
+      r1_d.idx      = mul_q[MulStages-1].idx;
+      r1_d.dest_tag = mul_q[MulStages-1].dest_tag;
+      r1_d.rob_idx  = mul_q[MulStages-1].rob_idx;
+      r1_d.part     = mul_q[MulStages-1].part;
+      r1_d.br_mask  = br_cleared(mul_q[MulStages-1].br_mask, rcv_all_clear_mask);
+      r1_d.mcheck   = mul_q[MulStages-1].mcheck;
+      r1_d.result   = mul_q[MulStages-1].mcheck ? '0 : mul_result;
+    end else begin
+      r1_d.idx      = div_idx;
+      r1_d.dest_tag = div_dest_tag;
+      r1_d.rob_idx  = div_rob_idx;
+      r1_d.part     = div_part;
+      r1_d.br_mask  = div_br_mask;
+      r1_d.mcheck   = div_mcheck;
+      r1_d.result   = div_result;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r1_valid_q <= 1'b0;
+    else r1_valid_q <= r1_load;
+  end
+
+  always_ff @(posedge clk) begin
+    if (r1_load) r1_q <= r1_d;
+  end
+
+  // R1 WRITE, COMPLETION AND RELEASE
+  assign r1_complete = r1_valid_q && !rob_all_flush && !br_killed(r1_q.br_mask, rcv_all_kill_mask);
+
+  assign mdu_all_wb_r1.valid = r1_complete && (r1_q.dest_tag != '0);
+  assign mdu_all_wb_r1.tag = r1_q.dest_tag;
+  assign mdu_all_wb_r1.data = r1_q.result;
+
+  assign mdu_rob_cmp.valid = r1_complete;
+  assign mdu_rob_cmp.rob_idx = r1_q.rob_idx;
+  assign mdu_rob_cmp.part = r1_q.part;
+  assign mdu_rob_cmp.mcheck = r1_q.mcheck;
+  assign mdu_rob_cmp.dest_tag = r1_q.dest_tag;
+  assign mdu_rob_cmp.data = r1_q.result;
+
+  assign mdu_prt_release[0].valid = r1_complete;
+  assign mdu_prt_release[0].idx = r1_q.idx;
+  assign mdu_prt_release[1] = '0;
+
+  // R2 BYPASS STAGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r2_valid_q <= 1'b0;
+    else r2_valid_q <= mdu_all_wb_r1.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (mdu_all_wb_r1.valid) begin
+      r2_tag_q  <= mdu_all_wb_r1.tag;
+      r2_data_q <= mdu_all_wb_r1.data;
+    end
+  end
+
+  assign mdu_all_wb_r2.valid = r2_valid_q;
+  assign mdu_all_wb_r2.tag   = r2_tag_q;
+  assign mdu_all_wb_r2.data  = r2_data_q;
+
+  // REVERT ON A SINGLE-BIT ERROR
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) revert_valid_q <= 1'b0;
+    else revert_valid_q <= ex_live && ex_replay;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ex_live && ex_replay) begin
+      revert_q.idx     <= ex_q.idx;
+      revert_q.br_mask <= br_cleared(ex_q.br_mask, rcv_all_clear_mask);
+      revert_q.hold    <= ex_src_single[0] ? 2'b01 : 2'b10;
+    end
+  end
+
+  assign mdu_prt_revert[0].valid = revert_valid_q && !rob_all_flush && !br_killed(
+      revert_q.br_mask, rcv_all_kill_mask
+  );
+  assign mdu_prt_revert[0].idx = revert_q.idx;
+  assign mdu_prt_revert[0].hold = revert_q.hold;
+  assign mdu_prt_revert[1] = '0;
+
+  // ERROR EVENT
+  always_comb begin
+    err_d          = '0;
+    err_d.valid    = ex_live && (ex_mcheck || ex_replay);
+    err_d.kind     = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
+    err_d.part     = PortIdx;
+    err_d.idx      = ex_q.idx;
+    err_d.rob_idx  = ex_q.rob_idx;
+    err_d.tag      = ex_q.perr ? '0 : (ex_err_src ? ex_q.src2_tag : ex_q.src1_tag);
+    err_d.syndrome = ex_q.perr ? '0 : prf_mdu_syndrome[ex_err_src];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) err_valid_q <= 1'b0;
+    else err_valid_q <= err_d.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (err_d.valid) err_data_q <= err_d;
+  end
+
+  always_comb begin
+    mdu_all_err       = err_data_q;
+    mdu_all_err.valid = err_valid_q;
+  end
+
+  // PORT CONDITIONS
+  assign mdu_prt_open.mul_open = !wbs_mdu_slot_busy[MUL_SLOT_OFS];
+  assign mdu_prt_open.div_open = !div_busy && !(rr_valid_q && rr_q.is_div) &&
+      !(ex_valid_q && ex_is_div);
+  assign mdu_prt_open.load_open = 1'b0;
+  assign mdu_prt_open.any_open = 1'b0;
+
+endmodule

@@ -1,0 +1,66 @@
+// Write-slot reservation tables of the MDU and load write ports.
+module rn_wbsched
+  import rn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic rob_all_flush,
+
+    input  sel_t                        prt_wbs_mdu_sel,
+    input  slot_claim_t                 mdu_wbs_div_claim,
+    output logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy,
+
+    input  sel_t [1:0] prt_wbs_agu_sel,
+    output logic [1:0] wbs_agu_fill_open
+);
+
+  localparam int LoadBusDelay = 3;  // select to A+1
+
+  logic [WBS_SLOTS-1:0]                   slot_busy_q;
+  logic [WBS_SLOTS-1:0]                   slot_busy_d;
+  logic                                   mul_reserve;
+  logic [          1:0][LoadBusDelay-1:0] load_age_q;
+
+  // MDU TABLE
+  // Bit k stands for the R1 slot k cycles ahead, so the table moves down by
+  // one every cycle and new reservations land one bit below their offset.
+  assign mul_reserve = prt_wbs_mdu_sel.valid && prt_wbs_mdu_sel.kind.is_mul;
+
+  always_comb begin
+    slot_busy_d = {1'b0, slot_busy_q[WBS_SLOTS-1:1]};
+    if (mul_reserve) slot_busy_d[MUL_SLOT_OFS-1] = 1'b1;
+    if (mdu_wbs_div_claim.valid && mdu_wbs_div_claim.offset != '0) begin
+      slot_busy_d[mdu_wbs_div_claim.offset-WBS_OFS_W'(1)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_busy_q <= '0;
+    else if (rob_all_flush) slot_busy_q <= '0;
+    else slot_busy_q <= slot_busy_d;
+  end
+
+  assign wbs_mdu_slot_busy = slot_busy_q;
+
+  // LOAD PORTS
+  // A load selected three cycles ago is in A+1 now and owns the bus and the
+  // write port that a fill notice taken now would use.
+  for (genvar port = 0; port < 2; port++) begin : g_load
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        load_age_q[port] <= '0;
+      end else if (rob_all_flush) begin
+        load_age_q[port] <= '0;
+      end else begin
+        load_age_q[port] <= {
+          load_age_q[port][LoadBusDelay-2:0],
+          prt_wbs_agu_sel[port].valid && prt_wbs_agu_sel[port].kind.is_load
+        };
+      end
+    end
+
+    assign wbs_agu_fill_open[port] = !load_age_q[port][LoadBusDelay-1];
+  end
+
+endmodule
