@@ -1,0 +1,855 @@
+// Unit testbench of dispatch with the register status and the free-entry pickers.
+module rn_dispatch_tb;
+  import rn_pkg::*;
+
+  localparam int Width = DISPATCH_WIDTH;
+  localparam int Cycles = 12000;
+  localparam int WatchdogCycles = Cycles + 2000;
+  localparam int StallLimit = 3000;
+  localparam int MaxErrors = 20;
+  localparam int RecentTags = 24;
+  localparam int PartNone = PART_STD;  // producer partition after reset and flush
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // DUT SIGNALS
+  logic                                        ren_dsp_valid;
+  dsp_group_t                                  ren_dsp_group;
+  logic                                        dsp_ren_ready;
+  logic                                        prf_dsp_init_done;
+  logic                                        rob_all_flush;
+  br_mask_t                                    rcv_all_kill_mask;
+  br_mask_t                                    rcv_all_clear_mask;
+  shadow_t                                     rpl_all_cancel;
+  shadow_t                                     rpl_all_confirm;
+  bus_t       [  NUM_BUS-1:0]                  wkup_bus;
+  logic       [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec;
+  logic       [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count;
+  preg_t      [  2*Width-1:0]                  dsp_rgs_ds1_tag;
+  part_idx_t  [  2*Width-1:0]                  rgs_dsp_ds1_part;
+  preg_t      [  2*Width-1:0]                  dsp_rgs_ds2_tag;
+  reg_state_t [  2*Width-1:0]                  rgs_dsp_ds2_state;
+  reg_alloc_t [    Width-1:0]                  dsp_rgs_alloc;
+  ent_write_t [NUM_PARTS-1:0][      Width-1:0] dsp_prt_write;
+  pld_write_t [NUM_PARTS-1:0][      Width-1:0] dsp_pld_write;
+
+  rn_dispatch u_dispatch (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ren_dsp_valid     (ren_dsp_valid),
+      .ren_dsp_group     (ren_dsp_group),
+      .dsp_ren_ready     (dsp_ren_ready),
+      .prf_dsp_init_done (prf_dsp_init_done),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .wkup_bus          (wkup_bus),
+      .prt_dsp_valid_vec (prt_dsp_valid_vec),
+      .prt_dsp_free_count(prt_dsp_free_count),
+      .dsp_rgs_ds1_tag   (dsp_rgs_ds1_tag),
+      .rgs_dsp_ds1_part  (rgs_dsp_ds1_part),
+      .dsp_rgs_ds2_tag   (dsp_rgs_ds2_tag),
+      .rgs_dsp_ds2_state (rgs_dsp_ds2_state),
+      .dsp_rgs_alloc     (dsp_rgs_alloc),
+      .dsp_prt_write     (dsp_prt_write),
+      .dsp_pld_write     (dsp_pld_write)
+  );
+
+  rn_regstat u_regstat (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rob_all_flush    (rob_all_flush),
+      .rpl_all_cancel   (rpl_all_cancel),
+      .rpl_all_confirm  (rpl_all_confirm),
+      .wkup_bus         (wkup_bus),
+      .dsp_rgs_alloc    (dsp_rgs_alloc),
+      .dsp_rgs_ds1_tag  (dsp_rgs_ds1_tag),
+      .rgs_dsp_ds1_part (rgs_dsp_ds1_part),
+      .dsp_rgs_ds2_tag  (dsp_rgs_ds2_tag),
+      .rgs_dsp_ds2_state(rgs_dsp_ds2_state)
+  );
+
+  // ERRORS AND COVERAGE
+  int errors = 0;
+  string first_error = "";
+
+  function automatic void fail(string text);
+    errors++;
+    if (first_error == "") first_error = text;
+    if (errors <= MaxErrors) $error("%0t %s", $time, text);
+  endfunction
+
+  typedef enum int {
+    COV_MOVE,
+    COV_STALL,
+    COV_STALL_FULL_PART,
+    COV_AFFINITY_FOLLOW,
+    COV_AFFINITY_OUTSIDE,
+    COV_AFFINITY_DS2,
+    COV_ROTATION,
+    COV_BRANCH_ROTATION,
+    COV_SRC_BUS,
+    COV_SRC_BUS_CANCELLED,
+    COV_SRC_IN_GROUP,
+    COV_SRC_REG_CANCELLED,
+    COV_SRC_CONFIRMED,
+    COV_KILL_CAPTURE,
+    COV_KILL_DS1,
+    COV_KILL_DS2,
+    COV_FLUSH_BUSY,
+    COV_RESET_BUSY,
+    COV_FIRST_CYCLE_TAKE,
+    COV_REG_WAKE_OVER_CANCEL,
+    COV_REG_ALLOC_OVER_WAKE,
+    COV_SIX_WRITES,
+    COV_LAST
+  } cover_e;
+
+  int                         cover_count     [ COV_LAST];
+
+  // PARTITION MODEL
+  // Valid vectors and free counts of the partitions, as their registers would
+  // hold them. Entries are released at random.
+  bit       [MAX_ENTRIES-1:0] part_valid      [NUM_PARTS];
+  br_mask_t                   part_mask       [NUM_PARTS] [MAX_ENTRIES];
+  int                         part_free       [NUM_PARTS];
+  int                         release_percent;
+
+  function automatic void partitions_reset();
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      part_valid[p] = '0;
+      part_free[p]  = part_entries(p);
+      for (int e = 0; e < MAX_ENTRIES; e++) part_mask[p][e] = '0;
+    end
+  endfunction
+
+  // REFERENCE MODEL STATE
+  bit         ref_ready   [NUM_PREGS];
+  shadow_t    ref_shadow  [NUM_PREGS];
+  int         ref_part    [NUM_PREGS];
+  dsp_group_t ref_ds1;
+  dsp_group_t ref_ds2;
+  int         ref_ds2_part[    Width];
+
+  function automatic void model_reset();
+    for (int r = 0; r < NUM_PREGS; r++) begin
+      ref_ready[r]  = 1'b1;
+      ref_shadow[r] = '0;
+      ref_part[r]   = PartNone;
+    end
+    ref_ds1 = '0;
+    ref_ds2 = '0;
+    for (int i = 0; i < Width; i++) ref_ds2_part[i] = 0;
+  endfunction
+
+  function automatic bit group_busy(dsp_group_t group);
+    for (int i = 0; i < Width; i++) if (group[i].valid) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic dsp_group_t apply_masks(dsp_group_t group, br_mask_t kill, br_mask_t clear);
+    dsp_group_t result = group;
+    for (int i = 0; i < Width; i++) begin
+      if ((group[i].br_mask & kill) != '0) result[i].valid = 1'b0;
+      result[i].br_mask = group[i].br_mask & ~clear;
+    end
+    return result;
+  endfunction
+
+  // STEERING MODEL
+  // Written as the rules read: rank once, then walk the group in order.
+  int steer_part[Width];
+  bit steer_ok;
+
+  function automatic void steer_model();
+    int credit[NUM_PARTS];
+    int ranked[NUM_ALU];
+    int best;
+    int branch_first;
+    int branch_best;
+    int agu_first;
+    int general_count;
+    int branch_count;
+    int agu_count;
+    int need[NUM_PARTS];
+
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      credit[p] = part_free[p];
+      for (int i = 0; i < Width; i++) begin
+        if (ref_ds2[i].valid && (ref_ds2_part[i] == p)) credit[p]--;
+      end
+    end
+
+    // rank by credit, highest first, lower index first on a tie
+    for (int a = 0; a < NUM_ALU; a++) ranked[a] = a;
+    for (int a = 1; a < NUM_ALU; a++) begin
+      for (int b = a; b > 0; b--) begin
+        if (credit[ranked[b]] > credit[ranked[b-1]]) begin
+          int swap = ranked[b];
+          ranked[b]   = ranked[b-1];
+          ranked[b-1] = swap;
+        end
+      end
+    end
+    best = credit[ranked[0]];
+    branch_first = (credit[1] > credit[0]) ? 1 : 0;
+    branch_best = (credit[1] > credit[0]) ? credit[1] : credit[0];
+    agu_first = (credit[PART_AGU1] > credit[PART_AGU0]) ? PART_AGU1 : PART_AGU0;
+
+    general_count = 0;
+    branch_count = 0;
+    agu_count = 0;
+    for (int j = 0; j < Width; j++) begin
+      op_class_e op_class;
+      steer_part[j] = 0;
+      if (!ref_ds1[j].valid) continue;
+      op_class = uop_class(ref_ds1[j].uop);
+      if (op_class == CLASS_ALU) begin
+        bit branch = uop_is_pc(ref_ds1[j].uop);
+        int target = -1;
+        for (int s = 0; s < 2; s++) begin
+          preg_t tag = (s == 0) ? ref_ds1[j].src1_tag : ref_ds1[j].src2_tag;
+          int writer = -1;
+          int producer;
+          bit from_ds2 = 1'b0;
+          if (tag == 0) continue;
+          for (int i = 0; i < j; i++) begin
+            if (ref_ds1[i].valid && ref_ds1[i].dest_tag != 0 && ref_ds1[i].dest_tag == tag)
+              writer = i;
+          end
+          if (writer >= 0) begin
+            if (uop_class(
+                    ref_ds1[writer].uop
+                ) == CLASS_ALU && (!branch || uop_is_pc(
+                    ref_ds1[writer].uop
+                ))) begin
+              target = steer_part[writer];
+              cover_count[COV_AFFINITY_FOLLOW]++;
+              break;
+            end
+            continue;
+          end
+          producer = ref_part[tag];
+          for (int i = Width - 1; i >= 0; i--) begin
+            if (ref_ds2[i].valid && ref_ds2[i].dest_tag != 0 && ref_ds2[i].dest_tag == tag) begin
+              producer = ref_ds2_part[i];
+              from_ds2 = 1'b1;
+            end
+          end
+          if (branch ? (producer < NUM_BR_ALU && credit[producer] + 2 >= branch_best)
+                     : (producer < NUM_ALU && credit[producer] + 2 >= best)) begin
+            target = producer;
+            cover_count[from_ds2?COV_AFFINITY_DS2 : COV_AFFINITY_OUTSIDE]++;
+            break;
+          end
+        end
+        if (target >= 0) begin
+          steer_part[j] = target;
+        end else if (branch) begin
+          steer_part[j] = (branch_count % 2 == 0) ? branch_first : 1 - branch_first;
+          branch_count++;
+          cover_count[COV_BRANCH_ROTATION]++;
+        end else begin
+          steer_part[j] = ranked[general_count%NUM_ALU];
+          general_count++;
+          cover_count[COV_ROTATION]++;
+        end
+      end else if (op_class == CLASS_AGU) begin
+        steer_part[j] = (agu_count % 2 == 0) ? agu_first : (PART_AGU0 + PART_AGU1 - agu_first);
+        agu_count++;
+      end else if (op_class == CLASS_MDU) begin
+        steer_part[j] = PART_MDU;
+      end else begin
+        steer_part[j] = PART_STD;
+      end
+    end
+
+    steer_ok = 1'b1;
+    for (int p = 0; p < NUM_PARTS; p++) need[p] = 0;
+    for (int j = 0; j < Width; j++) if (ref_ds1[j].valid) need[steer_part[j]]++;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (need[p] > credit[p]) begin
+        steer_ok = 1'b0;
+        if (credit[p] == 0) cover_count[COV_STALL_FULL_PART]++;
+      end
+    end
+  endfunction
+
+  // SOURCE READINESS MODEL
+  function automatic src_state_t source_model(int slot, preg_t tag);
+    src_state_t result;
+    bit bus_hit = 1'b0;
+    bit bus_cancelled = 1'b0;
+    shadow_t bus_shadow = '0;
+    result.tag = tag;
+    result.ready = 1'b0;
+    result.shadow = '0;
+    if (tag == 0) begin
+      result.ready = 1'b1;
+      return result;
+    end
+    for (int j = 0; j < slot; j++) begin
+      if (ref_ds2[j].valid && ref_ds2[j].dest_tag == tag) begin
+        cover_count[COV_SRC_IN_GROUP]++;
+        return result;
+      end
+    end
+    for (int b = 0; b < NUM_BUS; b++) begin
+      if (wkup_bus[b].valid && wkup_bus[b].tag == tag) begin
+        if ((wkup_bus[b].shadow & rpl_all_cancel) == '0) begin
+          bus_hit = 1'b1;
+          bus_shadow |= wkup_bus[b].shadow;
+        end else begin
+          bus_cancelled = 1'b1;
+        end
+      end
+    end
+    if (bus_hit) begin
+      result.ready  = 1'b1;
+      result.shadow = bus_shadow & ~rpl_all_confirm;
+      cover_count[COV_SRC_BUS]++;
+      return result;
+    end
+    if (bus_cancelled) cover_count[COV_SRC_BUS_CANCELLED]++;
+    if (ref_ready[tag]) begin
+      if ((ref_shadow[tag] & rpl_all_cancel) != '0) begin
+        cover_count[COV_SRC_REG_CANCELLED]++;
+        return result;
+      end
+      if ((ref_shadow[tag] & rpl_all_confirm) != '0) cover_count[COV_SRC_CONFIRMED]++;
+      result.ready  = 1'b1;
+      result.shadow = ref_shadow[tag] & ~rpl_all_confirm;
+    end
+    return result;
+  endfunction
+
+  // RENAME MODEL
+  dsp_group_t ren_group;
+  bit         ren_offer;
+  bit         ren_taken;
+  int         next_tag = 1;
+  int         next_rob = 0;
+  preg_t      recent       [$];
+
+  function automatic preg_t fresh_tag();
+    preg_t tag = preg_t'(next_tag);
+    next_tag = (next_tag == NUM_PREGS - 1) ? 1 : next_tag + 1;
+    recent.push_back(tag);
+    if (recent.size() > RecentTags) void'(recent.pop_front());
+    return tag;
+  endfunction
+
+  function automatic preg_t source_tag();
+    int roll = $urandom_range(99);
+    if (roll < 15 || recent.size() == 0) return '0;
+    if (roll < 75) return recent[$urandom_range(recent.size()-1)];
+    return preg_t'($urandom_range(NUM_PREGS - 1, 1));
+  endfunction
+
+  function automatic br_mask_t random_mask();
+    br_mask_t mask = '0;
+    for (int b = 0; b < BR_MASK_W; b++) if ($urandom_range(99) < 8) mask[b] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic dsp_group_t random_group();
+    dsp_group_t group = '0;
+    for (int i = 0; i < Width; i++) begin
+      int roll;
+      if (i > 0 && group[i-1].valid && uop_class(
+              group[i-1].uop
+          ) == CLASS_AGU && !uop_is_load(
+              group[i-1].uop
+          )) begin
+        group[i] = group[i-1];
+        group[i].uop = UOP_STD;
+        group[i].part = 1'b1;
+        group[i].use_imm = 1'b0;
+        group[i].src1_tag = source_tag();
+        group[i].src2_tag = '0;
+        continue;
+      end
+      if ($urandom_range(99) < 10) continue;
+      group[i].valid = 1'b1;
+      group[i].imm = $urandom();
+      group[i].br_mask = random_mask();
+      group[i].rob_idx = rob_idx_t'(next_rob);
+      next_rob++;
+      group[i].src1_tag = source_tag();
+      roll = $urandom_range(99);
+      if (roll < 45) begin
+        group[i].uop = uop_e'($urandom_range(int'(UOP_SRAW), int'(UOP_ADD)));
+        group[i].use_imm = 1'($urandom_range(1));
+        group[i].src2_tag = group[i].use_imm ? '0 : source_tag();
+        group[i].dest_tag = ($urandom_range(99) < 5) ? '0 : fresh_tag();
+      end else if (roll < 58) begin
+        group[i].uop = uop_e'($urandom_range(int'(UOP_BGEU), int'(UOP_AUIPC)));
+        group[i].br_owner = (group[i].uop != UOP_AUIPC);
+        group[i].br_tag = br_tag_t'($urandom());
+        group[i].src2_tag = (group[i].uop >= UOP_BEQ) ? source_tag() : '0;
+        group[i].dest_tag = (group[i].uop >= UOP_BEQ) ? '0 : fresh_tag();
+      end else if (roll < 68) begin
+        group[i].uop = uop_e'($urandom_range(int'(UOP_REMUW), int'(UOP_MUL)));
+        group[i].src2_tag = source_tag();
+        group[i].dest_tag = fresh_tag();
+      end else if (roll < 84 || i == Width - 1) begin
+        group[i].uop = uop_e'($urandom_range(int'(UOP_LWU), int'(UOP_LB)));
+        group[i].use_imm = 1'b1;
+        group[i].dest_tag = fresh_tag();
+      end else begin
+        group[i].uop = uop_e'($urandom_range(int'(UOP_SD), int'(UOP_SB)));
+        group[i].use_imm = 1'b1;
+      end
+    end
+    return group;
+  endfunction
+
+  // STIMULUS
+  int init_delay;
+  int init_count;
+  int cycles_since_reset;
+  int reset_hold;
+  int stall_run;
+
+  function automatic shadow_t random_shadow();
+    shadow_t shadow = '0;
+    if ($urandom_range(1) != 0) shadow[$urandom_range(SHADOW_W-1)] = 1'b1;
+    if ($urandom_range(3) == 0) shadow[$urandom_range(SHADOW_W-1)] = 1'b1;
+    return shadow;
+  endfunction
+
+  task automatic drive_inputs(int cycle);
+    // reset in the middle of traffic
+    if (reset_hold > 0) begin
+      reset_hold--;
+      if (reset_hold == 0) rst_n = 1'b1;
+    end else if (cycle > 200 && $urandom_range(1499) == 0) begin
+      rst_n = 1'b0;
+      reset_hold = $urandom_range(3, 1);
+      if (group_busy(ref_ds1) || group_busy(ref_ds2)) cover_count[COV_RESET_BUSY]++;
+    end
+
+    if (!rst_n) begin
+      model_reset();
+      partitions_reset();
+      init_count = 0;
+      init_delay = ($urandom_range(2) == 0) ? 0 : $urandom_range(30, 1);
+      cycles_since_reset = 0;
+    end
+
+    if (cycle % 500 == 0) begin
+      int choice = $urandom_range(3);
+      release_percent = (choice == 0) ? 1 : (choice == 1) ? 4 : (choice == 2) ? 12 : 35;
+    end
+
+    // rename holds a waiting group and applies last cycle's masks to it
+    if (ren_offer && !ren_taken) begin
+      if (rob_all_flush) begin
+        ren_offer = 1'b0;
+      end else begin
+        ren_group = apply_masks(ren_group, rcv_all_kill_mask, rcv_all_clear_mask);
+      end
+    end else begin
+      ren_offer = 1'b0;
+    end
+    if (!ren_offer && $urandom_range(99) < 85) begin
+      ren_offer = 1'b1;
+      ren_group = random_group();
+    end
+    ren_dsp_valid = ren_offer;
+    ren_dsp_group = ren_offer ? ren_group : '0;
+
+    prf_dsp_init_done = rst_n && (init_count >= init_delay);
+
+    // kill, clear and flush
+    rcv_all_kill_mask = '0;
+    rcv_all_clear_mask = '0;
+    if ($urandom_range(99) < 4) rcv_all_kill_mask[$urandom_range(BR_MASK_W-1)] = 1'b1;
+    if ($urandom_range(99) < 6) begin
+      rcv_all_clear_mask[$urandom_range(BR_MASK_W-1)] = 1'b1;
+      rcv_all_clear_mask &= ~rcv_all_kill_mask;
+    end
+    rob_all_flush = rst_n && ($urandom_range(299) == 0);
+
+    // buses, some aimed at the sources in DS2
+    for (int b = 0; b < NUM_BUS; b++) begin
+      int roll = $urandom_range(99);
+      wkup_bus[b] = '0;
+      if ($urandom_range(99) < 35) begin
+        wkup_bus[b].valid = 1'b1;
+        if (roll < 35 && recent.size() > 0) begin
+          wkup_bus[b].tag = recent[$urandom_range(recent.size()-1)];
+        end else if (roll < 70) begin
+          wkup_bus[b].tag = dsp_rgs_ds2_tag[$urandom_range(2*Width-1)];
+        end else begin
+          wkup_bus[b].tag = preg_t'($urandom_range(NUM_PREGS - 1, 1));
+        end
+        if (wkup_bus[b].tag == '0) wkup_bus[b].valid = 1'b0;
+        wkup_bus[b].shadow = ($urandom_range(1) != 0) ? '0 : random_shadow();
+      end
+    end
+
+    // cancel and confirm, sometimes aimed at a bus of this cycle
+    rpl_all_cancel  = '0;
+    rpl_all_confirm = '0;
+    if ($urandom_range(99) < 10) begin
+      int b = $urandom_range(NUM_BUS - 1);
+      if (wkup_bus[b].valid && wkup_bus[b].shadow != '0 && $urandom_range(1) != 0) begin
+        rpl_all_cancel = wkup_bus[b].shadow;
+      end else begin
+        rpl_all_cancel[$urandom_range(SHADOW_W-1)] = 1'b1;
+      end
+    end
+    if ($urandom_range(99) < 20) rpl_all_confirm = random_shadow() & ~rpl_all_cancel;
+
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      prt_dsp_valid_vec[p]  = part_valid[p];
+      prt_dsp_free_count[p] = (ENT_IDX_W + 1)'(part_free[p]);
+    end
+  endtask
+
+  // CHECK AND PREDICT
+  // Runs after the inputs have settled, compares every output with the model
+  // and computes the state of the next cycle.
+  ent_write_t expect_write[NUM_PARTS][Width];
+  pld_write_t expect_pld[NUM_PARTS][Width];
+  reg_alloc_t expect_alloc[Width];
+
+  task automatic check_cycle();
+    bit expect_ready;
+    bit busy1;
+    bit taken;
+    dsp_group_t next_ds1;
+    dsp_group_t next_ds2;
+    int writes = 0;
+
+    if (!rst_n) begin
+      if (dsp_ren_ready !== 1'b0) fail("dsp_ren_ready high during reset");
+      ren_taken = 1'b0;
+      return;
+    end
+
+    // register status read ports, against the model state
+    for (int k = 0; k < 2 * Width; k++) begin
+      preg_t tag1 = dsp_rgs_ds1_tag[k];
+      preg_t tag2 = dsp_rgs_ds2_tag[k];
+      if (32'(rgs_dsp_ds1_part[k]) != ref_part[tag1]) begin
+        fail($sformatf(
+             "DS1 read %0d of p%0d gave partition %0d, expected %0d",
+             k,
+             tag1,
+             rgs_dsp_ds1_part[k],
+             ref_part[tag1]
+             ));
+      end
+      if (rgs_dsp_ds2_state[k].ready !== ref_ready[tag2]
+          || rgs_dsp_ds2_state[k].shadow !== ref_shadow[tag2]) begin
+        fail($sformatf(
+             "DS2 read %0d of p%0d gave %b/%h, expected %b/%h",
+             k,
+             tag2,
+             rgs_dsp_ds2_state[k].ready,
+             rgs_dsp_ds2_state[k].shadow,
+             ref_ready[tag2],
+             ref_shadow[tag2]
+             ));
+      end
+    end
+    for (int i = 0; i < Width; i++) begin
+      if (ref_ds1[i].valid && (dsp_rgs_ds1_tag[2*i] !== ref_ds1[i].src1_tag
+                               || dsp_rgs_ds1_tag[2*i+1] !== ref_ds1[i].src2_tag)) begin
+        fail($sformatf("DS1 slot %0d reads the wrong source tags", i));
+      end
+    end
+
+    // steering, credit and the handshake
+    busy1 = group_busy(ref_ds1);
+    steer_model();
+    expect_ready = prf_dsp_init_done && !rob_all_flush && (!busy1 || steer_ok);
+    if (dsp_ren_ready !== expect_ready) begin
+      fail($sformatf("dsp_ren_ready %b, expected %b", dsp_ren_ready, expect_ready));
+    end
+    taken = ren_dsp_valid && expect_ready;
+    if (busy1) cover_count[steer_ok?COV_MOVE : COV_STALL]++;
+    if (taken && cycles_since_reset == 0) cover_count[COV_FIRST_CYCLE_TAKE]++;
+
+    // DS2 writes
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int i = 0; i < Width; i++) begin
+        expect_write[p][i] = '0;
+        expect_pld[p][i]   = '0;
+      end
+    end
+    for (int i = 0; i < Width; i++) begin
+      expect_alloc[i] = '0;
+      if (!ref_ds2[i].valid) continue;
+      begin
+        int p = ref_ds2_part[i];
+        int rank = 0;
+        int found = -1;
+        ent_init_t entry;
+        payload_t payload;
+        if ((ref_ds2[i].br_mask & rcv_all_kill_mask) != '0) cover_count[COV_KILL_DS2]++;
+        if ((ref_ds2[i].br_mask & rcv_all_kill_mask) != '0 || rob_all_flush) continue;
+        for (int j = 0; j < i; j++) if (ref_ds2[j].valid && ref_ds2_part[j] == p) rank++;
+        for (int e = 0; e < part_entries(p); e++) begin
+          if (!part_valid[p][e]) begin
+            if (rank == 0) begin
+              found = e;
+              break;
+            end
+            rank--;
+          end
+        end
+        if (found < 0) begin
+          fail($sformatf("model: no free entry in partition %0d for DS2 slot %0d", p, i));
+          continue;
+        end
+        entry.src1 = source_model(i, ref_ds2[i].src1_tag);
+        entry.src2 = source_model(i, ref_ds2[i].src2_tag);
+        entry.dest_tag = ref_ds2[i].dest_tag;
+        entry.rob_idx = ref_ds2[i].rob_idx;
+        entry.part = ref_ds2[i].part;
+        entry.br_mask = ref_ds2[i].br_mask & ~rcv_all_clear_mask;
+        entry.kind.is_load = uop_is_load(ref_ds2[i].uop);
+        entry.kind.is_mul = uop_is_mul(ref_ds2[i].uop);
+        entry.kind.is_div = uop_is_div(ref_ds2[i].uop);
+        entry.kind.is_pc = uop_is_pc(ref_ds2[i].uop);
+        payload.uop = ref_ds2[i].uop;
+        payload.use_imm = ref_ds2[i].use_imm;
+        payload.imm = ref_ds2[i].imm;
+        payload.br_owner = ref_ds2[i].br_owner;
+        payload.br_tag = ref_ds2[i].br_tag;
+        expect_write[p][i] = '{valid: 1'b1, idx: ent_idx_t'(found), ent: entry};
+        expect_pld[p][i] = '{valid: 1'b1, idx: ent_idx_t'(found), data: payload};
+        expect_alloc[i] = '{
+            valid: ref_ds2[i].dest_tag != 0,
+            tag: ref_ds2[i].dest_tag,
+            part: part_idx_t'(p)
+        };
+        writes++;
+      end
+    end
+    if (writes == Width) cover_count[COV_SIX_WRITES]++;
+
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int i = 0; i < Width; i++) begin
+        if (dsp_prt_write[p][i].valid !== expect_write[p][i].valid) begin
+          fail($sformatf(
+               "partition %0d slot %0d write valid %b, expected %b",
+               p,
+               i,
+               dsp_prt_write[p][i].valid,
+               expect_write[p][i].valid
+               ));
+        end else if (expect_write[p][i].valid) begin
+          if (dsp_prt_write[p][i] !== expect_write[p][i]) begin
+            fail($sformatf(
+                 "partition %0d slot %0d entry write %h, expected %h",
+                 p,
+                 i,
+                 dsp_prt_write[p][i],
+                 expect_write[p][i]
+                 ));
+          end
+          if (dsp_pld_write[p][i] !== expect_pld[p][i]) begin
+            fail($sformatf(
+                 "partition %0d slot %0d payload write %h, expected %h",
+                 p,
+                 i,
+                 dsp_pld_write[p][i],
+                 expect_pld[p][i]
+                 ));
+          end
+        end
+        if (dsp_pld_write[p][i].valid !== expect_pld[p][i].valid) begin
+          fail($sformatf("partition %0d slot %0d payload valid wrong", p, i));
+        end
+      end
+    end
+    for (int i = 0; i < Width; i++) begin
+      if (dsp_rgs_alloc[i].valid !== expect_alloc[i].valid
+          || (expect_alloc[i].valid && dsp_rgs_alloc[i] !== expect_alloc[i])) begin
+        fail($sformatf("allocation %0d is %h, expected %h", i, dsp_rgs_alloc[i], expect_alloc[i]));
+      end
+    end
+
+    // next state of the register status
+    for (int r = 1; r < NUM_PREGS; r++) begin
+      bit woken = 1'b0;
+      bit claimed = 1'b0;
+      bit cancelled = (ref_shadow[r] & rpl_all_cancel) != '0;
+      shadow_t wake_shadow = '0;
+      int claim_part = 0;
+      for (int b = 0; b < NUM_BUS; b++) begin
+        if (wkup_bus[b].valid && int'(wkup_bus[b].tag) == r
+            && (wkup_bus[b].shadow & rpl_all_cancel) == '0) begin
+          woken = 1'b1;
+          wake_shadow |= wkup_bus[b].shadow & ~rpl_all_confirm;
+        end
+      end
+      for (int i = 0; i < Width; i++) begin
+        if (expect_alloc[i].valid && int'(expect_alloc[i].tag) == r) begin
+          claimed = 1'b1;
+          claim_part = int'(expect_alloc[i].part);
+        end
+      end
+      if (rob_all_flush) begin
+        ref_ready[r]  = 1'b1;
+        ref_shadow[r] = '0;
+        ref_part[r]   = PartNone;
+      end else if (claimed) begin
+        if (woken) cover_count[COV_REG_ALLOC_OVER_WAKE]++;
+        ref_ready[r]  = 1'b0;
+        ref_shadow[r] = '0;
+        ref_part[r]   = claim_part;
+      end else if (woken) begin
+        if (cancelled && ref_ready[r]) cover_count[COV_REG_WAKE_OVER_CANCEL]++;
+        ref_ready[r]  = 1'b1;
+        ref_shadow[r] = wake_shadow;
+      end else if (cancelled) begin
+        ref_ready[r]  = 1'b0;
+        ref_shadow[r] = '0;
+      end else begin
+        ref_shadow[r] &= ~rpl_all_confirm;
+      end
+    end
+
+    // next state of the dispatch stages
+    next_ds2 = '0;
+    if (busy1 && steer_ok) begin
+      next_ds2 = apply_masks(ref_ds1, rcv_all_kill_mask, rcv_all_clear_mask);
+      for (int i = 0; i < Width; i++) ref_ds2_part[i] = steer_part[i];
+      for (int i = 0; i < Width; i++) begin
+        if (ref_ds1[i].valid && !next_ds2[i].valid) cover_count[COV_KILL_DS1]++;
+      end
+    end
+    if (busy1 && !steer_ok) begin
+      next_ds1 = apply_masks(ref_ds1, rcv_all_kill_mask, rcv_all_clear_mask);
+      for (int i = 0; i < Width; i++) begin
+        if (ref_ds1[i].valid && !next_ds1[i].valid) cover_count[COV_KILL_DS1]++;
+      end
+    end else if (taken) begin
+      next_ds1 = apply_masks(ren_dsp_group, rcv_all_kill_mask, rcv_all_clear_mask);
+      for (int i = 0; i < Width; i++) begin
+        if (ren_dsp_group[i].valid && !next_ds1[i].valid) cover_count[COV_KILL_CAPTURE]++;
+      end
+    end else begin
+      next_ds1 = '0;
+    end
+    if (rob_all_flush) begin
+      if (busy1 || group_busy(ref_ds2)) cover_count[COV_FLUSH_BUSY]++;
+      next_ds1 = '0;
+      next_ds2 = '0;
+    end
+    ref_ds1   = next_ds1;
+    ref_ds2   = next_ds2;
+    ren_taken = taken;
+
+    // next state of the partitions
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int e = 0; e < part_entries(p); e++) begin
+        if (rob_all_flush) begin
+          part_valid[p][e] = 1'b0;
+        end else if (part_valid[p][e]) begin
+          if ((part_mask[p][e] & rcv_all_kill_mask) != '0 || $urandom_range(
+                  99
+              ) < release_percent) begin
+            part_valid[p][e] = 1'b0;
+          end
+          part_mask[p][e] &= ~rcv_all_clear_mask;
+        end
+      end
+      for (int i = 0; i < Width; i++) begin
+        if (expect_write[p][i].valid) begin
+          part_valid[p][expect_write[p][i].idx] = 1'b1;
+          part_mask[p][expect_write[p][i].idx]  = expect_write[p][i].ent.br_mask;
+        end
+      end
+      part_free[p] = part_entries(p) - $countones(part_valid[p]);
+    end
+
+    // progress
+    if (taken || !ren_dsp_valid || !prf_dsp_init_done) stall_run = 0;
+    else stall_run++;
+    if (stall_run > StallLimit) fail("no group taken for too long");
+
+    if (init_count < init_delay) init_count++;
+    cycles_since_reset++;
+  endtask
+
+  // WATCHDOG
+  int watchdog;
+
+  initial watchdog = 0;
+
+  always @(posedge clk) begin
+    watchdog <= watchdog + 1;
+    if (watchdog > WatchdogCycles) begin
+      $display("RN_TEST FAIL dispatch cycle watchdog expired");
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // MAIN
+  initial begin
+    int seed;
+    string missing;
+
+    if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
+
+    ren_offer = 1'b0;
+    ren_taken = 1'b0;
+    reset_hold = 0;
+    stall_run = 0;
+    release_percent = 12;
+    init_count = 0;
+    init_delay = 0;
+    cycles_since_reset = 0;
+    foreach (cover_count[c]) cover_count[c] = 0;
+    model_reset();
+    partitions_reset();
+
+    // power-on reset, with rename already offering a group
+    rst_n = 1'b0;
+    drive_inputs(0);
+    rst_n = 1'b0;
+    reset_hold = 3;
+    repeat (3) @(posedge clk);
+
+    for (int cycle = 1; cycle <= Cycles; cycle++) begin
+      @(posedge clk);
+      #1;
+      drive_inputs(cycle);
+      #4;
+      check_cycle();
+    end
+
+    missing = "";
+    for (int c = 0; c < COV_LAST; c++) begin
+      cover_e point;
+      point = cover_e'(c);
+      $display("cover %s %0d", point.name(), cover_count[c]);
+      if (cover_count[c] == 0) missing = {missing, " ", point.name()};
+    end
+
+    if (errors != 0) begin
+      $display("RN_TEST FAIL dispatch %0d errors, first: %s", errors, first_error);
+    end else if (missing != "") begin
+      $display("RN_TEST FAIL dispatch cover points not reached:%s", missing);
+    end else begin
+      $display("RN_TEST PASS dispatch");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,171 @@
+// Bound checker of dispatch: handshake, whole-group moves and entry writes.
+module rn_dispatch_chk
+  import rn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic       ren_dsp_valid,
+    input dsp_group_t ren_dsp_group,
+    input logic       dsp_ren_ready,
+    input logic       prf_dsp_init_done,
+    input logic       rob_all_flush,
+    input br_mask_t   rcv_all_kill_mask,
+    input br_mask_t   rcv_all_clear_mask,
+
+    input logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec,
+    input logic [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count,
+
+    input ent_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_prt_write,
+    input pld_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_pld_write,
+
+    input dsp_group_t                                                           ds1_group_q,
+    input dsp_group_t                                                           ds2_group_q,
+    input part_idx_t  [DISPATCH_WIDTH-1:0]                                      ds2_part_q,
+    input logic       [DISPATCH_WIDTH-1:0]                                      ds2_write,
+    input logic       [DISPATCH_WIDTH-1:0]                                      ds2_pick_ok,
+    input logic       [     NUM_PARTS-1:0][DISPATCH_WIDTH-1:0][MAX_ENTRIES-1:0] part_pick_onehot
+);
+
+  localparam int Width = DISPATCH_WIDTH;
+
+  logic [Width-1:0] ds1_valid;
+  logic [Width-1:0] ds1_survivor;
+  logic [Width-1:0] ds2_valid;
+
+  always_comb begin
+    for (int i = 0; i < Width; i++) begin
+      ds1_valid[i] = ds1_group_q[i].valid;
+      ds1_survivor[i] = ds1_group_q[i].valid &&
+          !br_killed(ds1_group_q[i].br_mask, rcv_all_kill_mask);
+      ds2_valid[i] = ds2_group_q[i].valid;
+    end
+  end
+
+  // HANDSHAKE
+  // Rename may only change a waiting group by a kill or clear it saw, or drop
+  // it on a flush.
+  a_group_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ren_dsp_valid && !dsp_ren_ready && !rob_all_flush
+    && (rcv_all_kill_mask == '0) && (rcv_all_clear_mask == '0)
+    |=> ren_dsp_valid && $stable(
+      ren_dsp_group
+  ));
+
+  a_ready_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !prf_dsp_init_done || rob_all_flush |-> !dsp_ren_ready);
+
+  // WHOLE-GROUP MOVE
+  a_all_or_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ds1_valid != '0) && !rob_all_flush
+    |=> (ds2_valid == $past(
+      ds1_survivor
+  )) || ((ds2_valid == '0) && (ds1_valid == $past(
+      ds1_survivor
+  ))));
+
+  a_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rob_all_flush |=> (ds1_valid == '0) && (ds2_valid == '0));
+
+  // Every op that DS2 writes found a free entry, because credit was checked.
+  for (genvar i = 0; i < Width; i++) begin : g_slot
+    a_pick_found :
+    assert property (@(posedge clk) disable iff (!rst_n) ds2_write[i] |-> ds2_pick_ok[i]);
+  end
+
+  // ENTRY WRITES
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
+    int promised;
+
+    always_comb begin
+      promised = 0;
+      for (int i = 0; i < Width; i++) begin
+        promised += int'(ds2_valid[i] && (ds2_part_q[i] == part_idx_t'(p)));
+      end
+    end
+
+    // The free count never falls below what the group in DS2 was promised.
+    a_promise_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) promised <= int'(prt_dsp_free_count[p]));
+
+    for (genvar i = 0; i < Width; i++) begin : g_write
+      a_entry_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        dsp_prt_write[p][i].valid |-> !prt_dsp_valid_vec[p][dsp_prt_write[p][i].idx]);
+
+      a_entry_in_range :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        dsp_prt_write[p][i].valid |-> (32'(dsp_prt_write[p][i].idx) < part_entries(
+          p
+      )));
+
+      a_payload_with_entry :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (dsp_pld_write[p][i].valid == dsp_prt_write[p][i].valid)
+        && (!dsp_prt_write[p][i].valid || (dsp_pld_write[p][i].idx == dsp_prt_write[p][i].idx)));
+
+      a_class_matches :
+      assert property (@(posedge clk) disable iff (!rst_n) dsp_pld_write[p][i].valid |-> uop_class(
+          dsp_pld_write[p][i].data.uop
+      ) == part_class(
+          p
+      ));
+
+      if (p >= NUM_BR_ALU) begin : g_no_pc
+        a_pc_op_on_branch_alu :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          !(dsp_prt_write[p][i].valid && dsp_prt_write[p][i].ent.kind.is_pc));
+      end
+
+      for (genvar j = i + 1; j < Width; j++) begin : g_pair
+        a_one_write_per_entry :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          !(dsp_prt_write[p][i].valid && dsp_prt_write[p][j].valid
+            && (dsp_prt_write[p][i].idx == dsp_prt_write[p][j].idx)));
+      end
+    end
+
+    // The picks of one partition are free entries and distinct.
+    for (genvar k = 0; k < Width; k++) begin : g_pick
+      a_pick_free :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (part_pick_onehot[p][k] & prt_dsp_valid_vec[p]) == '0);
+
+      a_pick_onehot :
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(part_pick_onehot[p][k]));
+
+      for (genvar m = k + 1; m < Width; m++) begin : g_pair
+        a_picks_distinct :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          (part_pick_onehot[p][k] & part_pick_onehot[p][m]) == '0);
+      end
+    end
+  end
+
+endmodule
+
+bind rn_dispatch rn_dispatch_chk u_dispatch_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ren_dsp_valid     (ren_dsp_valid),
+    .ren_dsp_group     (ren_dsp_group),
+    .dsp_ren_ready     (dsp_ren_ready),
+    .prf_dsp_init_done (prf_dsp_init_done),
+    .rob_all_flush     (rob_all_flush),
+    .rcv_all_kill_mask (rcv_all_kill_mask),
+    .rcv_all_clear_mask(rcv_all_clear_mask),
+    .prt_dsp_valid_vec (prt_dsp_valid_vec),
+    .prt_dsp_free_count(prt_dsp_free_count),
+    .dsp_prt_write     (dsp_prt_write),
+    .dsp_pld_write     (dsp_pld_write),
+    .ds1_group_q       (ds1_group_q),
+    .ds2_group_q       (ds2_group_q),
+    .ds2_part_q        (ds2_part_q),
+    .ds2_write         (ds2_write),
+    .ds2_pick_ok       (ds2_pick_ok),
+    .part_pick_onehot  (part_pick_onehot)
+);

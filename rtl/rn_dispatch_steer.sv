@@ -1,0 +1,255 @@
+// Parallel steering of the DS1 group to partitions, and its credit check.
+module rn_dispatch_steer
+  import rn_pkg::*;
+(
+    input logic      [DISPATCH_WIDTH-1:0]      ds1_valid,
+    input uop_e      [DISPATCH_WIDTH-1:0]      ds1_uop,
+    input preg_t     [DISPATCH_WIDTH-1:0][1:0] ds1_src_tag,
+    input preg_t     [DISPATCH_WIDTH-1:0]      ds1_dest_tag,
+    input part_idx_t [DISPATCH_WIDTH-1:0][1:0] rgs_ds1_part,
+
+    input logic      [DISPATCH_WIDTH-1:0] ds2_valid,
+    input preg_t     [DISPATCH_WIDTH-1:0] ds2_dest_tag,
+    input part_idx_t [DISPATCH_WIDTH-1:0] ds2_part,
+
+    input logic [NUM_PARTS-1:0][ENT_IDX_W:0] part_credit,
+
+    output part_idx_t [DISPATCH_WIDTH-1:0] ds1_part,
+    output logic                           ds1_credit_ok
+);
+
+  localparam int Width = DISPATCH_WIDTH;
+  localparam int CountW = $clog2(DISPATCH_WIDTH + 1);
+  localparam int CreditW = ENT_IDX_W + 1;
+  localparam int AffinityMargin = 2;
+
+  typedef logic [CreditW-1:0] credit_t;
+  typedef logic [CountW-1:0] count_t;
+
+  // OP CLASSES
+  logic [Width-1:0] op_general;  // ALU op that may go to any ALU partition
+  logic [Width-1:0] op_branch;  // PC op, ALU0 and ALU1 only
+  logic [Width-1:0] op_agu;
+  logic [Width-1:0] op_mdu;
+  logic [Width-1:0] op_std;
+
+  always_comb begin
+    for (int i = 0; i < Width; i++) begin
+      op_branch[i]  = ds1_valid[i] && uop_is_pc(ds1_uop[i]);
+      op_general[i] = ds1_valid[i] && (uop_class(ds1_uop[i]) == CLASS_ALU) && !op_branch[i];
+      op_agu[i]     = ds1_valid[i] && (uop_class(ds1_uop[i]) == CLASS_AGU);
+      op_mdu[i]     = ds1_valid[i] && (uop_class(ds1_uop[i]) == CLASS_MDU);
+      op_std[i]     = ds1_valid[i] && (uop_class(ds1_uop[i]) == CLASS_STD);
+    end
+  end
+
+  // ALU RANKING
+  // The lightest partition has the most credit. Ties go to the lower index.
+  logic      [NUM_ALU-1:0][NUM_ALU-1:0] alu_beats;
+  count_t    [NUM_ALU-1:0]              alu_rank;
+  part_idx_t [NUM_ALU-1:0]              alu_ranked;
+  credit_t                              alu_best;
+  logic      [NUM_ALU-1:0]              alu_near;
+
+  always_comb begin
+    for (int a = 0; a < NUM_ALU; a++) begin
+      for (int b = 0; b < NUM_ALU; b++) begin
+        alu_beats[a][b] = (a != b) && ((part_credit[a] > part_credit[b])
+                                       || ((part_credit[a] == part_credit[b]) && (a < b)));
+      end
+    end
+
+    for (int a = 0; a < NUM_ALU; a++) begin
+      alu_rank[a] = '0;
+      for (int b = 0; b < NUM_ALU; b++) begin
+        alu_rank[a] = alu_rank[a] + count_t'(alu_beats[b][a]);
+      end
+    end
+
+    alu_best = '0;
+    for (int r = 0; r < NUM_ALU; r++) begin
+      alu_ranked[r] = '0;
+    end
+    for (int a = 0; a < NUM_ALU; a++) begin
+      for (int r = 0; r < NUM_ALU; r++) begin
+        if (alu_rank[a] == count_t'(r)) begin
+          alu_ranked[r] = alu_ranked[r] | part_idx_t'(a);
+        end
+      end
+      if (alu_rank[a] == '0) begin
+        alu_best = alu_best | part_credit[a];
+      end
+    end
+
+    for (int a = 0; a < NUM_ALU; a++) begin
+      alu_near[a] = ({1'b0, part_credit[a]} + (CreditW + 1)'(AffinityMargin)) >= {1'b0, alu_best};
+    end
+  end
+
+  // BRANCH AND AGU PAIRS
+  logic                     branch_second_first;
+  credit_t                  branch_best;
+  logic    [NUM_BR_ALU-1:0] branch_near;
+  logic                     agu_second_first;
+
+  always_comb begin
+    branch_second_first = part_credit[1] > part_credit[0];
+    branch_best = branch_second_first ? part_credit[1] : part_credit[0];
+    for (int a = 0; a < NUM_BR_ALU; a++) begin
+      branch_near[a] = ({1'b0, part_credit[a]} + (CreditW + 1)'(AffinityMargin))
+                       >= {1'b0, branch_best};
+    end
+    agu_second_first = part_credit[PART_AGU1] > part_credit[PART_AGU0];
+  end
+
+  // PRODUCER AFFINITY
+  // A producer in the same group is followed without the occupancy test, so
+  // that the affinity bits never wait on another op's steering.
+  logic      [Width-1:0][1:0][Width-1:0] src_writer;  // youngest older writer, one-hot
+  logic      [Width-1:0][1:0]            src_follow;
+  logic      [Width-1:0][1:0]            src_outside;
+  part_idx_t [Width-1:0][1:0]            src_outside_part;
+  logic      [Width-1:0]                 op_affinity;
+  logic      [Width-1:0]                 op_use_src2;
+
+  always_comb begin
+    for (int j = 0; j < Width; j++) begin
+      for (int s = 0; s < 2; s++) begin
+        logic      in_group;
+        logic      writer_alu;
+        logic      writer_branch;
+        logic      in_ds2;
+        part_idx_t producer;
+
+        src_writer[j][s] = '0;
+        in_group = 1'b0;
+        writer_alu = 1'b0;
+        writer_branch = 1'b0;
+        for (int i = 0; i < j; i++) begin
+          if (ds1_valid[i] && (ds1_dest_tag[i] != '0) && (ds1_dest_tag[i] == ds1_src_tag[j][s]))
+          begin
+            src_writer[j][s] = Width'(1) << i;
+            in_group = 1'b1;
+            writer_alu = op_general[i] || op_branch[i];
+            writer_branch = op_branch[i];
+          end
+        end
+
+        in_ds2   = 1'b0;
+        producer = rgs_ds1_part[j][s];
+        for (int i = 0; i < Width; i++) begin
+          if (ds2_valid[i] && (ds2_dest_tag[i] != '0) && (ds2_dest_tag[i] == ds1_src_tag[j][s])
+              && !in_ds2) begin
+            in_ds2   = 1'b1;
+            producer = ds2_part[i];
+          end
+        end
+        src_outside_part[j][s] = producer;
+
+        src_follow[j][s] = in_group && writer_alu && (!op_branch[j] || writer_branch);
+        src_outside[j][s] = !in_group && (ds1_src_tag[j][s] != '0);
+        if (op_branch[j]) begin
+          src_outside[j][s] = src_outside[j][s] && (producer < part_idx_t'(NUM_BR_ALU))
+                              && branch_near[producer[0]];
+        end else begin
+          src_outside[j][s] = src_outside[j][s] && (producer < part_idx_t'(NUM_ALU))
+                              && alu_near[producer[$clog2(NUM_ALU)-1:0]];
+        end
+      end
+
+      op_use_src2[j] = !(src_follow[j][0] || src_outside[j][0]);
+      op_affinity[j] = (op_general[j] || op_branch[j])
+                       && (src_follow[j][0] || src_outside[j][0]
+                           || src_follow[j][1] || src_outside[j][1]);
+    end
+  end
+
+  // POSITIONS IN THE GROUP
+  count_t [Width-1:0] general_pos;
+  count_t [Width-1:0] branch_pos;
+  count_t [Width-1:0] agu_pos;
+
+  always_comb begin
+    for (int j = 0; j < Width; j++) begin
+      general_pos[j] = '0;
+      branch_pos[j]  = '0;
+      agu_pos[j]     = '0;
+      for (int i = 0; i < j; i++) begin
+        general_pos[j] = general_pos[j] + count_t'(op_general[i] && !op_affinity[i]);
+        branch_pos[j]  = branch_pos[j] + count_t'(op_branch[i] && !op_affinity[i]);
+        agu_pos[j]     = agu_pos[j] + count_t'(op_agu[i]);
+      end
+    end
+  end
+
+  // STEERING
+  // Only the partition of a followed writer is serial, as a chain of small
+  // muxes through the group.
+  part_idx_t [Width-1:0] steer_part;
+
+  always_comb begin
+    part_idx_t [Width-1:0] chain;
+    chain = '0;
+    for (int j = 0; j < Width; j++) begin
+      part_idx_t rotation;
+      part_idx_t affinity;
+      int        src;
+
+      rotation = '0;
+      if (op_branch[j]) begin
+        rotation = part_idx_t'({branch_pos[j][0] ^ branch_second_first});
+      end else begin
+        for (int v = 0; v < Width; v++) begin
+          if (general_pos[j] == count_t'(v)) begin
+            rotation = alu_ranked[v%NUM_ALU];
+          end
+        end
+      end
+
+      src = op_use_src2[j] ? 1 : 0;
+      affinity = src_outside_part[j][src];
+      if (src_follow[j][src]) begin
+        affinity = '0;
+        for (int i = 0; i < j; i++) begin
+          if (src_writer[j][src][i]) begin
+            affinity = affinity | chain[i];
+          end
+        end
+      end
+
+      if (op_affinity[j]) begin
+        steer_part[j] = affinity;
+      end else if (op_general[j] || op_branch[j]) begin
+        steer_part[j] = rotation;
+      end else if (op_agu[j]) begin
+        steer_part[j] = (agu_pos[j][0] ^ agu_second_first) ? part_idx_t'(PART_AGU1)
+                                                           : part_idx_t'(PART_AGU0);
+      end else if (op_mdu[j]) begin
+        steer_part[j] = part_idx_t'(PART_MDU);
+      end else if (op_std[j]) begin
+        steer_part[j] = part_idx_t'(PART_STD);
+      end else begin
+        steer_part[j] = '0;
+      end
+      chain[j] = steer_part[j];
+    end
+  end
+
+  assign ds1_part = steer_part;
+
+  // CREDIT CHECK
+  always_comb begin
+    ds1_credit_ok = 1'b1;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      count_t need;
+      need = '0;
+      for (int j = 0; j < Width; j++) begin
+        need = need + count_t'(ds1_valid[j] && (steer_part[j] == part_idx_t'(p)));
+      end
+      if (credit_t'(need) > part_credit[p]) begin
+        ds1_credit_ok = 1'b0;
+      end
+    end
+  end
+
+endmodule
