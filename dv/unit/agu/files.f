@@ -1,0 +1,6 @@
+rtl/rn_pkg.sv
+rtl/rn_agu.sv
+rtl/rn_replay.sv
+rtl/chk/rn_agu_chk.sv
+rtl/chk/rn_replay_chk.sv
+dv/unit/agu/rn_agu_tb.sv

@@ -1,0 +1,130 @@
+// Assertions on the load tracker, the epochs and the scrub queue.
+module rn_replay_chk
+  import rn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic rob_all_flush,
+
+    input sel_t           [1:0] prt_rpl_agu_sel,
+    input logic           [1:0] agu_rpl_slot_req,
+    input ld_slot_grant_t [1:0] rpl_agu_slot_grant,
+    input ld_resolve_t    [1:0] agu_rpl_resolve,
+    input scrub_req_t           rpl_prf_scrub_req,
+    input logic                 prf_rpl_scrub_ready,
+    input epoch_t               rpl_prt_epoch,
+    input shadow_t              rpl_all_cancel,
+    input shadow_t              rpl_all_confirm,
+
+    input logic [NUM_LD_TRACK-1:0] slot_granted,
+    input logic [NUM_LD_TRACK-1:0] slot_held_two,
+    input logic [NUM_PREGS-1:0]    pending
+);
+
+  typedef logic [NUM_LD_TRACK-1:0] slot_vec_t;
+
+  // Loads granted in this and the last three cycles never exceed the slots.
+  logic [1:0] loads_now;
+  logic [1:0] loads_q[3];
+  slot_vec_t alloc_q[3];
+  logic [1:0] age_q;
+
+  assign loads_now = 2'(prt_rpl_agu_sel[0].valid && prt_rpl_agu_sel[0].kind.is_load) +
+      2'(prt_rpl_agu_sel[1].valid && prt_rpl_agu_sel[1].kind.is_load);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loads_q <= '{default: '0};
+      alloc_q <= '{default: '0};
+      age_q   <= '0;
+    end else begin
+      if (age_q != 2'd3) begin
+        age_q <= age_q + 2'd1;
+      end
+      loads_q[0] <= rob_all_flush ? 2'd0 : loads_now;
+      loads_q[1] <= rob_all_flush ? 2'd0 : loads_q[0];
+      loads_q[2] <= rob_all_flush ? 2'd0 : loads_q[1];
+      alloc_q[0] <= rob_all_flush ? '0 : slot_granted;
+      alloc_q[1] <= rob_all_flush ? '0 : alloc_q[0];
+      alloc_q[2] <= rob_all_flush ? '0 : alloc_q[1];
+    end
+  end
+
+  // SLOTS
+  a_loads_within_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(loads_now) + 32'(loads_q[0]) + 32'(loads_q[1]) + 32'(loads_q[2]) <= NUM_LD_TRACK);
+
+  a_request_granted_0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_rpl_slot_req[0] |-> rpl_agu_slot_grant[0].valid);
+
+  a_request_granted_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_rpl_slot_req[1] |-> rpl_agu_slot_grant[1].valid);
+
+  a_grants_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpl_agu_slot_grant[0].valid && rpl_agu_slot_grant[1].valid |->
+      rpl_agu_slot_grant[0].slot != rpl_agu_slot_grant[1].slot);
+
+  a_resolve_when_owed_0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_rpl_resolve[0].valid && !rob_all_flush |-> slot_held_two[agu_rpl_resolve[0].slot]);
+
+  a_resolve_when_owed_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_rpl_resolve[1].valid && !rob_all_flush |-> slot_held_two[agu_rpl_resolve[1].slot]);
+
+  // A slot granted in A+1 is confirmed or cancelled in A+4, and no other is.
+  a_slot_resolved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rpl_all_cancel[NUM_LD_TRACK-1:0] | rpl_all_confirm[NUM_LD_TRACK-1:0]) == alloc_q[2]);
+
+  a_cancel_confirm_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) (rpl_all_cancel & rpl_all_confirm) == '0);
+
+  // EPOCHS
+  a_epoch_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(rpl_prt_epoch));
+
+  a_epoch_resolved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      age_q == 2'd3 |->
+      (rpl_all_cancel[SHADOW_W-1:EPOCH_LSB] | rpl_all_confirm[SHADOW_W-1:EPOCH_LSB]) ==
+      $past(
+      rpl_prt_epoch, 3
+  ));
+
+  // SCRUB QUEUE
+  a_scrub_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpl_prf_scrub_req.valid && !prf_rpl_scrub_ready && !rob_all_flush |=>
+      rpl_prf_scrub_req.valid && $stable(
+      rpl_prf_scrub_req.tag
+  ));
+
+  a_scrub_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpl_prf_scrub_req.valid |-> !pending[rpl_prf_scrub_req.tag] && rpl_prf_scrub_req.tag != '0);
+
+endmodule
+
+bind rn_replay rn_replay_chk u_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .rob_all_flush      (rob_all_flush),
+    .prt_rpl_agu_sel    (prt_rpl_agu_sel),
+    .agu_rpl_slot_req   (agu_rpl_slot_req),
+    .rpl_agu_slot_grant (rpl_agu_slot_grant),
+    .agu_rpl_resolve    (agu_rpl_resolve),
+    .rpl_prf_scrub_req  (rpl_prf_scrub_req),
+    .prf_rpl_scrub_ready(prf_rpl_scrub_ready),
+    .rpl_prt_epoch      (rpl_prt_epoch),
+    .rpl_all_cancel     (rpl_all_cancel),
+    .rpl_all_confirm    (rpl_all_confirm),
+    .slot_granted       (grant_vec0 | grant_vec1),
+    .slot_held_two      (held_q[1]),
+    .pending            (pending_q)
+);

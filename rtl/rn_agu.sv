@@ -1,0 +1,638 @@
+// Address-generation port with its load write port.
+module rn_agu
+  import rn_pkg::*;
+#(
+    parameter int AGU_ID = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic     rob_all_flush,
+    input br_mask_t rcv_all_kill_mask,
+    input br_mask_t rcv_all_clear_mask,
+    input shadow_t  rpl_all_cancel,
+    input shadow_t  rpl_all_confirm,
+
+    input  sel_t     prt_agu_sel,
+    output ent_idx_t agu_pld_rd_idx,
+    input  payload_t pld_agu_rd_data,
+    input  logic     pld_agu_rd_perr,
+
+    output rd_req_t   agu_prf_rd_req,
+    input  xdata_t    byp_agu_operand,
+    input  logic      byp_agu_use_rf,
+    input  ecc_flag_t prf_agu_ecc,
+    input  ecc_t      prf_agu_syndrome,
+    input  logic      prf_agu_init_done,
+
+    output lsu_req_t     agu_lsu_req,
+    input  lsu_rsp_t     lsu_agu_rsp,
+    input  fill_notice_t lsu_agu_fill_notice,
+    output logic         agu_lsu_fill_ready,
+    input  fill_data_t   lsu_agu_fill_data,
+
+    input  logic           wbs_agu_fill_open,
+    input  logic           rpl_agu_load_open,
+    output logic           agu_rpl_slot_req,
+    input  ld_slot_grant_t rpl_agu_slot_grant,
+    output ld_resolve_t    agu_rpl_resolve,
+
+    output bus_t       agu_all_bus,
+    output tag_valid_t agu_all_wb_ex,
+    output wb_t        agu_all_wb_r1,
+    output wb_t        agu_all_wb_r2,
+    output cmp_t       agu_rob_ld_cmp,
+    output cmp_t       agu_rob_sta_cmp,
+
+    output port_open_t         agu_prt_open,
+    output ent_release_t [1:0] agu_prt_release,
+    output ent_revert_t  [1:0] agu_prt_revert,
+    output err_event_t         agu_all_err
+);
+
+  localparam part_idx_t PortId = part_idx_t'(PART_AGU0 + AGU_ID);
+  localparam logic [1:0] HoldBase = 2'b01;  // the base is source 1
+
+  // STAGE RECORDS
+  typedef struct packed {
+    ent_idx_t idx;
+    preg_t    base_tag;
+    preg_t    dest_tag;
+    rob_idx_t rob_idx;
+    logic     part;
+    br_mask_t br_mask;
+    shadow_t  shadow;
+    logic     is_load;
+  } issue_rec_t;
+
+  typedef struct packed {
+    issue_rec_t       issue;
+    logic [IMM_W-1:0] imm;
+    mem_size_e        size;
+    logic             is_unsigned;
+    logic             perr;
+  } exec_rec_t;
+
+  typedef struct packed {
+    ent_idx_t  idx;
+    preg_t     base_tag;
+    preg_t     dest_tag;
+    rob_idx_t  rob_idx;
+    logic      part;
+    br_mask_t  br_mask;
+    logic      is_load;
+    err_kind_e err;
+    ecc_t      syndrome;
+    xdata_t    addr;
+  } addr_rec_t;
+
+  typedef struct packed {
+    ent_idx_t idx;
+    preg_t    dest_tag;
+    rob_idx_t rob_idx;
+    logic     part;
+    br_mask_t br_mask;
+    logic     mcheck;    // answered here, never sent
+    ld_slot_t slot;
+  } load_rec_t;
+
+  typedef struct packed {
+    preg_t    dest_tag;
+    rob_idx_t rob_idx;
+    br_mask_t br_mask;
+  } fill_rec_t;
+
+  typedef struct packed {
+    logic        from_fill;
+    ld_outcome_e outcome;
+    logic        mcheck;
+    ent_idx_t    idx;
+    preg_t       dest_tag;
+    rob_idx_t    rob_idx;
+    logic        part;
+    br_mask_t    br_mask;
+    shadow_t     shadow;     // own slot bit of a load
+    xdata_t      data;
+  } result_rec_t;
+
+  function automatic mem_size_e uop_size(uop_e uop);
+    unique case (uop)
+      UOP_LB, UOP_LBU, UOP_SB: return MEM_BYTE;
+      UOP_LH, UOP_LHU, UOP_SH: return MEM_HALF;
+      UOP_LW, UOP_LWU, UOP_SW: return MEM_WORD;
+      default: return MEM_DOUBLE;
+    endcase
+  endfunction
+
+  function automatic shadow_t slot_bit(ld_slot_t slot);
+    return shadow_t'(1) << slot;
+  endfunction
+
+  // SC TO RR
+  logic       rr_valid_q;
+  issue_rec_t rr_q;
+  logic       sel_killed;
+  logic       sel_cancelled;
+  logic       sel_live;
+  issue_rec_t sel_rec;
+
+  assign sel_killed    = br_killed(prt_agu_sel.br_mask, rcv_all_kill_mask);
+  assign sel_cancelled = shadow_hit(prt_agu_sel.shadow, rpl_all_cancel);
+  assign sel_live      = prt_agu_sel.valid && !sel_killed && !sel_cancelled && !rob_all_flush;
+
+  always_comb begin
+    sel_rec.idx      = prt_agu_sel.idx;
+    sel_rec.base_tag = prt_agu_sel.src1_tag;
+    sel_rec.dest_tag = prt_agu_sel.dest_tag;
+    sel_rec.rob_idx  = prt_agu_sel.rob_idx;
+    sel_rec.part     = prt_agu_sel.part;
+    sel_rec.br_mask  = br_cleared(prt_agu_sel.br_mask, rcv_all_clear_mask);
+    sel_rec.shadow   = shadow_confirmed(prt_agu_sel.shadow, rpl_all_confirm);
+    sel_rec.is_load  = prt_agu_sel.kind.is_load;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_valid_q <= 1'b0;
+    end else begin
+      rr_valid_q <= sel_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sel_live) begin
+      rr_q <= sel_rec;
+    end
+  end
+
+  // RR: PAYLOAD AND BASE READ
+  logic      rr_killed;
+  logic      rr_cancelled;
+  logic      rr_live;
+  exec_rec_t rr_next;
+
+  assign agu_pld_rd_idx       = rr_q.idx;
+  assign agu_prf_rd_req.valid = rr_valid_q;
+  assign agu_prf_rd_req.tag   = rr_q.base_tag;
+
+  assign rr_killed            = br_killed(rr_q.br_mask, rcv_all_kill_mask);
+  assign rr_cancelled         = shadow_hit(rr_q.shadow, rpl_all_cancel);
+  assign rr_live              = rr_valid_q && !rr_killed && !rr_cancelled && !rob_all_flush;
+
+  always_comb begin
+    rr_next               = '0;
+    rr_next.issue         = rr_q;
+    rr_next.issue.br_mask = br_cleared(rr_q.br_mask, rcv_all_clear_mask);
+    rr_next.issue.shadow  = shadow_confirmed(rr_q.shadow, rpl_all_confirm);
+    rr_next.imm           = pld_agu_rd_data.imm;
+    rr_next.size          = uop_size(pld_agu_rd_data.uop);
+    rr_next.is_unsigned   = pld_agu_rd_data.uop inside {UOP_LBU, UOP_LHU, UOP_LWU};
+    rr_next.perr          = pld_agu_rd_perr;
+  end
+
+  logic      ex_valid_q;
+  exec_rec_t ex_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ex_valid_q <= 1'b0;
+    end else begin
+      ex_valid_q <= rr_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rr_live) begin
+      ex_q <= rr_next;
+    end
+  end
+
+  // EX: ADDRESS AND LSU REQUEST
+  logic      ex_killed;
+  logic      ex_cancelled;
+  logic      ex_live;
+  logic      ecc_single;
+  logic      ecc_double;
+  err_kind_e ex_err;
+  xdata_t    ex_addr;
+  br_mask_t  ex_br_mask;
+  addr_rec_t ex_next;
+
+  assign ex_killed    = br_killed(ex_q.issue.br_mask, rcv_all_kill_mask);
+  assign ex_cancelled = shadow_hit(ex_q.issue.shadow, rpl_all_cancel);
+  assign ex_live      = ex_valid_q && !ex_killed && !ex_cancelled && !rob_all_flush;
+
+  assign ecc_single   = byp_agu_use_rf && prf_agu_ecc.single;
+  assign ecc_double   = byp_agu_use_rf && prf_agu_ecc.double;
+
+  // A parity error outranks a single-bit error because a replay would read the same bad payload.
+  always_comb begin
+    if (ecc_double) begin
+      ex_err = ERR_ECC_DOUBLE;
+    end else if (ex_q.perr) begin
+      ex_err = ERR_PARITY;
+    end else if (ecc_single) begin
+      ex_err = ERR_ECC_SINGLE;
+    end else begin
+      ex_err = ERR_NONE;
+    end
+  end
+
+  assign ex_addr    = byp_agu_operand + {{(XLEN - IMM_W) {ex_q.imm[IMM_W-1]}}, ex_q.imm};
+  assign ex_br_mask = br_cleared(ex_q.issue.br_mask, rcv_all_clear_mask);
+
+  always_comb begin
+    agu_lsu_req             = '0;
+    agu_lsu_req.valid       = ex_live && (ex_err == ERR_NONE);
+    agu_lsu_req.is_load     = ex_q.issue.is_load;
+    agu_lsu_req.rob_idx     = ex_q.issue.rob_idx;
+    agu_lsu_req.dest_tag    = ex_q.issue.dest_tag;
+    agu_lsu_req.br_mask     = ex_br_mask;
+    agu_lsu_req.size        = ex_q.size;
+    agu_lsu_req.is_unsigned = ex_q.is_unsigned;
+    agu_lsu_req.addr        = ex_addr;
+  end
+
+  // Inherited shadow bits are all resolved by the end of EX, so the record drops its shadow here.
+  always_comb begin
+    ex_next          = '0;
+    ex_next.idx      = ex_q.issue.idx;
+    ex_next.base_tag = ex_q.issue.base_tag;
+    ex_next.dest_tag = ex_q.issue.dest_tag;
+    ex_next.rob_idx  = ex_q.issue.rob_idx;
+    ex_next.part     = ex_q.issue.part;
+    ex_next.br_mask  = ex_br_mask;
+    ex_next.is_load  = ex_q.issue.is_load;
+    ex_next.err      = ex_err;
+    ex_next.syndrome = prf_agu_syndrome;
+    ex_next.addr     = ex_addr;
+  end
+
+  logic      addr_valid_q;
+  addr_rec_t addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      addr_valid_q <= 1'b0;
+    end else begin
+      addr_valid_q <= ex_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ex_live) begin
+      addr_q <= ex_next;
+    end
+  end
+
+  // A+1: STORE COMPLETION, ECC REPLAY, SLOT
+  logic      addr_killed;
+  logic      addr_live;
+  logic      addr_replay;
+  logic      addr_mcheck;
+  logic      sta_done;
+  load_rec_t load_next;
+
+  assign addr_killed = br_killed(addr_q.br_mask, rcv_all_kill_mask);
+  assign addr_live = addr_valid_q && !addr_killed && !rob_all_flush;
+  assign addr_replay = addr_q.err == ERR_ECC_SINGLE;
+  assign addr_mcheck = addr_q.err inside {ERR_ECC_DOUBLE, ERR_PARITY};
+  assign sta_done = addr_live && !addr_q.is_load && !addr_replay;
+
+  always_comb begin
+    agu_rob_sta_cmp          = '0;
+    agu_rob_sta_cmp.valid    = sta_done;
+    agu_rob_sta_cmp.rob_idx  = addr_q.rob_idx;
+    agu_rob_sta_cmp.part     = addr_q.part;
+    agu_rob_sta_cmp.mcheck   = addr_mcheck;
+    agu_rob_sta_cmp.dest_tag = addr_q.dest_tag;
+    agu_rob_sta_cmp.data     = addr_mcheck ? '0 : addr_q.addr;
+  end
+
+  // Every error is reported here, one cycle after EX, so at most one event is due per cycle.
+  always_comb begin
+    agu_all_err          = '0;
+    agu_all_err.valid    = addr_live && (addr_q.err != ERR_NONE);
+    agu_all_err.kind     = addr_q.err;
+    agu_all_err.part     = PortId;
+    agu_all_err.idx      = addr_q.idx;
+    agu_all_err.tag      = (addr_q.err == ERR_PARITY) ? '0 : addr_q.base_tag;
+    agu_all_err.syndrome = addr_q.syndrome;
+    agu_all_err.rob_idx  = addr_q.rob_idx;
+  end
+
+  // A load with a single-bit base error was never sent and takes no slot.
+  assign agu_rpl_slot_req = addr_live && addr_q.is_load && !addr_replay;
+
+  always_comb begin
+    load_next          = '0;
+    load_next.idx      = addr_q.idx;
+    load_next.dest_tag = addr_q.dest_tag;
+    load_next.rob_idx  = addr_q.rob_idx;
+    load_next.part     = addr_q.part;
+    load_next.br_mask  = br_cleared(addr_q.br_mask, rcv_all_clear_mask);
+    load_next.mcheck   = addr_mcheck;
+    load_next.slot     = rpl_agu_slot_grant.slot;
+  end
+
+  // A+2 AND A+3 LOAD RECORDS
+  // A slot stays owed after its load is killed, so slot_valid is kept apart from valid.
+  logic      load2_valid_q;
+  logic      load2_slot_q;
+  load_rec_t load2_q;
+  logic      load2_killed;
+  logic      load2_live;
+  logic      load3_valid_q;
+  logic      load3_slot_q;
+  load_rec_t load3_q;
+  load_rec_t load3_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load2_valid_q <= 1'b0;
+      load2_slot_q  <= 1'b0;
+    end else begin
+      load2_valid_q <= agu_rpl_slot_req;
+      load2_slot_q  <= agu_rpl_slot_req && rpl_agu_slot_grant.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (agu_rpl_slot_req) begin
+      load2_q <= load_next;
+    end
+  end
+
+  assign load2_killed = br_killed(load2_q.br_mask, rcv_all_kill_mask);
+  assign load2_live   = load2_valid_q && !load2_killed && !rob_all_flush;
+
+  always_comb begin
+    load3_next         = load2_q;
+    load3_next.br_mask = br_cleared(load2_q.br_mask, rcv_all_clear_mask);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load3_valid_q <= 1'b0;
+      load3_slot_q  <= 1'b0;
+    end else begin
+      load3_valid_q <= load2_live;
+      load3_slot_q  <= load2_slot_q && !rob_all_flush;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load2_slot_q || load2_live) begin
+      load3_q <= load3_next;
+    end
+  end
+
+  // A+3: OUTCOME
+  logic        load3_killed;
+  logic        load3_live;
+  ld_outcome_e load3_outcome;
+  logic        load3_hit;
+
+  assign load3_killed = br_killed(load3_q.br_mask, rcv_all_kill_mask);
+  assign load3_live = load3_valid_q && !load3_killed && !rob_all_flush;
+
+  // A killed load, or one answered here, reports a hit so that its slot is confirmed.
+  assign load3_outcome = (load3_live && !load3_q.mcheck) ? lsu_agu_rsp.outcome : LD_HIT;
+  assign load3_hit = load3_outcome == LD_HIT;
+
+  assign agu_rpl_resolve.valid = load3_slot_q;
+  assign agu_rpl_resolve.slot = load3_q.slot;
+  assign agu_rpl_resolve.outcome = load3_outcome;
+
+  // FILL NOTICE
+  logic      fill_take;
+  logic      fill_live;
+  logic      fill1_valid_q;
+  fill_rec_t fill1_q;
+  logic      fill1_killed;
+  logic      fill1_live;
+  logic      fill2_valid_q;
+  fill_rec_t fill2_q;
+  logic      fill2_killed;
+  logic      fill2_live;
+  fill_rec_t fill_next;
+  fill_rec_t fill2_next;
+
+  assign agu_lsu_fill_ready = prf_agu_init_done && wbs_agu_fill_open && !rob_all_flush;
+  assign fill_take = lsu_agu_fill_notice.valid && agu_lsu_fill_ready;
+  assign fill_live = fill_take && !br_killed(lsu_agu_fill_notice.br_mask, rcv_all_kill_mask);
+
+  always_comb begin
+    fill_next.dest_tag = lsu_agu_fill_notice.dest_tag;
+    fill_next.rob_idx  = lsu_agu_fill_notice.rob_idx;
+    fill_next.br_mask  = br_cleared(lsu_agu_fill_notice.br_mask, rcv_all_clear_mask);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill1_valid_q <= 1'b0;
+      fill2_valid_q <= 1'b0;
+    end else begin
+      fill1_valid_q <= fill_live;
+      fill2_valid_q <= fill1_live;
+    end
+  end
+
+  assign fill1_killed = br_killed(fill1_q.br_mask, rcv_all_kill_mask);
+  assign fill1_live   = fill1_valid_q && !fill1_killed && !rob_all_flush;
+  assign fill2_killed = br_killed(fill2_q.br_mask, rcv_all_kill_mask);
+  assign fill2_live   = fill2_valid_q && !fill2_killed && !rob_all_flush;
+
+  always_comb begin
+    fill2_next         = fill1_q;
+    fill2_next.br_mask = br_cleared(fill1_q.br_mask, rcv_all_clear_mask);
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_live) begin
+      fill1_q <= fill_next;
+    end
+    if (fill1_live) begin
+      fill2_q <= fill2_next;
+    end
+  end
+
+  // LD BUS
+  logic load_launch;
+  logic fill_launch;
+  bus_t bus_next;
+  bus_t bus_q;
+
+  assign load_launch = agu_rpl_slot_req && rpl_agu_slot_grant.valid && (addr_q.dest_tag != '0);
+  assign fill_launch = fill_live && (lsu_agu_fill_notice.dest_tag != '0);
+
+  always_comb begin
+    bus_next = '0;
+    if (load_launch) begin
+      bus_next.valid  = 1'b1;
+      bus_next.tag    = addr_q.dest_tag;
+      bus_next.shadow = slot_bit(rpl_agu_slot_grant.slot);
+    end else if (fill_launch) begin
+      bus_next.valid = 1'b1;
+      bus_next.tag   = lsu_agu_fill_notice.dest_tag;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_q <= '0;
+    end else begin
+      bus_q <= bus_next;
+    end
+  end
+
+  assign agu_all_bus = bus_q;
+
+  // A+3 / Y+2: DATA AT THE PORT
+  logic        load_result;
+  result_rec_t result_next;
+
+  assign load_result = load3_live;
+
+  always_comb begin
+    agu_all_wb_ex = '0;
+    if (load3_live) begin
+      agu_all_wb_ex.valid = load3_hit && (load3_q.dest_tag != '0);
+      agu_all_wb_ex.tag   = load3_q.dest_tag;
+    end else if (fill2_live) begin
+      agu_all_wb_ex.valid = fill2_q.dest_tag != '0;
+      agu_all_wb_ex.tag   = fill2_q.dest_tag;
+    end
+  end
+
+  always_comb begin
+    result_next = '0;
+    if (load_result) begin
+      result_next.outcome  = load3_outcome;
+      result_next.mcheck   = load3_q.mcheck;
+      result_next.idx      = load3_q.idx;
+      result_next.dest_tag = load3_q.dest_tag;
+      result_next.rob_idx  = load3_q.rob_idx;
+      result_next.part     = load3_q.part;
+      result_next.br_mask  = br_cleared(load3_q.br_mask, rcv_all_clear_mask);
+      result_next.shadow   = load3_slot_q ? slot_bit(load3_q.slot) : '0;
+      result_next.data     = load3_q.mcheck ? '0 : lsu_agu_rsp.data;
+    end else begin
+      result_next.from_fill = 1'b1;
+      result_next.outcome   = LD_HIT;
+      result_next.dest_tag  = fill2_q.dest_tag;
+      result_next.rob_idx   = fill2_q.rob_idx;
+      result_next.br_mask   = br_cleared(fill2_q.br_mask, rcv_all_clear_mask);
+      result_next.data      = lsu_agu_fill_data.data;
+    end
+  end
+
+  logic        result_valid_q;
+  result_rec_t result_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= load3_live || fill2_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load3_live || fill2_live) begin
+      result_q <= result_next;
+    end
+  end
+
+  // A+4 / Y+3: WRITE, COMPLETION, RELEASE
+  logic result_killed;
+  logic result_cancelled;
+  logic result_live;
+  logic result_done;
+  logic result_load;
+
+  // A missed or replayed load is also hit by its own slot cancel, which squashes the write.
+  assign result_killed = br_killed(result_q.br_mask, rcv_all_kill_mask);
+  assign result_live = result_valid_q && !result_killed && !rob_all_flush;
+  assign result_cancelled = shadow_hit(result_q.shadow, rpl_all_cancel);
+  assign result_done = result_live && (result_q.outcome == LD_HIT) && !result_cancelled;
+  assign result_load = result_live && !result_q.from_fill;
+
+  always_comb begin
+    agu_all_wb_r1.valid = result_done && (result_q.dest_tag != '0);
+    agu_all_wb_r1.tag   = result_q.dest_tag;
+    agu_all_wb_r1.data  = result_q.data;
+  end
+
+  always_comb begin
+    agu_rob_ld_cmp          = '0;
+    agu_rob_ld_cmp.valid    = result_done;
+    agu_rob_ld_cmp.rob_idx  = result_q.rob_idx;
+    agu_rob_ld_cmp.part     = result_q.part;
+    agu_rob_ld_cmp.mcheck   = result_q.mcheck;
+    agu_rob_ld_cmp.dest_tag = result_q.dest_tag;
+    agu_rob_ld_cmp.data     = result_q.data;
+  end
+
+  // Release follows the registered outcome, never the cancel.
+  always_comb begin
+    agu_prt_release[0].valid = result_load && (result_done || result_q.outcome == LD_MISS);
+    agu_prt_release[0].idx = result_q.idx;
+    agu_prt_release[1].valid = sta_done;
+    agu_prt_release[1].idx = addr_q.idx;
+
+    agu_prt_revert[0].valid = result_load && (result_q.outcome == LD_REPLAY);
+    agu_prt_revert[0].idx = result_q.idx;
+    agu_prt_revert[0].hold = '0;
+    agu_prt_revert[1].valid = addr_live && addr_replay;
+    agu_prt_revert[1].idx = addr_q.idx;
+    agu_prt_revert[1].hold = HoldBase;
+  end
+
+  // R2
+  logic   r2_valid_q;
+  preg_t  r2_tag_q;
+  xdata_t r2_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r2_valid_q <= 1'b0;
+    end else begin
+      r2_valid_q <= agu_all_wb_r1.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (agu_all_wb_r1.valid) begin
+      r2_tag_q  <= agu_all_wb_r1.tag;
+      r2_data_q <= agu_all_wb_r1.data;
+    end
+  end
+
+  assign agu_all_wb_r2.valid = r2_valid_q;
+  assign agu_all_wb_r2.tag   = r2_tag_q;
+  assign agu_all_wb_r2.data  = r2_data_q;
+
+  // SELECT CONDITIONS
+  // A waiting fill notice holds off new loads, so the port drains within three cycles.
+  always_comb begin
+    agu_prt_open           = '0;
+    agu_prt_open.any_open  = 1'b1;
+    agu_prt_open.load_open = rpl_agu_load_open && !lsu_agu_fill_notice.valid;
+  end
+
+  // UNUSED INPUTS
+  logic unused_inputs;
+  assign unused_inputs = ^{
+    prt_agu_sel.src2_tag,
+    prt_agu_sel.kind.is_mul,
+    prt_agu_sel.kind.is_div,
+    prt_agu_sel.kind.is_pc,
+    pld_agu_rd_data.use_imm,
+    pld_agu_rd_data.br_owner,
+    pld_agu_rd_data.br_tag,
+    lsu_agu_rsp.valid,
+    lsu_agu_fill_data.valid
+  };
+
+endmodule
