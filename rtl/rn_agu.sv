@@ -222,8 +222,8 @@ module rn_agu
   assign ex_cancelled = shadow_hit(ex_q.issue.shadow, rpl_all_cancel);
   assign ex_live      = ex_valid_q && !ex_killed && !ex_cancelled && !rob_all_flush;
 
-  assign ecc_single   = byp_agu_use_rf && prf_agu_ecc.single;
-  assign ecc_double   = byp_agu_use_rf && prf_agu_ecc.double;
+  assign ecc_single   = byp_agu_use_rf && prf_agu_ecc.single_bit;
+  assign ecc_double   = byp_agu_use_rf && prf_agu_ecc.double_bit;
 
   // A parity error outranks a single-bit error because a replay would read the same bad payload.
   always_comb begin

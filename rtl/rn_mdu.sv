@@ -229,8 +229,8 @@ module rn_mdu
 
   assign ex_src_rf[0] = byp_mdu_use_rf[0] && (ex_q.src1_tag != '0);
   assign ex_src_rf[1] = byp_mdu_use_rf[1] && (ex_q.src2_tag != '0);
-  assign ex_src_single = ex_src_rf & {prf_mdu_ecc[1].single, prf_mdu_ecc[0].single};
-  assign ex_src_double = ex_src_rf & {prf_mdu_ecc[1].double, prf_mdu_ecc[0].double};
+  assign ex_src_single = ex_src_rf & {prf_mdu_ecc[1].single_bit, prf_mdu_ecc[0].single_bit};
+  assign ex_src_double = ex_src_rf & {prf_mdu_ecc[1].double_bit, prf_mdu_ecc[0].double_bit};
   assign ex_mcheck = ex_q.perr || (|ex_src_double);
   assign ex_replay = !ex_mcheck && (|ex_src_single);
   assign ex_err_src = ex_mcheck ? !ex_src_double[0] : !ex_src_single[0];

@@ -2,6 +2,17 @@
 package rn_pkg;
 
   // CONFIGURATION
+  // A build that names no configuration gets the default one.
+`ifndef RN_CFG_MIN
+`ifndef RN_CFG_MAX
+`ifndef RN_CFG_PNR
+`ifndef RN_CFG_DEFAULT
+`define RN_CFG_DEFAULT
+`endif
+`endif
+`endif
+`endif
+
 `ifdef RN_CFG_MIN
   localparam int NUM_ALU = 2;
   localparam int ALU_ENTRIES = 8;
@@ -26,7 +37,7 @@ package rn_pkg;
   localparam int STD_ENTRIES = 8;
   localparam int NUM_PREGS = 96;
   localparam int NUM_LD_TRACK = 8;
-`else
+`elsif RN_CFG_DEFAULT
   localparam int NUM_ALU = 4;
   localparam int ALU_ENTRIES = 24;
   localparam int MDU_ENTRIES = 16;
@@ -313,8 +324,8 @@ package rn_pkg;
 
   // Syndrome result of a register-file read, in EX
   typedef struct packed {
-    logic single;  // correctable
-    logic double;  // uncorrectable
+    logic single_bit;  // correctable
+    logic double_bit;  // uncorrectable
   } ecc_flag_t;
 
   // COMPLETION TO THE ROB

@@ -116,8 +116,8 @@ module rn_prf
     );
 
     assign prf_byp_rd_data[r]     = rd_word_ex[r][XLEN-1:0];
-    assign prf_port_ecc[r].single = rd_valid_ex[r] & err_single;
-    assign prf_port_ecc[r].double = rd_valid_ex[r] & err_double;
+    assign prf_port_ecc[r].single_bit = rd_valid_ex[r] & err_single;
+    assign prf_port_ecc[r].double_bit = rd_valid_ex[r] & err_double;
   end
 
   // SCRUB READ

@@ -144,8 +144,8 @@ module rn_std
       rpl_all_cancel,
       rpl_all_confirm
   );
-  assign rf_single_ex = byp_std_use_rf && prf_std_ecc.single;
-  assign rf_double_ex = byp_std_use_rf && prf_std_ecc.double;
+  assign rf_single_ex = byp_std_use_rf && prf_std_ecc.single_bit;
+  assign rf_double_ex = byp_std_use_rf && prf_std_ecc.double_bit;
 
   always_comb begin
     std_lsu_data.valid   = rec_r1_d.valid && !perr_ex_q && !rf_single_ex && !rf_double_ex;

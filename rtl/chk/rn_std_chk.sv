@@ -17,7 +17,7 @@ module rn_std_chk
   // Data from a register with an error never leaves
   a_no_send_on_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-    std_lsu_data.valid |-> !(byp_std_use_rf && (prf_std_ecc.single || prf_std_ecc.double)));
+    std_lsu_data.valid |-> !(byp_std_use_rf && (prf_std_ecc.single_bit || prf_std_ecc.double_bit)));
 
   // An entry is either released with its completion or reverted, never both
   a_release_with_cmp :

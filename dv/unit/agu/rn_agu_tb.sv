@@ -572,8 +572,8 @@ module rn_agu_tb;
         byp_operand[p] = ops[id].base;
         byp_use_rf[p] = ops[id].use_rf;
         prf_ecc[p] = '0;
-        if (ops[id].err == ERR_ECC_SINGLE) prf_ecc[p].single = 1'b1;
-        else if (ops[id].err == ERR_ECC_DOUBLE) prf_ecc[p].double = 1'b1;
+        if (ops[id].err == ERR_ECC_SINGLE) prf_ecc[p].single_bit = 1'b1;
+        else if (ops[id].err == ERR_ECC_DOUBLE) prf_ecc[p].double_bit = 1'b1;
         else if (!ops[id].use_rf) prf_ecc[p] = ecc_flag_t'($urandom_range(0, 3));
         ops[id].syndrome = prf_syndrome[p];
       end else begin

@@ -215,11 +215,11 @@ module rn_alu_tb;
   endfunction
 
   function automatic bit op_mcheck(op_t op);
-    return op.perr || |(checked_sources(op) & op.double);
+    return op.perr || |(checked_sources(op) & op.double_bit);
   endfunction
 
   function automatic bit op_replay(op_t op);
-    return !op_mcheck(op) && |(checked_sources(op) & op.single);
+    return !op_mcheck(op) && |(checked_sources(op) & op.single_bit);
   endfunction
 
   // STIMULUS
@@ -289,8 +289,8 @@ module rn_alu_tb;
     op.perr = ($urandom_range(0, 39) == 0);
     for (int src = 0; src < 2; src++) begin
       op.use_rf[src]   = $urandom_range(0, 1);
-      op.single[src]   = ($urandom_range(0, 11) == 0);
-      op.double[src]   = ($urandom_range(0, 29) == 0);
+      op.single_bit[src]   = ($urandom_range(0, 11) == 0);
+      op.double_bit[src]   = ($urandom_range(0, 29) == 0);
       op.syndrome[src] = ecc_t'($urandom);
     end
     return op;
@@ -396,8 +396,8 @@ module rn_alu_tb;
       for (int src = 0; src < 2; src++) begin
         operand[d][src]    = (src == 0) ? ex.src1 : ex.src2;
         use_rf[d][src]     = ex.use_rf[src];
-        ecc[d][src].single = ex.single[src];
-        ecc[d][src].double = ex.double[src];
+        ecc[d][src].single_bit = ex.single_bit[src];
+        ecc[d][src].double_bit = ex.double_bit[src];
         syndrome[d][src]   = ex.syndrome[src];
       end
     end
@@ -478,7 +478,7 @@ module rn_alu_tb;
         fail($sformatf("alu%0d release", d));
       if (revert_ch[d][0].valid !== r1_revert) fail($sformatf("alu%0d revert valid", d));
       if (r1_revert) begin
-        bit [1:0] hold = (checked_sources(r1) & r1.single);
+        bit [1:0] hold = (checked_sources(r1) & r1.single_bit);
         hold = hold[0] ? 2'b01 : 2'b10;
         if (revert_ch[d][0].idx !== r1.idx || revert_ch[d][0].hold !== hold)
           fail($sformatf("alu%0d revert fields", d));
@@ -515,7 +515,7 @@ module rn_alu_tb;
       end else if (exp_err) begin
         bit [1:0] checked = checked_sources(r1);
         kind = r1.perr ? ERR_PARITY : (op_mcheck(r1) ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
-        err_src = op_mcheck(r1) ? !(checked[0] && r1.double[0]) : !(checked[0] && r1.single[0]);
+        err_src = op_mcheck(r1) ? !(checked[0] && r1.double_bit[0]) : !(checked[0] && r1.single_bit[0]);
         if (err[d].kind !== kind || err[d].idx !== r1.idx || err[d].rob_idx !== r1.rob_idx ||
             err[d].part !== part_idx_t'(d == 0 ? 0 : 3))
           fail($sformatf("alu%0d error event fields", d));

@@ -210,14 +210,14 @@ module rn_mdu_tb;
     bit [1:0] checked;
     checked[0] = op.use_rf[0] && op.src1_tag != 0;
     checked[1] = op.use_rf[1] && op.src2_tag != 0;
-    return op.perr || |(checked & op.double);
+    return op.perr || |(checked & op.double_bit);
   endfunction
 
   function automatic bit [1:0] single_sources(op_t op);
     bit [1:0] checked;
     checked[0] = op.use_rf[0] && op.src1_tag != 0;
     checked[1] = op.use_rf[1] && op.src2_tag != 0;
-    return checked & op.single;
+    return checked & op.single_bit;
   endfunction
 
   function automatic bit op_replay(op_t op);
@@ -290,8 +290,8 @@ module rn_mdu_tb;
       op.perr = ($urandom_range(0, 2) == 0);
       for (int src = 0; src < 2; src++) begin
         op.use_rf[src] = 1'b1;
-        op.single[src] = $urandom_range(0, 1);
-        op.double[src] = ($urandom_range(0, 3) == 0);
+        op.single_bit[src] = $urandom_range(0, 1);
+        op.double_bit[src] = ($urandom_range(0, 3) == 0);
       end
     end else begin
       op.use_rf = 2'($urandom);
@@ -403,8 +403,8 @@ module rn_mdu_tb;
     for (int src = 0; src < 2; src++) begin
       operand[src]    = (src == 0) ? ex.src1 : ex.src2;
       use_rf[src]     = ex.use_rf[src];
-      ecc[src].single = ex.single[src];
-      ecc[src].double = ex.double[src];
+      ecc[src].single_bit = ex.single_bit[src];
+      ecc[src].double_bit = ex.double_bit[src];
       syndrome[src]   = ex.syndrome[src];
     end
 
@@ -460,7 +460,7 @@ module rn_mdu_tb;
           bit [1:0] checked = {op.use_rf[1] && op.src2_tag != 0, op.use_rf[0] && op.src1_tag != 0};
           bit err_src = op_mcheck(
               op
-          ) ? !(checked[0] && op.double[0]) : !(checked[0] && op.single[0]);
+          ) ? !(checked[0] && op.double_bit[0]) : !(checked[0] && op.single_bit[0]);
           err_expected = 1'b1;
           if (!err.valid || err.kind !== kind || err.idx !== op.idx || err.rob_idx !== op.rob_idx ||
               err.part !== part_idx_t'(PART_MDU))

@@ -365,8 +365,8 @@ module rn_prf_tb;
     rd_req[port] = '0;
     if (rd_data[port] !== word[XLEN-1:0]) fail($sformatf("%s: data %h", what, rd_data[port]));
     if (rd_syndrome[port] !== syndrome) fail($sformatf("%s: syndrome %h", what, rd_syndrome[port]));
-    if (rd_ecc[port].single !== (position >= 0) ||
-        rd_ecc[port].double !== (syndrome != '0 && position < 0)) begin
+    if (rd_ecc[port].single_bit !== (position >= 0) ||
+        rd_ecc[port].double_bit !== (syndrome != '0 && position < 0)) begin
       fail($sformatf("%s: flags %b", what, rd_ecc[port]));
     end
   endtask

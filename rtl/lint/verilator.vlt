@@ -1,0 +1,50 @@
+`verilator_config
+
+// WAIVERS
+// Each waiver names one rule on one file or line range, with the reason on
+// the line above it.
+
+// rn_sched_part: the partition index is fixed by the port list and is read
+// only by the bound checker.
+lint_off -rule UNUSEDPARAM -file "*/rn_sched_part.sv" -match "*PART_ID*"
+// rn_sched_part: every end of a scrub releases the holds on its register, so
+// the result and syndrome fields are not read.
+lint_off -rule UNUSEDSIGNAL -file "*/rn_sched_part.sv" -match "*prf_prt_scrub_done*"
+// rn_payload: the payload words are data and are not reset; dispatch writes
+// nothing while reset is asserted.
+lint_off -rule UNUSEDSIGNAL -file "*/rn_payload.sv" -match "*rst_n*"
+
+// rn_dispatch: the one-hot picks and the pick-valid bit per op are read only
+// by the bound checker, which proves every written op had a free entry.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_dispatch.sv" -match "*part_pick_onehot*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_dispatch.sv" -match "*ds2_pick_ok*"
+
+// rn_mdu: the MDU payload holds no immediate or branch fields that the port uses, only the op.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_mdu.sv" -match "*'pld_mdu_rd_data'*"
+// rn_wbsched: only the valid and kind bits of a grant place a reservation.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_wbsched.sv" -match "*'prt_wbs_*_sel'*"
+// rn_alu, rn_mdu, rn_wbsched checkers: each checker takes whole interface structs and reads a few fields.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/rn_alu_chk.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/rn_mdu_chk.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/rn_wbsched_chk.sv"
+// rn_alu, rn_mdu, rn_wbsched: the bound checker uses the reset in disable iff, which reads as a synchronous use.
+lint_off -rule SYNCASYNCNET -file "*rtl/rn_alu.sv" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/rn_mdu.sv" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/rn_wbsched.sv" -match "*'rst_n'*"
+
+// rn_agu, rn_replay checkers: each checker takes whole interface structs and reads a few fields.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/rn_agu_chk.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/rn_replay_chk.sv"
+// rn_agu, rn_replay: the bound checker uses the reset in disable iff, which reads as a synchronous use.
+lint_off -rule SYNCASYNCNET -file "*rtl/rn_agu.sv" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/rn_replay.sv" -match "*'rst_n'*"
+// rn_dispatch, rn_regstat: the bound checker uses the reset in disable iff, which reads as a synchronous use.
+lint_off -rule SYNCASYNCNET -file "*rtl/rn_dispatch.sv" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/rn_regstat.sv" -match "*'rst_n'*"
+
+// rn_pkg: the package holds the constants of every unit, the testbench and
+// the software header, so a given build leaves some of them unread.
+lint_off -rule UNUSEDPARAM -file "*rtl/rn_pkg.sv"
+// rn_cluster: only the ALU partitions broadcast at select, so the bus launch
+// outputs of the MDU, AGU and STD partitions are left unread.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_cluster.sv" -match "*prt_bus_launch*"

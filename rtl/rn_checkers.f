@@ -1,0 +1,13 @@
+rtl/chk/rn_age_matrix_chk.sv
+rtl/chk/rn_agu_chk.sv
+rtl/chk/rn_alu_chk.sv
+rtl/chk/rn_bypass_chk.sv
+rtl/chk/rn_dispatch_chk.sv
+rtl/chk/rn_mdu_chk.sv
+rtl/chk/rn_prf_chk.sv
+rtl/chk/rn_recover_chk.sv
+rtl/chk/rn_regstat_chk.sv
+rtl/chk/rn_replay_chk.sv
+rtl/chk/rn_sched_part_chk.sv
+rtl/chk/rn_std_chk.sv
+rtl/chk/rn_wbsched_chk.sv
