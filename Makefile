@@ -1,0 +1,62 @@
+TOP     := rn_cluster
+BUILDS  := default min max pnr
+JOBS    ?= $(shell nproc)
+TIMEOUT ?= 300
+PYTHON  ?= python3
+
+TEST   ?=
+SEED   ?=
+PARAMS ?=
+
+include tools/flow.mk
+
+SIM_TEMPLATES = --top-run '$(SIM_TOP_RUN)' --unit-run '$(SIM_UNIT_RUN)' \
+                --top-build '$(SIM_TOP_BUILD)' --unit-build '$(SIM_UNIT_BUILD)' \
+                --top-start '$(SIM_TOP_START)' --unit-start '$(SIM_UNIT_START)'
+
+.PHONY: all check-tools lint test elab model mutants coverage formal synth pnr clean
+
+all: lint elab test
+
+check-tools:
+	@for tool in $(REQUIRED_TOOLS) $(PYTHON) shuf; do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; \
+	done
+
+# LINT
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+
+lint-verilator-%:
+	$(call LINT_VERILATOR,$*)
+
+lint-slang-%:
+	$(call LINT_SLANG,$*)
+
+# ELABORATION
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p build/elab
+	@rm -f build/elab/$*.json
+	$(call ELAB_CHECK,$*) > build/elab/$*.log 2>&1 || { cat build/elab/$*.log; exit 1; }
+	@if grep -E '$(ELAB_FINDINGS)' build/elab/$*.log | grep -v -E '$(ELAB_ALLOWED_FINDINGS)'; then echo "elab $*: findings in build/elab/$*.log" >&2; exit 1; fi
+	@echo "elab $*: no findings"
+
+# SIMULATION
+test:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_TEMPLATES) \
+	  $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED)) $(if $(PARAMS),--params $(PARAMS))
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_TEMPLATES)
+
+model:
+	bash model/run.sh
+
+# NOT YET BUILT
+coverage formal synth pnr:
+	@echo "make $@: not yet built" >&2
+	@exit 1
+
+clean:
+	rm -rf build
