@@ -32,8 +32,8 @@ module rn_mdu_tb;
     shadow_t  shadow;
     bit       perr;
     bit [1:0] use_rf;
-    bit [1:0] single;
-    bit [1:0] double;
+    bit [1:0] single_bit;
+    bit [1:0] double_bit;
     ecc_t     syndrome[2];
     int       sel_cycle;
     int       claim_slot;   // absolute R1 cycle claimed by a divide

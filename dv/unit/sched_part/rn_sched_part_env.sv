@@ -1,0 +1,493 @@
+module rn_sched_part_env
+  import rn_pkg::*;
+  import rn_sched_part_tb_pkg::*;
+#(
+    parameter int        ENV_ID      = 0,
+    parameter int        PART_ID     = 0,
+    parameter op_class_e PART_CLASS  = CLASS_ALU,
+    parameter int        NUM_ENTRIES = 24
+) (
+    input  logic clk,
+    input  logic rst_n,
+    input  int   seed,
+    input  int   num_cycles,
+    output logic done,
+    output int   errors
+);
+
+  localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
+  localparam int TAG_POOL = 14;  // random tags stay in 1..TAG_POOL so that buses hit often
+  localparam preg_t DIRECTED_TAG = preg_t'(NUM_PREGS - 32);  // directed tags sit above the pool
+
+  // DUT
+  part_in_t                   stim;
+  part_in_t                   dut_in;
+  sel_t                       prt_port_sel;
+  bus_t                       prt_bus_launch;
+  logic     [MAX_ENTRIES-1:0] prt_dsp_valid_vec;
+  logic     [    ENT_IDX_W:0] prt_dsp_free_count;
+
+  always_comb begin
+    dut_in = stim;
+    if (IS_ALU) dut_in.bus[PART_ID] = prt_bus_launch;
+  end
+
+  rn_sched_part #(
+      .PART_ID    (PART_ID),
+      .PART_CLASS (PART_CLASS),
+      .NUM_ENTRIES(NUM_ENTRIES)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (dut_in.flush),
+      .rcv_all_kill_mask (dut_in.kill),
+      .rcv_all_clear_mask(dut_in.clear),
+      .rpl_all_cancel    (dut_in.cancel),
+      .rpl_all_confirm   (dut_in.confirm),
+      .rpl_prt_epoch     (dut_in.epoch),
+      .wkup_bus          (dut_in.bus),
+      .dsp_prt_write     (dut_in.write),
+      .port_prt_open     (dut_in.open),
+      .port_prt_release  (dut_in.rel),
+      .port_prt_revert   (dut_in.revert),
+      .prf_prt_scrub_done(dut_in.scrub),
+      .prt_port_sel      (prt_port_sel),
+      .prt_bus_launch    (prt_bus_launch),
+      .prt_dsp_valid_vec (prt_dsp_valid_vec),
+      .prt_dsp_free_count(prt_dsp_free_count)
+  );
+
+  // MODEL AND COMPARISON
+  rn_sched_part_model model;
+  int                 cycle;
+  sel_t               last_sel;  // grant seen in the last compared cycle
+
+  initial begin
+    model  = new(NUM_ENTRIES, PART_CLASS);
+    errors = 0;
+    cycle  = 0;
+  end
+
+  task automatic fail(string what);
+    errors++;
+    $error("env %0d (class %0d, %0d entries) cycle %0d: %s", ENV_ID, PART_CLASS, NUM_ENTRIES,
+           cycle, what);
+  endtask
+
+  always @(negedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      model.reset();
+      last_sel = '0;
+    end else begin
+      if (prt_dsp_valid_vec !== model.valid_vec()) begin
+        fail($sformatf("valid vector %h, model %h", prt_dsp_valid_vec, model.valid_vec()));
+      end
+      if (int'(prt_dsp_free_count) != model.free_count()) begin
+        fail($sformatf("free count %0d, model %0d", prt_dsp_free_count, model.free_count()));
+      end
+      // tag and shadow of an idle bus are free
+      if (prt_bus_launch.valid !== model.launch.valid ||
+          (model.launch.valid && prt_bus_launch !== model.launch)) begin
+        fail($sformatf("bus launch %h, model %h", prt_bus_launch, model.launch));
+      end
+      model.evaluate(dut_in);
+      if (prt_port_sel.valid !== model.expected.valid) begin
+        fail($sformatf(
+             "grant valid %b, model %b (model entry %0d)",
+             prt_port_sel.valid,
+             model.expected.valid,
+             model.expected.idx
+             ));
+      end else if (model.expected.valid && prt_port_sel !== model.expected) begin
+        fail($sformatf("grant %p, model %p", prt_port_sel, model.expected));
+      end
+      last_sel = prt_port_sel;
+      model.advance(dut_in);
+    end
+  end
+
+  // STIMULUS HELPERS
+  int cycle_count;
+
+  function automatic epoch_t epoch_now();
+    return epoch_t'(1 << (cycle_count % NUM_EPOCHS));
+  endfunction
+
+  function automatic part_in_t idle_in();
+    part_in_t in;
+    in       = '0;
+    in.epoch = epoch_now();
+    in.open  = '1;
+    return in;
+  endfunction
+
+  function automatic int chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic preg_t pool_tag();
+    return preg_t'(1 + ($urandom % TAG_POOL));
+  endfunction
+
+  function automatic shadow_t random_shadow();
+    if (chance(60)) return '0;
+    return shadow_t'(1) << ($urandom % SHADOW_W);
+  endfunction
+
+  function automatic br_mask_t random_mask();
+    br_mask_t mask;
+    mask = '0;
+    for (int b = 0; b < 4; b++) if (chance(20)) mask[b] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic op_kind_t random_kind();
+    op_kind_t kind;
+    kind = '0;
+    unique case (PART_CLASS)
+      CLASS_ALU: kind.is_pc = 1'(chance(30));
+      CLASS_MDU: begin
+        int pick;
+        pick = $urandom % 3;
+        kind.is_mul = (pick == 0);
+        kind.is_div = (pick == 1);
+      end
+      CLASS_AGU: kind.is_load = 1'(chance(60));
+      default:   kind = '0;
+    endcase
+    return kind;
+  endfunction
+
+  function automatic ent_init_t random_entry();
+    ent_init_t e;
+    e = '0;
+    e.src1.tag = chance(20) ? '0 : pool_tag();
+    e.src2.tag = chance(35) ? '0 : pool_tag();
+    e.src1.ready = (e.src1.tag == '0) || chance(40);
+    e.src2.ready = (e.src2.tag == '0) || chance(40);
+    e.src1.shadow = (e.src1.ready && e.src1.tag != '0) ? random_shadow() : '0;
+    e.src2.shadow = (e.src2.ready && e.src2.tag != '0) ? random_shadow() : '0;
+    e.dest_tag = chance(15) ? '0 : pool_tag();
+    e.rob_idx = rob_idx_t'($urandom);
+    e.part = 1'($urandom);
+    e.br_mask = random_mask();
+    e.kind = random_kind();
+    return e;
+  endfunction
+
+  // One cycle of random traffic, shaped by the model state at the start of the cycle
+  function automatic part_in_t random_in(int write_rate, int cancel_rate);
+    part_in_t in;
+    int       free_list  [$];
+    int       issued_list[$];
+    int       writes;
+    in = idle_in();
+
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      if (!model.valid[i]) free_list.push_back(i);
+      else if (model.issued[i]) issued_list.push_back(i);
+    end
+    free_list.shuffle();
+    issued_list.shuffle();
+
+    // dispatch
+    writes = chance(write_rate) ? 1 + ($urandom % DISPATCH_WIDTH) : 0;
+    for (int k = 0; k < DISPATCH_WIDTH && writes > 0 && free_list.size() > 0; k++) begin
+      if (chance(75)) begin
+        in.write[k].valid = 1'b1;
+        in.write[k].idx   = ent_idx_t'(free_list.pop_front());
+        in.write[k].ent   = random_entry();
+        writes--;
+      end
+    end
+
+    // buses; an ALU partition gets its own bus back from the design
+    for (int b = 0; b < NUM_BUS; b++) begin
+      if (chance(25)) begin
+        in.bus[b].valid  = 1'b1;
+        in.bus[b].tag    = pool_tag();
+        in.bus[b].shadow = random_shadow();
+      end
+    end
+
+    // speculation
+    if (chance(cancel_rate)) in.cancel = shadow_t'(1) << ($urandom % SHADOW_W);
+    if (chance(40)) in.confirm = shadow_t'($urandom) & ~in.cancel;
+
+    // branches and flush
+    if (chance(3)) in.kill = br_mask_t'(1) << ($urandom % 4);
+    if (chance(6)) in.clear = (br_mask_t'(1) << ($urandom % 4)) & ~in.kill;
+    in.flush = 1'(chance(1) && chance(30));
+
+    // port conditions
+    in.open.any_open = 1'(chance(90));
+    in.open.mul_open = 1'(chance(70));
+    in.open.div_open = 1'(chance(50));
+    in.open.load_open = 1'(chance(70));
+
+    // completion and revert of issued entries
+    for (int c = 0; c < 2 && issued_list.size() > 0; c++) begin
+      if (chance(30)) begin
+        in.rel[c].valid = 1'b1;
+        in.rel[c].idx   = ent_idx_t'(issued_list.pop_front());
+      end
+    end
+    if (issued_list.size() > 0 && chance(10)) begin
+      int victim;
+      victim = issued_list.pop_front();
+      in.revert[0].valid = 1'b1;
+      in.revert[0].idx = ent_idx_t'(victim);
+      for (int s = 0; s < 2; s++) begin
+        in.revert[0].hold[s] = model.tag[victim][s] != '0 && chance(40);
+      end
+    end
+
+    // end of a scrub
+    if (chance(15)) begin
+      in.scrub.valid  = 1'b1;
+      in.scrub.tag    = pool_tag();
+      in.scrub.result = scrub_result_e'($urandom % 4);
+    end
+    return in;
+  endfunction
+
+  task automatic step(part_in_t in);
+    stim = in;
+    @(posedge clk);
+    #1;
+    cycle_count++;
+  endtask
+
+  // Checks the grant of the current cycle
+  task automatic expect_grant(string what, logic want_valid, int want_idx);
+    @(negedge clk);
+    #1;
+    if (last_sel.valid !== want_valid || (want_valid && int'(last_sel.idx) != want_idx)) begin
+      fail($sformatf(
+           "%s: grant %b/%0d, expected %b/%0d",
+           what,
+           last_sel.valid,
+           last_sel.idx,
+           want_valid,
+           want_idx
+           ));
+    end
+  endtask
+
+  // Applies stim for one cycle, checks its grant, and leaves the clock after the edge
+  task automatic cycle_expect(part_in_t in, string what, logic want_valid, int want_idx);
+    stim = in;
+    expect_grant(what, want_valid, want_idx);
+    @(posedge clk);
+    #1;
+    cycle_count++;
+  endtask
+
+  function automatic ent_init_t ready_entry(preg_t dest);
+    ent_init_t e;
+    e = '0;
+    e.src1.ready = 1'b1;
+    e.src2.ready = 1'b1;
+    e.dest_tag = dest;
+    return e;
+  endfunction
+
+  task automatic empty_partition();
+    part_in_t in;
+    in       = idle_in();
+    in.flush = 1'b1;
+    step(in);
+    step(idle_in());
+  endtask
+
+  // DIRECTED CASES
+  // Dependent chain: every op issues in the cycle after its producer
+  task automatic directed_chain();
+    part_in_t in;
+    empty_partition();
+    in = idle_in();
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      in.write[k].valid = 1'b1;
+      in.write[k].idx   = ent_idx_t'(NUM_ENTRIES - 1 - k);
+      in.write[k].ent   = ready_entry(DIRECTED_TAG + preg_t'(k + 1));
+      if (k > 0) begin
+        in.write[k].ent.src1.tag   = DIRECTED_TAG + preg_t'(k);
+        in.write[k].ent.src1.ready = 1'b0;
+      end
+    end
+    step(in);
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      cycle_expect(idle_in(), $sformatf("chain op %0d", k), 1'b1, NUM_ENTRIES - 1 - k);
+    end
+    cycle_expect(idle_in(), "chain end", 1'b0, 0);
+  endtask
+
+  // A wakeup whose bus shadow misses the cancel still sets ready
+  task automatic directed_wake_under_cancel();
+    part_in_t in;
+    empty_partition();
+    in = idle_in();
+    in.open.any_open = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      in.write[k].valid = 1'b1;
+      in.write[k].idx   = ent_idx_t'(k);
+      in.write[k].ent   = ready_entry('0);
+    end
+    // entry 0: ready under load slot 2, woken again by a clean bus in the cancel cycle
+    in.write[0].ent.src1.tag    = DIRECTED_TAG + 10;
+    in.write[0].ent.src1.shadow = shadow_t'(1) << 2;
+    // entry 1: ready under load slot 2, no new wakeup
+    in.write[1].ent.src1.tag    = DIRECTED_TAG + 11;
+    in.write[1].ent.src1.shadow = shadow_t'(1) << 2;
+    // entry 2: waiting, woken only by a bus that the cancel suppresses
+    in.write[2].ent.src1.tag    = DIRECTED_TAG + 12;
+    in.write[2].ent.src1.ready  = 1'b0;
+    step(in);
+
+    in = idle_in();
+    in.cancel = shadow_t'(1) << 2;
+    in.bus[BUS_LD0] = '{valid: 1'b1, tag: DIRECTED_TAG + 10, shadow: '0};
+    in.bus[BUS_LD1] = '{valid: 1'b1, tag: DIRECTED_TAG + 12, shadow: shadow_t'(1) << 2};
+    cycle_expect(in, "cancel cycle", 1'b0, 0);
+    cycle_expect(idle_in(), "woken under cancel", 1'b1, 0);
+    cycle_expect(idle_in(), "cancelled source stays waiting", 1'b0, 0);
+    cycle_expect(idle_in(), "cancelled source stays waiting", 1'b0, 0);
+
+    in = idle_in();
+    in.bus[BUS_MDU] = '{valid: 1'b1, tag: DIRECTED_TAG + 11, shadow: '0};
+    in.bus[BUS_LD0] = '{valid: 1'b1, tag: DIRECTED_TAG + 12, shadow: '0};
+    cycle_expect(in, "rewake", 1'b1, 1);
+    cycle_expect(idle_in(), "rewake", 1'b1, 2);
+  endtask
+
+  // Cancel of an ALU op's own epoch reverts it and its dependent, which reissue
+  task automatic directed_epoch_cancel();
+    part_in_t in;
+    int       epoch_bit;
+    empty_partition();
+    in = idle_in();
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(3);
+    in.write[0].ent = ready_entry(DIRECTED_TAG + 20);
+    in.write[1].valid = 1'b1;
+    in.write[1].idx = ent_idx_t'(5);
+    in.write[1].ent = ready_entry(DIRECTED_TAG + 21);
+    in.write[1].ent.src2.tag = DIRECTED_TAG + 20;
+    in.write[1].ent.src2.ready = 1'b0;
+    step(in);
+
+    epoch_bit = cycle_count % NUM_EPOCHS;
+    cycle_expect(idle_in(), "producer", 1'b1, 3);
+    cycle_expect(idle_in(), "dependent", 1'b1, 5);
+    cycle_expect(idle_in(), "in flight", 1'b0, 0);
+    in = idle_in();
+    in.cancel = shadow_t'(1) << (EPOCH_LSB + epoch_bit);
+    cycle_expect(in, "epoch cancel", 1'b0, 0);
+    cycle_expect(idle_in(), "producer reissues", 1'b1, 3);
+    cycle_expect(idle_in(), "dependent reissues", 1'b1, 5);
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(3)};
+    in.rel[1] = '{valid: 1'b1, idx: ent_idx_t'(5)};
+    cycle_expect(in, "release", 1'b0, 0);
+  endtask
+
+  // A revert with a hold waits for the scrub of that source's register
+  task automatic directed_hold();
+    part_in_t in;
+    empty_partition();
+    in = idle_in();
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(1);
+    in.write[0].ent = ready_entry('0);
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 30;
+    in.write[0].ent.src2.tag = DIRECTED_TAG + 31;
+    step(in);
+    cycle_expect(idle_in(), "first issue", 1'b1, 1);
+    cycle_expect(idle_in(), "issued", 1'b0, 0);
+    in = idle_in();
+    in.revert[1] = '{valid: 1'b1, idx: ent_idx_t'(1), hold: 2'b10};
+    cycle_expect(in, "revert", 1'b0, 0);
+    in = idle_in();
+    in.scrub = '{valid: 1'b1, tag: DIRECTED_TAG + 30, result: SCRUB_CORRECTED, syndrome: '0};
+    cycle_expect(in, "held", 1'b0, 0);
+    cycle_expect(idle_in(), "other scrub does not release", 1'b0, 0);
+    in = idle_in();
+    in.scrub = '{valid: 1'b1, tag: DIRECTED_TAG + 31, result: SCRUB_DOUBLE, syndrome: '0};
+    cycle_expect(in, "scrub end", 1'b0, 0);
+    cycle_expect(idle_in(), "reissue after scrub", 1'b1, 1);
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(1)};
+    cycle_expect(in, "release", 1'b0, 0);
+  endtask
+
+  // Kill, clear and cancel meet on the same entries in one cycle
+  task automatic directed_kill_clear();
+    part_in_t in;
+    empty_partition();
+    in = idle_in();
+    for (int k = 0; k < 3; k++) begin
+      in.write[k].valid = 1'b1;
+      in.write[k].idx   = ent_idx_t'(k);
+      in.write[k].ent   = ready_entry('0);
+      in.write[k].ent.src1.tag    = DIRECTED_TAG + 40;
+      in.write[k].ent.src1.shadow = shadow_t'(1) << 1;
+    end
+    in.write[0].ent.br_mask = 16'h0001;
+    in.write[1].ent.br_mask = 16'h0002;
+    in.write[2].ent.br_mask = 16'h0003;
+    in.open.any_open = 1'b0;
+    step(in);
+    in = idle_in();
+    in.kill = 16'h0001;
+    in.clear = 16'h0002;
+    in.cancel = shadow_t'(1) << 1;
+    cycle_expect(in, "kill cycle", 1'b0, 0);
+    if (int'(prt_dsp_free_count) != NUM_ENTRIES - 1) begin
+      fail($sformatf("free count %0d after kill, expected %0d", prt_dsp_free_count, NUM_ENTRIES - 1
+           ));
+    end
+    in = idle_in();
+    in.kill = 16'h0002;
+    in.bus[BUS_LD0] = '{valid: 1'b1, tag: DIRECTED_TAG + 40, shadow: '0};
+    cycle_expect(in, "cleared bit no longer kills", 1'b1, 1);
+    if (last_sel.br_mask != '0) fail("cleared mask bit still set");
+  endtask
+
+  // MAIN SEQUENCE
+  initial begin
+    done        = 1'b0;
+    cycle_count = 0;
+    stim        = '0;
+    void'($urandom(seed * 16 + ENV_ID));
+    @(posedge rst_n);
+    @(posedge clk);
+    #1;
+    if (IS_ALU) begin
+      directed_chain();
+      directed_wake_under_cancel();
+      directed_epoch_cancel();
+      directed_hold();
+      directed_kill_clear();
+    end
+    empty_partition();
+
+    // random traffic in three moods: busy, cancel-heavy, and sparse
+    for (int n = 0; n < num_cycles; n++) begin
+      int mood;
+      mood = (n / 500) % 3;
+      if (!rst_n) begin
+        step(idle_in());
+      end else if (mood == 0) begin
+        step(random_in(70, 5));
+      end else if (mood == 1) begin
+        step(random_in(50, 25));
+      end else begin
+        step(random_in(20, 3));
+      end
+    end
+    step(idle_in());
+    done = 1'b1;
+  end
+
+endmodule

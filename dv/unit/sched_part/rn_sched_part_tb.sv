@@ -1,0 +1,203 @@
+module rn_sched_part_tb;
+  import rn_pkg::*;
+
+  localparam int NUM_ENVS = 6;
+  localparam int CLOCK_HALF = 5;
+
+  logic clk;
+  logic rst_n;
+  int seed;
+  int num_cycles;
+  int watchdog_limit;
+  int cycle;
+  logic [NUM_ENVS-1:0] env_done;
+  int env_errors[NUM_ENVS];
+
+  // PARTITIONS UNDER TEST
+  rn_sched_part_env #(
+      .ENV_ID     (0),
+      .PART_ID    (0),
+      .PART_CLASS (CLASS_ALU),
+      .NUM_ENTRIES(24)
+  ) u_alu24 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .seed      (seed),
+      .num_cycles(num_cycles),
+      .done      (env_done[0]),
+      .errors    (env_errors[0])
+  );
+
+  rn_sched_part_env #(
+      .ENV_ID     (1),
+      .PART_ID    (1),
+      .PART_CLASS (CLASS_ALU),
+      .NUM_ENTRIES(8)
+  ) u_alu8 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .seed      (seed),
+      .num_cycles(num_cycles),
+      .done      (env_done[1]),
+      .errors    (env_errors[1])
+  );
+
+  rn_sched_part_env #(
+      .ENV_ID     (2),
+      .PART_ID    (NUM_ALU - 1),
+      .PART_CLASS (CLASS_ALU),
+      .NUM_ENTRIES(32)
+  ) u_alu32 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .seed      (seed),
+      .num_cycles(num_cycles),
+      .done      (env_done[2]),
+      .errors    (env_errors[2])
+  );
+
+  rn_sched_part_env #(
+      .ENV_ID     (3),
+      .PART_ID    (PART_MDU),
+      .PART_CLASS (CLASS_MDU),
+      .NUM_ENTRIES(16)
+  ) u_mdu16 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .seed      (seed),
+      .num_cycles(num_cycles),
+      .done      (env_done[3]),
+      .errors    (env_errors[3])
+  );
+
+  rn_sched_part_env #(
+      .ENV_ID     (4),
+      .PART_ID    (PART_AGU0),
+      .PART_CLASS (CLASS_AGU),
+      .NUM_ENTRIES(32)
+  ) u_agu32 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .seed      (seed),
+      .num_cycles(num_cycles),
+      .done      (env_done[4]),
+      .errors    (env_errors[4])
+  );
+
+  rn_sched_part_env #(
+      .ENV_ID     (5),
+      .PART_ID    (PART_STD),
+      .PART_CLASS (CLASS_STD),
+      .NUM_ENTRIES(8)
+  ) u_std8 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .seed      (seed),
+      .num_cycles(num_cycles),
+      .done      (env_done[5]),
+      .errors    (env_errors[5])
+  );
+
+  // CLOCK AND RESET
+  initial begin
+    clk = 1'b0;
+    forever #CLOCK_HALF clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Reset is asserted once more in mid-traffic, between clock edges.
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    if (!$value$plusargs("CYCLES=%d", num_cycles)) num_cycles = 6000;
+    watchdog_limit = num_cycles + 2000;
+    cycle = 0;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    #2 rst_n = 1'b1;
+    wait (cycle > 800 + (seed % 7) * 50);
+    @(negedge clk);
+    #2 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    #2 rst_n = 1'b1;
+  end
+
+  // RESULT
+  task automatic report_events(string name, rn_sched_part_tb_pkg::part_events_t ev);
+    $display(
+        "%s: %0d grants, %0d writes, %0d full cycles, %0d wake under cancel, %0d wake blocked,",
+        name, ev.grants, ev.writes, ev.full_cycles, ev.wake_under_cancel, ev.wake_blocked);
+    $display(
+        "  %0d ready cancelled, %0d issued cancelled (%0d by own epoch), %0d kills, %0d clears,",
+        ev.cancel_ready, ev.cancel_issued, ev.cancel_own_epoch, ev.kills, ev.clears_used);
+    $display(
+        "  %0d reverts, %0d holds released, %0d port blocked, %0d flushes, %0d waits behind older",
+        ev.reverts, ev.holds_released, ev.port_blocked, ev.flushes, ev.waits_behind_older);
+  endtask
+
+  // Every case the stimulus must reach in a run, checked by name at the end
+  function automatic string missing_events(string name, rn_sched_part_tb_pkg::part_events_t ev,
+                                           bit is_alu, bit has_port_kinds);
+    string missing;
+    missing = "";
+    if (ev.grants == 0) missing = {missing, " grants"};
+    if (ev.full_cycles == 0) missing = {missing, " full"};
+    if (ev.wake_under_cancel == 0) missing = {missing, " wake_under_cancel"};
+    if (ev.wake_blocked == 0) missing = {missing, " wake_blocked"};
+    if (ev.cancel_ready == 0) missing = {missing, " cancel_ready"};
+    if (ev.cancel_issued == 0) missing = {missing, " cancel_issued"};
+    if (is_alu && ev.cancel_own_epoch == 0) missing = {missing, " cancel_own_epoch"};
+    if (ev.kills == 0) missing = {missing, " kills"};
+    if (ev.clears_used == 0) missing = {missing, " clears"};
+    if (ev.reverts == 0) missing = {missing, " reverts"};
+    if (ev.holds_released == 0) missing = {missing, " holds_released"};
+    if (has_port_kinds && ev.port_blocked == 0) missing = {missing, " port_blocked"};
+    if (ev.waits_behind_older == 0) missing = {missing, " waits_behind_older"};
+    return missing == "" ? "" : {name, ":", missing};
+  endfunction
+
+  initial begin
+    string missing;
+    int    total_errors;
+    wait (cycle > 2);
+    fork
+      wait (&env_done);
+      begin
+        wait (cycle >= watchdog_limit);
+        $display("RN_TEST FAIL sched_part watchdog at cycle %0d", cycle);
+        $fatal(1, "watchdog");
+      end
+    join_any
+    repeat (2) @(posedge clk);
+
+    report_events("alu24", u_alu24.model.events);
+    report_events("alu8", u_alu8.model.events);
+    report_events("alu32", u_alu32.model.events);
+    report_events("mdu16", u_mdu16.model.events);
+    report_events("agu32", u_agu32.model.events);
+    report_events("std8", u_std8.model.events);
+
+    missing = {
+      missing_events("alu24", u_alu24.model.events, 1, 1),
+      missing_events("alu8", u_alu8.model.events, 1, 1),
+      missing_events("alu32", u_alu32.model.events, 1, 1),
+      missing_events("mdu16", u_mdu16.model.events, 0, 1),
+      missing_events("agu32", u_agu32.model.events, 0, 1),
+      missing_events("std8", u_std8.model.events, 0, 1)
+    };
+
+    total_errors = 0;
+    foreach (env_errors[e]) total_errors += env_errors[e];
+    if (total_errors != 0) begin
+      $display("RN_TEST FAIL sched_part %0d mismatches against the model", total_errors);
+      $fatal(1, "mismatches");
+    end else if (missing != "") begin
+      $display("RN_TEST FAIL sched_part cases not reached:%s", missing);
+      $fatal(1, "cases not reached");
+    end else begin
+      $display("RN_TEST PASS sched_part");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,22 @@
+[tasks]
+alu
+mdu
+agu
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+alu: read_slang -G CLASS_ID=0 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
+mdu: read_slang -G CLASS_ID=1 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
+agu: read_slang -G CLASS_ID=2 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
+prep -top rn_sched_part_fv
+
+[files]
+../../rtl/rn_pkg.sv
+../../rtl/rn_age_matrix.sv
+../../rtl/rn_sched_part.sv
+rn_sched_part_fv.sv

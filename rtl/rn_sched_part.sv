@@ -1,0 +1,390 @@
+// Scheduler partition: CAM wakeup, age-matrix select, issued state and release.
+module rn_sched_part
+  import rn_pkg::*;
+#(
+    parameter int        PART_ID     = 0,
+    parameter op_class_e PART_CLASS  = CLASS_ALU,
+    parameter int        NUM_ENTRIES = 24
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                   rob_all_flush,
+    input br_mask_t               rcv_all_kill_mask,
+    input br_mask_t               rcv_all_clear_mask,
+    input shadow_t                rpl_all_cancel,
+    input shadow_t                rpl_all_confirm,
+    input epoch_t                 rpl_prt_epoch,
+    input bus_t     [NUM_BUS-1:0] wkup_bus,
+
+    input ent_write_t [DISPATCH_WIDTH-1:0] dsp_prt_write,
+
+    input port_open_t         port_prt_open,
+    input ent_release_t [1:0] port_prt_release,
+    input ent_revert_t  [1:0] port_prt_revert,
+    input scrub_done_t        prf_prt_scrub_done,
+
+    output sel_t                   prt_port_sel,
+    output bus_t                   prt_bus_launch,
+    output logic [MAX_ENTRIES-1:0] prt_dsp_valid_vec,
+    output logic [    ENT_IDX_W:0] prt_dsp_free_count
+);
+
+  localparam int NUM_SRC = 2;
+  localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
+
+  // Fields written once by dispatch and only read afterwards
+  typedef struct packed {
+    preg_t    dest_tag;
+    rob_idx_t rob_idx;
+    logic     part;
+    op_kind_t kind;
+  } ent_fixed_t;
+
+  // ENTRY STATE
+  logic       [   NUM_ENTRIES-1:0]              ent_valid_q;
+  logic       [   NUM_ENTRIES-1:0]              ent_issued_q;
+  epoch_t     [   NUM_ENTRIES-1:0]              ent_own_epoch_q;  // epoch of an issued ALU op
+  br_mask_t   [   NUM_ENTRIES-1:0]              ent_br_mask_q;
+  ent_fixed_t [   NUM_ENTRIES-1:0]              ent_fixed_q;
+  preg_t      [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_tag_q;
+  logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_q;
+  logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_hold_q;
+  shadow_t    [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_q;  // zero while not ready
+
+  logic       [   NUM_ENTRIES-1:0]              ent_valid_d;
+  logic       [   NUM_ENTRIES-1:0]              ent_issued_d;
+  epoch_t     [   NUM_ENTRIES-1:0]              ent_own_epoch_d;
+  br_mask_t   [   NUM_ENTRIES-1:0]              ent_br_mask_d;
+  logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_d;
+  logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_hold_d;
+  shadow_t    [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_d;
+  logic       [   NUM_ENTRIES-1:0]              ent_state_en;
+
+  // DISPATCH WRITE DECODE
+  logic       [   NUM_ENTRIES-1:0]              dsp_write_en;
+  ent_init_t  [   NUM_ENTRIES-1:0]              dsp_write_data;
+  logic       [DISPATCH_WIDTH-1:0]              dsp_write_valid;
+  ent_idx_t   [DISPATCH_WIDTH-1:0]              dsp_write_idx;
+
+  always_comb begin
+    dsp_write_en   = '0;
+    dsp_write_data = '0;
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      dsp_write_valid[k] = dsp_prt_write[k].valid;
+      dsp_write_idx[k]   = dsp_prt_write[k].idx;
+      for (int i = 0; i < NUM_ENTRIES; i++) begin
+        if (dsp_prt_write[k].valid && (int'(dsp_prt_write[k].idx) == i)) begin
+          dsp_write_en[i]   = 1'b1;
+          dsp_write_data[i] = dsp_prt_write[k].ent;
+        end
+      end
+    end
+  end
+
+  // RELEASE, REVERT AND SCRUB DECODE
+  logic [NUM_ENTRIES-1:0]              release_hit;
+  logic [NUM_ENTRIES-1:0]              revert_hit;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] revert_hold;
+
+  always_comb begin
+    release_hit = '0;
+    revert_hit  = '0;
+    revert_hold = '0;
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      for (int c = 0; c < 2; c++) begin
+        if (port_prt_release[c].valid && (int'(port_prt_release[c].idx) == i)) begin
+          release_hit[i] = 1'b1;
+        end
+        if (port_prt_revert[c].valid && (int'(port_prt_revert[c].idx) == i)) begin
+          revert_hit[i]  = 1'b1;
+          revert_hold[i] = revert_hold[i] | port_prt_revert[c].hold;
+        end
+      end
+    end
+  end
+
+  // WAKEUP
+  // A bus whose shadow meets this cycle's cancel wakes nobody.
+  logic [NUM_BUS-1:0] bus_live;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BUS; b++) begin
+      bus_live[b] = wkup_bus[b].valid & ~shadow_hit(wkup_bus[b].shadow, rpl_all_cancel);
+    end
+  end
+
+  logic    [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_wake;
+  shadow_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_wake_shadow;
+  logic    [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_cancel;
+  logic    [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_sc;
+  shadow_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_sc;
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        src_wake[i][s]        = 1'b0;
+        src_wake_shadow[i][s] = '0;
+        for (int b = 0; b < NUM_BUS; b++) begin
+          if (bus_live[b] && (wkup_bus[b].tag == src_tag_q[i][s])) begin
+            src_wake[i][s]        = 1'b1;
+            src_wake_shadow[i][s] = src_wake_shadow[i][s] | wkup_bus[b].shadow;
+          end
+        end
+
+        src_cancel[i][s]   = shadow_hit(src_shadow_q[i][s], rpl_all_cancel);
+        src_ready_sc[i][s] = src_wake[i][s] | (src_ready_q[i][s] & ~src_cancel[i][s]);
+        if (src_wake[i][s]) begin
+          src_shadow_sc[i][s] = shadow_confirmed(src_wake_shadow[i][s], rpl_all_confirm);
+        end else if (src_cancel[i][s]) begin
+          src_shadow_sc[i][s] = '0;
+        end else begin
+          src_shadow_sc[i][s] = shadow_confirmed(src_shadow_q[i][s], rpl_all_confirm);
+        end
+      end
+    end
+  end
+
+  // ELIGIBILITY
+  // The cancel test takes the shadows held at the start of the cycle, own epoch included.
+  logic    [NUM_ENTRIES-1:0] ent_cancel;
+  logic    [NUM_ENTRIES-1:0] ent_killed;
+  logic    [NUM_ENTRIES-1:0] ent_port_open;
+  logic    [NUM_ENTRIES-1:0] ent_eligible_sc;
+  shadow_t [NUM_ENTRIES-1:0] ent_shadow_start;
+  shadow_t [NUM_ENTRIES-1:0] ent_shadow_sc;
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      ent_shadow_start[i] = src_shadow_q[i][0] | src_shadow_q[i][1];
+      ent_shadow_start[i][EPOCH_LSB+:NUM_EPOCHS] =
+          ent_shadow_start[i][EPOCH_LSB+:NUM_EPOCHS] | ent_own_epoch_q[i];
+      ent_cancel[i] = shadow_hit(ent_shadow_start[i], rpl_all_cancel);
+      ent_killed[i] = br_killed(ent_br_mask_q[i], rcv_all_kill_mask);
+
+      unique case (PART_CLASS)
+        CLASS_MDU: begin
+          if (ent_fixed_q[i].kind.is_mul) begin
+            ent_port_open[i] = port_prt_open.mul_open;
+          end else if (ent_fixed_q[i].kind.is_div) begin
+            ent_port_open[i] = port_prt_open.div_open;
+          end else begin
+            ent_port_open[i] = port_prt_open.any_open;
+          end
+        end
+        CLASS_AGU: begin
+          if (ent_fixed_q[i].kind.is_load) begin
+            ent_port_open[i] = port_prt_open.load_open;
+          end else begin
+            ent_port_open[i] = port_prt_open.any_open;
+          end
+        end
+        default: ent_port_open[i] = port_prt_open.any_open;
+      endcase
+
+      ent_eligible_sc[i] = ent_valid_q[i] & ~ent_issued_q[i] & (&src_ready_sc[i]) &
+          ~(|src_hold_q[i]) & ~ent_cancel[i] & ~ent_killed[i] & ~rob_all_flush & ent_port_open[i];
+
+      ent_shadow_sc[i] = src_shadow_sc[i][0] | src_shadow_sc[i][1];
+    end
+  end
+
+  // AGE-MATRIX SELECT
+  logic [NUM_ENTRIES-1:0] ent_grant_sc;
+
+  rn_age_matrix #(
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .NUM_WRITES (DISPATCH_WIDTH),
+      .IDX_W      (ENT_IDX_W)
+  ) u_age (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .valid_vec(ent_valid_q),
+      .wr_valid (dsp_write_valid),
+      .wr_idx   (dsp_write_idx),
+      .request  (ent_eligible_sc),
+      .grant    (ent_grant_sc)
+  );
+
+  // GRANT MUX
+  sel_t sel_sc;
+
+  always_comb begin
+    sel_sc       = '0;
+    sel_sc.valid = |ent_grant_sc;
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      if (ent_grant_sc[i]) begin
+        sel_sc.idx      = sel_sc.idx | ENT_IDX_W'(i);
+        sel_sc.src1_tag = sel_sc.src1_tag | src_tag_q[i][0];
+        sel_sc.src2_tag = sel_sc.src2_tag | src_tag_q[i][1];
+        sel_sc.dest_tag = sel_sc.dest_tag | ent_fixed_q[i].dest_tag;
+        sel_sc.rob_idx  = sel_sc.rob_idx | ent_fixed_q[i].rob_idx;
+        sel_sc.part     = sel_sc.part | ent_fixed_q[i].part;
+        sel_sc.br_mask  = sel_sc.br_mask | ent_br_mask_q[i];
+        sel_sc.shadow   = sel_sc.shadow | ent_shadow_sc[i];
+        sel_sc.kind     = sel_sc.kind | ent_fixed_q[i].kind;
+      end
+    end
+    if (IS_ALU) begin
+      sel_sc.shadow[EPOCH_LSB+:NUM_EPOCHS] = sel_sc.shadow[EPOCH_LSB+:NUM_EPOCHS] | rpl_prt_epoch;
+    end
+  end
+
+  assign prt_port_sel = sel_sc;
+
+  // NEXT ENTRY STATE
+  // Flush beats everything, then a dispatch write, then the grant. A scrub end
+  // beats a hold set in the same cycle so that the hold cannot outlive its scrub.
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      ent_state_en[i] = ent_valid_q[i] | dsp_write_en[i] | rob_all_flush;
+
+      // valid
+      if (rob_all_flush) begin
+        ent_valid_d[i] = 1'b0;
+      end else if (dsp_write_en[i]) begin
+        ent_valid_d[i] = 1'b1;
+      end else begin
+        ent_valid_d[i] = ent_valid_q[i] & ~ent_killed[i] & ~release_hit[i];
+      end
+
+      // issued and own epoch
+      if (rob_all_flush || dsp_write_en[i]) begin
+        ent_issued_d[i]    = 1'b0;
+        ent_own_epoch_d[i] = '0;
+      end else if (ent_grant_sc[i]) begin
+        ent_issued_d[i]    = 1'b1;
+        ent_own_epoch_d[i] = IS_ALU ? rpl_prt_epoch : '0;
+      end else if (ent_cancel[i] || revert_hit[i]) begin
+        ent_issued_d[i]    = 1'b0;
+        ent_own_epoch_d[i] = '0;
+      end else begin
+        ent_issued_d[i]    = ent_issued_q[i];
+        ent_own_epoch_d[i] = ent_own_epoch_q[i] & ~rpl_all_confirm[EPOCH_LSB+:NUM_EPOCHS];
+      end
+
+      // branch mask
+      if (dsp_write_en[i]) begin
+        ent_br_mask_d[i] = dsp_write_data[i].br_mask;
+      end else begin
+        ent_br_mask_d[i] = br_cleared(ent_br_mask_q[i], rcv_all_clear_mask);
+      end
+
+      // sources
+      for (int s = 0; s < NUM_SRC; s++) begin
+        if (dsp_write_en[i]) begin
+          src_hold_d[i][s] = 1'b0;
+        end else begin
+          src_hold_d[i][s] = (src_hold_q[i][s] | revert_hold[i][s]) &
+              ~(prf_prt_scrub_done.valid && (prf_prt_scrub_done.tag == src_tag_q[i][s]));
+        end
+      end
+
+      if (rob_all_flush) begin
+        src_ready_d[i]  = '0;
+        src_shadow_d[i] = '0;
+      end else if (dsp_write_en[i]) begin
+        src_ready_d[i][0]  = dsp_write_data[i].src1.ready;
+        src_ready_d[i][1]  = dsp_write_data[i].src2.ready;
+        src_shadow_d[i][0] = dsp_write_data[i].src1.ready ? dsp_write_data[i].src1.shadow : '0;
+        src_shadow_d[i][1] = dsp_write_data[i].src2.ready ? dsp_write_data[i].src2.shadow : '0;
+      end else begin
+        src_ready_d[i]  = src_ready_sc[i];
+        src_shadow_d[i] = src_shadow_sc[i];
+      end
+    end
+  end
+
+  // ENTRY REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_valid_q     <= '0;
+      ent_issued_q    <= '0;
+      ent_own_epoch_q <= '0;
+      src_ready_q     <= '0;
+      src_hold_q      <= '0;
+      src_shadow_q    <= '0;
+    end else begin
+      for (int i = 0; i < NUM_ENTRIES; i++) begin
+        if (ent_state_en[i]) begin
+          ent_valid_q[i]     <= ent_valid_d[i];
+          ent_issued_q[i]    <= ent_issued_d[i];
+          ent_own_epoch_q[i] <= ent_own_epoch_d[i];
+          src_ready_q[i]     <= src_ready_d[i];
+          src_hold_q[i]      <= src_hold_d[i];
+          src_shadow_q[i]    <= src_shadow_d[i];
+        end
+      end
+    end
+  end
+
+  // The branch mask needs no reset because kill is gated by valid.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      if (ent_state_en[i]) begin
+        ent_br_mask_q[i] <= ent_br_mask_d[i];
+      end
+    end
+  end
+
+  // Tags and fixed fields are data, written only by dispatch
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      if (dsp_write_en[i]) begin
+        src_tag_q[i][0]         <= dsp_write_data[i].src1.tag;
+        src_tag_q[i][1]         <= dsp_write_data[i].src2.tag;
+        ent_fixed_q[i].dest_tag <= dsp_write_data[i].dest_tag;
+        ent_fixed_q[i].rob_idx  <= dsp_write_data[i].rob_idx;
+        ent_fixed_q[i].part     <= dsp_write_data[i].part;
+        ent_fixed_q[i].kind     <= dsp_write_data[i].kind;
+      end
+    end
+  end
+
+  // BUS LAUNCH
+  if (IS_ALU) begin : g_launch
+    bus_t launch_d;
+    bus_t launch_q;
+
+    always_comb begin
+      launch_d.valid  = sel_sc.valid & (sel_sc.dest_tag != '0);
+      launch_d.tag    = sel_sc.dest_tag;
+      launch_d.shadow = sel_sc.shadow;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        launch_q <= '0;
+      end else begin
+        launch_q <= launch_d;
+      end
+    end
+
+    assign prt_bus_launch = launch_q;
+  end else begin : g_no_launch
+    assign prt_bus_launch = '0;
+  end
+
+  // OCCUPANCY TO DISPATCH
+  logic [ENT_IDX_W:0] free_count_d;
+  logic [ENT_IDX_W:0] free_count_q;
+
+  always_comb begin
+    free_count_d = (ENT_IDX_W + 1)'(NUM_ENTRIES);
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      free_count_d = free_count_d - (ENT_IDX_W + 1)'(ent_valid_d[i]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_count_q <= (ENT_IDX_W + 1)'(NUM_ENTRIES);
+    end else begin
+      free_count_q <= free_count_d;
+    end
+  end
+
+  assign prt_dsp_free_count = free_count_q;
+  assign prt_dsp_valid_vec  = MAX_ENTRIES'(ent_valid_q);
+
+endmodule
