@@ -1,0 +1,292 @@
+Renown-IQ microarchitecture
+===========================
+
+Renown-IQ is a non-data-capture scheduler with its execution ports. Renamed
+micro-ops wait in CAM entries that hold only tags, ready bits and control
+state. The payload sits in a separate RAM read after select, and operands come
+from the register file or the bypass in the register-read stage. We follow the
+pipeline of "The Issue Pipeline" (section on the pipelined issue process) and
+the wakeup-select loop of "Issue-Queue Wakeup and Select" (section one, the
+one-cycle loop). Their frequency and product figures do not apply here.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Job
+   * - ``rn_dispatch``
+     - 1
+     - Steering, credits, free-entry pick, source readiness, entry write
+   * - ``rn_regstat``
+     - 1
+     - Per register: speculative ready, shadow, producer partition
+   * - ``rn_sched_part``
+     - ``NUM_ALU + 4``
+     - CAM wakeup on every bus, age-matrix select, issued bit, release
+   * - ``rn_payload``
+     - ``NUM_ALU + 4``
+     - Payload RAM with parity, six write ports, one read port
+   * - ``rn_alu``
+     - ``NUM_ALU``
+     - RV64I port, branch resolution on ALU0 and ALU1
+   * - ``rn_mdu``
+     - 1
+     - Pipelined multiplier and radix-4 divider
+   * - ``rn_wbsched``
+     - 1
+     - Write-slot tables for the MDU and the load ports
+   * - ``rn_agu``
+     - 2
+     - Address, LSU request, load return pipeline, fills
+   * - ``rn_std``
+     - 1
+     - Store data to the LSU
+   * - ``rn_replay``
+     - 1
+     - Load tracker and budget, read epochs, cancel and confirm, scrub queue
+   * - ``rn_prf``
+     - 1
+     - Register file with SECDED, scrub engine, initialization
+   * - ``rn_bypass``
+     - 1
+     - Operand select from R1, R2 or the register file
+   * - ``rn_recover``
+     - 1
+     - Kill and clear, error log and APB registers
+
+Partitions are numbered ALU0 up to ``NUM_ALU - 1``, then MDU, AGU0, AGU1 and
+STD. Buses and register-file write ports share one order (ALU0 and up, MDU,
+LD0, LD1), which is also the order of the completion channels before the two
+store-address channels and STD. ``rn_cluster`` holds only instances and wiring.
+
+Pipeline
+--------
+
+A micro-op spends one cycle in each of DS1 and DS2, waits in its partition,
+and is selected in SC. It reads its payload, its registers and its bypass
+choice in RR, executes in EX, writes the register file and completes in R1,
+and stays one more cycle in R2 for the bypass. Nothing stalls after select.
+
+A producer launches its tag in its broadcast cycle ``B``. The bus is a
+register, so the CAMs compare the tag in ``B + 1``, where the consumer can be
+selected at once. The consumer then reads in ``B + 2`` and executes in
+``B + 3``, so the producer's result must be in R1 by ``B + 3``. That puts
+``B`` two cycles before the producer's last execute cycle, which is the
+latency-advance rule of "The Issue Pipeline" (section on multi-cycle
+instruction timing) for a wakeup-to-execute distance of two.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Producer
+     - Select
+     - Broadcast ``B``
+     - Last execute cycle
+     - R1
+   * - ALU op
+     - ``S``
+     - ``S``
+     - ``S + 2``
+     - ``S + 3``
+   * - Multiply
+     - ``S``
+     - ``S + 3`` (EX2)
+     - ``S + 5`` (EX4)
+     - ``S + 6``
+   * - Load hit, ``A = S + 2``
+     - ``S``
+     - ``A + 1``
+     - ``A + 3``, data at the port
+     - ``A + 4``
+   * - Fill, notice taken in ``Y``
+     - none
+     - ``Y``
+     - ``Y + 2``, data at the port
+     - ``Y + 3``
+   * - Divide
+     - ``S``
+     - ``F - 2``, not before ``S + 3``
+     - ``F``
+     - ``F + 1``
+
+The bypass has two result stages. An operand executing in ``E`` takes R1 when
+its producer's last execute cycle was ``E - 1``, R2 when it was ``E - 2``, and
+the register file otherwise. R1 writes land at the end of R1, so a read in
+``E - 1`` sees every value written by the end of ``E - 2``. The choice is made
+in RR by comparing each source tag with every write port's EX and R1 tags, and
+registered. EX then muxes 15 sources in the default build.
+
+Dispatch
+--------
+
+DS1 steers the whole group in parallel from the free counts at the start of
+the cycle. A serial chain of six count updates would not fit the cycle. The ALU
+partitions are ranked once by occupancy, and ops without affinity take them in
+turn. An op whose source's producer sits in a partition within two entries of
+the lightest goes to that partition instead. The producer partition comes from
+``rn_regstat``, from the group in DS2, or from an older op in the group. PC ops
+(branches, JAL, JALR, AUIPC) go only to ALU0 and ALU1, because only those two
+ports read the PC. Loads and store addresses alternate between the AGU
+partitions.
+
+DS1 moves the group to DS2 only when every partition it needs has enough
+credit (free entries less those the group in DS2 is about to write). Otherwise
+all six wait.
+
+DS2 picks free entries with a parallel-prefix picker per partition, reads
+``rn_regstat`` for all twelve sources, and writes CAM entries, age-matrix rows
+and payload words at the end of the cycle. It also closes the same-cycle races:
+each source is compared with the seven buses of this cycle and with the
+destinations of older ops in the group, and this cycle's cancel and confirm
+are applied to the shadows it copies.
+
+Kill and clear are applied to a group as it is taken from rename and in every
+cycle it spends in DS1 or DS2.
+
+Scheduler partition
+-------------------
+
+An entry holds valid, issued, per source a tag, ready bit, shadow and hold
+bit, the branch mask, the destination tag, the ROB index, the op kind bits that
+select needs, and the read epoch of its last ALU issue. The destination tag and
+ROB index stay on the CAM side because the broadcast needs the tag in SC and
+because a payload parity error must not redirect a write or a completion.
+
+An entry is eligible when both sources are ready, it is not issued, no source
+is held, its shadow is not hit by this cycle's cancel, it is not killed or
+flushed, and its port condition is open. The port conditions are a free write
+slot for a multiply, an idle divider for a divide, and tracker budget with no
+pending fill for a load. The age matrix picks the oldest eligible entry.
+Select sets issued, and the entry is freed only at completion, on a kill or on
+a flush.
+
+Speculation, cancel and confirm
+-------------------------------
+
+A result that may still turn out wrong when it is broadcast carries a shadow of
+``NUM_LD_TRACK`` load bits and four read-epoch bits. Each source keeps the
+shadow of the bus that woke it, an entry's shadow is the OR of its sources, and
+the same vector is kept per register in ``rn_regstat`` and in every stage
+record. Every holder applies the cycle's confirm (clear the bits) and cancel.
+
+A cancel acts on the state at the start of its cycle. It clears the ready bit
+of every source whose shadow meets it, clears issued on every entry whose
+shadow meets it, suppresses every wakeup whose bus shadow meets it, squashes
+every stage record that meets it, and clears ready in ``rn_regstat``. This is
+the whole transitive revert, done in one cycle. A wakeup in the same cycle
+whose bus shadow misses the cancel still wins, in the CAMs, in ``rn_regstat``
+and in DS2, so a fill notice that arrives with its own load's cancel is kept.
+
+Loads
+  A load takes a tracker slot in ``A + 1`` and adds its bit to its
+  broadcast. The LSU answers in ``A + 3``. In ``A + 4`` the bit is confirmed
+  on a hit and cancelled on a miss or a forwarding replay, and the slot is
+  freed. A slot is held four cycles, so eight slots cover two ports. With fewer
+  slots a registered budget (slots less the loads selected in the last three
+  cycles) gates AGU select. One AGU port needs a budget of one and the other a
+  budget of two, and a registered bit swaps the two every cycle. With a fixed
+  assignment, a stream of replaying loads on one port could hold the budget at
+  one forever and starve the oldest ready load on the other.
+
+Read epochs
+  An ALU op broadcasts in its select cycle, before its operands are checked,
+  so it adds read epoch ``S mod 4`` to its broadcast, its stage record and its
+  entry. The check runs in EX. In ``S + 3`` the epoch is confirmed, or
+  cancelled when an ALU op selected in ``S`` saw a correctable error. A
+  cancelled epoch squashes every ALU op selected in ``S`` in R1 and reverts it
+  through its entry's epoch bit, so each of them broadcasts again when it
+  reissues. Broadcasts after the check (multiply, load, divide, fill) carry no
+  epoch.
+
+Every bit a micro-op inherits is launched by the cycle before its select and
+resolves three cycles after launch, so it is resolved by the op's first EX
+cycle. The multiplier past EX1 and the divider never hold a shadow.
+
+Loads and the LSU
+-----------------
+
+The AGU sends a load or store address to the LSU in ``A`` unless the record is
+squashed, killed, or its base showed a register-file error. A hit writes and
+completes in ``A + 4``. A miss releases the entry, because the LSU now owns the
+load, and the fill later wakes its dependents. A forwarding replay reverts the
+load in its entry. A load not sent because of an uncorrectable base or a
+payload parity error is answered by its own AGU as a hit in ``A + 3`` that
+writes zero and completes with the machine-check flag, so its slot is resolved.
+
+A fill notice is taken only when no load is in ``A + 1`` on that port, because
+a fill and a hit use the same bus and write-port spacing. A pending notice
+keeps new loads off the port.
+
+Multiplier, divider and write slots
+-----------------------------------
+
+A multiply reserves its R1 slot (``S + 6``) when it is selected and is not
+selected while that slot is taken. The divider is one radix-4 unit with early
+out. In cycle ``t`` it may claim a free R1 slot from ``t + 3`` to ``t + 5`` or
+from ``t + 7`` on, never ``t + 6``, which a multiply selected in ``t`` may be
+taking in the same cycle. It holds its result until its slot, so a multiply
+stream delays it by a few cycles at most and can never starve it. It launches
+its tag two cycles before its last cycle and never before ``S + 3``, after its
+operands have been checked, so every divide takes at least four divider
+cycles.
+
+ECC and parity
+--------------
+
+Every word holds 64 data bits and 8 Hsiao check bits, made at every write
+port. The syndrome of every register-file operand is checked in EX beside the
+execution, from the operand flops, while the unchecked data is used. Bypassed
+operands are not checked.
+
+* A single-bit error squashes the op and reverts it with the hold bit of the
+  erring source set, and queues the register for the scrub engine (one queue
+  entry per register, cleared by a flush). On an ALU op it also cancels the
+  read epoch.
+* The scrub engine reads the register on its own port and acts on the syndrome
+  of that read. A single-bit error is corrected and written. A clean word and a
+  double-bit word are not written. A scrub is dropped when a normal port writes
+  the register in the scrub's read or write cycle, since the register may have
+  been freed and reused.
+* Every end of a scrub releases all holds on its register, whatever its
+  result. A consumer that read the register after an earlier scrub had already
+  corrected it therefore cannot wait forever, and an error reported while a
+  scrub is ending queues the register again.
+* For one error the consumer reissues in ``S + 4`` and executes in ``S + 6``,
+  four cycles late. The engine has one port, so errors on ``k`` registers found
+  in one cycle delay the last consumer by ``4 + (k - 1)`` cycles. Above two
+  registers this exceeds the five-cycle target (listed in the README).
+* A double-bit error or a payload parity error completes the op with the
+  machine-check flag, writes zero, sends nothing to the LSU and resolves no
+  branch.
+
+Branches, kill and flush
+------------------------
+
+ALU0 and ALU1 read the PC and predicted next PC from the front end (request in
+SC, answer in RR) and resolve in EX. The one-hot kill or clear mask is formed
+and registered in EX, because the path from resolution to the credit update
+has no slack. In ``S + 3`` ``rn_recover`` sends the masks to every partition,
+stage, dispatch stage, the divider, rename and the LSU. Killed entries are free
+at the end of ``S + 3``, and the killed count is part of the free count, so a
+group taken in ``S + 3`` sees them in DS1 in ``S + 4``. A resolution is dropped
+when its read epoch is cancelled in ``S + 3``, because the branch will reissue.
+When both branch ALUs resolve, both kills apply, and the younger one is not
+reported when it is on the older one's wrong path.
+
+A full flush from the ROB clears every partition, stage, tracker slot, epoch,
+reservation, the divider and both dispatch stages at the end of its cycle, and
+makes every register ready with an empty shadow. A flush wins over a kill and a
+cancel in the same cycle. Killed and flushed producers never broadcast or write
+afterwards, because a stale write could land in a register that rename has
+already given to another op.
+
+Reset
+-----
+
+Reset puts every control flop in the post-flush state. After release the
+register file is cleared to zero with valid check bits through every write
+port, and dispatch and fill ready stay low until that is done.
