@@ -171,7 +171,8 @@ Counting and logging
 ~~~~~~~~~~~~~~~~~~~~
 
 Every error event of an issue port is counted once, in the cycle after the
-micro-op's execute cycle. The scrub engine adds an event only when its own read
+micro-op's execute cycle. An event that names a second register (single-bit
+errors on both sources, in two registers) adds two to the corrected counter. The scrub engine adds an event only when its own read
 finds an uncorrectable word. A corrected scrub is not counted again, because
 the operand read that queued it was already counted. A register with one
 flipped bit is counted once for every micro-op that reads it before its scrub

@@ -98,6 +98,7 @@ module rn_alu
   logic             ex_mcheck;
   logic             ex_replay;
   logic             ex_err_src;  // source named by the error event
+  logic             ex_second_err;
   logic       [1:0] ex_hold;
   xdata_t           ex_imm;
   xdata_t           ex_src2;
@@ -202,9 +203,9 @@ module rn_alu
   );
 
   // OPERAND CHECK
-  // Only a register-file operand with a real tag is checked. When both
-  // sources carry a single-bit error the event names source 1 and only
-  // that source is held, so source 2 is found again on the reissue.
+  // Only a register-file operand with a real tag is checked. Two single-bit
+  // errors hold both sources, and the event names source 2 as a second
+  // register unless both sources read the same one.
   assign ex_src_rf[0]        = byp_alu_use_rf[0] && (ex_q.src1_tag != '0);
   assign ex_src_rf[1]        = byp_alu_use_rf[1] && (ex_q.src2_tag != '0) && !ex_q.payload.use_imm;
   assign ex_src_single       = ex_src_rf & {prf_alu_ecc[1].single_bit, prf_alu_ecc[0].single_bit};
@@ -212,7 +213,8 @@ module rn_alu
   assign ex_mcheck           = ex_q.perr || (|ex_src_double);
   assign ex_replay           = !ex_mcheck && (|ex_src_single);
   assign ex_err_src          = ex_mcheck ? !ex_src_double[0] : !ex_src_single[0];
-  assign ex_hold             = ex_replay ? (ex_src_single[0] ? 2'b01 : 2'b10) : 2'b00;
+  assign ex_hold             = ex_replay ? ex_src_single : 2'b00;
+  assign ex_second_err       = ex_replay && (&ex_src_single) && (ex_q.src1_tag != ex_q.src2_tag);
 
   // EARLY TAG FOR THE BYPASS
   assign alu_all_wb_ex.valid = ex_live && (ex_q.dest_tag != '0);
@@ -293,14 +295,17 @@ module rn_alu
 
   // ERROR EVENT
   always_comb begin
-    err_d          = '0;
-    err_d.valid    = ex_live && (ex_mcheck || ex_replay);
-    err_d.kind     = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
-    err_d.part     = PortIdx;
-    err_d.idx      = ex_q.idx;
-    err_d.rob_idx  = ex_q.rob_idx;
-    err_d.tag      = ex_q.perr ? '0 : (ex_err_src ? ex_q.src2_tag : ex_q.src1_tag);
-    err_d.syndrome = ex_q.perr ? '0 : prf_alu_syndrome[ex_err_src];
+    err_d                 = '0;
+    err_d.valid           = ex_live && (ex_mcheck || ex_replay);
+    err_d.kind            = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
+    err_d.part            = PortIdx;
+    err_d.idx             = ex_q.idx;
+    err_d.rob_idx         = ex_q.rob_idx;
+    err_d.tag             = ex_q.perr ? '0 : (ex_err_src ? ex_q.src2_tag : ex_q.src1_tag);
+    err_d.syndrome        = ex_q.perr ? '0 : prf_alu_syndrome[ex_err_src];
+    err_d.second_valid    = ex_second_err;
+    err_d.second_tag      = ex_q.src2_tag;
+    err_d.second_syndrome = prf_alu_syndrome[1];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

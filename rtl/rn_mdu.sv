@@ -112,6 +112,7 @@ module rn_mdu
   logic                        ex_mcheck;
   logic                        ex_replay;
   logic                        ex_err_src;
+  logic                        ex_second_err;
   logic                        ex_is_mul;
   logic                        ex_is_div;
   logic                        ex_src1_signed;
@@ -220,7 +221,8 @@ module rn_mdu
   end
 
   // EX AND OPERAND CHECK
-  // As on the ALU ports, two single-bit errors name and hold source 1 only.
+  // As on the ALU ports, two single-bit errors hold both sources and the
+  // event names source 2 as a second register.
   assign ex_live = ex_valid_q && !rob_all_flush && !br_killed(
       ex_q.br_mask, rcv_all_kill_mask
   ) && !shadow_hit(
@@ -234,6 +236,7 @@ module rn_mdu
   assign ex_mcheck = ex_q.perr || (|ex_src_double);
   assign ex_replay = !ex_mcheck && (|ex_src_single);
   assign ex_err_src = ex_mcheck ? !ex_src_double[0] : !ex_src_single[0];
+  assign ex_second_err = ex_replay && (&ex_src_single) && (ex_q.src1_tag != ex_q.src2_tag);
 
   // The payload may be corrupt under a parity error, so the op kind comes
   // from the CAM-side kind bit and the payload only picks the variant.
@@ -440,7 +443,7 @@ module rn_mdu
     if (ex_live && ex_replay) begin
       revert_q.idx     <= ex_q.idx;
       revert_q.br_mask <= br_cleared(ex_q.br_mask, rcv_all_clear_mask);
-      revert_q.hold    <= ex_src_single[0] ? 2'b01 : 2'b10;
+      revert_q.hold    <= ex_src_single;
     end
   end
 
@@ -453,14 +456,17 @@ module rn_mdu
 
   // ERROR EVENT
   always_comb begin
-    err_d          = '0;
-    err_d.valid    = ex_live && (ex_mcheck || ex_replay);
-    err_d.kind     = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
-    err_d.part     = PortIdx;
-    err_d.idx      = ex_q.idx;
-    err_d.rob_idx  = ex_q.rob_idx;
-    err_d.tag      = ex_q.perr ? '0 : (ex_err_src ? ex_q.src2_tag : ex_q.src1_tag);
-    err_d.syndrome = ex_q.perr ? '0 : prf_mdu_syndrome[ex_err_src];
+    err_d                 = '0;
+    err_d.valid           = ex_live && (ex_mcheck || ex_replay);
+    err_d.kind            = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
+    err_d.part            = PortIdx;
+    err_d.idx             = ex_q.idx;
+    err_d.rob_idx         = ex_q.rob_idx;
+    err_d.tag             = ex_q.perr ? '0 : (ex_err_src ? ex_q.src2_tag : ex_q.src1_tag);
+    err_d.syndrome        = ex_q.perr ? '0 : prf_mdu_syndrome[ex_err_src];
+    err_d.second_valid    = ex_second_err;
+    err_d.second_tag      = ex_q.src2_tag;
+    err_d.second_syndrome = prf_mdu_syndrome[1];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

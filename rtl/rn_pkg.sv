@@ -430,9 +430,12 @@ package rn_pkg;
     err_kind_e kind;
     part_idx_t part;  // issue port
     ent_idx_t idx;
-    preg_t tag;  // register of an ECC error
+    preg_t tag;  // register of an ECC error, source 1 when both have one
     ecc_t syndrome;
     rob_idx_t rob_idx;
+    logic second_valid;  // single-bit error on source 2 too, in another register
+    preg_t second_tag;
+    ecc_t second_syndrome;
   } err_event_t;
 
   // Scrub request and its end

@@ -48,7 +48,7 @@ module rn_recover
 
   localparam int CNT_W = 16;
   localparam int NUM_EVENTS = NUM_PARTS + 1;  // every port, then the scrub engine
-  localparam int EVENT_CNT_W = $clog2(NUM_EVENTS + 1);
+  localparam int EVENT_CNT_W = $clog2(2 * NUM_EVENTS + 1);  // an event can name two registers
 
   typedef logic [CNT_W-1:0] count_t;
 
@@ -117,6 +117,7 @@ module rn_recover
   end
 
   logic [  NUM_KINDS-1:0][NUM_EVENTS-1:0] kind_hits;
+  logic [ NUM_EVENTS-1:0]                 second_hits;
   logic [  NUM_KINDS-1:0]                 kind_seen;
   logic [EVENT_CNT_W-1:0]                 count_single;
   logic [EVENT_CNT_W-1:0]                 count_uncorr;
@@ -128,15 +129,18 @@ module rn_recover
       kind_hits[KIND_DOUBLE][e] = events[e].valid && (events[e].kind == ERR_ECC_DOUBLE);
       kind_hits[KIND_PARITY][e] = events[e].valid && (events[e].kind == ERR_PARITY);
       kind_hits[KIND_SCRUB][e]  = events[e].valid && (events[e].kind == ERR_SCRUB_DOUBLE);
+      second_hits[e]            = kind_hits[KIND_SINGLE][e] && events[e].second_valid;
     end
     for (int k = 0; k < NUM_KINDS; k++) kind_seen[k] = |kind_hits[k];
-    count_single = EVENT_CNT_W'($countones(kind_hits[KIND_SINGLE]));
+    count_single = EVENT_CNT_W'($countones(kind_hits[KIND_SINGLE])) +
+        EVENT_CNT_W'($countones(second_hits));
     count_uncorr = EVENT_CNT_W'($countones(kind_hits[KIND_DOUBLE])) +
         EVENT_CNT_W'($countones(kind_hits[KIND_SCRUB]));
     count_parity = EVENT_CNT_W'($countones(kind_hits[KIND_PARITY]));
   end
 
-  // The lowest event index wins the log
+  // The lowest event index wins the log. A second register of an event comes
+  // after its first, so it is never the one logged.
   logic any_event;
   log_t first_event;
 

@@ -231,38 +231,143 @@ module rn_replay
   assign rpl_all_confirm = {alu_single ? epoch_t'(0) : epoch_due, slot_confirm_q};
 
   // SCRUB QUEUE
-  preg_vec_t  pending_q;
-  preg_vec_t  pending_set;
-  preg_vec_t  pending_keep;
-  scrub_req_t scrub_q;
-  logic       scrub_free;
-  logic       scrub_load;
-  preg_t      scrub_pick;
+  // Registers found this cycle, in the order of the error log: port 0 source 1, port 0
+  // source 2, port 1 and so on. A candidate that repeats an earlier one is marked.
+  localparam int NUM_CAND = 2 * NUM_PARTS;
+
+  preg_vec_t                 pending_q;
+  scrub_req_t                scrub_q;
+
+  logic       [NUM_CAND-1:0] cand_valid;
+  preg_t      [NUM_CAND-1:0] cand_tag;
+  logic       [NUM_CAND-1:0] cand_live;
+  logic       [NUM_CAND-1:0] cand_repeat;
+  logic       [NUM_CAND-1:0] cand_first;
+  logic       [NUM_CAND-1:0] cand_second;
+  logic                      any_first;
+  logic                      any_second;
+  preg_t                     first_tag;
+  preg_t                     second_tag;
+  preg_vec_t                 cand_bits;
+  preg_vec_t                 first_bit;
+  preg_vec_t                 second_bit;
 
   always_comb begin
-    pending_set = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
-      if (port_rpl_err[p].valid && (port_rpl_err[p].kind == ERR_ECC_SINGLE) &&
-          (port_rpl_err[p].tag != '0)) begin
-        pending_set |= preg_bit(port_rpl_err[p].tag);
+      cand_valid[2*p] = port_rpl_err[p].valid && (port_rpl_err[p].kind == ERR_ECC_SINGLE) &&
+          (port_rpl_err[p].tag != '0);
+      cand_tag[2*p] = port_rpl_err[p].tag;
+      cand_valid[2*p+1] = port_rpl_err[p].valid && (port_rpl_err[p].kind == ERR_ECC_SINGLE) &&
+          port_rpl_err[p].second_valid && (port_rpl_err[p].second_tag != '0);
+      cand_tag[2*p+1] = port_rpl_err[p].second_tag;
+    end
+  end
+
+  // A register waiting in the request register is dropped from the candidates.
+  always_comb begin
+    for (int k = 0; k < NUM_CAND; k++) begin
+      cand_live[k] = cand_valid[k] && !(scrub_q.valid && (cand_tag[k] == scrub_q.tag));
+    end
+  end
+
+  always_comb begin
+    cand_repeat = '0;
+    for (int k = 1; k < NUM_CAND; k++) begin
+      for (int j = 0; j < k; j++) begin
+        if (cand_valid[j] && (cand_tag[j] == cand_tag[k])) cand_repeat[k] = 1'b1;
       end
     end
   end
 
+  always_comb begin
+    cand_first  = '0;
+    cand_second = '0;
+    any_first   = 1'b0;
+    any_second  = 1'b0;
+    for (int k = 0; k < NUM_CAND; k++) begin
+      if (cand_live[k] && !any_first) begin
+        cand_first[k] = 1'b1;
+        any_first     = 1'b1;
+      end else if (cand_live[k] && !cand_repeat[k] && !any_second) begin
+        cand_second[k] = 1'b1;
+        any_second     = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    first_tag  = '0;
+    second_tag = '0;
+    cand_bits  = '0;
+    first_bit  = '0;
+    second_bit = '0;
+    for (int k = 0; k < NUM_CAND; k++) begin
+      if (cand_first[k]) begin
+        first_tag = first_tag | cand_tag[k];
+        first_bit = first_bit | preg_bit(cand_tag[k]);
+      end
+      if (cand_second[k]) begin
+        second_tag = second_tag | cand_tag[k];
+        second_bit = second_bit | preg_bit(cand_tag[k]);
+      end
+      if (cand_live[k]) cand_bits = cand_bits | preg_bit(cand_tag[k]);
+    end
+  end
+
+  // REQUEST
+  // The request register goes first. When it is empty, so is the queue, and the first
+  // register found this cycle is sent straight to the scrub engine. That keeps the scrub
+  // read in the cycle of the error event, because a register in between would cost every
+  // replay one cycle.
+  preg_vec_t pending_next;
+  logic      scrub_free;
+  logic      scrub_direct;
+  logic      scrub_accept;
+  preg_vec_t scrub_req_bit;
+  preg_t     scrub_pick;
+  logic      load_valid;
+  preg_t     load_tag;
+  preg_vec_t load_bit;
+
+  assign scrub_direct = !scrub_q.valid && any_first;
+  assign rpl_prf_scrub_req.valid = scrub_q.valid || any_first;
+  assign rpl_prf_scrub_req.tag = scrub_q.valid ? scrub_q.tag : first_tag;
+  assign scrub_accept = rpl_prf_scrub_req.valid && prf_rpl_scrub_ready;
+  assign scrub_req_bit = scrub_q.valid ? preg_bit(scrub_q.tag) : first_bit;
   assign scrub_free = !scrub_q.valid || prf_rpl_scrub_ready;
   assign scrub_pick = lowest_preg(pending_q);
-  assign scrub_load = scrub_free && (|pending_q);
 
-  // A register already waiting in the request register is not queued twice. Once its request
-  // is taken, a new error queues it again, since the scrub may already have read the word.
+  // NEXT REQUEST
+  // A direct request that is not taken waits in the register. Otherwise the queue goes
+  // first, then the registers found this cycle that were not sent.
   always_comb begin
-    pending_keep = '1;
-    if (scrub_load) begin
-      pending_keep &= ~preg_bit(scrub_pick);
+    if (scrub_direct && !prf_rpl_scrub_ready) begin
+      load_valid = 1'b1;
+      load_tag   = first_tag;
+      load_bit   = first_bit;
+    end else if (|pending_q) begin
+      load_valid = 1'b1;
+      load_tag   = scrub_pick;
+      load_bit   = preg_bit(scrub_pick);
+    end else if (scrub_q.valid) begin
+      load_valid = any_first;
+      load_tag   = first_tag;
+      load_bit   = first_bit;
+    end else begin
+      load_valid = any_second;
+      load_tag   = second_tag;
+      load_bit   = second_bit;
     end
-    if (scrub_q.valid && !prf_rpl_scrub_ready) begin
-      pending_keep &= ~preg_bit(scrub_q.tag);
-    end
+  end
+
+  // A register whose scrub is read now or waits in the request register is not queued
+  // again. Its scrub end comes no earlier than the revert of the new reader, so it
+  // releases that hold too.
+  always_comb begin
+    pending_next = pending_q | cand_bits;
+    if (scrub_accept) pending_next = pending_next & ~scrub_req_bit;
+    if (scrub_free && load_valid) pending_next = pending_next & ~load_bit;
+    if (!scrub_free) pending_next = pending_next & ~preg_bit(scrub_q.tag);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -273,15 +378,13 @@ module rn_replay
       pending_q <= '0;
       scrub_q   <= '0;
     end else begin
-      pending_q <= (pending_q | pending_set) & pending_keep;
+      pending_q <= pending_next;
       if (scrub_free) begin
-        scrub_q.valid <= scrub_load;
-        scrub_q.tag   <= scrub_pick;
+        scrub_q.valid <= load_valid;
+        scrub_q.tag   <= load_tag;
       end
     end
   end
-
-  assign rpl_prf_scrub_req = scrub_q;
 
   // UNUSED INPUTS
   logic unused_inputs;

@@ -145,6 +145,22 @@ module rn_sched_part
     end
   end
 
+  // HOLD RELEASE
+  // The scrub end releases its holds in the same cycle, so the op can be selected in the
+  // cycle its register is written and reads the corrected word in RR.
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_scrubbed;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_hold_sc;
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        src_scrubbed[i][s] = prf_prt_scrub_done.valid &&
+            (prf_prt_scrub_done.tag == src_tag_q[i][s]);
+        src_hold_sc[i][s] = src_hold_q[i][s] & ~src_scrubbed[i][s];
+      end
+    end
+  end
+
   // ELIGIBILITY
   // The cancel test takes the shadows held at the start of the cycle, own epoch included.
   logic    [NUM_ENTRIES-1:0] ent_cancel;
@@ -183,7 +199,7 @@ module rn_sched_part
       endcase
 
       ent_eligible_sc[i] = ent_valid_q[i] & ~ent_issued_q[i] & (&src_ready_sc[i]) &
-          ~(|src_hold_q[i]) & ~ent_cancel[i] & ~ent_killed[i] & ~rob_all_flush & ent_port_open[i];
+          ~(|src_hold_sc[i]) & ~ent_cancel[i] & ~ent_killed[i] & ~rob_all_flush & ent_port_open[i];
 
       ent_shadow_sc[i] = src_shadow_sc[i][0] | src_shadow_sc[i][1];
     end
@@ -275,8 +291,7 @@ module rn_sched_part
         if (dsp_write_en[i]) begin
           src_hold_d[i][s] = 1'b0;
         end else begin
-          src_hold_d[i][s] = (src_hold_q[i][s] | revert_hold[i][s]) &
-              ~(prf_prt_scrub_done.valid && (prf_prt_scrub_done.tag == src_tag_q[i][s]));
+          src_hold_d[i][s] = (src_hold_sc[i][s] | revert_hold[i][s]) & ~src_scrubbed[i][s];
         end
       end
 

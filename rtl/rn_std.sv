@@ -212,13 +212,16 @@ module rn_std
 
   // ERROR EVENT
   always_comb begin
-    std_all_err.valid    = live_r1 && (mcheck_r1 || replay_r1);
-    std_all_err.kind     = err_kind_r1;
-    std_all_err.part     = part_idx_t'(PART_STD);
-    std_all_err.idx      = rec_r1_q.idx;
-    std_all_err.tag      = res_r1_q.perr ? '0 : rec_r1_q.src_tag;
-    std_all_err.syndrome = res_r1_q.perr ? '0 : res_r1_q.syndrome;
-    std_all_err.rob_idx  = rec_r1_q.rob_idx;
+    std_all_err.valid           = live_r1 && (mcheck_r1 || replay_r1);
+    std_all_err.kind            = err_kind_r1;
+    std_all_err.part            = part_idx_t'(PART_STD);
+    std_all_err.idx             = rec_r1_q.idx;
+    std_all_err.tag             = res_r1_q.perr ? '0 : rec_r1_q.src_tag;
+    std_all_err.syndrome        = res_r1_q.perr ? '0 : res_r1_q.syndrome;
+    std_all_err.rob_idx         = rec_r1_q.rob_idx;
+    std_all_err.second_valid    = 1'b0;
+    std_all_err.second_tag      = '0;
+    std_all_err.second_syndrome = '0;
   end
 
   // PORT CONDITIONS

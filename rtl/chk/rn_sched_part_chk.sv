@@ -29,7 +29,7 @@ module rn_sched_part_chk
     input br_mask_t [NUM_ENTRIES-1:0]      ent_br_mask_q,
     input preg_t    [NUM_ENTRIES-1:0][1:0] src_tag_q,
     input logic     [NUM_ENTRIES-1:0][1:0] src_ready_q,
-    input logic     [NUM_ENTRIES-1:0][1:0] src_hold_q,
+    input logic     [NUM_ENTRIES-1:0][1:0] src_hold_sc,      // after this cycle's scrub end
     input shadow_t  [NUM_ENTRIES-1:0][1:0] src_shadow_q
 );
 
@@ -91,7 +91,7 @@ module rn_sched_part_chk
       else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load) port_open = port_prt_open.load_open;
       else port_open = port_prt_open.any_open;
       eligible[i] = ent_valid_q[i] && !ent_issued_q[i] && ready_now[0] && ready_now[1] &&
-          !src_hold_q[i][0] && !src_hold_q[i][1] && !shadow_hit(start_shadow, rpl_all_cancel) &&
+          !src_hold_sc[i][0] && !src_hold_sc[i][1] && !shadow_hit(start_shadow, rpl_all_cancel) &&
           !br_killed(ent_br_mask_q[i], rcv_all_kill_mask) && !rob_all_flush && port_open;
       grant[i] = prt_port_sel.valid && int'(prt_port_sel.idx) == i;
     end
@@ -224,7 +224,7 @@ module rn_sched_part_chk
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       int tokens;
-      candidate[i] = ent_valid_q[i] && !ent_issued_q[i] && !src_hold_q[i][0] && !src_hold_q[i][1];
+      candidate[i] = ent_valid_q[i] && !ent_issued_q[i] && !src_hold_sc[i][0] && !src_hold_sc[i][1];
       tokens = 0;
       for (int j = 0; j < NUM_ENTRIES; j++) begin
         if (j != i && ent_valid_q[j] && eligible[j] && older(
@@ -300,6 +300,6 @@ bind rn_sched_part rn_sched_part_chk #(
     .ent_br_mask_q     (ent_br_mask_q),
     .src_tag_q         (src_tag_q),
     .src_ready_q       (src_ready_q),
-    .src_hold_q        (src_hold_q),
+    .src_hold_sc       (src_hold_sc),
     .src_shadow_q      (src_shadow_q)
 );

@@ -240,6 +240,8 @@ module rn_agu_tb;
   int hits[string];
   bit alu_single_now;
   int requeue_step;
+  int requeue_sends;
+  int found_now[int];
   localparam preg_t RequeueTag = preg_t'(NUM_PREGS - 5);
   bit       in_reset;
 
@@ -405,6 +407,14 @@ module rn_agu_tb;
           tb_port_err[p].part  = part_idx_t'(p);
           // A few registers only, so that repeats meet a queued or waiting scrub
           tb_port_err[p].tag   = preg_t'($urandom_range(0, 6));
+          // Ports with two sources may name a second register
+          if ((p < NUM_ALU || p == PART_MDU) && tb_port_err[p].kind == ERR_ECC_SINGLE &&
+              $urandom_range(
+                  0, 1
+              ) == 0) begin
+            tb_port_err[p].second_valid = 1'b1;
+            tb_port_err[p].second_tag   = preg_t'($urandom_range(0, 6));
+          end
           if (p < NUM_ALU && tb_port_err[p].kind == ERR_ECC_SINGLE) alu_single_now = 1'b1;
         end
       end
@@ -412,33 +422,25 @@ module rn_agu_tb;
 
     scrub_ready = (phase == "drain") ? 1'b1 : ($urandom_range(0, 2) == 0);
 
-    // Drain: an error on a register whose scrub request is taken in the same cycle
+    // Drain: new errors on a register whose scrub waits in the request register, and on the
+    // same register in the cycle its scrub is read. Neither queues the register again.
     if (phase == "drain" && !in_reset) begin
-      if (cycle == DrainStart + 10) begin
-        tb_port_err[PART_MDU] = '{
+      if (cycle >= DrainStart + 10 && cycle <= DrainStart + 12) begin
+        tb_port_err[(cycle==DrainStart+11)?PART_STD : PART_MDU] = '{
             valid: 1'b1,
             kind: ERR_ECC_SINGLE,
-            part: part_idx_t'(PART_MDU),
+            part: part_idx_t'((cycle == DrainStart + 11) ? PART_STD : PART_MDU),
             idx: '0,
             tag: RequeueTag,
             syndrome: '0,
-            rob_idx: '0
+            rob_idx: '0,
+            second_valid: 1'b0,
+            second_tag: '0,
+            second_syndrome: '0
         };
-        requeue_step = 1;
-      end else if (requeue_step == 1 && scrub_req.valid && scrub_req.tag == RequeueTag) begin
-        tb_port_err[PART_STD] = '{
-            valid: 1'b1,
-            kind: ERR_ECC_SINGLE,
-            part: part_idx_t'(PART_STD),
-            idx: '0,
-            tag: RequeueTag,
-            syndrome: '0,
-            rob_idx: '0
-        };
-        requeue_step = 2;
-        hit_cover("scrub_requeue_directed");
-      end else if (requeue_step == 2 && scrub_req.valid && scrub_req.tag == RequeueTag) begin
-        requeue_step = 3;
+        scrub_ready = cycle == DrainStart + 12;
+        requeue_step = requeue_step + 1;
+        if (cycle == DrainStart + 12) hit_cover("scrub_requeue_directed");
       end
     end
     prf_init_done = cycles_since_reset >= 12;
@@ -723,7 +725,10 @@ module rn_agu_tb;
                       idx: ops[id].idx,
                       tag: ops[id].err == ERR_PARITY ? '0 : ops[id].base_tag,
                       syndrome: ops[id].syndrome,
-                      rob_idx: ops[id].rob_idx
+                      rob_idx: ops[id].rob_idx,
+                      second_valid: 1'b0,
+                      second_tag: '0,
+                      second_syndrome: '0
                   };
                 end
                 if (ops[id].err == ERR_ECC_SINGLE) begin
@@ -920,22 +925,33 @@ module rn_agu_tb;
     end
 
     // Scrub queue
+    // A register found in this cycle may be sent in the same cycle. One whose scrub is sent
+    // in the cycle it is found again is not queued again.
+    found_now.delete();
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (port_err[p].valid && port_err[p].kind == ERR_ECC_SINGLE) begin
+        if (port_err[p].tag != '0) found_now[int'(port_err[p].tag)] = 1;
+        if (port_err[p].second_valid && port_err[p].second_tag != '0) begin
+          found_now[int'(port_err[p].second_tag)] = 1;
+          hit_cover("scrub_second_register");
+        end
+      end
+    end
     if (scrub_req.valid && scrub_ready) begin
-      if (!scrub_set.exists(int'(scrub_req.tag))) begin
+      if (!scrub_set.exists(int'(scrub_req.tag)) && !found_now.exists(int'(scrub_req.tag))) begin
         fail($sformatf("scrub of register %0d that was not queued", scrub_req.tag));
       end else begin
-        scrub_set.delete(int'(scrub_req.tag));
+        if (found_now.exists(int'(scrub_req.tag))) begin
+          hit_cover(scrub_set.exists(int'(scrub_req.tag)) ? "scrub_requeued" : "scrub_direct");
+        end
         hit_cover("scrub_sent");
       end
-    end
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      if (port_err[p].valid && port_err[p].kind == ERR_ECC_SINGLE && port_err[p].tag != '0) begin
-        if (scrub_req.valid && scrub_ready && scrub_req.tag == port_err[p].tag) begin
-          hit_cover("scrub_requeued");
-        end
-        scrub_set[int'(port_err[p].tag)] = 1;
+      if (scrub_req.tag == RequeueTag && cycle >= DrainStart + 10 && cycle <= DrainStart + 20) begin
+        requeue_sends++;
       end
     end
+    foreach (found_now[tag]) scrub_set[tag] = 1;
+    if (scrub_req.valid && scrub_ready) scrub_set.delete(int'(scrub_req.tag));
 
     // Advance every op to the end of the cycle
     foreach (active[i]) begin
@@ -1164,6 +1180,7 @@ module rn_agu_tb;
     void'($urandom(seed));
     errors = 0;
     requeue_step = 0;
+    requeue_sends = 0;
     num_ops = 0;
     cycle = 0;
     in_reset = 1'b1;
@@ -1247,8 +1264,12 @@ module rn_agu_tb;
     end
     if (scrub_set.num() != 0) fail($sformatf("%0d registers never scrubbed", scrub_set.num()));
     if (scrub_req.valid) fail("scrub request left valid");
-    if (requeue_step != 3)
-      fail($sformatf("register not scrubbed again after a late error (%0d)", requeue_step));
+    if (requeue_step != 3 || requeue_sends != 1)
+      fail($sformatf(
+           "register found again while its scrub waits or is read: %0d scrubs, step %0d",
+           requeue_sends,
+           requeue_step
+           ));
     for (int p = 0; p < 2; p++) begin
       if (max_starve_wait[p] > 6) begin
         fail($sformatf("port %0d waited %0d cycles beside a load stream", p, max_starve_wait[p]));
@@ -1269,6 +1290,8 @@ module rn_agu_tb;
       "double_error",
       "scrub_sent",
       "scrub_requeued",
+      "scrub_direct",
+      "scrub_second_register",
       "shadowed_select",
       "cancel_age1",
       "cancel_age2",

@@ -288,9 +288,9 @@ module rn_alu_tb;
     if ($urandom_range(0, 5) == 0) op.pred = op.pc + 64'd4;
     op.perr = ($urandom_range(0, 39) == 0);
     for (int src = 0; src < 2; src++) begin
-      op.use_rf[src]   = $urandom_range(0, 1);
-      op.single_bit[src]   = ($urandom_range(0, 11) == 0);
-      op.double_bit[src]   = ($urandom_range(0, 29) == 0);
+      op.use_rf[src] = $urandom_range(0, 1);
+      op.single_bit[src] = ($urandom_range(0, 11) == 0);
+      op.double_bit[src] = ($urandom_range(0, 29) == 0);
       op.syndrome[src] = ecc_t'($urandom);
     end
     return op;
@@ -394,11 +394,11 @@ module rn_alu_tb;
       pc_rsp[d].pred_next_pc = rr.pred;
 
       for (int src = 0; src < 2; src++) begin
-        operand[d][src]    = (src == 0) ? ex.src1 : ex.src2;
-        use_rf[d][src]     = ex.use_rf[src];
+        operand[d][src]        = (src == 0) ? ex.src1 : ex.src2;
+        use_rf[d][src]         = ex.use_rf[src];
         ecc[d][src].single_bit = ex.single_bit[src];
         ecc[d][src].double_bit = ex.double_bit[src];
-        syndrome[d][src]   = ex.syndrome[src];
+        syndrome[d][src]       = ex.syndrome[src];
       end
     end
   endtask
@@ -421,6 +421,7 @@ module rn_alu_tb;
       bit exp_err;
       err_kind_e kind;
       bit err_src;
+      bit exp_second;
 
       // SC and RR
       if (pc_req[d].valid !== (d == 0 && sc.valid && uop_is_pc(sc.uop)))
@@ -479,10 +480,10 @@ module rn_alu_tb;
       if (revert_ch[d][0].valid !== r1_revert) fail($sformatf("alu%0d revert valid", d));
       if (r1_revert) begin
         bit [1:0] hold = (checked_sources(r1) & r1.single_bit);
-        hold = hold[0] ? 2'b01 : 2'b10;
         if (revert_ch[d][0].idx !== r1.idx || revert_ch[d][0].hold !== hold)
           fail($sformatf("alu%0d revert fields", d));
         squash_seen["revert"]++;
+        if (hold == 2'b11) squash_seen["revert both sources"]++;
       end
       if (release_ch[d][1].valid || revert_ch[d][1].valid) fail($sformatf("alu%0d channel 1", d));
       if (r1_in && dies(r1)) squash_seen[{"R1 ", death_cause(r1)}]++;
@@ -515,13 +516,22 @@ module rn_alu_tb;
       end else if (exp_err) begin
         bit [1:0] checked = checked_sources(r1);
         kind = r1.perr ? ERR_PARITY : (op_mcheck(r1) ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
-        err_src = op_mcheck(r1) ? !(checked[0] && r1.double_bit[0]) : !(checked[0] && r1.single_bit[0]);
+        err_src = op_mcheck(r1) ? !(checked[0] && r1.double_bit[0]) :
+            !(checked[0] && r1.single_bit[0]);
         if (err[d].kind !== kind || err[d].idx !== r1.idx || err[d].rob_idx !== r1.rob_idx ||
             err[d].part !== part_idx_t'(d == 0 ? 0 : 3))
           fail($sformatf("alu%0d error event fields", d));
         if (!r1.perr && (err[d].tag !== (err_src ? r1.src2_tag : r1.src1_tag) ||
                          err[d].syndrome !== r1.syndrome[err_src]))
           fail($sformatf("alu%0d error event register", d));
+        // Two single-bit errors in different registers name source 2 as well
+        exp_second = op_replay(r1) && (&(checked & r1.single_bit)) && r1.src1_tag != r1.src2_tag;
+        if (err[d].second_valid !== exp_second)
+          fail($sformatf("alu%0d error event second valid", d));
+        else if (exp_second && (err[d].second_tag !== r1.src2_tag ||
+                                err[d].second_syndrome !== r1.syndrome[1]))
+          fail($sformatf("alu%0d error event second register", d));
+        if (exp_second) squash_seen["second register"]++;
         squash_seen[kind.name()]++;
       end
 

@@ -401,11 +401,11 @@ module rn_mdu_tb;
     pld_data.imm = $urandom;
     pld_perr     = rr.perr;
     for (int src = 0; src < 2; src++) begin
-      operand[src]    = (src == 0) ? ex.src1 : ex.src2;
-      use_rf[src]     = ex.use_rf[src];
+      operand[src]        = (src == 0) ? ex.src1 : ex.src2;
+      use_rf[src]         = ex.use_rf[src];
       ecc[src].single_bit = ex.single_bit[src];
       ecc[src].double_bit = ex.double_bit[src];
-      syndrome[src]   = ex.syndrome[src];
+      syndrome[src]       = ex.syndrome[src];
     end
 
     for (int port = 0; port < 2; port++) begin
@@ -461,6 +461,7 @@ module rn_mdu_tb;
           bit err_src = op_mcheck(
               op
           ) ? !(checked[0] && op.double_bit[0]) : !(checked[0] && op.single_bit[0]);
+          bit exp_second;
           err_expected = 1'b1;
           if (!err.valid || err.kind !== kind || err.idx !== op.idx || err.rob_idx !== op.rob_idx ||
               err.part !== part_idx_t'(PART_MDU))
@@ -468,12 +469,18 @@ module rn_mdu_tb;
           else if (!op.perr && (err.tag !== (err_src ? op.src2_tag : op.src1_tag) ||
                                 err.syndrome !== op.syndrome[err_src]))
             fail("error event register");
+          // Two single-bit errors in different registers name source 2 as well
+          exp_second = op_replay(op) && (&(checked & op.single_bit)) && op.src1_tag != op.src2_tag;
+          if (err.second_valid !== exp_second) fail("error event second valid");
+          else if (exp_second && (err.second_tag !== op.src2_tag ||
+                                  err.second_syndrome !== op.syndrome[1]))
+            fail("error event second register");
+          if (exp_second) seen["second register"]++;
           seen[kind.name()]++;
         end
         if (op_replay(op) && !killed_now(op)) begin
           bit [1:0] hold = single_sources(op);
           revert_expected = 1'b1;
-          hold = hold[0] ? 2'b01 : 2'b10;
           if (!revert_ch[0].valid || revert_ch[0].idx !== op.idx || revert_ch[0].hold !== hold)
             fail("revert");
           seen[op.is_div?"divide replay" : "multiply replay"]++;

@@ -321,7 +321,7 @@ module rn_recover_tb;
       if (!event_now.valid) continue;
       exp_status[kind_bit(event_now.kind)] = 1'b1;
       case (event_now.kind)
-        ERR_ECC_SINGLE: exp_corr = saturate(exp_corr + 1);
+        ERR_ECC_SINGLE: exp_corr = saturate(exp_corr + (event_now.second_valid ? 2 : 1));
         ERR_PARITY: exp_parity = saturate(exp_parity + 1);
         default: exp_uncorr = saturate(exp_uncorr + 1);
       endcase
@@ -368,11 +368,16 @@ module rn_recover_tb;
       1: value.kind = ERR_ECC_DOUBLE;
       default: value.kind = ERR_PARITY;
     endcase
-    value.part     = part_idx_t'(port);
-    value.idx      = ent_idx_t'($urandom());
-    value.tag      = preg_t'($urandom_range(1, NUM_PREGS - 1));
+    value.part = part_idx_t'(port);
+    value.idx = ent_idx_t'($urandom());
+    value.tag = preg_t'($urandom_range(1, NUM_PREGS - 1));
     value.syndrome = ecc_t'($urandom());
-    value.rob_idx  = rob_idx_t'($urandom());
+    value.rob_idx = rob_idx_t'($urandom());
+    // Ports with two sources may name a second register, which is never the one logged
+    value.second_valid = (port < NUM_ALU || port == PART_MDU) && value.kind == ERR_ECC_SINGLE &&
+        $urandom_range(1) == 1;
+    value.second_tag = preg_t'($urandom_range(1, NUM_PREGS - 1));
+    value.second_syndrome = ecc_t'($urandom());
     return value;
   endfunction
 
@@ -452,6 +457,21 @@ module rn_recover_tb;
     for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
     inject(events, scrub);
     check_registers("scrub double logged");
+
+    // Two registers on each of two ports: four counted, source 1 of the lower port logged
+    apb_write(REG_LOG_CLEAR, 32'h1);
+    exp_logged = 1'b0;
+    for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
+    scrub = '0;
+    foreach (events[e]) begin
+      if (e == 1 || e == PART_MDU) begin
+        events[e] = random_event(e);
+        events[e].kind = ERR_ECC_SINGLE;
+        events[e].second_valid = 1'b1;
+      end
+    end
+    inject(events, scrub);
+    check_registers("two registers on two ports");
 
     // Clearing writes in the cycle of new errors: the new errors stand
     apb_write(REG_LOG_CLEAR, 32'h0);

@@ -392,7 +392,8 @@ module rn_sched_part_env
     cycle_expect(in, "release", 1'b0, 0);
   endtask
 
-  // A revert with a hold waits for the scrub of that source's register
+  // A revert with a hold waits for the scrub of that source's register, and the
+  // scrub end itself lets the entry be selected
   task automatic directed_hold();
     part_in_t in;
     empty_partition();
@@ -414,8 +415,8 @@ module rn_sched_part_env
     cycle_expect(idle_in(), "other scrub does not release", 1'b0, 0);
     in = idle_in();
     in.scrub = '{valid: 1'b1, tag: DIRECTED_TAG + 31, result: SCRUB_DOUBLE, syndrome: '0};
-    cycle_expect(in, "scrub end", 1'b0, 0);
-    cycle_expect(idle_in(), "reissue after scrub", 1'b1, 1);
+    cycle_expect(in, "reissue at the scrub end", 1'b1, 1);
+    cycle_expect(idle_in(), "issued again", 1'b0, 0);
     in = idle_in();
     in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(1)};
     cycle_expect(in, "release", 1'b0, 0);

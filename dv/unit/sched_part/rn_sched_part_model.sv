@@ -101,6 +101,7 @@ package rn_sched_part_tb_pkg;
       pick = -1;
       for (int i = 0; i < num_entries; i++) begin
         shadow_t start;
+        bit      held_now[2];
         for (int s = 0; s < 2; s++) begin
           bit      woken;
           shadow_t bus_shadow;
@@ -124,13 +125,17 @@ package rn_sched_part_tb_pkg;
           else shadow_now[i][s] = shadow[i][s] & ~in.confirm;
           if (valid[i] && woken && src_hit) events.wake_under_cancel++;
         end
+        // A scrub end releases its holds for this cycle's select already
+        for (int s = 0; s < 2; s++) begin
+          held_now[s] = hold[i][s] && !(in.scrub.valid && in.scrub.tag == tag[i][s]);
+        end
         start = shadow[i][0] | shadow[i][1] | (shadow_t'(own[i]) << EPOCH_LSB);
         hit[i] = (start & in.cancel) != '0;
         eligible[i] = valid[i] && !issued[i] && ready_now[i][0] && ready_now[i][1] &&
-            !hold[i][0] && !hold[i][1] && !hit[i] && (mask[i] & in.kill) == '0 &&
+            !held_now[0] && !held_now[1] && !hit[i] && (mask[i] & in.kill) == '0 &&
             !in.flush && port_ok(i, in.open);
-        if (valid[i] && !issued[i] && ready_now[i][0] && ready_now[i][1] && !hold[i][0] &&
-            !hold[i][1] && !port_ok(
+        if (valid[i] && !issued[i] && ready_now[i][0] && ready_now[i][1] && !held_now[0] &&
+            !held_now[1] && !port_ok(
                 i, in.open
             )) begin
           events.port_blocked++;
