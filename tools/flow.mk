@@ -49,3 +49,65 @@ SIM_UNIT_START = --two-state=random:{seed} --two-state-module rn_{unit}
 # that matches nothing is ignored without a word.
 SIM_TOP_BUILD  = $(SIMULATE) --lint-only -f rtl/build_{build}.f -f rtl/rn_checkers.f -f dv/tb.f --top rn_tb --top $(TOP)
 SIM_UNIT_BUILD = $(SIMULATE) --lint-only -f dv/unit/{unit}/tb.f --top rn_{unit}_tb --top rn_{unit}
+
+# SYNTHESIS
+# Slow-corner RVT cells of the ASAP7 platform of OpenROAD-flow-scripts, whose
+# folder the environment gives as FLOW_HOME. The first library sets the units.
+ROUTER    := laypnr
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS = $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
+             asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+             asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib)
+
+SYNTH_RUN = test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }; \
+            $(SYNTHESIS) tools/synth.tcl $(TOP) rtl/build_$(1).f syn/constraints.sdc $(2) $(JOBS) $(SYNTH_LIBS)
+
+# The run must leave its netlist, every report section and all three figures.
+SYNTH_SECTIONS := SUMMARY "WORST SLACK BY UNIT" "WORST PATHS" "WORST PATHS BY UNIT" "CELL USAGE"
+
+SYNTH_CHECK = test -s $(1)/$(TOP).v || { echo "synth: no netlist in $(1)" >&2; exit 1; }; \
+              for section in $(SYNTH_SECTIONS); do \
+                grep -qx "$$section" $(1)/report.txt || { echo "synth: no $$section in $(1)/report.txt" >&2; exit 1; }; \
+              done; \
+              ! grep 'SDC-002' $(1)/synth.log || { echo "synth: a constraint was not applied" >&2; exit 1; }; \
+              test $$(grep -c '^RN_FIGURE synth_' $(1)/synth.log) -eq 3 || { echo "synth: figures missing in $(1)/synth.log" >&2; exit 1; }; \
+              grep '^RN_FIGURE' $(1)/synth.log; \
+              echo "synth: report in $(1)/report.txt"
+
+# LAYOUT
+# The stock OpenROAD-flow-scripts flow runs with the router in place of
+# openroad and takes the netlist above as it stands.
+PNR_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/$(1) \
+            OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(JOBS) \
+            RN_NETLIST=$(CURDIR)/$(1)/synth/$(TOP).v RN_SYN_DIR=$(CURDIR)/syn
+
+PNR_CHECK = $(PYTHON) syn/pnr/signoff.py $(1)
+
+# COVERAGE
+# Verilator measures line and branch coverage from the same testbenches that
+# the simulator runs, and counts the cover points of the bound cover module.
+# Its warnings are left to make lint. The generated C++ is compiled at -O1,
+# which builds in about a third of the time of the default -Os and runs as fast.
+COVERAGE       := verilator
+COVERAGE_MERGE := verilator_coverage
+
+COV_OPTIONS := --binary --timing --assert --coverage-line --coverage-user \
+               --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+               -MAKEFLAGS "OPT_FAST=-O1 OPT_GLOBAL=-O1"
+
+COV_TOP_BUILD  = $(COVERAGE) $(COV_OPTIONS) -j {jobs} -Mdir {dir} --top-module rn_tb \
+                 -f rtl/build_{build}.f -f rtl/rn_checkers.f -f dv/tb.f dv/coverage/rn_cover_points.sv
+COV_UNIT_BUILD = $(COVERAGE) $(COV_OPTIONS) -j {jobs} -Mdir {dir} --top-module rn_{unit}_tb \
+                 -f dv/unit/{unit}/tb.f
+
+# Every variable starts random, which stands for the random start state of
+# the simulator runs. The X-start tests also start random here, because a
+# two-state model has no unknown value.
+COV_RANDOM_START = +verilator+seed+{seed} +verilator+rand+reset+2
+
+COV_TOP_RUN  = {dir}/Vrn_tb +SEED={seed} +TEST={test} $(COV_RANDOM_START) +verilator+coverage+file+{data}
+COV_UNIT_RUN = {dir}/Vrn_{unit}_tb +SEED={seed} +TEST={unit} $(COV_RANDOM_START) +verilator+coverage+file+{data}
+
+COV_MERGE    = $(COVERAGE_MERGE) --write {merged}
+COV_ANNOTATE = $(COVERAGE_MERGE) --annotate {dir} --annotate-all --annotate-min 1 {merged}

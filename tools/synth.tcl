@@ -1,8 +1,7 @@
-# Usage: gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR UNITS LIB..
-# UNITS is a file of "name instance-pattern.." lines for the per-unit paths.
-
-lassign $argv top file_list sdc_file out_dir unit_file
+lassign $argv top file_list sdc_file out_dir threads
 set lib_files [lrange $argv 5 end]
+set build [regsub {^build_} [file rootname [file tail $file_list]] ""]
+source [file join [file dirname [info script]] synth_report.tcl]
 
 # SOURCES
 # Read a .f list as the simulators do: +define+, -f and one file a line.
@@ -36,7 +35,7 @@ read_file_list $file_list sources defines
 
 # LIBRARIES
 read_liberty {*}$lib_files
-set_thread_count 8
+set_thread_count $threads
 
 # DESIGN
 set rtl_options [list -top $top]
@@ -48,6 +47,7 @@ read_rtl {*}$rtl_options -ignore_assertions {*}$sources
 # Registers keep their own polarity so that the netlist can be proved
 # register by register against the RTL.
 set_design_rules -same_polarity -no_loops
+set_reset_inputs rst_n
 
 # The register file is flops with many ports and is larger than the
 # default memory limit.
@@ -59,8 +59,4 @@ synthesize -effort medium
 # OUTPUTS
 file mkdir $out_dir
 write_netlist $out_dir/$top.v
-report_results > $out_dir/results.txt
-report_cell_usage > $out_dir/cells.txt
-report_checks -path_count 400 -format end > $out_dir/endpoints.txt
-report_checks -path_count 40 > $out_dir/paths.txt
-report_estimate -path_count 4 > $out_dir/estimate.txt
+write_synth_report $out_dir $top $build [get_property [get_clocks clk] period]
