@@ -1,0 +1,24 @@
+export PLATFORM     = asap7
+export DESIGN_NAME  = rn_cluster
+export DESIGN_NICKNAME = rn_cluster_pnr
+
+# NETLIST AND CONSTRAINTS
+# The make pnr target synthesizes rtl/build_pnr.f and passes the netlist in.
+export SYNTH_NETLIST_FILES = $(RN_NETLIST)
+export VERILOG_FILES       = $(RN_NETLIST)
+export SDC_FILE            = $(RN_SYN_DIR)/constraints.sdc
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION  = 45
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY     = 0.55
+
+# HOOKS
+export PRE_CTS_TCL          = $(RN_SYN_DIR)/pnr/reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(RN_SYN_DIR)/pnr/signoff_report.tcl
