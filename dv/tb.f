@@ -1,0 +1,4 @@
++incdir+dv/tb
+dv/tb/rn_tb_pkg.sv
+dv/tb/rn_cluster_if.sv
+dv/tb/rn_tb.sv

@@ -1,0 +1,81 @@
+// BACKDOOR
+// Hierarchical access to the design, implemented in the top module
+virtual class rn_backdoor;
+  pure virtual function logic [WORD_W-1:0] read_prf(preg_t tag);
+  pure virtual function void flip_prf_bits(preg_t tag, logic [WORD_W-1:0] flip);
+endclass
+
+// SHARED BOOKKEEPING
+class rn_book;
+  localparam int ROB_ENTRIES = 1 << ROB_IDX_W;
+
+  int cycle;
+  rn_knobs knobs;
+  rn_uop window[$];  // program order, renamed and not yet retired
+  rn_uop live[ROB_ENTRIES][2];  // by ROB index and part
+  int unsigned next_seq;
+
+  int errors;
+  string first_error;
+  int max_errors = 8;
+  bit stop;
+  bit verbose;
+
+  // Counters
+  int unsigned dispatched;
+  int unsigned completions;
+  int unsigned retired;
+  int unsigned killed;
+  int unsigned flushed;
+  int unsigned kills;
+  int unsigned clears;
+  int unsigned flushes;
+  int unsigned stall_cycles;
+  int unsigned last_progress;
+  int unsigned resolutions[NUM_BR_ALU];
+  int unsigned mispredicts[NUM_BR_ALU];
+  int unsigned kill_cycle_takes;
+  int unsigned clear_cycle_takes;
+  int unsigned same_cycle_resolutions;
+  int unsigned flush_with_kill;
+
+  function void error(string text);
+    errors++;
+    if (errors == 1) first_error = $sformatf("cycle %0d: %s", cycle, text);
+    if (errors <= max_errors) $display("RN_ERROR cycle %0d: %s", cycle, text);
+  endfunction
+
+  // An error after which the run cannot go on meaningfully
+  function void fatal(string text);
+    error(text);
+    stop = 1'b1;
+  endfunction
+
+  function void note(string text);
+    if (verbose) $display("cycle %0d: %s", cycle, text);
+  endfunction
+
+  function rn_uop lookup(rob_idx_t rob_idx, logic part);
+    return live[rob_idx][part];
+  endfunction
+
+  function void enter(rn_uop uop);
+    live[uop.fields.rob_idx][uop.fields.part] = uop;
+  endfunction
+
+  function void leave(rn_uop uop);
+    if (live[uop.fields.rob_idx][uop.fields.part] == uop)
+      live[uop.fields.rob_idx][uop.fields.part] = null;
+  endfunction
+
+  function int outstanding();
+    int count = 0;
+    foreach (window[i]) if (window[i].dispatched && !window[i].completed) count++;
+    return count;
+  endfunction
+
+  function rn_uop oldest_outstanding();
+    foreach (window[i]) if (window[i].dispatched && !window[i].completed) return window[i];
+    return null;
+  endfunction
+endclass

@@ -1,0 +1,264 @@
+// INSTRUCTION GENERATOR
+class rn_generator;
+  rn_book book;
+  rn_instr directed[$];
+  bit random_enable;
+  int unsigned random_limit;
+  int unsigned random_count;
+
+  int depth[32];
+  int written_at[32];
+  int recent[$];
+  int unsigned instr_count;
+  rn_instr edge_sequence[$];
+
+  localparam uop_e ALU_OPS[15] = '{
+      UOP_ADD,
+      UOP_SUB,
+      UOP_SLL,
+      UOP_SLT,
+      UOP_SLTU,
+      UOP_XOR,
+      UOP_SRL,
+      UOP_SRA,
+      UOP_OR,
+      UOP_AND,
+      UOP_ADDW,
+      UOP_SUBW,
+      UOP_SLLW,
+      UOP_SRLW,
+      UOP_SRAW
+  };
+  localparam uop_e BRANCH_OPS[6] = '{UOP_BEQ, UOP_BNE, UOP_BLT, UOP_BGE, UOP_BLTU, UOP_BGEU};
+  localparam uop_e MUL_OPS[5] = '{UOP_MUL, UOP_MULH, UOP_MULHSU, UOP_MULHU, UOP_MULW};
+  localparam uop_e DIV_OPS[8] = '{
+      UOP_DIV,
+      UOP_DIVU,
+      UOP_REM,
+      UOP_REMU,
+      UOP_DIVW,
+      UOP_DIVUW,
+      UOP_REMW,
+      UOP_REMUW
+  };
+  localparam uop_e LOAD_OPS[7] = '{UOP_LB, UOP_LH, UOP_LW, UOP_LD, UOP_LBU, UOP_LHU, UOP_LWU};
+  localparam uop_e STORE_OPS[4] = '{UOP_SB, UOP_SH, UOP_SW, UOP_SD};
+  localparam xdata_t EDGE_VALUES[10] = '{
+      64'd0,
+      64'd1,
+      '1,
+      64'h8000_0000_0000_0000,
+      64'h7fff_ffff_ffff_ffff,
+      64'hffff_ffff_8000_0000,
+      64'h0000_0000_7fff_ffff,
+      64'h0000_0000_8000_0000,
+      64'h0000_0000_ffff_ffff,
+      64'h0000_0001_0000_0000
+  };
+
+  function new(rn_book book);
+    this.book = book;
+  endfunction
+
+  function void reset();
+    foreach (depth[i]) depth[i] = 0;
+    foreach (written_at[i]) written_at[i] = -1000;
+    recent.delete();
+    edge_sequence.delete();
+  endfunction
+
+  function bit done();
+    return directed.size() == 0 && edge_sequence.size() == 0
+        && (!random_enable || random_count >= random_limit);
+  endfunction
+
+  function rn_instr peek();
+    if (directed.size() > 0) return directed[0];
+    if (edge_sequence.size() > 0) return edge_sequence[0];
+    if (!random_enable || random_count >= random_limit) return null;
+    if (edge_sequence.size() == 0) make_random();
+    return edge_sequence[0];
+  endfunction
+
+  function void drop_shadow();
+    while (directed.size() > 0 && directed[0].shadow) void'(directed.pop_front());
+  endfunction
+
+  function void pop();
+    if (directed.size() > 0) begin
+      void'(directed.pop_front());
+      return;
+    end
+    if (edge_sequence.size() > 0) begin
+      if (edge_sequence[0].kind == ITEM_INSTR) random_count++;
+      void'(edge_sequence.pop_front());
+    end
+  endfunction
+
+  // Bookkeeping of dependence depth, called when an instruction is renamed
+  function void note_renamed(rn_instr instr);
+    int source_depth = 0;
+    instr_count++;
+    if (instr.rs1 != 0) source_depth = effective_depth(instr.rs1);
+    if (instr.rs2 != 0 && effective_depth(instr.rs2) > source_depth)
+      source_depth = effective_depth(instr.rs2);
+    if (instr.rd != 0 && !uop_is_branch(instr.uop) && !uop_is_store(instr.uop)) begin
+      depth[instr.rd] = source_depth + 1;
+      written_at[instr.rd] = int'(instr_count);
+      recent.push_front(instr.rd);
+      if (recent.size() > 4) void'(recent.pop_back());
+    end
+  endfunction
+
+  function int effective_depth(int reg_index);
+    if (reg_index == 0 || int'(instr_count) - written_at[reg_index] > 64) return 0;
+    return depth[reg_index];
+  endfunction
+
+  // RANDOM INSTRUCTIONS
+  function int pick_source();
+    int candidate;
+    if (recent.size() > 0 && $urandom_range(99) < book.knobs.dep_pct) begin
+      candidate = recent[$urandom_range(recent.size()-1)];
+      if (effective_depth(candidate) < int'(book.knobs.chain_depth)) return candidate;
+    end
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      candidate = $urandom_range(31);
+      if (effective_depth(candidate) < int'(book.knobs.chain_depth)) return candidate;
+    end
+    return 0;
+  endfunction
+
+  function int pick_dest();
+    if ($urandom_range(99) < book.knobs.dest_zero_pct) return 0;
+    return $urandom_range(31, 1);
+  endfunction
+
+  function logic [IMM_W-1:0] imm12();
+    return imm_value_12($urandom_range(4095));
+  endfunction
+
+  static function logic [IMM_W-1:0] imm_value_12(int unsigned value);
+    logic [11:0] low = value[11:0];
+    return {{(IMM_W - 12) {low[11]}}, low};
+  endfunction
+
+  function void make_random();
+    rn_instr instr;
+    int unsigned weights[7];
+    int unsigned total = 0;
+    int unsigned pick;
+    int kind = 0;
+
+    if ($urandom_range(99) < book.knobs.edge_value_pct) begin
+      load_constant(edge_sequence, $urandom_range(31, 1), EDGE_VALUES[$urandom_range(9)]);
+      return;
+    end
+
+    weights = '{
+        book.knobs.weight_alu,
+        book.knobs.weight_branch,
+        book.knobs.weight_jump,
+        book.knobs.weight_mul,
+        book.knobs.weight_div,
+        book.knobs.weight_load,
+        book.knobs.weight_store
+    };
+    foreach (weights[i]) total += weights[i];
+    pick = $urandom_range(total - 1);
+    for (kind = 0; kind < 6; kind++) begin
+      if (pick < weights[kind]) break;
+      pick -= weights[kind];
+    end
+
+    instr = new();
+    case (kind)
+      0: begin
+        int choice = $urandom_range(99);
+        if (choice < 4) begin
+          instr.uop = UOP_AUIPC;
+          instr.rd = pick_dest();
+          instr.use_imm = 1'b1;
+          instr.imm = {20'($urandom_range(20'hfffff)), 12'd0};
+        end else if (choice < 8) begin
+          instr.uop = UOP_ADD;
+          instr.rd = pick_dest();
+          instr.use_imm = 1'b1;
+          instr.imm = {20'($urandom_range(20'hfffff)), 12'd0};
+        end else begin
+          instr.uop = ALU_OPS[$urandom_range(14)];
+          instr.rd = pick_dest();
+          instr.rs1 = pick_source();
+          instr.use_imm = !(instr.uop inside {UOP_SUB, UOP_SUBW}) &&
+              $urandom_range(99) < book.knobs.imm_pct;
+          if (instr.use_imm) begin
+            if (instr.uop inside {UOP_SLL, UOP_SRL, UOP_SRA}) instr.imm = $urandom_range(63);
+            else if (instr.uop inside {UOP_SLLW, UOP_SRLW, UOP_SRAW})
+              instr.imm = $urandom_range(31);
+            else instr.imm = imm12();
+          end else begin
+            instr.rs2 = pick_source();
+          end
+        end
+      end
+      1: begin
+        instr.uop = BRANCH_OPS[$urandom_range(5)];
+        instr.rs1 = pick_source();
+        instr.rs2 = pick_source();
+        instr.imm = imm_value_12($urandom_range(4095)) << 1;
+        if (instr.imm == 4) instr.imm = 8;
+        instr.mispredict = $urandom_range(99) < book.knobs.mispredict_pct;
+      end
+      // Jumps and AUIPC set use_imm as a decoder would for their immediate
+      // formats. Branches never do, because they compare two registers.
+      2: begin
+        instr.uop = $urandom_range(1) ? UOP_JAL : UOP_JALR;
+        instr.rd = $urandom_range(2) == 0 ? 0 : pick_dest();
+        instr.use_imm = 1'b1;
+        if (instr.uop == UOP_JAL) begin
+          instr.imm = {{(IMM_W - 20) {1'b0}}, 20'($urandom_range(20'hfffff))} << 1;
+          instr.imm = {{(IMM_W - 21) {instr.imm[20]}}, instr.imm[20:0]};
+        end else begin
+          instr.rs1 = pick_source();
+          instr.imm = imm12();
+        end
+        instr.mispredict = $urandom_range(99) < book.knobs.mispredict_pct;
+      end
+      3: begin
+        instr.uop = MUL_OPS[$urandom_range(4)];
+        instr.rd  = pick_dest();
+        instr.rs1 = pick_source();
+        instr.rs2 = pick_source();
+      end
+      4: begin
+        instr.uop = DIV_OPS[$urandom_range(7)];
+        instr.rd  = pick_dest();
+        instr.rs1 = pick_source();
+        instr.rs2 = pick_source();
+      end
+      5: begin
+        instr.uop = LOAD_OPS[$urandom_range(6)];
+        instr.rd = $urandom_range(31, 1);
+        instr.rs1 = pick_source();
+        instr.use_imm = 1'b1;
+        instr.imm = imm12();
+      end
+      default: begin
+        instr.uop = STORE_OPS[$urandom_range(3)];
+        instr.rs1 = pick_source();
+        instr.rs2 = pick_source();
+        instr.use_imm = 1'b1;
+        instr.imm = imm12();
+      end
+    endcase
+    edge_sequence.push_back(instr);
+  endfunction
+
+  // Three ALU ops that set a register to any 64-bit value
+  static function void load_constant(ref rn_instr items[$], input int rd, input xdata_t value);
+    logic [31:0] high = value[63:32] ^ (value[31] ? 32'hffff_ffff : 32'd0);
+    items.push_back(rn_instr::make(UOP_ADD, rd, 0, 0, 1'b1, high));
+    items.push_back(rn_instr::make(UOP_SLL, rd, rd, 0, 1'b1, 32'd32));
+    items.push_back(rn_instr::make(UOP_XOR, rd, rd, 0, 1'b1, value[31:0]));
+  endfunction
+endclass

@@ -1,0 +1,100 @@
+// TRAFFIC KNOBS
+// Weights are relative and rates are in percent.
+class rn_knobs;
+  rand int unsigned weight_alu;
+  rand int unsigned weight_branch;
+  rand int unsigned weight_jump;
+  rand int unsigned weight_mul;
+  rand int unsigned weight_div;
+  rand int unsigned weight_load;
+  rand int unsigned weight_store;
+  rand int unsigned mispredict_pct;
+  rand int unsigned miss_pct;
+  rand int unsigned replay_pct;
+  rand int unsigned fill_latency_min;
+  rand int unsigned fill_latency_max;
+  rand int unsigned fill_other_port_pct;
+  rand int unsigned chain_depth;
+  rand int unsigned dep_pct;
+  rand int unsigned imm_pct;
+  rand int unsigned edge_value_pct;
+  rand int unsigned hole_pct;
+  rand int unsigned offer_pct;
+  rand int unsigned flush_per_10k;
+  rand int unsigned retire_width;
+  rand int unsigned rob_size;
+  rand int unsigned dest_zero_pct;
+  rand bit offer_full;
+  rand bit preg_lifo;
+  rand bit tag_lowest;
+
+  int unsigned watchdog_cycles = 2000;
+  int unsigned max_cycles = 400000;
+  bit allow_mcheck;
+  bit timing_checks = 1;
+
+  constraint c_weights {
+    weight_alu inside {[1 : 100]};
+    weight_branch <= 40;
+    weight_jump <= 15;
+    weight_mul <= 30;
+    weight_div <= 10;
+    weight_load <= 40;
+    weight_store <= 30;
+  }
+
+  constraint c_rates {
+    mispredict_pct <= 50;
+    soft miss_pct == 0;
+    soft replay_pct == 0;
+    fill_latency_min inside {[4 : 12]};
+    fill_latency_max inside {[fill_latency_min : fill_latency_min + 40]};
+    fill_other_port_pct <= 50;
+    miss_pct + replay_pct <= 100;
+    chain_depth inside {[1 : 12]};
+    dep_pct <= 90;
+    imm_pct inside {[20 : 80]};
+    edge_value_pct <= 10;
+    hole_pct <= 20;
+    offer_pct inside {[40 : 100]};
+    soft flush_per_10k == 0;
+    retire_width inside {[2 : 8]};
+    rob_size inside {[32 : 256]};
+    dest_zero_pct <= 5;
+  }
+
+  // The mode bit stands in for a distribution, which one of the simulators
+  // cannot combine with inline constraints.
+  constraint c_offer_mostly_full {offer_full -> offer_pct == 100;}
+
+  function string describe();
+    return $sformatf(
+        {
+          "alu %0d br %0d jmp %0d mul %0d div %0d ld %0d st %0d mispredict %0d%% ",
+          "miss %0d%% replay %0d%% fill %0d..%0d chain %0d dep %0d%% holes %0d%% ",
+          "offer %0d%% flush %0d/10k retire %0d rob %0d lifo %0d lowest-tag %0d"
+        },
+        weight_alu,
+        weight_branch,
+        weight_jump,
+        weight_mul,
+        weight_div,
+        weight_load,
+        weight_store,
+        mispredict_pct,
+        miss_pct,
+        replay_pct,
+        fill_latency_min,
+        fill_latency_max,
+        chain_depth,
+        dep_pct,
+        hole_pct,
+        offer_pct,
+        flush_per_10k,
+        retire_width,
+        rob_size,
+        preg_lifo,
+        tag_lowest
+    );
+  endfunction
+endclass

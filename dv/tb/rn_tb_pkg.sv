@@ -1,0 +1,16 @@
+package rn_tb_pkg;
+  import rn_pkg::*;
+
+  `include "rn_ref.svh"
+  `include "rn_items.svh"
+  `include "rn_knobs.svh"
+  `include "rn_book.svh"
+  `include "rn_ref_model.svh"
+  `include "rn_generator.svh"
+  `include "rn_rename.svh"
+  `include "rn_rob.svh"
+  `include "rn_frontend.svh"
+  `include "rn_lsu.svh"
+  `include "rn_env.svh"
+  `include "rn_tests.svh"
+endpackage
