@@ -315,7 +315,7 @@ Branches, kill and clear
 ALU0 and ALU1 resolve branches and jumps. In ``S + 3`` a resolution is
 reported on ``cls_fe_resolve`` with the ROB index, branch tag, ``taken``, the
 resolved next PC, and ``mispredict`` (the resolved next PC differs from the
-predicted next PC). In the same cycle ``cls_all_kill_mask`` carries the tag of
+predicted next PC). JAL and JALR always report ``taken``. In the same cycle ``cls_all_kill_mask`` carries the tag of
 a mispredicted branch and ``cls_all_clear_mask`` the tag of a correctly
 predicted one.
 
@@ -324,8 +324,9 @@ predicted one.
   LSU or resolves a branch from that cycle on.
 * The clear mask removes its bits from every branch mask in the cluster.
 * The entries of killed micro-ops are free to the group in the first dispatch
-  stage in the next cycle, so a group taken in the kill cycle (the second
-  cycle after the branch executes) can use them.
+  stage in the next cycle. A group taken in the kill cycle can already use
+  them, so the first correct-path group, taken in the cycle after the kill
+  (the second cycle after the branch executes), never waits for them.
 * When both branch ALUs resolve in one cycle, both kills apply. A resolution
   whose branch mask holds the tag of the other, mispredicted, branch is on the
   wrong path and is not reported.
@@ -391,7 +392,8 @@ cycle and makes every register ready. Completions, LSU requests, store data
 and resolutions presented in the flush cycle itself belong to removed
 micro-ops and must be ignored. From the cycle after the flush nothing that was
 in the cluster appears on any port. The LSU must drop every outstanding load at
-a flush, and a fill notice taken in the flush cycle is void. A flush wins over
+a flush, and a fill notice taken in the flush cycle is void. Outcomes of loads
+requested before the flush are ignored, so the LSU may give them or not. A flush wins over
 a kill or a cancel in the same cycle.
 
 Register-file errors

@@ -178,7 +178,7 @@ the operand read that queued it was already counted. A register with one
 flipped bit is counted once for every micro-op that reads it before its scrub
 lands.
 
-``rcv_irq`` is high while any ``STATUS`` kind bit is set together with its
+``cls_irq`` is high while any ``STATUS`` kind bit is set together with its
 ``CTRL`` enable.
 
 The log takes the first error after it was last cleared, and holds it until it
