@@ -198,8 +198,9 @@ Rename offers a group with ``ren_dsp_valid`` and holds it, unchanged, until
 ``dsp_ren_ready`` is high. Valid slots are in program order by slot index and
 need not be contiguous. A group that needs a partition without enough free
 entries waits whole. ``dsp_ren_ready`` is low during reset, during
-register-file initialization, in a flush cycle, and while the group in the
-first dispatch stage cannot move on.
+register-file initialization, in a flush cycle, and while a group waits in a
+holding register in front of a stalled first dispatch stage. The cluster can
+therefore take one more group while the first dispatch stage is stalled.
 
 Rename must apply the kill and clear masks it sees in cycle ``c`` to every group
 it offers from cycle ``c + 1``. The cluster applies the masks of the cycle in
@@ -207,7 +208,8 @@ which a group is taken to that group, so a group offered in the kill cycle
 itself is handled correctly.
 
 A micro-op taken in cycle ``d`` can be selected in cycle ``d + 3`` at the
-earliest (one cycle each in the two dispatch stages). Its destination is
+earliest (one cycle each in the two dispatch stages) when it does not wait in
+the holding register. Its destination is
 marked not ready from the cycle it is written.
 
 Rename must keep the usual renaming rules: a destination is not handed out

@@ -137,15 +137,27 @@ DS1 moves the group to DS2 only when every partition it needs has enough
 credit (free entries less those the group in DS2 is about to write). Otherwise
 all six wait.
 
-DS2 picks free entries with a parallel-prefix picker per partition, reads
-``rn_regstat`` for all twelve sources, and writes CAM entries, age-matrix rows
-and payload words at the end of the cycle. It also closes the same-cycle races:
+The free entries are picked in DS1 by a parallel-prefix picker per
+partition, from the valid vector at the start of the cycle less the entries
+that the group in DS2 writes in that cycle, and the picks are registered. An
+entry freed at the end of the DS1 cycle is left for the next group, which the
+credit check already assumes. Picking in DS2 put the prefix count, the index
+encode and the entry decode of every partition in series with the entry write,
+which missed the clock by a fifth. DS2 reads ``rn_regstat`` for all twelve
+sources and writes CAM entries, age-matrix rows and payload words at the end of
+the cycle. It also closes the same-cycle races:
 each source is compared with the seven buses of this cycle and with the
 destinations of older ops in the group, and this cycle's cancel and confirm
 are applied to the shadows it copies.
 
+``dsp_ren_ready`` comes from a flop. A holding register in front of DS1 takes
+a group from rename while DS1 is stalled, and ready falls only while it is
+full, so the credit check and the steering stay off the path to the rename
+port. A group that does not wait there still reaches DS1 in the cycle after it
+is taken.
+
 Kill and clear are applied to a group as it is taken from rename and in every
-cycle it spends in DS1 or DS2.
+cycle it spends in the holding register, DS1 or DS2.
 
 Scheduler partition
 -------------------

@@ -49,12 +49,15 @@ module rn_dispatch
   endfunction
 
   // STAGE REGISTERS
+  dsp_group_t             hold_group_q;  // group taken while DS1 was stuck
   dsp_group_t             ds1_group_q;
   dsp_group_t             ds2_group_q;
   part_idx_t  [Width-1:0] ds2_part_q;
 
+  logic       [Width-1:0] hold_valid;
   logic       [Width-1:0] ds1_valid;
   logic       [Width-1:0] ds2_valid;
+  logic                   hold_occupied;
   logic                   ds1_occupied;
   logic                   ds2_occupied;
   logic                   ds1_move;
@@ -64,19 +67,23 @@ module rn_dispatch
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      ds1_valid[i] = ds1_group_q[i].valid;
-      ds2_valid[i] = ds2_group_q[i].valid;
+      hold_valid[i] = hold_group_q[i].valid;
+      ds1_valid[i]  = ds1_group_q[i].valid;
+      ds2_valid[i]  = ds2_group_q[i].valid;
     end
   end
 
+  assign hold_occupied = |hold_valid;
   assign ds1_occupied = |ds1_valid;
   assign ds2_occupied = |ds2_valid;
 
   // HANDSHAKE
   // The credit check only looks at the start-of-cycle state, so the DS2 group
-  // always drains and DS1 moves whenever its credit holds.
+  // always drains and DS1 moves whenever its credit holds. Ready does not wait
+  // for the credit check. A group taken while DS1 is stuck goes to the holding
+  // register instead, and ready stays low until that register has emptied.
   assign ds1_move = ds1_occupied && ds1_credit_ok;
-  assign dsp_ren_ready = prf_dsp_init_done && !rob_all_flush && (!ds1_occupied || ds1_move);
+  assign dsp_ren_ready = prf_dsp_init_done && !rob_all_flush && !hold_occupied;
   assign ren_capture = ren_dsp_valid && dsp_ren_ready;
 
   // CREDITS
@@ -136,13 +143,45 @@ module rn_dispatch
       .ds1_credit_ok(ds1_credit_ok)
   );
 
+  // HOLDING REGISTER
+  logic       ds1_stuck;
+  dsp_group_t hold_group_d;
+  logic       hold_enable;
+
+  assign ds1_stuck = ds1_occupied && !ds1_move;
+
+  always_comb begin
+    if (hold_occupied) begin
+      hold_group_d = group_masked(hold_group_q, rcv_all_kill_mask, rcv_all_clear_mask);
+    end else begin
+      hold_group_d = group_masked(ren_dsp_group, rcv_all_kill_mask, rcv_all_clear_mask);
+    end
+    if (rob_all_flush || !ds1_stuck || (!hold_occupied && !ren_capture)) begin
+      for (int i = 0; i < Width; i++) begin
+        hold_group_d[i].valid = 1'b0;
+      end
+    end
+  end
+
+  assign hold_enable = rob_all_flush || ren_capture || hold_occupied;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_group_q <= '0;
+    end else if (hold_enable) begin
+      hold_group_q <= hold_group_d;
+    end
+  end
+
   // DS1 REGISTER
   dsp_group_t ds1_group_d;
   logic       ds1_enable;
 
   always_comb begin
-    if (ds1_occupied && !ds1_move) begin
+    if (ds1_stuck) begin
       ds1_group_d = group_masked(ds1_group_q, rcv_all_kill_mask, rcv_all_clear_mask);
+    end else if (hold_occupied) begin
+      ds1_group_d = group_masked(hold_group_q, rcv_all_kill_mask, rcv_all_clear_mask);
     end else begin
       ds1_group_d = group_masked(ren_dsp_group, rcv_all_kill_mask, rcv_all_clear_mask);
       if (!ren_capture) begin
@@ -158,13 +197,73 @@ module rn_dispatch
     end
   end
 
-  assign ds1_enable = rob_all_flush || ren_capture || ds1_occupied;
+  assign ds1_enable = rob_all_flush || ren_capture || ds1_occupied || hold_occupied;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ds1_group_q <= '0;
     end else if (ds1_enable) begin
       ds1_group_q <= ds1_group_d;
+    end
+  end
+
+  // DS1 FREE-ENTRY PICK
+  // The picks are made one stage early, from the valid vectors at the start of
+  // the cycle less the entries that the DS2 group writes at its end. Entries
+  // freed at the end of this cycle are left to the next group, which the credit
+  // check already assumes.
+  logic     [NUM_PARTS-1:0][      Width-1:0]                  part_pick_valid;
+  ent_idx_t [NUM_PARTS-1:0][      Width-1:0]                  part_pick_idx;
+  logic     [NUM_PARTS-1:0][      Width-1:0][MAX_ENTRIES-1:0] part_pick_onehot;
+  logic     [NUM_PARTS-1:0][      Width-1:0]                  ds2_pick_valid_q;
+  ent_idx_t [NUM_PARTS-1:0][      Width-1:0]                  ds2_pick_idx_q;
+  logic     [NUM_PARTS-1:0][      Width-1:0]                  ds2_rank_used;
+  logic     [NUM_PARTS-1:0][MAX_ENTRIES-1:0]                  ds2_taken;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      ds2_rank_used[p] = '0;
+      for (int i = 0; i < Width; i++) begin
+        if (ds2_valid[i] && (ds2_part_q[i] == part_idx_t'(p))) begin
+          ds2_rank_used[p] = {ds2_rank_used[p][Width-2:0], 1'b1};
+        end
+      end
+      ds2_taken[p] = '0;
+      for (int k = 0; k < Width; k++) begin
+        for (int e = 0; e < MAX_ENTRIES; e++) begin
+          if (ds2_rank_used[p][k] && (ds2_pick_idx_q[p][k] == ent_idx_t'(e))) begin
+            ds2_taken[p][e] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_pick
+    localparam int Entries = part_entries(p);
+
+    logic [Entries-1:0] part_free;
+    logic [Width-1:0][Entries-1:0] pick_onehot;
+
+    assign part_free = ~prt_dsp_valid_vec[p][Entries-1:0] & ~ds2_taken[p][Entries-1:0];
+
+    rn_prefix_pick #(
+        .NUM_ENTRIES(Entries),
+        .NUM_PICKS  (Width),
+        .IDX_W      (ENT_IDX_W)
+    ) u_pick (
+        .free_vec   (part_free),
+        .pick_valid (part_pick_valid[p]),
+        .pick_onehot(pick_onehot),
+        .pick_idx   (part_pick_idx[p])
+    );
+
+    for (genvar k = 0; k < Width; k++) begin : g_onehot
+      if (Entries < MAX_ENTRIES) begin : g_pad
+        assign part_pick_onehot[p][k] = {{(MAX_ENTRIES - Entries) {1'b0}}, pick_onehot[k]};
+      end else begin : g_full
+        assign part_pick_onehot[p][k] = pick_onehot[k];
+      end
     end
   end
 
@@ -193,43 +292,19 @@ module rn_dispatch
     end
   end
 
-  // DS2 FREE-ENTRY PICK
-  logic     [NUM_PARTS-1:0][Width-1:0]                  part_pick_valid;
-  ent_idx_t [NUM_PARTS-1:0][Width-1:0]                  part_pick_idx;
-  logic     [NUM_PARTS-1:0][Width-1:0][MAX_ENTRIES-1:0] part_pick_onehot;
-
-  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_pick
-    localparam int Entries = part_entries(p);
-
-    logic [Entries-1:0] part_free;
-    logic [Width-1:0][Entries-1:0] pick_onehot;
-
-    assign part_free = ~prt_dsp_valid_vec[p][Entries-1:0];
-
-    rn_prefix_pick #(
-        .NUM_ENTRIES(Entries),
-        .NUM_PICKS  (Width),
-        .IDX_W      (ENT_IDX_W)
-    ) u_pick (
-        .free_vec   (part_free),
-        .pick_valid (part_pick_valid[p]),
-        .pick_onehot(pick_onehot),
-        .pick_idx   (part_pick_idx[p])
-    );
-
-    for (genvar k = 0; k < Width; k++) begin : g_onehot
-      if (Entries < MAX_ENTRIES) begin : g_pad
-        assign part_pick_onehot[p][k] = {{(MAX_ENTRIES - Entries) {1'b0}}, pick_onehot[k]};
-      end else begin : g_full
-        assign part_pick_onehot[p][k] = pick_onehot[k];
-      end
+  // Picks are data qualified by the DS2 valid bits, so they need no reset.
+  always_ff @(posedge clk) begin
+    if (ds2_enable) begin
+      ds2_pick_valid_q <= part_pick_valid;
+      ds2_pick_idx_q   <= part_pick_idx;
     end
   end
 
+  // DS2 ENTRY INDEX
   // Each op takes the pick of its rank among the group's ops of its partition.
-  count_t   [Width-1:0] ds2_rank;
-  ent_idx_t [Width-1:0] ds2_entry_idx;
-  logic     [Width-1:0] ds2_pick_ok;
+  count_t   [    Width-1:0]            ds2_rank;
+  ent_idx_t [NUM_PARTS-1:0][Width-1:0] ds2_entry_idx;
+  logic     [    Width-1:0]            ds2_pick_ok;
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
@@ -237,13 +312,15 @@ module rn_dispatch
       for (int j = 0; j < i; j++) begin
         ds2_rank[i] = ds2_rank[i] + count_t'(ds2_valid[j] && (ds2_part_q[j] == ds2_part_q[i]));
       end
-      ds2_entry_idx[i] = '0;
-      ds2_pick_ok[i]   = 1'b0;
+      ds2_pick_ok[i] = 1'b0;
       for (int p = 0; p < NUM_PARTS; p++) begin
+        ds2_entry_idx[p][i] = '0;
         for (int k = 0; k < Width; k++) begin
-          if ((ds2_part_q[i] == part_idx_t'(p)) && (ds2_rank[i] == count_t'(k))) begin
-            ds2_entry_idx[i] = part_pick_idx[p][k];
-            ds2_pick_ok[i]   = part_pick_valid[p][k];
+          if (ds2_rank[i] == count_t'(k)) begin
+            ds2_entry_idx[p][i] = ds2_pick_idx_q[p][k];
+            if (ds2_part_q[i] == part_idx_t'(p)) begin
+              ds2_pick_ok[i] = ds2_pick_valid_q[p][k];
+            end
           end
         end
       end
@@ -346,10 +423,10 @@ module rn_dispatch
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
         dsp_prt_write[p][i].valid = ds2_write[i] && (ds2_part_q[i] == part_idx_t'(p));
-        dsp_prt_write[p][i].idx   = ds2_entry_idx[i];
+        dsp_prt_write[p][i].idx   = ds2_entry_idx[p][i];
         dsp_prt_write[p][i].ent   = ds2_entry[i];
         dsp_pld_write[p][i].valid = dsp_prt_write[p][i].valid;
-        dsp_pld_write[p][i].idx   = ds2_entry_idx[i];
+        dsp_pld_write[p][i].idx   = ds2_entry_idx[p][i];
         dsp_pld_write[p][i].data  = ds2_payload[i];
       end
     end

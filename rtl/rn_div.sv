@@ -44,6 +44,17 @@ module rn_div
   localparam int MaxNearOfs = 5;
   localparam int FarClaimOfs = 7;
 
+  // Two's complement when asked. The carry of the increment is a prefix OR of
+  // the lower bits, built in log2(XLEN) levels so that it does not ripple.
+  function automatic xdata_t negate_if(xdata_t value, logic negate);
+    xdata_t lower_any;
+    lower_any = value;
+    for (int span = 1; span < XLEN; span = span * 2) begin
+      lower_any = lower_any | (lower_any << span);
+    end
+    return negate ? (value ^ {lower_any[XLEN-2:0], 1'b0}) : value;
+  endfunction
+
   typedef enum logic [2:0] {
     DIV_IDLE,
     DIV_PREP,
@@ -93,8 +104,8 @@ module rn_div
   logic       [         RemW:0] less_three;
   logic       [            1:0] digit;
   xdata_t                       remainder_next;
-  xdata_t                       quotient_fixed;
-  xdata_t                       remainder_fixed;
+  xdata_t                       result_magnitude;
+  logic                         result_neg;
   xdata_t                       result_fix;
 
   logic                         claimed_q;
@@ -207,10 +218,10 @@ module rn_div
   // Overflow needs no case of its own: the magnitudes give a quotient of
   // 2^63 (2^31 for W forms), which reads back as the dividend.
   always_comb begin
-    quotient_fixed  = info_q.quotient_neg ? -shift_q : shift_q;
-    remainder_fixed = info_q.remainder_neg ? -remainder_q : remainder_q;
-    if (divisor_q == '0) quotient_fixed = '1;
-    result_fix = info_q.is_rem ? remainder_fixed : quotient_fixed;
+    result_magnitude = info_q.is_rem ? remainder_q : shift_q;
+    result_neg = info_q.is_rem ? info_q.remainder_neg : info_q.quotient_neg;
+    result_fix = negate_if(result_magnitude, result_neg);
+    if (!info_q.is_rem && (divisor_q == '0)) result_fix = '1;
     if (info_q.is_word)
       result_fix = {{(XLEN - WordW) {result_fix[WordW-1]}}, result_fix[WordW-1:0]};
     if (info_q.mcheck) result_fix = '0;
@@ -221,8 +232,8 @@ module rn_div
     unique case (state_q)
       DIV_IDLE: begin
         if (mdu_div_start_ex) begin
-          shift_q   <= dividend_neg_ex ? -dividend_ex : dividend_ex;
-          divisor_q <= divisor_neg_ex ? -divisor_ex : divisor_ex;
+          shift_q   <= negate_if(dividend_ex, dividend_neg_ex);
+          divisor_q <= negate_if(divisor_ex, divisor_neg_ex);
         end
       end
       DIV_PREP: begin

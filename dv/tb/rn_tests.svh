@@ -777,8 +777,8 @@ class rn_test_backpressure extends rn_test;
 
   // While the blocker runs nothing of the class completes, so every taken
   // micro-op of the class holds an entry once it is past the dispatch
-  // stages. After three stalled cycles only the last group can still be
-  // there.
+  // stages. A stalled DS1 and the group waiting in front of it are the last
+  // two groups taken.
   virtual function void cycle_hook(int cycle);
     int held = 0;
     int recent = 0;
@@ -792,7 +792,7 @@ class rn_test_backpressure extends rn_test;
       if (!uop.dispatched || uop.completed || !counts(uop)) continue;
       held++;
       if (uop.dispatch_cycle == env.rename.take_history[0]
-          || (env.stall_run < 3 && env.rename.take_history.size() > 1
+          || (env.rename.take_history.size() > 1
               && uop.dispatch_cycle == env.rename.take_history[1]))
         recent++;
     end
@@ -1053,6 +1053,8 @@ function automatic rn_test create_test(string name, rn_env env);
       rn_test_random test = new(env);
       return test;
     end
-    default: return null;
+    "ecc_single", "ecc_three_regs", "ecc_double", "parity", "apb_regs":
+    return create_ecc_test(name, env);
+    default: return create_load_test(name, env);
   endcase
 endfunction

@@ -19,22 +19,26 @@ module rn_dispatch_chk
     input ent_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_prt_write,
     input pld_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_pld_write,
 
+    input dsp_group_t                                                           hold_group_q,
     input dsp_group_t                                                           ds1_group_q,
     input dsp_group_t                                                           ds2_group_q,
     input part_idx_t  [DISPATCH_WIDTH-1:0]                                      ds2_part_q,
     input logic       [DISPATCH_WIDTH-1:0]                                      ds2_write,
     input logic       [DISPATCH_WIDTH-1:0]                                      ds2_pick_ok,
-    input logic       [     NUM_PARTS-1:0][DISPATCH_WIDTH-1:0][MAX_ENTRIES-1:0] part_pick_onehot
+    input logic       [     NUM_PARTS-1:0][DISPATCH_WIDTH-1:0][MAX_ENTRIES-1:0] part_pick_onehot,
+    input logic       [     NUM_PARTS-1:0][   MAX_ENTRIES-1:0]                  ds2_taken
 );
 
   localparam int Width = DISPATCH_WIDTH;
 
+  logic [Width-1:0] hold_valid;
   logic [Width-1:0] ds1_valid;
   logic [Width-1:0] ds1_survivor;
   logic [Width-1:0] ds2_valid;
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
+      hold_valid[i] = hold_group_q[i].valid;
       ds1_valid[i] = ds1_group_q[i].valid;
       ds1_survivor[i] = ds1_group_q[i].valid &&
           !br_killed(ds1_group_q[i].br_mask, rcv_all_kill_mask);
@@ -56,6 +60,13 @@ module rn_dispatch_chk
   a_ready_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
     !prf_dsp_init_done || rob_all_flush |-> !dsp_ren_ready);
+
+  // The holding register closes ready and is emptied by a flush.
+  a_hold_closes_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (hold_valid != '0) |-> !dsp_ren_ready);
+
+  a_hold_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_all_flush |=> (hold_valid == '0));
 
   // WHOLE-GROUP MOVE
   a_all_or_nothing :
@@ -135,6 +146,10 @@ module rn_dispatch_chk
       assert property (@(posedge clk) disable iff (!rst_n)
         (part_pick_onehot[p][k] & prt_dsp_valid_vec[p]) == '0);
 
+      a_pick_not_taken :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (part_pick_onehot[p][k] & ds2_taken[p]) == '0);
+
       a_pick_onehot :
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(part_pick_onehot[p][k]));
 
@@ -162,10 +177,12 @@ bind rn_dispatch rn_dispatch_chk u_dispatch_chk (
     .prt_dsp_free_count(prt_dsp_free_count),
     .dsp_prt_write     (dsp_prt_write),
     .dsp_pld_write     (dsp_pld_write),
+    .hold_group_q      (hold_group_q),
     .ds1_group_q       (ds1_group_q),
     .ds2_group_q       (ds2_group_q),
     .ds2_part_q        (ds2_part_q),
     .ds2_write         (ds2_write),
     .ds2_pick_ok       (ds2_pick_ok),
-    .part_pick_onehot  (part_pick_onehot)
+    .part_pick_onehot  (part_pick_onehot),
+    .ds2_taken         (ds2_taken)
 );

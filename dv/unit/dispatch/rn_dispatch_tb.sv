@@ -111,6 +111,9 @@ module rn_dispatch_tb;
     COV_REG_WAKE_OVER_CANCEL,
     COV_REG_ALLOC_OVER_WAKE,
     COV_SIX_WRITES,
+    COV_HOLD_TAKE,
+    COV_HOLD_KILL,
+    COV_HOLD_FLUSH,
     COV_LAST
   } cover_e;
 
@@ -136,9 +139,11 @@ module rn_dispatch_tb;
   bit         ref_ready   [NUM_PREGS];
   shadow_t    ref_shadow  [NUM_PREGS];
   int         ref_part    [NUM_PREGS];
+  dsp_group_t ref_hold;
   dsp_group_t ref_ds1;
   dsp_group_t ref_ds2;
   int         ref_ds2_part[    Width];
+  int         ref_ds2_pick[NUM_PARTS] [Width];  // entry picked in DS1 for each rank, or -1
 
   function automatic void model_reset();
     for (int r = 0; r < NUM_PREGS; r++) begin
@@ -146,9 +151,11 @@ module rn_dispatch_tb;
       ref_shadow[r] = '0;
       ref_part[r]   = PartNone;
     end
-    ref_ds1 = '0;
-    ref_ds2 = '0;
+    ref_hold = '0;
+    ref_ds1  = '0;
+    ref_ds2  = '0;
     for (int i = 0; i < Width; i++) ref_ds2_part[i] = 0;
+    for (int p = 0; p < NUM_PARTS; p++) for (int k = 0; k < Width; k++) ref_ds2_pick[p][k] = -1;
   endfunction
 
   function automatic bit group_busy(dsp_group_t group);
@@ -442,7 +449,7 @@ module rn_dispatch_tb;
       model_reset();
       partitions_reset();
       init_count = 0;
-      init_delay = ($urandom_range(2) == 0) ? 0 : $urandom_range(30, 1);
+      init_delay = ($urandom_range(1) == 0) ? 0 : $urandom_range(30, 1);
       cycles_since_reset = 0;
     end
 
@@ -527,9 +534,12 @@ module rn_dispatch_tb;
   task automatic check_cycle();
     bit expect_ready;
     bit busy1;
+    bit busy_hold;
     bit taken;
+    dsp_group_t next_hold;
     dsp_group_t next_ds1;
     dsp_group_t next_ds2;
+    bit [MAX_ENTRIES-1:0] reserved[NUM_PARTS];
     int writes = 0;
 
     if (!rst_n) begin
@@ -573,13 +583,15 @@ module rn_dispatch_tb;
 
     // steering, credit and the handshake
     busy1 = group_busy(ref_ds1);
+    busy_hold = group_busy(ref_hold);
     steer_model();
-    expect_ready = prf_dsp_init_done && !rob_all_flush && (!busy1 || steer_ok);
+    expect_ready = prf_dsp_init_done && !rob_all_flush && !busy_hold;
     if (dsp_ren_ready !== expect_ready) begin
       fail($sformatf("dsp_ren_ready %b, expected %b", dsp_ren_ready, expect_ready));
     end
     taken = ren_dsp_valid && expect_ready;
     if (busy1) cover_count[steer_ok?COV_MOVE : COV_STALL]++;
+    if (taken && busy1 && !steer_ok) cover_count[COV_HOLD_TAKE]++;
     if (taken && cycles_since_reset == 0) cover_count[COV_FIRST_CYCLE_TAKE]++;
 
     // DS2 writes
@@ -589,27 +601,21 @@ module rn_dispatch_tb;
         expect_pld[p][i]   = '0;
       end
     end
+    for (int p = 0; p < NUM_PARTS; p++) reserved[p] = '0;
     for (int i = 0; i < Width; i++) begin
       expect_alloc[i] = '0;
       if (!ref_ds2[i].valid) continue;
       begin
         int p = ref_ds2_part[i];
         int rank = 0;
-        int found = -1;
+        int found;
         ent_init_t entry;
         payload_t payload;
+        for (int j = 0; j < i; j++) if (ref_ds2[j].valid && ref_ds2_part[j] == p) rank++;
+        found = ref_ds2_pick[p][rank];
+        if (found >= 0) reserved[p][found] = 1'b1;
         if ((ref_ds2[i].br_mask & rcv_all_kill_mask) != '0) cover_count[COV_KILL_DS2]++;
         if ((ref_ds2[i].br_mask & rcv_all_kill_mask) != '0 || rob_all_flush) continue;
-        for (int j = 0; j < i; j++) if (ref_ds2[j].valid && ref_ds2_part[j] == p) rank++;
-        for (int e = 0; e < part_entries(p); e++) begin
-          if (!part_valid[p][e]) begin
-            if (rank == 0) begin
-              found = e;
-              break;
-            end
-            rank--;
-          end
-        end
         if (found < 0) begin
           fail($sformatf("model: no free entry in partition %0d for DS2 slot %0d", p, i));
           continue;
@@ -725,6 +731,8 @@ module rn_dispatch_tb;
     end
 
     // next state of the dispatch stages
+    // The DS1 group picks the lowest free entries of each partition, leaving
+    // out those that the DS2 group writes or was given in this cycle.
     next_ds2 = '0;
     if (busy1 && steer_ok) begin
       next_ds2 = apply_masks(ref_ds1, rcv_all_kill_mask, rcv_all_clear_mask);
@@ -732,11 +740,35 @@ module rn_dispatch_tb;
       for (int i = 0; i < Width; i++) begin
         if (ref_ds1[i].valid && !next_ds2[i].valid) cover_count[COV_KILL_DS1]++;
       end
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        int k = 0;
+        for (int i = 0; i < Width; i++) ref_ds2_pick[p][i] = -1;
+        for (int e = 0; e < part_entries(p) && k < Width; e++) begin
+          if (!part_valid[p][e] && !reserved[p][e]) begin
+            ref_ds2_pick[p][k] = e;
+            k++;
+          end
+        end
+      end
     end
+    next_hold = '0;
     if (busy1 && !steer_ok) begin
       next_ds1 = apply_masks(ref_ds1, rcv_all_kill_mask, rcv_all_clear_mask);
       for (int i = 0; i < Width; i++) begin
         if (ref_ds1[i].valid && !next_ds1[i].valid) cover_count[COV_KILL_DS1]++;
+      end
+      if (busy_hold) begin
+        next_hold = apply_masks(ref_hold, rcv_all_kill_mask, rcv_all_clear_mask);
+        for (int i = 0; i < Width; i++) begin
+          if (ref_hold[i].valid && !next_hold[i].valid) cover_count[COV_HOLD_KILL]++;
+        end
+      end else if (taken) begin
+        next_hold = apply_masks(ren_dsp_group, rcv_all_kill_mask, rcv_all_clear_mask);
+      end
+    end else if (busy_hold) begin
+      next_ds1 = apply_masks(ref_hold, rcv_all_kill_mask, rcv_all_clear_mask);
+      for (int i = 0; i < Width; i++) begin
+        if (ref_hold[i].valid && !next_ds1[i].valid) cover_count[COV_HOLD_KILL]++;
       end
     end else if (taken) begin
       next_ds1 = apply_masks(ren_dsp_group, rcv_all_kill_mask, rcv_all_clear_mask);
@@ -748,9 +780,12 @@ module rn_dispatch_tb;
     end
     if (rob_all_flush) begin
       if (busy1 || group_busy(ref_ds2)) cover_count[COV_FLUSH_BUSY]++;
-      next_ds1 = '0;
-      next_ds2 = '0;
+      if (busy_hold) cover_count[COV_HOLD_FLUSH]++;
+      next_hold = '0;
+      next_ds1  = '0;
+      next_ds2  = '0;
     end
+    ref_hold  = next_hold;
     ref_ds1   = next_ds1;
     ref_ds2   = next_ds2;
     ren_taken = taken;
