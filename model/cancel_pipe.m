@@ -1,0 +1,874 @@
+-- CONFIGURATION
+const
+  NOPS: 5;                 -- L0 L1 C G K in program order
+  EXT: 5;                  -- register written outside the model, always ready
+  NOSRC: 6;
+  NONE: 5;                 -- no op, free slot
+  TRACK: 1;                -- tracker slots
+  SHMAX: 255;              -- slot bits 0 to 3, read-epoch bits 4 to 7
+  EPOCH0: 16;
+  ADVMAX: 1;               -- misses or forwarding replays per load
+  FLIPS: 1;                -- single-bit register errors per run
+  DMAX: 3;                 -- micro-ops entering DS2 per cycle
+  WATCHDOG: 16;            -- cycles without progress
+
+type
+  op_t: 0..NOPS-1;
+  reg_t: 0..NOPS;
+  part_t: 0..3;            -- ALU0 ALU1 AGU0 AGU1
+  phase_t: enum { PRE, ENTRY, OWNED, DONE, KILLED };
+  pos_t: enum { IDLE, RR, EX, R1, R2, AG, A1, A2, A3, A4, A5, F1, F2, F3, F4 };
+  outcome_t: enum { HIT, MISS, FWD };
+  read_t: enum { RGOOD, RBAD, RFLIP };
+  fill_t: enum { FNONE, FWAIT, FVALID };
+
+  source_t: record
+    rdy: boolean;
+    sh: 0..SHMAX;
+    hold: boolean;
+  end;
+
+  record_t: record
+    pos: pos_t;
+    sh: 0..SHMAX;
+    val: boolean;          -- result or address built from final operands
+    rd: array [0..1] of read_t;
+    err: 0..3;             -- sources whose check bits failed in EX
+    slot: 0..TRACK-1;
+    oc: outcome_t;
+  end;
+
+  bus_t: record
+    v: boolean;
+    tag: op_t;
+    sh: 0..SHMAX;
+  end;
+
+  regstat_t: record
+    rdy: boolean;
+    sh: 0..SHMAX;
+  end;
+
+-- STATE
+var
+  src: array [op_t] of array [0..1] of 0..NOSRC;
+  part: array [op_t] of part_t;
+
+  phase: array [op_t] of phase_t;
+  issued: array [op_t] of boolean;
+  ent: array [op_t] of array [0..1] of source_t;
+  rec: array [op_t] of record_t;
+  fill: array [op_t] of fill_t;
+  fport: array [0..1] of 0..1;           -- load port the LSU offers the notice on
+  adv: array [op_t] of 0..ADVMAX;
+
+  bus: array [0..3] of bus_t;            -- ALU0 ALU1 LD0 LD1
+  rs: array [op_t] of regstat_t;
+  rfok: array [op_t] of boolean;         -- array holds the final value
+  flip: array [reg_t] of boolean;
+  flips: 0..FLIPS;
+
+  slot: array [0..TRACK-1] of 0..NONE;
+  selh: array [0..2] of 0..2;            -- loads selected one, two, three cycles ago
+  swap: boolean;
+  cyc: 0..3;
+  eperr: boolean;
+
+  squeue: 0..NOSRC;                      -- scrub waiting for its read
+  swrite: 0..NOSRC;                      -- scrub in its write cycle
+  sfix: boolean;
+
+  ndisp: 0..NOPS;
+  idle: 0..WATCHDOG;
+  killpt: 0..NOPS;
+  flushed: boolean;
+
+-- HELPERS
+function isload(o: op_t): boolean;
+begin
+  return o < 2;
+end;
+
+function port(o: op_t): 0..1;
+begin
+  return part[o] - 2;
+end;
+
+function slotbit(s: 0..3): 0..SHMAX;
+begin
+  return 1 << s;
+end;
+
+function epochbit(e: 0..3): 0..SHMAX;
+begin
+  return EPOCH0 << e;
+end;
+
+function meets(a: 0..SHMAX; b: 0..SHMAX): boolean;
+begin
+  return (a & b) != 0;
+end;
+
+function strip(a: 0..SHMAX; b: 0..SHMAX): 0..SHMAX;
+begin
+  return a & (SHMAX - b);
+end;
+
+function nsrc(o: op_t): 1..2;
+begin
+  if isload(o) then return 1; else return 2; endif;
+end;
+
+function producer(o: op_t; s: 0..1): boolean;
+begin
+  return src[o][s] < NOPS;
+end;
+
+function entryshadow(o: op_t): 0..SHMAX;
+var x: 0..SHMAX;
+begin
+  x := 0;
+  for s := 0 to nsrc(o) - 1 do
+    if ent[o][s].rdy then x := x | ent[o][s].sh; endif;
+  endfor;
+  return x;
+end;
+
+function finished(): boolean;
+begin
+  for o: op_t do
+    if phase[o] != DONE & phase[o] != KILLED then return false; endif;
+  endfor;
+  return true;
+end;
+
+function outcomes_known(): boolean;
+begin
+  for o: op_t do
+    if rec[o].pos = A4 then
+      if isundefined(rec[o].oc) then return false; endif;
+    endif;
+  endfor;
+  return true;
+end;
+
+-- Value seen by an operand in EX: R1, then R2, then what RR read from the array.
+function operand(o: op_t; s: 0..1; rdval: read_t): boolean;
+var p: op_t;
+begin
+  if producer(o, s) then
+    p := src[o][s];
+    switch rec[p].pos
+      case R1, F3: return rec[p].val;
+      case A4: return rec[p].val & rec[p].oc = HIT;
+      case R2, A5, F4: return rec[p].val;
+      else
+    endswitch;
+  endif;
+  return rdval = RGOOD;
+end;
+
+function bypassed(o: op_t; s: 0..1): boolean;
+begin
+  if producer(o, s) then
+    switch rec[src[o][s]].pos
+      case R1, F3, A4, R2, A5, F4: return true;
+      else
+    endswitch;
+  endif;
+  return false;
+end;
+
+function arrayread(r: 0..NOSRC): read_t;
+begin
+  if r = NOSRC then return RGOOD; endif;
+  if flip[r] then return RFLIP; endif;
+  if r = EXT then return RGOOD; endif;
+  if rfok[r] then return RGOOD; else return RBAD; endif;
+end;
+
+-- A scrub releases the holds on its register in its write cycle, also when
+-- its own read found the word clean and nothing is written. A consumer that
+-- read the word in the previous scrub's write cycle depends on this release.
+function releases(r: 0..NOSRC): boolean;
+begin
+  return swrite != NOSRC & swrite = r;
+end;
+
+procedure copystatus(var x: source_t; y: regstat_t);
+begin
+  x.rdy := y.rdy;
+  if y.rdy then x.sh := y.sh; else undefine x.sh; endif;
+end;
+
+procedure clearentry(o: op_t);
+begin
+  undefine issued[o];
+  undefine ent[o];
+end;
+
+procedure droprec(o: op_t);
+begin
+  undefine rec[o];
+  rec[o].pos := IDLE;
+end;
+
+-- ONE CLOCK CYCLE
+procedure clock(d: 0..DMAX; ev: 0..5);
+var
+  cancel: 0..SHMAX;
+  confirm: 0..SHMAX;
+  kill: array [op_t] of boolean;
+  orec: array [op_t] of record_t;
+  obus: array [0..3] of bus_t;
+  ors: array [op_t] of regstat_t;
+  nrs: array [op_t] of regstat_t;
+  nent: array [op_t] of array [0..1] of source_t;
+  nbus: array [0..3] of bus_t;
+  sel: array [0..3] of 0..NONE;
+  accept: array [0..1] of 0..NONE;
+  a1busy: array [0..1] of boolean;
+  enq: 0..NOSRC;
+  budget: -6..TRACK;
+  loads: 0..2;
+  nerr: boolean;
+  found: boolean;
+  wake: boolean;
+  wsh: 0..SHMAX;
+  held: boolean;
+  revert: array [op_t] of boolean;
+  progress: boolean;
+  ok: boolean;
+  r: 0..NOSRC;
+  p: op_t;
+  b: 0..TRACK;
+  e: 0..3;
+begin
+  -- FULL FLUSH
+  if ev = 5 then
+    cover "flush with a fill outstanding" fill[0] != FNONE | fill[1] != FNONE | rec[0].pos = F1 | rec[1].pos = F1;
+    for o: op_t do
+      phase[o] := KILLED;
+      clearentry(o);
+      droprec(o);
+      fill[o] := FNONE;
+      rs[o].rdy := true;
+      rs[o].sh := 0;
+    endfor;
+    undefine fport;
+    for i := 0 to 3 do undefine bus[i]; bus[i].v := false; endfor;
+    for i := 0 to TRACK - 1 do slot[i] := NONE; endfor;
+    eperr := false;
+    squeue := NOSRC;
+    swrite := NOSRC;
+    undefine sfix;
+    flushed := true;
+    ndisp := NOPS;
+    idle := 0;
+    return;
+  endif;
+
+  orec := rec;
+  obus := bus;
+  ors := rs;
+
+  for o: op_t do
+    kill[o] := ev >= 1 & ev <= 4 & o >= ev;
+  endfor;
+
+  -- CONFIRM AND CANCEL VECTORS
+  cancel := 0;
+  confirm := 0;
+  for o: op_t do
+    if orec[o].pos = A4 & !kill[o] then
+      if orec[o].oc = HIT then
+        confirm := confirm | slotbit(orec[o].slot);
+      else
+        cancel := cancel | slotbit(orec[o].slot);
+      endif;
+    endif;
+  endfor;
+  e := (cyc + 1) % 4;
+  if eperr then
+    cancel := cancel | epochbit(e);
+  else
+    confirm := confirm | epochbit(e);
+  endif;
+
+  -- REGISTER STATUS
+  for q: op_t do
+    wake := false;
+    for i := 0 to 3 do
+      if obus[i].v then
+        if obus[i].tag = q & !meets(obus[i].sh, cancel) then
+          wake := true;
+          wsh := strip(obus[i].sh, confirm);
+        endif;
+      endif;
+    endfor;
+    nrs[q] := rs[q];
+    if wake then
+      nrs[q].rdy := true;
+      nrs[q].sh := wsh;
+    elsif rs[q].rdy then
+      if meets(rs[q].sh, cancel) then
+        nrs[q].rdy := false;
+        undefine nrs[q].sh;
+      else
+        nrs[q].sh := strip(rs[q].sh, confirm);
+      endif;
+    endif;
+  endfor;
+
+  -- CAM WAKEUP
+  for o: op_t do
+    undefine nent[o];
+    revert[o] := false;
+    if phase[o] = ENTRY then
+      revert[o] := issued[o] & meets(entryshadow(o), cancel);
+      cover "kill in the cycle of a cancel on the same entry" kill[o] & meets(entryshadow(o), cancel);
+      for i := 0 to 3 do
+        if obus[i].v then
+          cover "cancel suppresses a wakeup of a third-level dependent"
+            o = 4 & src[o][0] = obus[i].tag & meets(obus[i].sh, cancel & (EPOCH0 - 1));
+        endif;
+      endfor;
+      nent[o] := ent[o];
+      for s := 0 to nsrc(o) - 1 do
+        if producer(o, s) then
+          wake := false;
+          for i := 0 to 3 do
+            if obus[i].v then
+              if obus[i].tag = src[o][s] & !meets(obus[i].sh, cancel) then
+                wake := true;
+                wsh := strip(obus[i].sh, confirm);
+              endif;
+            endif;
+          endfor;
+          if wake then
+            nent[o][s].rdy := true;
+            nent[o][s].sh := wsh;
+            cover "wakeup wins over a cancel in the same entry" meets(entryshadow(o), cancel);
+          elsif ent[o][s].rdy then
+            if meets(ent[o][s].sh, cancel) then
+              nent[o][s].rdy := false;
+              undefine nent[o][s].sh;
+            else
+              nent[o][s].sh := strip(ent[o][s].sh, confirm);
+            endif;
+          endif;
+        endif;
+      endfor;
+    endif;
+  endfor;
+
+  -- FILL NOTICE ACCEPT
+  for q := 0 to 1 do
+    a1busy[q] := false;
+    accept[q] := NONE;
+  endfor;
+  for o: op_t do
+    if isload(o) & orec[o].pos = A1 then a1busy[port(o)] := true; endif;
+  endfor;
+  for o: op_t do
+    if isload(o) & fill[o] = FVALID & !kill[o] then
+      if a1busy[fport[o]] then
+        cover "fill notice waits for a load in A+1" true;
+      else
+        accept[fport[o]] := o;
+        cover "fill notice on the other load port" fport[o] != port(o);
+        cover "fill notice taken in its own load's cancel cycle" orec[o].pos = A4;
+      endif;
+    endif;
+  endfor;
+
+  -- SELECT
+  budget := TRACK - selh[0] - selh[1] - selh[2];
+  for i := 0 to 3 do sel[i] := NONE; endfor;
+  for o: op_t do
+    if phase[o] = ENTRY & !kill[o] & sel[part[o]] = NONE then
+      ok := !issued[o] & !meets(entryshadow(o), cancel);
+      for s := 0 to nsrc(o) - 1 do
+        if producer(o, s) then
+          if !nent[o][s].rdy then ok := false; endif;
+        endif;
+        if ent[o][s].hold & !releases(src[o][s]) then ok := false; endif;
+        cover "scrub of a clean word releases a hold" ent[o][s].hold & releases(src[o][s]) & !sfix;
+      endfor;
+      if isload(o) then
+        if (port(o) = 0) = swap then
+          if budget < 2 then
+            cover "load held off by the budget" ok;
+            ok := false;
+          endif;
+        else
+          if budget < 1 then ok := false; endif;
+        endif;
+        for f: op_t do
+          if isload(f) & fill[f] = FVALID & fport[f] = port(o) & accept[port(o)] != f then
+            cover "load held off by a pending fill" ok;
+            ok := false;
+          endif;
+        endfor;
+        cover "AGU1 takes the last slot" ok & port(o) = 1 & budget = 1;
+      endif;
+      if ok then sel[part[o]] := o; endif;
+    endif;
+  endfor;
+
+  -- PIPELINE STAGES
+  for i := 0 to 3 do undefine nbus[i]; nbus[i].v := false; endfor;
+
+  -- A cycle in which rename or the LSU holds back counts as progress, so the
+  -- watchdog fires only on paths where the cluster alone stops moving.
+  progress := ev != 0 | d != 0 | accept[0] != NONE | accept[1] != NONE;
+  for o: op_t do
+    if (phase[o] = PRE & !kill[o]) | fill[o] = FWAIT | orec[o].pos = A4 then progress := true; endif;
+  endfor;
+  nerr := false;
+  enq := NOSRC;
+  loads := 0;
+
+  for o: op_t do
+    if kill[o] then
+      if orec[o].pos = A2 | orec[o].pos = A3 | orec[o].pos = A4 then
+        slot[orec[o].slot] := NONE;
+      endif;
+      droprec(o);
+    elsif orec[o].pos != IDLE then
+      switch orec[o].pos
+
+      case RR:
+        cover "load cancel squashes a selected grandchild" o = 3 & meets(orec[o].sh, cancel & (EPOCH0 - 1));
+        if isload(o) then rec[o].pos := AG; else rec[o].pos := EX; endif;
+        for s := 0 to nsrc(o) - 1 do rec[o].rd[s] := arrayread(src[o][s]); endfor;
+        if meets(orec[o].sh, cancel) then droprec(o); else rec[o].sh := strip(orec[o].sh, confirm); endif;
+
+      case EX:
+        rec[o].val := operand(o, 0, orec[o].rd[0]) & operand(o, 1, orec[o].rd[1]);
+        rec[o].err := 0;
+        for s := 0 to 1 do
+          if !bypassed(o, s) & orec[o].rd[s] = RFLIP then
+            rec[o].err := rec[o].err | (1 << s);
+          endif;
+        endfor;
+        undefine rec[o].rd;
+        rec[o].pos := R1;
+        if meets(orec[o].sh, cancel) then
+          droprec(o);
+        else
+          rec[o].sh := strip(orec[o].sh, confirm);
+          if rec[o].err != 0 then nerr := true; endif;
+        endif;
+
+      case R1:
+        cover "read-epoch cancel squashes a clean sibling" orec[o].err = 0 & meets(orec[o].sh, cancel & (SHMAX - EPOCH0 + 1));
+        if meets(orec[o].sh, cancel) then
+          if orec[o].err != 0 then
+            for s := 0 to 1 do
+              if (orec[o].err & (1 << s)) != 0 then
+                cover "hold set in the write cycle of its register's scrub" releases(src[o][s]);
+                ent[o][s].hold := true;
+                enq := src[o][s];
+              endif;
+            endfor;
+          endif;
+          issued[o] := false;
+          droprec(o);
+        else
+          assert orec[o].err = 0 "operand error not squashed";
+          assert strip(orec[o].sh, confirm) = 0 "completion under an unresolved shadow";
+          assert orec[o].val "completion with a wrong operand";
+          assert phase[o] = ENTRY "completion twice";
+          phase[o] := DONE;
+          progress := true;
+          rfok[o] := true;
+          clearentry(o);
+          rec[o].pos := R2;
+          rec[o].sh := 0;
+          undefine rec[o].err;
+        endif;
+
+      case R2, A5, F4:
+        droprec(o);
+
+      -- LOAD
+      case AG:
+        if meets(orec[o].sh, cancel) then
+          cover "dependent load squashed in its address cycle" true;
+          droprec(o);
+        else
+          assert strip(orec[o].sh, confirm) = 0 "address sent under an unresolved shadow";
+          rec[o].sh := 0;
+          rec[o].val := operand(o, 0, orec[o].rd[0]);
+          rec[o].err := 0;
+          if !bypassed(o, 0) & orec[o].rd[0] = RFLIP then rec[o].err := 1; endif;
+          undefine rec[o].rd;
+          rec[o].pos := A1;
+        endif;
+
+      case A1:
+        if orec[o].err != 0 then
+          cover "load hold set in the write cycle of its register's scrub" releases(src[o][0]);
+          ent[o][0].hold := true;
+          enq := src[o][0];
+          issued[o] := false;
+          droprec(o);
+        else
+          b := TRACK;
+          for i := 0 to TRACK - 1 do
+            if slot[i] = NONE & b = TRACK then b := i; endif;
+          endfor;
+          assert b < TRACK "tracker over-subscribed";
+          slot[b] := o;
+          rec[o].slot := b;
+          rec[o].sh := slotbit(b);
+          undefine rec[o].err;
+          rec[o].pos := A2;
+          nbus[2 + port(o)].v := true;
+          nbus[2 + port(o)].tag := o;
+          nbus[2 + port(o)].sh := slotbit(b);
+        endif;
+
+      case A2:
+        rec[o].pos := A3;
+
+      case A3:
+        rec[o].pos := A4;
+
+      case A4:
+        slot[orec[o].slot] := NONE;
+        switch orec[o].oc
+          case HIT:
+            assert orec[o].val "load completes with a wrong address";
+            assert phase[o] = ENTRY "completion twice";
+            phase[o] := DONE;
+            rfok[o] := true;
+            clearentry(o);
+            rec[o].pos := A5;
+            rec[o].sh := 0;
+            undefine rec[o].slot;
+            undefine rec[o].oc;
+          case MISS:
+            assert orec[o].val "miss sent with a wrong address";
+            phase[o] := OWNED;
+            clearentry(o);
+            droprec(o);
+          case FWD:
+            cover "forwarding replay reverts the load" true;
+            issued[o] := false;
+            droprec(o);
+        endswitch;
+
+      -- FILL
+      case F1:
+        rec[o].pos := F2;
+
+      case F2:
+        rec[o].pos := F3;
+
+      case F3:
+        assert phase[o] = OWNED "fill completes a load it does not own";
+        phase[o] := DONE;
+        progress := true;
+        rfok[o] := true;
+        rec[o].pos := F4;
+
+      else
+        error "record in an unexpected stage";
+      endswitch;
+    endif;
+  endfor;
+
+  -- FILL NOTICE LAUNCH
+  for q := 0 to 1 do
+    if accept[q] != NONE then
+      p := accept[q];
+      assert !nbus[2 + q].v "fill notice and load broadcast on one bus";
+      fill[p] := FNONE;
+      undefine fport[p];
+      undefine rec[p];
+      rec[p].pos := F1;
+      rec[p].sh := 0;
+      rec[p].val := true;
+      nbus[2 + q].v := true;
+      nbus[2 + q].tag := p;
+      nbus[2 + q].sh := 0;
+    endif;
+  endfor;
+
+  -- ISSUE
+  for i := 0 to 3 do
+    if sel[i] != NONE then
+      p := sel[i];
+      issued[p] := true;
+      undefine rec[p];
+      rec[p].sh := 0;
+      for s := 0 to nsrc(p) - 1 do
+        if producer(p, s) then rec[p].sh := rec[p].sh | nent[p][s].sh; endif;
+      endfor;
+      rec[p].pos := RR;
+      if isload(p) then
+        loads := loads + 1;
+      else
+        rec[p].sh := rec[p].sh | epochbit(cyc);
+        nbus[i].v := true;
+        nbus[i].tag := p;
+        nbus[i].sh := rec[p].sh;
+      endif;
+    endif;
+  endfor;
+
+  -- ENTRY AND REGISTER STATUS WRITE
+  for o: op_t do
+    if phase[o] = ENTRY then
+      if revert[o] then issued[o] := false; endif;
+      for s := 0 to nsrc(o) - 1 do
+        held := ent[o][s].hold;
+        ent[o][s] := nent[o][s];
+        ent[o][s].hold := held & !releases(src[o][s]);
+      endfor;
+    endif;
+  endfor;
+  for q: op_t do
+    if phase[q] = KILLED | kill[q] then
+      rs[q].rdy := true;
+      rs[q].sh := 0;
+    else
+      rs[q] := nrs[q];
+    endif;
+  endfor;
+
+  -- DISPATCH DS2
+  for o: op_t do
+    if o >= ndisp & o < ndisp + d & phase[o] = PRE & !kill[o] then
+      phase[o] := ENTRY;
+      issued[o] := false;
+      undefine ent[o];
+      for s := 0 to nsrc(o) - 1 do
+        ent[o][s].hold := false;
+        if !producer(o, s) then
+          ent[o][s].rdy := true;
+          ent[o][s].sh := 0;
+        elsif src[o][s] >= ndisp then
+          ent[o][s].rdy := false;
+        else
+          p := src[o][s];
+          cover "dispatch in its producer's broadcast cycle"
+            exists i: 0..3 do nbus[i].v & nbus[i].tag = p endexists;
+          cover "dispatch woken by this cycle's bus" nrs[p].rdy & !ors[p].rdy;
+          cover "dispatch in the cycle of a cancel on its source" ors[p].rdy & meets(ors[p].sh, cancel);
+          copystatus(ent[o][s], nrs[p]);
+        endif;
+      endfor;
+    endif;
+  endfor;
+  ndisp := ndisp + d;
+
+  -- KILL
+  if ev >= 1 & ev <= 4 then
+    killpt := ev;
+    for o: op_t do
+      if kill[o] then
+        phase[o] := KILLED;
+        clearentry(o);
+        if isload(o) then undefine fport[o]; endif;
+        fill[o] := FNONE;
+      endif;
+    endfor;
+  endif;
+
+  -- SCRUB
+  if swrite != NOSRC then
+    if sfix then flip[swrite] := false; endif;
+  endif;
+  r := NOSRC;
+  if squeue != NOSRC then
+    r := squeue;
+    if enq != NOSRC & enq != squeue then squeue := enq; else squeue := NOSRC; endif;
+  else
+    r := enq;
+  endif;
+  swrite := r;
+  if r != NOSRC then sfix := flip[r]; else undefine sfix; endif;
+
+  -- WATCHDOG
+  if progress then
+    idle := 0;
+  else
+    assert idle + 1 < WATCHDOG "no progress for the watchdog period";
+    idle := idle + 1;
+  endif;
+
+  -- REGISTERED STATE
+  bus := nbus;
+  eperr := nerr;
+  selh[2] := selh[1];
+  selh[1] := selh[0];
+  selh[0] := loads;
+  swap := !swap;
+  cyc := (cyc + 1) % 4;
+end;
+
+-- RULES
+ruleset d: 0..DMAX; ev: 0..5 do
+  rule "clock"
+    !finished() & outcomes_known() & (d = 0 | ndisp + d <= killpt)
+    & (ev = 0 | (ev <= 4 & killpt = NONE & !flushed) | (ev = 5 & !flushed))
+  ==>
+  begin
+    clock(d, ev);
+  end;
+end;
+
+ruleset o: 0..1; k: outcome_t do
+  rule "lsu outcome"
+    rec[o].pos = A4 & isundefined(rec[o].oc) & (k = HIT | adv[o] < ADVMAX)
+  ==>
+  begin
+    rec[o].oc := k;
+    if k != HIT then adv[o] := adv[o] + 1; endif;
+    if k = MISS then fill[o] := FWAIT; endif;
+  end;
+end;
+
+ruleset o: 0..1; q: 0..1 do
+  rule "lsu fill notice valid"
+    fill[o] = FWAIT & !exists f: 0..1 do f != o & fill[f] = FVALID & fport[f] = q endexists
+  ==>
+  begin
+    fill[o] := FVALID;
+    fport[o] := q;
+  end;
+end;
+
+ruleset r: reg_t do
+  rule "register bit flip"
+    flips > 0 & !flip[r] & (r = EXT | rfok[r])
+    & exists o: op_t do
+        (phase[o] = PRE | phase[o] = ENTRY) & (src[o][0] = r | (!isload(o) & src[o][1] = r))
+      endexists
+  ==>
+  begin
+    flip[r] := true;
+    flips := flips - 1;
+  end;
+end;
+
+-- Finished runs stay put, so any other state without a successor is a deadlock.
+rule "finished"
+  finished()
+==>
+begin
+end;
+
+-- START STATES
+-- Shapes: 0 two loads into C; 1 L1 chases L0; 2 L1 joins at G and K reads C;
+-- 3 C and G are siblings on separate ALU partitions and K joins them.
+ruleset shape: 0..3; l1port: 0..1 do
+  startstate "graph"
+  begin
+    src[0][0] := EXT;  src[0][1] := NOSRC;
+    src[1][0] := EXT;  src[1][1] := NOSRC;
+    switch shape
+      case 0:
+        src[2][0] := 0;  src[2][1] := 1;
+        src[3][0] := 2;  src[3][1] := EXT;
+        src[4][0] := 3;  src[4][1] := EXT;
+      case 1:
+        src[1][0] := 0;
+        src[2][0] := 1;  src[2][1] := EXT;
+        src[3][0] := 2;  src[3][1] := 0;
+        src[4][0] := 3;  src[4][1] := EXT;
+      case 2:
+        src[2][0] := 0;  src[2][1] := EXT;
+        src[3][0] := 2;  src[3][1] := 1;
+        src[4][0] := 3;  src[4][1] := 2;
+      case 3:
+        src[2][0] := 0;  src[2][1] := EXT;
+        src[3][0] := 1;  src[3][1] := EXT;
+        src[4][0] := 2;  src[4][1] := 3;
+    endswitch;
+    part[0] := 2;
+    part[1] := 2 + l1port;
+    part[2] := 0;
+    part[3] := 1;
+    part[4] := 0;
+
+    for o: op_t do
+      phase[o] := PRE;
+      undefine issued[o];
+      undefine ent[o];
+      undefine rec[o];
+      rec[o].pos := IDLE;
+      fill[o] := FNONE;
+      adv[o] := 0;
+      rs[o].rdy := false;
+      undefine rs[o].sh;
+      rfok[o] := false;
+    endfor;
+    undefine fport;
+    for r: reg_t do flip[r] := false; endfor;
+    flips := FLIPS;
+    for i := 0 to 3 do undefine bus[i]; bus[i].v := false; endfor;
+    for i := 0 to TRACK - 1 do slot[i] := NONE; endfor;
+    for i := 0 to 2 do selh[i] := 0; endfor;
+    swap := false;
+    cyc := 0;
+    eperr := false;
+    squeue := NOSRC;
+    swrite := NOSRC;
+    undefine sfix;
+    ndisp := 0;
+    idle := 0;
+    killpt := NONE;
+    flushed := false;
+  end;
+end;
+
+-- INVARIANTS
+invariant "tracker slot held only by a load between A+1 and A+4"
+  forall i: 0..TRACK-1 do
+    slot[i] != NONE ->
+      (rec[slot[i]].pos = A2 | rec[slot[i]].pos = A3 | rec[slot[i]].pos = A4)
+  endforall
+  & forall o: 0..1 do
+      (rec[o].pos = A2 | rec[o].pos = A3 | rec[o].pos = A4) -> slot[rec[o].slot] = o
+    endforall;
+
+invariant "no lost wakeup"
+  forall p: op_t do
+    phase[p] = DONE -> (rfok[p] & rs[p].rdy & rs[p].sh = 0)
+  endforall
+  & forall o: op_t do
+      phase[o] = ENTRY ->
+        forall s: 0..1 do
+          (s < nsrc(o) & producer(o, s)) ->
+            (phase[src[o][s]] = DONE -> (ent[o][s].rdy & ent[o][s].sh = 0))
+        endforall
+    endforall;
+
+function liveshadow(x: 0..SHMAX): boolean;
+begin
+  if meets(x, epochbit(cyc)) then return false; endif;
+  for i := 0 to TRACK - 1 do
+    if meets(x, slotbit(i)) & slot[i] = NONE then return false; endif;
+  endfor;
+  return true;
+end;
+
+invariant "every shadow bit names an unresolved load or epoch"
+  forall o: op_t do
+    (phase[o] = ENTRY ->
+       forall s: 0..1 do
+         (s < nsrc(o) & producer(o, s)) -> (ent[o][s].rdy -> liveshadow(ent[o][s].sh))
+       endforall)
+    & ((phase[o] = ENTRY | phase[o] = OWNED) -> (rs[o].rdy -> liveshadow(rs[o].sh)))
+    & (rec[o].pos != IDLE -> liveshadow(rec[o].sh))
+  endforall
+  & forall i: 0..3 do
+      bus[i].v -> (phase[bus[i].tag] = KILLED | liveshadow(bus[i].sh))
+    endforall;
+
+liveness "every micro-op completes or is flushed"
+  finished();
