@@ -117,6 +117,7 @@ module rn_sched_part_fv_bound
     input bus_t       [       NUM_BUS-1:0] wkup_bus,
     input ent_write_t [DISPATCH_WIDTH-1:0] dsp_prt_write,
     input port_open_t                      port_prt_open,
+    input scrub_done_t                     prf_prt_scrub_done,
     input sel_t                            prt_port_sel,
 
     input logic     [NUM_ENTRIES-1:0]      ent_valid_q,
@@ -168,6 +169,7 @@ module rn_sched_part_fv_bound
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       logic    ready_now [2];
+      logic    hold_now  [2];
       logic    port_open;
       shadow_t start_shadow;
       for (int s = 0; s < 2; s++) begin
@@ -187,7 +189,12 @@ module rn_sched_part_fv_bound
       else if (PART_CLASS == CLASS_MDU && kind_q[i].is_div) port_open = port_prt_open.div_open;
       else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load) port_open = port_prt_open.load_open;
       else port_open = port_prt_open.any_open;
-      candidate[i] = ent_valid_q[i] && !ent_issued_q[i] && !src_hold_q[i][0] && !src_hold_q[i][1];
+      // A scrub that ends this cycle releases its holds at once
+      for (int s = 0; s < 2; s++) begin
+        hold_now[s] = src_hold_q[i][s] &&
+            !(prf_prt_scrub_done.valid && prf_prt_scrub_done.tag == src_tag_q[i][s]);
+      end
+      candidate[i] = ent_valid_q[i] && !ent_issued_q[i] && !hold_now[0] && !hold_now[1];
       eligible[i] = candidate[i] && ready_now[0] && ready_now[1] &&
           ((start_shadow & rpl_all_cancel) == '0) &&
           ((ent_br_mask_q[i] & rcv_all_kill_mask) == '0) && !rob_all_flush && port_open;
@@ -252,6 +259,7 @@ bind rn_sched_part rn_sched_part_fv_bound #(
     .wkup_bus         (wkup_bus),
     .dsp_prt_write    (dsp_prt_write),
     .port_prt_open    (port_prt_open),
+    .prf_prt_scrub_done(prf_prt_scrub_done),
     .prt_port_sel     (prt_port_sel),
     .ent_valid_q      (ent_valid_q),
     .ent_issued_q     (ent_issued_q),
