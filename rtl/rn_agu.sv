@@ -614,11 +614,12 @@ module rn_agu
   assign agu_all_wb_r2.data  = r2_data_q;
 
   // SELECT CONDITIONS
-  // A waiting fill notice holds off new loads, so the port drains within three cycles.
+  // A fill notice that is offered and not taken holds off new loads, so the port drains
+  // within three cycles. A notice taken this cycle no longer blocks.
   always_comb begin
-    agu_prt_open           = '0;
-    agu_prt_open.any_open  = 1'b1;
-    agu_prt_open.load_open = rpl_agu_load_open && !lsu_agu_fill_notice.valid;
+    agu_prt_open = '0;
+    agu_prt_open.any_open = 1'b1;
+    agu_prt_open.load_open = rpl_agu_load_open && !(lsu_agu_fill_notice.valid && !agu_lsu_fill_ready);
   end
 
   // UNUSED INPUTS

@@ -666,7 +666,7 @@ module rn_agu_tb;
                threshold
                ));
         end
-        if (agu_open[p].load_open !== (rpl_agu_load_open[p] && !fill_notice[p].valid)) begin
+        if (agu_open[p].load_open !== (rpl_agu_load_open[p] && !(fill_notice[p].valid && !exp[p].fill_ready))) begin
           fail($sformatf("port %0d load_open with notice", p));
         end
       end
