@@ -1,9 +1,9 @@
 Design review
 =============
 
-The plan was reviewed before design work by reading it against ordinary
+The architecture was reviewed before design work by reading it against ordinary
 operation, limits, errors and mode changes, and budgets. A second reading of
-the plan and the requirements added three cases. Each row gives the failing
+the architecture and the requirements added three cases. Each row gives the failing
 case, its severity, the fix now in the microarchitecture, and the test or run
 that covers it. "Not yet" means the test has not been written.
 

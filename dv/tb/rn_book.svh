@@ -3,6 +3,7 @@
 virtual class rn_backdoor;
   pure virtual function logic [WORD_W-1:0] read_prf(preg_t tag);
   pure virtual function void flip_prf_bits(preg_t tag, logic [WORD_W-1:0] flip);
+  pure virtual function void flip_payload_bit(int part, int bit_index);
 endclass
 
 // SHARED BOOKKEEPING

@@ -308,7 +308,7 @@ class rn_env;
     lsu.purge();
     rob.retire(cycle);
     apb_step();
-    if (sample_irq) book.error("cls_irq raised without an error injected");
+    if (sample_irq && !knobs.allow_irq) book.error("cls_irq raised without an error injected");
 
     foreach (sample_cmp[i]) if (sample_cmp[i].valid) last_completion_cycle = cycle;
     if (taken) book.last_progress = cycle;

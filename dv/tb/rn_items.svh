@@ -30,6 +30,8 @@ class rn_instr;
   bit shadow;  // wrong path of a mispredicted directed branch, dropped at its kill
   outcome_choice_e outcome = OUTCOME_KNOBS;
   int fill_latency = -1;
+  outcome_choice_e outcomes[$];  // per request, ahead of outcome
+  int fill_other = -1;  // fill on the other load port (1) or its own (0)
   string label;
   rn_uop uops[$];  // the micro-ops it became, when renamed
 

@@ -31,6 +31,7 @@ class rn_knobs;
   int unsigned watchdog_cycles = 2000;
   int unsigned max_cycles = 400000;
   bit allow_mcheck;
+  bit allow_irq;
   bit timing_checks = 1;
 
   constraint c_weights {

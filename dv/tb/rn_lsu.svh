@@ -55,6 +55,9 @@ class rn_lsu;
 
   function ld_outcome_e decide(rn_uop uop);
     int unsigned roll = $urandom_range(99);
+    if (uop.instr != null && uop.lsu_requests <= uop.instr.outcomes.size()
+        && uop.instr.outcomes[uop.lsu_requests-1] != OUTCOME_KNOBS)
+      return ld_outcome_e'(uop.instr.outcomes[uop.lsu_requests-1]);
     if (uop.instr != null && uop.instr.outcome != OUTCOME_KNOBS)
       return ld_outcome_e'(uop.instr.outcome);
     if (roll < book.knobs.miss_pct) return LD_MISS;
@@ -165,6 +168,8 @@ class rn_lsu;
             fill.uop = uop;
             fill.ready_cycle = cycle + (latency < 4 ? 4 : latency);
             fill.port = $urandom_range(99) < book.knobs.fill_other_port_pct ? 1 - port : port;
+            if (uop.instr != null && uop.instr.fill_other >= 0)
+              fill.port = uop.instr.fill_other != 0 ? 1 - port : port;
             fills.push_back(fill);
           end
           default: replays++;

@@ -37,6 +37,21 @@ module rn_tb;
       .cls_irq            (cluster_if.cls_irq)
   );
 
+  // PAYLOAD PARITY ERRORS
+  // A generated partition cannot be indexed from a class, so a request
+  // flips one bit of every entry of its partition at the next falling edge.
+  logic [NUM_PARTS-1:0] payload_flip_request = '0;
+  int payload_flip_bit[NUM_PARTS];
+
+  for (genvar part = 0; part < NUM_PARTS; part++) begin : g_payload_flip
+    always @(negedge clk)
+      if (payload_flip_request[part]) begin
+        for (int entry = 0; entry < part_entries(part); entry++)
+          u_dut.g_part[part].u_payload.u_ram.mem[entry][payload_flip_bit[part]] ^= 1'b1;
+        payload_flip_request[part] = 1'b0;
+      end
+  end
+
   // REGISTER-FILE ERRORS
   // Bits 63 to 0 of a word are data and the bits above are check bits
   class rn_tb_backdoor extends rn_backdoor;
@@ -46,6 +61,11 @@ module rn_tb;
 
     virtual function void flip_prf_bits(preg_t tag, logic [WORD_W-1:0] flip);
       u_dut.u_prf.u_array.mem[tag] = u_dut.u_prf.u_array.mem[tag] ^ flip;
+    endfunction
+
+    virtual function void flip_payload_bit(int part, int bit_index);
+      payload_flip_bit[part] = bit_index;
+      payload_flip_request[part] = 1'b1;
     endfunction
   endclass
 

@@ -13,4 +13,6 @@ package rn_tb_pkg;
   `include "rn_lsu.svh"
   `include "rn_env.svh"
   `include "rn_tests.svh"
+  `include "rn_tests_load.svh"
+  `include "rn_tests_ecc.svh"
 endpackage

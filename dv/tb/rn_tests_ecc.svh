@@ -1,0 +1,1260 @@
+// REGISTER-FILE AND PAYLOAD ERRORS
+// A register bit flip, made when its trigger micro-op has been taken
+class rn_flip;
+  rn_instr trigger;
+  int uop_index;
+  int source;  // 1 or 2
+  int delay;  // cycles after the trigger is taken
+  logic [WORD_W-1:0] mask;
+  bit restore_check = 1'b1;
+  bit value_check = 1'b1;
+  bit done;
+  bit checked;
+  preg_t tag;
+  logic [WORD_W-1:0] old_word;
+endclass
+
+// A bit flip in every payload entry of some partitions
+class rn_payload_flip;
+  rn_instr trigger;
+  int delay;
+  int parts[$];
+  bit done;
+endclass
+
+class rn_test_ecc_base extends rn_test;
+  localparam int DELAY_BOUND = 5;
+  localparam int APB_LIMIT = 40;
+
+  rn_flip flips[$];
+  rn_payload_flip payload_flips[$];
+  rn_instr replay_once[$];  // replayed on the first request, hit afterwards
+  int worst_delay = -1;
+  int mcheck_seen[NUM_CMP];
+
+  function new(rn_env env);
+    super.new(env);
+  endfunction
+
+  // FLIPS
+  static function logic [WORD_W-1:0] single_mask();
+    return WORD_W'(1) << $urandom_range(WORD_W - 1);
+  endfunction
+
+  static function logic [WORD_W-1:0] double_mask();
+    int first = $urandom_range(WORD_W - 1);
+    int second = (first + $urandom_range(WORD_W - 1, 1)) % WORD_W;
+    return (WORD_W'(1) << first) | (WORD_W'(1) << second);
+  endfunction
+
+  function rn_flip flip_on(rn_instr trigger, int source, logic [WORD_W-1:0] mask, int delay = 0,
+                           int uop_index = 0);
+    rn_flip flip = new();
+    flip.trigger = trigger;
+    flip.source = source;
+    flip.mask = mask;
+    flip.delay = delay;
+    flip.uop_index = uop_index;
+    flip.restore_check = $countones(mask) == 1;
+    flips.push_back(flip);
+    return flip;
+  endfunction
+
+  function rn_payload_flip payload_flip_on(rn_instr trigger, int delay, int first_part,
+                                           int last_part);
+    rn_payload_flip flip = new();
+    flip.trigger = trigger;
+    flip.delay = delay;
+    for (int part = first_part; part <= last_part; part++) flip.parts.push_back(part);
+    payload_flips.push_back(flip);
+    return flip;
+  endfunction
+
+  // A flip waits for the producer's write, which would otherwise undo it
+  function bit producer_written(rn_uop producer, int cycle);
+    return producer == null || (producer.completed && producer.complete_cycle < cycle);
+  endfunction
+
+  // Two flips of one register, the second a given number of cycles later
+  function void double_flip_on(rn_instr trigger, logic [WORD_W-1:0] first_mask,
+                               logic [WORD_W-1:0] second_mask, int second_delay);
+    rn_flip first = flip_on(trigger, 1, first_mask);
+    rn_flip second = flip_on(trigger, 1, second_mask, second_delay);
+    first.restore_check = 1'b0;
+    second.restore_check = 1'b0;
+    second.value_check = 1'b0;
+  endfunction
+
+  function xdata_t source_value(rn_uop uop, int source);
+    rn_uop producer = uop.producers[source-1];
+    return producer != null ? producer.result : '0;
+  endfunction
+
+  function void make_flip(rn_flip flip, int cycle);
+    rn_uop uop = flip.trigger.uops[flip.uop_index];
+    xdata_t expected = source_value(uop, flip.source);
+    flip.tag = flip.source == 1 ? uop.fields.src1_tag : uop.fields.src2_tag;
+    flip.old_word = env.backdoor.read_prf(flip.tag);
+    if (flip.value_check && flip.old_word[XLEN-1:0] !== expected)
+      book.error($sformatf(
+                 "register %0d holds %h before the flip, expected %h",
+                 flip.tag,
+                 flip.old_word[XLEN-1:0],
+                 expected
+                 ));
+    env.backdoor.flip_prf_bits(flip.tag, flip.mask);
+    flip.done = 1'b1;
+    book.note($sformatf("flip register %0d mask %h", flip.tag, flip.mask));
+  endfunction
+
+  virtual function void cycle_hook(int cycle);
+    foreach (flips[i]) begin
+      rn_flip flip = flips[i];
+      rn_uop  uop;
+      if (flip.done || flip.trigger.uops.size() <= flip.uop_index) continue;
+      uop = flip.trigger.uops[flip.uop_index];
+      if (uop.dispatched && cycle >= uop.dispatch_cycle + flip.delay
+          && producer_written(uop.producers[flip.source-1], cycle))
+        make_flip(flip, cycle);
+    end
+    foreach (payload_flips[i]) begin
+      rn_payload_flip flip = payload_flips[i];
+      rn_uop uop = flip.trigger.first();
+      if (flip.done || uop == null || !uop.dispatched || cycle != uop.dispatch_cycle + flip.delay)
+        continue;
+      foreach (flip.parts[j]) env.backdoor.flip_payload_bit(flip.parts[j], $urandom_range(PAYLOAD_W - 1));
+      flip.done = 1'b1;
+    end
+    foreach (replay_once[i]) begin
+      rn_uop uop = replay_once[i].first();
+      if (uop != null && uop.lsu_requests > 0) replay_once[i].outcome = OUTCOME_HIT;
+    end
+    for (int channel = 0; channel < NUM_CMP; channel++)
+    if (env.sample_cmp[channel].valid && env.sample_cmp[channel].mcheck) mcheck_seen[channel]++;
+  endfunction
+
+  // A scrubbed register holds its word from before the flip
+  function void check_restored();
+    foreach (flips[i]) begin
+      rn_flip flip = flips[i];
+      logic [WORD_W-1:0] word;
+      if (!flip.done || flip.checked || !flip.restore_check) continue;
+      flip.checked = 1'b1;
+      word = env.backdoor.read_prf(flip.tag);
+      if (word !== flip.old_word)
+        book.error($sformatf(
+                   "register %0d reads %h after the scrub, expected %h (flip mask %h)",
+                   flip.tag,
+                   word,
+                   flip.old_word,
+                   flip.mask
+                   ));
+    end
+  endfunction
+
+  function void require_flips_done();
+    foreach (flips[i]) if (!flips[i].done) book.error("a directed flip was never made");
+    foreach (payload_flips[i])
+    if (!payload_flips[i].done) book.error("a directed payload flip was never made");
+  endfunction
+
+  task settle();
+    env.run_until_idle();
+    check_restored();
+  endtask
+
+  // DELAY AGAINST THE CLEAN RUN
+  function int finish_cycle(rn_instr item);
+    int last = -1;
+    foreach (item.uops[i]) if (item.uops[i].complete_cycle > last) last = item.uops[i].complete_cycle;
+    return last - item.first().dispatch_cycle;
+  endfunction
+
+  function int delay_of(rn_instr clean, rn_instr flipped, string what, int bound,
+                        bit must_delay = 1'b0);
+    int delay;
+    if (!done(clean) || !done(flipped)) return -1;
+    foreach (flipped.uops[i])
+    if (!flipped.uops[i].completed) begin
+      book.error({what, ": a micro-op did not complete"});
+      return -1;
+    end
+    delay = finish_cycle(flipped) - finish_cycle(clean);
+    book.note($sformatf("%s: delay %0d", what, delay));
+    if (delay > worst_delay) worst_delay = delay;
+    if (delay > bound)
+      book.error($sformatf(
+                 "%s: completes %0d cycles later than without the error, the bound is %0d",
+                 what,
+                 delay,
+                 bound
+                 ));
+    if (must_delay && delay < 1)
+      book.error($sformatf("%s: no reissue seen, delay %0d against the clean run", what, delay));
+    return delay;
+  endfunction
+
+  // APB
+  task apb(bit write, logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] wdata,
+           output rn_apb_access access);
+    access = new();
+    access.write = write;
+    access.addr = addr;
+    access.wdata = wdata;
+    env.apb_queue.push_back(access);
+    for (int i = 0; i < APB_LIMIT && !access.done && !env.stopped(); i++) env.step();
+    if (!access.done) book.error($sformatf("APB access to %h never completed", addr));
+  endtask
+
+  task apb_write(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] data, bit slverr = 1'b0);
+    rn_apb_access access;
+    apb(1'b1, addr, data, access);
+    if (access.done && access.slverr != slverr)
+      book.error($sformatf("APB write to %h: pslverr %0d, expected %0d", addr, access.slverr, slverr
+                 ));
+  endtask
+
+  task apb_read(logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
+                input bit slverr = 1'b0);
+    rn_apb_access access;
+    apb(1'b0, addr, '0, access);
+    data = access.rdata;
+    if (access.done && access.slverr != slverr)
+      book.error($sformatf("APB read of %h: pslverr %0d, expected %0d", addr, access.slverr, slverr));
+  endtask
+
+  task apb_expect(logic [APB_ADDR_W-1:0] addr, logic [APB_DATA_W-1:0] expected, string what);
+    logic [APB_DATA_W-1:0] data;
+    apb_read(addr, data);
+    if (data !== expected)
+      book.error($sformatf("%s: register %h reads %h, expected %h", what, addr, data, expected));
+  endtask
+endclass
+
+// SINGLE-BIT ERRORS
+class rn_test_ecc_single extends rn_test_ecc_base;
+  localparam string SIBLING_ORDERS[5] = '{"BQXQDD", "QBXQDD", "XBQQDD", "BQXQ", "QXBQ"};
+
+  function new(rn_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    if (!knobs.randomize() with {
+          retire_width == 8;
+          rob_size == 256;
+          preg_lifo == 1;
+          mispredict_pct <= 20;
+        })
+      book.fatal("knobs do not randomize");
+  endfunction
+
+  function void fresh_values();
+    for (int reg_index = 1; reg_index <= 9; reg_index++) set_register(reg_index, random_value());
+    wait_idle();
+  endfunction
+
+  // One port kind. Returns the flipped consumer.
+  function rn_instr port_case(int kind, bit flipped);
+    rn_instr consumer;
+    wait_idle();
+    group_end();
+    case (kind)
+      0: consumer = op(UOP_ADD, 10, 5, 1);
+      1: consumer = op(UOP_SUB, 10, 1, 5);
+      2: consumer = op(UOP_MUL, 10, 5, 1);
+      3: consumer = op(UOP_MULHU, 10, 1, 5);
+      4: begin
+        consumer = op_imm(UOP_LD, 10, 5, 32'd16);
+        consumer.outcome = OUTCOME_HIT;
+      end
+      5: consumer = store(UOP_SD, 5, 1, 32'd8);
+      6: consumer = store(UOP_SW, 1, 5, 32'd4);
+      7: consumer = branch(UOP_BNE, 5, 1, 1'b0);
+      default: consumer = op(UOP_ADD, 10, 5, 6);
+    endcase
+    if (kind < 5 || kind == 8) void'(op_imm(UOP_XOR, 11, 10, 32'd7));
+    group_end();
+    if (flipped) begin
+      case (kind)
+        1, 3: void'(flip_on(consumer, 2, single_mask()));
+        6: void'(flip_on(consumer, 1, single_mask(), 0, 1));
+        8: begin
+          void'(flip_on(consumer, 1, single_mask()));
+          void'(flip_on(consumer, 2, single_mask()));
+        end
+        default: void'(flip_on(consumer, 1, single_mask()));
+      endcase
+    end
+    return consumer;
+  endfunction
+
+  // A divide whose flipped divisor reads as zero, or a flipped dividend
+  function rn_instr divide_case(int kind, int bit_index, bit flipped);
+    rn_instr consumer;
+    wait_idle();
+    group_end();
+    case (kind)
+      0: consumer = op(UOP_DIVU, 10, 4, 7);
+      1: consumer = op(UOP_REM, 10, 4, 7);
+      default: consumer = op(UOP_DIV, 10, 7, 3);
+    endcase
+    void'(op_imm(UOP_ADD, 11, 10, 32'd1));
+    group_end();
+    if (flipped) begin
+      if (kind < 2) void'(flip_on(consumer, 2, WORD_W'(1) << bit_index));
+      else void'(flip_on(consumer, 1, single_mask()));
+    end
+    return consumer;
+  endfunction
+
+  // Two readers of one flipped register. The second waits on a chain of
+  // single-cycle ops and is selected that many cycles after the first.
+  function void two_readers_case(bit first_on_mdu, int chain, bit flipped, ref rn_instr first,
+                                 ref rn_instr second);
+    wait_idle();
+    group_end();
+    first = first_on_mdu ? op(UOP_MUL, 10, 5, 2) : op(UOP_ADD, 10, 5, 2);
+    void'(op_imm(UOP_ADD, 12, 1, 32'd3));
+    for (int i = 1; i < chain; i++) void'(op_imm(UOP_XOR, 12, 12, 32'(i)));
+    second = op(UOP_ADD, 13, 5, 12);
+    group_end();
+    if (flipped) void'(flip_on(first, 1, single_mask()));
+  endfunction
+
+  // Clean siblings selected with the erring ALU op X, one of them a branch.
+  // Each order is a string of B (branch), X, Q (clean) and D (dependent).
+  // With a mispredicted branch everything after it is wrong path.
+  function int sibling_case(string order, int source, bit mispredict, bit flipped,
+                           ref rn_instr members[$]);
+    int erring = -1;
+    int clean_count = 0;
+    bit wrong_path = 1'b0;
+    members.delete();
+    wait_idle();
+    group_end();
+    for (int slot = 0; slot < order.len(); slot++) begin
+      rn_instr item;
+      case (order[slot])
+        "B": item = branch(mispredict ? UOP_BEQ : UOP_BNE, 1, 2, mispredict);
+        "X": begin
+          item = op_imm(UOP_ADD, 10, source, 32'd1);
+          erring = members.size();
+        end
+        "Q": begin
+          item = op_imm(clean_count == 0 ? UOP_ADD : UOP_XOR, 11 + clean_count, 2 + clean_count,
+                        32'(3 + clean_count));
+          clean_count++;
+        end
+        default: item = op(UOP_ADD, 13 + slot % 3, 11, 12);
+      endcase
+      if (wrong_path) void'(shadow(item));
+      if (order[slot] == "B" && mispredict) wrong_path = 1'b1;
+      members.push_back(item);
+    end
+    group_end();
+    if (mispredict) wait_branches();
+    else members.push_back(op_imm(UOP_SUB, 15, 13, 32'd1));
+    group_end();
+    if (flipped) begin
+      rn_flip flip = flip_on(members[erring], 1, single_mask());
+      flip.restore_check = !members[erring].shadow;
+    end
+    return erring;
+  endfunction
+
+  // A load replayed once by forwarding, whose register is flipped before
+  // its consumer reads it from the register file
+  function void replayed_load_case(bit flipped, ref rn_instr load, ref rn_instr consumer);
+    wait_idle();
+    group_end();
+    load = op_imm(UOP_LD, 6, 1, 32'd24);
+    load.outcome = OUTCOME_REPLAY;
+    replay_once.push_back(load);
+    group_end();
+    wait_cycles(30);
+    consumer = op(UOP_ADD, 10, 6, 2);
+    void'(op_imm(UOP_ADD, 11, 10, 32'd9));
+    group_end();
+    if (flipped) void'(flip_on(consumer, 1, single_mask()));
+  endfunction
+
+  // A register written on the wrong path and read there by many consumers
+  // from the register file, flipped, then freed by the kill and given at
+  // once to a correct-path producer
+  function void wrong_path_case(int chain, ref rn_instr producer, ref rn_instr reuse,
+                                ref rn_instr reader);
+    rn_instr wrong;
+    rn_instr first_reader;
+    wait_idle();
+    group_end();
+    void'(op_imm(UOP_ADD, 12, 1, 32'd1));
+    for (int i = 1; i < chain; i++) void'(op_imm(UOP_ADD, 12, 12, 32'd1));
+    void'(branch(UOP_BEQ, 12, 0, 1'b1));
+    group_end();
+    wrong = shadow(op_imm(UOP_ADD, 20, 1, 32'd77));
+    void'(shadow(add(rn_instr::marker(ITEM_GROUP_END))));
+    void'(shadow(add(rn_instr::marker(ITEM_WAIT_CYCLES, 6))));
+    for (int i = 0; i < 10; i++) begin
+      rn_instr item = shadow(op(UOP_XOR, 21 + i % 8, 20, 2));
+      if (i == 0) first_reader = item;
+    end
+    wait_branches();
+    reuse = op_imm(UOP_ADD, 20, 2, 32'd5);
+    group_end();
+    wait_cycles(12);
+    reader = op(UOP_ADD, 22, 20, 1);
+    group_end();
+    producer = wrong;
+    begin
+      rn_flip flip = flip_on(first_reader, 1, single_mask());
+      flip.restore_check = 1'b0;
+    end
+  endfunction
+
+  virtual task body();
+    rn_instr clean[$];
+    rn_instr dirty[$];
+    string what[$];
+    bit must[$];
+    rn_instr first;
+    rn_instr second;
+    rn_instr members[$];
+    rn_instr members_clean[$];
+    int same_cycle_siblings = 0;
+    int branch_siblings = 0;
+    int reused = 0;
+    int split_readers = 0;
+    int replays = 0;
+
+    // Port kinds
+    fresh_values();
+    for (int kind = 0; kind <= 8; kind++) begin
+      clean.push_back(port_case(kind, 1'b0));
+      dirty.push_back(port_case(kind, 1'b1));
+      what.push_back($sformatf("port case %0d (%s)", kind, dirty[$].uop.name()));
+      must.push_back(1'b1);
+    end
+    settle();
+
+    // Divides
+    for (int kind = 0; kind < 3; kind++) begin
+      int bit_index = $urandom_range(62);
+      set_register(7, xdata_t'(1) << bit_index);
+      wait_idle();
+      clean.push_back(divide_case(kind, bit_index, 1'b0));
+      dirty.push_back(divide_case(kind, bit_index, 1'b1));
+      what.push_back($sformatf("divide case %0d", kind));
+      must.push_back(1'b1);
+      settle();
+    end
+
+    // Two readers in different partitions
+    fresh_values();
+    for (int mdu = 0; mdu < 2; mdu++)
+    for (int chain = 1; chain <= 4; chain++) begin
+      two_readers_case(mdu, chain, 1'b0, first, second);
+      clean.push_back(first);
+      clean.push_back(second);
+      two_readers_case(mdu, chain, 1'b1, first, second);
+      dirty.push_back(first);
+      dirty.push_back(second);
+      what.push_back($sformatf("two readers, first on %s, chain %0d: first", mdu ? "MDU" : "ALU", chain));
+      what.push_back($sformatf("two readers, first on %s, chain %0d: second", mdu ? "MDU" : "ALU", chain));
+      must.push_back(1'b1);
+      must.push_back(1'b0);
+      settle();
+      if (first.first().complete_channel != second.first().complete_channel) split_readers++;
+    end
+    require(split_readers > 0, "two readers of one flipped register in different partitions");
+    foreach (clean[i]) void'(delay_of(clean[i], dirty[i], what[i], DELAY_BOUND, must[i]));
+    clean.delete();
+    dirty.delete();
+
+    // Epoch siblings. A member selected with the erring op in the clean
+    // run must be squashed and reissued in the other.
+    for (int round = 0; round < 5 * $size(SIBLING_ORDERS); round++) begin
+      string order = SIBLING_ORDERS[round%$size(SIBLING_ORDERS)];
+      bit mispredict = order.len() == 4;
+      int source = 5 + round / $size(SIBLING_ORDERS);
+      int erring;
+      rn_uop x;
+      fresh_values();
+      erring = sibling_case(order, source, mispredict, 1'b0, members_clean);
+      void'(sibling_case(order, source, mispredict, 1'b1, members));
+      settle();
+      x = members_clean[erring].first();
+      foreach (members[i]) begin
+        rn_uop q = members_clean[i].first();
+        bit sibling = i != erring && q != null && x != null && q.completed && x.completed
+            && q.complete_cycle == x.complete_cycle && q.complete_channel != x.complete_channel;
+        string what = $sformatf("sibling order %s x%0d member %0d (%s)%s", order, source, i,
+                                members[i].uop.name(), sibling ? " selected with the erring op" : "");
+        if (members[i].shadow) continue;
+        void'(delay_of(members_clean[i], members[i], what, DELAY_BOUND, i == erring || sibling));
+        if (sibling) same_cycle_siblings++;
+        if (sibling && q.fields.br_owner) branch_siblings++;
+      end
+    end
+    require(same_cycle_siblings > 0, "a clean sibling selected with the erring ALU op");
+    require(branch_siblings > 0, "a branch selected with the erring ALU op");
+
+    // Replayed load
+    for (int round = 0; round < 3; round++) begin
+      rn_instr load_clean, load_dirty, consumer_clean, consumer_dirty;
+      fresh_values();
+      replayed_load_case(1'b0, load_clean, consumer_clean);
+      replayed_load_case(1'b1, load_dirty, consumer_dirty);
+      settle();
+      void'(delay_of(consumer_clean, consumer_dirty, "consumer of a replayed load", DELAY_BOUND, 1'b1));
+      if (load_dirty.first() != null && load_dirty.first().lsu_requests == 2) replays++;
+    end
+    require(replays == 3, "a load replayed once by forwarding, then its register flipped");
+
+    // Wrong-path readers and quick reuse
+    for (int chain = 4; chain <= 12; chain++) begin
+      rn_instr producer, reuse, reader;
+      fresh_values();
+      wrong_path_case(chain, producer, reuse, reader);
+      settle();
+      if (producer.first() != null && reuse.first() != null
+          && reuse.first().fields.dest_tag == producer.first().fields.dest_tag) begin
+        logic [WORD_W-1:0] word = env.backdoor.read_prf(reuse.first().fields.dest_tag);
+        reused++;
+        if (word[XLEN-1:0] !== reuse.first().result)
+          book.error($sformatf(
+                     "reused register %0d holds %h, expected %h from its new producer",
+                     reuse.first().fields.dest_tag,
+                     word[XLEN-1:0],
+                     reuse.first().result
+                     ));
+      end
+      void'(done(reader));
+    end
+    require(reused > 0, "a flipped wrong-path register reused at once after the kill");
+    require_flips_done();
+  endtask
+
+  virtual function void final_check();
+    env.figure("ecc_replay_delay_cycles", real'(worst_delay), "cycles");
+  endfunction
+endclass
+
+// THREE REGISTERS IN ONE CYCLE
+class rn_test_ecc_three_regs extends rn_test_ecc_base;
+  function new(rn_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    if (!knobs.randomize() with {
+          retire_width == 8;
+          rob_size == 256;
+        })
+      book.fatal("knobs do not randomize");
+  endfunction
+
+  function void three_case(bit flipped, ref rn_instr pair, ref rn_instr single);
+    wait_idle();
+    group_end();
+    pair = op(UOP_ADD, 10, 5, 6);
+    single = op(UOP_XOR, 11, 7, 1);
+    void'(op(UOP_ADD, 12, 10, 11));
+    group_end();
+    if (flipped) begin
+      void'(flip_on(pair, 1, single_mask()));
+      void'(flip_on(pair, 2, single_mask()));
+      void'(flip_on(single, 1, single_mask()));
+    end
+  endfunction
+
+  virtual task body();
+    int same_cycle = 0;
+    for (int round = 0; round < 4; round++) begin
+      rn_instr pair_clean, single_clean, pair_dirty, single_dirty;
+      for (int reg_index = 1; reg_index <= 7; reg_index++) set_register(reg_index, random_value());
+      wait_idle();
+      three_case(1'b0, pair_clean, single_clean);
+      three_case(1'b1, pair_dirty, single_dirty);
+      settle();
+      if (pair_clean.first().complete_cycle == single_clean.first().complete_cycle) same_cycle++;
+      void'(delay_of(pair_clean, pair_dirty, "op with two flipped sources", DELAY_BOUND, 1'b1));
+      void'(delay_of(single_clean, single_dirty, "op with one flipped source", DELAY_BOUND, 1'b1));
+    end
+    require(same_cycle > 0, "the two ops selected in one cycle");
+    require_flips_done();
+  endtask
+
+  virtual function void final_check();
+    env.figure("ecc_three_regs_delay_cycles", real'(worst_delay), "cycles");
+  endfunction
+endclass
+
+// DOUBLE-BIT ERRORS
+class rn_test_ecc_double extends rn_test_ecc_base;
+  int cases;
+  int flushes_seen;
+
+  function new(rn_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    if (!knobs.randomize() with {
+          retire_width == 8;
+          rob_size == 256;
+        })
+      book.fatal("knobs do not randomize");
+    knobs.allow_mcheck = 1'b1;
+  endfunction
+
+  // The erring micro-op completes once with the machine-check flag and
+  // the ROB flushes when it reaches the head
+  function void expect_mcheck(rn_instr item, int uop_index, string what, int flushes_before);
+    rn_uop uop;
+    cases++;
+    if (item.uops.size() <= uop_index) begin
+      book.error({what, ": never renamed"});
+      return;
+    end
+    uop = item.uops[uop_index];
+    if (!uop.completed || !uop.mcheck) begin
+      book.error($sformatf("%s: completed %0d, machine check %0d, %s", what, uop.completed,
+                           uop.mcheck, uop.describe()));
+      return;
+    end
+    if (uop.op_class == CLASS_AGU && uop.lsu_requests != 0)
+      book.error($sformatf("%s: %0d LSU requests", what, uop.lsu_requests));
+    if (uop.is_std() && uop.std_count != 0)
+      book.error($sformatf("%s: store data sent %0d times", what, uop.std_count));
+    if (uop.fields.br_owner && uop.resolved) book.error({what, ": resolved a branch"});
+    if (uop.retired) book.error({what, ": retired"});
+    if (env.rob.mcheck_flushes <= flushes_before || !uop.flushed)
+      book.error({what, ": no machine-check flush at the head of the ROB"});
+  endfunction
+
+  function rn_instr target(int kind);
+    rn_instr item;
+    case (kind)
+      0: item = op(UOP_ADD, 10, 5, 1);
+      1: item = op(UOP_MUL, 10, 1, 5);
+      2: begin
+        item = op_imm(UOP_LD, 10, 5, 32'd8);
+        item.outcome = OUTCOME_HIT;
+      end
+      3: item = store(UOP_SD, 5, 1, 32'd0);
+      4: item = store(UOP_SD, 1, 5, 32'd0);
+      5: begin
+        item = branch(UOP_BEQ, 5, 1, 1'b1);
+      end
+      default: item = op(UOP_DIVU, 10, 1, 5);
+    endcase
+    return item;
+  endfunction
+
+  virtual task body();
+    int flushes_before;
+    rn_instr item;
+
+    // Double-bit flips on every port kind
+    for (int kind = 0; kind <= 6; kind++) begin
+      set_register(1, random_value());
+      set_register(5, random_value());
+      wait_idle();
+      settle();
+      flushes_before = env.rob.mcheck_flushes;
+      item = target(kind);
+      if (kind == 5) for (int i = 0; i < 4; i++) void'(shadow(op_imm(UOP_ADD, 11 + i, 1, 32'(i))));
+      else begin
+        void'(op_imm(UOP_ADD, 11, 10, 32'd1));
+        void'(op_imm(UOP_ADD, 12, 11, 32'd1));
+      end
+      group_end();
+      void'(flip_on(item, kind == 1 || kind == 6 ? 2 : 1, double_mask(), 0, kind == 4 ? 1 : 0));
+      settle();
+      expect_mcheck(item, kind == 4 ? 1 : 0, $sformatf("double-bit case %0d (%s)", kind, item.uop.name()),
+                    flushes_before);
+    end
+
+    // A second flip of the same register between detection and the scrub read
+    for (int round = 0; round < 4; round++) begin
+      logic [WORD_W-1:0] first_mask = single_mask();
+      logic [WORD_W-1:0] second_mask;
+      do second_mask = single_mask(); while (second_mask == first_mask);
+      set_register(5, random_value());
+      wait_idle();
+      settle();
+      flushes_before = env.rob.mcheck_flushes;
+      item = round % 2 ? op(UOP_MUL, 10, 5, 1) : op(UOP_ADD, 10, 5, 1);
+      void'(op_imm(UOP_ADD, 11, 10, 32'd1));
+      group_end();
+      double_flip_on(item, first_mask, second_mask, 4 + round / 2);
+      settle();
+      expect_mcheck(item, 0, $sformatf("second flip before the scrub, round %0d", round), flushes_before);
+    end
+
+    // A load with a double-bit base or a payload parity error, with
+    // dependents in flight. More rounds than tracker slots, then a burst
+    // of loads that would hang on a leaked slot.
+    for (int round = 0; round < 2 * NUM_LD_TRACK + 2; round++) begin
+      rn_instr blocker;
+      set_register(1, 64'h0000_0000_4000_0000);
+      set_register(5, 64'h0000_0000_4000_1000);
+      wait_idle();
+      settle();
+      flushes_before = env.rob.mcheck_flushes;
+      if (round % 2 == 0) begin
+        item = op_imm(UOP_LD, 10, 5, 32'd8);
+        item.outcome = OUTCOME_HIT;
+        void'(flip_on(item, 1, double_mask()));
+      end else begin
+        blocker = op_imm(UOP_LD, 6, 1, 32'd0);
+        blocker.outcome = OUTCOME_MISS;
+        blocker.fill_latency = 30;
+        item = op_imm(UOP_LD, 10, 6, 32'd8);
+        item.outcome = OUTCOME_HIT;
+        void'(payload_flip_on(blocker, 14, PART_AGU0, PART_AGU1));
+      end
+      void'(op_imm(UOP_ADD, 11, 10, 32'd1));
+      begin
+        rn_instr dependent = op_imm(UOP_LD, 12, 11, 32'd0);
+        dependent.outcome = OUTCOME_HIT;
+      end
+      void'(op(UOP_ADD, 13, 12, 11));
+      group_end();
+      settle();
+      expect_mcheck(item, 0, $sformatf("load round %0d (%s)", round, round % 2 ? "payload parity" : "double-bit base"),
+                    flushes_before);
+    end
+    set_register(1, 64'h0000_0000_4000_0000);
+    wait_idle();
+    for (int i = 0; i < 4 * NUM_LD_TRACK; i++) begin
+      rn_instr load = op_imm(UOP_LD, 10 + i % 8, 1, 32'(8 * i));
+      load.outcome = OUTCOME_HIT;
+      if (i % 2 == 1) group_end();
+    end
+    settle();
+    require_flips_done();
+  endtask
+
+  virtual function void final_check();
+    require(cases == 11 + 2 * NUM_LD_TRACK + 2, "every machine-check case checked");
+  endfunction
+endclass
+
+// PAYLOAD PARITY
+class rn_test_parity extends rn_test_ecc_base;
+  function new(rn_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    if (!knobs.randomize() with {
+          retire_width == 8;
+          rob_size == 256;
+        })
+      book.fatal("knobs do not randomize");
+    knobs.allow_mcheck = 1'b1;
+  endfunction
+
+  // Every target waits on a missing load while a bit of every entry of
+  // its partitions flips, so only the target reads a bad entry
+  virtual task body();
+    int kinds_hit[5];
+    for (int round = 0; round < 10; round++) begin
+      int kind = round % 5;
+      rn_instr blocker;
+      rn_instr targets[$];
+      set_register(1, 64'h0000_0000_5000_0000);
+      set_register(2, random_value());
+      wait_idle();
+      settle();
+      blocker = op_imm(UOP_LD, 5, 1, 32'd0);
+      blocker.outcome = OUTCOME_MISS;
+      blocker.fill_latency = 30;
+      group_end();
+      case (kind)
+        0: for (int i = 0; i < NUM_ALU; i++) targets.push_back(op_imm(UOP_ADD, 10 + i, 5, 32'(i)));
+        1: targets.push_back(op(UOP_MUL, 10, 5, 2));
+        2: begin
+          targets.push_back(op_imm(UOP_LD, 10, 5, 32'd0));
+          targets.push_back(op_imm(UOP_LD, 11, 5, 32'd8));
+          foreach (targets[i]) targets[i].outcome = OUTCOME_HIT;
+        end
+        3: targets.push_back(store(UOP_SD, 5, 2, 32'd0));
+        default: targets.push_back(store(UOP_SD, 1, 5, 32'd16));
+      endcase
+      void'(op_imm(UOP_ADD, 20, 10, 32'd1));
+      group_end();
+      case (kind)
+        0: void'(payload_flip_on(targets[0], 12, 0, NUM_ALU - 1));
+        1: void'(payload_flip_on(targets[0], 12, PART_MDU, PART_MDU));
+        2, 3: void'(payload_flip_on(targets[0], 12, PART_AGU0, PART_AGU1));
+        default: void'(payload_flip_on(targets[0], 12, PART_STD, PART_STD));
+      endcase
+      settle();
+      begin
+        rn_uop first = targets[0].uops[kind == 4 ? 1 : 0];
+        if (!first.completed || !first.mcheck)
+          book.error($sformatf("parity kind %0d: %s completed %0d machine check %0d", kind,
+                               first.describe(), first.completed, first.mcheck));
+        else kinds_hit[kind]++;
+        if (kind == 4 && first.std_count != 0) book.error("store data sent after a parity error");
+        foreach (targets[i])
+        if (targets[i].first().mcheck && targets[i].first().op_class == CLASS_AGU
+            && targets[i].first().lsu_requests != 0)
+          book.error($sformatf("parity kind %0d: LSU request from a machine-check micro-op", kind));
+        if (!first.flushed) book.error($sformatf("parity kind %0d: no machine-check flush", kind));
+      end
+    end
+    foreach (kinds_hit[kind]) require(kinds_hit[kind] > 0, $sformatf("parity on partition kind %0d", kind));
+    require_flips_done();
+  endtask
+
+  virtual function void final_check();
+    string seen = "";
+    for (int channel = 0; channel < NUM_CMP; channel++)
+    seen = {seen, $sformatf(" %s:%0d", rn_rob::channel_name(channel), mcheck_seen[channel])};
+    $display("RN_INFO machine-check completions by channel%s", seen);
+  endfunction
+endclass
+
+// APB REGISTERS
+class rn_test_apb_regs extends rn_test_ecc_base;
+  localparam logic [APB_ADDR_W-1:0] ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] CTRL = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] STATUS = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] CNT_CORR = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] CNT_UNCORR = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] CNT_PARITY = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] LOG_CLEAR = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] LOG_INFO = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] LOG_DATA = 12'h020;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h524E_0100;
+  localparam logic [APB_ADDR_W-1:0] UNMAPPED[9] = '{
+      12'h024, 12'h028, 12'h100, 12'h7FC, 12'hFFC, 12'h001, 12'h002, 12'h006, 12'h00F
+  };
+
+  localparam int KIND_SINGLE = 1;
+  localparam int KIND_DOUBLE = 2;
+  localparam int KIND_PARITY = 3;
+  localparam int KIND_SCRUB = 4;
+
+  int corrected;
+  int uncorrected;
+  int parity;
+  int scrub_logged;
+  rn_apb_access timed_clear;
+  int timed_clear_delay = -1;
+  rn_instr timed_trigger;
+
+  function new(rn_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void configure();
+    if (!knobs.randomize() with {
+          retire_width == 8;
+          rob_size == 256;
+        })
+      book.fatal("knobs do not randomize");
+    knobs.allow_mcheck = 1'b1;
+    knobs.allow_irq = 1'b1;
+  endfunction
+
+  // Start an access at a fixed distance from a dispatch
+  virtual function void cycle_hook(int cycle);
+    rn_uop uop;
+    super.cycle_hook(cycle);
+    if (timed_clear == null || timed_trigger == null) return;
+    uop = timed_trigger.first();
+    if (uop != null && uop.dispatched && cycle == uop.dispatch_cycle + timed_clear_delay
+        && env.apb_current == null)
+      env.apb_start_now(timed_clear);
+  endfunction
+
+  function int port_of(rn_uop uop);
+    case (uop.op_class)
+      CLASS_ALU: return uop.complete_channel;
+      CLASS_MDU: return PART_MDU;
+      CLASS_STD: return PART_STD;
+      default:
+      return uop.is_load() ? PART_AGU0 + uop.complete_channel - CMP_LD0
+                           : PART_AGU0 + uop.complete_channel - CMP_STA0;
+    endcase
+  endfunction
+
+  task check_reset_values(string what);
+    apb_expect(ID, ID_VALUE, what);
+    apb_expect(CTRL, '0, what);
+    apb_expect(STATUS, '0, what);
+    apb_expect(CNT_CORR, '0, what);
+    apb_expect(CNT_UNCORR, '0, what);
+    apb_expect(CNT_PARITY, '0, what);
+    apb_expect(LOG_CLEAR, '0, what);
+    apb_expect(LOG_INFO, '0, what);
+    apb_expect(LOG_DATA, '0, what);
+    if (env.sample_irq) book.error({what, ": cls_irq high"});
+  endtask
+
+  task check_counters(string what);
+    apb_expect(CNT_CORR, corrected, what);
+    apb_expect(CNT_UNCORR, uncorrected, what);
+    apb_expect(CNT_PARITY, parity, what);
+  endtask
+
+  // The log must hold exactly the fields of the given micro-op's error
+  task check_log(int kind, rn_uop uop, preg_t tag, logic [WORD_W-1:0] mask, string what);
+    logic [APB_DATA_W-1:0] info;
+    logic [APB_DATA_W-1:0] data;
+    logic [7:0] syndrome;
+    int entries;
+    apb_read(LOG_INFO, info);
+    apb_read(LOG_DATA, data);
+    syndrome = data[15:8];
+    if (info[31] !== 1'b1 || info[2:0] != kind[2:0]) begin
+      book.error($sformatf("%s: LOG_INFO %h, expected valid and kind %0d", what, info, kind));
+      return;
+    end
+    if (kind == KIND_SCRUB) begin
+      if (info[30:3] != '0) book.error($sformatf("%s: scrub LOG_INFO %h has port, entry or ROB index", what, info));
+    end else begin
+      entries = part_entries(port_of(uop));
+      if (info[6:4] != port_of(uop))
+        book.error($sformatf("%s: LOG_INFO port %0d, expected %0d", what, info[6:4], port_of(uop)));
+      if (info[12:8] >= entries)
+        book.error($sformatf("%s: LOG_INFO entry %0d, the partition has %0d", what, info[12:8], entries));
+      if (info[23:16] != uop.fields.rob_idx)
+        book.error($sformatf("%s: LOG_INFO ROB index %0d, expected %0d", what, info[23:16],
+                             uop.fields.rob_idx));
+    end
+    if (info[30:24] != '0 || info[15:13] != '0 || info[7] || info[3]) book.error($sformatf("%s: reserved bits set in LOG_INFO %h", what, info));
+    if (data[31:16] != '0) book.error($sformatf("%s: reserved bits set in LOG_DATA %h", what, data));
+    if (kind == KIND_PARITY) begin
+      if (data != '0) book.error($sformatf("%s: LOG_DATA %h for a parity error", what, data));
+      return;
+    end
+    if (data[7:0] != 8'(tag)) book.error($sformatf("%s: LOG_DATA register %0d, expected %0d", what, data[7:0], tag));
+    // A flipped check bit gives its own syndrome bit, a data bit an odd
+    // syndrome and two bits an even nonzero one
+    if ($countones(mask) == 1 && mask[WORD_W-1:XLEN] != '0) begin
+      if (syndrome != mask[WORD_W-1:XLEN])
+        book.error($sformatf("%s: syndrome %h, expected %h for check bit flip", what, syndrome,
+                             mask[WORD_W-1:XLEN]));
+    end else if ($countones(mask) == 1) begin
+      if ($countones(syndrome) % 2 != 1)
+        book.error($sformatf("%s: syndrome %h of a single-bit error is not odd", what, syndrome));
+    end else if (syndrome == '0 || $countones(syndrome) % 2 != 0) begin
+      book.error($sformatf("%s: syndrome %h of a double-bit error is not even and nonzero", what, syndrome));
+    end
+  endtask
+
+  // One error and its consumer, run to idle
+  task error_case(int kind, int port_kind, ref rn_uop uop, ref preg_t tag, ref logic [WORD_W-1:0] mask);
+    rn_instr item;
+    rn_instr blocker;
+    rn_flip flip;
+    set_register(1, 64'h0000_0000_6000_0000);
+    set_register(5, random_value());
+    wait_idle();
+    settle();
+    if (kind == KIND_PARITY) begin
+      blocker = op_imm(UOP_LD, 5, 1, 32'd0);
+      blocker.outcome = OUTCOME_MISS;
+      blocker.fill_latency = 24;
+      group_end();
+    end
+    case (port_kind)
+      0: item = op(UOP_ADD, 10, 5, 1);
+      1: item = op(UOP_MUL, 10, 5, 1);
+      default: begin
+        item = op_imm(UOP_LD, 10, 5, 32'd0);
+        item.outcome = OUTCOME_HIT;
+      end
+    endcase
+    group_end();
+    mask = kind == KIND_SINGLE ? single_mask() : double_mask();
+    if (kind == KIND_PARITY) begin
+      case (port_kind)
+        0: void'(payload_flip_on(item, 12, 0, NUM_ALU - 1));
+        1: void'(payload_flip_on(item, 12, PART_MDU, PART_MDU));
+        default: void'(payload_flip_on(item, 12, PART_AGU0, PART_AGU1));
+      endcase
+    end else begin
+      flip = flip_on(item, 1, mask);
+    end
+    settle();
+    uop = item.first();
+    tag = flip != null ? flip.tag : '0;
+    if (!uop.completed) book.error("the erring micro-op did not complete");
+    case (kind)
+      KIND_SINGLE: corrected++;
+      KIND_DOUBLE: uncorrected++;
+      default: parity++;
+    endcase
+  endtask
+
+  task irq_check(bit expected, string what);
+    repeat (2) env.step();
+    if (env.sample_irq !== expected)
+      book.error($sformatf("%s: cls_irq %0d, expected %0d", what, env.sample_irq, expected));
+  endtask
+
+  task reset_with_access(int hold_cycles, bit asynchronous, rn_apb_access access);
+    if (asynchronous) begin
+      @(negedge env.vif.clk);
+      env.vif.rst_n = 1'b0;
+    end else begin
+      env.vif.rst_n <= 1'b0;
+    end
+    flips.delete();
+    payload_flips.delete();
+    repeat (hold_cycles) env.step();
+    env.apb_start_now(access);
+    env.vif.rst_n <= 1'b1;
+    for (int i = 0; i < APB_LIMIT && !access.done; i++) env.step();
+    if (!access.done) book.error("the access in the first cycle after reset never completed");
+  endtask
+
+  // Random traffic with single-bit flips on registers not flipped before
+  task error_traffic(int cycles);
+    bit flipped[NUM_PREGS];
+    random_traffic(600);
+    for (int i = 0; i < cycles && !env.stopped(); i++) begin
+      env.step();
+      if (i % 23 == 5) begin
+        int arch = $urandom_range(31, 1);
+        preg_t tag = env.rename.map[arch];
+        if (!flipped[tag] && producer_written(env.rename.producer[arch], env.cycle)) begin
+          flipped[tag] = 1'b1;
+          env.backdoor.flip_prf_bits(tag, single_mask());
+        end
+      end
+    end
+  endtask
+
+  virtual task run();
+    rn_apb_access first_access = new();
+    logic [APB_DATA_W-1:0] data;
+    rn_uop uop;
+    preg_t tag;
+    logic [WORD_W-1:0] mask;
+
+    // An access in the first cycle after the first reset ends
+    #1 env.vif.rst_n = 1'b0;
+    first_access.addr = ID;
+    reset_with_access($urandom_range(8, 3), 1'b0, first_access);
+    if (first_access.rdata !== ID_VALUE || first_access.slverr)
+      book.error($sformatf("first access after reset reads %h", first_access.rdata));
+    check_reset_values("after reset");
+
+    // Writable and read-only registers
+    apb_write(CTRL, '1);
+    apb_expect(CTRL, 32'hF, "CTRL after writing ones");
+    apb_write(CTRL, 32'h5);
+    apb_expect(CTRL, 32'h5, "CTRL");
+    apb_write(CTRL, 32'hA);
+    apb_expect(CTRL, 32'hA, "CTRL");
+    apb_write(CTRL, '0);
+    apb_write(ID, '0);
+    apb_write(LOG_INFO, '1);
+    apb_write(LOG_DATA, '1);
+    apb_write(STATUS, '1);
+    check_reset_values("after writes to read-only and clear bits");
+
+    // Unmapped and unaligned addresses
+    foreach (UNMAPPED[i]) begin
+      apb_read(UNMAPPED[i], data, 1'b1);
+      apb_write(UNMAPPED[i], '1, 1'b1);
+    end
+    check_reset_values("after unmapped accesses");
+
+    // Correctable error on each port kind, log and interrupt
+    for (int port_kind = 0; port_kind < 3; port_kind++) begin
+      error_case(KIND_SINGLE, port_kind, uop, tag, mask);
+      apb_expect(STATUS, 32'h101, "STATUS after a corrected error");
+      check_counters("after a corrected error");
+      check_log(KIND_SINGLE, uop, tag, mask, $sformatf("corrected error on port kind %0d", port_kind));
+      irq_check(1'b0, "corrected error with the interrupt disabled");
+      apb_write(CTRL, 32'h1);
+      irq_check(1'b1, "corrected error with its interrupt enabled");
+      apb_write(CTRL, 32'hE);
+      irq_check(1'b0, "corrected error with other interrupts enabled");
+      apb_write(CTRL, 32'h1);
+      apb_write(STATUS, 32'h1);
+      irq_check(1'b0, "ECC_SINGLE cleared");
+      apb_expect(STATUS, 32'h100, "STATUS after clearing ECC_SINGLE");
+      if (port_kind == 0) apb_write(LOG_CLEAR, 32'h1);
+      else apb_write(STATUS, 32'h100);
+      apb_expect(STATUS, 32'h0, "STATUS after clearing the log");
+      apb_expect(LOG_INFO, 32'h0, "LOG_INFO after clearing the log");
+      apb_expect(LOG_DATA, 32'h0, "LOG_DATA after clearing the log");
+      apb_write(CTRL, 32'h0);
+    end
+
+    // The log keeps the first error
+    begin
+      rn_uop first_uop;
+      preg_t first_tag;
+      logic [WORD_W-1:0] first_mask;
+      error_case(KIND_SINGLE, 1, first_uop, first_tag, first_mask);
+      error_case(KIND_SINGLE, 0, uop, tag, mask);
+      check_log(KIND_SINGLE, first_uop, first_tag, first_mask, "log after two errors");
+      check_counters("after two corrected errors");
+      apb_write(LOG_CLEAR, 32'h1);
+      apb_write(STATUS, 32'h1);
+    end
+
+    // Uncorrectable error
+    for (int port_kind = 0; port_kind < 3; port_kind++) begin
+      error_case(KIND_DOUBLE, port_kind, uop, tag, mask);
+      if (!uop.mcheck) book.error("double-bit error without machine check");
+      apb_expect(STATUS, 32'h102, "STATUS after an uncorrectable error");
+      check_counters("after an uncorrectable error");
+      check_log(KIND_DOUBLE, uop, tag, mask, $sformatf("uncorrectable error on port kind %0d", port_kind));
+      apb_write(CTRL, 32'h2);
+      irq_check(1'b1, "uncorrectable error with its interrupt enabled");
+      apb_write(STATUS, 32'h102);
+      irq_check(1'b0, "ECC_DOUBLE cleared");
+      apb_write(CTRL, 32'h0);
+      // The register keeps its two flipped bits until it is written again
+      set_register(5, random_value());
+      wait_idle();
+      settle();
+    end
+
+    // Payload parity
+    for (int port_kind = 0; port_kind < 3; port_kind++) begin
+      error_case(KIND_PARITY, port_kind, uop, tag, mask);
+      if (!uop.mcheck) book.error("parity error without machine check");
+      apb_expect(STATUS, 32'h104, "STATUS after a parity error");
+      check_counters("after a parity error");
+      check_log(KIND_PARITY, uop, tag, mask, $sformatf("parity error on port kind %0d", port_kind));
+      apb_write(CTRL, 32'h4);
+      irq_check(1'b1, "parity error with its interrupt enabled");
+      apb_write(STATUS, 32'h104);
+      irq_check(1'b0, "PARITY cleared");
+      apb_write(CTRL, 32'h0);
+    end
+
+    // Uncorrectable scrub read. The operand read is counted as corrected,
+    // the scrub read and the reissued read as uncorrectable. The log is
+    // cleared at a swept distance from dispatch so that the scrub event
+    // can be the first one after the clear.
+    for (int delay = 3; delay <= 8; delay++) begin
+      rn_instr item;
+      logic [WORD_W-1:0] second;
+      logic [APB_DATA_W-1:0] status;
+      logic [APB_DATA_W-1:0] info;
+      set_register(5, random_value());
+      wait_idle();
+      settle();
+      item = op(UOP_ADD, 10, 5, 1);
+      group_end();
+      mask = single_mask();
+      do second = single_mask(); while (second == mask);
+      double_flip_on(item, mask, second, 5);
+      mask |= second;
+      timed_clear = new();
+      timed_clear.write = 1'b1;
+      timed_clear.addr = LOG_CLEAR;
+      timed_clear.wdata = 32'h1;
+      timed_clear_delay = delay;
+      timed_trigger = item;
+      settle();
+      timed_trigger = null;
+      if (!timed_clear.done) book.error("the timed log clear was not made");
+      corrected++;
+      uncorrected += 2;
+      if (!item.first().mcheck) book.error("a register with a failed scrub read without machine check");
+      apb_read(STATUS, status);
+      if (status[3:0] != 4'b1011)
+        book.error($sformatf("STATUS %h after a failed scrub read, expected kinds 1011", status));
+      check_counters("after a failed scrub read");
+      apb_read(LOG_INFO, info);
+      if (info[2:0] == KIND_SCRUB) begin
+        scrub_logged++;
+        check_log(KIND_SCRUB, null, flips[$].tag, mask, "scrub read");
+        apb_write(CTRL, 32'h8);
+        irq_check(1'b1, "failed scrub read with its interrupt enabled");
+        apb_write(STATUS, 32'h8);
+        irq_check(1'b0, "SCRUB_DOUBLE cleared");
+        apb_write(CTRL, 32'h0);
+      end
+      apb_write(STATUS, 32'h10F);
+      apb_expect(STATUS, 32'h0, "STATUS after clearing every bit");
+      set_register(5, random_value());
+      wait_idle();
+      settle();
+    end
+    require(scrub_logged > 0, "a failed scrub read in the log");
+
+    // Writes clear the counters
+    apb_write(CNT_CORR, 32'h1234);
+    apb_write(CNT_UNCORR, 32'h0);
+    apb_write(CNT_PARITY, '1);
+    corrected = 0;
+    uncorrected = 0;
+    parity = 0;
+    check_counters("after writes to the counters");
+
+    // Reset alone, then in mid-traffic with errors, each followed by an
+    // access in the first cycle after it ends
+    apb_write(CTRL, 32'hF);
+    for (int round = 0; round < 3; round++) begin
+      rn_apb_access access = new();
+      if (round > 0) error_traffic($urandom_range(400, 150));
+      if (round == 2) begin
+        apb_read(CNT_CORR, data);
+        require(data != '0, "corrected errors counted before a reset in mid-traffic");
+      end
+      access.addr = round == 1 ? CTRL : STATUS;
+      reset_with_access($urandom_range(5, 1), round != 1, access);
+      if (access.rdata !== '0 || access.slverr)
+        book.error($sformatf("reset round %0d: first access reads %h", round, access.rdata));
+      check_reset_values($sformatf("reset round %0d", round));
+      apb_write(CTRL, 32'hF);
+    end
+    apb_write(CTRL, 32'h0);
+
+    // Counting goes on from zero after the reset
+    corrected = 0;
+    uncorrected = 0;
+    parity = 0;
+    error_case(KIND_SINGLE, 0, uop, tag, mask);
+    check_counters("first error after the resets");
+    env.run_until_idle();
+    require_flips_done();
+    final_check();
+  endtask
+
+  virtual function void final_check();
+    $display("RN_INFO counter saturation at 0xFFFF is not reached: it needs 65,535 errors");
+  endfunction
+endclass
+
+function automatic rn_test create_ecc_test(string name, rn_env env);
+  case (name)
+    "ecc_single": begin
+      rn_test_ecc_single test = new(env);
+      return test;
+    end
+    "ecc_three_regs": begin
+      rn_test_ecc_three_regs test = new(env);
+      return test;
+    end
+    "ecc_double": begin
+      rn_test_ecc_double test = new(env);
+      return test;
+    end
+    "parity": begin
+      rn_test_parity test = new(env);
+      return test;
+    end
+    "apb_regs": begin
+      rn_test_apb_regs test = new(env);
+      return test;
+    end
+    default: return null;
+  endcase
+endfunction
