@@ -111,3 +111,10 @@ COV_UNIT_RUN = {dir}/Vrn_{unit}_tb +SEED={seed} +TEST={unit} $(COV_RANDOM_START)
 
 COV_MERGE    = $(COVERAGE_MERGE) --write {merged}
 COV_ANNOTATE = $(COVERAGE_MERGE) --annotate {dir} --annotate-all --annotate-min 1 {merged}
+
+# FORMAL
+# Each task of a proof runs in its own folder under build/formal, and only a
+# PASS status line counts.
+PROVER       := sby
+FORMAL_PROOFS := sched_part.alu sched_part.mdu sched_part.agu
+FORMAL_RUN    = cd formal/$(1) && $(PROVER) -f $(1).sby -d $(CURDIR)/build/formal/$(1).$(2) $(2)
