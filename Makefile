@@ -53,10 +53,41 @@ mutants:
 model:
 	bash model/run.sh
 
-# NOT YET BUILT
-coverage formal synth pnr:
-	@echo "make $@: not yet built" >&2
-	@exit 1
+# SYNTHESIS AND LAYOUT
+synth:
+	@rm -rf build/syn
+	@mkdir -p build/syn
+	$(call SYNTH_RUN,default,build/syn) > build/syn/synth.log 2>&1 || { tail -n 20 build/syn/synth.log; exit 1; }
+	$(call SYNTH_CHECK,build/syn)
+
+pnr:
+	@rm -rf build/pnr
+	@mkdir -p build/pnr/synth
+	$(call SYNTH_RUN,pnr,build/pnr/synth) > build/pnr/synth/synth.log 2>&1 || { tail -n 20 build/pnr/synth/synth.log; exit 1; }
+	$(call SYNTH_CHECK,build/pnr/synth)
+	$(call PNR_RUN,build/pnr) > build/pnr/flow.log 2>&1 || { tail -n 40 build/pnr/flow.log; exit 1; }
+	$(call PNR_CHECK,build/pnr)
+
+# COVERAGE
+COV_TEMPLATES = --top-build '$(COV_TOP_BUILD)' --unit-build '$(COV_UNIT_BUILD)' \
+                --top-run '$(COV_TOP_RUN)' --unit-run '$(COV_UNIT_RUN)' \
+                --merge '$(COV_MERGE)' --annotate '$(COV_ANNOTATE)'
+
+coverage:
+	@for tool in $(COVERAGE) $(COVERAGE_MERGE); do \
+	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; \
+	done
+	$(PYTHON) dv/coverage/run.py --jobs $(JOBS) --timeout $(TIMEOUT) $(COV_TEMPLATES)
+
+# FORMAL
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal-%:
+	@mkdir -p build/formal
+	@rm -rf build/formal/$*
+	( $(call FORMAL_RUN,$(basename $*),$(subst .,,$(suffix $*))) ) > build/formal/$*.log 2>&1 || { tail -n 20 build/formal/$*.log; exit 1; }
+	@grep -q "DONE (PASS" build/formal/$*.log || { echo "formal $*: no PASS status" >&2; exit 1; }
+	@echo "formal $*: proved"
 
 clean:
 	rm -rf build

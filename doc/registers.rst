@@ -172,14 +172,22 @@ Counting and logging
 
 Every error event of an issue port is counted once, in the cycle after the
 micro-op's execute cycle. An event that names a second register (single-bit
-errors on both sources, in two registers) adds two to the corrected counter. The scrub engine adds an event only when its own read
-finds an uncorrectable word. A corrected scrub is not counted again, because
+errors on both sources, in two registers) adds two to the corrected counter.
+The scrub engine adds an event only when its own read finds an uncorrectable
+word. A corrected scrub is not counted again, because
 the operand read that queued it was already counted. A register with one
 flipped bit is counted once for every micro-op that reads it before its scrub
 lands.
 
 ``cls_irq`` is high while any ``STATUS`` kind bit is set together with its
-``CTRL`` enable.
+``CTRL`` enable. It follows the registers without delay, so it rises in the
+cycle after the error event or the ``CTRL`` write that sets it.
+
+The syndrome is the XOR of the stored check bits with the check bits computed
+from the stored data. Check bit ``i`` covers the data bits whose column in the
+Hsiao table (``rn_secded_pkg``) has bit ``i`` set, so a flipped check bit ``i``
+gives syndrome ``1 << i`` and a flipped data bit gives that bit's odd-weight
+column.
 
 The log takes the first error after it was last cleared, and holds it until it
 is cleared again.

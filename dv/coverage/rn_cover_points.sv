@@ -1,0 +1,259 @@
+// Cover points of the test plan, bound into the cluster for the coverage build only.
+module rn_cover_points
+  import rn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                                rob_cls_flush,
+    input bus_t        [  NUM_BUS-1:0]         wkup_bus,
+    input shadow_t                             rpl_all_cancel,
+    input wb_t         [   NUM_WR-1:0]         wb_r1,
+    input err_event_t  [NUM_PARTS-1:0]         port_all_err,
+    input ld_resolve_t [          1:0]         agu_rpl_resolve,
+    input preg_t       [2*DISPATCH_WIDTH-1:0]  dsp_rgs_ds2_tag,
+    input reg_state_t  [2*DISPATCH_WIDTH-1:0]  rgs_dsp_ds2_state,
+    input logic        [WBS_SLOTS-1:0]         wbs_mdu_slot_busy
+);
+
+  localparam int Width = DISPATCH_WIDTH;
+  localparam int LoadSlotMsb = NUM_LD_TRACK - 1;
+
+  // Cluster nets come in by port, unit state by hierarchical name.
+  bus_t        [NUM_BUS-1:0] bus;
+  shadow_t                   cancel;
+  logic                      flush;
+  wb_t         [ NUM_WR-1:0] write_port;
+  err_event_t  [NUM_PARTS-1:0] port_error;
+  ld_resolve_t [        1:0] load_resolve;
+
+  assign bus          = wkup_bus;
+  assign cancel       = rpl_all_cancel;
+  assign flush        = rob_cls_flush;
+  assign write_port   = wb_r1;
+  assign port_error   = port_all_err;
+  assign load_resolve = agu_rpl_resolve;
+
+  logic [NUM_BUS-1:0] bus_live;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BUS; b++) begin
+      bus_live[b] = bus[b].valid && !shadow_hit(bus[b].shadow, cancel);
+    end
+  end
+
+  // DISPATCH MEETS ITS PRODUCER'S BROADCAST
+  // A source counts when the register status still shows it waiting, so the
+  // entry is written ready only because of the bus of this cycle.
+  logic       [  Width-1:0] ds2_write;
+  dsp_group_t               ds2_group;
+  preg_t      [2*Width-1:0] ds2_tag;
+  reg_state_t [2*Width-1:0] ds2_state;
+  ent_init_t  [  Width-1:0] ds2_entry;
+  logic                     dispatch_meets_broadcast;
+
+  assign ds2_write = u_dispatch.ds2_write;
+  assign ds2_group = u_dispatch.ds2_group_q;
+  assign ds2_tag   = dsp_rgs_ds2_tag;
+  assign ds2_state = rgs_dsp_ds2_state;
+  assign ds2_entry = u_dispatch.ds2_entry;
+
+  always_comb begin
+    dispatch_meets_broadcast = 1'b0;
+    for (int i = 0; i < Width; i++) begin
+      for (int s = 0; s < 2; s++) begin
+        preg_t tag;
+        logic  in_group;
+        logic  bus_hit;
+
+        tag = ds2_tag[2*i+s];
+        in_group = 1'b0;
+        for (int j = 0; j < i; j++) begin
+          in_group = in_group || (ds2_group[j].valid && (ds2_group[j].dest_tag == tag));
+        end
+        bus_hit = 1'b0;
+        for (int b = 0; b < NUM_BUS; b++) begin
+          bus_hit = bus_hit || (bus_live[b] && (bus[b].tag == tag));
+        end
+
+        if (ds2_write[i] && (tag != '0) && !in_group && bus_hit &&
+            !(ds2_state[2*i+s].ready && !shadow_hit(ds2_state[2*i+s].shadow, cancel))) begin
+          dispatch_meets_broadcast = 1'b1;
+        end
+      end
+    end
+  end
+
+  // PRODUCER RECORD PER REGISTER
+  // Dispatch records the sources of every destination, and a load launch
+  // records the tracker slot of its destination.
+  preg_t    [NUM_PREGS-1:0][1:0] producer_src_q;
+  logic     [NUM_PREGS-1:0]      producer_load_q;
+  shadow_t  [NUM_PREGS-1:0]      load_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      producer_src_q  <= '0;
+      producer_load_q <= '0;
+      load_slot_q     <= '0;
+    end else begin
+      for (int i = 0; i < Width; i++) begin
+        if (ds2_write[i] && (ds2_group[i].dest_tag != '0)) begin
+          producer_src_q[ds2_group[i].dest_tag][0] <= ds2_group[i].src1_tag;
+          producer_src_q[ds2_group[i].dest_tag][1] <= ds2_group[i].src2_tag;
+          producer_load_q[ds2_group[i].dest_tag]   <= ds2_entry[i].kind.is_load;
+        end
+      end
+      for (int g = 0; g < 2; g++) begin
+        if (bus[BUS_LD0+g].valid && (bus[BUS_LD0+g].shadow != '0)) begin
+          load_slot_q[bus[BUS_LD0+g].tag] <= bus[BUS_LD0+g].shadow;
+        end
+      end
+    end
+  end
+
+  // MISS SLOTS
+  // The tracker turns a resolve into its cancel one cycle later.
+  logic [LoadSlotMsb:0] miss_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_slot_q <= '0;
+    end else begin
+      miss_slot_q <= '0;
+      if (!flush) begin
+        for (int g = 0; g < 2; g++) begin
+          if (load_resolve[g].valid && (load_resolve[g].outcome == LD_MISS)) begin
+            miss_slot_q[load_resolve[g].slot] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  shadow_t miss_cancel;
+
+  always_comb begin
+    miss_cancel = '0;
+    miss_cancel[LoadSlotMsb:0] = cancel[LoadSlotMsb:0] & miss_slot_q;
+  end
+
+  function automatic logic is_grandchild(preg_t tag);
+    logic hit;
+    hit = 1'b0;
+    if (tag != '0) begin
+      for (int k = 0; k < 2; k++) begin
+        preg_t load_tag;
+        load_tag = producer_src_q[tag][k];
+        hit = hit || ((load_tag != '0) && producer_load_q[load_tag] &&
+                      shadow_hit(load_slot_q[load_tag], miss_cancel));
+      end
+    end
+    return hit;
+  endfunction
+
+  // MISPREDICT, AND MISS WITH A SELECTED GRANDCHILD, PER PARTITION
+  logic [NUM_PARTS-1:0] part_grandchild_cancel;
+  logic [NUM_PARTS-1:0] part_kill_meets_cancel;
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part_cover
+    localparam int Entries = part_entries(p);
+
+    logic  [Entries-1:0]      entry_valid;
+    logic  [Entries-1:0]      entry_issued;
+    logic  [Entries-1:0]      entry_cancel;
+    logic  [Entries-1:0]      entry_killed;
+    preg_t [Entries-1:0][1:0] entry_src;
+
+    assign entry_valid  = g_part[p].u_part.ent_valid_q;
+    assign entry_issued = g_part[p].u_part.ent_issued_q;
+    assign entry_cancel = g_part[p].u_part.ent_cancel;
+    assign entry_killed = g_part[p].u_part.ent_killed;
+    assign entry_src    = g_part[p].u_part.src_tag_q;
+
+    always_comb begin
+      part_grandchild_cancel[p] = 1'b0;
+      for (int e = 0; e < Entries; e++) begin
+        if (entry_valid[e] && entry_issued[e] && entry_cancel[e] &&
+            (is_grandchild(entry_src[e][0]) || is_grandchild(entry_src[e][1]))) begin
+          part_grandchild_cancel[p] = 1'b1;
+        end
+      end
+    end
+
+    assign part_kill_meets_cancel[p] = |(entry_valid & entry_killed & entry_cancel);
+  end
+
+  // DIVIDER SLOT ALREADY RESERVED
+  // The earliest slot the divider can use is held by a multiply when it is due to claim.
+  logic divide_slot_taken;
+
+  always_comb begin
+    divide_slot_taken = 1'b0;
+    if (u_mdu.u_div.div_mdu_busy && !u_mdu.u_div.claimed_q &&
+        !u_mdu.u_div.dead && (int'(u_mdu.u_div.want_ofs) < WBS_SLOTS)) begin
+      divide_slot_taken = wbs_mdu_slot_busy[u_mdu.u_div.want_ofs];
+    end
+  end
+
+  // SINGLE-BIT ERROR ON A REPLAYED LOAD'S VALUE
+  // A load answered by a miss or a forwarding replay marks its register, and the
+  // next write of that register tells whether the replayed load wrote it.
+  logic [NUM_PREGS-1:0] replayed_load_q;
+  logic [NUM_PREGS-1:0] replayed_value_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replayed_load_q  <= '0;
+      replayed_value_q <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WR; w++) begin
+        if (write_port[w].valid) begin
+          replayed_value_q[write_port[w].tag] <=
+              ((w == BUS_LD0) || (w == BUS_LD1)) && replayed_load_q[write_port[w].tag];
+          if ((w == BUS_LD0) || (w == BUS_LD1)) replayed_load_q[write_port[w].tag] <= 1'b0;
+        end
+      end
+      if (g_agu[0].u_agu.result_live && !g_agu[0].u_agu.result_q.from_fill &&
+          (g_agu[0].u_agu.result_q.outcome != LD_HIT)) begin
+        replayed_load_q[g_agu[0].u_agu.result_q.dest_tag] <= 1'b1;
+      end
+      if (g_agu[1].u_agu.result_live && !g_agu[1].u_agu.result_q.from_fill &&
+          (g_agu[1].u_agu.result_q.outcome != LD_HIT)) begin
+        replayed_load_q[g_agu[1].u_agu.result_q.dest_tag] <= 1'b1;
+      end
+    end
+  end
+
+  logic single_error_on_replayed;
+
+  always_comb begin
+    single_error_on_replayed = 1'b0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (port_error[p].valid && (port_error[p].kind == ERR_ECC_SINGLE)) begin
+        single_error_on_replayed = single_error_on_replayed ||
+            replayed_value_q[port_error[p].tag] ||
+            (port_error[p].second_valid && replayed_value_q[port_error[p].second_tag]);
+      end
+    end
+  end
+
+  // COVER POINTS
+  c_dispatch_meets_broadcast :
+  cover property (@(posedge clk) disable iff (!rst_n) dispatch_meets_broadcast);
+
+  c_miss_with_selected_grandchild :
+  cover property (@(posedge clk) disable iff (!rst_n) |part_grandchild_cancel);
+
+  c_mispredict_meets_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) |part_kill_meets_cancel);
+
+  c_divide_into_reserved_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) divide_slot_taken);
+
+  c_single_error_on_replayed_load :
+  cover property (@(posedge clk) disable iff (!rst_n) single_error_on_replayed);
+
+endmodule
+
+bind rn_cluster rn_cover_points u_cover_points (.*);

@@ -1,0 +1,290 @@
+import re
+from dataclasses import dataclass, field
+from pathlib import Path
+
+# Only the design's own sources count, not the checkers or the testbench.
+RTL_FILE = re.compile(r"^rtl/[^/]+\.sv$")
+
+COVER_MODULE = "rn_cover_points"
+COVER_POINTS = (
+    "c_dispatch_meets_broadcast",
+    "c_miss_with_selected_grandchild",
+    "c_mispredict_meets_cancel",
+    "c_divide_into_reserved_slot",
+    "c_single_error_on_replayed_load",
+)
+
+# Verilator puts if and else outcomes and the arms of ?: in branch points. Case
+# items and the arms of an if-else-if chain come as line points of their own,
+# and they are decisions too, so they join the branches.
+DECISION_LINE_POINTS = ("case", "if", "elsif", "else")
+
+EXCLUSION_LINE = re.compile(r"^(\S+):(\d+)\s+(\S+)\s+(\S.*)$")
+
+
+class DataError(Exception):
+    pass
+
+
+@dataclass
+class Point:
+    file: str
+    line: int
+    column: str
+    kind: str  # line, branch or user
+    comment: str
+    lines: tuple
+    count: int = 0
+
+
+@dataclass
+class FileFigures:
+    lines_total: int = 0
+    lines_hit: int = 0
+    branches_total: int = 0
+    branches_hit: int = 0
+    missed_branches: list = field(default_factory=list)
+
+
+@dataclass
+class Result:
+    files: dict
+    lines_total: int
+    lines_hit: int
+    branches_total: int
+    branches_hit: int
+    covers: dict
+    unmeasured: list
+    excluded: int
+    target: float
+    errors: list
+
+
+@dataclass
+class Exclusion:
+    file: str
+    line: int
+    comment: str
+    reason: str
+    matched: int = 0
+
+
+# COVERAGE DATA
+def parse_span(text, line):
+    if not text:
+        return (line,)
+    lines = []
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        if not first.isdigit() or (last and not last.isdigit()):
+            raise DataError(f"cannot parse the line span '{text}'")
+        lines.extend(range(int(first), int(last or first) + 1))
+    return tuple(lines)
+
+
+def read_points(path):
+    points = {}
+    text = Path(path).read_text(errors="replace").splitlines()
+    if not text or not text[0].startswith("# SystemC::Coverage"):
+        raise DataError(f"{path}: not a coverage data file")
+    for number, row in enumerate(text[1:], start=2):
+        if not row.strip():
+            continue
+        if not row.startswith("C '") or "' " not in row:
+            raise DataError(f"{path}:{number}: cannot parse '{row[:80]}'")
+        key, _, count = row[3:].rpartition("' ")
+        if not count.strip().isdigit():
+            raise DataError(f"{path}:{number}: count '{count}' is not a number")
+        fields = {}
+        for item in key.split("\x01"):
+            if item:
+                name, separator, value = item.partition("\x02")
+                if not separator:
+                    raise DataError(f"{path}:{number}: cannot parse the key")
+                fields[name] = value
+        for name in ("f", "l", "t"):
+            if name not in fields:
+                raise DataError(f"{path}:{number}: the key has no '{name}' field")
+        line = int(fields["l"])
+        comment = fields.get("o", "")
+        identity = (fields["f"], line, fields.get("n", ""), fields["t"], comment)
+        if identity not in points:
+            points[identity] = Point(fields["f"], line, fields.get("n", ""), fields["t"], comment,
+                                     parse_span(fields.get("S", ""), line))
+        # Instances of one module and runs of one configuration add up.
+        points[identity].count += int(count)
+    return list(points.values())
+
+
+# EXCLUSIONS
+def read_exclusions(path):
+    path = Path(path)
+    if not path.is_file():
+        raise DataError(f"{path}: file is missing")
+    exclusions = []
+    for number, row in enumerate(path.read_text().splitlines(), start=1):
+        stripped = row.strip()
+        if not stripped or stripped.startswith("#"):
+            continue
+        match = EXCLUSION_LINE.match(stripped)
+        if not match:
+            raise DataError(f"{path}:{number}: expected '<file>:<line> <point> <reason>'")
+        exclusions.append(Exclusion(match[1], int(match[2]), match[3], match[4]))
+    return exclusions
+
+
+def excluded_by(point, exclusions):
+    for exclusion in exclusions:
+        if (exclusion.file, exclusion.line, exclusion.comment) == (point.file, point.line, point.comment):
+            return exclusion
+    return None
+
+
+# FIGURES
+def summarize(data_path, exclusions, target, root):
+    points = read_points(data_path)
+    errors = []
+    files = {}
+    line_counts = {}
+    excluded = 0
+
+    for point in points:
+        if not RTL_FILE.match(point.file) or point.kind not in ("line", "branch"):
+            continue
+        figures = files.setdefault(point.file, FileFigures())
+        exclusion = excluded_by(point, exclusions)
+        if exclusion:
+            exclusion.matched += 1
+            excluded += 1
+            if point.count:
+                errors.append(f"excluded point was hit {point.count} times: {point.file}:"
+                              f"{point.line} {point.comment} ({exclusion.reason})")
+            continue
+
+        for line in point.lines:
+            key = (point.file, line)
+            line_counts[key] = max(line_counts.get(key, 0), point.count)
+
+        if point.kind == "branch" or point.comment in DECISION_LINE_POINTS:
+            figures.branches_total += 1
+            if point.count:
+                figures.branches_hit += 1
+            else:
+                figures.missed_branches.append(f"{point.line} {point.comment}")
+
+    for exclusion in exclusions:
+        if not exclusion.matched:
+            errors.append(f"exclusion matches no point: {exclusion.file}:{exclusion.line} "
+                          f"{exclusion.comment}")
+
+    # A line listed only by excluded points never enters the totals.
+    for (name, line), count in line_counts.items():
+        figures = files[name]
+        figures.lines_total += 1
+        if count:
+            figures.lines_hit += 1
+
+    covers = {name: None for name in COVER_POINTS}
+    for point in points:
+        if point.kind != "user":
+            continue
+        for name in COVER_POINTS:
+            if point.comment == name and point.file.endswith(COVER_MODULE + ".sv"):
+                covers[name] = (covers[name] or 0) + point.count
+    for name, count in covers.items():
+        if count is None:
+            errors.append(f"cover point {name} is missing from the coverage data")
+
+    if not files:
+        errors.append("the coverage data holds no point of an RTL file")
+    sources = sorted(str(path.relative_to(root)) for path in Path(root).glob("rtl/*.sv"))
+    unmeasured = [name for name in sources if name not in files]
+
+    return Result(
+        files=dict(sorted(files.items())),
+        lines_total=sum(f.lines_total for f in files.values()),
+        lines_hit=sum(f.lines_hit for f in files.values()),
+        branches_total=sum(f.branches_total for f in files.values()),
+        branches_hit=sum(f.branches_hit for f in files.values()),
+        covers=covers,
+        unmeasured=unmeasured,
+        excluded=excluded,
+        target=target,
+        errors=errors,
+    )
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+def row(name, lines_hit, lines_total, branches_hit, branches_total):
+    def cell(hit, total):
+        share = f"{percent(hit, total):6.1f}" if total else f"{'-':>6}"
+        return f"{hit:>5}/{total:<5} {share}"
+    return f"{name:<28} {cell(lines_hit, lines_total)}   {cell(branches_hit, branches_total)}"
+
+
+MEASURE = (
+    "Lines are the source lines that Verilator's line and branch points list: statements of",
+    "procedural blocks and functions, case items, and the arms of if and ?:. A line counts as",
+    "hit when any point that lists it was hit. Continuous assignments, declarations and",
+    "instances hold no point, except the arms of a ?: in them. Branches are both outcomes of",
+    "every if, both arms of every ?:, every case item and every arm of an if-else-if chain.",
+    "Counts add up over instances, builds and passing runs. Toggles are not measured.",
+)
+
+
+def render(result, header):
+    out = []
+    out.extend(header)
+    out.append("")
+    out.extend(MEASURE)
+    out.append("")
+    out.append(f"{'file':<28} {'lines':>11} {'%':>6}   {'branches':>11} {'%':>6}")
+    for name, figures in result.files.items():
+        out.append(row(name, figures.lines_hit, figures.lines_total,
+                       figures.branches_hit, figures.branches_total))
+    out.append(row("total", result.lines_hit, result.lines_total,
+                   result.branches_hit, result.branches_total))
+    line_pct = percent(result.lines_hit, result.lines_total)
+    branch_pct = percent(result.branches_hit, result.branches_total)
+    if result.unmeasured:
+        out.append("")
+        out.append("Files with no coverage point, so not in the totals: "
+                   + ", ".join(result.unmeasured))
+    out.append("")
+    out.append(f"Excluded points: {result.excluded}")
+    out.append("")
+
+    out.append("Cover points of the test plan:")
+    for name, count in result.covers.items():
+        if count is None:
+            out.append(f"  {name:<36} missing from the data")
+        else:
+            out.append(f"  {name:<36} {'hit' if count else 'NOT HIT':<8} {count} cycles")
+    out.append("")
+
+    gaps = []
+    if line_pct < result.target:
+        gaps.append(f"line coverage {line_pct:.1f}% is below the {result.target:g}% target")
+    if branch_pct < result.target:
+        gaps.append(f"branch coverage {branch_pct:.1f}% is below the {result.target:g}% target")
+    for name, count in result.covers.items():
+        if count == 0:
+            gaps.append(f"cover point {name} was not hit")
+    for gap in gaps:
+        out.append(f"known issue: {gap}")
+    for error in result.errors:
+        out.append(f"error: {error}")
+    if gaps or result.errors:
+        out.append("")
+
+    out.append("Branches not taken, by file and line:")
+    for name, figures in result.files.items():
+        if figures.missed_branches:
+            out.append(f"  {name}: " + ", ".join(figures.missed_branches))
+    out.append("")
+    out.append(f"RN_FIGURE coverage_line_pct {line_pct:.1f} %")
+    out.append(f"RN_FIGURE coverage_branch_pct {branch_pct:.1f} %")
+    return "\n".join(out) + "\n"
