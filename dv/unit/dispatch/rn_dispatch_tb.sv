@@ -95,6 +95,7 @@ module rn_dispatch_tb;
     COV_AFFINITY_FOLLOW,
     COV_AFFINITY_OUTSIDE,
     COV_AFFINITY_DS2,
+    COV_AFFINITY_DS2_TOP_TAG,
     COV_ROTATION,
     COV_BRANCH_ROTATION,
     COV_SRC_BUS,
@@ -256,6 +257,7 @@ module rn_dispatch_tb;
                      : (producer < NUM_ALU && credit[producer] + 2 >= best)) begin
             target = producer;
             cover_count[from_ds2?COV_AFFINITY_DS2 : COV_AFFINITY_OUTSIDE]++;
+            if (from_ds2 && tag == preg_t'(NUM_PREGS - 1)) cover_count[COV_AFFINITY_DS2_TOP_TAG]++;
             break;
           end
         end
@@ -357,8 +359,12 @@ module rn_dispatch_tb;
 
   function automatic preg_t source_tag();
     int roll = $urandom_range(99);
+    int newest = (recent.size() < Width) ? recent.size() - 1 : Width - 1;
     if (roll < 15 || recent.size() == 0) return '0;
-    if (roll < 75) return recent[$urandom_range(recent.size()-1)];
+    if (roll < 65) return recent[$urandom_range(recent.size()-1)];
+
+    // The destinations of the group ahead, which is usually in DS2 by then
+    if (roll < 75) return recent[recent.size()-1-$urandom_range(newest)];
     return preg_t'($urandom_range(NUM_PREGS - 1, 1));
   endfunction
 

@@ -12,6 +12,8 @@ module rn_sched_part_tb;
   int cycle;
   logic [NUM_ENVS-1:0] env_done;
   int env_errors[NUM_ENVS];
+  logic [1:0] payload_done;
+  int payload_errors[2];
 
   // PARTITIONS UNDER TEST
   rn_sched_part_env #(
@@ -98,6 +100,31 @@ module rn_sched_part_tb;
       .errors    (env_errors[5])
   );
 
+  // PAYLOAD RAMS
+  rn_payload_env #(
+      .ENV_ID     (NUM_ENVS),
+      .NUM_ENTRIES(24)
+  ) u_payload24 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .seed      (seed),
+      .num_cycles(num_cycles),
+      .done      (payload_done[0]),
+      .errors    (payload_errors[0])
+  );
+
+  rn_payload_env #(
+      .ENV_ID     (NUM_ENVS + 1),
+      .NUM_ENTRIES(MAX_ENTRIES)
+  ) u_payload32 (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .seed      (seed),
+      .num_cycles(num_cycles),
+      .done      (payload_done[1]),
+      .errors    (payload_errors[1])
+  );
+
   // CLOCK AND RESET
   initial begin
     clk = 1'b0;
@@ -161,7 +188,7 @@ module rn_sched_part_tb;
     int    total_errors;
     wait (cycle > 2);
     fork
-      wait (&env_done);
+      wait (&env_done && &payload_done);
       begin
         wait (cycle >= watchdog_limit);
         $display("RN_TEST FAIL sched_part watchdog at cycle %0d", cycle);
@@ -188,6 +215,7 @@ module rn_sched_part_tb;
 
     total_errors = 0;
     foreach (env_errors[e]) total_errors += env_errors[e];
+    foreach (payload_errors[e]) total_errors += payload_errors[e];
     if (total_errors != 0) begin
       $display("RN_TEST FAIL sched_part %0d mismatches against the model", total_errors);
       $fatal(1, "mismatches");
