@@ -19,7 +19,7 @@ SIM_TEMPLATES = --top-run '$(SIM_TOP_RUN)' --unit-run '$(SIM_UNIT_RUN)' \
 all: lint elab test
 
 check-tools:
-	@for tool in $(REQUIRED_TOOLS) $(PYTHON) shuf; do \
+	@for tool in $(REQUIRED_TOOLS) $(PROVER) $(COVERAGE) $(COVERAGE_MERGE) $(PYTHON) shuf; do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; \
 	done
 
