@@ -54,19 +54,19 @@ module rn_agu
   localparam logic [1:0] HoldBase = 2'b01;  // the base is source 1
 
   // STAGE RECORDS
+  // Branch mask and shadow close the issue record, where rn_port_stage finds them.
   typedef struct packed {
     ent_idx_t idx;
     preg_t    base_tag;
     preg_t    dest_tag;
     rob_idx_t rob_idx;
     logic     part;
+    logic     is_load;
     br_mask_t br_mask;
     shadow_t  shadow;
-    logic     is_load;
   } issue_rec_t;
 
   typedef struct packed {
-    issue_rec_t       issue;
     logic [IMM_W-1:0] imm;
     mem_size_e        size;
     logic             is_unsigned;
@@ -129,16 +129,10 @@ module rn_agu
   endfunction
 
   // SC TO RR
-  logic       rr_valid_q;
-  issue_rec_t rr_q;
-  logic       sel_killed;
-  logic       sel_cancelled;
   logic       sel_live;
   issue_rec_t sel_rec;
-
-  assign sel_killed    = br_killed(prt_agu_sel.br_mask, rcv_all_kill_mask);
-  assign sel_cancelled = shadow_hit(prt_agu_sel.shadow, rpl_all_cancel);
-  assign sel_live      = prt_agu_sel.valid && !sel_killed && !sel_cancelled && !rob_all_flush;
+  logic       rr_valid_q;
+  issue_rec_t rr_q;
 
   always_comb begin
     sel_rec.idx      = prt_agu_sel.idx;
@@ -146,60 +140,62 @@ module rn_agu
     sel_rec.dest_tag = prt_agu_sel.dest_tag;
     sel_rec.rob_idx  = prt_agu_sel.rob_idx;
     sel_rec.part     = prt_agu_sel.part;
-    sel_rec.br_mask  = br_cleared(prt_agu_sel.br_mask, rcv_all_clear_mask);
-    sel_rec.shadow   = shadow_confirmed(prt_agu_sel.shadow, rpl_all_confirm);
     sel_rec.is_load  = prt_agu_sel.kind.is_load;
+    sel_rec.br_mask  = prt_agu_sel.br_mask;
+    sel_rec.shadow   = prt_agu_sel.shadow;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rr_valid_q <= 1'b0;
-    end else begin
-      rr_valid_q <= sel_live;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sel_live) begin
-      rr_q <= sel_rec;
-    end
-  end
+  rn_port_stage #(
+      .REC_W($bits(issue_rec_t))
+  ) u_rr_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prev_valid        (prt_agu_sel.valid),
+      .prev_rec          (sel_rec),
+      .stage_load        (sel_live),
+      .stage_valid_q     (rr_valid_q),
+      .stage_rec_q       (rr_q)
+  );
 
   // RR: PAYLOAD AND BASE READ
-  logic      rr_killed;
-  logic      rr_cancelled;
-  logic      rr_live;
-  exec_rec_t rr_next;
+  logic       rr_live;
+  exec_rec_t  rr_next;
+  logic       ex_valid_q;
+  issue_rec_t ex_issue_q;
+  exec_rec_t  ex_q;
 
   assign agu_pld_rd_idx       = rr_q.idx;
   assign agu_prf_rd_req.valid = rr_valid_q;
   assign agu_prf_rd_req.tag   = rr_q.base_tag;
 
-  assign rr_killed            = br_killed(rr_q.br_mask, rcv_all_kill_mask);
-  assign rr_cancelled         = shadow_hit(rr_q.shadow, rpl_all_cancel);
-  assign rr_live              = rr_valid_q && !rr_killed && !rr_cancelled && !rob_all_flush;
-
   always_comb begin
-    rr_next               = '0;
-    rr_next.issue         = rr_q;
-    rr_next.issue.br_mask = br_cleared(rr_q.br_mask, rcv_all_clear_mask);
-    rr_next.issue.shadow  = shadow_confirmed(rr_q.shadow, rpl_all_confirm);
-    rr_next.imm           = pld_agu_rd_data.imm;
-    rr_next.size          = uop_size(pld_agu_rd_data.uop);
-    rr_next.is_unsigned   = pld_agu_rd_data.uop inside {UOP_LBU, UOP_LHU, UOP_LWU};
-    rr_next.perr          = pld_agu_rd_perr;
+    rr_next.imm         = pld_agu_rd_data.imm;
+    rr_next.size        = uop_size(pld_agu_rd_data.uop);
+    rr_next.is_unsigned = pld_agu_rd_data.uop inside {UOP_LBU, UOP_LHU, UOP_LWU};
+    rr_next.perr        = pld_agu_rd_perr;
   end
 
-  logic      ex_valid_q;
-  exec_rec_t ex_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ex_valid_q <= 1'b0;
-    end else begin
-      ex_valid_q <= rr_live;
-    end
-  end
+  rn_port_stage #(
+      .REC_W($bits(issue_rec_t))
+  ) u_ex_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prev_valid        (rr_valid_q),
+      .prev_rec          (rr_q),
+      .stage_load        (rr_live),
+      .stage_valid_q     (ex_valid_q),
+      .stage_rec_q       (ex_issue_q)
+  );
 
   always_ff @(posedge clk) begin
     if (rr_live) begin
@@ -218,8 +214,8 @@ module rn_agu
   br_mask_t  ex_br_mask;
   addr_rec_t ex_next;
 
-  assign ex_killed    = br_killed(ex_q.issue.br_mask, rcv_all_kill_mask);
-  assign ex_cancelled = shadow_hit(ex_q.issue.shadow, rpl_all_cancel);
+  assign ex_killed    = br_killed(ex_issue_q.br_mask, rcv_all_kill_mask);
+  assign ex_cancelled = shadow_hit(ex_issue_q.shadow, rpl_all_cancel);
   assign ex_live      = ex_valid_q && !ex_killed && !ex_cancelled && !rob_all_flush;
 
   assign ecc_single   = byp_agu_use_rf && prf_agu_ecc.single_bit;
@@ -239,14 +235,14 @@ module rn_agu
   end
 
   assign ex_addr    = byp_agu_operand + {{(XLEN - IMM_W) {ex_q.imm[IMM_W-1]}}, ex_q.imm};
-  assign ex_br_mask = br_cleared(ex_q.issue.br_mask, rcv_all_clear_mask);
+  assign ex_br_mask = br_cleared(ex_issue_q.br_mask, rcv_all_clear_mask);
 
   always_comb begin
     agu_lsu_req             = '0;
     agu_lsu_req.valid       = ex_live && (ex_err == ERR_NONE);
-    agu_lsu_req.is_load     = ex_q.issue.is_load;
-    agu_lsu_req.rob_idx     = ex_q.issue.rob_idx;
-    agu_lsu_req.dest_tag    = ex_q.issue.dest_tag;
+    agu_lsu_req.is_load     = ex_issue_q.is_load;
+    agu_lsu_req.rob_idx     = ex_issue_q.rob_idx;
+    agu_lsu_req.dest_tag    = ex_issue_q.dest_tag;
     agu_lsu_req.br_mask     = ex_br_mask;
     agu_lsu_req.size        = ex_q.size;
     agu_lsu_req.is_unsigned = ex_q.is_unsigned;
@@ -256,13 +252,13 @@ module rn_agu
   // Inherited shadow bits are all resolved by the end of EX, so the record drops its shadow here.
   always_comb begin
     ex_next          = '0;
-    ex_next.idx      = ex_q.issue.idx;
-    ex_next.base_tag = ex_q.issue.base_tag;
-    ex_next.dest_tag = ex_q.issue.dest_tag;
-    ex_next.rob_idx  = ex_q.issue.rob_idx;
-    ex_next.part     = ex_q.issue.part;
+    ex_next.idx      = ex_issue_q.idx;
+    ex_next.base_tag = ex_issue_q.base_tag;
+    ex_next.dest_tag = ex_issue_q.dest_tag;
+    ex_next.rob_idx  = ex_issue_q.rob_idx;
+    ex_next.part     = ex_issue_q.part;
     ex_next.br_mask  = ex_br_mask;
-    ex_next.is_load  = ex_q.issue.is_load;
+    ex_next.is_load  = ex_issue_q.is_load;
     ex_next.err      = ex_err;
     ex_next.syndrome = prf_agu_syndrome;
     ex_next.addr     = ex_addr;

@@ -41,6 +41,7 @@ module rn_alu
 );
 
   // STAGE RECORDS
+  // Branch mask and shadow close every control record, where rn_port_stage finds them.
   typedef struct packed {
     ent_idx_t idx;
     preg_t    src1_tag;
@@ -50,30 +51,25 @@ module rn_alu
     logic     part;
     br_mask_t br_mask;
     shadow_t  shadow;
-  } rr_rec_t;
+  } op_rec_t;
 
   typedef struct packed {
-    ent_idx_t idx;
-    preg_t    src1_tag;
-    preg_t    src2_tag;
-    preg_t    dest_tag;
-    rob_idx_t rob_idx;
-    logic     part;
-    br_mask_t br_mask;
-    shadow_t  shadow;
     payload_t payload;
     logic     perr;
     pc_rsp_t  pc;
   } ex_rec_t;
 
   typedef struct packed {
-    ent_idx_t   idx;
-    preg_t      dest_tag;
-    rob_idx_t   rob_idx;
-    logic       part;
-    br_mask_t   br_mask;
-    shadow_t    shadow;
-    logic       replay;    // single-bit operand error, reverted instead of completed
+    ent_idx_t idx;
+    preg_t    dest_tag;
+    rob_idx_t rob_idx;
+    logic     part;
+    br_mask_t br_mask;
+    shadow_t  shadow;
+  } r1_ctl_t;
+
+  typedef struct packed {
+    logic       replay;  // single-bit operand error, reverted instead of completed
     logic [1:0] hold;
     logic       mcheck;
     xdata_t     result;
@@ -81,15 +77,15 @@ module rn_alu
 
   localparam part_idx_t PortIdx = part_idx_t'(ALU_ID);
 
+  op_rec_t          rr_d;
   logic             rr_valid_q;
-  rr_rec_t          rr_q;
+  op_rec_t          rr_q;
   logic             rr_load;
-  logic             rr_squash;
 
   logic             ex_valid_q;
+  op_rec_t          ex_ctl_q;
   ex_rec_t          ex_q;
   logic             ex_load;
-  logic             ex_squash;
   logic             ex_live;
 
   logic       [1:0] ex_src_rf;
@@ -104,7 +100,9 @@ module rn_alu
   xdata_t           ex_src2;
   xdata_t           ex_alu_result;
 
+  r1_ctl_t          r1_d;
   logic             r1_valid_q;
+  r1_ctl_t          r1_ctl_q;
   r1_rec_t          r1_q;
   logic             r1_load;
   logic             r1_squash;
@@ -119,29 +117,33 @@ module rn_alu
   err_event_t       err_data_q;
 
   // SELECT INTO RR
-  assign rr_load = prt_alu_sel.valid && !rob_all_flush && !br_killed(
-      prt_alu_sel.br_mask, rcv_all_kill_mask
-  ) && !shadow_hit(
-      prt_alu_sel.shadow, rpl_all_cancel
+  assign rr_d = '{
+          idx: prt_alu_sel.idx,
+          src1_tag: prt_alu_sel.src1_tag,
+          src2_tag: prt_alu_sel.src2_tag,
+          dest_tag: prt_alu_sel.dest_tag,
+          rob_idx: prt_alu_sel.rob_idx,
+          part: prt_alu_sel.part,
+          br_mask: prt_alu_sel.br_mask,
+          shadow: prt_alu_sel.shadow
+      };
+
+  rn_port_stage #(
+      .REC_W($bits(op_rec_t))
+  ) u_rr_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prev_valid        (prt_alu_sel.valid),
+      .prev_rec          (rr_d),
+      .stage_load        (rr_load),
+      .stage_valid_q     (rr_valid_q),
+      .stage_rec_q       (rr_q)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rr_valid_q <= 1'b0;
-    else rr_valid_q <= rr_load;
-  end
-
-  always_ff @(posedge clk) begin
-    if (rr_load) begin
-      rr_q.idx      <= prt_alu_sel.idx;
-      rr_q.src1_tag <= prt_alu_sel.src1_tag;
-      rr_q.src2_tag <= prt_alu_sel.src2_tag;
-      rr_q.dest_tag <= prt_alu_sel.dest_tag;
-      rr_q.rob_idx  <= prt_alu_sel.rob_idx;
-      rr_q.part     <= prt_alu_sel.part;
-      rr_q.br_mask  <= br_cleared(prt_alu_sel.br_mask, rcv_all_clear_mask);
-      rr_q.shadow   <= shadow_confirmed(prt_alu_sel.shadow, rpl_all_confirm);
-    end
-  end
 
   // PC READ
   assign alu_fe_pc_req.valid = HAS_BRANCH && prt_alu_sel.valid && prt_alu_sel.kind.is_pc;
@@ -154,43 +156,37 @@ module rn_alu
   assign alu_prf_rd_req[1].valid = rr_valid_q;
   assign alu_prf_rd_req[1].tag = rr_q.src2_tag;
 
-  assign rr_squash = rob_all_flush || br_killed(
-      rr_q.br_mask, rcv_all_kill_mask
-  ) || shadow_hit(
-      rr_q.shadow, rpl_all_cancel
+  // RR INTO EX
+  rn_port_stage #(
+      .REC_W($bits(op_rec_t))
+  ) u_ex_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prev_valid        (rr_valid_q),
+      .prev_rec          (rr_q),
+      .stage_load        (ex_load),
+      .stage_valid_q     (ex_valid_q),
+      .stage_rec_q       (ex_ctl_q)
   );
-  assign ex_load = rr_valid_q && !rr_squash;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ex_valid_q <= 1'b0;
-    else ex_valid_q <= ex_load;
-  end
 
   always_ff @(posedge clk) begin
     if (ex_load) begin
-      ex_q.idx      <= rr_q.idx;
-      ex_q.src1_tag <= rr_q.src1_tag;
-      ex_q.src2_tag <= rr_q.src2_tag;
-      ex_q.dest_tag <= rr_q.dest_tag;
-      ex_q.rob_idx  <= rr_q.rob_idx;
-      ex_q.part     <= rr_q.part;
-      ex_q.br_mask  <= br_cleared(rr_q.br_mask, rcv_all_clear_mask);
-      ex_q.shadow   <= shadow_confirmed(rr_q.shadow, rpl_all_confirm);
-      ex_q.payload  <= pld_alu_rd_data;
-      ex_q.perr     <= pld_alu_rd_perr;
-      ex_q.pc       <= HAS_BRANCH ? fe_alu_pc_rsp : '0;
+      ex_q.payload <= pld_alu_rd_data;
+      ex_q.perr    <= pld_alu_rd_perr;
+      ex_q.pc      <= HAS_BRANCH ? fe_alu_pc_rsp : '0;
     end
   end
 
   // EXECUTE
-  assign ex_squash = rob_all_flush || br_killed(
-      ex_q.br_mask, rcv_all_kill_mask
-  ) || shadow_hit(
-      ex_q.shadow, rpl_all_cancel
-  );
-  assign ex_live = ex_valid_q && !ex_squash;
+  // The R1 stage register loads exactly the live EX record.
+  assign ex_live = r1_load;
 
-  assign ex_imm = XLEN'($signed(ex_q.payload.imm));
+  assign ex_imm  = XLEN'($signed(ex_q.payload.imm));
   assign ex_src2 = ex_q.payload.use_imm ? ex_imm : byp_alu_operand[1];
 
   rn_alu_exec u_exec (
@@ -206,40 +202,53 @@ module rn_alu
   // Only a register-file operand with a real tag is checked. Two single-bit
   // errors hold both sources, and the event names source 2 as a second
   // register unless both sources read the same one.
-  assign ex_src_rf[0]        = byp_alu_use_rf[0] && (ex_q.src1_tag != '0);
-  assign ex_src_rf[1]        = byp_alu_use_rf[1] && (ex_q.src2_tag != '0) && !ex_q.payload.use_imm;
-  assign ex_src_single       = ex_src_rf & {prf_alu_ecc[1].single_bit, prf_alu_ecc[0].single_bit};
-  assign ex_src_double       = ex_src_rf & {prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit};
-  assign ex_mcheck           = ex_q.perr || (|ex_src_double);
-  assign ex_replay           = !ex_mcheck && (|ex_src_single);
-  assign ex_err_src          = ex_mcheck ? !ex_src_double[0] : !ex_src_single[0];
-  assign ex_hold             = ex_replay ? ex_src_single : 2'b00;
-  assign ex_second_err       = ex_replay && (&ex_src_single) && (ex_q.src1_tag != ex_q.src2_tag);
+  assign ex_src_rf[0] = byp_alu_use_rf[0] && (ex_ctl_q.src1_tag != '0);
+  assign ex_src_rf[1] = byp_alu_use_rf[1] && (ex_ctl_q.src2_tag != '0) && !ex_q.payload.use_imm;
+  assign ex_src_single = ex_src_rf & {prf_alu_ecc[1].single_bit, prf_alu_ecc[0].single_bit};
+  assign ex_src_double = ex_src_rf & {prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit};
+  assign ex_mcheck = ex_q.perr || (|ex_src_double);
+  assign ex_replay = !ex_mcheck && (|ex_src_single);
+  assign ex_err_src = ex_mcheck ? !ex_src_double[0] : !ex_src_single[0];
+  assign ex_hold = ex_replay ? ex_src_single : 2'b00;
+  assign ex_second_err = ex_replay && (&ex_src_single) && (ex_ctl_q.src1_tag != ex_ctl_q.src2_tag);
 
   // EARLY TAG FOR THE BYPASS
-  assign alu_all_wb_ex.valid = ex_live && (ex_q.dest_tag != '0);
-  assign alu_all_wb_ex.tag   = ex_q.dest_tag;
+  assign alu_all_wb_ex.valid = ex_live && (ex_ctl_q.dest_tag != '0);
+  assign alu_all_wb_ex.tag = ex_ctl_q.dest_tag;
 
   // EX INTO R1
-  assign r1_load             = ex_live;
+  assign r1_d = '{
+          idx: ex_ctl_q.idx,
+          dest_tag: ex_ctl_q.dest_tag,
+          rob_idx: ex_ctl_q.rob_idx,
+          part: ex_ctl_q.part,
+          br_mask: ex_ctl_q.br_mask,
+          shadow: ex_ctl_q.shadow
+      };
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) r1_valid_q <= 1'b0;
-    else r1_valid_q <= r1_load;
-  end
+  rn_port_stage #(
+      .REC_W($bits(r1_ctl_t))
+  ) u_r1_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prev_valid        (ex_valid_q),
+      .prev_rec          (r1_d),
+      .stage_load        (r1_load),
+      .stage_valid_q     (r1_valid_q),
+      .stage_rec_q       (r1_ctl_q)
+  );
 
   always_ff @(posedge clk) begin
     if (r1_load) begin
-      r1_q.idx      <= ex_q.idx;
-      r1_q.dest_tag <= ex_q.dest_tag;
-      r1_q.rob_idx  <= ex_q.rob_idx;
-      r1_q.part     <= ex_q.part;
-      r1_q.br_mask  <= br_cleared(ex_q.br_mask, rcv_all_clear_mask);
-      r1_q.shadow   <= shadow_confirmed(ex_q.shadow, rpl_all_confirm);
-      r1_q.replay   <= ex_replay;
-      r1_q.hold     <= ex_hold;
-      r1_q.mcheck   <= ex_mcheck;
-      r1_q.result   <= ex_mcheck ? '0 : ex_alu_result;
+      r1_q.replay <= ex_replay;
+      r1_q.hold   <= ex_hold;
+      r1_q.mcheck <= ex_mcheck;
+      r1_q.result <= ex_mcheck ? '0 : ex_alu_result;
     end
   end
 
@@ -267,10 +276,10 @@ module rn_alu
     always_comb begin
       result_d            = '0;
       result_d.valid      = ex_live && ex_q.payload.br_owner && !ex_mcheck && !ex_replay;
-      result_d.rob_idx    = ex_q.rob_idx;
+      result_d.rob_idx    = ex_ctl_q.rob_idx;
       result_d.br_tag     = ex_q.payload.br_tag;
-      result_d.br_mask    = br_cleared(ex_q.br_mask, rcv_all_clear_mask);
-      result_d.shadow     = shadow_confirmed(ex_q.shadow, rpl_all_confirm);
+      result_d.br_mask    = br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
+      result_d.shadow     = shadow_confirmed(ex_ctl_q.shadow, rpl_all_confirm);
       result_d.mispredict = mispredict_ex;
       result_d.taken      = taken_ex;
       result_d.next_pc    = next_pc_ex;
@@ -299,12 +308,12 @@ module rn_alu
     err_d.valid           = ex_live && (ex_mcheck || ex_replay);
     err_d.kind            = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
     err_d.part            = PortIdx;
-    err_d.idx             = ex_q.idx;
-    err_d.rob_idx         = ex_q.rob_idx;
-    err_d.tag             = ex_q.perr ? '0 : (ex_err_src ? ex_q.src2_tag : ex_q.src1_tag);
+    err_d.idx             = ex_ctl_q.idx;
+    err_d.rob_idx         = ex_ctl_q.rob_idx;
+    err_d.tag             = ex_q.perr ? '0 : (ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag);
     err_d.syndrome        = ex_q.perr ? '0 : prf_alu_syndrome[ex_err_src];
     err_d.second_valid    = ex_second_err;
-    err_d.second_tag      = ex_q.src2_tag;
+    err_d.second_tag      = ex_ctl_q.src2_tag;
     err_d.second_syndrome = prf_alu_syndrome[1];
   end
 
@@ -324,35 +333,35 @@ module rn_alu
 
   // R1 WRITE, COMPLETION AND RELEASE
   assign r1_squash = rob_all_flush || br_killed(
-      r1_q.br_mask, rcv_all_kill_mask
+      r1_ctl_q.br_mask, rcv_all_kill_mask
   ) || shadow_hit(
-      r1_q.shadow, rpl_all_cancel
+      r1_ctl_q.shadow, rpl_all_cancel
   );
   assign r1_complete = r1_valid_q && !r1_squash && !r1_q.replay;
 
   // The replayed op sees the cancel of its own epoch in this cycle, so the
   // revert is gated only by kill and flush.
   assign r1_revert = r1_valid_q && r1_q.replay && !rob_all_flush && !br_killed(
-      r1_q.br_mask, rcv_all_kill_mask
+      r1_ctl_q.br_mask, rcv_all_kill_mask
   );
 
-  assign alu_all_wb_r1.valid = r1_complete && (r1_q.dest_tag != '0);
-  assign alu_all_wb_r1.tag = r1_q.dest_tag;
+  assign alu_all_wb_r1.valid = r1_complete && (r1_ctl_q.dest_tag != '0);
+  assign alu_all_wb_r1.tag = r1_ctl_q.dest_tag;
   assign alu_all_wb_r1.data = r1_q.result;
 
   assign alu_rob_cmp.valid = r1_complete;
-  assign alu_rob_cmp.rob_idx = r1_q.rob_idx;
-  assign alu_rob_cmp.part = r1_q.part;
+  assign alu_rob_cmp.rob_idx = r1_ctl_q.rob_idx;
+  assign alu_rob_cmp.part = r1_ctl_q.part;
   assign alu_rob_cmp.mcheck = r1_q.mcheck;
-  assign alu_rob_cmp.dest_tag = r1_q.dest_tag;
+  assign alu_rob_cmp.dest_tag = r1_ctl_q.dest_tag;
   assign alu_rob_cmp.data = r1_q.result;
 
   assign alu_prt_release[0].valid = r1_complete;
-  assign alu_prt_release[0].idx = r1_q.idx;
+  assign alu_prt_release[0].idx = r1_ctl_q.idx;
   assign alu_prt_release[1] = '0;
 
   assign alu_prt_revert[0].valid = r1_revert;
-  assign alu_prt_revert[0].idx = r1_q.idx;
+  assign alu_prt_revert[0].idx = r1_ctl_q.idx;
   assign alu_prt_revert[0].hold = r1_q.hold;
   assign alu_prt_revert[1] = '0;
 

@@ -12,6 +12,7 @@ rtl/rn_sched_part.sv
 rtl/rn_payload.sv
 rtl/rn_alu_exec.sv
 rtl/rn_branch_unit.sv
+rtl/rn_port_stage.sv
 rtl/rn_alu.sv
 rtl/rn_csa_tree.sv
 rtl/rn_mul.sv

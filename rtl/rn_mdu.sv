@@ -41,6 +41,7 @@ module rn_mdu
   localparam part_idx_t PortIdx = part_idx_t'(PART_MDU);
 
   // STAGE RECORDS
+  // Branch mask and shadow close the RR and EX records, where rn_port_stage finds them.
   typedef struct packed {
     ent_idx_t idx;
     preg_t    src1_tag;
@@ -48,23 +49,14 @@ module rn_mdu
     preg_t    dest_tag;
     rob_idx_t rob_idx;
     logic     part;
+    logic     is_div;
     br_mask_t br_mask;
     shadow_t  shadow;
-    logic     is_div;
-  } rr_rec_t;
+  } op_rec_t;
 
   typedef struct packed {
-    ent_idx_t idx;
-    preg_t    src1_tag;
-    preg_t    src2_tag;
-    preg_t    dest_tag;
-    rob_idx_t rob_idx;
-    logic     part;
-    br_mask_t br_mask;
-    shadow_t  shadow;
-    logic     is_div;
-    uop_e     uop;
-    logic     perr;
+    uop_e uop;
+    logic perr;
   } ex_rec_t;
 
   // Multiplier records past EX1 carry no shadow.
@@ -97,12 +89,13 @@ module rn_mdu
 
   localparam int MulStages = 3;  // EX2, EX3, EX4
 
+  op_rec_t                     rr_d;
   logic                        rr_valid_q;
-  rr_rec_t                     rr_q;
+  op_rec_t                     rr_q;
   logic                        rr_load;
-  logic                        rr_squash;
 
   logic                        ex_valid_q;
+  op_rec_t                     ex_ctl_q;
   ex_rec_t                     ex_q;
   logic                        ex_load;
   logic                        ex_live;
@@ -160,30 +153,34 @@ module rn_mdu
   err_event_t                  err_data_q;
 
   // SELECT INTO RR
-  assign rr_load = prt_mdu_sel.valid && !rob_all_flush && !br_killed(
-      prt_mdu_sel.br_mask, rcv_all_kill_mask
-  ) && !shadow_hit(
-      prt_mdu_sel.shadow, rpl_all_cancel
+  assign rr_d = '{
+          idx: prt_mdu_sel.idx,
+          src1_tag: prt_mdu_sel.src1_tag,
+          src2_tag: prt_mdu_sel.src2_tag,
+          dest_tag: prt_mdu_sel.dest_tag,
+          rob_idx: prt_mdu_sel.rob_idx,
+          part: prt_mdu_sel.part,
+          is_div: prt_mdu_sel.kind.is_div,
+          br_mask: prt_mdu_sel.br_mask,
+          shadow: prt_mdu_sel.shadow
+      };
+
+  rn_port_stage #(
+      .REC_W($bits(op_rec_t))
+  ) u_rr_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prev_valid        (prt_mdu_sel.valid),
+      .prev_rec          (rr_d),
+      .stage_load        (rr_load),
+      .stage_valid_q     (rr_valid_q),
+      .stage_rec_q       (rr_q)
   );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rr_valid_q <= 1'b0;
-    else rr_valid_q <= rr_load;
-  end
-
-  always_ff @(posedge clk) begin
-    if (rr_load) begin
-      rr_q.idx      <= prt_mdu_sel.idx;
-      rr_q.src1_tag <= prt_mdu_sel.src1_tag;
-      rr_q.src2_tag <= prt_mdu_sel.src2_tag;
-      rr_q.dest_tag <= prt_mdu_sel.dest_tag;
-      rr_q.rob_idx  <= prt_mdu_sel.rob_idx;
-      rr_q.part     <= prt_mdu_sel.part;
-      rr_q.br_mask  <= br_cleared(prt_mdu_sel.br_mask, rcv_all_clear_mask);
-      rr_q.shadow   <= shadow_confirmed(prt_mdu_sel.shadow, rpl_all_confirm);
-      rr_q.is_div   <= prt_mdu_sel.kind.is_div;
-    end
-  end
 
   // RR READS
   assign mdu_pld_rd_idx = rr_q.idx;
@@ -192,31 +189,28 @@ module rn_mdu
   assign mdu_prf_rd_req[1].valid = rr_valid_q;
   assign mdu_prf_rd_req[1].tag = rr_q.src2_tag;
 
-  assign rr_squash = rob_all_flush || br_killed(
-      rr_q.br_mask, rcv_all_kill_mask
-  ) || shadow_hit(
-      rr_q.shadow, rpl_all_cancel
+  // RR INTO EX
+  rn_port_stage #(
+      .REC_W($bits(op_rec_t))
+  ) u_ex_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prev_valid        (rr_valid_q),
+      .prev_rec          (rr_q),
+      .stage_load        (ex_load),
+      .stage_valid_q     (ex_valid_q),
+      .stage_rec_q       (ex_ctl_q)
   );
-  assign ex_load = rr_valid_q && !rr_squash;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ex_valid_q <= 1'b0;
-    else ex_valid_q <= ex_load;
-  end
 
   always_ff @(posedge clk) begin
     if (ex_load) begin
-      ex_q.idx      <= rr_q.idx;
-      ex_q.src1_tag <= rr_q.src1_tag;
-      ex_q.src2_tag <= rr_q.src2_tag;
-      ex_q.dest_tag <= rr_q.dest_tag;
-      ex_q.rob_idx  <= rr_q.rob_idx;
-      ex_q.part     <= rr_q.part;
-      ex_q.br_mask  <= br_cleared(rr_q.br_mask, rcv_all_clear_mask);
-      ex_q.shadow   <= shadow_confirmed(rr_q.shadow, rpl_all_confirm);
-      ex_q.is_div   <= rr_q.is_div;
-      ex_q.uop      <= pld_mdu_rd_data.uop;
-      ex_q.perr     <= pld_mdu_rd_perr;
+      ex_q.uop  <= pld_mdu_rd_data.uop;
+      ex_q.perr <= pld_mdu_rd_perr;
     end
   end
 
@@ -224,23 +218,23 @@ module rn_mdu
   // As on the ALU ports, two single-bit errors hold both sources and the
   // event names source 2 as a second register.
   assign ex_live = ex_valid_q && !rob_all_flush && !br_killed(
-      ex_q.br_mask, rcv_all_kill_mask
+      ex_ctl_q.br_mask, rcv_all_kill_mask
   ) && !shadow_hit(
-      ex_q.shadow, rpl_all_cancel
+      ex_ctl_q.shadow, rpl_all_cancel
   );
 
-  assign ex_src_rf[0] = byp_mdu_use_rf[0] && (ex_q.src1_tag != '0);
-  assign ex_src_rf[1] = byp_mdu_use_rf[1] && (ex_q.src2_tag != '0);
+  assign ex_src_rf[0] = byp_mdu_use_rf[0] && (ex_ctl_q.src1_tag != '0);
+  assign ex_src_rf[1] = byp_mdu_use_rf[1] && (ex_ctl_q.src2_tag != '0);
   assign ex_src_single = ex_src_rf & {prf_mdu_ecc[1].single_bit, prf_mdu_ecc[0].single_bit};
   assign ex_src_double = ex_src_rf & {prf_mdu_ecc[1].double_bit, prf_mdu_ecc[0].double_bit};
   assign ex_mcheck = ex_q.perr || (|ex_src_double);
   assign ex_replay = !ex_mcheck && (|ex_src_single);
   assign ex_err_src = ex_mcheck ? !ex_src_double[0] : !ex_src_single[0];
-  assign ex_second_err = ex_replay && (&ex_src_single) && (ex_q.src1_tag != ex_q.src2_tag);
+  assign ex_second_err = ex_replay && (&ex_src_single) && (ex_ctl_q.src1_tag != ex_ctl_q.src2_tag);
 
   // The payload may be corrupt under a parity error, so the op kind comes
   // from the CAM-side kind bit and the payload only picks the variant.
-  assign ex_is_div = ex_q.is_div;
+  assign ex_is_div = ex_ctl_q.is_div;
   assign ex_is_mul = !ex_is_div;
 
   assign mul_start = ex_live && ex_is_mul && !ex_replay;
@@ -263,11 +257,11 @@ module rn_mdu
   );
 
   always_comb begin
-    mul_ex1.idx      = ex_q.idx;
-    mul_ex1.dest_tag = ex_q.dest_tag;
-    mul_ex1.rob_idx  = ex_q.rob_idx;
-    mul_ex1.part     = ex_q.part;
-    mul_ex1.br_mask  = br_cleared(ex_q.br_mask, rcv_all_clear_mask);
+    mul_ex1.idx      = ex_ctl_q.idx;
+    mul_ex1.dest_tag = ex_ctl_q.dest_tag;
+    mul_ex1.rob_idx  = ex_ctl_q.rob_idx;
+    mul_ex1.part     = ex_ctl_q.part;
+    mul_ex1.br_mask  = br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
     mul_ex1.mcheck   = ex_mcheck;
     mul_ex1.high     = ex_q.uop inside {UOP_MULH, UOP_MULHSU, UOP_MULHU};
     mul_ex1.word     = ex_q.uop == UOP_MULW;
@@ -321,11 +315,11 @@ module rn_mdu
       .mdu_div_uop_ex     (ex_q.uop),
       .mdu_div_src1_ex    (byp_mdu_operand[0]),
       .mdu_div_src2_ex    (byp_mdu_operand[1]),
-      .mdu_div_dest_tag_ex(ex_q.dest_tag),
-      .mdu_div_rob_idx_ex (ex_q.rob_idx),
-      .mdu_div_idx_ex     (ex_q.idx),
-      .mdu_div_part_ex    (ex_q.part),
-      .mdu_div_br_mask_ex (ex_q.br_mask),
+      .mdu_div_dest_tag_ex(ex_ctl_q.dest_tag),
+      .mdu_div_rob_idx_ex (ex_ctl_q.rob_idx),
+      .mdu_div_idx_ex     (ex_ctl_q.idx),
+      .mdu_div_part_ex    (ex_ctl_q.part),
+      .mdu_div_br_mask_ex (ex_ctl_q.br_mask),
       .mdu_div_mcheck_ex  (ex_mcheck),
       .wbs_div_slot_busy  (wbs_mdu_slot_busy),
       .div_wbs_claim      (mdu_wbs_div_claim),
@@ -441,8 +435,8 @@ module rn_mdu
 
   always_ff @(posedge clk) begin
     if (ex_live && ex_replay) begin
-      revert_q.idx     <= ex_q.idx;
-      revert_q.br_mask <= br_cleared(ex_q.br_mask, rcv_all_clear_mask);
+      revert_q.idx     <= ex_ctl_q.idx;
+      revert_q.br_mask <= br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
       revert_q.hold    <= ex_src_single;
     end
   end
@@ -460,12 +454,12 @@ module rn_mdu
     err_d.valid           = ex_live && (ex_mcheck || ex_replay);
     err_d.kind            = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
     err_d.part            = PortIdx;
-    err_d.idx             = ex_q.idx;
-    err_d.rob_idx         = ex_q.rob_idx;
-    err_d.tag             = ex_q.perr ? '0 : (ex_err_src ? ex_q.src2_tag : ex_q.src1_tag);
+    err_d.idx             = ex_ctl_q.idx;
+    err_d.rob_idx         = ex_ctl_q.rob_idx;
+    err_d.tag             = ex_q.perr ? '0 : (ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag);
     err_d.syndrome        = ex_q.perr ? '0 : prf_mdu_syndrome[ex_err_src];
     err_d.second_valid    = ex_second_err;
-    err_d.second_tag      = ex_q.src2_tag;
+    err_d.second_tag      = ex_ctl_q.src2_tag;
     err_d.second_syndrome = prf_mdu_syndrome[1];
   end
 

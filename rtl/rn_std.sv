@@ -31,9 +31,8 @@ module rn_std
     output err_event_t         std_all_err
 );
 
-  // Store-data record carried from RR to R1
+  // Store-data record carried from RR to R1, closed by the branch mask and shadow
   typedef struct packed {
-    logic     valid;
     ent_idx_t idx;
     preg_t    src_tag;
     rob_idx_t rob_idx;
@@ -52,103 +51,108 @@ module rn_std
 
   localparam logic [1:0] HoldSrc1 = 2'b01;
 
+  std_rec_t    rec_sc;
+  logic        load_rr;
+  logic        valid_rr_q;
   std_rec_t    rec_rr_q;
+  logic        load_ex;
+  logic        valid_ex_q;
   std_rec_t    rec_ex_q;
+  logic        load_r1;
+  logic        valid_r1_q;
   std_rec_t    rec_r1_q;
-  std_rec_t    rec_rr_d;
-  std_rec_t    rec_ex_d;
-  std_rec_t    rec_r1_d;
   logic        perr_ex_q;
   std_result_t res_r1_q;
   std_result_t res_r1_d;
 
-  // Applies this cycle's kill, clear, cancel, confirm and flush to a record
-  function automatic std_rec_t advance(std_rec_t rec, logic flush, br_mask_t kill, br_mask_t clear,
-                                       shadow_t cancel, shadow_t confirm);
-    std_rec_t next;
-    next = rec;
-    next.valid = rec.valid && !flush && !br_killed(rec.br_mask, kill) &&
-        !shadow_hit(rec.shadow, cancel);
-    next.br_mask = br_cleared(rec.br_mask, clear);
-    next.shadow = shadow_confirmed(rec.shadow, confirm);
-    return next;
-  endfunction
-
   // SC TO RR
+  assign rec_sc = '{
+          idx: prt_std_sel.idx,
+          src_tag: prt_std_sel.src1_tag,
+          rob_idx: prt_std_sel.rob_idx,
+          part: prt_std_sel.part,
+          br_mask: prt_std_sel.br_mask,
+          shadow: prt_std_sel.shadow
+      };
+
   // Store data has one source and no destination
   logic [2*PREG_W+$bits(op_kind_t)-1:0] sel_unused;
   assign sel_unused = {prt_std_sel.src2_tag, prt_std_sel.dest_tag, prt_std_sel.kind};
 
-  always_comb begin
-    rec_rr_d = '{
-        valid: prt_std_sel.valid,
-        idx: prt_std_sel.idx,
-        src_tag: prt_std_sel.src1_tag,
-        rob_idx: prt_std_sel.rob_idx,
-        part: prt_std_sel.part,
-        br_mask: prt_std_sel.br_mask,
-        shadow: prt_std_sel.shadow
-    };
-    rec_rr_d = advance(
-      rec_rr_d,
-      rob_all_flush,
-      rcv_all_kill_mask,
-      rcv_all_clear_mask,
-      rpl_all_cancel,
-      rpl_all_confirm
-    );
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rec_rr_q <= '0;
-    else rec_rr_q <= rec_rr_d;
-  end
+  rn_port_stage #(
+      .REC_W($bits(std_rec_t))
+  ) u_rr_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prev_valid        (prt_std_sel.valid),
+      .prev_rec          (rec_sc),
+      .stage_load        (load_rr),
+      .stage_valid_q     (valid_rr_q),
+      .stage_rec_q       (rec_rr_q)
+  );
 
   // RR READS
   assign std_pld_rd_idx       = rec_rr_q.idx;
-  assign std_prf_rd_req.valid = rec_rr_q.valid;
+  assign std_prf_rd_req.valid = valid_rr_q;
   assign std_prf_rd_req.tag   = rec_rr_q.src_tag;
 
   // Only the parity of the payload matters here
   payload_t payload_unused;
   assign payload_unused = pld_std_rd_data;
 
-  assign rec_ex_d = advance(
-      rec_rr_q,
-      rob_all_flush,
-      rcv_all_kill_mask,
-      rcv_all_clear_mask,
-      rpl_all_cancel,
-      rpl_all_confirm
+  // RR TO EX
+  rn_port_stage #(
+      .REC_W($bits(std_rec_t))
+  ) u_ex_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prev_valid        (valid_rr_q),
+      .prev_rec          (rec_rr_q),
+      .stage_load        (load_ex),
+      .stage_valid_q     (valid_ex_q),
+      .stage_rec_q       (rec_ex_q)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_ex_q  <= '0;
-      perr_ex_q <= 1'b0;
-    end else begin
-      rec_ex_q  <= rec_ex_d;
-      perr_ex_q <= rec_rr_q.valid && pld_std_rd_perr;
-    end
+  always_ff @(posedge clk) begin
+    if (load_ex) perr_ex_q <= pld_std_rd_perr;
   end
 
   // EX SEND
   logic rf_single_ex;
   logic rf_double_ex;
 
-  assign rec_r1_d = advance(
-      rec_ex_q,
-      rob_all_flush,
-      rcv_all_kill_mask,
-      rcv_all_clear_mask,
-      rpl_all_cancel,
-      rpl_all_confirm
+  rn_port_stage #(
+      .REC_W($bits(std_rec_t))
+  ) u_r1_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prev_valid        (valid_ex_q),
+      .prev_rec          (rec_ex_q),
+      .stage_load        (load_r1),
+      .stage_valid_q     (valid_r1_q),
+      .stage_rec_q       (rec_r1_q)
   );
+
   assign rf_single_ex = byp_std_use_rf && prf_std_ecc.single_bit;
   assign rf_double_ex = byp_std_use_rf && prf_std_ecc.double_bit;
 
   always_comb begin
-    std_lsu_data.valid   = rec_r1_d.valid && !perr_ex_q && !rf_single_ex && !rf_double_ex;
+    std_lsu_data.valid   = load_r1 && !perr_ex_q && !rf_single_ex && !rf_double_ex;
     std_lsu_data.rob_idx = rec_ex_q.rob_idx;
     std_lsu_data.data    = byp_std_operand;
   end
@@ -161,13 +165,8 @@ module rn_std
     res_r1_d.data       = byp_std_operand;
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rec_r1_q <= '0;
-    else rec_r1_q <= rec_r1_d;
-  end
-
   always_ff @(posedge clk) begin
-    if (rec_r1_d.valid) res_r1_q <= res_r1_d;
+    if (load_r1) res_r1_q <= res_r1_d;
   end
 
   // R1 COMPLETE OR REVERT
@@ -176,7 +175,7 @@ module rn_std
   logic      replay_r1;
   err_kind_e err_kind_r1;
 
-  assign live_r1 = rec_r1_q.valid && !rob_all_flush && !br_killed(
+  assign live_r1 = valid_r1_q && !rob_all_flush && !br_killed(
       rec_r1_q.br_mask, rcv_all_kill_mask
   ) && !shadow_hit(
       rec_r1_q.shadow, rpl_all_cancel

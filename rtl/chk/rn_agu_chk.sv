@@ -151,7 +151,7 @@ bind rn_agu rn_agu_chk u_chk (
     .agu_rob_ld_cmp     (agu_rob_ld_cmp),
     .agu_rob_sta_cmp    (agu_rob_sta_cmp),
     .ex_live            (ex_live),
-    .ex_shadow          (ex_q.issue.shadow),
+    .ex_shadow          (ex_issue_q.shadow),
     .addr_live          (addr_live),
     .addr_br_mask       (addr_q.br_mask),
     .load3_live         (load3_live),

@@ -48,3 +48,10 @@ lint_off -rule UNUSEDPARAM -file "*rtl/rn_pkg.sv"
 // rn_cluster: only the ALU partitions broadcast at select, so the bus launch
 // outputs of the MDU, AGU and STD partitions are left unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_cluster.sv" -match "*prt_bus_launch*"
+
+// rn_alu, rn_mdu, rn_agu, rn_std: RR holds no payload of the port's own, so
+// the load enable of its stage register is not read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_alu.sv" -match "*'rr_load'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_mdu.sv" -match "*'rr_load'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_agu.sv" -match "*'sel_live'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_std.sv" -match "*'load_rr'*"

@@ -1,4 +1,5 @@
 rtl/rn_pkg.sv
+rtl/rn_port_stage.sv
 rtl/rn_agu.sv
 rtl/rn_replay.sv
 rtl/chk/rn_agu_chk.sv

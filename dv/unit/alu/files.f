@@ -1,4 +1,5 @@
 rtl/rn_pkg.sv
+rtl/rn_port_stage.sv
 rtl/rn_alu_exec.sv
 rtl/rn_branch_unit.sv
 rtl/rn_alu.sv

@@ -1,0 +1,63 @@
+// Stage register of a port record, with flush, kill, cancel, clear and confirm applied on entry.
+module rn_port_stage
+  import rn_pkg::*;
+#(
+    parameter int REC_W = BR_MASK_W + SHADOW_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic     rob_all_flush,
+    input br_mask_t rcv_all_kill_mask,
+    input br_mask_t rcv_all_clear_mask,
+    input shadow_t  rpl_all_cancel,
+    input shadow_t  rpl_all_confirm,
+
+    input logic             prev_valid,
+    input logic [REC_W-1:0] prev_rec,    // ends with the branch mask, then the shadow
+
+    output logic             stage_load,     // enable of the port's own fields of this stage
+    output logic             stage_valid_q,
+    output logic [REC_W-1:0] stage_rec_q
+);
+
+  localparam int CtlW = REC_W - BR_MASK_W - SHADOW_W;
+
+  typedef struct packed {
+    logic [CtlW-1:0] ctl;
+    br_mask_t        br_mask;
+    shadow_t         shadow;
+  } rec_t;
+
+  rec_t prev;
+  rec_t next;
+  rec_t stage_q;
+
+  // SQUASH ON ENTRY
+  assign prev = prev_rec;
+  assign stage_load = prev_valid && !rob_all_flush && !br_killed(
+      prev.br_mask, rcv_all_kill_mask
+  ) && !shadow_hit(
+      prev.shadow, rpl_all_cancel
+  );
+
+  // CLEAR AND CONFIRM
+  always_comb begin
+    next         = prev;
+    next.br_mask = br_cleared(prev.br_mask, rcv_all_clear_mask);
+    next.shadow  = shadow_confirmed(prev.shadow, rpl_all_confirm);
+  end
+
+  // STAGE FLOPS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_valid_q <= 1'b0;
+    else stage_valid_q <= stage_load;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_load) stage_q <= next;
+  end
+
+  assign stage_rec_q = stage_q;
+
+endmodule
