@@ -5,6 +5,7 @@ module rn_std_chk
     input logic clk,
     input logic rst_n,
 
+    input logic               rob_all_flush,
     input logic               byp_std_use_rf,
     input ecc_flag_t          prf_std_ecc,
     input std_data_t          std_lsu_data,
@@ -36,6 +37,11 @@ module rn_std_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     std_rob_cmp.valid && std_rob_cmp.mcheck |-> std_all_err.valid);
 
+  // Flush wins over a completion, release or revert in its cycle
+  a_nothing_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rob_all_flush |-> !std_rob_cmp.valid && !std_prt_release[0].valid && !std_prt_revert[0].valid);
+
   // Channel 1 is never used
   a_channel_one_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -46,6 +52,7 @@ endmodule
 bind rn_std rn_std_chk u_std_chk (
     .clk            (clk),
     .rst_n          (rst_n),
+    .rob_all_flush  (rob_all_flush),
     .byp_std_use_rf (byp_std_use_rf),
     .prf_std_ecc    (prf_std_ecc),
     .std_lsu_data   (std_lsu_data),
