@@ -876,7 +876,9 @@ endclass
 // RANDOM FLUSHES
 class rn_test_flush_random extends rn_test;
   rn_instr flush_branches[$];
+  rn_instr flush_stores[$];
   int flushed_at_kill;
+  int flushed_at_store_data;
 
   function new(rn_env env);
     super.new(env);
@@ -903,6 +905,16 @@ class rn_test_flush_random extends rn_test;
       if (owner.dispatch_cycle + 6 == cycle && env.rob.flush_driven && !owner.resolved)
         flushed_at_kill++;
     end
+
+    // The store data of an idle cluster is sent five cycles after dispatch,
+    // so a flush six cycles after dispatch meets it in R1.
+    foreach (flush_stores[i]) begin
+      rn_uop data = flush_stores[i].uops.size() > 1 ? flush_stores[i].uops[1] : null;
+      if (data == null || !data.dispatched) continue;
+      if (data.dispatch_cycle == cycle) env.rob.flush_at.push_back(cycle + 6);
+      if (data.dispatch_cycle + 6 == cycle && env.rob.flush_driven && data.std_count == 1)
+        flushed_at_store_data++;
+    end
   endfunction
 
   virtual task body();
@@ -920,6 +932,13 @@ class rn_test_flush_random extends rn_test;
       wait_idle();
       env.run_until_idle();
     end
+    for (int round = 0; round < 4; round++) begin
+      wait_idle();
+      flush_stores.push_back(store(UOP_SD, 1, 2, 32'(16 * round)));
+      group_end();
+      wait_idle();
+      env.run_until_idle();
+    end
     knobs.flush_per_10k = 100;
     random_traffic(2000);
   endtask
@@ -928,6 +947,8 @@ class rn_test_flush_random extends rn_test;
     require(book.flushes > 0, "a flush");
     require(flushed_at_kill == flush_branches.size(),
             "a flush in the kill cycle of every directed branch");
+    require(flushed_at_store_data == flush_stores.size(),
+            "a flush while every directed store data is in R1");
   endfunction
 endclass
 
