@@ -84,6 +84,44 @@ PNR_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 PNR_CHECK = $(PYTHON) syn/pnr/signoff.py $(1)
 
+# EQUIVALENCE
+# The reference is written from the same file list as the netlist, and the
+# stages of the synthesis run guide the proof. Fill, tap and decap cells are
+# left out of the routed netlist. Only exit code 0 of the checker passes.
+EQUIVALENCE := eqcheck
+EQ_BUDGET_S ?= 1800
+
+EQ_RUN = $(PYTHON) tools/equivalence.py --synthesis $(SYNTHESIS) --checker $(EQUIVALENCE) \
+           --top $(TOP) --file-list rtl/build_$(1).f --netlist $(2) --stages $(3) --work $(4) --budget $(EQ_BUDGET_S) --threads $(JOBS) \
+           $(addprefix --lib ,$(SYNTH_LIBS))
+
+PNR_FINAL_NETLIST = $(1)/results/asap7/rn_cluster_pnr/base/6_final.v
+
+# NETLIST SIMULATION
+# The synthesized netlist runs with the platform's RVT cell models, timing
+# checks off, under a top that leaves out the testbench's backdoor. The X
+# start runs without a random start state, so every register begins unknown
+# and the testbench's checks for X in the control outputs can fire. The
+# second run starts from the random state of make test.
+GLS_CELL_DIR    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELLS       = $(wildcard $(GLS_CELL_DIR)/*RVT*.v) $(GLS_CELL_DIR)/empty.v
+GLS_XSTART_TEST := reset_traffic
+GLS_TEST        := alu_chain
+GLS_SEED        ?= 1
+
+GLS_SIM = $(SIMULATE) --threads 1 --build-threads $(JOBS) -nospecify --timescale 1ns/1ps \
+          -f dv/gls/tb.f $(1) $(addprefix -v ,$(GLS_CELLS)) --top rn_gls_tb \
+          --seed $(GLS_SEED) +SEED=$(GLS_SEED) +TEST=$(2) $(3)
+
+GLS_RUN = test -s $(1) || { echo "gls: no netlist $(1)" >&2; exit 1; }; \
+          start=$$(date +%s); \
+          $(call GLS_SIM,$(1),$(2),$(3)) > $(4) 2>&1; status=$$?; \
+          echo "gls $(2): exit $$status in $$(( $$(date +%s) - start )) s, log in $(4)"; \
+          test $$status -eq 0 && grep -qx 'RN_TEST PASS $(2)' $(4) || { tail -n 20 $(4); exit 1; }
+
+GLS_XSTART = $(call GLS_RUN,$(1),$(GLS_XSTART_TEST),,$(2)/xstart.log)
+GLS_TOP    = $(call GLS_RUN,$(1),$(GLS_TEST),--two-state=random:$(GLS_SEED) --two-state-module $(TOP),$(2)/test.log)
+
 # COVERAGE
 # Verilator measures line and branch coverage from the same testbenches that
 # the simulator runs, and counts the cover points of the bound cover module.

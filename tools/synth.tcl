@@ -54,7 +54,9 @@ set_reset_inputs rst_n
 set_memory_limit 32768
 
 read_sdc $sdc_file
-synthesize -effort medium
+
+# The inner stages guide the equivalence checker and leave the netlist as it is.
+synthesize -effort medium -stages $out_dir/stages
 
 # OUTPUTS
 file mkdir $out_dir
