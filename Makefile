@@ -65,8 +65,13 @@ pnr:
 	@mkdir -p build/pnr/synth
 	$(call SYNTH_RUN,pnr,build/pnr/synth) > build/pnr/synth/synth.log 2>&1 || { tail -n 20 build/pnr/synth/synth.log; exit 1; }
 	$(call SYNTH_CHECK,build/pnr/synth)
+	@mkdir -p build/pnr/gls
+	$(call GLS_XSTART,build/pnr/synth/$(TOP).v,build/pnr/gls)
+	$(call GLS_TOP,build/pnr/synth/$(TOP).v,build/pnr/gls)
+	$(call EQ_RUN,pnr,build/pnr/synth/$(TOP).v,build/pnr/synth/stages,build/pnr/eq/synth)
 	$(call PNR_RUN,build/pnr) > build/pnr/flow.log 2>&1 || { tail -n 40 build/pnr/flow.log; exit 1; }
 	$(call PNR_CHECK,build/pnr)
+	$(call EQ_RUN,pnr,$(call PNR_FINAL_NETLIST,build/pnr),build/pnr/synth/stages,build/pnr/eq/route)
 
 # COVERAGE
 COV_TEMPLATES = --top-build '$(COV_TOP_BUILD)' --unit-build '$(COV_UNIT_BUILD)' \

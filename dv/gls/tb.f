@@ -1,0 +1,6 @@
++define+RN_CFG_PNR
++incdir+dv/tb
+rtl/rn_pkg.sv
+dv/tb/rn_tb_pkg.sv
+dv/tb/rn_cluster_if.sv
+dv/gls/rn_gls_tb.sv
