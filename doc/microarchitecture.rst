@@ -58,6 +58,12 @@ Units
      - 1
      - Kill and clear, error log and APB registers
 
+Small shared modules have their own files: the parallel-prefix picker
+(``rn_prefix_pick``), the age matrix (``rn_age_matrix``), the SECDED codec
+(``rn_secded_enc``, ``rn_secded_dec``), the flop RAM wrapper (``rn_ram_flop``)
+and the port stage register (``rn_port_stage``), which applies flush, kill,
+clear, cancel and confirm to a record as it moves down a port's pipeline.
+
 Partitions are numbered ALU0 up to ``NUM_ALU - 1``, then MDU, AGU0, AGU1 and
 STD. Buses and register-file write ports share one order (ALU0 and up, MDU,
 LD0, LD1), which is also the order of the completion channels before the two

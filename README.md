@@ -109,7 +109,7 @@ taken in the second cycle after resolution.
 
 | Check | Result | Measured by |
 |---|---|---|
-| Line and branch coverage of `rtl/` | 99.8% of lines, 99.4% of branches, all five cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 99.7% of lines, 99.3% of branches, all five cover points of the test plan hit | `make coverage` |
 | One-line RTL faults | 29 of 30 killed, one equivalent and waived | `make mutants` |
 | Partition proofs (4 entries): valid plus free equals size, issue bound | proved (unbounded), ALU, MDU and AGU partitions | `make formal` |
 | Protocol models: message model, pipeline model | pass, 151,200 and 1,842,344 states | `make model` |
