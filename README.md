@@ -113,8 +113,10 @@ taken in the second cycle after resolution.
 | One-line RTL faults | 29 of 30 killed, one equivalent and waived | `make mutants` |
 | Partition proofs (4 entries): valid plus free equals size, issue bound | proved (unbounded), ALU, MDU and AGU partitions | `make formal` |
 | Protocol models: message model, pipeline model | pass, 151,200 and 1,842,344 states | `make model` |
-| Full-size default build, synthesis | 629,811 cells, layout estimate slack +28 ps at 2.5 ns, netlist slack before buffering −683 ps | `make synth` |
-| Layout build (2 ALU partitions, 8 entries, 96 registers), run whole | 302,447 cells, every net routed, 0 router DRC violations, setup slack +157 ps (slow) and +887 ps (fast), hold slack +56 ps (slow) and +27 ps (fast) | `make pnr` |
+| Full-size default build, synthesis | 613,351 cells, layout estimate slack +5 ps at 2.5 ns, netlist slack before buffering −772 ps | `make synth` |
+| Layout build (2 ALU partitions, 8 entries, 96 registers), run whole | 296,264 cells, every net routed, 0 router DRC violations, setup slack +283 ps (slow) and +920 ps (fast), hold slack +66 ps (slow) and +23 ps (fast) | `make pnr` |
+| Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both | `make pnr` |
+| Layout build, synthesized netlist in the simulator | `reset_traffic` from X passes with every control output known, `alu_chain` passes | `make pnr` |
 
 Lint, elaboration, the unit testbenches and every top-level test run in CI.
 `make pnr` ran the layout build whole, without the unit-by-unit fallback.
@@ -134,11 +136,12 @@ Each item is also listed where its test or check lives (`dv/tests/known_issues`,
   credit is not visible at the ports. The budget swap itself is checked by the
   unit testbench `agu` and `make model`.
 - The full-size default build has not been placed and routed. Its synthesized
-  netlist misses the clock by 683 ps before wide nets are buffered, on the
-  fan-out of `rob_cls_flush` to every entry. The synthesis layout estimate
-  closes with 28 ps to spare.
-- `make pnr` does not yet run the equivalence check of the routed netlist or
-  the gate-level simulation of the synthesized netlist.
+  netlist misses the clock by 772 ps before wide nets are buffered, and every
+  one of its 20 worst paths is the fan-out of `rob_cls_flush` to the entries.
+  The synthesis layout estimate, which buffers them, closes with 5 ps to spare.
+- The equivalence checks of `make pnr` leave registers free and take an
+  unknown value in the RTL as any value. The netlist simulations run without
+  timing and cover the synthesized netlist only.
 - Fault `m028` is waived as equivalent on a Yosys equivalence proof of the
   default build. Its eqy setup did not finish.
 - A single-bit error on one source and a double-bit error on the other source
