@@ -20,7 +20,7 @@ ELAB_BLACKBOXES ?=
 # otherwise refuse (GUESS-109). Every other guess stays an error.
 ELAB_ALLOWED := GUESS-109
 
-ELAB_CHECK = $(SYNTHESIS) --no-guess --allow $(ELAB_ALLOWED) --run-record build/elab/$(1).json \
+ELAB_CHECK = $(SYNTHESIS) --no-guess --allow $(ELAB_ALLOWED) --run-record $(OUT)/elab/$(1).json \
              lint --top $(TOP) --rules chip --no-latches --portable \
              $(addprefix --blackbox ,$(ELAB_BLACKBOXES)) -f rtl/build_$(1).f
 
@@ -33,7 +33,7 @@ ELAB_ALLOWED_FINDINGS := \[($(ELAB_ALLOWED))\]
 # The compile cache is keyed on the sources and options, but the random start
 # state bypasses it, so most runs compile anew for now.
 SIMULATE    := $(SIMULATOR) sim
-SIM_OPTIONS := --threads 1 --build-threads 1 --cache build/sim-cache
+SIM_OPTIONS := --threads 1 --build-threads 1 --cache $(OUT)/sim-cache
 
 SIM_TOP_RUN  = $(SIMULATE) $(SIM_OPTIONS) -f rtl/build_{build}.f -f rtl/rn_checkers.f -f dv/tb.f --top rn_tb \
                --seed {seed} +SEED={seed} +TEST={test}
@@ -151,8 +151,8 @@ COV_MERGE    = $(COVERAGE_MERGE) --write {merged}
 COV_ANNOTATE = $(COVERAGE_MERGE) --annotate {dir} --annotate-all --annotate-min 1 {merged}
 
 # FORMAL
-# Each task of a proof runs in its own folder under build/formal, and only a
+# Each task of a proof runs in its own folder under the build folder, and only a
 # PASS status line counts.
 PROVER       := sby
 FORMAL_PROOFS := sched_part.alu sched_part.mdu sched_part.agu
-FORMAL_RUN    = cd formal/$(1) && $(PROVER) -f $(1).sby -d $(CURDIR)/build/formal/$(1).$(2) $(2)
+FORMAL_RUN    = cd formal/$(1) && $(PROVER) -f $(1).sby -d $(CURDIR)/$(OUT)/formal/$(1).$(2) $(2)
