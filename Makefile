@@ -3,6 +3,7 @@ BUILDS  := default min max pnr
 JOBS    ?= $(shell nproc)
 TIMEOUT ?= 300
 PYTHON  ?= python3
+OUT     ?= build
 
 TEST   ?=
 SEED   ?=
@@ -36,15 +37,15 @@ lint-slang-%:
 elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
-	@mkdir -p build/elab
-	@rm -f build/elab/$*.json
-	$(call ELAB_CHECK,$*) > build/elab/$*.log 2>&1 || { cat build/elab/$*.log; exit 1; }
-	@if grep -E '$(ELAB_FINDINGS)' build/elab/$*.log | grep -v -E '$(ELAB_ALLOWED_FINDINGS)'; then echo "elab $*: findings in build/elab/$*.log" >&2; exit 1; fi
+	@mkdir -p $(OUT)/elab
+	@rm -f $(OUT)/elab/$*.json
+	$(call ELAB_CHECK,$*) > $(OUT)/elab/$*.log 2>&1 || { cat $(OUT)/elab/$*.log; exit 1; }
+	@if grep -E '$(ELAB_FINDINGS)' $(OUT)/elab/$*.log | grep -v -E '$(ELAB_ALLOWED_FINDINGS)'; then echo "elab $*: findings in $(OUT)/elab/$*.log" >&2; exit 1; fi
 	@echo "elab $*: no findings"
 
 # SIMULATION
 test:
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_TEMPLATES) \
+	$(PYTHON) dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_TEMPLATES) \
 	  $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED)) $(if $(PARAMS),--params $(PARAMS))
 
 mutants:
@@ -55,23 +56,23 @@ model:
 
 # SYNTHESIS AND LAYOUT
 synth:
-	@rm -rf build/syn
-	@mkdir -p build/syn
-	$(call SYNTH_RUN,default,build/syn) > build/syn/synth.log 2>&1 || { tail -n 20 build/syn/synth.log; exit 1; }
-	$(call SYNTH_CHECK,build/syn)
+	@rm -rf $(OUT)/syn
+	@mkdir -p $(OUT)/syn
+	$(call SYNTH_RUN,default,$(OUT)/syn) > $(OUT)/syn/synth.log 2>&1 || { tail -n 20 $(OUT)/syn/synth.log; exit 1; }
+	$(call SYNTH_CHECK,$(OUT)/syn)
 
 pnr:
-	@rm -rf build/pnr
-	@mkdir -p build/pnr/synth
-	$(call SYNTH_RUN,pnr,build/pnr/synth) > build/pnr/synth/synth.log 2>&1 || { tail -n 20 build/pnr/synth/synth.log; exit 1; }
-	$(call SYNTH_CHECK,build/pnr/synth)
-	@mkdir -p build/pnr/gls
-	$(call GLS_XSTART,build/pnr/synth/$(TOP).v,build/pnr/gls)
-	$(call GLS_TOP,build/pnr/synth/$(TOP).v,build/pnr/gls)
-	$(call EQ_RUN,pnr,build/pnr/synth/$(TOP).v,build/pnr/synth/stages,build/pnr/eq/synth)
-	$(call PNR_RUN,build/pnr) > build/pnr/flow.log 2>&1 || { tail -n 40 build/pnr/flow.log; exit 1; }
-	$(call PNR_CHECK,build/pnr)
-	$(call EQ_RUN,pnr,$(call PNR_FINAL_NETLIST,build/pnr),build/pnr/synth/stages,build/pnr/eq/route)
+	@rm -rf $(OUT)/pnr
+	@mkdir -p $(OUT)/pnr/synth
+	$(call SYNTH_RUN,pnr,$(OUT)/pnr/synth) > $(OUT)/pnr/synth/synth.log 2>&1 || { tail -n 20 $(OUT)/pnr/synth/synth.log; exit 1; }
+	$(call SYNTH_CHECK,$(OUT)/pnr/synth)
+	@mkdir -p $(OUT)/pnr/gls
+	$(call GLS_XSTART,$(OUT)/pnr/synth/$(TOP).v,$(OUT)/pnr/gls)
+	$(call GLS_TOP,$(OUT)/pnr/synth/$(TOP).v,$(OUT)/pnr/gls)
+	$(call EQ_RUN,pnr,$(OUT)/pnr/synth/$(TOP).v,$(OUT)/pnr/synth/stages,$(OUT)/pnr/eq/synth)
+	$(call PNR_RUN,$(OUT)/pnr) > $(OUT)/pnr/flow.log 2>&1 || { tail -n 40 $(OUT)/pnr/flow.log; exit 1; }
+	$(call PNR_CHECK,$(OUT)/pnr)
+	$(call EQ_RUN,pnr,$(call PNR_FINAL_NETLIST,$(OUT)/pnr),$(OUT)/pnr/synth/stages,$(OUT)/pnr/eq/route)
 
 # COVERAGE
 COV_TEMPLATES = --top-build '$(COV_TOP_BUILD)' --unit-build '$(COV_UNIT_BUILD)' \
@@ -82,16 +83,16 @@ coverage:
 	@for tool in $(COVERAGE) $(COVERAGE_MERGE); do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; \
 	done
-	$(PYTHON) dv/coverage/run.py --jobs $(JOBS) --timeout $(TIMEOUT) $(COV_TEMPLATES)
+	$(PYTHON) dv/coverage/run.py --out $(OUT)/coverage --jobs $(JOBS) --timeout $(TIMEOUT) $(COV_TEMPLATES)
 
 # FORMAL
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-%:
-	@mkdir -p build/formal
-	@rm -rf build/formal/$*
-	( $(call FORMAL_RUN,$(basename $*),$(subst .,,$(suffix $*))) ) > build/formal/$*.log 2>&1 || { tail -n 20 build/formal/$*.log; exit 1; }
-	@grep -q "DONE (PASS" build/formal/$*.log || { echo "formal $*: no PASS status" >&2; exit 1; }
+	@mkdir -p $(OUT)/formal
+	@rm -rf $(OUT)/formal/$*
+	( $(call FORMAL_RUN,$(basename $*),$(subst .,,$(suffix $*))) ) > $(OUT)/formal/$*.log 2>&1 || { tail -n 20 $(OUT)/formal/$*.log; exit 1; }
+	@grep -q "DONE (PASS" $(OUT)/formal/$*.log || { echo "formal $*: no PASS status" >&2; exit 1; }
 	@echo "formal $*: proved"
 
 clean:

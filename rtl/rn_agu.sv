@@ -8,6 +8,7 @@ module rn_agu
     input logic rst_n,
 
     input logic     rob_all_flush,
+    input logic     rob_agu_flush_now,
     input br_mask_t rcv_all_kill_mask,
     input br_mask_t rcv_all_clear_mask,
     input shadow_t  rpl_all_cancel,
@@ -23,6 +24,7 @@ module rn_agu
     input  logic      byp_agu_use_rf,
     input  ecc_flag_t prf_agu_ecc,
     input  ecc_t      prf_agu_syndrome,
+    input  xdata_t    prf_agu_fixed_data,
     input  logic      prf_agu_init_done,
 
     output lsu_req_t     agu_lsu_req,
@@ -414,7 +416,8 @@ module rn_agu
   fill_rec_t fill_next;
   fill_rec_t fill2_next;
 
-  assign agu_lsu_fill_ready = prf_agu_init_done && wbs_agu_fill_open && !rob_all_flush;
+  assign agu_lsu_fill_ready = prf_agu_init_done && wbs_agu_fill_open && !rob_all_flush &&
+      !rob_agu_flush_now;
   assign fill_take = lsu_agu_fill_notice.valid && agu_lsu_fill_ready;
   assign fill_live = fill_take && !br_killed(lsu_agu_fill_notice.br_mask, rcv_all_kill_mask);
 
@@ -579,10 +582,10 @@ module rn_agu
 
     agu_prt_revert[0].valid = result_load && (result_q.outcome == LD_REPLAY);
     agu_prt_revert[0].idx = result_q.idx;
-    agu_prt_revert[0].hold = '0;
+    agu_prt_revert[0].fix = '0;
     agu_prt_revert[1].valid = addr_live && addr_replay;
     agu_prt_revert[1].idx = addr_q.idx;
-    agu_prt_revert[1].hold = HoldBase;
+    agu_prt_revert[1].fix = HoldBase;
   end
 
   // R2

@@ -24,6 +24,7 @@ module rn_alu
     input  logic      [1:0] byp_alu_use_rf,
     input  ecc_flag_t [1:0] prf_alu_ecc,
     input  ecc_t      [1:0] prf_alu_syndrome,
+    input  xdata_t    [1:0] prf_alu_fixed_data,
 
     output pc_req_t    alu_fe_pc_req,
     input  pc_rsp_t    fe_alu_pc_rsp,
@@ -362,7 +363,7 @@ module rn_alu
 
   assign alu_prt_revert[0].valid = r1_revert;
   assign alu_prt_revert[0].idx = r1_ctl_q.idx;
-  assign alu_prt_revert[0].hold = r1_q.hold;
+  assign alu_prt_revert[0].fix = r1_q.hold;
   assign alu_prt_revert[1] = '0;
 
   // R2 BYPASS STAGE
@@ -383,6 +384,12 @@ module rn_alu
   assign alu_all_wb_r2.data = r2_data_q;
 
   // PORT CONDITIONS
-  assign alu_prt_open = '{mul_open: 1'b0, div_open: 1'b0, load_open: 1'b0, any_open: 1'b1};
+  assign alu_prt_open = '{
+          mul_open: 1'b0,
+          mul_fix_open: 1'b0,
+          div_open: 1'b0,
+          load_open: 1'b0,
+          any_open: 1'b1
+      };
 
 endmodule

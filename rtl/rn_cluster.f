@@ -26,4 +26,5 @@ rtl/rn_prf.sv
 rtl/rn_bypass.sv
 rtl/rn_replay.sv
 rtl/rn_recover.sv
+rtl/rn_flush.sv
 rtl/rn_cluster.sv

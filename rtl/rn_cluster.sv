@@ -44,6 +44,7 @@ module rn_cluster
 );
 
   // GLOBAL CONTROL
+  logic [NUM_FLUSH_COPIES-1:0] fls_all_flush;
   br_mask_t rcv_all_kill_mask;
   br_mask_t rcv_all_clear_mask;
   shadow_t  rpl_all_cancel;
@@ -84,6 +85,7 @@ module rn_cluster
   xdata_t    [NUM_RD-1:0] prf_byp_rd_data;
   ecc_flag_t [NUM_RD-1:0] prf_port_ecc;
   ecc_t      [NUM_RD-1:0] prf_port_syndrome;
+  xdata_t    [NUM_RD-1:0] prf_port_fixed_data;
   xdata_t    [NUM_RD-1:0] byp_port_operand;
   logic      [NUM_RD-1:0] byp_port_use_rf;
   scrub_req_t             rpl_prf_scrub_req;
@@ -92,6 +94,7 @@ module rn_cluster
 
   // MDU AND WRITE SLOTS
   logic [WBS_SLOTS-1:0] wbs_mdu_slot_busy;
+  logic [WBS_SLOTS-1:0] mdu_wbs_slot_free;
   slot_claim_t          mdu_wbs_div_claim;
   logic [1:0]           wbs_agu_fill_open;
 
@@ -104,8 +107,31 @@ module rn_cluster
   // BRANCHES
   br_result_t [NUM_BR_ALU-1:0] alu_rcv_result;
 
-  assign cls_all_kill_mask  = rcv_all_kill_mask;
-  assign cls_all_clear_mask = rcv_all_clear_mask;
+  // OUTPUTS BEFORE FLUSH SUPPRESSION
+  cmp_t        [   NUM_CMP-1:0] int_rob_cmp;
+  br_resolve_t [NUM_BR_ALU-1:0] int_fe_resolve;
+  lsu_req_t    [           1:0] int_lsu_req;
+  std_data_t                    int_lsu_std;
+
+  // FLUSH
+  rn_flush u_flush (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rob_fls_flush      (rob_cls_flush),
+      .fls_all_flush      (fls_all_flush),
+      .int_rob_cmp        (int_rob_cmp),
+      .int_all_kill_mask  (rcv_all_kill_mask),
+      .int_all_clear_mask (rcv_all_clear_mask),
+      .int_fe_resolve     (int_fe_resolve),
+      .int_lsu_req        (int_lsu_req),
+      .int_lsu_std        (int_lsu_std),
+      .cls_rob_cmp        (cls_rob_cmp),
+      .cls_all_kill_mask  (cls_all_kill_mask),
+      .cls_all_clear_mask (cls_all_clear_mask),
+      .cls_fe_resolve     (cls_fe_resolve),
+      .cls_lsu_req        (cls_lsu_req),
+      .cls_lsu_std        (cls_lsu_std)
+  );
 
   // DISPATCH
   rn_dispatch u_dispatch (
@@ -115,7 +141,7 @@ module rn_cluster
       .ren_dsp_group      (ren_dsp_group),
       .dsp_ren_ready      (dsp_ren_ready),
       .prf_dsp_init_done  (prf_dsp_init_done),
-      .rob_all_flush      (rob_cls_flush),
+      .rob_all_flush      (fls_all_flush[FLUSH_DSP]),
       .rcv_all_kill_mask  (rcv_all_kill_mask),
       .rcv_all_clear_mask (rcv_all_clear_mask),
       .rpl_all_cancel     (rpl_all_cancel),
@@ -135,7 +161,7 @@ module rn_cluster
   rn_regstat u_regstat (
       .clk               (clk),
       .rst_n             (rst_n),
-      .rob_all_flush     (rob_cls_flush),
+      .rob_all_flush     (fls_all_flush[FLUSH_RGS]),
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .wkup_bus          (wkup_bus),
@@ -155,7 +181,7 @@ module rn_cluster
     ) u_part (
         .clk                (clk),
         .rst_n              (rst_n),
-        .rob_all_flush      (rob_cls_flush),
+        .rob_all_flush      (fls_all_flush[FLUSH_PART+p]),
         .rcv_all_kill_mask  (rcv_all_kill_mask),
         .rcv_all_clear_mask (rcv_all_clear_mask),
         .rpl_all_cancel     (rpl_all_cancel),
@@ -194,7 +220,7 @@ module rn_cluster
       ) u_alu (
           .clk                (clk),
           .rst_n              (rst_n),
-          .rob_all_flush      (rob_cls_flush),
+          .rob_all_flush      (fls_all_flush[FLUSH_PORT+a]),
           .rcv_all_kill_mask  (rcv_all_kill_mask),
           .rcv_all_clear_mask (rcv_all_clear_mask),
           .rpl_all_cancel     (rpl_all_cancel),
@@ -208,13 +234,14 @@ module rn_cluster
           .byp_alu_use_rf     (byp_port_use_rf[2*a+1:2*a]),
           .prf_alu_ecc        (prf_port_ecc[2*a+1:2*a]),
           .prf_alu_syndrome   (prf_port_syndrome[2*a+1:2*a]),
+          .prf_alu_fixed_data (prf_port_fixed_data[2*a+1:2*a]),
           .alu_fe_pc_req      (cls_fe_pc_req[a]),
           .fe_alu_pc_rsp      (fe_cls_pc_rsp[a]),
           .alu_rcv_result     (alu_rcv_result[a]),
           .alu_all_wb_ex      (wb_ex[a]),
           .alu_all_wb_r1      (wb_r1[a]),
           .alu_all_wb_r2      (wb_r2[a]),
-          .alu_rob_cmp        (cls_rob_cmp[a]),
+          .alu_rob_cmp        (int_rob_cmp[a]),
           .alu_prt_open       (port_prt_open[a]),
           .alu_prt_release    (port_prt_release[a]),
           .alu_prt_revert     (port_prt_revert[a]),
@@ -230,7 +257,7 @@ module rn_cluster
       ) u_alu (
           .clk                (clk),
           .rst_n              (rst_n),
-          .rob_all_flush      (rob_cls_flush),
+          .rob_all_flush      (fls_all_flush[FLUSH_PORT+a]),
           .rcv_all_kill_mask  (rcv_all_kill_mask),
           .rcv_all_clear_mask (rcv_all_clear_mask),
           .rpl_all_cancel     (rpl_all_cancel),
@@ -244,13 +271,14 @@ module rn_cluster
           .byp_alu_use_rf     (byp_port_use_rf[2*a+1:2*a]),
           .prf_alu_ecc        (prf_port_ecc[2*a+1:2*a]),
           .prf_alu_syndrome   (prf_port_syndrome[2*a+1:2*a]),
+          .prf_alu_fixed_data (prf_port_fixed_data[2*a+1:2*a]),
           .alu_fe_pc_req      (alu_fe_pc_req_unused),
           .fe_alu_pc_rsp      ('0),
           .alu_rcv_result     (alu_rcv_result_unused),
           .alu_all_wb_ex      (wb_ex[a]),
           .alu_all_wb_r1      (wb_r1[a]),
           .alu_all_wb_r2      (wb_r2[a]),
-          .alu_rob_cmp        (cls_rob_cmp[a]),
+          .alu_rob_cmp        (int_rob_cmp[a]),
           .alu_prt_open       (port_prt_open[a]),
           .alu_prt_release    (port_prt_release[a]),
           .alu_prt_revert     (port_prt_revert[a]),
@@ -265,7 +293,7 @@ module rn_cluster
   rn_mdu u_mdu (
       .clk                (clk),
       .rst_n              (rst_n),
-      .rob_all_flush      (rob_cls_flush),
+      .rob_all_flush      (fls_all_flush[FLUSH_PORT+PART_MDU]),
       .rcv_all_kill_mask  (rcv_all_kill_mask),
       .rcv_all_clear_mask (rcv_all_clear_mask),
       .rpl_all_cancel     (rpl_all_cancel),
@@ -279,13 +307,15 @@ module rn_cluster
       .byp_mdu_use_rf     (byp_port_use_rf[RD_MDU+1:RD_MDU]),
       .prf_mdu_ecc        (prf_port_ecc[RD_MDU+1:RD_MDU]),
       .prf_mdu_syndrome   (prf_port_syndrome[RD_MDU+1:RD_MDU]),
+      .prf_mdu_fixed_data (prf_port_fixed_data[RD_MDU+1:RD_MDU]),
       .wbs_mdu_slot_busy  (wbs_mdu_slot_busy),
       .mdu_wbs_div_claim  (mdu_wbs_div_claim),
+      .mdu_wbs_slot_free  (mdu_wbs_slot_free),
       .mdu_all_bus        (wkup_bus[BUS_MDU]),
       .mdu_all_wb_ex      (wb_ex[BUS_MDU]),
       .mdu_all_wb_r1      (wb_r1[BUS_MDU]),
       .mdu_all_wb_r2      (wb_r2[BUS_MDU]),
-      .mdu_rob_cmp        (cls_rob_cmp[CMP_MDU]),
+      .mdu_rob_cmp        (int_rob_cmp[CMP_MDU]),
       .mdu_prt_open       (port_prt_open[PART_MDU]),
       .mdu_prt_release    (port_prt_release[PART_MDU]),
       .mdu_prt_revert     (port_prt_revert[PART_MDU]),
@@ -295,9 +325,10 @@ module rn_cluster
   rn_wbsched u_wbsched (
       .clk               (clk),
       .rst_n             (rst_n),
-      .rob_all_flush     (rob_cls_flush),
+      .rob_all_flush     (fls_all_flush[FLUSH_WBS]),
       .prt_wbs_mdu_sel   (prt_port_sel[PART_MDU]),
       .mdu_wbs_div_claim (mdu_wbs_div_claim),
+      .mdu_wbs_slot_free (mdu_wbs_slot_free),
       .wbs_mdu_slot_busy (wbs_mdu_slot_busy),
       .prt_wbs_agu_sel   (prt_port_sel[PART_AGU1:PART_AGU0]),
       .wbs_agu_fill_open (wbs_agu_fill_open)
@@ -313,7 +344,8 @@ module rn_cluster
     ) u_agu (
         .clk                  (clk),
         .rst_n                (rst_n),
-        .rob_all_flush        (rob_cls_flush),
+        .rob_all_flush        (fls_all_flush[FLUSH_PORT+Part]),
+        .rob_agu_flush_now    (rob_cls_flush),
         .rcv_all_kill_mask    (rcv_all_kill_mask),
         .rcv_all_clear_mask   (rcv_all_clear_mask),
         .rpl_all_cancel       (rpl_all_cancel),
@@ -327,8 +359,9 @@ module rn_cluster
         .byp_agu_use_rf       (byp_port_use_rf[RD_AGU0+g]),
         .prf_agu_ecc          (prf_port_ecc[RD_AGU0+g]),
         .prf_agu_syndrome     (prf_port_syndrome[RD_AGU0+g]),
+        .prf_agu_fixed_data   (prf_port_fixed_data[RD_AGU0+g]),
         .prf_agu_init_done    (prf_dsp_init_done),
-        .agu_lsu_req          (cls_lsu_req[g]),
+        .agu_lsu_req          (int_lsu_req[g]),
         .lsu_agu_rsp          (lsu_cls_rsp[g]),
         .lsu_agu_fill_notice  (lsu_cls_fill_notice[g]),
         .agu_lsu_fill_ready   (cls_lsu_fill_ready[g]),
@@ -342,8 +375,8 @@ module rn_cluster
         .agu_all_wb_ex        (wb_ex[Bus]),
         .agu_all_wb_r1        (wb_r1[Bus]),
         .agu_all_wb_r2        (wb_r2[Bus]),
-        .agu_rob_ld_cmp       (cls_rob_cmp[CMP_LD0+g]),
-        .agu_rob_sta_cmp      (cls_rob_cmp[CMP_STA0+g]),
+        .agu_rob_ld_cmp       (int_rob_cmp[CMP_LD0+g]),
+        .agu_rob_sta_cmp      (int_rob_cmp[CMP_STA0+g]),
         .agu_prt_open         (port_prt_open[Part]),
         .agu_prt_release      (port_prt_release[Part]),
         .agu_prt_revert       (port_prt_revert[Part]),
@@ -355,7 +388,7 @@ module rn_cluster
   rn_std u_std (
       .clk                (clk),
       .rst_n              (rst_n),
-      .rob_all_flush      (rob_cls_flush),
+      .rob_all_flush      (fls_all_flush[FLUSH_PORT+PART_STD]),
       .rcv_all_kill_mask  (rcv_all_kill_mask),
       .rcv_all_clear_mask (rcv_all_clear_mask),
       .rpl_all_cancel     (rpl_all_cancel),
@@ -369,8 +402,9 @@ module rn_cluster
       .byp_std_use_rf     (byp_port_use_rf[RD_STD]),
       .prf_std_ecc        (prf_port_ecc[RD_STD]),
       .prf_std_syndrome   (prf_port_syndrome[RD_STD]),
-      .std_lsu_data       (cls_lsu_std),
-      .std_rob_cmp        (cls_rob_cmp[CMP_STD]),
+      .prf_std_fixed_data (prf_port_fixed_data[RD_STD]),
+      .std_lsu_data       (int_lsu_std),
+      .std_rob_cmp        (int_rob_cmp[CMP_STD]),
       .std_prt_open       (port_prt_open[PART_STD]),
       .std_prt_release    (port_prt_release[PART_STD]),
       .std_prt_revert     (port_prt_revert[PART_STD]),
@@ -381,11 +415,12 @@ module rn_cluster
   rn_prf u_prf (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .rob_all_flush       (rob_cls_flush),
+      .rob_all_flush       (fls_all_flush[FLUSH_PRF]),
       .port_prf_rd_req     (port_prf_rd_req),
       .prf_byp_rd_data     (prf_byp_rd_data),
       .prf_port_ecc        (prf_port_ecc),
       .prf_port_syndrome   (prf_port_syndrome),
+      .prf_port_fixed_data (prf_port_fixed_data),
       .port_prf_wr         (wb_r1),
       .rpl_prf_scrub_req   (rpl_prf_scrub_req),
       .prf_rpl_scrub_ready (prf_rpl_scrub_ready),
@@ -409,7 +444,7 @@ module rn_cluster
   rn_replay u_replay (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .rob_all_flush       (rob_cls_flush),
+      .rob_all_flush       (fls_all_flush[FLUSH_RPL]),
       .prt_rpl_agu_sel     (prt_port_sel[PART_AGU1:PART_AGU0]),
       .agu_rpl_slot_req    (agu_rpl_slot_req),
       .rpl_agu_slot_grant  (rpl_agu_slot_grant),
@@ -427,14 +462,14 @@ module rn_cluster
   rn_recover u_recover (
       .clk                (clk),
       .rst_n              (rst_n),
-      .rob_all_flush      (rob_cls_flush),
+      .rob_all_flush      (fls_all_flush[FLUSH_RCV]),
       .alu_rcv_result     (alu_rcv_result),
       .rpl_all_cancel     (rpl_all_cancel),
       .port_rcv_err       (port_all_err),
       .prf_rcv_scrub_done (prf_all_scrub_done),
       .rcv_all_kill_mask  (rcv_all_kill_mask),
       .rcv_all_clear_mask (rcv_all_clear_mask),
-      .rcv_fe_resolve     (cls_fe_resolve),
+      .rcv_fe_resolve     (int_fe_resolve),
       .apb_psel           (apb_psel),
       .apb_penable        (apb_penable),
       .apb_pwrite         (apb_pwrite),

@@ -21,9 +21,11 @@ module rn_mdu
     input  logic      [1:0] byp_mdu_use_rf,
     input  ecc_flag_t [1:0] prf_mdu_ecc,
     input  ecc_t      [1:0] prf_mdu_syndrome,
+    input  xdata_t    [1:0] prf_mdu_fixed_data,
 
     input  logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy,
     output slot_claim_t                 mdu_wbs_div_claim,
+    output logic        [WBS_SLOTS-1:0] mdu_wbs_slot_free,
 
     output bus_t       mdu_all_bus,
     output tag_valid_t mdu_all_wb_ex,
@@ -445,7 +447,7 @@ module rn_mdu
       revert_q.br_mask, rcv_all_kill_mask
   );
   assign mdu_prt_revert[0].idx = revert_q.idx;
-  assign mdu_prt_revert[0].hold = revert_q.hold;
+  assign mdu_prt_revert[0].fix = revert_q.hold;
   assign mdu_prt_revert[1] = '0;
 
   // ERROR EVENT
@@ -481,6 +483,8 @@ module rn_mdu
   assign mdu_prt_open.mul_open = !wbs_mdu_slot_busy[MUL_SLOT_OFS];
   assign mdu_prt_open.div_open = !div_busy && !(rr_valid_q && rr_q.is_div) &&
       !(ex_valid_q && ex_is_div);
+  assign mdu_prt_open.mul_fix_open = 1'b0;
+  assign mdu_wbs_slot_free = '0;
   assign mdu_prt_open.load_open = 1'b0;
   assign mdu_prt_open.any_open = 1'b0;
 

@@ -95,6 +95,18 @@ package rn_pkg;
   localparam int SHADOW_W = NUM_LD_TRACK + NUM_EPOCHS;  // load slots low, epochs high
   localparam int EPOCH_LSB = NUM_LD_TRACK;
 
+  // Registered copies of the flush request, one per partition, one per port and
+  // one for each other unit that holds state
+  localparam int FLUSH_PART = 0;
+  localparam int FLUSH_PORT = NUM_PARTS;
+  localparam int FLUSH_DSP = 2 * NUM_PARTS;
+  localparam int FLUSH_RGS = 2 * NUM_PARTS + 1;
+  localparam int FLUSH_PRF = 2 * NUM_PARTS + 2;
+  localparam int FLUSH_RPL = 2 * NUM_PARTS + 3;
+  localparam int FLUSH_WBS = 2 * NUM_PARTS + 4;
+  localparam int FLUSH_RCV = 2 * NUM_PARTS + 5;
+  localparam int NUM_FLUSH_COPIES = 2 * NUM_PARTS + 6;
+
   // Register-file initialization after reset, one word per write port per cycle
   localparam int PRF_INIT_CYCLES = (NUM_PREGS + NUM_WR - 1) / NUM_WR;
 
@@ -260,16 +272,18 @@ package rn_pkg;
     rob_idx_t rob_idx;
     logic part;
     br_mask_t br_mask;
-    shadow_t shadow;  // entry shadow plus the read epoch of an ALU op
+    shadow_t shadow;  // entry shadow plus the read epoch of a plain ALU op
     op_kind_t kind;
+    logic fix;  // corrected path, RC stage between RR and EX
   } sel_t;
 
   // Port conditions that gate select
   typedef struct packed {
-    logic mul_open;   // MDU: R1 slot of a multiply selected now is free
-    logic div_open;   // MDU: divider can take a divide
-    logic load_open;  // AGU: tracker budget and no pending fill
-    logic any_open;   // every other op
+    logic mul_open;      // MDU: R1 slot of a multiply selected now is free
+    logic mul_fix_open;  // MDU: R1 slot of a corrected multiply selected now can be taken
+    logic div_open;      // MDU: divider can take a divide
+    logic load_open;     // AGU: tracker budget and no pending fill
+    logic any_open;      // every other op
   } port_open_t;
 
   // Release of an entry at completion, and revert to waiting
@@ -281,7 +295,7 @@ package rn_pkg;
   typedef struct packed {
     logic valid;
     ent_idx_t idx;
-    logic [1:0] hold;  // per source, waits for its scrub
+    logic [1:0] fix;  // per source, reissue on the corrected path
   } ent_revert_t;
 
   // REGISTER STATUS
@@ -433,7 +447,7 @@ package rn_pkg;
     preg_t tag;  // register of an ECC error, source 1 when both have one
     ecc_t syndrome;
     rob_idx_t rob_idx;
-    logic second_valid;  // single-bit error on source 2 too, in another register
+    logic second_valid;  // one more register with a single-bit error, counted and scrubbed
     preg_t second_tag;
     ecc_t second_syndrome;
   } err_event_t;
@@ -462,6 +476,7 @@ package rn_pkg;
   localparam int WBS_SLOTS = 16;
   localparam int WBS_OFS_W = $clog2(WBS_SLOTS);
   localparam int MUL_SLOT_OFS = 6;  // R1 of a multiply selected now
+  localparam int MUL_FIX_SLOT_OFS = 7;  // R1 of a corrected multiply selected now
 
   typedef struct packed {
     logic valid;

@@ -11,6 +11,7 @@ module rn_prf
     output xdata_t    [NUM_RD-1:0] prf_byp_rd_data,
     output ecc_flag_t [NUM_RD-1:0] prf_port_ecc,
     output ecc_t      [NUM_RD-1:0] prf_port_syndrome,
+    output xdata_t    [NUM_RD-1:0] prf_port_fixed_data,
 
     input wb_t [NUM_WR-1:0] port_prf_wr,
 
@@ -84,8 +85,7 @@ module rn_prf
   // READ PORTS
   word_t  [NUM_RD-1:0] rd_word_ex;
   logic   [NUM_RD-1:0] rd_valid_ex;
-  xdata_t [NUM_RD-1:0] rd_fixed_unused;
-  ecc_t   [NUM_RD-1:0] rd_check_fixed_unused;
+    ecc_t   [NUM_RD-1:0] rd_check_fixed_unused;
 
   for (genvar r = 0; r < NUM_RD; r++) begin : g_rd
     logic rd_zero;
@@ -111,7 +111,7 @@ module rn_prf
         .syndrome   (prf_port_syndrome[r]),
         .err_single (err_single),
         .err_double (err_double),
-        .data_fixed (rd_fixed_unused[r]),
+        .data_fixed (prf_port_fixed_data[r]),
         .check_fixed(rd_check_fixed_unused[r])
     );
 

@@ -98,7 +98,7 @@ module rn_sched_part
         end
         if (port_prt_revert[c].valid && (int'(port_prt_revert[c].idx) == i)) begin
           revert_hit[i]  = 1'b1;
-          revert_hold[i] = revert_hold[i] | port_prt_revert[c].hold;
+          revert_hold[i] = revert_hold[i] | port_prt_revert[c].fix;
         end
       end
     end

@@ -21,6 +21,7 @@ module rn_std
     input  logic      byp_std_use_rf,
     input  ecc_flag_t prf_std_ecc,
     input  ecc_t      prf_std_syndrome,
+    input  xdata_t    prf_std_fixed_data,
 
     output std_data_t std_lsu_data,
     output cmp_t      std_rob_cmp,
@@ -206,7 +207,7 @@ module rn_std
     std_prt_revert           = '0;
     std_prt_revert[0].valid  = live_r1 && replay_r1;
     std_prt_revert[0].idx    = rec_r1_q.idx;
-    std_prt_revert[0].hold   = HoldSrc1;
+    std_prt_revert[0].fix    = HoldSrc1;
   end
 
   // ERROR EVENT

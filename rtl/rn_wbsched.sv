@@ -9,6 +9,7 @@ module rn_wbsched
 
     input  sel_t                        prt_wbs_mdu_sel,
     input  slot_claim_t                 mdu_wbs_div_claim,
+    input  logic        [WBS_SLOTS-1:0] mdu_wbs_slot_free,
     output logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy,
 
     input  sel_t [1:0] prt_wbs_agu_sel,

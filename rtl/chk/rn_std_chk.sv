@@ -31,7 +31,7 @@ module rn_std_chk
   // A revert is always an ECC replay of source 1 and reports its error
   a_revert_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-    std_prt_revert[0].valid |-> std_prt_revert[0].hold == 2'b01 && std_all_err.valid &&
+    std_prt_revert[0].valid |-> std_prt_revert[0].fix == 2'b01 && std_all_err.valid &&
       std_all_err.kind == ERR_ECC_SINGLE);
   a_mcheck_reported :
   assert property (@(posedge clk) disable iff (!rst_n)

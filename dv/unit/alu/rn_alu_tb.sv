@@ -480,7 +480,7 @@ module rn_alu_tb;
       if (revert_ch[d][0].valid !== r1_revert) fail($sformatf("alu%0d revert valid", d));
       if (r1_revert) begin
         bit [1:0] hold = (checked_sources(r1) & r1.single_bit);
-        if (revert_ch[d][0].idx !== r1.idx || revert_ch[d][0].hold !== hold)
+        if (revert_ch[d][0].idx !== r1.idx || revert_ch[d][0].fix !== hold)
           fail($sformatf("alu%0d revert fields", d));
         squash_seen["revert"]++;
         if (hold == 2'b11) squash_seen["revert both sources"]++;

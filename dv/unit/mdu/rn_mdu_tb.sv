@@ -481,7 +481,7 @@ module rn_mdu_tb;
         if (op_replay(op) && !killed_now(op)) begin
           bit [1:0] hold = single_sources(op);
           revert_expected = 1'b1;
-          if (!revert_ch[0].valid || revert_ch[0].idx !== op.idx || revert_ch[0].hold !== hold)
+          if (!revert_ch[0].valid || revert_ch[0].idx !== op.idx || revert_ch[0].fix !== hold)
             fail("revert");
           seen[op.is_div?"divide replay" : "multiply replay"]++;
         end

@@ -239,7 +239,7 @@ module rn_sched_part_env
       in.revert[0].valid = 1'b1;
       in.revert[0].idx = ent_idx_t'(victim);
       for (int s = 0; s < 2; s++) begin
-        in.revert[0].hold[s] = model.tag[victim][s] != '0 && chance(40);
+        in.revert[0].fix[s] = model.tag[victim][s] != '0 && chance(40);
       end
     end
 

@@ -182,7 +182,7 @@ package rn_sched_part_tb_pkg;
           if (in.rel[c].valid && int'(in.rel[c].idx) == i) released = 1;
           if (in.revert[c].valid && int'(in.revert[c].idx) == i) begin
             reverted = 1;
-            hold_set |= in.revert[c].hold;
+            hold_set |= in.revert[c].fix;
           end
         end
         for (int k = 0; k < DISPATCH_WIDTH; k++) begin

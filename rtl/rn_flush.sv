@@ -1,0 +1,61 @@
+// Flush request register with its replicated copies, and output suppression in both flush cycles.
+module rn_flush
+  import rn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                        rob_fls_flush,
+    output logic [NUM_FLUSH_COPIES-1:0] fls_all_flush,
+
+    input  cmp_t        [   NUM_CMP-1:0] int_rob_cmp,
+    input  br_mask_t                     int_all_kill_mask,
+    input  br_mask_t                     int_all_clear_mask,
+    input  br_resolve_t [NUM_BR_ALU-1:0] int_fe_resolve,
+    input  lsu_req_t    [           1:0] int_lsu_req,
+    input  std_data_t                    int_lsu_std,
+
+    output cmp_t        [   NUM_CMP-1:0] cls_rob_cmp,
+    output br_mask_t                     cls_all_kill_mask,
+    output br_mask_t                     cls_all_clear_mask,
+    output br_resolve_t [NUM_BR_ALU-1:0] cls_fe_resolve,
+    output lsu_req_t    [           1:0] cls_lsu_req,
+    output std_data_t                    cls_lsu_std
+);
+
+  // FLUSH COPIES
+  // Each copy drives the state of one unit only. The copies are kept apart in
+  // synthesis, so that no single flop fans out to every entry and stage.
+  (* keep *) logic [NUM_FLUSH_COPIES-1:0] flush_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_q <= '0;
+    else flush_q <= {NUM_FLUSH_COPIES{rob_fls_flush}};
+  end
+
+  assign fls_all_flush = flush_q;
+
+  // OUTPUT SUPPRESSION
+  // The request cycle uses the raw input and the next cycle the registered copy.
+  logic mute;
+
+  assign mute = rob_fls_flush || flush_q[FLUSH_RCV];
+
+  always_comb begin
+    cls_rob_cmp = int_rob_cmp;
+    for (int c = 0; c < NUM_CMP; c++) cls_rob_cmp[c].valid = int_rob_cmp[c].valid && !mute;
+
+    cls_all_kill_mask  = mute ? '0 : int_all_kill_mask;
+    cls_all_clear_mask = mute ? '0 : int_all_clear_mask;
+
+    cls_fe_resolve = int_fe_resolve;
+    for (int b = 0; b < NUM_BR_ALU; b++) cls_fe_resolve[b].valid = int_fe_resolve[b].valid && !mute;
+
+    cls_lsu_req = int_lsu_req;
+    for (int g = 0; g < 2; g++) cls_lsu_req[g].valid = int_lsu_req[g].valid && !mute;
+
+    cls_lsu_std       = int_lsu_std;
+    cls_lsu_std.valid = int_lsu_std.valid && !mute;
+  end
+
+endmodule
