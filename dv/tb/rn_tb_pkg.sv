@@ -15,4 +15,7 @@ package rn_tb_pkg;
   `include "rn_tests.svh"
   `include "rn_tests_load.svh"
   `include "rn_tests_ecc.svh"
+  `include "rn_tests_flush.svh"
+  `include "rn_tests_corr.svh"
+  `include "rn_tests_stress.svh"
 endpackage

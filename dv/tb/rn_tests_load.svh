@@ -1036,6 +1036,6 @@ function automatic rn_test create_load_test(string name, rn_env env);
       rn_test_random_miss test = new(env);
       return test;
     end
-    default: return null;
+    default: return create_flush_test(name, env);
   endcase
 endfunction
