@@ -67,6 +67,9 @@ proc parse_end_report {path} {
   foreach line [read_lines $path] {
     if {[regexp {^Endpoint (\S+), slack (\S+), from (\S+)} $line -> end slack start]} {
       lappend paths [list $end $slack $start]
+    } elseif {[string trim $line] eq "no path is found"} {
+      # A unit whose registers are all fed from ports has no register path.
+      continue
     } elseif {[string trim $line] ne ""} {
       error "unparsed line in $path: $line"
     }
