@@ -20,11 +20,11 @@ module rn_alu
     input  logic     pld_alu_rd_perr,
 
     output rd_req_t   [1:0] alu_prf_rd_req,
+    output logic      [1:0] alu_byp_fix,
     input  xdata_t    [1:0] byp_alu_operand,
     input  logic      [1:0] byp_alu_use_rf,
     input  ecc_flag_t [1:0] prf_alu_ecc,
     input  ecc_t      [1:0] prf_alu_syndrome,
-    input  xdata_t    [1:0] prf_alu_fixed_data,
 
     output pc_req_t    alu_fe_pc_req,
     input  pc_rsp_t    fe_alu_pc_rsp,
@@ -50,14 +50,24 @@ module rn_alu
     preg_t    dest_tag;
     rob_idx_t rob_idx;
     logic     part;
+    logic     fix;       // corrected path, through RC
     br_mask_t br_mask;
     shadow_t  shadow;
   } op_rec_t;
 
+  // Taken in RR, carried through RC by a corrected op
   typedef struct packed {
     payload_t payload;
     logic     perr;
     pc_rsp_t  pc;
+  } rc_rec_t;
+
+  typedef struct packed {
+    payload_t   payload;
+    logic       perr;
+    pc_rsp_t    pc;
+    logic [1:0] double_bit;  // corrected op only, taken in RC
+    ecc_t       syndrome;    // corrected op only, of the source named by the error event
   } ex_rec_t;
 
   typedef struct packed {
@@ -71,7 +81,7 @@ module rn_alu
 
   typedef struct packed {
     logic       replay;  // single-bit operand error, reverted instead of completed
-    logic [1:0] hold;
+    logic [1:0] fix;
     logic       mcheck;
     xdata_t     result;
   } r1_rec_t;
@@ -83,6 +93,18 @@ module rn_alu
   op_rec_t          rr_q;
   logic             rr_load;
 
+  logic             rc_valid_q;
+  op_rec_t          rc_ctl_q;
+  rc_rec_t          rc_q;
+  logic             rc_load;
+  logic       [1:0] rc_src_rf;
+  logic       [1:0] rc_src_double;
+  logic             rc_err_src;
+
+  logic             ex_from_rr;
+  logic             ex_from_rc;
+  logic             ex_in_valid;
+  op_rec_t          ex_in_rec;
   logic             ex_valid_q;
   op_rec_t          ex_ctl_q;
   ex_rec_t          ex_q;
@@ -92,11 +114,16 @@ module rn_alu
   logic       [1:0] ex_src_rf;
   logic       [1:0] ex_src_single;
   logic       [1:0] ex_src_double;
+  logic       [1:0] ex_single_only;
+  logic       [1:0] ex_second_cand;
   logic             ex_mcheck;
   logic             ex_replay;
   logic             ex_err_src;  // source named by the error event
+  preg_t            ex_err_tag;
+  logic             ex_second_src;
+  preg_t            ex_second_tag;
   logic             ex_second_err;
-  logic       [1:0] ex_hold;
+  logic       [1:0] ex_revert_fix;
   xdata_t           ex_imm;
   xdata_t           ex_src2;
   xdata_t           ex_alu_result;
@@ -125,6 +152,7 @@ module rn_alu
           dest_tag: prt_alu_sel.dest_tag,
           rob_idx: prt_alu_sel.rob_idx,
           part: prt_alu_sel.part,
+          fix: prt_alu_sel.fix,
           br_mask: prt_alu_sel.br_mask,
           shadow: prt_alu_sel.shadow
       };
@@ -156,8 +184,50 @@ module rn_alu
   assign alu_prf_rd_req[0].tag = rr_q.src1_tag;
   assign alu_prf_rd_req[1].valid = rr_valid_q;
   assign alu_prf_rd_req[1].tag = rr_q.src2_tag;
+  assign alu_byp_fix = {2{rr_valid_q && rr_q.fix}};
 
-  // RR INTO EX
+  // RR INTO RC
+  rn_port_stage #(
+      .REC_W($bits(op_rec_t))
+  ) u_rc_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prev_valid        (rr_valid_q && rr_q.fix),
+      .prev_rec          (rr_q),
+      .stage_load        (rc_load),
+      .stage_valid_q     (rc_valid_q),
+      .stage_rec_q       (rc_ctl_q)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rc_load) begin
+      rc_q.payload <= pld_alu_rd_data;
+      rc_q.perr    <= pld_alu_rd_perr;
+      rc_q.pc      <= HAS_BRANCH ? fe_alu_pc_rsp : '0;
+    end
+  end
+
+  // RC OPERAND CHECK
+  // The corrected operand itself is formed and registered in rn_bypass. Only
+  // the double-bit flags are kept, because a corrected op ignores single-bit errors.
+  assign rc_src_rf[0] = byp_alu_use_rf[0] && (rc_ctl_q.src1_tag != '0);
+  assign rc_src_rf[1] = byp_alu_use_rf[1] && (rc_ctl_q.src2_tag != '0) && !rc_q.payload.use_imm;
+  assign rc_src_double = rc_src_rf & {prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit};
+  assign rc_err_src = !rc_src_double[0];
+
+  // RR OR RC INTO EX
+  // The partition never selects a plain op in the cycle after a corrected one,
+  // so at most one of the two is valid.
+  assign ex_from_rc = rc_valid_q;
+  assign ex_from_rr = rr_valid_q && !rr_q.fix;
+  assign ex_in_valid = ex_from_rc || ex_from_rr;
+  assign ex_in_rec = ex_from_rc ? rc_ctl_q : rr_q;
+
   rn_port_stage #(
       .REC_W($bits(op_rec_t))
   ) u_ex_stage (
@@ -168,18 +238,21 @@ module rn_alu
       .rcv_all_clear_mask(rcv_all_clear_mask),
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
-      .prev_valid        (rr_valid_q),
-      .prev_rec          (rr_q),
+      .prev_valid        (ex_in_valid),
+      .prev_rec          (ex_in_rec),
       .stage_load        (ex_load),
       .stage_valid_q     (ex_valid_q),
       .stage_rec_q       (ex_ctl_q)
   );
 
+  // The RC flags are read in EX only for a corrected op.
   always_ff @(posedge clk) begin
     if (ex_load) begin
-      ex_q.payload <= pld_alu_rd_data;
-      ex_q.perr    <= pld_alu_rd_perr;
-      ex_q.pc      <= HAS_BRANCH ? fe_alu_pc_rsp : '0;
+      ex_q.payload    <= ex_from_rc ? rc_q.payload : pld_alu_rd_data;
+      ex_q.perr       <= ex_from_rc ? rc_q.perr : pld_alu_rd_perr;
+      ex_q.pc         <= ex_from_rc ? rc_q.pc : (HAS_BRANCH ? fe_alu_pc_rsp : '0);
+      ex_q.double_bit <= rc_src_double;
+      ex_q.syndrome   <= prf_alu_syndrome[rc_err_src];
     end
   end
 
@@ -200,18 +273,27 @@ module rn_alu
   );
 
   // OPERAND CHECK
-  // Only a register-file operand with a real tag is checked. Two single-bit
-  // errors hold both sources, and the event names source 2 as a second
-  // register unless both sources read the same one.
-  assign ex_src_rf[0] = byp_alu_use_rf[0] && (ex_ctl_q.src1_tag != '0);
-  assign ex_src_rf[1] = byp_alu_use_rf[1] && (ex_ctl_q.src2_tag != '0) && !ex_q.payload.use_imm;
+  // Only a register-file operand with a real tag is checked, and a corrected op
+  // brings its double-bit flags from RC. The register of the event comes first,
+  // then one more single-bit register as the second, so that it is scrubbed
+  // also beside a double-bit or parity error.
+  assign ex_src_rf[0] = !ex_ctl_q.fix && byp_alu_use_rf[0] && (ex_ctl_q.src1_tag != '0);
+  assign ex_src_rf[1] = !ex_ctl_q.fix && byp_alu_use_rf[1] && (ex_ctl_q.src2_tag != '0) &&
+      !ex_q.payload.use_imm;
   assign ex_src_single = ex_src_rf & {prf_alu_ecc[1].single_bit, prf_alu_ecc[0].single_bit};
-  assign ex_src_double = ex_src_rf & {prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit};
+  assign ex_src_double = ex_ctl_q.fix ? ex_q.double_bit :
+      ex_src_rf & {prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit};
   assign ex_mcheck = ex_q.perr || (|ex_src_double);
   assign ex_replay = !ex_mcheck && (|ex_src_single);
   assign ex_err_src = ex_mcheck ? !ex_src_double[0] : !ex_src_single[0];
-  assign ex_hold = ex_replay ? ex_src_single : 2'b00;
-  assign ex_second_err = ex_replay && (&ex_src_single) && (ex_ctl_q.src1_tag != ex_ctl_q.src2_tag);
+  assign ex_err_tag = ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag;
+  assign ex_revert_fix = ex_replay ? ex_src_single : 2'b00;
+
+  assign ex_single_only = ex_src_single & ~ex_src_double;
+  assign ex_second_cand = ex_replay ? {&ex_src_single, 1'b0} : ex_single_only;
+  assign ex_second_src = !ex_second_cand[0];
+  assign ex_second_tag = ex_second_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag;
+  assign ex_second_err = (|ex_second_cand) && (ex_q.perr || (ex_second_tag != ex_err_tag));
 
   // EARLY TAG FOR THE BYPASS
   assign alu_all_wb_ex.valid = ex_live && (ex_ctl_q.dest_tag != '0);
@@ -247,7 +329,7 @@ module rn_alu
   always_ff @(posedge clk) begin
     if (r1_load) begin
       r1_q.replay <= ex_replay;
-      r1_q.hold   <= ex_hold;
+      r1_q.fix    <= ex_revert_fix;
       r1_q.mcheck <= ex_mcheck;
       r1_q.result <= ex_mcheck ? '0 : ex_alu_result;
     end
@@ -305,17 +387,19 @@ module rn_alu
 
   // ERROR EVENT
   always_comb begin
-    err_d                 = '0;
-    err_d.valid           = ex_live && (ex_mcheck || ex_replay);
-    err_d.kind            = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
-    err_d.part            = PortIdx;
-    err_d.idx             = ex_ctl_q.idx;
-    err_d.rob_idx         = ex_ctl_q.rob_idx;
-    err_d.tag             = ex_q.perr ? '0 : (ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag);
-    err_d.syndrome        = ex_q.perr ? '0 : prf_alu_syndrome[ex_err_src];
+    err_d         = '0;
+    err_d.valid   = ex_live && (ex_mcheck || ex_replay);
+    err_d.kind    = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
+    err_d.part    = PortIdx;
+    err_d.idx     = ex_ctl_q.idx;
+    err_d.rob_idx = ex_ctl_q.rob_idx;
+    err_d.tag     = ex_q.perr ? '0 : ex_err_tag;
+    if (ex_q.perr) err_d.syndrome = '0;
+    else if (ex_ctl_q.fix) err_d.syndrome = ex_q.syndrome;
+    else err_d.syndrome = prf_alu_syndrome[ex_err_src];
     err_d.second_valid    = ex_second_err;
-    err_d.second_tag      = ex_ctl_q.src2_tag;
-    err_d.second_syndrome = prf_alu_syndrome[1];
+    err_d.second_tag      = ex_second_tag;
+    err_d.second_syndrome = prf_alu_syndrome[ex_second_src];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -363,7 +447,7 @@ module rn_alu
 
   assign alu_prt_revert[0].valid = r1_revert;
   assign alu_prt_revert[0].idx = r1_ctl_q.idx;
-  assign alu_prt_revert[0].fix = r1_q.hold;
+  assign alu_prt_revert[0].fix = r1_q.fix;
   assign alu_prt_revert[1] = '0;
 
   // R2 BYPASS STAGE

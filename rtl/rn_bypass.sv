@@ -1,4 +1,4 @@
-// Operand select from R1, R2 and the register file.
+// Operand select from R1, R2 and the register file, with the corrected operand of RC.
 module rn_bypass
   import rn_pkg::*;
 (
@@ -6,10 +6,12 @@ module rn_bypass
     input logic rst_n,
 
     input rd_req_t    [NUM_RD-1:0] port_byp_rd_req,
+    input logic       [NUM_RD-1:0] port_byp_fix,       // the read in RR is for a corrected op
     input tag_valid_t [NUM_WR-1:0] wb_ex,
     input wb_t        [NUM_WR-1:0] wb_r1,
     input wb_t        [NUM_WR-1:0] wb_r2,
     input xdata_t     [NUM_RD-1:0] prf_byp_rd_data,
+    input xdata_t     [NUM_RD-1:0] prf_byp_fixed_data,
 
     output xdata_t [NUM_RD-1:0] byp_port_operand,
     output logic   [NUM_RD-1:0] byp_port_use_rf
@@ -23,7 +25,12 @@ module rn_bypass
   } byp_choice_t;
 
   byp_choice_t [NUM_RD-1:0] choice_rr;
-  byp_choice_t [NUM_RD-1:0] choice_ex;
+  byp_choice_t [NUM_RD-1:0] choice_ex;  // plain op, used in EX
+  byp_choice_t [NUM_RD-1:0] choice_rc;  // corrected op, used in RC
+  logic        [NUM_RD-1:0] fix_rc_q;
+  logic        [NUM_RD-1:0] fix_ex_q;
+  xdata_t      [NUM_RD-1:0] fix_operand_rc;
+  xdata_t      [NUM_RD-1:0] fix_operand_q;
 
   for (genvar r = 0; r < NUM_RD; r++) begin : g_operand
     logic [NUM_WR-1:0] hit_ex;
@@ -45,21 +52,49 @@ module rn_bypass
       choice_rr[r].from_rf = live && !(|hit_ex) && !(|hit_r1);
     end
 
+    // A corrected op keeps its choice apart, so that EX of the corrected op
+    // ahead of it still sees a one-hot select.
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) choice_ex[r] <= '0;
-      else choice_ex[r] <= choice_rr[r];
+      if (!rst_n) begin
+        choice_ex[r] <= '0;
+        choice_rc[r] <= '0;
+        fix_rc_q[r]  <= 1'b0;
+        fix_ex_q[r]  <= 1'b0;
+      end else begin
+        choice_ex[r] <= port_byp_fix[r] ? '0 : choice_rr[r];
+        choice_rc[r] <= port_byp_fix[r] ? choice_rr[r] : '0;
+        fix_rc_q[r]  <= port_byp_rd_req[r].valid && port_byp_fix[r];
+        fix_ex_q[r]  <= fix_rc_q[r];
+      end
+    end
+
+    // RC MUX
+    // The same choice as in EX, with the corrected word in place of the raw one.
+    always_comb begin
+      fix_operand_rc[r] = choice_rc[r].from_rf ? prf_byp_fixed_data[r] : '0;
+      for (int w = 0; w < NUM_WR; w++) begin
+        if (choice_rc[r].from_r1[w]) fix_operand_rc[r] = fix_operand_rc[r] | wb_r1[w].data;
+        if (choice_rc[r].from_r2[w]) fix_operand_rc[r] = fix_operand_rc[r] | wb_r2[w].data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (fix_rc_q[r]) fix_operand_q[r] <= fix_operand_rc[r];
     end
 
     // EX MUX
+    // The corrected operand is one more AND-OR term, so that RC adds no level to EX.
     always_comb begin
       byp_port_operand[r] = choice_ex[r].from_rf ? prf_byp_rd_data[r] : '0;
       for (int w = 0; w < NUM_WR; w++) begin
         if (choice_ex[r].from_r1[w]) byp_port_operand[r] = byp_port_operand[r] | wb_r1[w].data;
         if (choice_ex[r].from_r2[w]) byp_port_operand[r] = byp_port_operand[r] | wb_r2[w].data;
       end
+      if (fix_ex_q[r]) byp_port_operand[r] = byp_port_operand[r] | fix_operand_q[r];
     end
 
-    assign byp_port_use_rf[r] = choice_ex[r].from_rf;
+    // Register-file source of the op read in the cycle before, plain in EX or corrected in RC
+    assign byp_port_use_rf[r] = choice_ex[r].from_rf || choice_rc[r].from_rf;
   end
 
 endmodule

@@ -83,9 +83,9 @@ module rn_prf
   end
 
   // READ PORTS
-  word_t  [NUM_RD-1:0] rd_word_ex;
-  logic   [NUM_RD-1:0] rd_valid_ex;
-    ecc_t   [NUM_RD-1:0] rd_check_fixed_unused;
+  word_t [NUM_RD-1:0] rd_word_ex;
+  logic  [NUM_RD-1:0] rd_valid_ex;
+  ecc_t  [NUM_RD-1:0] rd_check_fixed_unused;
 
   for (genvar r = 0; r < NUM_RD; r++) begin : g_rd
     logic rd_zero;
@@ -115,7 +115,7 @@ module rn_prf
         .check_fixed(rd_check_fixed_unused[r])
     );
 
-    assign prf_byp_rd_data[r]     = rd_word_ex[r][XLEN-1:0];
+    assign prf_byp_rd_data[r]         = rd_word_ex[r][XLEN-1:0];
     assign prf_port_ecc[r].single_bit = rd_valid_ex[r] & err_single;
     assign prf_port_ecc[r].double_bit = rd_valid_ex[r] & err_double;
   end

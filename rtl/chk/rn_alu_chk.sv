@@ -14,57 +14,86 @@ module rn_alu_chk
     input shadow_t  rpl_all_confirm,
 
     input sel_t               prt_alu_sel,
+    input rd_req_t      [1:0] alu_prf_rd_req,
+    input logic         [1:0] alu_byp_fix,
     input wb_t                alu_all_wb_r1,
     input cmp_t               alu_rob_cmp,
     input br_result_t         alu_rcv_result,
     input ent_release_t [1:0] alu_prt_release,
     input ent_revert_t  [1:0] alu_prt_revert,
-    input err_event_t         alu_all_err
+    input err_event_t         alu_all_err,
+
+    input logic ex_from_rr,
+    input logic ex_from_rc,
+    input logic rc_valid_q,
+    input logic ex_live,
+    input logic ex_fix,
+    input logic ex_br_owner,
+    input logic ex_perr,
+    input logic [1:0] ex_double
 );
 
-  localparam int Depth = 3;  // SC to R1
-
   // GRANT TRACKING
-  // Each grant is followed on its own, with every kill, clear, cancel,
-  // confirm and flush applied, to know whether it must reach R1.
-  logic     [Depth-1:0] track_valid_q;
-  br_mask_t [Depth-1:0] track_mask_q;
-  shadow_t  [Depth-1:0] track_shadow_q;
-  logic     [Depth-1:0] track_live;
-  logic                 r1_live;
+  // Each grant is followed on its own, RR, RC for a corrected grant, EX and
+  // R1, with every kill, clear, cancel, confirm and flush applied, to know
+  // whether it must reach R1.
+  typedef struct packed {
+    logic     valid;
+    logic     fix;
+    br_mask_t mask;
+    shadow_t  shadow;
+  } track_t;
 
-  for (genvar stage = 0; stage < Depth; stage++) begin : g_track
-    logic     in_valid;
-    br_mask_t in_mask;
-    shadow_t  in_shadow;
+  track_t track_rr_q;
+  track_t track_rc_q;
+  track_t track_ex_q;
+  track_t track_r1_q;
+  track_t track_rr_in;
+  track_t track_rc_in;
+  track_t track_ex_in;
+  logic   r1_live;
 
-    if (stage == 0) begin : g_first
-      assign in_valid  = prt_alu_sel.valid;
-      assign in_mask   = prt_alu_sel.br_mask;
-      assign in_shadow = prt_alu_sel.shadow;
-    end else begin : g_next
-      assign in_valid  = track_valid_q[stage-1];
-      assign in_mask   = track_mask_q[stage-1];
-      assign in_shadow = track_shadow_q[stage-1];
-    end
+  function automatic logic track_dies(track_t rec);
+    return rob_all_flush || (|(rec.mask & rcv_all_kill_mask)) || (|(rec.shadow & rpl_all_cancel));
+  endfunction
 
-    assign track_live[stage] = in_valid && !rob_all_flush && !(|(in_mask & rcv_all_kill_mask)) &&
-        !(|(in_shadow & rpl_all_cancel));
+  function automatic track_t track_next(track_t rec);
+    track_t next;
+    next        = rec;
+    next.valid  = rec.valid && !track_dies(rec);
+    next.mask   = rec.mask & ~rcv_all_clear_mask;
+    next.shadow = rec.shadow & ~rpl_all_confirm;
+    return next;
+  endfunction
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) track_valid_q[stage] <= 1'b0;
-      else track_valid_q[stage] <= track_live[stage];
-    end
+  always_comb begin
+    track_rr_in = '{
+        valid: prt_alu_sel.valid,
+        fix: prt_alu_sel.fix,
+        mask: prt_alu_sel.br_mask,
+        shadow: prt_alu_sel.shadow
+    };
+    track_rc_in = track_rr_q;
+    track_rc_in.valid = track_rr_q.valid && track_rr_q.fix;
+    track_ex_in = track_rc_q.valid ? track_rc_q : track_rr_q;
+    track_ex_in.valid = track_rc_q.valid || (track_rr_q.valid && !track_rr_q.fix);
+  end
 
-    always_ff @(posedge clk) begin
-      track_mask_q[stage]   <= in_mask & ~rcv_all_clear_mask;
-      track_shadow_q[stage] <= in_shadow & ~rpl_all_confirm;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_rr_q <= '0;
+      track_rc_q <= '0;
+      track_ex_q <= '0;
+      track_r1_q <= '0;
+    end else begin
+      track_rr_q <= track_next(track_rr_in);
+      track_rc_q <= track_next(track_rc_in);
+      track_ex_q <= track_next(track_ex_in);
+      track_r1_q <= track_next(track_ex_q);
     end
   end
 
-  assign r1_live = track_valid_q[Depth-1] && !rob_all_flush &&
-      !(|(track_mask_q[Depth-1] & rcv_all_kill_mask)) &&
-      !(|(track_shadow_q[Depth-1] & rpl_all_cancel));
+  assign r1_live = track_r1_q.valid && !track_dies(track_r1_q);
 
   // ONE COMPLETION PER GRANT
   a_grant_completes :
@@ -80,11 +109,39 @@ module rn_alu_chk
 
   a_revert_has_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alu_prt_revert[0].valid |-> track_valid_q[Depth-1]);
+    alu_prt_revert[0].valid |-> track_r1_q.valid);
 
   a_revert_after_error :
   assert property (@(posedge clk) disable iff (!rst_n)
     alu_prt_revert[0].valid |-> alu_all_err.valid && alu_all_err.kind == ERR_ECC_SINGLE);
+
+  // CORRECTED PATH
+  // RC holds only corrected grants, and EX takes at most one op per cycle.
+  a_rc_only_fix :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_valid_q |-> track_rc_q.valid);
+
+  a_fix_takes_rc :
+  assert property (@(posedge clk) disable iff (!rst_n) track_rc_q.valid |-> rc_valid_q);
+
+  a_one_into_ex :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ex_from_rr && ex_from_rc));
+
+  a_bypass_told_fix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_prf_rd_req[0].valid |-> alu_byp_fix == {2{track_rr_q.fix}});
+
+  // A corrected op neither reverts nor reports a single-bit error.
+  a_fix_no_revert :
+  assert property (@(posedge clk) disable iff (!rst_n) alu_prt_revert[0].valid |-> !track_r1_q.fix);
+
+  a_fix_no_single_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_all_err.valid && track_r1_q.fix |-> alu_all_err.kind != ERR_ECC_SINGLE &&
+      !alu_all_err.second_valid);
+
+  a_revert_names_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_prt_revert[0].valid |-> alu_prt_revert[0].fix != 2'b00);
 
   // RELEASE AND WRITE FOLLOW COMPLETION
   a_release_with_completion :
@@ -108,11 +165,18 @@ module rn_alu_chk
   if (!HAS_BRANCH) begin : g_no_branch
     a_branch_only_on_branch_alu :
     assert property (@(posedge clk) disable iff (!rst_n) !alu_rcv_result.valid);
+  end else begin : g_branch
+    // A corrected branch resolves unless it saw a double-bit or parity error.
+    a_fix_resolves_clean :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ex_live && ex_fix && ex_br_owner |=> alu_rcv_result.valid == !$past(
+        ex_perr || (|ex_double)
+    ));
   end
 
   a_branch_has_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alu_rcv_result.valid |-> track_valid_q[Depth-1] && !alu_all_err.valid);
+    alu_rcv_result.valid |-> track_r1_q.valid && !alu_all_err.valid);
 
   // KNOWN CONTROL
   a_known_control :
@@ -123,10 +187,19 @@ module rn_alu_chk
         alu_rcv_result.valid,
         alu_all_err.valid,
         alu_prt_release[0].valid,
-        alu_prt_revert[0].valid
+        alu_prt_revert[0].valid,
+        alu_byp_fix
       }
   ));
 
 endmodule
 
-bind rn_alu rn_alu_chk #(.HAS_BRANCH(HAS_BRANCH)) u_alu_chk (.*);
+bind rn_alu rn_alu_chk #(
+    .HAS_BRANCH(HAS_BRANCH)
+) u_alu_chk (
+    .*,
+    .ex_fix     (ex_ctl_q.fix),
+    .ex_br_owner(ex_q.payload.br_owner),
+    .ex_perr    (ex_q.perr),
+    .ex_double  (ex_q.double_bit)
+);

@@ -5,14 +5,19 @@ module rn_bypass_chk
     input logic clk,
     input logic rst_n,
 
-    input tag_valid_t [NUM_WR-1:0] wb_ex,
-    input logic [NUM_RD-1:0][2*NUM_WR:0] choice_ex
+    input tag_valid_t [NUM_WR-1:0]             wb_ex,
+    input logic       [NUM_RD-1:0][2*NUM_WR:0] choice_ex,
+    input logic       [NUM_RD-1:0][2*NUM_WR:0] choice_rc,
+    input logic       [NUM_RD-1:0]             fix_ex_q
 );
 
-  // Each operand takes at most one source
   for (genvar r = 0; r < NUM_RD; r++) begin : g_operand
+    // Each operand takes at most one source, also with the corrected operand
     a_one_source :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(choice_ex[r]));
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0({choice_ex[r], fix_ex_q[r]}));
+
+    a_one_source_rc :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(choice_rc[r]));
   end
 
   // Two producers never finish into one register in the same cycle
@@ -30,5 +35,7 @@ bind rn_bypass rn_bypass_chk u_bypass_chk (
     .clk      (clk),
     .rst_n    (rst_n),
     .wb_ex    (wb_ex),
-    .choice_ex(choice_ex)
+    .choice_ex(choice_ex),
+    .choice_rc(choice_rc),
+    .fix_ex_q (fix_ex_q)
 );

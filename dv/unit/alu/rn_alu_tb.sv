@@ -1,4 +1,4 @@
-// Unit testbench of the branch and plain ALU ports.
+// Unit testbench of the branch and plain ALU ports with the operand bypass.
 module rn_alu_tb;
   import rn_pkg::*;
 
@@ -6,81 +6,123 @@ module rn_alu_tb;
   localparam int Cycles = 20000;
   localparam int ResetCycle = 9000;
   localparam int WatchdogCycles = Cycles + 1000;
-  localparam int Stages = 5;  // SC, RR, EX, R1, R2
+  localparam int Stages = 6;  // SC, RR, RC, EX, R1, R2
   localparam int StSc = 0;
   localparam int StRr = 1;
-  localparam int StEx = 2;
-  localparam int StR1 = 3;
-  localparam int StR2 = 4;
+  localparam int StRc = 2;
+  localparam int StEx = 3;
+  localparam int StR1 = 4;
+  localparam int StR2 = 5;
+
+  localparam int AluId[NumDut] = '{0, 3};
+
+  // Write ports that carry the producers of each source, and ports with unrelated results
+  localparam int SrcPort[NumDut][2] = '{'{1, 2}, '{4, 5}};
+  localparam int NumNoise = 3;
+  localparam int NoisePort[NumNoise] = '{0, 3, 6};
+
+  // Register tags by use, so that a register-file source never meets a bypass hit
+  localparam int RfTagLast = 63;
+  localparam int BypTagFirst = 64;
+  localparam int BypTagCount = 96;
+  localparam int NoiseTagFirst = 160;
+  localparam int NoiseTagCount = 10;
+
+  // Where a source comes from
+  localparam bit [1:0] KindNone = 2'd0;  // tag 0
+  localparam bit [1:0] KindRf = 2'd1;
+  localparam bit [1:0] KindR1 = 2'd2;  // producer in its last execute cycle during RR
+  localparam bit [1:0] KindR2 = 2'd3;  // producer in R1 during RR
 
   // MODEL RECORD
   typedef struct {
-    bit        valid;
-    bit        alive;
-    uop_e      uop;
-    bit        use_imm;
-    bit [31:0] imm;
-    xdata_t    src1;
-    xdata_t    src2;
-    preg_t     src1_tag;
-    preg_t     src2_tag;
-    preg_t     dest_tag;
-    ent_idx_t  idx;
-    rob_idx_t  rob_idx;
-    bit        part;
-    br_mask_t  br_mask;
-    shadow_t   shadow;
-    bit        br_owner;
-    br_tag_t   br_tag;
-    xdata_t    pc;
-    xdata_t    pred;
-    bit        perr;
-    bit [1:0]  use_rf;
-    bit [1:0]  single_bit;
-    bit [1:0]  double_bit;
-    ecc_t      syndrome[2];
-    bit        wrote;
-    xdata_t    wdata;
+    bit            valid;
+    bit            alive;
+    bit            fix;
+    uop_e          uop;
+    bit            use_imm;
+    bit [31:0]     imm;
+    xdata_t [1:0]  src;         // producer values
+    xdata_t [1:0]  raw;         // register-file data as read
+    xdata_t [1:0]  fixed;       // register-file data after correction
+    bit [1:0][1:0] kind;
+    preg_t [1:0]   tag;
+    bit            mirror;      // source 2 reads the register of source 1
+    preg_t         dest_tag;
+    ent_idx_t      idx;
+    rob_idx_t      rob_idx;
+    bit            part;
+    br_mask_t      br_mask;
+    shadow_t       shadow;
+    bit            br_owner;
+    br_tag_t       br_tag;
+    xdata_t        pc;
+    xdata_t        pred;
+    bit            perr;
+    bit [1:0]      single_bit;
+    bit [1:0]      double_bit;
+    ecc_t [1:0]    syndrome;
+    bit            wrote;
+    xdata_t        wdata;
   } op_t;
 
-  logic               clk = 1'b0;
-  logic               rst_n = 1'b0;
-  int                 cycle = 0;
-  int                 errors = 0;
+  // Result of a foreign write port in one stage
+  typedef struct packed {
+    logic   valid;
+    preg_t  tag;
+    xdata_t data;
+  } slot_t;
+
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  int                        cycle = 0;
+  int                        errors = 0;
 
   // DUT SIGNALS
-  logic               rob_all_flush;
-  br_mask_t           rcv_all_kill_mask;
-  br_mask_t           rcv_all_clear_mask;
-  shadow_t            rpl_all_cancel;
-  shadow_t            rpl_all_confirm;
+  logic                      rob_all_flush;
+  br_mask_t                  rcv_all_kill_mask;
+  br_mask_t                  rcv_all_clear_mask;
+  shadow_t                   rpl_all_cancel;
+  shadow_t                   rpl_all_confirm;
 
-  sel_t               sel                [NumDut];
-  ent_idx_t           pld_idx            [NumDut];
-  payload_t           pld_data           [NumDut];
-  logic               pld_perr           [NumDut];
-  rd_req_t      [1:0] rd_req             [NumDut];
-  xdata_t       [1:0] operand            [NumDut];
-  logic         [1:0] use_rf             [NumDut];
-  ecc_flag_t    [1:0] ecc                [NumDut];
-  ecc_t         [1:0] syndrome           [NumDut];
-  pc_req_t            pc_req             [NumDut];
-  pc_rsp_t            pc_rsp             [NumDut];
-  br_result_t         br_result          [NumDut];
-  tag_valid_t         wb_ex              [NumDut];
-  wb_t                wb_r1              [NumDut];
-  wb_t                wb_r2              [NumDut];
-  cmp_t               cmp                [NumDut];
-  port_open_t         port_open          [NumDut];
-  ent_release_t [1:0] release_ch         [NumDut];
-  ent_revert_t  [1:0] revert_ch          [NumDut];
-  err_event_t         err                [NumDut];
+  sel_t                      sel                [NumDut];
+  ent_idx_t                  pld_idx            [NumDut];
+  payload_t                  pld_data           [NumDut];
+  logic                      pld_perr           [NumDut];
+  rd_req_t      [       1:0] rd_req             [NumDut];
+  logic         [       1:0] byp_fix            [NumDut];
+  xdata_t       [       1:0] operand            [NumDut];
+  logic         [       1:0] use_rf             [NumDut];
+  ecc_flag_t    [       1:0] ecc                [NumDut];
+  ecc_t         [       1:0] syndrome           [NumDut];
+  pc_req_t                   pc_req             [NumDut];
+  pc_rsp_t                   pc_rsp             [NumDut];
+  br_result_t                br_result          [NumDut];
+  tag_valid_t                wb_ex              [NumDut];
+  wb_t                       wb_r1              [NumDut];
+  wb_t                       wb_r2              [NumDut];
+  cmp_t                      cmp                [NumDut];
+  port_open_t                port_open          [NumDut];
+  ent_release_t [       1:0] release_ch         [NumDut];
+  ent_revert_t  [       1:0] revert_ch          [NumDut];
+  err_event_t                err                [NumDut];
+
+  // Bypass ports
+  rd_req_t      [NUM_RD-1:0] byp_rd_req;
+  logic         [NUM_RD-1:0] byp_rd_fix;
+  tag_valid_t   [NUM_WR-1:0] byp_wb_ex;
+  wb_t          [NUM_WR-1:0] byp_wb_r1;
+  wb_t          [NUM_WR-1:0] byp_wb_r2;
+  xdata_t       [NUM_RD-1:0] prf_rd_data;
+  xdata_t       [NUM_RD-1:0] prf_fixed_data;
+  xdata_t       [NUM_RD-1:0] byp_operand;
+  logic         [NUM_RD-1:0] byp_use_rf;
 
   always #5 clk = !clk;
 
   for (genvar d = 0; d < NumDut; d++) begin : g_dut
     rn_alu #(
-        .ALU_ID    (d == 0 ? 0 : 3),
+        .ALU_ID    (AluId[d]),
         .HAS_BRANCH(d == 0)
     ) u_alu (
         .clk               (clk),
@@ -95,6 +137,7 @@ module rn_alu_tb;
         .pld_alu_rd_data   (pld_data[d]),
         .pld_alu_rd_perr   (pld_perr[d]),
         .alu_prf_rd_req    (rd_req[d]),
+        .alu_byp_fix       (byp_fix[d]),
         .byp_alu_operand   (operand[d]),
         .byp_alu_use_rf    (use_rf[d]),
         .prf_alu_ecc       (ecc[d]),
@@ -111,7 +154,38 @@ module rn_alu_tb;
         .alu_prt_revert    (revert_ch[d]),
         .alu_all_err       (err[d])
     );
+
+    for (genvar s = 0; s < 2; s++) begin : g_src
+      assign operand[d][s] = byp_operand[2*AluId[d]+s];
+      assign use_rf[d][s]  = byp_use_rf[2*AluId[d]+s];
+    end
   end
+
+  // Only the two ports under test read; the other read ports stay idle.
+  always_comb begin
+    byp_rd_req = '0;
+    byp_rd_fix = '0;
+    for (int d = 0; d < NumDut; d++) begin
+      for (int s = 0; s < 2; s++) begin
+        byp_rd_req[2*AluId[d]+s] = rd_req[d][s];
+        byp_rd_fix[2*AluId[d]+s] = byp_fix[d][s];
+      end
+    end
+  end
+
+  rn_bypass u_bypass (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .port_byp_rd_req   (byp_rd_req),
+      .port_byp_fix      (byp_rd_fix),
+      .wb_ex             (byp_wb_ex),
+      .wb_r1             (byp_wb_r1),
+      .wb_r2             (byp_wb_r2),
+      .prf_byp_rd_data   (prf_rd_data),
+      .prf_byp_fixed_data(prf_fixed_data),
+      .byp_port_operand  (byp_operand),
+      .byp_port_use_rf   (byp_use_rf)
+  );
 
   // REFERENCE SEMANTICS
   function automatic xdata_t sext32(bit [31:0] value);
@@ -134,11 +208,11 @@ module rn_alu_tb;
   endfunction
 
   function automatic xdata_t operand2(op_t op);
-    return op.use_imm ? sext32(op.imm) : op.src2;
+    return op.use_imm ? sext32(op.imm) : op.src[1];
   endfunction
 
   function automatic xdata_t ref_result(op_t op);
-    xdata_t a = op.src1;
+    xdata_t a = op.src[0];
     xdata_t b = operand2(op);
     bit [31:0] word;
     case (op.uop)
@@ -180,12 +254,12 @@ module rn_alu_tb;
 
   function automatic bit ref_taken(op_t op);
     case (op.uop)
-      UOP_BEQ: return op.src1 == op.src2;
-      UOP_BNE: return op.src1 != op.src2;
-      UOP_BLT: return less_signed(op.src1, op.src2);
-      UOP_BGE: return !less_signed(op.src1, op.src2);
-      UOP_BLTU: return op.src1 < op.src2;
-      UOP_BGEU: return op.src1 >= op.src2;
+      UOP_BEQ: return op.src[0] == op.src[1];
+      UOP_BNE: return op.src[0] != op.src[1];
+      UOP_BLT: return less_signed(op.src[0], op.src[1]);
+      UOP_BGE: return !less_signed(op.src[0], op.src[1]);
+      UOP_BLTU: return op.src[0] < op.src[1];
+      UOP_BGEU: return op.src[0] >= op.src[1];
       UOP_JAL, UOP_JALR: return 1'b1;
       default: return 1'b0;
     endcase
@@ -194,7 +268,7 @@ module rn_alu_tb;
   function automatic xdata_t ref_next_pc(op_t op);
     xdata_t target;
     if (op.uop == UOP_JALR) begin
-      target = op.src1 + sext32(op.imm);
+      target = op.src[0] + sext32(op.imm);
       target[0] = 1'b0;
     end else begin
       target = op.pc + sext32(op.imm);
@@ -206,11 +280,12 @@ module rn_alu_tb;
     return uop inside {UOP_BEQ, UOP_BNE, UOP_BLT, UOP_BGE, UOP_BLTU, UOP_BGEU};
   endfunction
 
-  // Machine check and replay follow the operand rules of the port.
+  // ERROR RULES
+  // Only a source read from the register file is checked.
   function automatic bit [1:0] checked_sources(op_t op);
     bit [1:0] checked;
-    checked[0] = op.use_rf[0] && op.src1_tag != 0;
-    checked[1] = op.use_rf[1] && op.src2_tag != 0 && !op.use_imm;
+    checked[0] = op.kind[0] == KindRf && op.tag[0] != 0;
+    checked[1] = op.kind[1] == KindRf && op.tag[1] != 0 && !op.use_imm;
     return checked;
   endfunction
 
@@ -218,8 +293,41 @@ module rn_alu_tb;
     return op.perr || |(checked_sources(op) & op.double_bit);
   endfunction
 
+  // A corrected op never replays.
   function automatic bit op_replay(op_t op);
-    return !op_mcheck(op) && |(checked_sources(op) & op.single_bit);
+    return !op.fix && !op_mcheck(op) && |(checked_sources(op) & op.single_bit);
+  endfunction
+
+  // The event names the first erring source, and one more register with a
+  // single-bit error as the second, on a plain op only.
+  function automatic err_event_t expected_event(op_t op);
+    err_event_t event_d = '0;
+    bit [1:0] checked = checked_sources(op);
+    bit [1:0] single = op.fix ? 2'b00 : checked & op.single_bit;
+    bit [1:0] double = checked & op.double_bit;
+    int first = -1;
+    int second = -1;
+    if (op_mcheck(op)) begin
+      event_d.kind = op.perr ? ERR_PARITY : ERR_ECC_DOUBLE;
+      if (!op.perr) first = double[0] ? 0 : 1;
+      for (int s = 0; s < 2; s++) begin
+        if (second < 0 && single[s] && !double[s]) second = s;
+      end
+    end else begin
+      event_d.kind = ERR_ECC_SINGLE;
+      first = single[0] ? 0 : 1;
+      if (single == 2'b11) second = 1;
+    end
+    if (first >= 0) begin
+      event_d.tag      = op.tag[first];
+      event_d.syndrome = op.syndrome[first];
+    end
+    if (second >= 0 && (first < 0 || op.tag[second] != op.tag[first])) begin
+      event_d.second_valid    = 1'b1;
+      event_d.second_tag      = op.tag[second];
+      event_d.second_syndrome = op.syndrome[second];
+    end
+    return event_d;
   endfunction
 
   // STIMULUS
@@ -239,7 +347,8 @@ module rn_alu_tb;
   };
 
   uop_e alu_uops[$];
-  uop_e pc_uops [$];
+  uop_e pc_uops[$];
+  int byp_tag_next;
 
   function automatic xdata_t pick_value();
     int choice = $urandom_range(0, 3);
@@ -248,34 +357,124 @@ module rn_alu_tb;
     return Edge[$urandom_range(0, 11)];
   endfunction
 
-  function automatic preg_t pick_tag();
-    if ($urandom_range(0, 7) == 0) return '0;
-    return preg_t'($urandom_range(1, NUM_PREGS - 1));
+  function automatic xdata_t random_word();
+    return {$urandom, $urandom};
   endfunction
 
-  function automatic op_t new_op(bit allow_pc);
+  // Bypassed registers rotate through their range, so no two in flight share a tag.
+  function automatic preg_t next_byp_tag();
+    preg_t tag = preg_t'(BypTagFirst + byp_tag_next);
+    byp_tag_next = (byp_tag_next + 1) % BypTagCount;
+    return tag;
+  endfunction
+
+  function automatic op_t empty_op();
+    op_t op = '{uop: UOP_ADD, default: 0};
+    return op;
+  endfunction
+
+  // Register-file word of one source: the flip model gives the data as read
+  // and as corrected. A flip in a check bit leaves the data as it is.
+  function automatic op_t flip_source(op_t op, int s, bit fix);
+    int position;
+    int other;
+    op.single_bit[s] = 1'b0;
+    op.double_bit[s] = 1'b0;
+    op.syndrome[s]   = ecc_t'($urandom);
+    op.raw[s]        = op.src[s];
+    op.fixed[s]      = op.src[s];
+    if ($urandom_range(0, fix ? 1 : 5) == 0) begin
+      op.single_bit[s] = 1'b1;
+      position = $urandom_range(0, WORD_W - 1);
+      if (position < XLEN) op.raw[s][position] = !op.raw[s][position];
+    end else if ($urandom_range(0, 29) == 0) begin
+      op.double_bit[s] = 1'b1;
+      position = $urandom_range(0, XLEN - 1);
+      do other = $urandom_range(0, XLEN - 1); while (other == position);
+      op.raw[s][position] = !op.raw[s][position];
+      op.raw[s][other] = !op.raw[s][other];
+      op.fixed[s] = op.raw[s];
+    end
+    return op;
+  endfunction
+
+  // Sources that are not read from the register file see stale words and
+  // random flags, which the port must ignore.
+  function automatic op_t stale_source(op_t op, int s);
+    op.single_bit[s] = ($urandom_range(0, 5) == 0);
+    op.double_bit[s] = ($urandom_range(0, 29) == 0);
+    op.syndrome[s]   = ecc_t'($urandom);
+    op.raw[s]        = random_word();
+    op.fixed[s]      = random_word();
+    return op;
+  endfunction
+
+  // MODEL STATE
+  op_t   pipe        [NumDut]                                                      [Stages];
+  op_t   last_rd     [NumDut];  // op whose registers were read in the cycle before
+  bit    sel_fix_q   [NumDut];  // the last select took the corrected path
+  slot_t slot_pending[NUM_WR];  // enters the EX slot in the next cycle
+  slot_t slot_ex     [NUM_WR];
+  slot_t slot_r1     [NUM_WR];
+  slot_t slot_r2     [NUM_WR];
+
+  function automatic op_t new_op(int d, bit fix);
     op_t op;
-    bit  pc_op = allow_pc && ($urandom_range(0, 2) == 0);
-    op = '{uop: UOP_ADD, default: 0};
+    bit  pc_op = (d == 0) && ($urandom_range(0, 2) == 0);
+    op = empty_op();
     op.valid = 1'b1;
     op.alive = 1'b1;
+    op.fix = fix;
     op.uop = pc_op ? pc_uops[$urandom_range(0, pc_uops.size()-1)] :
         alu_uops[$urandom_range(0, alu_uops.size()-1)];
-    op.src1_tag = pick_tag();
-    op.src2_tag = pick_tag();
     op.use_imm = $urandom_range(0, 1);
     op.imm = ($urandom_range(0, 1) == 0) ? 32'(Edge[$urandom_range(0, 11)]) : $urandom;
-    if (op.uop inside {UOP_AUIPC, UOP_JAL}) begin
-      op.src1_tag = '0;
-      op.src2_tag = '0;
-    end
     if (op.uop == UOP_JALR) op.use_imm = 1'b1;
     if (is_branch(op.uop)) op.use_imm = 1'b0;
-    if (op.use_imm) op.src2_tag = '0;
-    op.src1 = (op.src1_tag == 0) ? '0 : pick_value();
-    op.src2 = (op.src2_tag == 0) ? '0 : pick_value();
-    if (is_branch(op.uop) && $urandom_range(0, 3) == 0) op.src2 = op.src1;
-    op.dest_tag = is_branch(op.uop) ? '0 : pick_tag();
+
+    // Source kinds and tags
+    for (int s = 0; s < 2; s++) begin
+      int w = SrcPort[d][s];
+      int choice = $urandom_range(0, 7);
+      if (choice == 0 || (op.uop inside {UOP_AUIPC, UOP_JAL}) || (s == 1 && op.use_imm)) begin
+        op.kind[s] = KindNone;
+      end else if (choice < 5) begin
+        op.kind[s] = KindRf;
+      end else if (choice < 7 || slot_ex[w].valid) begin
+        op.kind[s] = KindR1;
+      end else begin
+        op.kind[s] = KindR2;
+      end
+      case (op.kind[s])
+        KindNone: op.tag[s] = '0;
+        KindRf:   op.tag[s] = preg_t'($urandom_range(1, RfTagLast));
+        default:  op.tag[s] = next_byp_tag();
+      endcase
+      op.src[s] = (op.kind[s] == KindNone) ? '0 : pick_value();
+    end
+    if (is_branch(op.uop) && op.kind[1] != KindNone && $urandom_range(0, 3) == 0) begin
+      op.src[1] = op.src[0];
+    end
+
+    for (int s = 0; s < 2; s++) begin
+      if (op.kind[s] == KindRf) op = flip_source(op, s, fix);
+      else op = stale_source(op, s);
+    end
+
+    // Now and then both sources read one register
+    if (op.kind[0] != KindNone && op.kind[1] != KindNone && $urandom_range(0, 11) == 0) begin
+      op.mirror        = 1'b1;
+      op.kind[1]       = op.kind[0];
+      op.tag[1]        = op.tag[0];
+      op.src[1]        = op.src[0];
+      op.raw[1]        = op.raw[0];
+      op.fixed[1]      = op.fixed[0];
+      op.single_bit[1] = op.single_bit[0];
+      op.double_bit[1] = op.double_bit[0];
+      op.syndrome[1]   = op.syndrome[0];
+    end
+
+    op.dest_tag = is_branch(op.uop) ? '0 : preg_t'($urandom_range(0, NUM_PREGS - 1));
     op.idx      = ent_idx_t'($urandom_range(0, ALU_ENTRIES - 1));
     op.rob_idx  = rob_idx_t'($urandom);
     op.part     = $urandom_range(0, 1);
@@ -287,21 +486,13 @@ module rn_alu_tb;
     op.pred     = ($urandom_range(0, 1) == 0) ? ref_next_pc(op) : {$urandom, $urandom};
     if ($urandom_range(0, 5) == 0) op.pred = op.pc + 64'd4;
     op.perr = ($urandom_range(0, 39) == 0);
-    for (int src = 0; src < 2; src++) begin
-      op.use_rf[src] = $urandom_range(0, 1);
-      op.single_bit[src] = ($urandom_range(0, 11) == 0);
-      op.double_bit[src] = ($urandom_range(0, 29) == 0);
-      op.syndrome[src] = ecc_t'($urandom);
-    end
     return op;
   endfunction
 
-  // MODEL STATE
-  op_t pipe[NumDut][Stages];
-
   // Coverage of the required cases, each must be seen at least once.
   int uop_done[uop_e];
-  int squash_seen[string];
+  int fix_uop_done[uop_e];
+  int seen[string];
   string required_cases[$] = '{
       "SC flush",
       "SC kill",
@@ -309,6 +500,9 @@ module rn_alu_tb;
       "RR flush",
       "RR kill",
       "RR cancel",
+      "RC flush",
+      "RC kill",
+      "RC cancel",
       "EX flush",
       "EX kill",
       "EX cancel",
@@ -316,11 +510,26 @@ module rn_alu_tb;
       "R1 kill",
       "R1 cancel",
       "revert",
+      "revert both sources",
       "mispredict",
       "predicted",
       "ERR_ECC_SINGLE",
       "ERR_ECC_DOUBLE",
       "ERR_PARITY",
+      "second register",
+      "second beside double",
+      "operand R1",
+      "operand R2",
+      "fix completed",
+      "fix single ignored",
+      "fix R1 beside corrected",
+      "fix R2 beside corrected",
+      "fix back to back",
+      "fix mispredict",
+      "fix predicted",
+      "fix branch killed in RC",
+      "fix ERR_ECC_DOUBLE",
+      "fix ERR_PARITY",
       "reset"
   };
 
@@ -364,41 +573,116 @@ module rn_alu_tb;
     rpl_all_confirm    = '0;
   endtask
 
-  // Inputs of each stage come from the model record in that stage.
+  // PORT INPUTS
+  // Each input comes from the model record of the stage that reads it. After
+  // a corrected select the port takes only another corrected op or none.
   task automatic drive_ports(bit issue);
+    // Producers booked in the cycle before take the EX slot first
+    for (int w = 0; w < NUM_WR; w++) begin
+      slot_ex[w] = slot_pending[w];
+      slot_pending[w] = '0;
+    end
+
     for (int d = 0; d < NumDut; d++) begin
       op_t rr = pipe[d][StRr];
-      op_t ex = pipe[d][StEx];
-      pipe[d][StSc] = '{uop: UOP_ADD, default: 0};
-      if (issue && $urandom_range(0, 9) < 8) pipe[d][StSc] = new_op(d == 0);
-      sel[d]                 = '0;
-      sel[d].valid           = pipe[d][StSc].valid;
-      sel[d].idx             = pipe[d][StSc].idx;
-      sel[d].src1_tag        = pipe[d][StSc].src1_tag;
-      sel[d].src2_tag        = pipe[d][StSc].src2_tag;
-      sel[d].dest_tag        = pipe[d][StSc].dest_tag;
-      sel[d].rob_idx         = pipe[d][StSc].rob_idx;
-      sel[d].part            = pipe[d][StSc].part;
-      sel[d].br_mask         = pipe[d][StSc].br_mask;
-      sel[d].shadow          = pipe[d][StSc].shadow;
-      sel[d].kind.is_pc      = uop_is_pc(pipe[d][StSc].uop);
+      op_t rd = last_rd[d];
+      bit  take;
+      bit  fix;
 
-      pld_data[d]            = '0;
-      pld_data[d].uop        = rr.uop;
-      pld_data[d].use_imm    = rr.use_imm;
-      pld_data[d].imm        = rr.imm;
-      pld_data[d].br_owner   = rr.br_owner;
-      pld_data[d].br_tag     = rr.br_tag;
-      pld_perr[d]            = rr.perr;
-      pc_rsp[d].pc           = rr.pc;
-      pc_rsp[d].pred_next_pc = rr.pred;
+      if (sel_fix_q[d]) begin
+        take = issue && ($urandom_range(0, 1) == 0);
+        fix  = 1'b1;
+      end else begin
+        take = issue && ($urandom_range(0, 9) < 8);
+        fix  = ($urandom_range(0, 3) == 0);
+      end
+      pipe[d][StSc] = empty_op();
+      if (take) pipe[d][StSc] = new_op(d, fix);
+      sel_fix_q[d] = take && fix;
 
-      for (int src = 0; src < 2; src++) begin
-        operand[d][src]        = (src == 0) ? ex.src1 : ex.src2;
-        use_rf[d][src]         = ex.use_rf[src];
-        ecc[d][src].single_bit = ex.single_bit[src];
-        ecc[d][src].double_bit = ex.double_bit[src];
-        syndrome[d][src]       = ex.syndrome[src];
+      // Producers of the new op: R2 results enter EX now, R1 results next cycle
+      for (int s = 0; s < 2; s++) begin
+        op_t sc = pipe[d][StSc];
+        int  w = SrcPort[d][s];
+        if (!sc.valid || (s == 1 && sc.mirror)) continue;
+        if (sc.kind[s] == KindR2) slot_ex[w] = '{valid: 1'b1, tag: sc.tag[s], data: sc.src[s]};
+        if (sc.kind[s] == KindR1)
+          slot_pending[w] = '{valid: 1'b1, tag: sc.tag[s], data: sc.src[s]};
+      end
+
+      sel[d]            = '0;
+      sel[d].valid      = pipe[d][StSc].valid;
+      sel[d].idx        = pipe[d][StSc].idx;
+      sel[d].src1_tag   = pipe[d][StSc].tag[0];
+      sel[d].src2_tag   = pipe[d][StSc].tag[1];
+      sel[d].dest_tag   = pipe[d][StSc].dest_tag;
+      sel[d].rob_idx    = pipe[d][StSc].rob_idx;
+      sel[d].part       = pipe[d][StSc].part;
+      sel[d].br_mask    = pipe[d][StSc].br_mask;
+      sel[d].shadow     = pipe[d][StSc].shadow;
+      sel[d].kind.is_pc = uop_is_pc(pipe[d][StSc].uop);
+      sel[d].fix        = pipe[d][StSc].fix;
+
+      // Payload and PC answer in RR, random when RR is empty
+      if (rr.valid && rr.alive) begin
+        pld_data[d]            = '0;
+        pld_data[d].uop        = rr.uop;
+        pld_data[d].use_imm    = rr.use_imm;
+        pld_data[d].imm        = rr.imm;
+        pld_data[d].br_owner   = rr.br_owner;
+        pld_data[d].br_tag     = rr.br_tag;
+        pld_perr[d]            = rr.perr;
+        pc_rsp[d].pc           = rr.pc;
+        pc_rsp[d].pred_next_pc = rr.pred;
+      end else begin
+        pld_data[d]            = payload_t'(PAYLOAD_W'({$urandom, $urandom}));
+        pld_data[d].uop        = alu_uops[$urandom_range(0, alu_uops.size()-1)];
+        pld_perr[d]            = $urandom_range(0, 1);
+        pc_rsp[d].pc           = random_word();
+        pc_rsp[d].pred_next_pc = random_word();
+      end
+
+      // Register-file words and flags in the cycle after the read
+      for (int s = 0; s < 2; s++) begin
+        int port = 2 * AluId[d] + s;
+        if (rd.valid) begin
+          prf_rd_data[port]    = rd.raw[s];
+          prf_fixed_data[port] = rd.fixed[s];
+          ecc[d][s].single_bit = rd.single_bit[s];
+          ecc[d][s].double_bit = rd.double_bit[s];
+          syndrome[d][s]       = rd.syndrome[s];
+        end else begin
+          prf_rd_data[port]    = random_word();
+          prf_fixed_data[port] = random_word();
+          ecc[d][s].single_bit = $urandom_range(0, 1);
+          ecc[d][s].double_bit = $urandom_range(0, 1);
+          syndrome[d][s]       = ecc_t'($urandom);
+        end
+      end
+    end
+
+    // Unrelated results on the other write ports
+    for (int n = 0; n < NumNoise; n++) begin
+      int w = NoisePort[n];
+      slot_ex[w] = '0;
+      if ($urandom_range(0, 1) == 0) begin
+        slot_ex[w].valid = 1'b1;
+        slot_ex[w].tag =
+            preg_t'(NoiseTagFirst + n * NoiseTagCount + $urandom_range(0, NoiseTagCount - 1));
+        slot_ex[w].data = random_word();
+      end
+    end
+
+    for (int w = 0; w < NUM_WR; w++) begin
+      byp_wb_ex[w].valid = slot_ex[w].valid;
+      byp_wb_ex[w].tag   = slot_ex[w].tag;
+      byp_wb_r1[w]       = '{valid: slot_r1[w].valid, tag: slot_r1[w].tag, data: slot_r1[w].data};
+      byp_wb_r2[w]       = '{valid: slot_r2[w].valid, tag: slot_r2[w].tag, data: slot_r2[w].data};
+    end
+    for (int r = 0; r < NUM_RD; r++) begin
+      if (r / 2 != AluId[0] && r / 2 != AluId[1]) begin
+        prf_rd_data[r]    = random_word();
+        prf_fixed_data[r] = random_word();
       end
     end
   endtask
@@ -408,6 +692,7 @@ module rn_alu_tb;
     for (int d = 0; d < NumDut; d++) begin
       op_t sc = pipe[d][StSc];
       op_t rr = pipe[d][StRr];
+      op_t rc = pipe[d][StRc];
       op_t ex = pipe[d][StEx];
       op_t r1 = pipe[d][StR1];
       op_t r2 = pipe[d][StR2];
@@ -419,9 +704,7 @@ module rn_alu_tb;
       ) && !rob_all_flush && !(|(r1.br_mask & rcv_all_kill_mask));
       bit exp_br;
       bit exp_err;
-      err_kind_e kind;
-      bit err_src;
-      bit exp_second;
+      err_event_t exp_event;
 
       // SC and RR
       if (pc_req[d].valid !== (d == 0 && sc.valid && uop_is_pc(sc.uop)))
@@ -430,10 +713,11 @@ module rn_alu_tb;
         fail($sformatf("alu%0d pc request rob index", d));
       if (rr.valid && rr.alive) begin
         if (pld_idx[d] !== rr.idx) fail($sformatf("alu%0d payload index", d));
-        if (!rd_req[d][0].valid || rd_req[d][0].tag !== rr.src1_tag ||
-            !rd_req[d][1].valid || rd_req[d][1].tag !== rr.src2_tag)
+        if (!rd_req[d][0].valid || rd_req[d][0].tag !== rr.tag[0] ||
+            !rd_req[d][1].valid || rd_req[d][1].tag !== rr.tag[1])
           fail($sformatf("alu%0d register read request", d));
-      end else if (rd_req[d][0].valid || rd_req[d][1].valid) begin
+        if (byp_fix[d] !== {2{rr.fix}}) fail($sformatf("alu%0d corrected read to the bypass", d));
+      end else if (rd_req[d][0].valid || rd_req[d][1].valid || byp_fix[d] !== 2'b00) begin
         fail($sformatf("alu%0d read request without an op", d));
       end
 
@@ -441,15 +725,17 @@ module rn_alu_tb;
       if (wb_ex[d].valid !== (ex_live && ex.dest_tag != 0))
         fail($sformatf("alu%0d wb_ex valid", d));
       if (wb_ex[d].valid && wb_ex[d].tag !== ex.dest_tag) fail($sformatf("alu%0d wb_ex tag", d));
+      if (ex_live && ex.fix && rc.valid && rc.alive && rc.fix) seen["fix back to back"]++;
 
       // R1
       if (cmp[d].valid !== r1_done) begin
         fail($sformatf(
-             "alu%0d completion valid %0b, expected %0b (%s)",
+             "alu%0d completion valid %0b, expected %0b (%s fix %0b)",
              d,
              cmp[d].valid,
              r1_done,
-             r1.uop.name()
+             r1.uop.name(),
+             r1.fix
              ));
       end else if (r1_done) begin
         xdata_t expect_data = op_mcheck(r1) ? '0 : ref_result(r1);
@@ -460,16 +746,33 @@ module rn_alu_tb;
           fail($sformatf("alu%0d completion fields", d));
         if (cmp[d].data !== expect_data)
           fail($sformatf(
-               "alu%0d %s %h %h imm %h: got %h, expected %h",
+               "alu%0d %s fix %0b %h %h imm %h: got %h, expected %h",
                d,
                r1.uop.name(),
-               r1.src1,
-               r1.src2,
+               r1.fix,
+               r1.src[0],
+               r1.src[1],
                r1.imm,
                cmp[d].data,
                expect_data
                ));
-        if (!op_mcheck(r1)) uop_done[r1.uop]++;
+        if (!op_mcheck(r1)) begin
+          bit [1:0] single = checked_sources(r1) & r1.single_bit;
+          if (r1.fix) fix_uop_done[r1.uop]++;
+          else uop_done[r1.uop]++;
+          for (int s = 0; s < 2; s++) begin
+            if (r1.kind[s] == KindR1) seen["operand R1"]++;
+            if (r1.kind[s] == KindR2) seen["operand R2"]++;
+          end
+          if (r1.fix) begin
+            seen["fix completed"]++;
+            if (|single) seen["fix single ignored"]++;
+            for (int s = 0; s < 2; s++) begin
+              if (single[1-s] && r1.kind[s] == KindR1) seen["fix R1 beside corrected"]++;
+              if (single[1-s] && r1.kind[s] == KindR2) seen["fix R2 beside corrected"]++;
+            end
+          end
+        end
       end
       if (wb_r1[d].valid !== (r1_done && r1.dest_tag != 0))
         fail($sformatf("alu%0d wb_r1 valid", d));
@@ -479,60 +782,65 @@ module rn_alu_tb;
         fail($sformatf("alu%0d release", d));
       if (revert_ch[d][0].valid !== r1_revert) fail($sformatf("alu%0d revert valid", d));
       if (r1_revert) begin
-        bit [1:0] hold = (checked_sources(r1) & r1.single_bit);
-        if (revert_ch[d][0].idx !== r1.idx || revert_ch[d][0].fix !== hold)
+        bit [1:0] flipped = (checked_sources(r1) & r1.single_bit);
+        if (revert_ch[d][0].idx !== r1.idx || revert_ch[d][0].fix !== flipped)
           fail($sformatf("alu%0d revert fields", d));
-        squash_seen["revert"]++;
-        if (hold == 2'b11) squash_seen["revert both sources"]++;
+        seen["revert"]++;
+        if (flipped == 2'b11) seen["revert both sources"]++;
       end
       if (release_ch[d][1].valid || revert_ch[d][1].valid) fail($sformatf("alu%0d channel 1", d));
-      if (r1_in && dies(r1)) squash_seen[{"R1 ", death_cause(r1)}]++;
+      if (r1_in && dies(r1)) seen[{"R1 ", death_cause(r1)}]++;
 
       exp_br = d == 0 && r1_in && r1.br_owner && !op_mcheck(r1) && !op_replay(r1);
       if (br_result[d].valid !== exp_br) begin
-        fail($sformatf("alu%0d branch result valid", d));
+        fail($sformatf("alu%0d branch result valid (fix %0b)", d, r1.fix));
       end else if (exp_br) begin
         bit     taken = ref_taken(r1);
         xdata_t next_pc = ref_next_pc(r1);
+        string  name = (next_pc != r1.pred) ? "mispredict" : "predicted";
         if (br_result[d].taken !== taken || br_result[d].next_pc !== next_pc ||
             br_result[d].mispredict !== (next_pc != r1.pred) ||
             br_result[d].rob_idx !== r1.rob_idx || br_result[d].br_tag !== r1.br_tag ||
             br_result[d].br_mask !== r1.br_mask || br_result[d].shadow !== r1.shadow)
           fail($sformatf(
-               "alu%0d branch %s pc %h imm %h: taken %0b next %h",
+               "alu%0d branch %s fix %0b pc %h imm %h: taken %0b next %h, expected %0b %h",
                d,
                r1.uop.name(),
+               r1.fix,
                r1.pc,
                r1.imm,
                br_result[d].taken,
-               br_result[d].next_pc
+               br_result[d].next_pc,
+               taken,
+               next_pc
                ));
-        squash_seen[(next_pc!=r1.pred)?"mispredict" : "predicted"]++;
+        seen[name]++;
+        if (r1.fix) seen[{"fix ", name}]++;
       end
 
       exp_err = r1_in && (op_mcheck(r1) || op_replay(r1));
       if (err[d].valid !== exp_err) begin
-        fail($sformatf("alu%0d error event valid", d));
+        fail($sformatf("alu%0d error event valid (fix %0b)", d, r1.fix));
       end else if (exp_err) begin
-        bit [1:0] checked = checked_sources(r1);
-        kind = r1.perr ? ERR_PARITY : (op_mcheck(r1) ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
-        err_src = op_mcheck(r1) ? !(checked[0] && r1.double_bit[0]) :
-            !(checked[0] && r1.single_bit[0]);
-        if (err[d].kind !== kind || err[d].idx !== r1.idx || err[d].rob_idx !== r1.rob_idx ||
-            err[d].part !== part_idx_t'(d == 0 ? 0 : 3))
+        exp_event = expected_event(r1);
+        if (err[d].kind !== exp_event.kind || err[d].idx !== r1.idx ||
+            err[d].rob_idx !== r1.rob_idx || err[d].part !== part_idx_t'(AluId[d]))
           fail($sformatf("alu%0d error event fields", d));
-        if (!r1.perr && (err[d].tag !== (err_src ? r1.src2_tag : r1.src1_tag) ||
-                         err[d].syndrome !== r1.syndrome[err_src]))
+        if (!r1.perr && (err[d].tag !== exp_event.tag || err[d].syndrome !== exp_event.syndrome))
           fail($sformatf("alu%0d error event register", d));
-        // Two single-bit errors in different registers name source 2 as well
-        exp_second = op_replay(r1) && (&(checked & r1.single_bit)) && r1.src1_tag != r1.src2_tag;
-        if (err[d].second_valid !== exp_second)
-          fail($sformatf("alu%0d error event second valid", d));
-        else if (exp_second && (err[d].second_tag !== r1.src2_tag ||
-                                err[d].second_syndrome !== r1.syndrome[1]))
+        if (r1.perr && (err[d].tag !== '0 || err[d].syndrome !== '0))
+          fail($sformatf("alu%0d parity event names a register", d));
+        if (err[d].second_valid !== exp_event.second_valid)
+          fail($sformatf("alu%0d error event second valid (fix %0b)", d, r1.fix));
+        else if (exp_event.second_valid && (err[d].second_tag !== exp_event.second_tag ||
+                                            err[d].second_syndrome !== exp_event.second_syndrome))
           fail($sformatf("alu%0d error event second register", d));
-        if (exp_second) squash_seen["second register"]++;
-        squash_seen[kind.name()]++;
+        if (exp_event.second_valid) begin
+          seen["second register"]++;
+          if (exp_event.kind == ERR_ECC_DOUBLE) seen["second beside double"]++;
+        end
+        seen[exp_event.kind.name()]++;
+        if (r1.fix) seen[{"fix ", exp_event.kind.name()}]++;
       end
 
       // R2
@@ -540,38 +848,67 @@ module rn_alu_tb;
       if (wb_r2[d].valid && (wb_r2[d].tag !== r2.dest_tag || wb_r2[d].data !== r2.wdata))
         fail($sformatf("alu%0d wb_r2 fields", d));
 
-      if (!port_open[d].any_open || port_open[d].mul_open || port_open[d].div_open ||
-          port_open[d].load_open)
+      if (!port_open[d].any_open || port_open[d].mul_open || port_open[d].mul_fix_open ||
+          port_open[d].div_open || port_open[d].load_open)
         fail($sformatf("alu%0d port conditions", d));
 
-      // Record squashes seen in the earlier stages
-      if (sc.valid && dies(sc)) squash_seen[{"SC ", death_cause(sc)}]++;
-      if (rr.valid && rr.alive && dies(rr)) squash_seen[{"RR ", death_cause(rr)}]++;
-      if (ex.valid && ex.alive && dies(ex)) squash_seen[{"EX ", death_cause(ex)}]++;
+      // Squashes seen in the earlier stages
+      if (sc.valid && dies(sc)) seen[{"SC ", death_cause(sc)}]++;
+      if (rr.valid && rr.alive && dies(rr)) seen[{"RR ", death_cause(rr)}]++;
+      if (rc.valid && rc.alive && dies(rc)) begin
+        seen[{"RC ", death_cause(rc)}]++;
+        if (rc.br_owner && death_cause(rc) == "kill") seen["fix branch killed in RC"]++;
+      end
+      if (ex.valid && ex.alive && dies(ex)) seen[{"EX ", death_cause(ex)}]++;
     end
   endtask
 
   // MODEL ADVANCE
+  function automatic op_t pass_stage(op_t op);
+    if (op.valid && op.alive && dies(op)) op.alive = 1'b0;
+    op.br_mask &= ~rcv_all_clear_mask;
+    op.shadow &= ~rpl_all_confirm;
+    return op;
+  endfunction
+
   task automatic advance();
     for (int d = 0; d < NumDut; d++) begin
+      op_t sc = pipe[d][StSc];
+      op_t rr = pipe[d][StRr];
+      op_t rc = pipe[d][StRc];
+      op_t ex = pipe[d][StEx];
       op_t r1 = pipe[d][StR1];
+
+      last_rd[d] = (rr.valid && rr.alive) ? rr : empty_op();
+
       r1.wrote = r1.valid && r1.alive && !dies(r1) && !op_replay(r1) && r1.dest_tag != 0;
       r1.wdata = op_mcheck(r1) ? '0 : ref_result(r1);
       pipe[d][StR2] = r1;
-      for (int stage = StR1; stage > StSc; stage--) begin
-        op_t op = pipe[d][stage-1];
-        if (op.valid && op.alive && dies(op)) op.alive = 1'b0;
-        op.br_mask &= ~rcv_all_clear_mask;
-        op.shadow &= ~rpl_all_confirm;
-        pipe[d][stage] = op;
-      end
-      pipe[d][StSc] = '{uop: UOP_ADD, default: 0};
+      pipe[d][StR1] = pass_stage(ex);
+      if (rc.valid) pipe[d][StEx] = pass_stage(rc);
+      else if (rr.valid && !rr.fix) pipe[d][StEx] = pass_stage(rr);
+      else pipe[d][StEx] = empty_op();
+      pipe[d][StRc] = (rr.valid && rr.fix) ? pass_stage(rr) : empty_op();
+      pipe[d][StRr] = pass_stage(sc);
+      pipe[d][StSc] = empty_op();
+    end
+    for (int w = 0; w < NUM_WR; w++) begin
+      slot_r2[w] = slot_r1[w];
+      slot_r1[w] = slot_ex[w];
     end
   endtask
 
   task automatic clear_model();
     for (int d = 0; d < NumDut; d++) begin
-      for (int stage = 0; stage < Stages; stage++) pipe[d][stage] = '{uop: UOP_ADD, default: 0};
+      for (int stage = 0; stage < Stages; stage++) pipe[d][stage] = empty_op();
+      last_rd[d]   = empty_op();
+      sel_fix_q[d] = 1'b0;
+    end
+    for (int w = 0; w < NUM_WR; w++) begin
+      slot_pending[w] = '0;
+      slot_ex[w]      = '0;
+      slot_r1[w]      = '0;
+      slot_r2[w]      = '0;
     end
   endtask
 
@@ -588,6 +925,7 @@ module rn_alu_tb;
       if (uop_is_pc(uop_e'(value))) pc_uops.push_back(uop_e'(value));
       else alu_uops.push_back(uop_e'(value));
     end
+    byp_tag_next = 0;
     clear_model();
     quiet_controls();
     drive_ports(1'b0);
@@ -606,12 +944,14 @@ module rn_alu_tb;
         #1;
         for (int d = 0; d < NumDut; d++) begin
           if (cmp[d].valid || wb_r1[d].valid || wb_r2[d].valid || br_result[d].valid ||
-              err[d].valid || revert_ch[d][0].valid || release_ch[d][0].valid || wb_ex[d].valid)
+              err[d].valid || revert_ch[d][0].valid || release_ch[d][0].valid || wb_ex[d].valid ||
+              rd_req[d][0].valid || rd_req[d][1].valid || byp_fix[d] != 2'b00)
             fail($sformatf("alu%0d output valid during reset", d));
         end
         repeat (2) @(posedge clk);
         #1 rst_n = 1'b1;
-        squash_seen["reset"]++;
+        clear_model();
+        seen["reset"]++;
       end
       drive_controls();
       drive_ports(1'b1);
@@ -620,13 +960,17 @@ module rn_alu_tb;
       advance();
     end
 
-    foreach (alu_uops[i])
-    if (uop_done[alu_uops[i]] == 0) fail({"never completed: ", alu_uops[i].name()});
-    foreach (pc_uops[i])
-    if (uop_done[pc_uops[i]] == 0) fail({"never completed: ", pc_uops[i].name()});
-    foreach (squash_seen[name]) $display("  %s: %0d", name, squash_seen[name]);
+    foreach (alu_uops[i]) begin
+      if (uop_done[alu_uops[i]] == 0) fail({"never completed: ", alu_uops[i].name()});
+      if (fix_uop_done[alu_uops[i]] == 0) fail({"never completed corrected: ", alu_uops[i].name()});
+    end
+    foreach (pc_uops[i]) begin
+      if (uop_done[pc_uops[i]] == 0) fail({"never completed: ", pc_uops[i].name()});
+      if (fix_uop_done[pc_uops[i]] == 0) fail({"never completed corrected: ", pc_uops[i].name()});
+    end
+    foreach (seen[name]) $display("  %s: %0d", name, seen[name]);
     foreach (required_cases[i]) begin
-      if (!squash_seen.exists(required_cases[i])) fail({"case not reached: ", required_cases[i]});
+      if (!seen.exists(required_cases[i])) fail({"case not reached: ", required_cases[i]});
     end
 
     if (errors == 0) $display("RN_TEST PASS alu");

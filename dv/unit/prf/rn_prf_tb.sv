@@ -22,6 +22,7 @@ module rn_prf_tb;
   xdata_t      [NUM_RD-1:0] rd_data;
   ecc_flag_t   [NUM_RD-1:0] rd_ecc;
   ecc_t        [NUM_RD-1:0] rd_syndrome;
+  xdata_t      [NUM_RD-1:0] rd_fixed;
   wb_t         [NUM_WR-1:0] wr;
   scrub_req_t               scrub_req;
   logic                     scrub_ready;
@@ -36,6 +37,7 @@ module rn_prf_tb;
       .prf_byp_rd_data    (rd_data),
       .prf_port_ecc       (rd_ecc),
       .prf_port_syndrome  (rd_syndrome),
+      .prf_port_fixed_data(rd_fixed),
       .port_prf_wr        (wr),
       .rpl_prf_scrub_req  (scrub_req),
       .prf_rpl_scrub_ready(scrub_ready),
@@ -323,6 +325,9 @@ module rn_prf_tb;
             fail($sformatf("port %0d read %h, expected %h", r, rd_data[r], expected[r]));
           end
           if (rd_ecc[r] !== 2'b00 || rd_syndrome[r] !== '0) fail($sformatf("port %0d flags", r));
+          if (rd_fixed[r] !== expected[r]) begin
+            fail($sformatf("port %0d corrected %h, expected %h", r, rd_fixed[r], expected[r]));
+          end
         end
       end
       for (int r = 0; r < NUM_RD; r++) begin
@@ -354,8 +359,9 @@ module rn_prf_tb;
     idle_inputs();
   endtask
 
-  // One read on a given port, checked one cycle later
-  task automatic read_check(int port, int tag, word_t word, string what);
+  // One read on a given port, checked one cycle later. The corrected data is
+  // checked only where the word holds at most one flip.
+  task automatic read_check(int port, int tag, word_t word, xdata_t fixed, string what);
     ecc_t syndrome = model_syndrome(word);
     int   position = model_position(syndrome);
     @(negedge clk);
@@ -369,6 +375,9 @@ module rn_prf_tb;
         rd_ecc[port].double_bit !== (syndrome != '0 && position < 0)) begin
       fail($sformatf("%s: flags %b", what, rd_ecc[port]));
     end
+    if ((syndrome == '0 || position >= 0) && rd_fixed[port] !== fixed) begin
+      fail($sformatf("%s: corrected %h, expected %h", what, rd_fixed[port], fixed));
+    end
   endtask
 
   task automatic test_read_errors();
@@ -381,10 +390,11 @@ module rn_prf_tb;
       do b = $urandom_range(WORD_W - 1); while (b == a);
       flip_bit(tag, a);
       word[a] = ~word[a];
-      read_check(port, tag, word, $sformatf("single read r%0d bit %0d", tag, a));
+      read_check(port, tag, word, model_mem[tag], $sformatf("single read r%0d bit %0d", tag, a));
       flip_bit(tag, b);
       word[b] = ~word[b];
-      read_check(port, tag, word, $sformatf("double read r%0d bits %0d %0d", tag, a, b));
+      read_check(port, tag, word, model_mem[tag], $sformatf(
+                 "double read r%0d bits %0d %0d", tag, a, b));
       restore(tag);
     end
 
@@ -399,8 +409,43 @@ module rn_prf_tb;
     // Register 0 reads zero whatever its word holds
     flip_bit(0, 7);
     flip_bit(0, 70);
-    read_check(1, 0, '0, "register 0");
+    read_check(1, 0, '0, '0, "register 0");
     u_prf.u_array.mem[0] = '0;
+  endtask
+
+  // Every read port corrects its own word in the same cycle
+  task automatic test_fixed_all_ports();
+    for (int n = 0; n < 20; n++) begin
+      int     tags     [NUM_RD];
+      int     positions[NUM_RD];
+      xdata_t expected [NUM_RD];
+      @(negedge clk);
+      for (int r = 0; r < NUM_RD; r++) begin
+        tags[r] = 1 + r * ((NUM_PREGS - 1) / NUM_RD) + n % ((NUM_PREGS - 1) / NUM_RD);
+        positions[r] = $urandom_range(WORD_W - 1);
+        expected[r] = model_mem[tags[r]];
+        flip_bit(tags[r], positions[r]);
+        rd_req[r] = '{valid: 1'b1, tag: preg_t'(tags[r])};
+      end
+      @(negedge clk);
+      rd_req = '0;
+      for (int r = 0; r < NUM_RD; r++) begin
+        xdata_t flipped = expected[r];
+        if (positions[r] < XLEN) flipped[positions[r]] = !flipped[positions[r]];
+        if (rd_ecc[r] !== 2'b10) fail($sformatf("all ports %0d: flags %b", r, rd_ecc[r]));
+        if (rd_data[r] !== flipped) fail($sformatf("all ports %0d: data %h", r, rd_data[r]));
+        if (rd_fixed[r] !== expected[r]) begin
+          fail($sformatf(
+               "all ports %0d bit %0d: corrected %h, expected %h",
+               r,
+               positions[r],
+               rd_fixed[r],
+               expected[r]
+               ));
+        end
+        restore(tags[r]);
+      end
+    end
   endtask
 
   // SCRUB
@@ -586,7 +631,7 @@ module rn_prf_tb;
     reset_and_init(2);
 
     // First access after initialization
-    read_check(2, 70, '0, "read after reset");
+    read_check(2, 70, '0, '0, "read after reset");
   endtask
 
   // MAIN
@@ -608,6 +653,7 @@ module rn_prf_tb;
     reset_and_init(3);
     test_traffic();
     test_read_errors();
+    test_fixed_all_ports();
     test_scrub();
     test_reset_mid_traffic();
     test_traffic();
