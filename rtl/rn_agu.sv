@@ -53,7 +53,7 @@ module rn_agu
 );
 
   localparam part_idx_t PortId = part_idx_t'(PART_AGU0 + AGU_ID);
-  localparam logic [1:0] HoldBase = 2'b01;  // the base is source 1
+  localparam logic [1:0] FixBase = 2'b01;  // the base is source 1
 
   // STAGE RECORDS
   // Branch mask and shadow close the issue record, where rn_port_stage finds them.
@@ -64,6 +64,7 @@ module rn_agu
     rob_idx_t rob_idx;
     logic     part;
     logic     is_load;
+    logic     fix;       // corrected path, through RC
     br_mask_t br_mask;
     shadow_t  shadow;
   } issue_rec_t;
@@ -74,6 +75,13 @@ module rn_agu
     logic             is_unsigned;
     logic             perr;
   } exec_rec_t;
+
+  // Base of a corrected op and its read flags, registered at the end of RC
+  typedef struct packed {
+    logic   double_bit;
+    ecc_t   syndrome;
+    xdata_t base;
+  } fixed_rec_t;
 
   typedef struct packed {
     ent_idx_t  idx;
@@ -143,6 +151,7 @@ module rn_agu
     sel_rec.rob_idx  = prt_agu_sel.rob_idx;
     sel_rec.part     = prt_agu_sel.part;
     sel_rec.is_load  = prt_agu_sel.kind.is_load;
+    sel_rec.fix      = prt_agu_sel.fix;
     sel_rec.br_mask  = prt_agu_sel.br_mask;
     sel_rec.shadow   = prt_agu_sel.shadow;
   end
@@ -165,11 +174,7 @@ module rn_agu
   );
 
   // RR: PAYLOAD AND BASE READ
-  logic       rr_live;
-  exec_rec_t  rr_next;
-  logic       ex_valid_q;
-  issue_rec_t ex_issue_q;
-  exec_rec_t  ex_q;
+  exec_rec_t rr_next;
 
   assign agu_pld_rd_idx       = rr_q.idx;
   assign agu_prf_rd_req.valid = rr_valid_q;
@@ -182,6 +187,59 @@ module rn_agu
     rr_next.perr        = pld_agu_rd_perr;
   end
 
+  // RR TO RC
+  logic       rc_load;
+  logic       rc_valid_q;
+  issue_rec_t rc_q;
+  exec_rec_t  rc_exec_q;
+
+  rn_port_stage #(
+      .REC_W($bits(issue_rec_t))
+  ) u_rc_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prev_valid        (rr_valid_q && rr_q.fix),
+      .prev_rec          (rr_q),
+      .stage_load        (rc_load),
+      .stage_valid_q     (rc_valid_q),
+      .stage_rec_q       (rc_q)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rc_load) begin
+      rc_exec_q <= rr_next;
+    end
+  end
+
+  // RC: CORRECTED BASE
+  // The bypass choice made in RR applies here, with the R1 and R2 data of this cycle.
+  fixed_rec_t rc_fixed;
+
+  always_comb begin
+    rc_fixed.double_bit = byp_agu_use_rf && prf_agu_ecc.double_bit;
+    rc_fixed.syndrome   = prf_agu_syndrome;
+    rc_fixed.base       = byp_agu_use_rf ? prf_agu_fixed_data : byp_agu_operand;
+  end
+
+  // RR OR RC TO EX
+  // No plain op is granted in the cycle after a corrected one, so RR and RC never hand
+  // over to EX in the same cycle.
+  logic       ex_prev_valid;
+  issue_rec_t ex_prev_rec;
+  logic       ex_load;
+  logic       ex_valid_q;
+  issue_rec_t ex_issue_q;
+  exec_rec_t  ex_q;
+  fixed_rec_t ex_fixed_q;
+
+  assign ex_prev_valid = rc_valid_q || (rr_valid_q && !rr_q.fix);
+  assign ex_prev_rec   = rc_valid_q ? rc_q : rr_q;
+
   rn_port_stage #(
       .REC_W($bits(issue_rec_t))
   ) u_ex_stage (
@@ -192,16 +250,19 @@ module rn_agu
       .rcv_all_clear_mask(rcv_all_clear_mask),
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
-      .prev_valid        (rr_valid_q),
-      .prev_rec          (rr_q),
-      .stage_load        (rr_live),
+      .prev_valid        (ex_prev_valid),
+      .prev_rec          (ex_prev_rec),
+      .stage_load        (ex_load),
       .stage_valid_q     (ex_valid_q),
       .stage_rec_q       (ex_issue_q)
   );
 
   always_ff @(posedge clk) begin
-    if (rr_live) begin
-      ex_q <= rr_next;
+    if (ex_load) begin
+      ex_q <= rc_valid_q ? rc_exec_q : rr_next;
+    end
+    if (ex_load && rc_valid_q) begin
+      ex_fixed_q <= rc_fixed;
     end
   end
 
@@ -211,17 +272,23 @@ module rn_agu
   logic      ex_live;
   logic      ecc_single;
   logic      ecc_double;
+  ecc_t      ex_syndrome;
+  xdata_t    ex_base;
   err_kind_e ex_err;
   xdata_t    ex_addr;
   br_mask_t  ex_br_mask;
   addr_rec_t ex_next;
 
-  assign ex_killed    = br_killed(ex_issue_q.br_mask, rcv_all_kill_mask);
+  assign ex_killed = br_killed(ex_issue_q.br_mask, rcv_all_kill_mask);
   assign ex_cancelled = shadow_hit(ex_issue_q.shadow, rpl_all_cancel);
-  assign ex_live      = ex_valid_q && !ex_killed && !ex_cancelled && !rob_all_flush;
+  assign ex_live = ex_valid_q && !ex_killed && !ex_cancelled && !rob_all_flush;
 
-  assign ecc_single   = byp_agu_use_rf && prf_agu_ecc.single_bit;
-  assign ecc_double   = byp_agu_use_rf && prf_agu_ecc.double_bit;
+  // A corrected op takes its base and flags from RC and ignores a single-bit error.
+  assign ex_base = ex_issue_q.fix ? ex_fixed_q.base : byp_agu_operand;
+  assign ex_syndrome = ex_issue_q.fix ? ex_fixed_q.syndrome : prf_agu_syndrome;
+  assign ecc_single = !ex_issue_q.fix && byp_agu_use_rf && prf_agu_ecc.single_bit;
+  assign ecc_double = ex_issue_q.fix ? ex_fixed_q.double_bit :
+      (byp_agu_use_rf && prf_agu_ecc.double_bit);
 
   // A parity error outranks a single-bit error because a replay would read the same bad payload.
   always_comb begin
@@ -236,7 +303,7 @@ module rn_agu
     end
   end
 
-  assign ex_addr    = byp_agu_operand + {{(XLEN - IMM_W) {ex_q.imm[IMM_W-1]}}, ex_q.imm};
+  assign ex_addr    = ex_base + {{(XLEN - IMM_W) {ex_q.imm[IMM_W-1]}}, ex_q.imm};
   assign ex_br_mask = br_cleared(ex_issue_q.br_mask, rcv_all_clear_mask);
 
   always_comb begin
@@ -262,7 +329,7 @@ module rn_agu
     ex_next.br_mask  = ex_br_mask;
     ex_next.is_load  = ex_issue_q.is_load;
     ex_next.err      = ex_err;
-    ex_next.syndrome = prf_agu_syndrome;
+    ex_next.syndrome = ex_syndrome;
     ex_next.addr     = ex_addr;
   end
 
@@ -585,7 +652,7 @@ module rn_agu
     agu_prt_revert[0].fix = '0;
     agu_prt_revert[1].valid = addr_live && addr_replay;
     agu_prt_revert[1].idx = addr_q.idx;
-    agu_prt_revert[1].fix = HoldBase;
+    agu_prt_revert[1].fix = FixBase;
   end
 
   // R2

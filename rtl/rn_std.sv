@@ -32,7 +32,18 @@ module rn_std
     output err_event_t         std_all_err
 );
 
-  // Store-data record carried from RR to R1, closed by the branch mask and shadow
+  // Store-data record carried from RR to EX, closed by the branch mask and shadow
+  typedef struct packed {
+    ent_idx_t idx;
+    preg_t    src_tag;
+    rob_idx_t rob_idx;
+    logic     part;
+    logic     fix;      // corrected path, through RC
+    br_mask_t br_mask;
+    shadow_t  shadow;
+  } std_rec_t;
+
+  // The same past EX, where the path no longer matters
   typedef struct packed {
     ent_idx_t idx;
     preg_t    src_tag;
@@ -40,7 +51,14 @@ module rn_std
     logic     part;
     br_mask_t br_mask;
     shadow_t  shadow;
-  } std_rec_t;
+  } std_r1_rec_t;
+
+  // Operand of a corrected op and its flags, registered at the end of RC
+  typedef struct packed {
+    logic   ecc_double;
+    ecc_t   syndrome;
+    xdata_t data;
+  } std_fixed_t;
 
   typedef struct packed {
     logic   perr;
@@ -50,19 +68,28 @@ module rn_std
     xdata_t data;
   } std_result_t;
 
-  localparam logic [1:0] HoldSrc1 = 2'b01;
+  localparam logic [1:0] FixSrc1 = 2'b01;
 
   std_rec_t    rec_sc;
   logic        load_rr;
   logic        valid_rr_q;
   std_rec_t    rec_rr_q;
+  logic        load_rc;
+  logic        valid_rc_q;
+  std_rec_t    rec_rc_q;
+  logic        perr_rc_q;
+  std_fixed_t  fixed_rc;
+  logic        valid_to_ex;
+  std_rec_t    rec_to_ex;
   logic        load_ex;
   logic        valid_ex_q;
   std_rec_t    rec_ex_q;
+  std_r1_rec_t rec_to_r1;
   logic        load_r1;
   logic        valid_r1_q;
-  std_rec_t    rec_r1_q;
+  std_r1_rec_t rec_r1_q;
   logic        perr_ex_q;
+  std_fixed_t  fixed_ex_q;
   std_result_t res_r1_q;
   std_result_t res_r1_d;
 
@@ -72,6 +99,7 @@ module rn_std
           src_tag: prt_std_sel.src1_tag,
           rob_idx: prt_std_sel.rob_idx,
           part: prt_std_sel.part,
+          fix: prt_std_sel.fix,
           br_mask: prt_std_sel.br_mask,
           shadow: prt_std_sel.shadow
       };
@@ -106,7 +134,34 @@ module rn_std
   payload_t payload_unused;
   assign payload_unused = pld_std_rd_data;
 
-  // RR TO EX
+  // RR TO RC
+  rn_port_stage #(
+      .REC_W($bits(std_rec_t))
+  ) u_rc_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prev_valid        (valid_rr_q && rec_rr_q.fix),
+      .prev_rec          (rec_rr_q),
+      .stage_load        (load_rc),
+      .stage_valid_q     (valid_rc_q),
+      .stage_rec_q       (rec_rc_q)
+  );
+
+  always_ff @(posedge clk) begin
+    if (load_rc) perr_rc_q <= pld_std_rd_perr;
+  end
+
+  // RR OR RC TO EX
+  // No plain op is granted in the cycle after a corrected one, so RR and RC never hand
+  // over to EX in the same cycle.
+  assign valid_to_ex = valid_rc_q || (valid_rr_q && !rec_rr_q.fix);
+  assign rec_to_ex   = valid_rc_q ? rec_rc_q : rec_rr_q;
+
   rn_port_stage #(
       .REC_W($bits(std_rec_t))
   ) u_ex_stage (
@@ -117,23 +172,39 @@ module rn_std
       .rcv_all_clear_mask(rcv_all_clear_mask),
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
-      .prev_valid        (valid_rr_q),
-      .prev_rec          (rec_rr_q),
+      .prev_valid        (valid_to_ex),
+      .prev_rec          (rec_to_ex),
       .stage_load        (load_ex),
       .stage_valid_q     (valid_ex_q),
       .stage_rec_q       (rec_ex_q)
   );
 
   always_ff @(posedge clk) begin
-    if (load_ex) perr_ex_q <= pld_std_rd_perr;
+    if (load_ex) perr_ex_q <= valid_rc_q ? perr_rc_q : pld_std_rd_perr;
+    if (load_ex && valid_rc_q) fixed_ex_q <= fixed_rc;
   end
 
   // EX SEND
-  logic rf_single_ex;
-  logic rf_double_ex;
+  // The read flags belong to the cycle after RR, which is EX for a plain op and RC for a
+  // corrected one.
+  logic   rf_single_ex;
+  logic   rf_double_ex;
+  logic   single_ex;
+  logic   double_ex;
+  ecc_t   syndrome_ex;
+  xdata_t data_ex;
+
+  assign rec_to_r1 = '{
+          idx: rec_ex_q.idx,
+          src_tag: rec_ex_q.src_tag,
+          rob_idx: rec_ex_q.rob_idx,
+          part: rec_ex_q.part,
+          br_mask: rec_ex_q.br_mask,
+          shadow: rec_ex_q.shadow
+      };
 
   rn_port_stage #(
-      .REC_W($bits(std_rec_t))
+      .REC_W($bits(std_r1_rec_t))
   ) u_r1_stage (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -143,7 +214,7 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (valid_ex_q),
-      .prev_rec          (rec_ex_q),
+      .prev_rec          (rec_to_r1),
       .stage_load        (load_r1),
       .stage_valid_q     (valid_r1_q),
       .stage_rec_q       (rec_r1_q)
@@ -153,17 +224,29 @@ module rn_std
   assign rf_double_ex = byp_std_use_rf && prf_std_ecc.double_bit;
 
   always_comb begin
-    std_lsu_data.valid   = load_r1 && !perr_ex_q && !rf_single_ex && !rf_double_ex;
+    fixed_rc.ecc_double = rf_double_ex;
+    fixed_rc.syndrome   = prf_std_syndrome;
+    fixed_rc.data       = byp_std_use_rf ? prf_std_fixed_data : byp_std_operand;
+  end
+
+  // A corrected op sends the word registered in RC and ignores a single-bit error.
+  assign single_ex   = !rec_ex_q.fix && rf_single_ex;
+  assign double_ex   = rec_ex_q.fix ? fixed_ex_q.ecc_double : rf_double_ex;
+  assign syndrome_ex = rec_ex_q.fix ? fixed_ex_q.syndrome : prf_std_syndrome;
+  assign data_ex     = rec_ex_q.fix ? fixed_ex_q.data : byp_std_operand;
+
+  always_comb begin
+    std_lsu_data.valid   = load_r1 && !perr_ex_q && !single_ex && !double_ex;
     std_lsu_data.rob_idx = rec_ex_q.rob_idx;
-    std_lsu_data.data    = byp_std_operand;
+    std_lsu_data.data    = data_ex;
   end
 
   always_comb begin
     res_r1_d.perr       = perr_ex_q;
-    res_r1_d.ecc_single = rf_single_ex;
-    res_r1_d.ecc_double = rf_double_ex;
-    res_r1_d.syndrome   = prf_std_syndrome;
-    res_r1_d.data       = byp_std_operand;
+    res_r1_d.ecc_single = single_ex;
+    res_r1_d.ecc_double = double_ex;
+    res_r1_d.syndrome   = syndrome_ex;
+    res_r1_d.data       = data_ex;
   end
 
   always_ff @(posedge clk) begin
@@ -207,7 +290,7 @@ module rn_std
     std_prt_revert           = '0;
     std_prt_revert[0].valid  = live_r1 && replay_r1;
     std_prt_revert[0].idx    = rec_r1_q.idx;
-    std_prt_revert[0].fix    = HoldSrc1;
+    std_prt_revert[0].fix    = FixSrc1;
   end
 
   // ERROR EVENT

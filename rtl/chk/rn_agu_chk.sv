@@ -6,26 +6,43 @@ module rn_agu_chk
     input logic rst_n,
 
     input logic     rob_all_flush,
+    input logic     rob_agu_flush_now,
     input br_mask_t rcv_all_kill_mask,
     input shadow_t  rpl_all_cancel,
     input shadow_t  rpl_all_confirm,
 
-    input lsu_req_t       agu_lsu_req,
-    input lsu_rsp_t       lsu_agu_rsp,
-    input fill_notice_t   lsu_agu_fill_notice,
-    input logic           agu_lsu_fill_ready,
-    input fill_data_t     lsu_agu_fill_data,
-    input logic           wbs_agu_fill_open,
-    input logic           prf_agu_init_done,
-    input logic           agu_rpl_slot_req,
-    input ld_slot_grant_t rpl_agu_slot_grant,
-    input bus_t           agu_all_bus,
-    input wb_t            agu_all_wb_r1,
-    input cmp_t           agu_rob_ld_cmp,
-    input cmp_t           agu_rob_sta_cmp,
+    input sel_t      prt_agu_sel,
+    input logic      pld_agu_rd_perr,
+    input logic      byp_agu_use_rf,
+    input ecc_flag_t prf_agu_ecc,
 
+    input lsu_req_t             agu_lsu_req,
+    input lsu_rsp_t             lsu_agu_rsp,
+    input fill_notice_t         lsu_agu_fill_notice,
+    input logic                 agu_lsu_fill_ready,
+    input fill_data_t           lsu_agu_fill_data,
+    input logic                 wbs_agu_fill_open,
+    input logic                 prf_agu_init_done,
+    input logic                 agu_rpl_slot_req,
+    input ld_slot_grant_t       rpl_agu_slot_grant,
+    input bus_t                 agu_all_bus,
+    input wb_t                  agu_all_wb_r1,
+    input cmp_t                 agu_rob_ld_cmp,
+    input cmp_t                 agu_rob_sta_cmp,
+    input ent_revert_t    [1:0] agu_prt_revert,
+    input err_event_t           agu_all_err,
+
+    input logic     rr_valid,
+    input logic     rr_fix,
+    input logic     rc_valid,
+    input logic     rc_fix,
     input logic     ex_live,
+    input logic     ex_fix,
+    input logic     ex_is_load,
     input shadow_t  ex_shadow,
+    input logic     addr_valid,
+    input logic     addr_is_load,
+    input logic     addr_killed,
     input logic     addr_live,
     input br_mask_t addr_br_mask,
     input logic     load3_live,
@@ -33,7 +50,6 @@ module rn_agu_chk
     input logic     fill_take,
     input logic     fill2_valid,
     input logic     fill2_live,
-    input logic     load_launch,
     input logic     result_valid,
     input logic     result_from_fill,
     input br_mask_t result_br_mask,
@@ -78,16 +94,95 @@ module rn_agu_chk
       agu_all_bus.shadow
   ));
 
+  // CORRECTED PATH
+  a_grant_after_fix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prt_agu_sel.valid && prt_agu_sel.fix |=> !prt_agu_sel.valid || prt_agu_sel.fix);
+
+  a_rc_only_fix :
+  assert property (@(posedge clk) disable iff (!rst_n) rc_valid |-> rc_fix && $past(
+      rr_valid && rr_fix
+  ));
+
+  a_one_into_ex :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rc_valid && rr_valid && !rr_fix));
+
+  a_no_fix_replay :
+  assert property (@(posedge clk) disable iff (!rst_n) agu_prt_revert[1].valid |-> !$past(
+      ex_fix
+  ) && agu_prt_revert[1].fix == 2'b01);
+
+  a_no_fix_single_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_all_err.valid && agu_all_err.kind == ERR_ECC_SINGLE |-> !$past(
+      ex_fix
+  ));
+
+  a_forward_replay_keeps_fix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_prt_revert[0].valid |-> agu_prt_revert[0].fix == 2'b00);
+
+  // A corrected load takes its slot as a load selected one cycle after it.
+  a_slot_after_address :
+  assert property (@(posedge clk) disable iff (!rst_n) agu_rpl_slot_req |-> $past(
+      ex_live && ex_is_load
+  ));
+
+  a_plain_slot_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) agu_rpl_slot_req && !$past(
+      ex_fix
+  ) |-> $past(
+      prt_agu_sel.valid && !prt_agu_sel.fix && prt_agu_sel.kind.is_load, 3
+  ));
+
+  a_fix_slot_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) agu_rpl_slot_req && $past(
+      ex_fix
+  ) |-> $past(
+      prt_agu_sel.valid && prt_agu_sel.fix && prt_agu_sel.kind.is_load, 4
+  ));
+
+  a_fix_load_takes_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ex_live && ex_fix && ex_is_load |=> agu_rpl_slot_req || rob_all_flush || addr_killed);
+
+  // ERROR GATES
+  // Checked from the port inputs: a plain op reads its flags in EX and its parity in RR,
+  // a corrected op its flags in RC and its parity two cycles before EX.
+  a_plain_request_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_lsu_req.valid && !ex_fix |->
+      !(byp_agu_use_rf && (prf_agu_ecc.single_bit || prf_agu_ecc.double_bit)) &&
+      !$past(
+      pld_agu_rd_perr
+  ));
+
+  a_fix_request_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) agu_lsu_req.valid && ex_fix |-> !$past(
+      byp_agu_use_rf && prf_agu_ecc.double_bit
+  ) && !$past(
+      pld_agu_rd_perr, 2
+  ));
+
+  a_fix_request_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) ex_live && ex_fix && !$past(
+      byp_agu_use_rf && prf_agu_ecc.double_bit
+  ) && !$past(
+      pld_agu_rd_perr, 2
+  ) |-> agu_lsu_req.valid);
+
   // FILL NOTICE
   a_fill_taken_when_open :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_take |-> wbs_agu_fill_open && prf_agu_init_done && !rob_all_flush);
 
+  // A load in A+1 owns the bus, plain or corrected, live or not.
   a_fill_not_with_load :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> !load_launch);
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> !(addr_valid && addr_is_load));
 
   a_fill_ready_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) rob_all_flush |-> !agu_lsu_fill_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_agu_flush_now || rob_all_flush |-> !agu_lsu_fill_ready);
 
   a_port_results_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(load3_live && fill2_live));
@@ -98,7 +193,7 @@ module rn_agu_chk
 
   a_notice_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_agu_fill_notice.valid && !agu_lsu_fill_ready && !rob_all_flush &&
+      lsu_agu_fill_notice.valid && !agu_lsu_fill_ready && !rob_all_flush && !rob_agu_flush_now &&
       !br_killed(
       lsu_agu_fill_notice.br_mask, rcv_all_kill_mask
   ) |=> lsu_agu_fill_notice.valid && $stable(
@@ -134,9 +229,14 @@ bind rn_agu rn_agu_chk u_chk (
     .clk                (clk),
     .rst_n              (rst_n),
     .rob_all_flush      (rob_all_flush),
+    .rob_agu_flush_now  (rob_agu_flush_now),
     .rcv_all_kill_mask  (rcv_all_kill_mask),
     .rpl_all_cancel     (rpl_all_cancel),
     .rpl_all_confirm    (rpl_all_confirm),
+    .prt_agu_sel        (prt_agu_sel),
+    .pld_agu_rd_perr    (pld_agu_rd_perr),
+    .byp_agu_use_rf     (byp_agu_use_rf),
+    .prf_agu_ecc        (prf_agu_ecc),
     .agu_lsu_req        (agu_lsu_req),
     .lsu_agu_rsp        (lsu_agu_rsp),
     .lsu_agu_fill_notice(lsu_agu_fill_notice),
@@ -150,8 +250,19 @@ bind rn_agu rn_agu_chk u_chk (
     .agu_all_wb_r1      (agu_all_wb_r1),
     .agu_rob_ld_cmp     (agu_rob_ld_cmp),
     .agu_rob_sta_cmp    (agu_rob_sta_cmp),
+    .agu_prt_revert     (agu_prt_revert),
+    .agu_all_err        (agu_all_err),
+    .rr_valid           (rr_valid_q),
+    .rr_fix             (rr_q.fix),
+    .rc_valid           (rc_valid_q),
+    .rc_fix             (rc_q.fix),
     .ex_live            (ex_live),
+    .ex_fix             (ex_issue_q.fix),
+    .ex_is_load         (ex_issue_q.is_load),
     .ex_shadow          (ex_issue_q.shadow),
+    .addr_valid         (addr_valid_q),
+    .addr_is_load       (addr_q.is_load),
+    .addr_killed        (addr_killed),
     .addr_live          (addr_live),
     .addr_br_mask       (addr_q.br_mask),
     .load3_live         (load3_live),
@@ -159,7 +270,6 @@ bind rn_agu rn_agu_chk u_chk (
     .fill_take          (fill_take),
     .fill2_valid        (fill2_valid_q),
     .fill2_live         (fill2_live),
-    .load_launch        (load_launch),
     .result_valid       (result_valid_q),
     .result_from_fill   (result_q.from_fill),
     .result_br_mask     (result_q.br_mask),

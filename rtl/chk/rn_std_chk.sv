@@ -6,19 +6,82 @@ module rn_std_chk
     input logic rst_n,
 
     input logic               rob_all_flush,
+    input br_mask_t           rcv_all_kill_mask,
+    input sel_t               prt_std_sel,
+    input logic               pld_std_rd_perr,
+    input xdata_t             byp_std_operand,
     input logic               byp_std_use_rf,
     input ecc_flag_t          prf_std_ecc,
+    input xdata_t             prf_std_fixed_data,
     input std_data_t          std_lsu_data,
     input cmp_t               std_rob_cmp,
     input ent_release_t [1:0] std_prt_release,
     input ent_revert_t  [1:0] std_prt_revert,
-    input err_event_t         std_all_err
+    input err_event_t         std_all_err,
+
+    input logic     valid_rr,
+    input logic     fix_rr,
+    input logic     valid_rc,
+    input logic     fix_rc,
+    input logic     fix_ex,
+    input logic     load_r1,
+    input br_mask_t br_mask_r1
 );
 
-  // Data from a register with an error never leaves
+  // Data from a register with an error never leaves. A plain op reads its flags in EX and
+  // its parity in RR, a corrected op its flags in RC and its parity two cycles before EX.
   a_no_send_on_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-    std_lsu_data.valid |-> !(byp_std_use_rf && (prf_std_ecc.single_bit || prf_std_ecc.double_bit)));
+    std_lsu_data.valid && !fix_ex |->
+      !(byp_std_use_rf && (prf_std_ecc.single_bit || prf_std_ecc.double_bit)) &&
+      !$past(
+      pld_std_rd_perr
+  ));
+  a_fix_send_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) std_lsu_data.valid && fix_ex |-> !$past(
+      byp_std_use_rf && prf_std_ecc.double_bit
+  ) && !$past(
+      pld_std_rd_perr, 2
+  ));
+
+  // A corrected op sends the word corrected in RC and ignores a single-bit error
+  a_fix_send_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    std_lsu_data.valid && fix_ex |->
+      std_lsu_data.data == $past(
+      byp_std_use_rf ? prf_std_fixed_data : byp_std_operand
+  ));
+  a_fix_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) load_r1 && fix_ex && !$past(
+      byp_std_use_rf && prf_std_ecc.double_bit
+  ) && !$past(
+      pld_std_rd_perr, 2
+  ) |-> std_lsu_data.valid);
+  a_no_fix_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    std_prt_revert[0].valid || (std_all_err.valid && std_all_err.kind == ERR_ECC_SINGLE) |->
+      !$past(
+      fix_ex
+  ));
+
+  // Data is sent once, because the op completes in the next cycle unless killed or flushed
+  a_send_completes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    std_lsu_data.valid |=> std_rob_cmp.valid && !std_rob_cmp.mcheck || rob_all_flush ||
+      br_killed(
+      br_mask_r1, rcv_all_kill_mask
+  ));
+
+  // RC holds corrected ops only, and one op at most enters EX
+  a_grant_after_fix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prt_std_sel.valid && prt_std_sel.fix |=> !prt_std_sel.valid || prt_std_sel.fix);
+  a_rc_only_fix :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_rc |-> fix_rc && $past(
+      valid_rr && fix_rr
+  ));
+  a_one_into_ex :
+  assert property (@(posedge clk) disable iff (!rst_n) !(valid_rc && valid_rr && !fix_rr));
 
   // An entry is either released with its completion or reverted, never both
   a_release_with_cmp :
@@ -50,14 +113,26 @@ module rn_std_chk
 endmodule
 
 bind rn_std rn_std_chk u_std_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .rob_all_flush  (rob_all_flush),
-    .byp_std_use_rf (byp_std_use_rf),
-    .prf_std_ecc    (prf_std_ecc),
-    .std_lsu_data   (std_lsu_data),
-    .std_rob_cmp    (std_rob_cmp),
-    .std_prt_release(std_prt_release),
-    .std_prt_revert (std_prt_revert),
-    .std_all_err    (std_all_err)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .rob_all_flush     (rob_all_flush),
+    .rcv_all_kill_mask (rcv_all_kill_mask),
+    .prt_std_sel       (prt_std_sel),
+    .pld_std_rd_perr   (pld_std_rd_perr),
+    .byp_std_operand   (byp_std_operand),
+    .byp_std_use_rf    (byp_std_use_rf),
+    .prf_std_ecc       (prf_std_ecc),
+    .prf_std_fixed_data(prf_std_fixed_data),
+    .std_lsu_data      (std_lsu_data),
+    .std_rob_cmp       (std_rob_cmp),
+    .std_prt_release   (std_prt_release),
+    .std_prt_revert    (std_prt_revert),
+    .std_all_err       (std_all_err),
+    .valid_rr          (valid_rr_q),
+    .fix_rr            (rec_rr_q.fix),
+    .valid_rc          (valid_rc_q),
+    .fix_rc            (rec_rc_q.fix),
+    .fix_ex            (rec_ex_q.fix),
+    .load_r1           (load_r1),
+    .br_mask_r1        (rec_r1_q.br_mask)
 );

@@ -1,4 +1,4 @@
-// Unit testbench of the two address-generation ports and the load tracker.
+// Unit testbench of the two address-generation ports, the store-data port and the load tracker.
 module rn_agu_tb;
   import rn_pkg::*;
 
@@ -13,6 +13,21 @@ module rn_agu_tb;
   localparam int PhaseStreamEnd = 700;
   localparam int PhaseStarve0End = 950;
   localparam int PhaseStarve1End = 1200;
+  localparam int PhaseFixStreamEnd = 1500;
+
+  // Issue ports of the model: AGU0, AGU1, then store data
+  localparam int NumPorts = 3;
+  localparam int PortStd = 2;
+
+  // Write ports whose results the testbench drives into the bypass (ALU0.., MDU)
+  localparam int NumProducers = NUM_ALU + 1;
+  localparam int ProducerWindow = 8;
+  localparam int HistWindow = 8;
+
+  // Register tags: operands low, then the scrub requeue register, then noise producers
+  localparam int OperandTagTop = NUM_PREGS - 6;
+  localparam preg_t RequeueTag = preg_t'(NUM_PREGS - 5);
+  localparam int NoiseTagBase = NUM_PREGS - 4;
 
   typedef enum int {
     OP_FREE,
@@ -31,10 +46,31 @@ module rn_agu_tb;
     LSU_DROPPED
   } lsu_state_e;
 
+  typedef enum int {
+    KIND_LOAD,
+    KIND_STORE,
+    KIND_DATA
+  } kind_e;
+
+  // Where the base or store data comes from in one attempt
+  typedef enum int {
+    SRC_RF,
+    SRC_R1,
+    SRC_R2,
+    SRC_ZERO
+  } src_e;
+
+  // State of the register-file word in one attempt
+  typedef enum int {
+    ECC_NONE,
+    ECC_SINGLE,
+    ECC_DOUBLE
+  } ecc_e;
+
   typedef struct {
     op_state_e   state;
     int          port;
-    bit          is_load;
+    kind_e       kind;
     uop_e        uop;
     preg_t       base_tag;
     preg_t       dest_tag;
@@ -42,8 +78,13 @@ module rn_agu_tb;
     ent_idx_t    idx;
     xdata_t      base;
     logic [31:0] imm;
-    bit          use_rf;
-    err_kind_e   err;
+    bit          perr;
+    bit          fix;
+    bit          err_on;
+    bit          after_single;
+    bit          replayed;
+    src_e        src;
+    ecc_e        ecc;
     ld_outcome_e outcome;
     xdata_t      data;
     br_mask_t    mask;
@@ -51,8 +92,10 @@ module rn_agu_tb;
     bit          want_shadow;
     int          ready_cycle;
     int          sel_cycle;
+    int          req_cycle;
     bit          live;
     bit          sent;
+    int          data_sends;    // store data sent over the whole life of the op
     bit          has_slot;
     int          slot;
     ecc_t        syndrome;
@@ -81,78 +124,125 @@ module rn_agu_tb;
     logic         fill_ready;
   } expect_t;
 
-  logic                                clk;
-  logic                                rst_n;
-  int                                  cycle;
+  typedef struct {
+    std_data_t    data;
+    cmp_t         cmp;
+    ent_release_t rel;
+    ent_revert_t  rev;
+    err_event_t   err;
+    rd_req_t      rd_req;
+    ent_idx_t     pld_idx;
+  } std_expect_t;
+
+  // A result on one testbench write port: tag in its last execute cycle, then R1 and R2
+  typedef struct {
+    bit     valid;
+    int     exec_cycle;
+    preg_t  tag;
+    xdata_t data;
+  } producer_t;
+
+  logic clk;
+  logic rst_n;
+  int cycle;
 
   // DUT SIGNALS
-  logic                                rob_all_flush;
-  br_mask_t                            rcv_all_kill_mask;
-  br_mask_t                            rcv_all_clear_mask;
-  shadow_t                             rpl_all_cancel;
-  shadow_t                             rpl_all_confirm;
-  epoch_t                              rpl_prt_epoch;
-  sel_t           [          1:0]      prt_sel;
-  ent_idx_t       [          1:0]      agu_pld_rd_idx;
-  payload_t       [          1:0]      pld_rd_data;
-  logic           [          1:0]      pld_rd_perr;
-  rd_req_t        [          1:0]      agu_prf_rd_req;
-  xdata_t         [          1:0]      byp_operand;
-  logic           [          1:0]      byp_use_rf;
-  ecc_flag_t      [          1:0]      prf_ecc;
-  ecc_t           [          1:0]      prf_syndrome;
-  logic                                prf_init_done;
-  lsu_req_t       [          1:0]      agu_lsu_req;
-  lsu_rsp_t       [          1:0]      lsu_rsp;
-  fill_notice_t   [          1:0]      fill_notice;
-  logic           [          1:0]      agu_fill_ready;
-  fill_data_t     [          1:0]      fill_data;
-  logic           [          1:0]      wbs_fill_open;
-  logic           [          1:0]      rpl_agu_load_open;
-  logic           [          1:0]      agu_rpl_slot_req;
-  ld_slot_grant_t [          1:0]      rpl_agu_slot_grant;
-  ld_resolve_t    [          1:0]      agu_rpl_resolve;
-  bus_t           [          1:0]      agu_bus;
-  tag_valid_t     [          1:0]      agu_wb_ex;
-  wb_t            [          1:0]      agu_wb_r1;
-  wb_t            [          1:0]      agu_wb_r2;
-  cmp_t           [          1:0]      agu_ld_cmp;
-  cmp_t           [          1:0]      agu_sta_cmp;
-  port_open_t     [          1:0]      agu_open;
-  ent_release_t   [          1:0][1:0] agu_release;
-  ent_revert_t    [          1:0][1:0] agu_revert;
-  err_event_t     [NUM_PARTS-1:0]      port_err;
-  err_event_t     [NUM_PARTS-1:0]      tb_port_err;
-  scrub_req_t                          scrub_req;
-  logic                                scrub_ready;
+  logic flush_req;  // raw request, cycle F
+  logic rob_all_flush;  // registered copy, F+1
+  br_mask_t rcv_all_kill_mask;
+  br_mask_t rcv_all_clear_mask;
+  shadow_t rpl_all_cancel;
+  shadow_t rpl_all_confirm;
+  epoch_t rpl_prt_epoch;
+  sel_t [NumPorts-1:0] prt_sel;
+  ent_idx_t [NumPorts-1:0] pld_rd_idx;
+  payload_t [NumPorts-1:0] pld_rd_data;
+  logic [NumPorts-1:0] pld_rd_perr;
+  rd_req_t [NumPorts-1:0] prf_rd_req;
+  xdata_t [NumPorts-1:0] byp_operand;
+  logic [NumPorts-1:0] byp_use_rf;
+  ecc_flag_t [NumPorts-1:0] prf_ecc;
+  ecc_t [NumPorts-1:0] prf_syndrome;
+  xdata_t [NumPorts-1:0] prf_fixed;
+  xdata_t [NumPorts-1:0] prf_raw;
+  port_open_t [NumPorts-1:0] port_open;
+  ent_release_t [NumPorts-1:0][1:0] port_release;
+  ent_revert_t [NumPorts-1:0][1:0] port_revert;
+  logic prf_init_done;
+  lsu_req_t [1:0] agu_lsu_req;
+  lsu_rsp_t [1:0] lsu_rsp;
+  fill_notice_t [1:0] fill_notice;
+  logic [1:0] agu_fill_ready;
+  fill_data_t [1:0] fill_data;
+  logic [1:0] wbs_fill_open;
+  logic [1:0] rpl_agu_load_open;
+  logic [1:0] agu_rpl_slot_req;
+  ld_slot_grant_t [1:0] rpl_agu_slot_grant;
+  ld_resolve_t [1:0] agu_rpl_resolve;
+  bus_t [1:0] agu_bus;
+  tag_valid_t [1:0] agu_wb_ex;
+  wb_t [1:0] agu_wb_r1;
+  wb_t [1:0] agu_wb_r2;
+  cmp_t [1:0] agu_ld_cmp;
+  cmp_t [1:0] agu_sta_cmp;
+  std_data_t std_lsu_data;
+  cmp_t std_cmp;
+  err_event_t [NUM_PARTS-1:0] port_err;
+  err_event_t [NUM_PARTS-1:0] tb_port_err;
+  scrub_req_t scrub_req;
+  logic scrub_ready;
+
+  // Bypass network
+  rd_req_t [NUM_RD-1:0] byp_rd_req;
+  tag_valid_t [NUM_WR-1:0] wb_ex;
+  wb_t [NUM_WR-1:0] wb_r1;
+  wb_t [NUM_WR-1:0] wb_r2;
+  xdata_t [NUM_RD-1:0] byp_rd_data;
+  xdata_t [NUM_RD-1:0] byp_fixed_data;
+  xdata_t [NUM_RD-1:0] byp_all_operand;
+  logic [NUM_RD-1:0] byp_all_use_rf;
+  tag_valid_t [NumProducers-1:0] prod_ex;
+  wb_t [NumProducers-1:0] prod_r1;
+  wb_t [NumProducers-1:0] prod_r2;
 
   // PAYLOAD TABLES
-  payload_t                            pld_table          [2][MAX_ENTRIES];
-  logic                                perr_table         [2][MAX_ENTRIES];
+  // Outside RR the read port returns noise, so that a port sampling it late is caught.
+  payload_t pld_table[NumPorts][MAX_ENTRIES];
+  logic perr_table[NumPorts][MAX_ENTRIES];
+  logic [NumPorts-1:0] pld_read_now;
+  payload_t [NumPorts-1:0] pld_noise;
+  logic [NumPorts-1:0] perr_noise;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_read
+    localparam int Rd = (p < 2) ? RD_AGU0 + p : RD_STD;
+    assign pld_rd_data[p] = pld_read_now[p] ? pld_table[p][pld_rd_idx[p]] : pld_noise[p];
+    assign pld_rd_perr[p] = pld_read_now[p] ? perr_table[p][pld_rd_idx[p]] : perr_noise[p];
+    assign byp_operand[p] = byp_all_operand[Rd];
+    assign byp_use_rf[p]  = byp_all_use_rf[Rd];
+  end
 
   for (genvar g = 0; g < 2; g++) begin : g_port
-    assign pld_rd_data[g] = pld_table[g][agu_pld_rd_idx[g]];
-    assign pld_rd_perr[g] = perr_table[g][agu_pld_rd_idx[g]];
-
     rn_agu #(
         .AGU_ID(g)
     ) u_agu (
         .clk                (clk),
         .rst_n              (rst_n),
         .rob_all_flush      (rob_all_flush),
+        .rob_agu_flush_now  (flush_req),
         .rcv_all_kill_mask  (rcv_all_kill_mask),
         .rcv_all_clear_mask (rcv_all_clear_mask),
         .rpl_all_cancel     (rpl_all_cancel),
         .rpl_all_confirm    (rpl_all_confirm),
         .prt_agu_sel        (prt_sel[g]),
-        .agu_pld_rd_idx     (agu_pld_rd_idx[g]),
+        .agu_pld_rd_idx     (pld_rd_idx[g]),
         .pld_agu_rd_data    (pld_rd_data[g]),
         .pld_agu_rd_perr    (pld_rd_perr[g]),
-        .agu_prf_rd_req     (agu_prf_rd_req[g]),
+        .agu_prf_rd_req     (prf_rd_req[g]),
         .byp_agu_operand    (byp_operand[g]),
         .byp_agu_use_rf     (byp_use_rf[g]),
         .prf_agu_ecc        (prf_ecc[g]),
         .prf_agu_syndrome   (prf_syndrome[g]),
+        .prf_agu_fixed_data (prf_fixed[g]),
         .prf_agu_init_done  (prf_init_done),
         .agu_lsu_req        (agu_lsu_req[g]),
         .lsu_agu_rsp        (lsu_rsp[g]),
@@ -170,15 +260,41 @@ module rn_agu_tb;
         .agu_all_wb_r2      (agu_wb_r2[g]),
         .agu_rob_ld_cmp     (agu_ld_cmp[g]),
         .agu_rob_sta_cmp    (agu_sta_cmp[g]),
-        .agu_prt_open       (agu_open[g]),
-        .agu_prt_release    (agu_release[g]),
-        .agu_prt_revert     (agu_revert[g]),
+        .agu_prt_open       (port_open[g]),
+        .agu_prt_release    (port_release[g]),
+        .agu_prt_revert     (port_revert[g]),
         .agu_all_err        (port_err[PART_AGU0+g])
     );
   end
 
+  rn_std u_std (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prt_std_sel       (prt_sel[PortStd]),
+      .std_pld_rd_idx    (pld_rd_idx[PortStd]),
+      .pld_std_rd_data   (pld_rd_data[PortStd]),
+      .pld_std_rd_perr   (pld_rd_perr[PortStd]),
+      .std_prf_rd_req    (prf_rd_req[PortStd]),
+      .byp_std_operand   (byp_operand[PortStd]),
+      .byp_std_use_rf    (byp_use_rf[PortStd]),
+      .prf_std_ecc       (prf_ecc[PortStd]),
+      .prf_std_syndrome  (prf_syndrome[PortStd]),
+      .prf_std_fixed_data(prf_fixed[PortStd]),
+      .std_lsu_data      (std_lsu_data),
+      .std_rob_cmp       (std_cmp),
+      .std_prt_open      (port_open[PortStd]),
+      .std_prt_release   (port_release[PortStd]),
+      .std_prt_revert    (port_revert[PortStd]),
+      .std_all_err       (port_err[PART_STD])
+  );
+
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_err
-    if (p != PART_AGU0 && p != PART_AGU1) begin : g_tb
+    if (p != PART_AGU0 && p != PART_AGU1 && p != PART_STD) begin : g_tb
       assign port_err[p] = tb_port_err[p];
     end
   end
@@ -187,7 +303,7 @@ module rn_agu_tb;
       .clk                (clk),
       .rst_n              (rst_n),
       .rob_all_flush      (rob_all_flush),
-      .prt_rpl_agu_sel    (prt_sel),
+      .prt_rpl_agu_sel    (prt_sel[1:0]),
       .agu_rpl_slot_req   (agu_rpl_slot_req),
       .rpl_agu_slot_grant (rpl_agu_slot_grant),
       .agu_rpl_resolve    (agu_rpl_resolve),
@@ -195,10 +311,49 @@ module rn_agu_tb;
       .port_rpl_err       (port_err),
       .rpl_prf_scrub_req  (scrub_req),
       .prf_rpl_scrub_ready(scrub_ready),
-      .prf_rpl_scrub_done ('0),
       .rpl_prt_epoch      (rpl_prt_epoch),
       .rpl_all_cancel     (rpl_all_cancel),
       .rpl_all_confirm    (rpl_all_confirm)
+  );
+
+  // BYPASS
+  // Only the testbench write ports feed the bypass, so a load result never meets an operand.
+  // The AGU and STD ports select their corrected word themselves, so their fix input is low.
+  always_comb begin
+    byp_rd_req = '0;
+    byp_rd_req[RD_AGU0] = prf_rd_req[0];
+    byp_rd_req[RD_AGU1] = prf_rd_req[1];
+    byp_rd_req[RD_STD] = prf_rd_req[PortStd];
+    wb_ex = '0;
+    wb_r1 = '0;
+    wb_r2 = '0;
+    for (int w = 0; w < NumProducers; w++) begin
+      wb_ex[w] = prod_ex[w];
+      wb_r1[w] = prod_r1[w];
+      wb_r2[w] = prod_r2[w];
+    end
+    byp_rd_data = '0;
+    byp_rd_data[RD_AGU0] = prf_raw[0];
+    byp_rd_data[RD_AGU1] = prf_raw[1];
+    byp_rd_data[RD_STD] = prf_raw[PortStd];
+    byp_fixed_data = '0;
+    byp_fixed_data[RD_AGU0] = prf_fixed[0];
+    byp_fixed_data[RD_AGU1] = prf_fixed[1];
+    byp_fixed_data[RD_STD] = prf_fixed[PortStd];
+  end
+
+  rn_bypass u_bypass (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .port_byp_rd_req   (byp_rd_req),
+      .port_byp_fix      ('0),
+      .wb_ex             (wb_ex),
+      .wb_r1             (wb_r1),
+      .wb_r2             (wb_r2),
+      .prf_byp_rd_data   (byp_rd_data),
+      .prf_byp_fixed_data(byp_fixed_data),
+      .byp_port_operand  (byp_all_operand),
+      .byp_port_use_rf   (byp_all_use_rf)
   );
 
   initial begin
@@ -210,26 +365,37 @@ module rn_agu_tb;
   op_t ops[MaxOps];
   int num_ops;
   int active[$];
-  int waitq[2][$];
+  int waitq[NumPorts][$];
   int lsu_owned[2][$];
   int fills[$];
-  int rob_to_op[256];
-  bit entry_busy[2][MAX_ENTRIES];
+  bit entry_busy[NumPorts][MAX_ENTRIES];
   bit tag_live[BR_MASK_W];
+  bit tag_busy[NUM_PREGS];
+  int tag_free_at[NUM_PREGS];
+  producer_t producers[NumProducers][ProducerWindow];
 
   int slot_hold_until[NUM_LD_TRACK];
   shadow_t m_slot_cancel_next;
   shadow_t m_slot_confirm_next;
   shadow_t m_cancel;
   shadow_t m_confirm;
-  int loads_sel[4];  // loads selected at cycle-1, -2, -3 and now
+  int charge_hist[3];  // load charges of the last three cycles, newest first
+  int plain_loads_now;
+  int fix_loads_now;
+  int fix_loads_last;
   bit m_swap;
   epoch_t epoch_hist[$];
   int cycles_since_reset;
+  bit last_grant_fix[NumPorts];
+  bit load_a1[2][HistWindow];  // a load selected earlier is in A+1 in that cycle
+  bit load_a1_fix[2][HistWindow];
+  bit flush_hist[HistWindow];
+  bit flush_copy_next;
+  bit lsu_late_drop;
+  bit lsu_drop_pending;
 
   int rsp_op[2][4];  // LSU outcomes due, by cycle modulo four
   int fill_data_op[2][4];
-  bit sel_load_hist[2][4];
   bus_t exp_bus[2];
   wb_t exp_r2[2];
 
@@ -242,11 +408,9 @@ module rn_agu_tb;
   int requeue_step;
   int requeue_sends;
   int found_now[int];
-  localparam preg_t RequeueTag = preg_t'(NUM_PREGS - 5);
-  bit       in_reset;
+  bit in_reset;
 
   // STIMULUS OF THE CYCLE
-  logic     flush_now;
   br_mask_t kill_now;
   br_mask_t clear_now;
 
@@ -283,16 +447,102 @@ module rn_agu_tb;
     if (cycle < PhaseStreamEnd) return "stream";
     if (cycle < PhaseStarve0End) return "starve0";
     if (cycle < PhaseStarve1End) return "starve1";
+    if (cycle < PhaseFixStreamEnd) return "fixstream";
     if (cycle < DrainStart) return "random";
     return "drain";
   endfunction
 
+  function automatic string op_kind(int id);
+    case (ops[id].kind)
+      KIND_LOAD: return "load";
+      KIND_STORE: return "store";
+      default: return "data";
+    endcase
+  endfunction
+
+  function automatic string src_name(src_e src);
+    case (src)
+      SRC_RF:  return "rf";
+      SRC_R1:  return "r1";
+      SRC_R2:  return "r2";
+      default: return "zero";
+    endcase
+  endfunction
+
+  function automatic string path_prefix(int id);
+    return ops[id].fix ? "fix_" : "";
+  endfunction
+
+  // A flush request in any cycle from first to last, within the history window
+  function automatic bit flush_between(int first, int last);
+    for (int c = first; c <= last; c++) begin
+      if (c > cycle - HistWindow && c <= cycle && flush_hist[c%HistWindow]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // PIPELINE POSITION
+  // A corrected op spends one more cycle, in RC, before its EX.
+  function automatic int ex_age(int id);
+    return ops[id].fix ? 3 : 2;
+  endfunction
+
+  function automatic err_kind_e agu_error(int id);
+    bit from_rf;
+    from_rf = ops[id].src == SRC_RF;
+    if (from_rf && ops[id].ecc == ECC_DOUBLE) return ERR_ECC_DOUBLE;
+    if (ops[id].perr) return ERR_PARITY;
+    if (from_rf && ops[id].ecc == ECC_SINGLE && !ops[id].fix) return ERR_ECC_SINGLE;
+    return ERR_NONE;
+  endfunction
+
+  // The store-data port reports a parity error ahead of a double-bit error.
+  function automatic err_kind_e std_error(int id);
+    bit from_rf;
+    from_rf = ops[id].src == SRC_RF;
+    if (ops[id].perr) return ERR_PARITY;
+    if (from_rf && ops[id].ecc == ECC_DOUBLE) return ERR_ECC_DOUBLE;
+    if (from_rf && ops[id].ecc == ECC_SINGLE && !ops[id].fix) return ERR_ECC_SINGLE;
+    return ERR_NONE;
+  endfunction
+
+  function automatic bit is_mcheck(err_kind_e kind);
+    return kind == ERR_ECC_DOUBLE || kind == ERR_PARITY;
+  endfunction
+
+  function automatic xdata_t address_of(int id);
+    return ops[id].base + {{32{ops[id].imm[31]}}, ops[id].imm};
+  endfunction
+
   // OP CREATION
   function automatic int free_entry(int port);
-    for (int i = 0; i < AGU_ENTRIES; i++) begin
+    int entries;
+    entries = (port == PortStd) ? STD_ENTRIES : AGU_ENTRIES;
+    for (int i = 0; i < entries; i++) begin
       if (!entry_busy[port][i]) return i;
     end
     return -1;
+  endfunction
+
+  // Operand registers are unique among live ops, so that a bypass hit belongs to one op.
+  function automatic preg_t alloc_base_tag();
+    if ($urandom_range(0, 11) == 0) return '0;
+    for (int attempt = 0; attempt < 40; attempt++) begin
+      int tag;
+      tag = $urandom_range(1, OperandTagTop);
+      if (!tag_busy[tag] && tag_free_at[tag] <= cycle) begin
+        tag_busy[tag] = 1'b1;
+        return preg_t'(tag);
+      end
+    end
+    return '0;
+  endfunction
+
+  function automatic void free_base_tag(int id);
+    if (ops[id].base_tag != '0 && tag_busy[ops[id].base_tag]) begin
+      tag_busy[ops[id].base_tag] = 1'b0;
+      tag_free_at[ops[id].base_tag] = cycle + 4;
+    end
   endfunction
 
   function automatic br_mask_t random_mask();
@@ -312,11 +562,10 @@ module rn_agu_tb;
     return LD_HIT;
   endfunction
 
-  function automatic void create_op(int port, bit is_load, bit errors_on, int miss_pct,
-                                    int replay_pct, bit use_masks, bit shadows_on);
+  function automatic void create_op(int port, kind_e kind, bit errors_on, int miss_pct,
+                                    int replay_pct, bit use_masks, bit shadows_on, int fix_pct);
     int  id;
     int  entry;
-    int  roll;
     op_t op;
     entry = free_entry(port);
     if (entry < 0 || num_ops >= MaxOps) return;
@@ -324,49 +573,52 @@ module rn_agu_tb;
     op = ops[id];
     op.state = OP_WAIT;
     op.port = port;
-    op.is_load = is_load;
-    if (is_load) begin
-      op.uop = uop_e'($urandom_range(UOP_LB, UOP_LWU));
-      op.dest_tag = ($urandom_range(0, 9) == 0) ? '0 : preg_t'($urandom_range(1, NUM_PREGS - 1));
-    end else begin
-      op.uop = uop_e'($urandom_range(UOP_SB, UOP_SD));
-      op.dest_tag = '0;
-    end
-    op.base_tag = preg_t'($urandom_range(0, NUM_PREGS - 1));
+    op.kind = kind;
+    case (kind)
+      KIND_LOAD: begin
+        op.uop = uop_e'($urandom_range(UOP_LB, UOP_LWU));
+        op.dest_tag = ($urandom_range(0, 9) == 0) ? '0 : preg_t'($urandom_range(1, NUM_PREGS - 1));
+      end
+      KIND_STORE: begin
+        op.uop = uop_e'($urandom_range(UOP_SB, UOP_SD));
+        op.dest_tag = '0;
+      end
+      default: begin
+        op.uop = UOP_STD;
+        op.dest_tag = '0;
+      end
+    endcase
+    op.base_tag = alloc_base_tag();
     op.rob_idx = rob_idx_t'(id);
     op.idx = ent_idx_t'(entry);
-    op.base = {$urandom(), $urandom()};
+    op.base = (op.base_tag == '0) ? '0 : {$urandom(), $urandom()};
     op.imm = $urandom();
-    op.use_rf = $urandom_range(0, 9) < 7;
-    op.err = ERR_NONE;
-    if (errors_on) begin
-      roll = $urandom_range(0, 99);
-      if (roll < 4) op.err = ERR_ECC_SINGLE;
-      else if (roll < 6) op.err = ERR_ECC_DOUBLE;
-      else if (roll < 8) op.err = ERR_PARITY;
-      if (op.err inside {ERR_ECC_SINGLE, ERR_ECC_DOUBLE}) op.use_rf = 1'b1;
-    end
+    op.err_on = errors_on;
+    op.perr = errors_on && ($urandom_range(0, 32) == 0);
+    op.fix = $urandom_range(0, 99) < fix_pct;
+    op.after_single = op.fix && ($urandom_range(0, 1) == 0);
+    op.replayed = 1'b0;
     op.outcome = random_outcome(miss_pct, replay_pct);
     op.data = {$urandom(), $urandom()};
     op.mask = use_masks ? random_mask() : '0;
     op.shadow = '0;
-    op.want_shadow = shadows_on && ($urandom_range(0, 4) == 0);
+    op.want_shadow = shadows_on && ($urandom_range(0, 3) == 0);
     op.ready_cycle = cycle + 1;
     op.create_cycle = cycle;
     op.live = 1'b0;
+    op.data_sends = 0;
     op.has_slot = 1'b0;
     op.lsu_state = LSU_NONE;
     ops[id] = op;
-    rob_to_op[op.rob_idx] = id;
     entry_busy[port][entry] = 1'b1;
     pld_table[port][entry] = '{
         uop: op.uop,
-        use_imm: 1'b1,
+        use_imm: kind != KIND_DATA,
         imm: op.imm,
         br_owner: 1'b0,
         br_tag: '0
     };
-    perr_table[port][entry] = op.err == ERR_PARITY;
+    perr_table[port][entry] = op.perr;
     waitq[port].push_back(id);
   endfunction
 
@@ -377,11 +629,13 @@ module rn_agu_tb;
     phase = phase_name();
     random_phase = phase == "random";
 
-    flush_now = 1'b0;
+    // The flush request of the last cycle reaches the units through their registered copy.
+    rob_all_flush = flush_copy_next;
+    flush_req = 1'b0;
     kill_now = '0;
     clear_now = '0;
     if (random_phase && !in_reset) begin
-      if ($urandom_range(0, 79) == 0) flush_now = 1'b1;
+      if ($urandom_range(0, 79) == 0) flush_req = 1'b1;
       if ($urandom_range(0, 7) == 0) begin
         int b;
         b = $urandom_range(0, BR_MASK_W - 1);
@@ -391,7 +645,8 @@ module rn_agu_tb;
         end
       end
     end
-    rob_all_flush = flush_now;
+    flush_hist[cycle%HistWindow] = flush_req;
+    if (flush_req) lsu_late_drop = $urandom_range(0, 1);
     rcv_all_kill_mask = kill_now;
     rcv_all_clear_mask = clear_now;
 
@@ -400,18 +655,15 @@ module rn_agu_tb;
     tb_port_err = '0;
     if (random_phase && !in_reset) begin
       for (int p = 0; p < NUM_PARTS; p++) begin
-        if (p == PART_AGU0 || p == PART_AGU1) continue;
+        if (p == PART_AGU0 || p == PART_AGU1 || p == PART_STD) continue;
         if ($urandom_range(0, 29) == 0) begin
           tb_port_err[p].valid = 1'b1;
           tb_port_err[p].kind  = ($urandom_range(0, 3) == 0) ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE;
           tb_port_err[p].part  = part_idx_t'(p);
           // A few registers only, so that repeats meet a queued or waiting scrub
           tb_port_err[p].tag   = preg_t'($urandom_range(0, 6));
-          // Ports with two sources may name a second register
-          if ((p < NUM_ALU || p == PART_MDU) && tb_port_err[p].kind == ERR_ECC_SINGLE &&
-              $urandom_range(
-                  0, 1
-              ) == 0) begin
+          // Ports with two sources may name a second register with a single-bit error
+          if ((p < NUM_ALU || p == PART_MDU) && $urandom_range(0, 1) == 0) begin
             tb_port_err[p].second_valid = 1'b1;
             tb_port_err[p].second_tag   = preg_t'($urandom_range(0, 6));
           end
@@ -426,10 +678,10 @@ module rn_agu_tb;
     // same register in the cycle its scrub is read. Neither queues the register again.
     if (phase == "drain" && !in_reset) begin
       if (cycle >= DrainStart + 10 && cycle <= DrainStart + 12) begin
-        tb_port_err[(cycle==DrainStart+11)?PART_STD : PART_MDU] = '{
+        tb_port_err[PART_MDU] = '{
             valid: 1'b1,
             kind: ERR_ECC_SINGLE,
-            part: part_idx_t'((cycle == DrainStart + 11) ? PART_STD : PART_MDU),
+            part: part_idx_t'(PART_MDU),
             idx: '0,
             tag: RequeueTag,
             syndrome: '0,
@@ -447,20 +699,23 @@ module rn_agu_tb;
 
     for (int p = 0; p < 2; p++) begin
       int id;
-      // LSU outcome three cycles after the request
-      // Fields of an idle interface carry noise, which the port must ignore
+      // LSU outcome three cycles after the request. The LSU drops outstanding loads from
+      // the cycle after a flush request, so an outcome due then may or may not come.
+      // Fields of an idle interface carry noise, which the port must ignore.
       lsu_rsp[p] = '{
           valid: 1'b0,
           outcome: ld_outcome_e'($urandom_range(0, 2)),
           data: {$urandom(), $urandom()}
       };
       id = rsp_op[p][cycle%4];
-      if (id >= 0) begin
+      if (id >= 0 && !(flush_between(cycle - 2, cycle - 1) && $urandom_range(0, 1) == 0)) begin
         lsu_rsp[p].valid = 1'b1;
         lsu_rsp[p].outcome = ops[id].outcome;
         lsu_rsp[p].data = ops[id].data;
         // The LSU owns a miss from here and may send its notice in the next cycle, A+4.
-        if (ops[id].outcome == LD_MISS && ops[id].live && !flush_now) begin
+        if (ops[id].outcome == LD_MISS && ops[id].live && !flush_between(
+                ops[id].req_cycle + 1, cycle
+            )) begin
           ops[id].lsu_state = LSU_OWNED;
           ops[id].miss_cycle = cycle + 1;
           ops[id].notice_cycle = cycle + 1 +
@@ -469,12 +724,13 @@ module rn_agu_tb;
         end
       end
 
-      // Fill data two cycles after the notice
+      // Fill data two cycles after the notice, also when a flush came in between
       fill_data[p] = '{valid: 1'b0, data: {$urandom(), $urandom()}};
       id = fill_data_op[p][cycle%4];
       if (id >= 0 && ops[id].lsu_state == LSU_FILLING) begin
         fill_data[p].valid = 1'b1;
         fill_data[p].data  = ops[id].data;
+        if (rob_all_flush) hit_cover("fill_data_after_flush");
       end
 
       // Oldest due fill notice
@@ -490,8 +746,8 @@ module rn_agu_tb;
         end
       end
 
-      // Write-slot model: the notice waits while a load selected three cycles ago is in A+1
-      wbs_fill_open[p] = !sel_load_hist[p][(cycle+1)%4];
+      // Write-slot model: a notice waits while a load is in A+1 on its port
+      wbs_fill_open[p] = !load_a1[p][cycle%HistWindow];
     end
   endtask
 
@@ -512,27 +768,87 @@ module rn_agu_tb;
     return bits;
   endfunction
 
+  // A producer occupies its write port in its last execute cycle, in R1 and in R2.
+  function automatic bit reserve_producer(int first_port, int exec_cycle, preg_t tag, xdata_t data);
+    for (int k = 0; k < NumProducers; k++) begin
+      int w;
+      int slot;
+      w = (first_port + k) % NumProducers;
+      slot = exec_cycle % ProducerWindow;
+      if (!(producers[w][slot].valid && producers[w][slot].exec_cycle == exec_cycle)) begin
+        producers[w][slot] = '{valid: 1'b1, exec_cycle: exec_cycle, tag: tag, data: data};
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Operand source and register-file state of one attempt. A result in R1 during the read
+  // cycle was in its last execute cycle during RR, and one in R2 a cycle earlier.
+  function automatic void start_attempt(int id);
+    int roll;
+    ops[id].ecc = ECC_NONE;
+    if (ops[id].base_tag == '0) begin
+      ops[id].src = SRC_ZERO;
+    end else begin
+      roll = $urandom_range(0, 99);
+      if (ops[id].after_single) ops[id].src = (roll < 80) ? SRC_RF : (roll < 90) ? SRC_R1 : SRC_R2;
+      else ops[id].src = (roll < 50) ? SRC_RF : (roll < 75) ? SRC_R1 : SRC_R2;
+      if (ops[id].src == SRC_R1 && !reserve_producer(
+              ops[id].port, cycle + 1, ops[id].base_tag, ops[id].base
+          )) begin
+        ops[id].src = SRC_RF;
+      end
+      if (ops[id].src == SRC_R2 && !reserve_producer(
+              ops[id].port, cycle, ops[id].base_tag, ops[id].base
+          )) begin
+        ops[id].src = SRC_RF;
+      end
+      if (ops[id].src == SRC_RF) begin
+        roll = $urandom_range(0, 99);
+        if (ops[id].after_single) begin
+          // The scrub of the register may not have landed yet
+          if (roll < 45) ops[id].ecc = ECC_SINGLE;
+          else if (roll < 55) ops[id].ecc = ECC_DOUBLE;
+        end else if (ops[id].err_on) begin
+          if (roll < 6) ops[id].ecc = ECC_SINGLE;
+          else if (roll < 8) ops[id].ecc = ECC_DOUBLE;
+        end
+      end
+    end
+    ops[id].after_single = 1'b0;
+  endfunction
+
   task automatic select_ops();
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < NumPorts; p++) begin
+      bit fix_only;
+      fix_only = last_grant_fix[p];
+      last_grant_fix[p] = 1'b0;
       prt_sel[p] = sel_t'({$urandom(), $urandom(), $urandom(), $urandom()});
       prt_sel[p].valid = 1'b0;
-      sel_load_hist[p][cycle%4] = 1'b0;
-      if (in_reset || flush_now) continue;
+      if (in_reset || rob_all_flush) continue;
       for (int i = 0; i < waitq[p].size(); i++) begin
         int id;
+        bit is_load;
         id = waitq[p][i];
+        is_load = ops[id].kind == KIND_LOAD;
         if (ops[id].ready_cycle > cycle) continue;
         if (br_killed(ops[id].mask, kill_now)) continue;
-        if (ops[id].is_load && !agu_open[p].load_open) continue;
-        if (!ops[id].is_load && !agu_open[p].any_open) continue;
+        // The cycle after a corrected grant takes only another corrected op
+        if (fix_only && !ops[id].fix) continue;
+        if (is_load && !port_open[p].load_open) continue;
+        if (!is_load && !port_open[p].any_open) continue;
         ops[id].shadow = ops[id].want_shadow ? pick_shadow() : '0;
         ops[id].want_shadow = 1'b0;
-        if (ops[id].shadow != '0) hit_cover("shadowed_select");
+        if (ops[id].shadow != '0) hit_cover($sformatf("%sshadowed_select", path_prefix(id)));
+        if (ops[id].fix && ops[id].replayed) hit_cover("fix_reissue_after_forward");
+        if (fix_only) hit_cover("fix_back_to_back");
         ops[id].state = OP_PIPE;
         ops[id].sel_cycle = cycle;
         ops[id].live = 1'b1;
         ops[id].sent = 1'b0;
         ops[id].has_slot = 1'b0;
+        start_attempt(id);
         waitq[p].delete(i);
         active.push_back(id);
         prt_sel[p].valid = 1'b1;
@@ -541,12 +857,24 @@ module rn_agu_tb;
         prt_sel[p].src2_tag = '0;
         prt_sel[p].dest_tag = ops[id].dest_tag;
         prt_sel[p].rob_idx = ops[id].rob_idx;
-        prt_sel[p].part = 1'b0;
+        prt_sel[p].part = ops[id].kind == KIND_DATA;
         prt_sel[p].br_mask = ops[id].mask;
         prt_sel[p].shadow = ops[id].shadow;
-        prt_sel[p].kind = '{is_load: ops[id].is_load, is_mul: 1'b0, is_div: 1'b0, is_pc: 1'b0};
-        sel_load_hist[p][cycle%4] = ops[id].is_load;
-        if (ops[id].is_load) loads_sel[3]++;
+        prt_sel[p].kind = '{is_load: is_load, is_mul: 1'b0, is_div: 1'b0, is_pc: 1'b0};
+        prt_sel[p].fix = ops[id].fix;
+        last_grant_fix[p] = ops[id].fix;
+        if (is_load) begin
+          int a1;
+          a1 = cycle + (ops[id].fix ? 4 : 3);
+          load_a1[p][a1%HistWindow] = 1'b1;
+          if (ops[id].fix) begin
+            load_a1_fix[p][a1%HistWindow] = 1'b1;
+            fix_loads_now++;
+            if (phase_name() == "fixstream" && p == 1) hit_cover("fixstream_fix_load");
+          end else begin
+            plain_loads_now++;
+          end
+        end
         if (phase_name() == "starve0" && p == 1 && ops[id].create_cycle > PhaseStreamEnd + 8 ||
             phase_name() == "starve1" && p == 0 && ops[id].create_cycle > PhaseStarve0End + 8) begin
           int waited;
@@ -558,30 +886,79 @@ module rn_agu_tb;
     end
   endtask
 
-  // OPERANDS IN EX
+  // OPERANDS
+  // Testbench results on the bypass write ports, with noise results on free cycles
+  task automatic drive_producers();
+    for (int w = 0; w < NumProducers; w++) begin
+      int slot;
+      slot = cycle % ProducerWindow;
+      if (!(producers[w][slot].valid && producers[w][slot].exec_cycle == cycle) && $urandom_range(
+              0, 2
+          ) == 0) begin
+        producers[w][slot] = '{
+            valid: 1'b1,
+            exec_cycle: cycle,
+            tag: preg_t'($urandom_range(NoiseTagBase, NUM_PREGS - 1)),
+            data: {$urandom(), $urandom()}
+        };
+      end
+      prod_ex[w] = '{valid: 1'b0, tag: preg_t'($urandom())};
+      prod_r1[w] = '{valid: 1'b0, tag: preg_t'($urandom()), data: {$urandom(), $urandom()}};
+      prod_r2[w] = '{valid: 1'b0, tag: preg_t'($urandom()), data: {$urandom(), $urandom()}};
+      for (int stage = 0; stage < 3; stage++) begin
+        producer_t prod;
+        prod = producers[w][(cycle-stage)%ProducerWindow];
+        if (!prod.valid || prod.exec_cycle != cycle - stage) continue;
+        case (stage)
+          0: prod_ex[w] = '{valid: 1'b1, tag: prod.tag};
+          1: prod_r1[w] = '{valid: 1'b1, tag: prod.tag, data: prod.data};
+          default: prod_r2[w] = '{valid: 1'b1, tag: prod.tag, data: prod.data};
+        endcase
+      end
+    end
+  endtask
+
+  // Register-file read results, one cycle after RR: EX of a plain op, RC of a corrected one
   task automatic drive_operands();
-    for (int p = 0; p < 2; p++) begin
+    drive_producers();
+    for (int p = 0; p < NumPorts; p++) begin
       int id;
+      pld_read_now[p] = 1'b0;
+      pld_noise[p] = payload_t'({$urandom(), $urandom(), $urandom()});
+      perr_noise[p] = $urandom_range(0, 1);
+      foreach (active[i]) begin
+        if (ops[active[i]].port == p && ops[active[i]].state == OP_PIPE && ops[active[i]].live &&
+            ops[active[i]].sel_cycle == cycle - 1) begin
+          pld_read_now[p] = 1'b1;
+        end
+      end
       id = -1;
       foreach (active[i]) begin
-        if (ops[active[i]].port == p && ops[active[i]].state == OP_PIPE &&
+        if (ops[active[i]].port == p && ops[active[i]].state == OP_PIPE && ops[active[i]].live &&
             ops[active[i]].sel_cycle == cycle - 2) begin
           id = active[i];
         end
       end
       prf_syndrome[p] = ecc_t'($urandom());
+      prf_raw[p] = {$urandom(), $urandom()};
+      prf_fixed[p] = {$urandom(), $urandom()};
+      prf_ecc[p] = ecc_flag_t'($urandom_range(0, 3));
       if (id >= 0) begin
-        byp_operand[p] = ops[id].base;
-        byp_use_rf[p] = ops[id].use_rf;
-        prf_ecc[p] = '0;
-        if (ops[id].err == ERR_ECC_SINGLE) prf_ecc[p].single_bit = 1'b1;
-        else if (ops[id].err == ERR_ECC_DOUBLE) prf_ecc[p].double_bit = 1'b1;
-        else if (!ops[id].use_rf) prf_ecc[p] = ecc_flag_t'($urandom_range(0, 3));
         ops[id].syndrome = prf_syndrome[p];
-      end else begin
-        byp_operand[p] = {$urandom(), $urandom()};
-        byp_use_rf[p] = $urandom_range(0, 1);
-        prf_ecc[p] = ecc_flag_t'($urandom_range(0, 3));
+        if (ops[id].src == SRC_RF) begin
+          int bit_a;
+          int bit_b;
+          bit_a = $urandom_range(0, XLEN - 1);
+          bit_b = (bit_a + $urandom_range(1, XLEN - 1)) % XLEN;
+          prf_ecc[p] = '{
+              single_bit: ops[id].ecc == ECC_SINGLE,
+              double_bit: ops[id].ecc == ECC_DOUBLE
+          };
+          prf_raw[p] = ops[id].base;
+          if (ops[id].ecc != ECC_NONE) prf_raw[p][bit_a] = !prf_raw[p][bit_a];
+          if (ops[id].ecc == ECC_DOUBLE) prf_raw[p][bit_b] = !prf_raw[p][bit_b];
+          if (ops[id].ecc != ECC_DOUBLE) prf_fixed[p] = ops[id].base;
+        end
       end
     end
   endtask
@@ -606,9 +983,12 @@ module rn_agu_tb;
     waitq[ops[id].port].push_back(id);
   endfunction
 
-  // A missed load gave its entry back at the miss.
+  // A missed load gave its entry and its operand register back at the miss.
   function automatic void retire(int id, op_state_e final_state);
-    if (ops[id].state != OP_LSU) entry_busy[ops[id].port][ops[id].idx] = 1'b0;
+    if (ops[id].state != OP_LSU) begin
+      entry_busy[ops[id].port][ops[id].idx] = 1'b0;
+      free_base_tag(id);
+    end
     ops[id].state = final_state;
     ops[id].live  = 1'b0;
   endfunction
@@ -620,20 +1000,42 @@ module rn_agu_tb;
     end
   endfunction
 
+  function automatic err_event_t error_event(int id, err_kind_e kind, bit std_port);
+    err_event_t event_exp;
+    event_exp = '0;
+    event_exp.valid = 1'b1;
+    event_exp.kind = kind;
+    event_exp.part = part_idx_t'(std_port ? PART_STD : PART_AGU0 + ops[id].port);
+    event_exp.idx = ops[id].idx;
+    event_exp.tag = (kind == ERR_PARITY) ? '0 : ops[id].base_tag;
+    event_exp.syndrome = (std_port && kind == ERR_PARITY) ? '0 : ops[id].syndrome;
+    event_exp.rob_idx = ops[id].rob_idx;
+    return event_exp;
+  endfunction
+
+  function automatic string stage_name(int id, int age);
+    if (age == 1) return "rr";
+    if (ops[id].fix && age == 2) return "rc";
+    if (age == ex_age(id)) return "ex";
+    return $sformatf("age%0d", age);
+  endfunction
+
   task automatic check_and_update();
-    expect_t exp               [           2];
-    bus_t    bus_next          [           2];
-    bit      slot_taken        [NUM_LD_TRACK];
-    shadow_t slot_cancel_next;
-    shadow_t slot_confirm_next;
-    int      still_active      [           $];
+    expect_t     exp               [           2];
+    std_expect_t sexp;
+    bus_t        bus_next          [           2];
+    bit          slot_taken        [NUM_LD_TRACK];
+    shadow_t     slot_cancel_next;
+    shadow_t     slot_confirm_next;
+    int          still_active      [           $];
 
     for (int p = 0; p < 2; p++) begin
       exp[p] = '{default: '0};
-      exp[p].fill_ready = prf_init_done && wbs_fill_open[p] && !flush_now;
+      exp[p].fill_ready = prf_init_done && wbs_fill_open[p] && !flush_req && !rob_all_flush;
       bus_next[p] = '0;
     end
-    slot_cancel_next  = '0;
+    sexp = '{default: '0};
+    slot_cancel_next = '0;
     slot_confirm_next = '0;
 
     // Cancel and confirm vectors
@@ -651,9 +1053,11 @@ module rn_agu_tb;
     end
 
     // Budget
+    // A corrected load is charged in its select cycle and in the next one.
     begin
       int budget;
-      budget = NUM_LD_TRACK - loads_sel[0] - loads_sel[1] - loads_sel[2];
+      budget = NUM_LD_TRACK - charge_hist[0] - charge_hist[1] - charge_hist[2];
+      if (budget < 0) budget = 0;
       for (int p = 0; p < 2; p++) begin
         int threshold;
         threshold = ((p == 0) ^ m_swap) ? 1 : 2;
@@ -666,7 +1070,8 @@ module rn_agu_tb;
                threshold
                ));
         end
-        if (agu_open[p].load_open !== (rpl_agu_load_open[p] && !(fill_notice[p].valid && !exp[p].fill_ready))) begin
+        if (port_open[p].load_open !== (rpl_agu_load_open[p] &&
+                                        !(fill_notice[p].valid && !exp[p].fill_ready))) begin
           fail($sformatf("port %0d load_open with notice", p));
         end
       end
@@ -678,146 +1083,189 @@ module rn_agu_tb;
       foreach (active[i]) begin
         int id;
         int age;
+        int ex;
         bit killed;
         bit squashed;
+        err_kind_e err;
         id = active[i];
         if (ops[id].port != p || ops[id].state != OP_PIPE) continue;
         age = cycle - ops[id].sel_cycle;
+        ex = ex_age(id);
         killed = br_killed(ops[id].mask, kill_now);
         squashed = shadow_hit(ops[id].shadow, m_cancel);
+        err = agu_error(id);
 
         if (ops[id].live) begin
-          case (age)
-            1: begin
-              exp[p].rd_req  = '{valid: 1'b1, tag: ops[id].base_tag};
-              exp[p].pld_idx = ops[id].idx;
+          if (age == 1) begin
+            exp[p].rd_req  = '{valid: 1'b1, tag: ops[id].base_tag};
+            exp[p].pld_idx = ops[id].idx;
+          end
+          if (age == ex && !killed && !squashed && !rob_all_flush) begin
+            if (shadow_confirmed(ops[id].shadow, m_confirm) != '0) begin
+              fail($sformatf("op %0d keeps shadow %h past EX", id, ops[id].shadow));
             end
-            2: begin
-              if (!killed && !squashed && !flush_now) begin
-                if (shadow_confirmed(ops[id].shadow, m_confirm) != '0) begin
-                  fail($sformatf("op %0d keeps shadow %h past EX", id, ops[id].shadow));
-                end
-                if (!(ops[id].err inside {ERR_ECC_SINGLE, ERR_ECC_DOUBLE} && ops[id].use_rf) &&
-                    ops[id].err != ERR_PARITY) begin
-                  exp[p].req = '{
-                      valid: 1'b1,
-                      is_load: ops[id].is_load,
-                      rob_idx: ops[id].rob_idx,
-                      dest_tag: ops[id].dest_tag,
-                      br_mask: br_cleared(ops[id].mask, clear_now),
-                      size: expected_size(ops[id].uop),
-                      is_unsigned: expected_unsigned(ops[id].uop),
-                      addr: ops[id].base + {{32{ops[id].imm[31]}}, ops[id].imm}
-                  };
-                  ops[id].sent = 1'b1;
-                end
+            if (err == ERR_NONE) begin
+              exp[p].req = '{
+                  valid: 1'b1,
+                  is_load: ops[id].kind == KIND_LOAD,
+                  rob_idx: ops[id].rob_idx,
+                  dest_tag: ops[id].dest_tag,
+                  br_mask: br_cleared(ops[id].mask, clear_now),
+                  size: expected_size(ops[id].uop),
+                  is_unsigned: expected_unsigned(ops[id].uop),
+                  addr: address_of(id)
+              };
+              ops[id].sent = 1'b1;
+              hit_cover($sformatf("%ssrc_%s_%s", path_prefix(id), src_name(ops[id].src), op_kind(id)
+                        ));
+              if (ops[id].fix && ops[id].src == SRC_RF && ops[id].ecc == ECC_SINGLE) begin
+                hit_cover($sformatf("fix_single_ignored_%s", op_kind(id)));
               end
             end
-            3: begin
-              if (!killed && !flush_now) begin
-                bit mcheck;
-                mcheck = ops[id].err inside {ERR_ECC_DOUBLE, ERR_PARITY};
-                if (ops[id].err != ERR_NONE) begin
-                  exp[p].err = '{
-                      valid: 1'b1,
-                      kind: ops[id].err,
-                      part: part_idx_t'(PART_AGU0 + p),
-                      idx: ops[id].idx,
-                      tag: ops[id].err == ERR_PARITY ? '0 : ops[id].base_tag,
-                      syndrome: ops[id].syndrome,
-                      rob_idx: ops[id].rob_idx,
-                      second_valid: 1'b0,
-                      second_tag: '0,
-                      second_syndrome: '0
-                  };
-                end
-                if (ops[id].err == ERR_ECC_SINGLE) begin
-                  exp[p].rev1 = '{valid: 1'b1, idx: ops[id].idx, hold: 2'b01};
-                end else if (!ops[id].is_load) begin
-                  exp[p].sta_cmp = '{
-                      valid: 1'b1,
-                      rob_idx: ops[id].rob_idx,
-                      part: 1'b0,
-                      mcheck: mcheck,
-                      dest_tag: '0,
-                      data: mcheck ? '0 : ops[id].base + {{32{ops[id].imm[31]}}, ops[id].imm}
-                  };
-                  exp[p].rel1 = '{valid: 1'b1, idx: ops[id].idx};
-                end else begin
-                  int slot;
-                  exp[p].slot_req = 1'b1;
-                  slot = -1;
-                  for (int s = NUM_LD_TRACK - 1; s >= 0; s--) begin
-                    if (slot_hold_until[s] < cycle && !slot_taken[s]) slot = s;
-                  end
-                  if (slot < 0) begin
-                    fail($sformatf("port %0d load without a free slot", p));
-                  end else begin
-                    slot_taken[slot] = 1'b1;
-                    ops[id].has_slot = 1'b1;
-                    ops[id].slot = slot;
-                    if (ops[id].dest_tag != '0) begin
-                      bus_next[p] = '{
-                          valid: 1'b1,
-                          tag: ops[id].dest_tag,
-                          shadow: shadow_t'(1) << slot
-                      };
-                    end
-                  end
-                end
+          end
+          if (age == ex + 1 && !killed && !rob_all_flush) begin
+            if (err != ERR_NONE) exp[p].err = error_event(id, err, 1'b0);
+            if (ops[id].fix && err == ERR_ECC_DOUBLE)
+              hit_cover($sformatf("fix_double_%s", op_kind(id)));
+            if (ops[id].fix && err == ERR_PARITY)
+              hit_cover($sformatf("fix_parity_%s", op_kind(id)));
+            if (err == ERR_ECC_SINGLE) begin
+              exp[p].rev1 = '{valid: 1'b1, idx: ops[id].idx, fix: 2'b01};
+            end else if (ops[id].kind == KIND_STORE) begin
+              exp[p].sta_cmp = '{
+                  valid: 1'b1,
+                  rob_idx: ops[id].rob_idx,
+                  part: 1'b0,
+                  mcheck: is_mcheck(err),
+                  dest_tag: '0,
+                  data: is_mcheck(err) ? '0 : address_of(id)
+              };
+              exp[p].rel1 = '{valid: 1'b1, idx: ops[id].idx};
+              if (ops[id].fix && !is_mcheck(err)) hit_cover("fix_store_complete");
+            end else begin
+              int slot;
+              exp[p].slot_req = 1'b1;
+              slot = -1;
+              for (int s = NUM_LD_TRACK - 1; s >= 0; s--) begin
+                if (slot_hold_until[s] < cycle && !slot_taken[s]) slot = s;
               end
-            end
-            5: begin
-              if (!killed && !flush_now) begin
-                bit mcheck;
-                mcheck = ops[id].err inside {ERR_ECC_DOUBLE, ERR_PARITY};
-                if ((mcheck || ops[id].outcome == LD_HIT) && ops[id].dest_tag != '0) begin
-                  exp[p].wb_ex = '{valid: 1'b1, tag: ops[id].dest_tag};
-                end
-              end
-            end
-            6: begin
-              if (!killed && !flush_now) begin
-                bit mcheck;
-                mcheck = ops[id].err inside {ERR_ECC_DOUBLE, ERR_PARITY};
-                if (mcheck || ops[id].outcome == LD_HIT) begin
-                  exp[p].wb_r1 = '{
-                      valid: ops[id].dest_tag != '0,
+              if (slot < 0) begin
+                fail($sformatf("port %0d load without a free slot", p));
+              end else begin
+                slot_taken[slot] = 1'b1;
+                ops[id].has_slot = 1'b1;
+                ops[id].slot = slot;
+                if (ops[id].dest_tag != '0) begin
+                  bus_next[p] = '{
+                      valid: 1'b1,
                       tag: ops[id].dest_tag,
-                      data: mcheck ? '0 : ops[id].data
+                      shadow: shadow_t'(1) << slot
                   };
-                  if (ops[id].dest_tag == '0) exp[p].wb_r1 = '0;
-                  exp[p].ld_cmp = '{
-                      valid: 1'b1,
-                      rob_idx: ops[id].rob_idx,
-                      part: 1'b0,
-                      mcheck: mcheck,
-                      dest_tag: ops[id].dest_tag,
-                      data: mcheck ? '0 : ops[id].data
-                  };
-                  exp[p].rel0 = '{valid: 1'b1, idx: ops[id].idx};
-                end else if (ops[id].outcome == LD_MISS) begin
-                  exp[p].rel0 = '{valid: 1'b1, idx: ops[id].idx};
-                end else begin
-                  exp[p].rev0 = '{valid: 1'b1, idx: ops[id].idx, hold: 2'b00};
                 end
               end
             end
-            default: ;
-          endcase
+          end
+          if (age == ex + 3 && !killed && !rob_all_flush) begin
+            if ((is_mcheck(err) || ops[id].outcome == LD_HIT) && ops[id].dest_tag != '0) begin
+              exp[p].wb_ex = '{valid: 1'b1, tag: ops[id].dest_tag};
+            end
+          end
+          if (age == ex + 4 && !killed && !rob_all_flush) begin
+            if (is_mcheck(err) || ops[id].outcome == LD_HIT) begin
+              exp[p].wb_r1 = '{
+                  valid: ops[id].dest_tag != '0,
+                  tag: ops[id].dest_tag,
+                  data: is_mcheck(err) ? '0 : ops[id].data
+              };
+              if (ops[id].dest_tag == '0) exp[p].wb_r1 = '0;
+              exp[p].ld_cmp = '{
+                  valid: 1'b1,
+                  rob_idx: ops[id].rob_idx,
+                  part: 1'b0,
+                  mcheck: is_mcheck(err),
+                  dest_tag: ops[id].dest_tag,
+                  data: is_mcheck(err) ? '0 : ops[id].data
+              };
+              exp[p].rel0 = '{valid: 1'b1, idx: ops[id].idx};
+              if (ops[id].fix) hit_cover(is_mcheck(err) ? "fix_load_mcheck" : "fix_load_hit");
+            end else if (ops[id].outcome == LD_MISS) begin
+              exp[p].rel0 = '{valid: 1'b1, idx: ops[id].idx};
+              if (ops[id].fix) hit_cover("fix_load_miss");
+            end else begin
+              exp[p].rev0 = '{valid: 1'b1, idx: ops[id].idx, fix: 2'b00};
+              if (ops[id].fix) hit_cover("fix_load_forward_replay");
+            end
+          end
         end
 
         // Slot resolve in A+3, whether or not the load is still alive
-        if (age == 5 && ops[id].has_slot) begin
+        if (age == ex + 3 && ops[id].has_slot) begin
           bit alive_now;
           ld_outcome_e outcome;
-          alive_now = ops[id].live && !killed && !flush_now;
+          alive_now = ops[id].live && !killed && !rob_all_flush;
           outcome = (alive_now && ops[id].sent) ? ops[id].outcome : LD_HIT;
           exp[p].resolve = '{valid: 1'b1, slot: ld_slot_t'(ops[id].slot), outcome: outcome};
-          if (!flush_now) begin
+          if (!rob_all_flush) begin
             if (outcome == LD_HIT) slot_confirm_next[ops[id].slot] = 1'b1;
             else slot_cancel_next[ops[id].slot] = 1'b1;
           end
+        end
+      end
+    end
+
+    // Store data in the pipeline
+    foreach (active[i]) begin
+      int id;
+      int age;
+      int ex;
+      bit killed;
+      bit squashed;
+      err_kind_e err;
+      id = active[i];
+      if (ops[id].port != PortStd || ops[id].state != OP_PIPE || !ops[id].live) continue;
+      age = cycle - ops[id].sel_cycle;
+      ex = ex_age(id);
+      killed = br_killed(ops[id].mask, kill_now);
+      squashed = shadow_hit(ops[id].shadow, m_cancel);
+      err = std_error(id);
+      if (age == 1) begin
+        sexp.rd_req  = '{valid: 1'b1, tag: ops[id].base_tag};
+        sexp.pld_idx = ops[id].idx;
+      end
+      if (age == ex && !killed && !squashed && !rob_all_flush) begin
+        if (shadow_confirmed(ops[id].shadow, m_confirm) != '0) begin
+          fail($sformatf("op %0d keeps shadow %h past EX", id, ops[id].shadow));
+        end
+        if (err == ERR_NONE) begin
+          sexp.data = '{valid: 1'b1, rob_idx: ops[id].rob_idx, data: ops[id].base};
+          ops[id].data_sends++;
+          hit_cover($sformatf("%ssrc_%s_data", path_prefix(id), src_name(ops[id].src)));
+          if (ops[id].fix) hit_cover("fix_data_sent");
+          if (ops[id].fix && ops[id].src == SRC_RF && ops[id].ecc == ECC_SINGLE) begin
+            hit_cover("fix_single_ignored_data");
+          end
+        end
+      end
+      if (age == ex + 1 && !killed && !rob_all_flush) begin
+        if (err != ERR_NONE) sexp.err = error_event(id, err, 1'b1);
+        if (err == ERR_ECC_SINGLE) begin
+          sexp.rev = '{valid: 1'b1, idx: ops[id].idx, fix: 2'b01};
+          hit_cover("data_single_replay");
+        end else begin
+          sexp.cmp = '{
+              valid: 1'b1,
+              rob_idx: ops[id].rob_idx,
+              part: 1'b1,
+              mcheck: is_mcheck(err),
+              dest_tag: '0,
+              data: is_mcheck(err) ? '0 : ops[id].base
+          };
+          sexp.rel = '{valid: 1'b1, idx: ops[id].idx};
+          if (ops[id].data_sends != (is_mcheck(err) ? 0 : 1)) begin
+            fail($sformatf("store data %0d completes after %0d sends", id, ops[id].data_sends));
+          end
+          if (err == ERR_ECC_DOUBLE) hit_cover($sformatf("%sdouble_data", path_prefix(id)));
+          if (err == ERR_PARITY) hit_cover($sformatf("%sparity_data", path_prefix(id)));
         end
       end
     end
@@ -832,7 +1280,7 @@ module rn_agu_tb;
         if (ops[id].port != p) continue;
         age = cycle - ops[id].take_cycle;
         killed = br_killed(ops[id].mask, kill_now);
-        if (killed || flush_now) continue;
+        if (killed || rob_all_flush) continue;
         if (age == 2 && ops[id].dest_tag != '0) begin
           exp[p].wb_ex = '{valid: 1'b1, tag: ops[id].dest_tag};
         end
@@ -848,6 +1296,8 @@ module rn_agu_tb;
               dest_tag: ops[id].dest_tag,
               data: ops[id].data
           };
+          if (flush_req) hit_cover("fill_result_in_flush_request");
+          if (ops[id].fix) hit_cover("fix_miss_filled");
         end
       end
     end
@@ -857,10 +1307,13 @@ module rn_agu_tb;
       if (agu_fill_ready[p] !== exp[p].fill_ready) begin
         fail($sformatf("port %0d fill ready %b want %b", p, agu_fill_ready[p], exp[p].fill_ready));
       end
-      if (fill_notice[p].valid && !exp[p].fill_ready && prf_init_done && !flush_now) begin
+      if (fill_notice[p].valid && !wbs_fill_open[p] && prf_init_done && !flush_req &&
+          !rob_all_flush) begin
         hit_cover("fill_blocked_by_load");
+        if (load_a1_fix[p][cycle%HistWindow]) hit_cover("fill_blocked_by_fix_load");
       end
-      if (fill_notice[p].valid && flush_now) hit_cover("fill_notice_in_flush");
+      if (fill_notice[p].valid && flush_req) hit_cover("fill_notice_in_flush");
+      if (fill_notice[p].valid && rob_all_flush) hit_cover("fill_notice_after_flush");
       if (fill_notice[p].valid && exp[p].fill_ready) begin
         int id;
         id = lsu_owned[p].pop_front();
@@ -892,15 +1345,15 @@ module rn_agu_tb;
       check_struct("wb_r2", p, agu_wb_r2[p].valid ? agu_wb_r2[p] : '0, exp_r2[p]);
       check_struct("ld_cmp", p, agu_ld_cmp[p].valid ? agu_ld_cmp[p] : '0, exp[p].ld_cmp);
       check_struct("sta_cmp", p, agu_sta_cmp[p].valid ? agu_sta_cmp[p] : '0, exp[p].sta_cmp);
-      check_struct("release0", p, agu_release[p][0].valid ? agu_release[p][0] : '0, exp[p].rel0);
-      check_struct("release1", p, agu_release[p][1].valid ? agu_release[p][1] : '0, exp[p].rel1);
-      check_struct("revert0", p, agu_revert[p][0].valid ? agu_revert[p][0] : '0, exp[p].rev0);
-      check_struct("revert1", p, agu_revert[p][1].valid ? agu_revert[p][1] : '0, exp[p].rev1);
+      check_struct("release0", p, port_release[p][0].valid ? port_release[p][0] : '0, exp[p].rel0);
+      check_struct("release1", p, port_release[p][1].valid ? port_release[p][1] : '0, exp[p].rel1);
+      check_struct("revert0", p, port_revert[p][0].valid ? port_revert[p][0] : '0, exp[p].rev0);
+      check_struct("revert1", p, port_revert[p][1].valid ? port_revert[p][1] : '0, exp[p].rev1);
       check_struct("err", p, port_err[PART_AGU0+p].valid ? port_err[PART_AGU0+p] : '0, exp[p].err);
       check_struct("bus", p, agu_bus[p].valid ? agu_bus[p] : '0, exp_bus[p]);
-      check_struct("rd_req", p, agu_prf_rd_req[p].valid ? agu_prf_rd_req[p] : '0, exp[p].rd_req);
-      if (exp[p].rd_req.valid) check_struct("pld_idx", p, agu_pld_rd_idx[p], exp[p].pld_idx);
-      if (agu_open[p].any_open !== 1'b1) fail($sformatf("port %0d any_open low", p));
+      check_struct("rd_req", p, prf_rd_req[p].valid ? prf_rd_req[p] : '0, exp[p].rd_req);
+      if (exp[p].rd_req.valid) check_struct("pld_idx", p, pld_rd_idx[p], exp[p].pld_idx);
+      if (port_open[p].any_open !== 1'b1) fail($sformatf("port %0d any_open low", p));
 
       if (exp[p].ld_cmp.valid && exp[p].ld_cmp.mcheck) hit_cover("load_mcheck");
       if (exp[p].sta_cmp.valid && exp[p].sta_cmp.mcheck) hit_cover("store_mcheck");
@@ -915,35 +1368,62 @@ module rn_agu_tb;
       exp_r2[p]  = exp[p].wb_r1;
     end
 
-    // LSU: outcome three cycles after each load request
+    check_struct("std_data", PortStd, std_lsu_data.valid ? std_lsu_data : '0, sexp.data);
+    check_struct("std_cmp", PortStd, std_cmp.valid ? std_cmp : '0, sexp.cmp);
+    check_struct("release0", PortStd,
+                 port_release[PortStd][0].valid ? port_release[PortStd][0] : '0, sexp.rel);
+    check_struct("revert0", PortStd, port_revert[PortStd][0].valid ? port_revert[PortStd][0] : '0,
+                 sexp.rev);
+    check_struct("release1", PortStd, port_release[PortStd][1].valid, 1'b0);
+    check_struct("revert1", PortStd, port_revert[PortStd][1].valid, 1'b0);
+    check_struct("err", PortStd, port_err[PART_STD].valid ? port_err[PART_STD] : '0, sexp.err);
+    check_struct("rd_req", PortStd, prf_rd_req[PortStd].valid ? prf_rd_req[PortStd] : '0,
+                 sexp.rd_req);
+    if (sexp.rd_req.valid) check_struct("pld_idx", PortStd, pld_rd_idx[PortStd], sexp.pld_idx);
+    if (port_open[PortStd].any_open !== 1'b1) fail("store-data port any_open low");
+
+    // LSU: outcome three cycles after each load request it sees
     for (int p = 0; p < 2; p++) begin
       rsp_op[p][cycle%4] = -1;
       fill_data_op[p][cycle%4] = -1;
-      if (agu_lsu_req[p].valid && agu_lsu_req[p].is_load) begin
-        rsp_op[p][(cycle+3)%4] = rob_to_op[agu_lsu_req[p].rob_idx];
+      if (agu_lsu_req[p].valid && agu_lsu_req[p].is_load && !flush_req) begin
+        int id;
+        id = -1;
+        foreach (active[i]) begin
+          if (ops[active[i]].port == p && ops[active[i]].state == OP_PIPE &&
+              cycle - ops[active[i]].sel_cycle == ex_age(
+                  active[i]
+              )) begin
+            id = active[i];
+          end
+        end
+        if (id < 0) begin
+          fail($sformatf("port %0d request of no load", p));
+        end else begin
+          ops[id].req_cycle = cycle;
+          rsp_op[p][(cycle+3)%4] = id;
+        end
       end
     end
 
     // Scrub queue
-    // A register found in this cycle may be sent in the same cycle. One whose scrub is sent
-    // in the cycle it is found again is not queued again.
+    // A register found again while its scrub waits in the request register, or in the
+    // cycle that scrub is sent, is not queued again.
     found_now.delete();
     for (int p = 0; p < NUM_PARTS; p++) begin
-      if (port_err[p].valid && port_err[p].kind == ERR_ECC_SINGLE) begin
-        if (port_err[p].tag != '0) found_now[int'(port_err[p].tag)] = 1;
-        if (port_err[p].second_valid && port_err[p].second_tag != '0) begin
-          found_now[int'(port_err[p].second_tag)] = 1;
-          hit_cover("scrub_second_register");
-        end
+      if (port_err[p].valid && port_err[p].kind == ERR_ECC_SINGLE && port_err[p].tag != '0) begin
+        found_now[int'(port_err[p].tag)] = 1;
+      end
+      if (port_err[p].valid && port_err[p].second_valid && port_err[p].second_tag != '0) begin
+        found_now[int'(port_err[p].second_tag)] = 1;
+        hit_cover("scrub_second_register");
       end
     end
     if (scrub_req.valid && scrub_ready) begin
-      if (!scrub_set.exists(int'(scrub_req.tag)) && !found_now.exists(int'(scrub_req.tag))) begin
+      if (!scrub_set.exists(int'(scrub_req.tag))) begin
         fail($sformatf("scrub of register %0d that was not queued", scrub_req.tag));
       end else begin
-        if (found_now.exists(int'(scrub_req.tag))) begin
-          hit_cover(scrub_set.exists(int'(scrub_req.tag)) ? "scrub_requeued" : "scrub_direct");
-        end
+        if (found_now.exists(int'(scrub_req.tag))) hit_cover("scrub_requeued");
         hit_cover("scrub_sent");
       end
       if (scrub_req.tag == RequeueTag && cycle >= DrainStart + 10 && cycle <= DrainStart + 20) begin
@@ -957,6 +1437,7 @@ module rn_agu_tb;
     foreach (active[i]) begin
       int id;
       int age;
+      int ex;
       bit killed;
       bit squashed;
       id = active[i];
@@ -965,43 +1446,53 @@ module rn_agu_tb;
 
       if (ops[id].state == OP_PIPE) begin
         age = cycle - ops[id].sel_cycle;
+        ex  = ex_age(id);
         if (ops[id].live) begin
-          if (flush_now) begin
+          if (rob_all_flush) begin
             ops[id].live = 1'b0;
-            hit_cover($sformatf("%s_flush_age%0d", op_kind(id), age));
+            hit_cover($sformatf("%s%s_flush_%s", path_prefix(id), op_kind(id), stage_name(id, age)
+                      ));
           end else if (killed) begin
             ops[id].live = 1'b0;
-            hit_cover($sformatf("%s_kill_age%0d", op_kind(id), age));
-          end else if (age <= 2 && squashed) begin
-            hit_cover($sformatf("cancel_age%0d", age));
+            hit_cover($sformatf("%s%s_kill_%s", path_prefix(id), op_kind(id), stage_name(id, age)));
+          end else if (age <= ex && squashed) begin
+            hit_cover($sformatf("%s%s_cancel_%s", path_prefix(id), op_kind(id), stage_name(id, age)
+                      ));
             requeue(id, $urandom_range(0, 3));
-          end else if (age == 3) begin
-            if (ops[id].err == ERR_ECC_SINGLE) begin
-              ops[id].err = ERR_NONE;
-              requeue(id, 3);
-            end else if (!ops[id].is_load) begin
+          end else if (age == ex + 1) begin
+            err_kind_e err;
+            err = (ops[id].kind == KIND_DATA) ? std_error(id) : agu_error(id);
+            if (err == ERR_ECC_SINGLE) begin
+              // Eligible again in the next cycle, on the corrected path
+              ops[id].fix = 1'b1;
+              ops[id].after_single = 1'b1;
+              requeue(id, 0);
+            end else if (ops[id].kind != KIND_LOAD) begin
               retire(id, OP_DONE);
             end
-          end else if (age == 6) begin
-            if (ops[id].err inside {ERR_ECC_DOUBLE, ERR_PARITY} || ops[id].outcome == LD_HIT) begin
+          end else if (age == ex + 4) begin
+            if (is_mcheck(agu_error(id)) || ops[id].outcome == LD_HIT) begin
               retire(id, OP_DONE);
             end else if (ops[id].outcome == LD_MISS) begin
               entry_busy[ops[id].port][ops[id].idx] = 1'b0;
+              free_base_tag(id);
               ops[id].state = OP_LSU;
-              ops[id].live = 1'b0;
+              ops[id].live  = 1'b0;
               if (ops[id].lsu_state == LSU_NONE) fail($sformatf("op %0d missed unseen", id));
             end else begin
-              ops[id].outcome = random_outcome(10, 10);
+              ops[id].outcome  = random_outcome(10, 10);
+              ops[id].replayed = 1'b1;
               requeue(id, $urandom_range(0, 3));
             end
           end
         end
         if (ops[id].state == OP_PIPE) begin
-          if (flush_now) ops[id].has_slot = 1'b0;
-          if (!ops[id].live && !(ops[id].has_slot && age < 5)) begin
+          if (rob_all_flush) ops[id].has_slot = 1'b0;
+          if (!ops[id].live && !(ops[id].has_slot && age < ex + 3)) begin
             // Killed or flushed ops leave once their slot is resolved
             ops[id].state = OP_DEAD;
             entry_busy[ops[id].port][ops[id].idx] = 1'b0;
+            free_base_tag(id);
           end
         end
       end
@@ -1020,7 +1511,7 @@ module rn_agu_tb;
         int age;
         id  = fills[i];
         age = cycle - ops[id].take_cycle;
-        if (flush_now) begin
+        if (rob_all_flush) begin
           ops[id].lsu_state = LSU_DROPPED;
           hit_cover($sformatf("fill_flush_age%0d", age));
         end else if (br_killed(ops[id].mask, kill_now)) begin
@@ -1036,33 +1527,40 @@ module rn_agu_tb;
       fills = keep;
     end
 
-    // Partition and LSU apply kill, clear and flush
-    for (int p = 0; p < 2; p++) begin
-      int keep[$];
-      for (int i = 0; i < waitq[p].size(); i++) begin
-        int id;
-        id = waitq[p][i];
-        if (flush_now || br_killed(ops[id].mask, kill_now)) begin
-          retire(id, OP_DEAD);
-        end else begin
-          ops[id].mask   = br_cleared(ops[id].mask, clear_now);
-          ops[id].shadow = '0;
-          keep.push_back(id);
+    // Partition and LSU apply kill, clear and flush. The LSU drops its loads at the flush
+    // request, or one cycle later.
+    begin
+      bit lsu_drop;
+      lsu_drop = (flush_req && !lsu_late_drop) || lsu_drop_pending;
+      lsu_drop_pending = flush_req && lsu_late_drop;
+      for (int p = 0; p < NumPorts; p++) begin
+        int keep[$];
+        for (int i = 0; i < waitq[p].size(); i++) begin
+          int id;
+          id = waitq[p][i];
+          if (rob_all_flush || br_killed(ops[id].mask, kill_now)) begin
+            retire(id, OP_DEAD);
+          end else begin
+            ops[id].mask   = br_cleared(ops[id].mask, clear_now);
+            ops[id].shadow = '0;
+            keep.push_back(id);
+          end
         end
-      end
-      waitq[p] = keep;
-      keep = {};
-      for (int i = 0; i < lsu_owned[p].size(); i++) begin
-        int id;
-        id = lsu_owned[p][i];
-        if (flush_now || br_killed(ops[id].mask, kill_now)) begin
-          ops[id].lsu_state = LSU_DROPPED;
-        end else begin
-          ops[id].mask = br_cleared(ops[id].mask, clear_now);
-          keep.push_back(id);
+        waitq[p] = keep;
+        if (p == PortStd) continue;
+        keep = {};
+        for (int i = 0; i < lsu_owned[p].size(); i++) begin
+          int id;
+          id = lsu_owned[p][i];
+          if (lsu_drop || br_killed(ops[id].mask, kill_now)) begin
+            ops[id].lsu_state = LSU_DROPPED;
+          end else begin
+            ops[id].mask = br_cleared(ops[id].mask, clear_now);
+            keep.push_back(id);
+          end
         end
+        lsu_owned[p] = keep;
       end
-      lsu_owned[p] = keep;
     end
 
     // Branch tags free again after a kill or clear
@@ -1071,22 +1569,41 @@ module rn_agu_tb;
       else if (!tag_live[b] && $urandom_range(0, 7) == 0) tag_live[b] = 1'b1;
     end
 
-    // Tracker, budget, epochs
+    // Tracker, budget, write-slot table, epochs
     for (int s = 0; s < NUM_LD_TRACK; s++) begin
-      if (flush_now) slot_hold_until[s] = -1;
+      if (rob_all_flush) slot_hold_until[s] = -1;
       else if (slot_taken[s]) slot_hold_until[s] = cycle + 3;
     end
-    m_slot_cancel_next  = flush_now ? '0 : slot_cancel_next;
-    m_slot_confirm_next = flush_now ? '0 : slot_confirm_next;
-    if (flush_now) begin
-      loads_sel = '{default: 0};
+    m_slot_cancel_next  = rob_all_flush ? '0 : slot_cancel_next;
+    m_slot_confirm_next = rob_all_flush ? '0 : slot_confirm_next;
+    if (rob_all_flush) begin
+      charge_hist = '{default: 0};
+      fix_loads_last = 0;
       scrub_set.delete();
+      for (int p = 0; p < 2; p++) begin
+        for (int c = 0; c < HistWindow; c++) begin
+          load_a1[p][c] = 1'b0;
+          load_a1_fix[p][c] = 1'b0;
+        end
+      end
     end else begin
-      loads_sel[2] = loads_sel[1];
-      loads_sel[1] = loads_sel[0];
-      loads_sel[0] = loads_sel[3];
-      loads_sel[3] = 0;
+      charge_hist[2] = charge_hist[1];
+      charge_hist[1] = charge_hist[0];
+      charge_hist[0] = plain_loads_now + fix_loads_now + fix_loads_last;
+      fix_loads_last = fix_loads_now;
+      for (int p = 0; p < 2; p++) begin
+        load_a1[p][cycle%HistWindow] = 1'b0;
+        load_a1_fix[p][cycle%HistWindow] = 1'b0;
+      end
     end
+    plain_loads_now = 0;
+    fix_loads_now   = 0;
+    for (int w = 0; w < NumProducers; w++) begin
+      if (producers[w][(cycle-2)%ProducerWindow].exec_cycle == cycle - 2) begin
+        producers[w][(cycle-2)%ProducerWindow].valid = 1'b0;
+      end
+    end
+    flush_copy_next = flush_req;
     m_swap = !m_swap;
     if (epoch_hist.size() > 0) begin
       epoch_t last;
@@ -1101,11 +1618,6 @@ module rn_agu_tb;
     if (epoch_hist.size() > 8) void'(epoch_hist.pop_front());
   endtask
 
-  function automatic string op_kind(int id);
-    if (ops[id].is_load) return "load";
-    return "store";
-  endfunction
-
   // RESET OF THE MODEL
   task automatic model_reset();
     for (int i = 0; i < num_ops; i++) begin
@@ -1114,22 +1626,42 @@ module rn_agu_tb;
     end
     active = {};
     fills  = {};
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < NumPorts; p++) begin
       waitq[p] = {};
+      last_grant_fix[p] = 1'b0;
+      for (int e = 0; e < MAX_ENTRIES; e++) entry_busy[p][e] = 1'b0;
+    end
+    for (int p = 0; p < 2; p++) begin
       lsu_owned[p] = {};
       exp_bus[p] = '0;
       exp_r2[p] = '0;
       for (int c = 0; c < 4; c++) begin
         rsp_op[p][c] = -1;
         fill_data_op[p][c] = -1;
-        sel_load_hist[p][c] = 1'b0;
       end
-      for (int e = 0; e < MAX_ENTRIES; e++) entry_busy[p][e] = 1'b0;
+      for (int c = 0; c < HistWindow; c++) begin
+        load_a1[p][c] = 1'b0;
+        load_a1_fix[p][c] = 1'b0;
+      end
+    end
+    for (int c = 0; c < HistWindow; c++) flush_hist[c] = 1'b0;
+    for (int w = 0; w < NumProducers; w++) begin
+      for (int c = 0; c < ProducerWindow; c++) producers[w][c] = '{default: 0};
+    end
+    for (int t = 0; t < NUM_PREGS; t++) begin
+      tag_busy[t] = 1'b0;
+      tag_free_at[t] = 0;
     end
     for (int s = 0; s < NUM_LD_TRACK; s++) slot_hold_until[s] = -1;
     m_slot_cancel_next = '0;
     m_slot_confirm_next = '0;
-    loads_sel = '{default: 0};
+    charge_hist = '{default: 0};
+    plain_loads_now = 0;
+    fix_loads_now = 0;
+    fix_loads_last = 0;
+    flush_copy_next = 1'b0;
+    lsu_late_drop = 1'b0;
+    lsu_drop_pending = 1'b0;
     m_swap = 1'b0;
     epoch_hist = {};
     scrub_set.delete();
@@ -1137,6 +1669,10 @@ module rn_agu_tb;
   endtask
 
   // TRAFFIC
+  function automatic kind_e agu_kind();
+    return ($urandom_range(0, 3) != 0) ? KIND_LOAD : KIND_STORE;
+  endfunction
+
   task automatic generate_traffic();
     string phase;
     phase = phase_name();
@@ -1145,32 +1681,55 @@ module rn_agu_tb;
       case (phase)
         "basic": begin
           if ($urandom_range(0, 3) == 0 && waitq[p].size() < 2) begin
-            create_op(p, $urandom_range(0, 3) != 0, 1'b1, 20, 15, 1'b0, 1'b0);
+            create_op(p, agu_kind(), 1'b1, 20, 15, 1'b0, 1'b0, 15);
           end
         end
         "stream": begin
-          if (waitq[p].size() < 3) create_op(p, 1'b1, 1'b0, 10, 5, 1'b0, 1'b0);
+          if (waitq[p].size() < 3) create_op(p, KIND_LOAD, 1'b0, 10, 5, 1'b0, 1'b0, 0);
         end
         "starve0": begin
-          if (p == 0 && waitq[p].size() < 3) create_op(p, 1'b1, 1'b0, 0, 0, 1'b0, 1'b0);
+          if (p == 0 && waitq[p].size() < 3) create_op(p, KIND_LOAD, 1'b0, 0, 0, 1'b0, 1'b0, 0);
           if (p == 1 && waitq[p].size() == 0 && $urandom_range(0, 2) == 0) begin
-            create_op(p, 1'b1, 1'b0, 0, 0, 1'b0, 1'b0);
+            create_op(p, KIND_LOAD, 1'b0, 0, 0, 1'b0, 1'b0, 0);
           end
         end
         "starve1": begin
-          if (p == 1 && waitq[p].size() < 3) create_op(p, 1'b1, 1'b0, 0, 0, 1'b0, 1'b0);
+          if (p == 1 && waitq[p].size() < 3) create_op(p, KIND_LOAD, 1'b0, 0, 0, 1'b0, 1'b0, 0);
           if (p == 0 && waitq[p].size() == 0 && $urandom_range(0, 2) == 0) begin
-            create_op(p, 1'b1, 1'b0, 0, 0, 1'b0, 1'b0);
+            create_op(p, KIND_LOAD, 1'b0, 0, 0, 1'b0, 1'b0, 0);
           end
+        end
+        // Plain loads stream on AGU0 while corrected loads issue on AGU1
+        "fixstream": begin
+          if (p == 0 && waitq[p].size() < 3) create_op(p, KIND_LOAD, 1'b0, 5, 0, 1'b0, 1'b0, 0);
+          if (p == 1 && waitq[p].size() < 2) create_op(p, KIND_LOAD, 1'b1, 20, 15, 1'b0, 1'b0, 100);
         end
         "random": begin
           if ($urandom_range(0, 3) != 0 && waitq[p].size() < 4) begin
-            create_op(p, $urandom_range(0, 3) != 0, 1'b1, 20, 10, 1'b1, 1'b1);
+            create_op(p, agu_kind(), 1'b1, 20, 10, 1'b1, 1'b1, 20);
           end
         end
         default: ;
       endcase
     end
+    case (phase)
+      "basic": begin
+        if ($urandom_range(0, 3) == 0 && waitq[PortStd].size() < 2) begin
+          create_op(PortStd, KIND_DATA, 1'b1, 0, 0, 1'b0, 1'b0, 15);
+        end
+      end
+      "fixstream": begin
+        if ($urandom_range(0, 1) == 0 && waitq[PortStd].size() < 3) begin
+          create_op(PortStd, KIND_DATA, 1'b1, 0, 0, 1'b0, 1'b0, 60);
+        end
+      end
+      "random": begin
+        if ($urandom_range(0, 1) == 0 && waitq[PortStd].size() < 4) begin
+          create_op(PortStd, KIND_DATA, 1'b1, 0, 0, 1'b1, 1'b1, 20);
+        end
+      end
+      default: ;
+    endcase
   endtask
 
   // MAIN LOOP
@@ -1186,7 +1745,7 @@ module rn_agu_tb;
     in_reset = 1'b1;
     max_starve_wait = '{0, 0};
     for (int b = 0; b < BR_MASK_W; b++) tag_live[b] = 1'b1;
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < NumPorts; p++) begin
       for (int e = 0; e < MAX_ENTRIES; e++) begin
         pld_table[p][e]  = '0;
         perr_table[p][e] = 1'b0;
@@ -1194,6 +1753,7 @@ module rn_agu_tb;
     end
     model_reset();
     rst_n = 1'b0;
+    flush_req = 1'b0;
     rob_all_flush = 1'b0;
     rcv_all_kill_mask = '0;
     rcv_all_clear_mask = '0;
@@ -1205,10 +1765,16 @@ module rn_agu_tb;
     wbs_fill_open = '0;
     prf_init_done = 1'b0;
     scrub_ready = 1'b0;
-    byp_operand = '0;
-    byp_use_rf = '0;
     prf_ecc = '0;
     prf_syndrome = '0;
+    prf_fixed = '0;
+    prf_raw = '0;
+    pld_read_now = '0;
+    pld_noise = '0;
+    perr_noise = '0;
+    prod_ex = '0;
+    prod_r1 = '0;
+    prod_r2 = '0;
 
     forever begin
       @(posedge clk);
@@ -1229,11 +1795,15 @@ module rn_agu_tb;
         fill_notice = '0;
         lsu_rsp = '0;
         fill_data = '0;
+        flush_req = 1'b0;
         rob_all_flush = 1'b0;
         rcv_all_kill_mask = '0;
         rcv_all_clear_mask = '0;
         tb_port_err = '0;
         prf_init_done = 1'b0;
+        prod_ex = '0;
+        prod_r1 = '0;
+        prod_r2 = '0;
         continue;
       end
 
@@ -1282,6 +1852,7 @@ module rn_agu_tb;
       "forward_replay",
       "fill_min_latency",
       "fill_blocked_by_load",
+      "fill_blocked_by_fix_load",
       "store_complete",
       "ecc_replay",
       "load_mcheck",
@@ -1290,37 +1861,92 @@ module rn_agu_tb;
       "double_error",
       "scrub_sent",
       "scrub_requeued",
-      "scrub_direct",
       "scrub_second_register",
       "shadowed_select",
-      "cancel_age1",
-      "cancel_age2",
+      "fix_shadowed_select",
       "fill_killed_at_notice",
       "fill_notice_in_flush",
+      "fill_notice_after_flush",
+      "fill_data_after_flush",
+      "fill_result_in_flush_request",
       "reset_in_traffic",
       "scrub_requeue_directed",
-      "load_kill_age1",
-      "load_kill_age2",
-      "load_kill_age3",
-      "load_kill_age4",
-      "load_kill_age5",
-      "load_kill_age6",
-      "load_flush_age1",
-      "load_flush_age2",
-      "load_flush_age3",
-      "load_flush_age4",
-      "load_flush_age5",
-      "load_flush_age6",
-      "store_kill_age1",
-      "store_kill_age2",
-      "store_kill_age3",
       "fill_kill_age1",
       "fill_kill_age2",
       "fill_kill_age3",
-      "fill_flush_age1",
       "fill_flush_age2",
-      "fill_flush_age3"
+      "fill_flush_age3",
+      // plain path
+      "load_cancel_rr",
+      "load_cancel_ex",
+      "data_cancel_rr",
+      "data_cancel_ex",
+      "src_r1_load",
+      "src_r2_load",
+      "src_zero_load",
+      "src_r1_store",
+      "src_r2_store",
+      "src_r1_data",
+      "src_r2_data",
+      "data_single_replay",
+      // corrected path
+      "fix_back_to_back",
+      "fixstream_fix_load",
+      "fix_load_hit",
+      "fix_load_miss",
+      "fix_miss_filled",
+      "fix_load_forward_replay",
+      "fix_reissue_after_forward",
+      "fix_load_mcheck",
+      "fix_store_complete",
+      "fix_data_sent",
+      "fix_single_ignored_load",
+      "fix_single_ignored_store",
+      "fix_single_ignored_data",
+      "fix_double_load",
+      "fix_parity_load",
+      "fix_double_store",
+      "fix_double_data",
+      "fix_parity_data",
+      "double_data",
+      "parity_data",
+      "fix_src_rf_load",
+      "fix_src_r1_load",
+      "fix_src_r2_load",
+      "fix_src_zero_load",
+      "fix_src_rf_store",
+      "fix_src_r1_store",
+      "fix_src_r2_store",
+      "fix_src_rf_data",
+      "fix_src_r1_data",
+      "fix_src_r2_data",
+      "fix_load_cancel_rr",
+      "fix_load_cancel_rc",
+      "fix_data_cancel_rr",
+      "fix_data_cancel_rc"
     };
+    for (int a = 1; a <= 6; a++) begin
+      string stage;
+      stage = (a == 1) ? "rr" : (a == 2) ? "ex" : $sformatf("age%0d", a);
+      required.push_back($sformatf("load_kill_%s", stage));
+      required.push_back($sformatf("load_flush_%s", stage));
+      if (a <= 3) begin
+        required.push_back($sformatf("store_kill_%s", stage));
+        required.push_back($sformatf("data_kill_%s", stage));
+        required.push_back($sformatf("data_flush_%s", stage));
+      end
+    end
+    for (int a = 1; a <= 7; a++) begin
+      string stage;
+      stage = (a == 1) ? "rr" : (a == 2) ? "rc" : (a == 3) ? "ex" : $sformatf("age%0d", a);
+      required.push_back($sformatf("fix_load_kill_%s", stage));
+      required.push_back($sformatf("fix_load_flush_%s", stage));
+      if (a <= 4) begin
+        required.push_back($sformatf("fix_store_kill_%s", stage));
+        required.push_back($sformatf("fix_data_kill_%s", stage));
+        required.push_back($sformatf("fix_data_flush_%s", stage));
+      end
+    end
     foreach (hits[name]) $display("cover %s %0d", name, hits[name]);
     $display("starvation wait: port 0 %0d, port 1 %0d cycles", max_starve_wait[0],
              max_starve_wait[1]);
