@@ -22,6 +22,9 @@ module rn_div
 
     input  logic        [WBS_SLOTS-1:0] wbs_div_slot_busy,
     output slot_claim_t                 div_wbs_claim,
+    input  logic                        mdu_div_slot_taken,  // a corrected multiply takes the claim
+    output slot_claim_t                 div_mdu_slot_held,
+    output slot_claim_t                 div_mdu_slot_free,
 
     output logic     div_mdu_busy,
     output logic     div_mdu_launch,
@@ -42,7 +45,7 @@ module rn_div
   localparam int ReadyW = $clog2(DigitCount + 4);
   localparam int MinClaimOfs = 3;
   localparam int MaxNearOfs = 5;
-  localparam int FarClaimOfs = 7;
+  localparam int FarClaimOfs = 8;
 
   // Two's complement when asked. The carry of the increment is a prefix OR of
   // the lower bits, built in log2(XLEN) levels so that it does not ripple.
@@ -255,8 +258,9 @@ module rn_div
   // SLOT CLAIM
   // The earliest slot is three cycles past the last iteration. A claim
   // takes the first free slot from that point up to five cycles ahead, or
-  // else seven cycles ahead, which no multiply can hold yet. Six cycles
-  // ahead is never claimed because a multiply selected now may be taking it.
+  // else eight or more cycles ahead, which no multiply holds yet. Six and
+  // seven cycles ahead are never claimed, because a plain or a corrected
+  // multiply selected now may be taking them in the same cycle.
   assign ready_in = (state_q == DIV_PREP) ? ReadyW'(digits_prep) + ReadyW'(MinClaimOfs) : ready_in_q;
   assign want_ofs = (ready_in < ReadyW'(MinClaimOfs)) ? ReadyW'(MinClaimOfs) : ready_in;
 
@@ -283,6 +287,8 @@ module rn_div
   assign div_wbs_claim.valid  = (state_q != DIV_IDLE) && !claimed_q && !dead && claim_ok;
   assign div_wbs_claim.offset = claim_ofs;
 
+  // A corrected multiply may take a far claim while it is seven cycles ahead.
+  // The result is held and the tag not yet launched, so the divider claims again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       claimed_q <= 1'b0;
@@ -290,6 +296,8 @@ module rn_div
       claimed_q <= 1'b0;
     end else if (div_wbs_claim.valid) begin
       claimed_q <= 1'b1;
+    end else if (mdu_div_slot_taken) begin
+      claimed_q <= 1'b0;
     end
   end
 
@@ -308,6 +316,13 @@ module rn_div
   assign div_mdu_launch = !dead && ((div_wbs_claim.valid && claim_ofs == WBS_OFS_W'(MinClaimOfs)) ||
                                     (claimed_q && slot_in_q == WBS_OFS_W'(MinClaimOfs)));
   assign div_mdu_last = !dead && claimed_q && (slot_in_q == WBS_OFS_W'(1));
+
+  // HELD SLOT AND GIVE-BACK
+  assign div_mdu_slot_held.valid = claimed_q;
+  assign div_mdu_slot_held.offset = slot_in_q;
+
+  assign div_mdu_slot_free.valid = dead && claimed_q && !mdu_div_slot_taken;
+  assign div_mdu_slot_free.offset = slot_in_q;
 
   // OUTPUTS
   assign div_mdu_busy = state_q != DIV_IDLE;

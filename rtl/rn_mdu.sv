@@ -43,7 +43,7 @@ module rn_mdu
   localparam part_idx_t PortIdx = part_idx_t'(PART_MDU);
 
   // STAGE RECORDS
-  // Branch mask and shadow close the RR and EX records, where rn_port_stage finds them.
+  // Branch mask and shadow close the RR, RC and EX records, where rn_port_stage finds them.
   typedef struct packed {
     ent_idx_t idx;
     preg_t    src1_tag;
@@ -52,6 +52,7 @@ module rn_mdu
     rob_idx_t rob_idx;
     logic     part;
     logic     is_div;
+    logic     fix;       // corrected path
     br_mask_t br_mask;
     shadow_t  shadow;
   } op_rec_t;
@@ -60,6 +61,13 @@ module rn_mdu
     uop_e uop;
     logic perr;
   } ex_rec_t;
+
+  // Corrected operands and their uncorrectable flags, registered at the end of RC
+  typedef struct packed {
+    xdata_t [1:0] operand;
+    logic [1:0]   double_bit;
+    ecc_t [1:0]   syndrome;
+  } fix_rec_t;
 
   // Multiplier records past EX1 carry no shadow.
   typedef struct packed {
@@ -91,22 +99,50 @@ module rn_mdu
 
   localparam int MulStages = 3;  // EX2, EX3, EX4
 
+  // Offset of a multiply's R1 slot from each stage it can be given back in
+  localparam int RrSlotOfs = MUL_SLOT_OFS - 1;
+  localparam int RrFixSlotOfs = MUL_FIX_SLOT_OFS - 1;
+  localparam int RcSlotOfs = MUL_FIX_SLOT_OFS - 2;
+  localparam int ExSlotOfs = MUL_SLOT_OFS - 2;
+
   op_rec_t                     rr_d;
   logic                        rr_valid_q;
   op_rec_t                     rr_q;
   logic                        rr_load;
+  logic                        rr_fix;
+  logic                        rr_plain;
+  logic                        rr_mul;
+  logic                        rr_dead;
 
+  logic                        rc_valid_q;
+  op_rec_t                     rc_q;
+  logic                        rc_load;
+  ex_rec_t                     rc_pld_q;
+  logic                        rc_mul;
+  logic                        rc_dead;
+  logic        [          1:0] rc_src_rf;
+  fix_rec_t                    rc_fix_d;
+
+  logic                        ex_in_valid;
+  op_rec_t                     ex_in_rec;
   logic                        ex_valid_q;
   op_rec_t                     ex_ctl_q;
   ex_rec_t                     ex_q;
+  fix_rec_t                    ex_fix_q;
   logic                        ex_load;
   logic                        ex_live;
+  logic                        ex_fix;
+  xdata_t      [          1:0] ex_operand;
+  ecc_t        [          1:0] ex_syndrome;
   logic        [          1:0] ex_src_rf;
   logic        [          1:0] ex_src_single;
   logic        [          1:0] ex_src_double;
   logic                        ex_mcheck;
   logic                        ex_replay;
   logic                        ex_err_src;
+  logic        [          1:0] ex_single_only;
+  logic        [          1:0] ex_second_cand;
+  logic                        ex_second_src;
   logic                        ex_second_err;
   logic                        ex_is_mul;
   logic                        ex_is_div;
@@ -124,6 +160,9 @@ module rn_mdu
 
   logic                        div_busy;
   logic                        div_launch;
+  logic                        div_slot_taken;
+  slot_claim_t                 div_slot_held;
+  slot_claim_t                 div_slot_free;
   logic                        div_last;
   preg_t                       div_dest_tag;
   rob_idx_t                    div_rob_idx;
@@ -148,6 +187,10 @@ module rn_mdu
   preg_t                       r2_tag_q;
   xdata_t                      r2_data_q;
 
+  logic                        mul_fix_sel;
+  logic                        mul_sel_dead;
+  logic        [WBS_SLOTS-1:0] slot_free;
+
   logic                        revert_valid_q;
   revert_rec_t                 revert_q;
   err_event_t                  err_d;
@@ -163,6 +206,7 @@ module rn_mdu
           rob_idx: prt_mdu_sel.rob_idx,
           part: prt_mdu_sel.part,
           is_div: prt_mdu_sel.kind.is_div,
+          fix: prt_mdu_sel.fix,
           br_mask: prt_mdu_sel.br_mask,
           shadow: prt_mdu_sel.shadow
       };
@@ -191,7 +235,58 @@ module rn_mdu
   assign mdu_prf_rd_req[1].valid = rr_valid_q;
   assign mdu_prf_rd_req[1].tag = rr_q.src2_tag;
 
-  // RR INTO EX
+  // RR INTO RC
+  // A corrected op spends one cycle in RC, where its register-file words are
+  // replaced by the corrected ones and checked for uncorrectable errors.
+  assign rr_fix = rr_q.fix;
+  assign rr_plain = rr_valid_q && !rr_fix;
+
+  rn_port_stage #(
+      .REC_W($bits(op_rec_t))
+  ) u_rc_stage (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prev_valid        (rr_valid_q && rr_fix),
+      .prev_rec          (rr_q),
+      .stage_load        (rc_load),
+      .stage_valid_q     (rc_valid_q),
+      .stage_rec_q       (rc_q)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rc_load) begin
+      rc_pld_q.uop  <= pld_mdu_rd_data.uop;
+      rc_pld_q.perr <= pld_mdu_rd_perr;
+    end
+  end
+
+  // RC OPERANDS
+  // The bypass choice made in RR applies here with this cycle's R1 and R2,
+  // so a register-file operand takes the corrected word and a bypassed one
+  // keeps the bypass data.
+  assign rc_src_rf[0] = byp_mdu_use_rf[0] && (rc_q.src1_tag != '0);
+  assign rc_src_rf[1] = byp_mdu_use_rf[1] && (rc_q.src2_tag != '0);
+
+  always_comb begin
+    for (int src = 0; src < 2; src++) begin
+      rc_fix_d.operand[src] = byp_mdu_use_rf[src] ? prf_mdu_fixed_data[src] : byp_mdu_operand[src];
+      rc_fix_d.double_bit[src] = rc_src_rf[src] && prf_mdu_ecc[src].double_bit;
+      rc_fix_d.syndrome[src] = prf_mdu_syndrome[src];
+    end
+  end
+
+  // INTO EX
+  // EX takes a plain op from RR or a corrected op from RC. The partition
+  // selects only corrected ops in the cycle after a corrected grant, so the
+  // two never arrive together.
+  assign ex_in_valid = rr_plain || rc_valid_q;
+  assign ex_in_rec   = rc_valid_q ? rc_q : rr_q;
+
   rn_port_stage #(
       .REC_W($bits(op_rec_t))
   ) u_ex_stage (
@@ -202,8 +297,8 @@ module rn_mdu
       .rcv_all_clear_mask(rcv_all_clear_mask),
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
-      .prev_valid        (rr_valid_q),
-      .prev_rec          (rr_q),
+      .prev_valid        (ex_in_valid),
+      .prev_rec          (ex_in_rec),
       .stage_load        (ex_load),
       .stage_valid_q     (ex_valid_q),
       .stage_rec_q       (ex_ctl_q)
@@ -211,28 +306,47 @@ module rn_mdu
 
   always_ff @(posedge clk) begin
     if (ex_load) begin
-      ex_q.uop  <= pld_mdu_rd_data.uop;
-      ex_q.perr <= pld_mdu_rd_perr;
+      ex_q.uop  <= rc_valid_q ? rc_pld_q.uop : pld_mdu_rd_data.uop;
+      ex_q.perr <= rc_valid_q ? rc_pld_q.perr : pld_mdu_rd_perr;
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (ex_load && rc_valid_q) ex_fix_q <= rc_fix_d;
+  end
+
   // EX AND OPERAND CHECK
-  // As on the ALU ports, two single-bit errors hold both sources and the
-  // event names source 2 as a second register.
+  // A plain op checks its register-file operands here. A corrected op uses
+  // the operands registered in RC and only their uncorrectable flags, so a
+  // single-bit error never replays it.
   assign ex_live = ex_valid_q && !rob_all_flush && !br_killed(
       ex_ctl_q.br_mask, rcv_all_kill_mask
   ) && !shadow_hit(
       ex_ctl_q.shadow, rpl_all_cancel
   );
 
-  assign ex_src_rf[0] = byp_mdu_use_rf[0] && (ex_ctl_q.src1_tag != '0);
-  assign ex_src_rf[1] = byp_mdu_use_rf[1] && (ex_ctl_q.src2_tag != '0);
+  assign ex_fix = ex_ctl_q.fix;
+  assign ex_operand[0] = ex_fix ? ex_fix_q.operand[0] : byp_mdu_operand[0];
+  assign ex_operand[1] = ex_fix ? ex_fix_q.operand[1] : byp_mdu_operand[1];
+  assign ex_syndrome = ex_fix ? ex_fix_q.syndrome : prf_mdu_syndrome;
+
+  assign ex_src_rf[0] = !ex_fix && byp_mdu_use_rf[0] && (ex_ctl_q.src1_tag != '0);
+  assign ex_src_rf[1] = !ex_fix && byp_mdu_use_rf[1] && (ex_ctl_q.src2_tag != '0);
   assign ex_src_single = ex_src_rf & {prf_mdu_ecc[1].single_bit, prf_mdu_ecc[0].single_bit};
-  assign ex_src_double = ex_src_rf & {prf_mdu_ecc[1].double_bit, prf_mdu_ecc[0].double_bit};
+  assign ex_src_double = (ex_src_rf & {prf_mdu_ecc[1].double_bit, prf_mdu_ecc[0].double_bit}) |
+      (ex_fix ? ex_fix_q.double_bit : 2'b00);
   assign ex_mcheck = ex_q.perr || (|ex_src_double);
   assign ex_replay = !ex_mcheck && (|ex_src_single);
   assign ex_err_src = ex_mcheck ? !ex_src_double[0] : !ex_src_single[0];
-  assign ex_second_err = ex_replay && (&ex_src_single) && (ex_ctl_q.src1_tag != ex_ctl_q.src2_tag);
+
+  // The event names one more single-bit register as its second, so that it is
+  // scrubbed and counted also beside a double-bit or parity error. On a replay
+  // that is source 2 when both sources flipped in different registers.
+  assign ex_single_only = ex_src_single & ~ex_src_double;
+  assign ex_second_cand = ex_replay ? {&ex_src_single, 1'b0} : ex_single_only;
+  assign ex_second_src = !ex_second_cand[0];
+  assign ex_second_err = (|ex_second_cand) &&
+      (ex_q.perr || (ex_ctl_q.src1_tag != ex_ctl_q.src2_tag));
 
   // The payload may be corrupt under a parity error, so the op kind comes
   // from the CAM-side kind bit and the payload only picks the variant.
@@ -249,8 +363,8 @@ module rn_mdu
   rn_mul u_mul (
       .clk            (clk),
       .ex1_valid      (mul_start),
-      .src1_ex1       (byp_mdu_operand[0]),
-      .src2_ex1       (byp_mdu_operand[1]),
+      .src1_ex1       (ex_operand[0]),
+      .src2_ex1       (ex_operand[1]),
       .src1_signed_ex1(ex_src1_signed),
       .src2_signed_ex1(ex_src2_signed),
       .ex2_valid      (mul_live[0]),
@@ -315,8 +429,8 @@ module rn_mdu
       .rcv_all_clear_mask (rcv_all_clear_mask),
       .mdu_div_start_ex   (div_start),
       .mdu_div_uop_ex     (ex_q.uop),
-      .mdu_div_src1_ex    (byp_mdu_operand[0]),
-      .mdu_div_src2_ex    (byp_mdu_operand[1]),
+      .mdu_div_src1_ex    (ex_operand[0]),
+      .mdu_div_src2_ex    (ex_operand[1]),
       .mdu_div_dest_tag_ex(ex_ctl_q.dest_tag),
       .mdu_div_rob_idx_ex (ex_ctl_q.rob_idx),
       .mdu_div_idx_ex     (ex_ctl_q.idx),
@@ -325,6 +439,9 @@ module rn_mdu
       .mdu_div_mcheck_ex  (ex_mcheck),
       .wbs_div_slot_busy  (wbs_mdu_slot_busy),
       .div_wbs_claim      (mdu_wbs_div_claim),
+      .mdu_div_slot_taken (div_slot_taken),
+      .div_mdu_slot_held  (div_slot_held),
+      .div_mdu_slot_free  (div_slot_free),
       .div_mdu_busy       (div_busy),
       .div_mdu_launch     (div_launch),
       .div_mdu_last       (div_last),
@@ -430,6 +547,7 @@ module rn_mdu
   assign mdu_all_wb_r2.data  = r2_data_q;
 
   // REVERT ON A SINGLE-BIT ERROR
+  // Only a plain op replays, and each flipped source gets its fix bit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) revert_valid_q <= 1'b0;
     else revert_valid_q <= ex_live && ex_replay;
@@ -459,10 +577,10 @@ module rn_mdu
     err_d.idx             = ex_ctl_q.idx;
     err_d.rob_idx         = ex_ctl_q.rob_idx;
     err_d.tag             = ex_q.perr ? '0 : (ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag);
-    err_d.syndrome        = ex_q.perr ? '0 : prf_mdu_syndrome[ex_err_src];
+    err_d.syndrome        = ex_q.perr ? '0 : ex_syndrome[ex_err_src];
     err_d.second_valid    = ex_second_err;
-    err_d.second_tag      = ex_ctl_q.src2_tag;
-    err_d.second_syndrome = prf_mdu_syndrome[1];
+    err_d.second_tag      = ex_second_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag;
+    err_d.second_syndrome = ex_syndrome[ex_second_src];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -479,12 +597,54 @@ module rn_mdu
     mdu_all_err.valid = err_valid_q;
   end
 
+  // WRITE-SLOT GIVE-BACK
+  // A multiply that dies before R1 and a killed divide free their reserved
+  // slot, by its offset in this cycle. A grant that does not enter RR frees
+  // the slot reserved for it in this cycle.
+  assign mul_fix_sel = prt_mdu_sel.valid && !prt_mdu_sel.kind.is_div && prt_mdu_sel.fix;
+  assign mul_sel_dead = prt_mdu_sel.valid && !prt_mdu_sel.kind.is_div && !rr_load;
+
+  assign rr_mul = rr_valid_q && !rr_q.is_div;
+  assign rc_mul = rc_valid_q && !rc_q.is_div;
+
+  assign rr_dead = rob_all_flush || br_killed(
+      rr_q.br_mask, rcv_all_kill_mask
+  ) || shadow_hit(
+      rr_q.shadow, rpl_all_cancel
+  );
+  assign rc_dead = rob_all_flush || br_killed(
+      rc_q.br_mask, rcv_all_kill_mask
+  ) || shadow_hit(
+      rc_q.shadow, rpl_all_cancel
+  );
+
+  always_comb begin
+    slot_free = '0;
+    slot_free[MUL_SLOT_OFS] |= mul_sel_dead && !prt_mdu_sel.fix;
+    slot_free[MUL_FIX_SLOT_OFS] |= mul_sel_dead && prt_mdu_sel.fix;
+    slot_free[RrSlotOfs] |= rr_mul && !rr_fix && rr_dead;
+    slot_free[RrFixSlotOfs] |= rr_mul && rr_fix && rr_dead;
+    slot_free[RcSlotOfs] |= rc_mul && rc_dead;
+    slot_free[ExSlotOfs] |= ex_valid_q && ex_is_mul && !mul_start;
+    for (int stage = 0; stage < MulStages; stage++) begin
+      slot_free[ExSlotOfs-1-stage] |= mul_valid_q[stage] && !mul_live[stage];
+    end
+    if (div_slot_free.valid) slot_free[div_slot_free.offset] = 1'b1;
+  end
+
+  assign mdu_wbs_slot_free = slot_free;
+
   // PORT CONDITIONS
+  // A corrected multiply may take the slot seven cycles ahead from the
+  // divider, which holds it only through a far claim.
+  assign div_slot_taken = mul_fix_sel && div_slot_held.valid &&
+      (div_slot_held.offset == WBS_OFS_W'(MUL_FIX_SLOT_OFS));
+
   assign mdu_prt_open.mul_open = !wbs_mdu_slot_busy[MUL_SLOT_OFS];
+  assign mdu_prt_open.mul_fix_open = !wbs_mdu_slot_busy[MUL_FIX_SLOT_OFS] ||
+      (div_slot_held.valid && (div_slot_held.offset == WBS_OFS_W'(MUL_FIX_SLOT_OFS)));
   assign mdu_prt_open.div_open = !div_busy && !(rr_valid_q && rr_q.is_div) &&
-      !(ex_valid_q && ex_is_div);
-  assign mdu_prt_open.mul_fix_open = 1'b0;
-  assign mdu_wbs_slot_free = '0;
+      !(rc_valid_q && rc_q.is_div) && !(ex_valid_q && ex_is_div);
   assign mdu_prt_open.load_open = 1'b0;
   assign mdu_prt_open.any_open = 1'b0;
 

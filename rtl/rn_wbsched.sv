@@ -16,24 +16,31 @@ module rn_wbsched
     output logic [1:0] wbs_agu_fill_open
 );
 
-  localparam int LoadBusDelay = 3;  // select to A+1
+  localparam int LoadBusDelay = 4;  // corrected select to A+1, one more than a plain select
 
   logic [WBS_SLOTS-1:0]                   slot_busy_q;
   logic [WBS_SLOTS-1:0]                   slot_busy_d;
   logic                                   mul_reserve;
+  logic                                   mul_fix_reserve;
   logic [          1:0][LoadBusDelay-1:0] load_age_q;
 
   // MDU TABLE
   // Bit k stands for the R1 slot k cycles ahead, so the table moves down by
   // one every cycle and new reservations land one bit below their offset.
-  assign mul_reserve = prt_wbs_mdu_sel.valid && prt_wbs_mdu_sel.kind.is_mul;
+  assign mul_reserve = prt_wbs_mdu_sel.valid && prt_wbs_mdu_sel.kind.is_mul && !prt_wbs_mdu_sel.fix;
+  assign mul_fix_reserve = prt_wbs_mdu_sel.valid && prt_wbs_mdu_sel.kind.is_mul &&
+      prt_wbs_mdu_sel.fix;
 
+  // The give-back is applied after the new reservations. The only slot it can
+  // name that is reserved in this cycle is that of a grant which did not enter RR.
   always_comb begin
     slot_busy_d = {1'b0, slot_busy_q[WBS_SLOTS-1:1]};
     if (mul_reserve) slot_busy_d[MUL_SLOT_OFS-1] = 1'b1;
+    if (mul_fix_reserve) slot_busy_d[MUL_FIX_SLOT_OFS-1] = 1'b1;
     if (mdu_wbs_div_claim.valid && mdu_wbs_div_claim.offset != '0) begin
       slot_busy_d[mdu_wbs_div_claim.offset-WBS_OFS_W'(1)] = 1'b1;
     end
+    slot_busy_d = slot_busy_d & ~{1'b0, mdu_wbs_slot_free[WBS_SLOTS-1:1]};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -45,9 +52,20 @@ module rn_wbsched
   assign wbs_mdu_slot_busy = slot_busy_q;
 
   // LOAD PORTS
-  // A load selected three cycles ago is in A+1 now and owns the bus and the
-  // write port that a fill notice taken now would use.
+  // A load selected three cycles ago, or a corrected load selected four
+  // cycles ago, is in A+1 now and owns the bus and the write port that a
+  // fill notice taken now would use. A plain load enters the age chain one
+  // step further on. The partition selects no plain load in the cycle after
+  // a corrected grant, so the two never meet in one step.
   for (genvar port = 0; port < 2; port++) begin : g_load
+    logic plain_load;
+    logic fix_load;
+
+    assign plain_load = prt_wbs_agu_sel[port].valid && prt_wbs_agu_sel[port].kind.is_load &&
+        !prt_wbs_agu_sel[port].fix;
+    assign fix_load = prt_wbs_agu_sel[port].valid && prt_wbs_agu_sel[port].kind.is_load &&
+        prt_wbs_agu_sel[port].fix;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         load_age_q[port] <= '0;
@@ -55,8 +73,7 @@ module rn_wbsched
         load_age_q[port] <= '0;
       end else begin
         load_age_q[port] <= {
-          load_age_q[port][LoadBusDelay-2:0],
-          prt_wbs_agu_sel[port].valid && prt_wbs_agu_sel[port].kind.is_load
+          load_age_q[port][LoadBusDelay-2:1], load_age_q[port][0] || plain_load, fix_load
         };
       end
     end

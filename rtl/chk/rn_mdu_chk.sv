@@ -8,6 +8,26 @@ module rn_mdu_chk
     input logic     rob_all_flush,
     input br_mask_t rcv_all_kill_mask,
 
+    input sel_t                        prt_mdu_sel,
+    input logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy,
+    input logic        [WBS_SLOTS-1:0] mdu_wbs_slot_free,
+    input logic                        rr_valid_q,
+    input logic                        rr_plain,
+    input logic                        rr_mul,
+    input logic                        rr_fix,
+    input logic                        rc_valid_q,
+    input logic                        rc_mul,
+    input logic                        ex_valid_q,
+    input logic                        ex_is_mul,
+    input logic                        ex_fix,
+    input logic                        ex_replay,
+    input logic        [          1:0] ex_src_single,
+    input err_event_t                  err_d,
+    input logic        [          2:0] mul_valid_q,
+    input logic                        r1_valid_q,
+    input slot_claim_t                 div_slot_held,
+    input logic                        div_slot_taken,
+
     input logic         [2:0] mul_live,
     input logic               div_last,
     input logic               div_launch,
@@ -23,8 +43,75 @@ module rn_mdu_chk
 );
 
   logic quiet;
+  logic [WBS_SLOTS-1:0] slot_owned;
+  logic slot_shared;
 
   assign quiet = !rob_all_flush && (rcv_all_kill_mask == '0);
+
+  // WRITE-SLOT OWNERS
+  // Every busy bit of the table belongs to exactly one multiply in flight,
+  // the divider's claim or the op in R1, and every one of those holds its bit.
+  always_comb begin
+    slot_owned  = '0;
+    slot_shared = 1'b0;
+    if (rr_mul && !rr_fix) begin
+      slot_shared = slot_shared || slot_owned[MUL_SLOT_OFS-1];
+      slot_owned[MUL_SLOT_OFS-1] = 1'b1;
+    end
+    if (rr_mul && rr_fix) begin
+      slot_shared = slot_shared || slot_owned[MUL_FIX_SLOT_OFS-1];
+      slot_owned[MUL_FIX_SLOT_OFS-1] = 1'b1;
+    end
+    if (rc_mul) begin
+      slot_shared = slot_shared || slot_owned[MUL_FIX_SLOT_OFS-2];
+      slot_owned[MUL_FIX_SLOT_OFS-2] = 1'b1;
+    end
+    if (ex_valid_q && ex_is_mul) begin
+      slot_shared = slot_shared || slot_owned[MUL_SLOT_OFS-2];
+      slot_owned[MUL_SLOT_OFS-2] = 1'b1;
+    end
+    for (int stage = 0; stage < 3; stage++) begin
+      if (mul_valid_q[stage]) begin
+        slot_shared = slot_shared || slot_owned[MUL_SLOT_OFS-3-stage];
+        slot_owned[MUL_SLOT_OFS-3-stage] = 1'b1;
+      end
+    end
+    if (div_slot_held.valid) begin
+      slot_shared = slot_shared || slot_owned[div_slot_held.offset];
+      slot_owned[div_slot_held.offset] = 1'b1;
+    end
+    if (r1_valid_q) begin
+      slot_shared   = slot_shared || slot_owned[0];
+      slot_owned[0] = 1'b1;
+    end
+  end
+
+  a_slot_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) wbs_mdu_slot_busy == slot_owned);
+
+  a_slot_one_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) !slot_shared);
+
+  a_fix_multiply_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prt_mdu_sel.valid && prt_mdu_sel.fix && prt_mdu_sel.kind.is_mul |->
+        !wbs_mdu_slot_busy[MUL_FIX_SLOT_OFS] || div_slot_taken);
+
+  a_grant_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prt_mdu_sel.valid |-> prt_mdu_sel.kind.is_mul != prt_mdu_sel.kind.is_div);
+
+  // CORRECTED PATH
+  a_one_op_into_ex :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rr_plain && rc_valid_q));
+
+  a_fix_never_replays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ex_valid_q && ex_fix |-> !ex_replay && (ex_src_single == '0));
+
+  a_fix_no_single_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_d.valid && ex_fix |-> (err_d.kind != ERR_ECC_SINGLE) && !err_d.second_valid);
 
   // ONE WRITER PER R1 SLOT
   a_single_r1_writer :

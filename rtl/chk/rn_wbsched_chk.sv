@@ -5,31 +5,90 @@ module rn_wbsched_chk
     input logic clk,
     input logic rst_n,
 
+    input logic                        rob_all_flush,
     input sel_t                        prt_wbs_mdu_sel,
     input slot_claim_t                 mdu_wbs_div_claim,
+    input logic        [WBS_SLOTS-1:0] mdu_wbs_slot_free,
     input logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy
 );
 
   localparam int MinClaimOfs = 3;
 
+  logic                 mul_grant;
+  logic                 mul_fix_grant;
+  logic [WBS_SLOTS-1:0] grant_slot;
+  logic [WBS_SLOTS-1:0] div_held_q;
+  logic [WBS_SLOTS-1:0] div_held_d;
+
+  assign mul_grant = prt_wbs_mdu_sel.valid && prt_wbs_mdu_sel.kind.is_mul;
+  assign mul_fix_grant = mul_grant && prt_wbs_mdu_sel.fix;
+
+  always_comb begin
+    grant_slot = '0;
+    grant_slot[MUL_SLOT_OFS] = mul_grant && !prt_wbs_mdu_sel.fix;
+    grant_slot[MUL_FIX_SLOT_OFS] = mul_fix_grant;
+  end
+
+  // DIVIDER CLAIM SEEN FROM THE TABLE
+  // The bit the divider holds follows its claim down the table until it is
+  // given back, taken by a corrected multiply or reaches R1.
+  always_comb begin
+    div_held_d = {1'b0, div_held_q[WBS_SLOTS-1:1]};
+    if (mul_fix_grant) div_held_d[MUL_FIX_SLOT_OFS-1] = 1'b0;
+    div_held_d = div_held_d & ~{1'b0, mdu_wbs_slot_free[WBS_SLOTS-1:1]};
+    if (mdu_wbs_div_claim.valid && mdu_wbs_div_claim.offset != '0) begin
+      div_held_d[mdu_wbs_div_claim.offset-WBS_OFS_W'(1)] = 1'b1;
+    end
+    div_held_d[0] = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) div_held_q <= '0;
+    else if (rob_all_flush) div_held_q <= '0;
+    else div_held_q <= div_held_d;
+  end
+
   // MULTIPLY RESERVATION
   a_multiply_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-    prt_wbs_mdu_sel.valid && prt_wbs_mdu_sel.kind.is_mul |-> !wbs_mdu_slot_busy[MUL_SLOT_OFS]);
+    mul_grant && !prt_wbs_mdu_sel.fix |-> !wbs_mdu_slot_busy[MUL_SLOT_OFS]);
+
+  a_fix_multiply_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mul_fix_grant |-> !wbs_mdu_slot_busy[MUL_FIX_SLOT_OFS] || div_held_q[MUL_FIX_SLOT_OFS]);
 
   // DIVIDER CLAIM
   a_claim_window :
   assert property (@(posedge clk) disable iff (!rst_n)
     mdu_wbs_div_claim.valid |-> (mdu_wbs_div_claim.offset >= WBS_OFS_W'(MinClaimOfs)) &&
-        (mdu_wbs_div_claim.offset != WBS_OFS_W'(MUL_SLOT_OFS)));
+        (mdu_wbs_div_claim.offset != WBS_OFS_W'(MUL_SLOT_OFS)) &&
+        (mdu_wbs_div_claim.offset != WBS_OFS_W'(MUL_FIX_SLOT_OFS)));
 
   a_claim_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     mdu_wbs_div_claim.valid |-> !wbs_mdu_slot_busy[mdu_wbs_div_claim.offset]);
 
+  a_claim_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mdu_wbs_div_claim.valid |-> div_held_q == '0);
+
+  a_divider_holds_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(div_held_q));
+
+  a_divider_bit_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (div_held_q & ~wbs_mdu_slot_busy) == '0);
+
+  // GIVE-BACK
+  a_give_back_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (mdu_wbs_slot_free & ~wbs_mdu_slot_busy & ~grant_slot) == '0);
+
+  a_give_back_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) !mdu_wbs_slot_free[0]);
+
   a_claim_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {mdu_wbs_div_claim.valid, wbs_mdu_slot_busy}
+      {mdu_wbs_div_claim.valid, mdu_wbs_slot_free, wbs_mdu_slot_busy}
   ));
 
 endmodule

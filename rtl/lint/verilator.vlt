@@ -23,6 +23,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_dispatch.sv" -match "*ds2_pick_ok*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_mdu.sv" -match "*'pld_mdu_rd_data'*"
 // rn_wbsched: only the valid and kind bits of a grant place a reservation.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_wbsched.sv" -match "*'prt_wbs_*_sel'*"
+// rn_wbsched: bit 0 of the give-back names the slot in R1 now, which leaves the table anyway.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_wbsched.sv" -match "*'mdu_wbs_slot_free'*"
 // rn_alu, rn_mdu, rn_wbsched checkers: each checker takes whole interface structs and reads a few fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/rn_alu_chk.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/rn_mdu_chk.sv"

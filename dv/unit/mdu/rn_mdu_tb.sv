@@ -3,43 +3,58 @@ module rn_mdu_tb;
   import rn_pkg::*;
 
   localparam int RandomCycles = 12000;
-  localparam int WatchdogCycles = 40000;
-  localparam int DivLimit = 60;  // select to R1 of any divide
-  localparam int MulR1 = 6;
+  localparam int FixCycles = 8000;
+  localparam int WatchdogCycles = 120000;
+  localparam int DivLimit = 80;  // select to R1 of any divide
+  localparam int MulLatency = 4;  // first execute cycle to R1
+  localparam int FarClaimOfs = 8;
 
   typedef enum int {
     PH_RANDOM,
+    PH_FIX,
     PH_MUL_STREAM,
+    PH_GIVE_BACK,
+    PH_TAKE_BACK,
+    PH_FAR_KILL,
     PH_DIV_KILL,
     PH_DIV_FLUSH
   } phase_e;
 
+  // Where a source operand comes from
+  typedef enum int {
+    SRC_NONE,  // tag 0
+    SRC_RF,
+    SRC_R1,
+    SRC_R2
+  } src_e;
+
   // MODEL RECORD
   typedef struct {
-    bit       valid;
-    bit       alive;
-    bit       is_div;
-    uop_e     uop;
-    xdata_t   src1;
-    xdata_t   src2;
-    preg_t    src1_tag;
-    preg_t    src2_tag;
-    preg_t    dest_tag;
-    ent_idx_t idx;
-    rob_idx_t rob_idx;
-    bit       part;
-    br_mask_t br_mask;
-    shadow_t  shadow;
-    bit       perr;
-    bit [1:0] use_rf;
-    bit [1:0] single_bit;
-    bit [1:0] double_bit;
-    ecc_t     syndrome[2];
-    int       sel_cycle;
-    int       claim_slot;   // absolute R1 cycle claimed by a divide
-    int       bus_cycle;
-    int       wb_ex_cycle;
-    bit       done;
+    bit            valid;
+    bit            alive;
+    int            id;
+    bit            is_div;
+    bit            fix;
+    uop_e          uop;
+    xdata_t        src1;
+    xdata_t        src2;
+    xdata_t        raw[2];       // register-file word as read, flipped bits included
+    xdata_t        stale[2];     // unrelated data on the inputs the op must not use
+    src_e from[2];
+    preg_t         src1_tag;
+    preg_t         src2_tag;
+    preg_t         dest_tag;
+    ent_idx_t      idx;
+    rob_idx_t      rob_idx;
+    bit            part;
+    br_mask_t      br_mask;
+    shadow_t       shadow;
+    bit            perr;
+    bit [1:0]      single_bit;
+    bit [1:0]      double_bit;
+    ecc_t          syndrome[2];
+    int            sel_cycle;
+    int            claim_slot;   // absolute R1 cycle claimed by a divide
   } op_t;
 
   logic                         clk = 1'b0;
@@ -63,8 +78,10 @@ module rn_mdu_tb;
   logic         [          1:0] use_rf;
   ecc_flag_t    [          1:0] ecc;
   ecc_t         [          1:0] syndrome;
+  xdata_t       [          1:0] fixed_data;
   logic         [WBS_SLOTS-1:0] slot_busy;
   slot_claim_t                  div_claim;
+  logic         [WBS_SLOTS-1:0] slot_free;
   bus_t                         bus;
   tag_valid_t                   wb_ex;
   wb_t                          wb_r1;
@@ -96,8 +113,10 @@ module rn_mdu_tb;
       .byp_mdu_use_rf    (use_rf),
       .prf_mdu_ecc       (ecc),
       .prf_mdu_syndrome  (syndrome),
+      .prf_mdu_fixed_data(fixed_data),
       .wbs_mdu_slot_busy (slot_busy),
       .mdu_wbs_div_claim (div_claim),
+      .mdu_wbs_slot_free (slot_free),
       .mdu_all_bus       (bus),
       .mdu_all_wb_ex     (wb_ex),
       .mdu_all_wb_r1     (wb_r1),
@@ -115,6 +134,7 @@ module rn_mdu_tb;
       .rob_all_flush    (rob_all_flush),
       .prt_wbs_mdu_sel  (sel),
       .mdu_wbs_div_claim(div_claim),
+      .mdu_wbs_slot_free(slot_free),
       .wbs_mdu_slot_busy(slot_busy),
       .prt_wbs_agu_sel  (agu_sel),
       .wbs_agu_fill_open(fill_open)
@@ -206,22 +226,32 @@ module rn_mdu_tb;
     endcase
   endfunction
 
+  // ERROR RULES
+  // A plain op checks its operands in EX (S+2). A corrected op takes them
+  // corrected in RC (S+2) and executes in S+3, where only an uncorrectable
+  // error counts.
+  function automatic int ex_age(op_t op);
+    return op.fix ? 3 : 2;
+  endfunction
+
+  function automatic int mul_r1_age(op_t op);
+    return ex_age(op) + MulLatency;
+  endfunction
+
+  function automatic bit [1:0] rf_sources(op_t op);
+    return {op.from[1] == SRC_RF, op.from[0] == SRC_RF};
+  endfunction
+
   function automatic bit op_mcheck(op_t op);
-    bit [1:0] checked;
-    checked[0] = op.use_rf[0] && op.src1_tag != 0;
-    checked[1] = op.use_rf[1] && op.src2_tag != 0;
-    return op.perr || |(checked & op.double_bit);
+    return op.perr || |(rf_sources(op) & op.double_bit);
   endfunction
 
   function automatic bit [1:0] single_sources(op_t op);
-    bit [1:0] checked;
-    checked[0] = op.use_rf[0] && op.src1_tag != 0;
-    checked[1] = op.use_rf[1] && op.src2_tag != 0;
-    return checked & op.single_bit;
+    return rf_sources(op) & op.single_bit;
   endfunction
 
   function automatic bit op_replay(op_t op);
-    return !op_mcheck(op) && |single_sources(op);
+    return !op.fix && !op_mcheck(op) && |single_sources(op);
   endfunction
 
   function automatic xdata_t expected_data(op_t op);
@@ -254,7 +284,12 @@ module rn_mdu_tb;
       UOP_REMUW
   };
 
-  int error_rate = 1;  // errors injected in one op of this many tens
+  int error_rate = 1;  // errors injected in this many ops of ten
+  int fix_rate = 20;  // percent of grants on the corrected path, where allowed
+  int kill_rate = 25;  // one kill in this many cycles
+  int cancel_rate = 10;  // one cancel in this many cycles
+  int flush_rate = 200;  // one flush in this many cycles
+  int next_id = 1;
 
   function automatic xdata_t pick_value();
     int choice = $urandom_range(0, 4);
@@ -264,18 +299,36 @@ module rn_mdu_tb;
     return {$urandom, $urandom};
   endfunction
 
-  function automatic op_t new_op(bit is_div, int now);
+  function automatic xdata_t random_word();
+    return {$urandom, $urandom};
+  endfunction
+
+  function automatic xdata_t flip_bits(xdata_t value, int count);
+    xdata_t result = value;
+    int first = $urandom_range(0, XLEN - 1);
+    result[first] = !result[first];
+    if (count > 1) result[(first+1+$urandom_range(0, XLEN-2))%XLEN] ^= 1'b1;
+    return result;
+  endfunction
+
+  function automatic op_t new_op(bit is_div, bit fix, int now);
     op_t op;
-    op = '{uop: UOP_ADD, default: 0};
+    op = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
     op.valid = 1'b1;
     op.alive = 1'b1;
+    op.id = next_id++;
     op.is_div = is_div;
+    op.fix = fix;
     op.uop = is_div ? div_uops[$urandom_range(0, div_uops.size()-1)] :
         mul_uops[$urandom_range(0, mul_uops.size()-1)];
+    op.perr = ($urandom_range(0, 9) < error_rate) && ($urandom_range(0, 3) == 0);
     op.src1_tag = ($urandom_range(0, 9) == 0) ? '0 : preg_t'($urandom_range(1, NUM_PREGS - 1));
     op.src2_tag = ($urandom_range(0, 9) == 0) ? '0 : preg_t'($urandom_range(1, NUM_PREGS - 1));
+    if ($urandom_range(0, 19) == 0 || (op.perr && $urandom_range(0, 2) == 0))
+      op.src2_tag = op.src1_tag;
     op.src1 = (op.src1_tag == 0) ? '0 : pick_value();
     op.src2 = (op.src2_tag == 0) ? '0 : pick_value();
+    if (op.src2_tag == op.src1_tag) op.src2 = op.src1;
     op.dest_tag = ($urandom_range(0, 9) == 0) ? '0 : preg_t'($urandom_range(1, NUM_PREGS - 1));
     op.idx = ent_idx_t'($urandom_range(0, MDU_ENTRIES - 1));
     op.rob_idx = rob_idx_t'($urandom);
@@ -284,41 +337,62 @@ module rn_mdu_tb;
     op.shadow = shadow_t'($urandom) & shadow_t'($urandom) & shadow_t'($urandom);
     op.sel_cycle = now;
     op.claim_slot = -1;
-    op.bus_cycle = -1;
-    op.wb_ex_cycle = -1;
-    if ($urandom_range(0, 9) < error_rate) begin
-      op.perr = ($urandom_range(0, 2) == 0);
-      for (int src = 0; src < 2; src++) begin
-        op.use_rf[src] = 1'b1;
-        op.single_bit[src] = $urandom_range(0, 1);
-        op.double_bit[src] = ($urandom_range(0, 3) == 0);
+
+    // Source kinds and register-file errors; a register read twice looks the same both times
+    for (int src = 0; src < 2; src++) begin
+      preg_t  tag = (src == 0) ? op.src1_tag : op.src2_tag;
+      xdata_t value = (src == 0) ? op.src1 : op.src2;
+      int     kind = $urandom_range(0, 9);
+      op.stale[src] = random_word();
+      op.syndrome[src] = ecc_t'($urandom);
+      if (tag == 0) op.from[src] = SRC_NONE;
+      else if (kind < 6) op.from[src] = SRC_RF;
+      else if (kind < 8) op.from[src] = SRC_R1;
+      else op.from[src] = SRC_R2;
+      op.raw[src] = value;
+      if (op.from[src] == SRC_RF && $urandom_range(0, 9) < error_rate) begin
+        int flips = $urandom_range(0, 2);
+        op.single_bit[src] = flips != 2;
+        op.double_bit[src] = flips == 2;
+        op.raw[src] = flip_bits(value, op.single_bit[src] ? 1 : 2);
       end
-    end else begin
-      op.use_rf = 2'($urandom);
     end
-    for (int src = 0; src < 2; src++) op.syndrome[src] = ecc_t'($urandom);
+    if (op.src2_tag == op.src1_tag) begin
+      op.from[1] = op.from[0];
+      op.raw[1] = op.raw[0];
+      op.single_bit[1] = op.single_bit[0];
+      op.double_bit[1] = op.double_bit[0];
+      op.syndrome[1] = op.syndrome[0];
+    end
     return op;
   endfunction
 
   // MODEL STATE
   op_t flight[$];
-  int reserved[int];  // absolute R1 cycles held in the write-slot table
+  int reserved[int];  // owner id of each absolute R1 cycle held in the write-slot table
+  bit div_ids[int];
+  bit mul_given_back[int];  // slots given back by a multiply
+  bit div_given_back[int];  // slots given back by a killed divide
   bit load_sel_hist[2][int];
+  bit fix_load_hist[2][int];
+  bit agu_fix_last[2];
+  bit last_grant_fix;
+  int fix_run;  // corrected grants in a row
   int flush_cycle = -100;
   op_t r2_expect;
   bit div_pending;  // a divide selected and not yet finished or dead
-  int div_free_cycle = -1;
   int seen[string];
   int claim_owner;
+  bit take_back_wanted;
 
   task automatic fail(string what);
     errors++;
     if (errors <= 20) begin
       $display("cycle %0d: %s", cycle, what);
       foreach (flight[i]) begin
-        $display("   %s sel %0d alive %0b claim %0d mask %h replay %0b", flight[i].uop.name(),
-                 flight[i].sel_cycle, flight[i].alive, flight[i].claim_slot, flight[i].br_mask,
-                 op_replay(flight[i]));
+        $display("   %s id %0d fix %0b sel %0d alive %0b claim %0d mask %h replay %0b",
+                 flight[i].uop.name(), flight[i].id, flight[i].fix, flight[i].sel_cycle,
+                 flight[i].alive, flight[i].claim_slot, flight[i].br_mask, op_replay(flight[i]));
       end
     end
   endtask
@@ -327,9 +401,22 @@ module rn_mdu_tb;
     return rob_all_flush || |(op.br_mask & rcv_all_kill_mask);
   endfunction
 
+  // Records up to EX carry a shadow, the multiplier and the divider do not
   function automatic bit dies_now(op_t op, int now);
     int age = now - op.sel_cycle;
-    return killed_now(op) || (age <= 2 && |(op.shadow & rpl_all_cancel));
+    return killed_now(op) || (age <= ex_age(op) && |(op.shadow & rpl_all_cancel));
+  endfunction
+
+  function automatic string stage_name(op_t op, int age);
+    if (age == 0) return "SC";
+    if (age == 1) return "RR";
+    if (op.fix && age == 2) return "RC";
+    if (age == ex_age(op)) return "EX";
+    return op.is_div ? "divider" : "multiplier";
+  endfunction
+
+  function automatic bit owned_by_divide(int slot);
+    return reserved.exists(slot) && div_ids.exists(reserved[slot]);
   endfunction
 
   // CONTROLS
@@ -341,18 +428,34 @@ module rn_mdu_tb;
     br_mask_t clear = '0;
     shadow_t  cancel = '0;
     shadow_t  confirm = '0;
-    if (phase == PH_RANDOM && $urandom_range(0, 24) == 0)
+    bit       random_kills = phase inside {PH_RANDOM, PH_FIX, PH_GIVE_BACK};
+    if (random_kills && $urandom_range(1, kill_rate) == 1)
       kill[$urandom_range(0, BR_MASK_W-1)] = 1'b1;
     if ($urandom_range(0, 5) == 0) clear = br_mask_t'($urandom) & ~kill;
-    if ($urandom_range(0, 9) == 0) cancel[$urandom_range(0, SHADOW_W-1)] = 1'b1;
+    if ($urandom_range(1, cancel_rate) == 1) cancel[$urandom_range(0, SHADOW_W-1)] = 1'b1;
     if ($urandom_range(0, 3) == 0) confirm = shadow_t'($urandom) & ~cancel;
-    rob_all_flush      = flush_next || (phase == PH_RANDOM && $urandom_range(0, 199) == 0);
-    rcv_all_kill_mask  = kill;
+    // Sometimes kill a divide in the cycle a corrected multiply takes its slot
+    if (phase == PH_TAKE_BACK && owned_by_divide(
+            now + MUL_FIX_SLOT_OFS
+        ) && $urandom_range(
+            0, 2
+        ) == 0) begin
+      foreach (flight[i]) begin
+        if (flight[i].id == reserved[now+MUL_FIX_SLOT_OFS] && flight[i].br_mask != '0) begin
+          for (int bit_index = 0; bit_index < BR_MASK_W; bit_index++) begin
+            if (flight[i].br_mask[bit_index]) kill = br_mask_t'(1) << bit_index;
+          end
+        end
+      end
+    end
+    rob_all_flush = flush_next ||
+        (phase inside {PH_RANDOM, PH_FIX} && $urandom_range(1, flush_rate) == 1);
+    rcv_all_kill_mask = kill;
     rcv_all_clear_mask = clear;
-    rpl_all_cancel     = cancel;
-    rpl_all_confirm    = confirm;
-    kill_next          = '0;
-    flush_next         = 1'b0;
+    rpl_all_cancel = cancel;
+    rpl_all_confirm = confirm;
+    kill_next = '0;
+    flush_next = 1'b0;
   endtask
 
   task automatic quiet_controls();
@@ -364,20 +467,39 @@ module rn_mdu_tb;
   endtask
 
   // SELECT AND PORT INPUTS
+  // The select follows the port conditions the way the partition does, and
+  // after a corrected grant it takes only another corrected op.
   task automatic drive_ports(int now, int want_mul, int want_div);
-    op_t rr = '{uop: UOP_ADD, default: 0};
-    op_t ex = '{uop: UOP_ADD, default: 0};
-    op_t op = '{uop: UOP_ADD, default: 0};
+    op_t rr = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
+    op_t op2 = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
+    op_t op = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
     bit  mul_pick = 1'b0;
     bit  div_pick = 1'b0;
+    bit  fix_pick;
 
-    // The select follows the port conditions the way the partition does.
+    // A run of corrected grants ends when the partition has no more entries with fix bits.
+    take_back_wanted = owned_by_divide(now + MUL_FIX_SLOT_OFS);
+    fix_pick = ($urandom_range(0, 99) < fix_rate) || (phase == PH_TAKE_BACK && take_back_wanted);
+    if (last_grant_fix && (!fix_pick || fix_run >= MDU_ENTRIES)) begin
+      want_mul = 0;
+      want_div = 0;
+    end
     if ($urandom_range(0, 99) < want_div && port_open.div_open) div_pick = 1'b1;
-    else if ($urandom_range(0, 99) < want_mul && port_open.mul_open) mul_pick = 1'b1;
+    else if ($urandom_range(
+            0, 99
+        ) < want_mul && (fix_pick ? port_open.mul_fix_open : port_open.mul_open))
+      mul_pick = 1'b1;
+    if (phase == PH_TAKE_BACK && take_back_wanted && port_open.mul_fix_open && want_mul != 0) begin
+      div_pick = 1'b0;
+      mul_pick = 1'b1;
+    end
     if (div_pick || mul_pick) begin
-      op = new_op(div_pick, now);
+      op = new_op(div_pick, fix_pick, now);
+      if (phase == PH_TAKE_BACK) op.br_mask &= ~rcv_all_kill_mask;
       flight.push_back(op);
     end
+    last_grant_fix  = op.valid && op.fix;
+    fix_run         = last_grant_fix ? fix_run + 1 : 0;
 
     sel             = '0;
     sel.valid       = op.valid;
@@ -391,32 +513,108 @@ module rn_mdu_tb;
     sel.shadow      = op.shadow;
     sel.kind.is_mul = op.valid && !op.is_div;
     sel.kind.is_div = op.valid && op.is_div;
+    sel.fix         = op.valid && op.fix;
 
+    // Payload of the op in RR, anything otherwise
     foreach (flight[i]) begin
       if (flight[i].sel_cycle == now - 1) rr = flight[i];
-      if (flight[i].sel_cycle == now - 2) ex = flight[i];
+      if (flight[i].sel_cycle == now - 2) op2 = flight[i];
     end
     pld_data     = '0;
-    pld_data.uop = rr.uop;
     pld_data.imm = $urandom;
-    pld_perr     = rr.perr;
+    if (rr.valid) begin
+      pld_data.uop = rr.uop;
+      pld_perr     = rr.perr;
+    end else begin
+      pld_data.uop = uop_e'(UOP_MUL + $urandom_range(0, 12));
+      pld_perr     = $urandom_range(0, 1);
+    end
+
+    // Bypass and register-file outputs belong to the op read in the cycle
+    // before: a plain op in EX or a corrected op in RC.
     for (int src = 0; src < 2; src++) begin
-      operand[src]        = (src == 0) ? ex.src1 : ex.src2;
-      use_rf[src]         = ex.use_rf[src];
-      ecc[src].single_bit = ex.single_bit[src];
-      ecc[src].double_bit = ex.double_bit[src];
-      syndrome[src]       = ex.syndrome[src];
+      operand[src]        = random_word();
+      use_rf[src]         = $urandom_range(0, 1);
+      fixed_data[src]     = random_word();
+      ecc[src].single_bit = $urandom_range(0, 3) == 0;
+      ecc[src].double_bit = !ecc[src].single_bit && $urandom_range(0, 3) == 0;
+      syndrome[src]       = ecc_t'($urandom);
+      if (op2.valid) begin
+        xdata_t value = (src == 0) ? op2.src1 : op2.src2;
+        use_rf[src] = op2.from[src] == SRC_RF;
+        unique case (op2.from[src])
+          SRC_NONE: operand[src] = '0;
+          SRC_RF: begin
+            operand[src]        = op2.raw[src];
+            fixed_data[src]     = value;
+            ecc[src].single_bit = op2.single_bit[src];
+            ecc[src].double_bit = op2.double_bit[src];
+            syndrome[src]       = op2.syndrome[src];
+          end
+          default: begin
+            operand[src]    = value;
+            fixed_data[src] = op2.stale[src];
+          end
+        endcase
+      end
     end
 
     for (int port = 0; port < 2; port++) begin
-      agu_sel[port]              = '0;
-      agu_sel[port].valid        = $urandom_range(0, 1);
+      agu_sel[port] = '0;
+      agu_sel[port].valid = $urandom_range(0, 1);
       agu_sel[port].kind.is_load = $urandom_range(0, 1);
-      load_sel_hist[port][now]   = agu_sel[port].valid && agu_sel[port].kind.is_load;
+      agu_sel[port].fix = agu_fix_last[port] || $urandom_range(0, 3) == 0;
+      agu_fix_last[port] = agu_sel[port].valid && agu_sel[port].fix;
+      load_sel_hist[port][now]   = agu_sel[port].valid && agu_sel[port].kind.is_load &&
+          !agu_sel[port].fix;
+      fix_load_hist[port][now]   = agu_sel[port].valid && agu_sel[port].kind.is_load &&
+          agu_sel[port].fix;
     end
   endtask
 
   // CHECKS
+  task automatic check_event(op_t op);
+    bit [1:0] rf = rf_sources(op);
+    bit [1:0] single = rf & op.single_bit;
+    bit [1:0] double = rf & op.double_bit;
+    bit mcheck = op_mcheck(op);
+    err_kind_e kind = op.perr ? ERR_PARITY : (mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
+    int first = mcheck ? (double[0] ? 0 : 1) : (single[0] ? 0 : 1);
+    bit [1:0] single_only = single & ~double;
+    int other;
+    bit exp_second = 1'b0;
+
+    // One more single-bit register is named beside a double-bit or parity
+    // error, and source 2 beside source 1 on a replay. A register is named
+    // once, except that a parity event names no register of its own.
+    if (op.fix) begin
+      other = 0;
+    end else if (mcheck) begin
+      other = single_only[0] ? 0 : 1;
+      exp_second = |single_only && (op.perr || op.src1_tag != op.src2_tag);
+    end else begin
+      other = 1;
+      exp_second = &single && op.src1_tag != op.src2_tag;
+    end
+
+    if (!err.valid || err.kind !== kind || err.idx !== op.idx || err.rob_idx !== op.rob_idx ||
+        err.part !== part_idx_t'(PART_MDU))
+      fail($sformatf("error event of %s", op.uop.name()));
+    else if (!op.perr && (err.tag !== (first ? op.src2_tag : op.src1_tag) ||
+                          err.syndrome !== op.syndrome[first]))
+      fail("error event register");
+    if (err.second_valid !== exp_second) fail("error event second valid");
+    else if (exp_second && (err.second_tag !== (other ? op.src2_tag : op.src1_tag) ||
+                            err.second_syndrome !== op.syndrome[other]))
+      fail("error event second register");
+    if (exp_second && op.perr && op.src1_tag == op.src2_tag)
+      seen["single read twice beside parity"]++;
+    else if (exp_second)
+      seen[op.perr?"single beside parity" : (mcheck?"single beside double" : "second register")]++;
+    if (op.fix) seen[{"corrected ", kind.name()}]++;
+    else seen[kind.name()]++;
+  endtask
+
   task automatic check_outputs(int now);
     bit       bus_expected = 1'b0;
     bit       wb_ex_expected = 1'b0;
@@ -424,7 +622,7 @@ module rn_mdu_tb;
     ent_idx_t release_idx = '0;
     bit       revert_expected = 1'b0;
     bit       err_expected = 1'b0;
-    bit       div_open_expected;
+    bit       fix_open_expected;
     claim_owner = -1;
 
     // Write-slot table against its own model
@@ -435,16 +633,26 @@ module rn_mdu_tb;
       end
     end
     if (port_open.mul_open !== !reserved.exists(now + MUL_SLOT_OFS)) fail("mul_open");
+    fix_open_expected = !reserved.exists(now + MUL_FIX_SLOT_OFS) ||
+        owned_by_divide(now + MUL_FIX_SLOT_OFS);
+    if (port_open.mul_fix_open !== fix_open_expected) fail("mul_fix_open");
+
+    // A load is in A+1 three cycles after a plain select and four after a corrected one
     for (int port = 0; port < 2; port++) begin
-      bit load_a1 = load_sel_hist[port].exists(
+      bit plain_a1 = load_sel_hist[port].exists(
           now - 3
       ) && load_sel_hist[port][now-3] && flush_cycle < now - 3;
-      if (fill_open[port] !== !load_a1) fail($sformatf("fill open %0d", port));
+      bit fix_a1 = fix_load_hist[port].exists(
+          now - 4
+      ) && fix_load_hist[port][now-4] && flush_cycle < now - 4;
+      if (fill_open[port] !== !(plain_a1 || fix_a1)) fail($sformatf("fill open %0d", port));
+      if (fix_a1) seen["corrected load blocks a fill"]++;
     end
 
     foreach (flight[i]) begin
       op_t op = flight[i];
       int  age = now - op.sel_cycle;
+      int  r1_age = mul_r1_age(op);
       if (!op.alive) continue;
       if (age == 1) begin
         if (pld_idx !== op.idx) fail("payload index");
@@ -452,50 +660,32 @@ module rn_mdu_tb;
             rd_req[1].tag !== op.src2_tag)
           fail("register read request");
       end
-      if (age == 3) begin
+      if (age == ex_age(op) + 1) begin
         if (op_mcheck(op) || op_replay(op)) begin
-          err_kind_e kind = op.perr ? ERR_PARITY : (op_mcheck(
-              op
-          ) ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
-          bit [1:0] checked = {op.use_rf[1] && op.src2_tag != 0, op.use_rf[0] && op.src1_tag != 0};
-          bit err_src = op_mcheck(
-              op
-          ) ? !(checked[0] && op.double_bit[0]) : !(checked[0] && op.single_bit[0]);
-          bit exp_second;
           err_expected = 1'b1;
-          if (!err.valid || err.kind !== kind || err.idx !== op.idx || err.rob_idx !== op.rob_idx ||
-              err.part !== part_idx_t'(PART_MDU))
-            fail($sformatf("error event of %s", op.uop.name()));
-          else if (!op.perr && (err.tag !== (err_src ? op.src2_tag : op.src1_tag) ||
-                                err.syndrome !== op.syndrome[err_src]))
-            fail("error event register");
-          // Two single-bit errors in different registers name source 2 as well
-          exp_second = op_replay(op) && (&(checked & op.single_bit)) && op.src1_tag != op.src2_tag;
-          if (err.second_valid !== exp_second) fail("error event second valid");
-          else if (exp_second && (err.second_tag !== op.src2_tag ||
-                                  err.second_syndrome !== op.syndrome[1]))
-            fail("error event second register");
-          if (exp_second) seen["second register"]++;
-          seen[kind.name()]++;
+          check_event(op);
         end
         if (op_replay(op) && !killed_now(op)) begin
-          bit [1:0] hold = single_sources(op);
           revert_expected = 1'b1;
-          if (!revert_ch[0].valid || revert_ch[0].idx !== op.idx || revert_ch[0].fix !== hold)
+          if (!revert_ch[0].valid || revert_ch[0].idx !== op.idx ||
+              revert_ch[0].fix !== single_sources(
+                  op
+              ))
             fail("revert");
           seen[op.is_div?"divide replay" : "multiply replay"]++;
         end
+        if (op.fix && |single_sources(op)) seen["corrected op ignores a single-bit error"]++;
       end
       if (op.is_div || op_replay(op)) continue;
-      if (age == 4 && op.dest_tag != 0) begin
+      if (age == r1_age - 2 && op.dest_tag != 0) begin
         bus_expected = 1'b1;
         if (!bus.valid || bus.tag !== op.dest_tag || bus.shadow !== '0) fail("multiply broadcast");
       end
-      if (age == 5 && !killed_now(op) && op.dest_tag != 0) begin
+      if (age == r1_age - 1 && !killed_now(op) && op.dest_tag != 0) begin
         wb_ex_expected = 1'b1;
         if (!wb_ex.valid || wb_ex.tag !== op.dest_tag) fail("multiply wb_ex");
       end
-      if (age == MulR1 && !killed_now(op)) begin
+      if (age == r1_age && !killed_now(op)) begin
         cmp_expected = 1'b1;
         release_idx  = op.idx;
         if (!cmp.valid || cmp.rob_idx !== op.rob_idx || cmp.dest_tag !== op.dest_tag ||
@@ -505,7 +695,8 @@ module rn_mdu_tb;
           fail($sformatf("multiply completion of %s", op.uop.name()));
         else if (cmp.data !== expected_data(op))
           fail($sformatf(
-               "%s %h %h: got %h, expected %h",
+               "%s%s %h %h: got %h, expected %h",
+               op.fix ? "corrected " : "",
                op.uop.name(),
                op.src1,
                op.src2,
@@ -514,7 +705,7 @@ module rn_mdu_tb;
                    op
                )
                ));
-        else seen[op.uop.name()]++;
+        else count_completion(op);
       end
     end
 
@@ -523,7 +714,7 @@ module rn_mdu_tb;
       op_t div_op = flight[i];
       int  age = now - div_op.sel_cycle;
       int  div_slot = div_op.claim_slot;
-      if (!div_op.is_div || !div_op.alive || op_replay(div_op) || age < 2) continue;
+      if (!div_op.is_div || !div_op.alive || op_replay(div_op) || age < ex_age(div_op)) continue;
       if (div_slot >= 0 && now == div_slot - 2 && div_op.dest_tag != 0) begin
         bus_expected = 1'b1;
         if (!bus.valid || bus.tag !== div_op.dest_tag) fail("divide broadcast");
@@ -542,7 +733,8 @@ module rn_mdu_tb;
           fail($sformatf("divide completion of %s", div_op.uop.name()));
         else if (cmp.data !== expected_data(div_op))
           fail($sformatf(
-               "%s %h %h: got %h, expected %h",
+               "%s%s %h %h: got %h, expected %h",
+               div_op.fix ? "corrected " : "",
                div_op.uop.name(),
                div_op.src1,
                div_op.src2,
@@ -551,16 +743,19 @@ module rn_mdu_tb;
                    div_op
                )
                ));
-        else seen[div_op.uop.name()]++;
-        if (div_slot < div_op.sel_cycle + MulR1) fail("divide completed before S+6");
+        else count_completion(div_op);
+        // The launch, two cycles before the last cycle, is never before
+        // S+3, or S'+4 on the corrected path
+        if (div_slot < div_op.sel_cycle + ex_age(div_op) + 4) fail("divide launched too early");
       end
       if (div_slot < 0) begin
         if (age > DivLimit) fail("divide never claimed a slot");
         if (div_claim.valid) begin
           int slot = now + div_claim.offset;
           claim_owner = i;
-          if (age < 3) fail("claim before S+3");
-          if (div_claim.offset < 3 || div_claim.offset == MUL_SLOT_OFS) fail("claim offset");
+          if (age <= ex_age(div_op)) fail("claim before the divider has the divide");
+          if (div_claim.offset < 3 || div_claim.offset == 6 || div_claim.offset == 7)
+            fail($sformatf("claim offset %0d", div_claim.offset));
           if (reserved.exists(slot)) fail("claim of a busy slot");
           for (int ofs = 3; ofs < div_claim.offset; ofs++) begin
             if (reserved.exists(now + ofs)) seen["divide past a reserved slot"]++;
@@ -588,37 +783,96 @@ module rn_mdu_tb;
     if (err.valid !== err_expected) fail("error event valid");
     if (release_ch[1].valid || revert_ch[1].valid) fail("channel 1");
     if (port_open.any_open || port_open.load_open) fail("port conditions");
+    if (port_open.div_open !== !div_pending) fail("div_open");
+  endtask
 
-    div_open_expected = !div_pending;
-    if (port_open.div_open !== div_open_expected) fail("div_open");
+  task automatic count_completion(op_t op);
+    seen[op.uop.name()]++;
+    if (!op.fix) return;
+    seen[op.is_div?"corrected divide" : "corrected multiply"]++;
+    for (int src = 0; src < 2; src++) begin
+      if (op.from[1-src] != SRC_RF) continue;
+      if (op.from[src] == SRC_R1) seen["corrected op with an R1 bypass"]++;
+      if (op.from[src] == SRC_R2) seen["corrected op with an R2 bypass"]++;
+    end
   endtask
 
   // MODEL ADVANCE
+  task automatic give_back(op_t op, int now);
+    int slots[$];
+    foreach (reserved[slot]) if (reserved[slot] == op.id && slot > now) slots.push_back(slot);
+    foreach (slots[i]) begin
+      reserved.delete(slots[i]);
+      if (op.is_div) div_given_back[slots[i]] = 1'b1;
+      else mul_given_back[slots[i]] = 1'b1;
+    end
+  endtask
+
   task automatic advance(int now);
     op_t kept[$];
-    r2_expect = '{uop: UOP_ADD, default: 0};
-    if (div_claim.valid) begin
-      reserved[now+div_claim.offset] = 1;
-      if (claim_owner >= 0) flight[claim_owner].claim_slot = now + div_claim.offset;
+    int  old [$];
+    r2_expect = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
+
+    // New claims and reservations
+    if (div_claim.valid && claim_owner >= 0) begin
+      int slot = now + div_claim.offset;
+      reserved[slot] = flight[claim_owner].id;
+      flight[claim_owner].claim_slot = slot;
+      if (mul_given_back.exists(slot)) seen["divider claims a multiply's given-back slot"]++;
+      if (div_claim.offset >= FarClaimOfs) begin
+        seen["divider far claim"]++;
+        if (phase == PH_FAR_KILL && flight[claim_owner].br_mask != '0) begin
+          for (int bit_index = 0; bit_index < BR_MASK_W; bit_index++) begin
+            if (flight[claim_owner].br_mask[bit_index]) kill_next = br_mask_t'(1) << bit_index;
+          end
+        end
+      end
     end
-    if (sel.valid && sel.kind.is_mul) reserved[now+MUL_SLOT_OFS] = 1;
+    if (sel.valid && sel.kind.is_mul) begin
+      int slot = now + (sel.fix ? MUL_FIX_SLOT_OFS : MUL_SLOT_OFS);
+      int id = flight[$].id;
+      if (sel.fix && owned_by_divide(slot)) begin
+        foreach (flight[i]) begin
+          if (flight[i].id == reserved[slot]) begin
+            flight[i].claim_slot = -1;
+            if (killed_now(flight[i])) seen["divide killed as its slot is taken"]++;
+          end
+        end
+        seen["corrected multiply takes a divider slot"]++;
+      end
+      if (div_given_back.exists(slot)) seen["multiply takes a killed divide's slot"]++;
+      reserved[slot] = id;
+    end
+    if (sel.valid && sel.kind.is_div) div_ids[flight[$].id] = 1'b1;
     if (rob_all_flush) begin
       reserved.delete();
       flush_cycle = now;
     end
+
     foreach (flight[i]) begin
       op_t op = flight[i];
       int  age = now - op.sel_cycle;
       bit  finished;
       if (!op.alive) continue;
-      if (op.is_div) finished = op_replay(op) ? age == 3 : (op.claim_slot == now);
-      else finished = op_replay(op) ? age == 3 : age == MulR1;
-      if (op.is_div && op_replay(op) && age == 2) div_pending = 1'b0;
+      if (op.is_div) finished = op_replay(op) ? age == ex_age(op) + 1 : (op.claim_slot == now);
+      else finished = op_replay(op) ? age == ex_age(op) + 1 : age == mul_r1_age(op);
       if (dies_now(op, now)) begin
+        string cause = rob_all_flush ? "flushed" : (killed_now(op) ? "killed" : "cancelled");
         op.alive = 1'b0;
-        if (op.is_div) seen[age>3?"divide killed in flight" : "divide squashed early"]++;
+        give_back(op, now);
+        if (age <= ex_age(op))
+          seen[$sformatf(
+              "%s %s in %s", op.fix?"corrected" : "plain", cause, stage_name(op, age)
+          )]++;
+        if (op.is_div) seen[age>ex_age(op)+1?"divide killed in flight" : "divide squashed early"]++;
+        else if (age > ex_age(op)) seen["multiply killed in the multiplier"]++;
         if (op.is_div) div_pending = 1'b0;
         continue;
+      end
+      // A replayed op gives its slot back in EX and leaves the divider free
+      if (op_replay(op) && age == ex_age(op)) begin
+        give_back(op, now);
+        if (op.is_div) div_pending = 1'b0;
       end
       if (finished) begin
         if (!op_replay(op) && op.dest_tag != 0) r2_expect = op;
@@ -633,6 +887,9 @@ module rn_mdu_tb;
       kept.push_back(op);
     end
     flight = kept;
+
+    foreach (reserved[slot]) if (slot <= now) old.push_back(slot);
+    foreach (old[i]) reserved.delete(old[i]);
   endtask
 
   string required_cases[$] = '{
@@ -641,9 +898,42 @@ module rn_mdu_tb;
       "divide claim under a multiply stream",
       "divide replay",
       "multiply replay",
+      "multiply killed in the multiplier",
       "ERR_ECC_SINGLE",
       "ERR_ECC_DOUBLE",
       "ERR_PARITY",
+      "corrected ERR_ECC_DOUBLE",
+      "corrected ERR_PARITY",
+      "second register",
+      "single beside double",
+      "single beside parity",
+      "single read twice beside parity",
+      "corrected multiply",
+      "corrected divide",
+      "corrected op with an R1 bypass",
+      "corrected op with an R2 bypass",
+      "corrected op ignores a single-bit error",
+      "corrected load blocks a fill",
+      "divider far claim",
+      "divider claims a multiply's given-back slot",
+      "multiply takes a killed divide's slot",
+      "corrected multiply takes a divider slot",
+      "divide killed as its slot is taken",
+      "plain killed in RR",
+      "plain killed in EX",
+      "plain cancelled in RR",
+      "plain cancelled in EX",
+      "plain flushed in RR",
+      "plain flushed in EX",
+      "corrected killed in RR",
+      "corrected killed in RC",
+      "corrected killed in EX",
+      "corrected cancelled in RR",
+      "corrected cancelled in RC",
+      "corrected cancelled in EX",
+      "corrected flushed in RR",
+      "corrected flushed in RC",
+      "corrected flushed in EX",
       "reset"
   };
 
@@ -674,7 +964,12 @@ module rn_mdu_tb;
     reserved.delete();
     load_sel_hist[0].delete();
     load_sel_hist[1].delete();
-    r2_expect   = '{uop: UOP_ADD, default: 0};
+    fix_load_hist[0].delete();
+    fix_load_hist[1].delete();
+    agu_fix_last = '{1'b0, 1'b0};
+    last_grant_fix = 1'b0;
+    fix_run = 0;
+    r2_expect = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
     div_pending = 1'b0;
     #1;
     if (cmp.valid || wb_r1.valid || wb_r2.valid || bus.valid || wb_ex.valid || err.valid ||
@@ -682,6 +977,11 @@ module rn_mdu_tb;
       fail("output valid during reset");
     repeat (2) @(posedge clk);
     #1 rst_n = 1'b1;
+  endtask
+
+  // Let the port drain so that the next directed step starts clean
+  task automatic drain();
+    repeat (DivLimit) run_cycle(0, 0);
   endtask
 
   // One divide while the multiplier takes every cycle it can
@@ -693,7 +993,7 @@ module rn_mdu_tb;
 
   // MAIN
   initial begin
-    r2_expect = '{uop: UOP_ADD, default: 0};
+    r2_expect = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
     quiet_controls();
     sel = '0;
     agu_sel = '0;
@@ -711,12 +1011,45 @@ module rn_mdu_tb;
       run_cycle(50, 20);
     end
 
+    // Corrected path with frequent cancel, kill and flush
+    phase       = PH_FIX;
+    fix_rate    = 60;
+    error_rate  = 2;
+    kill_rate   = 8;
+    cancel_rate = 3;
+    flush_rate  = 40;
+    for (int step = 0; step < FixCycles; step++) run_cycle(60, 20);
+    kill_rate   = 25;
+    cancel_rate = 10;
+    flush_rate  = 200;
+    drain();
+
     // Multiply every cycle with a divide in flight
     phase = PH_MUL_STREAM;
     error_rate = 0;
+    fix_rate = 0;
     repeat (60) divide_under_multiplies();
 
+    // Squashed and killed multiplies give their slots to the divider
+    phase = PH_GIVE_BACK;
+    cancel_rate = 2;
+    kill_rate = 6;
+    repeat (60) divide_under_multiplies();
+    cancel_rate = 10;
+    kill_rate   = 25;
+    drain();
+
+    // Corrected multiplies take far divider claims back
+    phase = PH_TAKE_BACK;
+    repeat (40) divide_under_multiplies();
+
+    // A divide killed just after a far claim gives the slot to a multiply
+    phase = PH_FAR_KILL;
+    repeat (40) divide_under_multiplies();
+    drain();
+
     // Kill and flush of a divide in flight
+    fix_rate = 20;
     for (int trial = 0; trial < 40; trial++) begin
       automatic int delay = $urandom_range(2, 30);
       phase = (trial % 2 == 0) ? PH_DIV_KILL : PH_DIV_FLUSH;
