@@ -4,6 +4,9 @@ virtual class rn_backdoor;
   pure virtual function logic [WORD_W-1:0] read_prf(preg_t tag);
   pure virtual function void flip_prf_bits(preg_t tag, logic [WORD_W-1:0] flip);
   pure virtual function void flip_payload_bit(int part, int bit_index);
+  pure virtual function logic [WBS_SLOTS-1:0] mdu_slot_busy();
+  pure virtual function slot_claim_t mdu_div_claim();
+  pure virtual function logic [WBS_SLOTS-1:0] mdu_slot_free();
 endclass
 
 // SHARED BOOKKEEPING
@@ -38,7 +41,8 @@ class rn_book;
   int unsigned kill_cycle_takes;
   int unsigned clear_cycle_takes;
   int unsigned same_cycle_resolutions;
-  int unsigned flush_with_kill;
+  int unsigned flush_with_kill;  // a mispredict due to resolve in F or F + 1
+  int unsigned flush_cycle_takes;  // groups taken in F and discarded
 
   function void error(string text);
     errors++;

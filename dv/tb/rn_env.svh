@@ -38,6 +38,10 @@ class rn_env;
   int resets;
   int last_completion_cycle = -1;
   int stall_run;  // consecutive cycles in which the offered group waits
+  bit releasing;  // the reset ends after this cycle, so a flush may follow it
+  bit ready_late;  // dispatch ready missed its deadline after this reset
+  bit flush_prev;  // a flush was requested in the previous cycle
+  int last_flush_cycle = -100;  // cycle of the last flush request
 
   // Port values of the cycle being checked
   bit sample_rst_n;
@@ -88,8 +92,16 @@ class rn_env;
   // edge even when the simulator starts it low.
   task start(int hold_cycles = 4);
     #1 vif.rst_n = 1'b0;
-    repeat (hold_cycles) step();
+    hold_reset(hold_cycles);
     vif.rst_n <= 1'b1;
+  endtask
+
+  // The last reset cycle drives the inputs of the first cycle after it
+  task hold_reset(int hold_cycles);
+    repeat (hold_cycles - 1) step();
+    releasing = 1'b1;
+    step();
+    releasing = 1'b0;
   endtask
 
   // Reset in mid-traffic. An asynchronous assertion lands between edges;
@@ -101,7 +113,7 @@ class rn_env;
     end else begin
       vif.rst_n <= 1'b0;
     end
-    repeat (hold_cycles) step();
+    hold_reset(hold_cycles);
     if (apb_after) apb_start_now(apb_read(12'h000));
     vif.rst_n <= 1'b1;
   endtask
@@ -243,6 +255,8 @@ class rn_env;
     in_reset = 1'b1;
     release_cycle = -1;
     first_ready_cycle = -1;
+    ready_late = 1'b0;
+    flush_prev = 1'b0;
     if (any_valid_out() || any_unknown_out())
       book.error("an output valid, ready or mask is not low during reset");
     if (sample_pready) book.error("apb_pready is high during reset");
@@ -251,8 +265,50 @@ class rn_env;
     apb_step();
   endfunction
 
+  // Outputs that the flush suppresses in its own cycle and the next
+  function void check_suppressed(string when);
+    foreach (sample_cmp[i])
+    if (sample_cmp[i].valid)
+      book.error($sformatf(
+                 "%s completion of ROB index %0d part %0d in %s",
+                 rn_rob::channel_name(
+                     i
+                 ),
+                 sample_cmp[i].rob_idx,
+                 sample_cmp[i].part,
+                 when
+                 ));
+    if (sample_kill != '0 || sample_clear != '0)
+      book.error($sformatf("kill mask %h, clear mask %h in %s", sample_kill, sample_clear, when));
+    foreach (sample_resolve[i])
+    if (sample_resolve[i].valid)
+      book.error($sformatf(
+                 "ALU%0d resolution of ROB index %0d in %s", i, sample_resolve[i].rob_idx, when));
+    foreach (sample_lsu_req[i])
+    if (sample_lsu_req[i].valid)
+      book.error($sformatf(
+                 "AGU%0d request for ROB index %0d in %s", i, sample_lsu_req[i].rob_idx, when));
+    if (sample_std.valid)
+      book.error($sformatf("store data for ROB index %0d in %s", sample_std.rob_idx, when));
+    if (sample_fill_ready != '0)
+      book.error($sformatf("fill ready %b in %s", sample_fill_ready, when));
+  endfunction
+
+  // A mispredicted branch whose PC request puts its kill into F or F + 1
+  function void count_flushed_kill();
+    foreach (book.window[i]) begin
+      rn_uop uop = book.window[i];
+      if (uop.fields.br_owner && uop.mispredict && !uop.resolved && uop.pc_requests > 0
+          && uop.last_pc_request inside {cycle - 3, cycle - 2}) begin
+        book.flush_with_kill++;
+        return;
+      end
+    end
+  endfunction
+
   function void run_cycle();
     bit flushing = rob.flush_driven;
+    bit after_flush = flush_prev;
     bit taken;
     if (in_reset) begin
       in_reset = 1'b0;
@@ -271,24 +327,34 @@ class rn_env;
       first_ready_cycle = cycle;
       figure("reset_to_ready_cycles", real'(cycle - release_cycle), "cycles");
     end
-    // Ready may follow the initialization by two cycles before this fails
-    if (first_ready_cycle < 0 && !flushing && cycle - release_cycle == PRF_INIT_CYCLES + 3)
+    // Ready may follow the initialization by two cycles, or come in the
+    // second cycle after a flush, before this fails.
+    if (first_ready_cycle < 0 && !ready_late && !flushing && !after_flush
+        && cycle - release_cycle >= PRF_INIT_CYCLES + 3) begin
       book.error($sformatf("dsp_ren_ready still low %0d cycles after reset", cycle - release_cycle
                  ));
+      ready_late = 1'b1;
+    end
 
-    // Dispatch
-    if (flushing && sample_ready) book.error("dsp_ren_ready is high in a flush cycle");
-    taken = rename.offering && sample_ready && !flushing;
+    // Dispatch. A group taken in the flush cycle is discarded with the rest.
+    if (after_flush && sample_ready) book.error("dsp_ren_ready is high in the cycle after a flush");
+    taken = rename.offering && sample_ready;
     if (taken) begin
       rename.take(cycle, sample_kill, sample_clear);
       stall_run = 0;
+      if (flushing) book.flush_cycle_takes++;
     end else if (rename.offering) begin
       book.stall_cycles++;
       stall_run++;
     end
 
     // Results, requests and recovery
-    if (!flushing) begin
+    if (flushing) frontend.remember_doomed(cycle);
+    if (flushing || after_flush) begin
+      check_suppressed(flushing ? "the flush cycle" : "the cycle after a flush");
+      frontend.observe_pc(sample_pc_req, cycle, 1'b1);
+      lsu.handshake(sample_fill_ready, sample_kill, cycle, 1'b1);
+    end else begin
       frontend.check_resolutions(sample_resolve, sample_kill, sample_clear, cycle);
       rob.check_completions(sample_cmp, sample_kill, cycle);
       frontend.check_resolved_completed(cycle);
@@ -297,13 +363,13 @@ class rn_env;
       lsu.handshake(sample_fill_ready, sample_kill, cycle, 1'b0);
       rename.apply_clear(sample_clear);
       rename.apply_kill(sample_kill);
-    end else begin
-      // The flush wins, so resolutions and masks of this cycle are not checked
-      frontend.observe_pc(sample_pc_req, cycle, 1'b1);
-      lsu.handshake(sample_fill_ready, sample_kill, cycle, 1'b1);
-      if (sample_kill != '0) book.flush_with_kill++;
+    end
+    if (flushing) begin
+      count_flushed_kill();
       rename.flush();
       rob.flushed();
+      lsu.flushed();
+      last_flush_cycle = cycle;
     end
     lsu.purge();
     rob.retire(cycle);
@@ -312,6 +378,7 @@ class rn_env;
 
     foreach (sample_cmp[i]) if (sample_cmp[i].valid) last_completion_cycle = cycle;
     if (taken) book.last_progress = cycle;
+    flush_prev = flushing;
   endfunction
 
   // Progress is a completion or a taken group. A run with nothing renamed
@@ -345,7 +412,7 @@ class rn_env;
   function void drive();
     bit flush = 1'b0;
     int next_cycle = cycle + 1;
-    if (!in_reset) begin
+    if (!in_reset || releasing) begin
       rob.decide_flush(next_cycle);
       flush = rob.flush_next;
       rob.flush_next = 1'b0;
@@ -392,9 +459,9 @@ class rn_env;
     $display("RN_STATS dispatched %0d completed %0d retired %0d killed %0d flushed %0d",
              book.dispatched, book.completions, book.retired, book.killed, book.flushed);
     $display(
-        "RN_STATS kills %0d clears %0d flushes %0d (with kill %0d) resolutions %0d/%0d mispredicts %0d/%0d",
-        book.kills, book.clears, book.flushes, book.flush_with_kill, book.resolutions[0],
-        book.resolutions[1], book.mispredicts[0], book.mispredicts[1]);
+        "RN_STATS kills %0d clears %0d flushes %0d (with kill %0d, group taken %0d) resolutions %0d/%0d mispredicts %0d/%0d",
+        book.kills, book.clears, book.flushes, book.flush_with_kill, book.flush_cycle_takes,
+        book.resolutions[0], book.resolutions[1], book.mispredicts[0], book.mispredicts[1]);
     $display(
         "RN_STATS groups %0d stall cycles %0d taken in kill cycle %0d in clear cycle %0d same-cycle resolutions %0d",
         rename.takes, book.stall_cycles, book.kill_cycle_takes, book.clear_cycle_takes,

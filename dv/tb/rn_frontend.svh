@@ -1,8 +1,13 @@
 // FRONT-END MODEL
 class rn_frontend;
+  localparam int ROB_ENTRIES = 1 << ROB_IDX_W;
+
   rn_book book;
   pc_rsp_t [NUM_BR_ALU-1:0] response;
   rn_uop resolved_now[$];
+  rn_uop doomed[ROB_ENTRIES];  // PC ops in the cluster at the last flush
+  int doomed_requests;
+  int last_remember = -100;
 
   function new(rn_book book);
     this.book = book;
@@ -11,6 +16,19 @@ class rn_frontend;
   function void reset();
     response = '0;
     resolved_now.delete();
+    foreach (doomed[i]) doomed[i] = null;
+  endfunction
+
+  // The cluster may still ask for the PC of a removed micro-op in the flush
+  // cycle and the next, so the flushed PC ops are kept for those answers.
+  // A flush in the cycle after another adds to the first one's list.
+  function void remember_doomed(int cycle);
+    if (cycle != last_remember + 1) foreach (doomed[i]) doomed[i] = null;
+    foreach (book.window[i]) begin
+      rn_uop uop = book.window[i];
+      if (uop.dispatched && uop.is_pc_op()) doomed[uop.fields.rob_idx] = uop;
+    end
+    last_remember = cycle;
   endfunction
 
   function void observe_pc(pc_req_t [NUM_BR_ALU-1:0] request, int cycle, bit flushing);
@@ -20,13 +38,22 @@ class rn_frontend;
       string where;
       if (!request[port].valid) continue;
       where = $sformatf("ALU%0d PC request for ROB index %0d", port, request[port].rob_idx);
-      // A PC request in the cycle its micro-op is killed is answered and
-      // allowed. From the next cycle on the micro-op is gone.
-      uop   = book.lookup(request[port].rob_idx, 1'b0);
+      // In the flush cycle and the next a request can only come from a
+      // micro-op that was in the cluster, and it is answered as usual.
       if (flushing) begin
-        if (uop != null) response[port] = '{pc: uop.pc, pred_next_pc: uop.pred_next_pc};
+        uop = doomed[request[port].rob_idx];
+        if (uop == null) book.error({where, ": no PC op of that index was in the cluster"});
+        else if (cycle < uop.dispatch_cycle + 3)
+          book.error($sformatf("%s: %0d cycles after dispatch", where, cycle - uop.dispatch_cycle));
+        else begin
+          doomed_requests++;
+          response[port] = '{pc: uop.pc, pred_next_pc: uop.pred_next_pc};
+        end
         continue;
       end
+      // A PC request in the cycle its micro-op is killed is answered and
+      // allowed. From the next cycle on the micro-op is gone.
+      uop = book.lookup(request[port].rob_idx, 1'b0);
       if (uop == null) book.error({where, ": no such micro-op in flight"});
       else if (!uop.dispatched) book.error({where, ": its group has not been taken yet"});
       else if (!uop.is_pc_op()) book.error({where, ": not a PC op, ", uop.describe()});

@@ -31,6 +31,7 @@ class rn_lsu;
   int unsigned fills_taken;
   int unsigned store_addresses;
   int unsigned store_data;
+  int unsigned dropped_outcomes;
 
   function new(rn_book book);
     this.book = book;
@@ -72,9 +73,8 @@ class rn_lsu;
       lsu_req_t entry = request[port];
       rn_uop uop;
       string where;
-      // A request of the flush cycle belongs to a removed micro-op and gets no
-      // outcome. Older loads still get theirs three cycles later, as a killed
-      // load does, and the cluster must ignore them.
+      // Requests are suppressed in the two flush cycles, which the
+      // environment checks, so none is answered.
       if (!entry.valid || flushing) continue;
       where = $sformatf("AGU%0d request for ROB index %0d", port, entry.rob_idx);
       uop   = book.lookup(entry.rob_idx, 1'b0);
@@ -231,6 +231,17 @@ class rn_lsu;
       if (!flushing && (fill.uop.fields.br_mask & kill) == '0) begin
         fill.uop.expected_cycle   = cycle + 3;
         fill.uop.expected_channel = CMP_LD0 + port;
+      end
+    end
+  endfunction
+
+  // Every load is gone at a flush, so any outcome still due belongs to a
+  // removed load and may be given or not. Each is kept or dropped at random.
+  function void flushed();
+    for (int i = responses.size() - 1; i >= 0; i--) begin
+      if ($urandom_range(1)) begin
+        responses.delete(i);
+        dropped_outcomes++;
       end
     end
   endfunction

@@ -9,6 +9,7 @@ class rn_rob;
   int unsigned mcheck_seq;
   bit mcheck_pending;
   int unsigned mcheck_flushes;
+  bit corrected_ops;  // single-bit errors are injected, so ops may take the corrected path
 
   function new(rn_book book, rn_rename rename);
     this.book   = book;
@@ -141,7 +142,10 @@ class rn_rob;
     int expected = -1;
     int expected_channel = -1;
     if (uop.is_pc_op()) begin
+      // A PC op on the corrected path completes four cycles after its request
       if (uop.pc_requests == 0) book.error({where, ": PC op completes without a PC request"});
+      else if (corrected_ops && uop.pc_requests > 1 && cycle == uop.last_pc_request + 4)
+        expected = cycle;
       else expected = uop.last_pc_request + 3;
     end else if (uop.is_load()) begin
       expected = uop.expected_cycle;

@@ -52,6 +52,18 @@ module rn_tb;
       end
   end
 
+  // MDU WRITE-SLOT PROBES
+  // Sampled in mid-cycle, so that a test reads the values of the cycle it checks
+  logic [WBS_SLOTS-1:0] probe_slot_busy;
+  slot_claim_t probe_div_claim;
+  logic [WBS_SLOTS-1:0] probe_slot_free;
+
+  always @(negedge clk) begin
+    probe_slot_busy = u_dut.u_wbsched.wbs_mdu_slot_busy;
+    probe_div_claim = u_dut.u_mdu.mdu_wbs_div_claim;
+    probe_slot_free = u_dut.u_mdu.mdu_wbs_slot_free;
+  end
+
   // REGISTER-FILE ERRORS
   // Bits 63 to 0 of a word are data and the bits above are check bits
   class rn_tb_backdoor extends rn_backdoor;
@@ -67,12 +79,25 @@ module rn_tb;
       payload_flip_bit[part] = bit_index;
       payload_flip_request[part] = 1'b1;
     endfunction
+
+    virtual function logic [WBS_SLOTS-1:0] mdu_slot_busy();
+      return probe_slot_busy;
+    endfunction
+
+    virtual function slot_claim_t mdu_div_claim();
+      return probe_div_claim;
+    endfunction
+
+    virtual function logic [WBS_SLOTS-1:0] mdu_slot_free();
+      return probe_slot_free;
+    endfunction
   endclass
 
   // TEST
   initial begin
     rn_env env;
     rn_test test;
+    rn_tb_backdoor backdoor;
     int unsigned seed;
     string name;
 
@@ -96,10 +121,8 @@ module rn_tb;
     cluster_if.apb_pwdata = '0;
 
     env = new(cluster_if, name);
-    begin
-      rn_tb_backdoor backdoor = new();
-      env.backdoor = backdoor;
-    end
+    backdoor = new();
+    env.backdoor = backdoor;
     test = create_test(name, env);
     if (test == null) begin
       $display("RN_TEST FAIL %s no test of that name", name);
