@@ -6,8 +6,10 @@ package rn_pkg;
 `ifndef RN_CFG_MIN
 `ifndef RN_CFG_MAX
 `ifndef RN_CFG_PNR
+`ifndef RN_CFG_FORMAL
 `ifndef RN_CFG_DEFAULT
 `define RN_CFG_DEFAULT
+`endif
 `endif
 `endif
 `endif
@@ -37,6 +39,15 @@ package rn_pkg;
   localparam int STD_ENTRIES = 8;
   localparam int NUM_PREGS = 96;
   localparam int NUM_LD_TRACK = 8;
+`elsif RN_CFG_FORMAL
+  // Proofs only: the min build with 4-bit register tags
+  localparam int NUM_ALU = 2;
+  localparam int ALU_ENTRIES = 8;
+  localparam int MDU_ENTRIES = 8;
+  localparam int AGU_ENTRIES = 8;
+  localparam int STD_ENTRIES = 8;
+  localparam int NUM_PREGS = 16;
+  localparam int NUM_LD_TRACK = 4;
 `elsif RN_CFG_DEFAULT
   localparam int NUM_ALU = 4;
   localparam int ALU_ENTRIES = 24;

@@ -22,7 +22,6 @@ module rn_sched_part
     input port_open_t         port_prt_open,
     input ent_release_t [1:0] port_prt_release,
     input ent_revert_t  [1:0] port_prt_revert,
-    input scrub_done_t        prf_prt_scrub_done,
 
     output sel_t                   prt_port_sel,
     output bus_t                   prt_bus_launch,
@@ -49,15 +48,16 @@ module rn_sched_part
   ent_fixed_t [   NUM_ENTRIES-1:0]              ent_fixed_q;
   preg_t      [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_tag_q;
   logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_q;
-  logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_hold_q;
+  logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_q;  // reissue on the corrected path
   shadow_t    [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_q;  // zero while not ready
+  logic                                         fix_only_q;  // last grant took the corrected path
 
   logic       [   NUM_ENTRIES-1:0]              ent_valid_d;
   logic       [   NUM_ENTRIES-1:0]              ent_issued_d;
   epoch_t     [   NUM_ENTRIES-1:0]              ent_own_epoch_d;
   br_mask_t   [   NUM_ENTRIES-1:0]              ent_br_mask_d;
   logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_d;
-  logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_hold_d;
+  logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_d;
   shadow_t    [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_d;
   logic       [   NUM_ENTRIES-1:0]              ent_state_en;
 
@@ -82,23 +82,23 @@ module rn_sched_part
     end
   end
 
-  // RELEASE, REVERT AND SCRUB DECODE
+  // RELEASE AND REVERT DECODE
   logic [NUM_ENTRIES-1:0]              release_hit;
   logic [NUM_ENTRIES-1:0]              revert_hit;
-  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] revert_hold;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] revert_fix;
 
   always_comb begin
     release_hit = '0;
     revert_hit  = '0;
-    revert_hold = '0;
+    revert_fix  = '0;
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       for (int c = 0; c < 2; c++) begin
         if (port_prt_release[c].valid && (int'(port_prt_release[c].idx) == i)) begin
           release_hit[i] = 1'b1;
         end
         if (port_prt_revert[c].valid && (int'(port_prt_revert[c].idx) == i)) begin
-          revert_hit[i]  = 1'b1;
-          revert_hold[i] = revert_hold[i] | port_prt_revert[c].fix;
+          revert_hit[i] = 1'b1;
+          revert_fix[i] = revert_fix[i] | port_prt_revert[c].fix;
         end
       end
     end
@@ -145,33 +145,24 @@ module rn_sched_part
     end
   end
 
-  // HOLD RELEASE
-  // The scrub end releases its holds in the same cycle, so the op can be selected in the
-  // cycle its register is written and reads the corrected word in RR.
-  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_scrubbed;
-  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_hold_sc;
-
-  always_comb begin
-    for (int i = 0; i < NUM_ENTRIES; i++) begin
-      for (int s = 0; s < NUM_SRC; s++) begin
-        src_scrubbed[i][s] = prf_prt_scrub_done.valid &&
-            (prf_prt_scrub_done.tag == src_tag_q[i][s]);
-        src_hold_sc[i][s] = src_hold_q[i][s] & ~src_scrubbed[i][s];
-      end
-    end
-  end
-
   // ELIGIBILITY
   // The cancel test takes the shadows held at the start of the cycle, own epoch included.
+  // The fix bits and the closed cycle after a corrected grant come from flops, so they
+  // add one AND term and no depth to the wakeup-select loop.
+  logic    [NUM_ENTRIES-1:0] ent_fix;
   logic    [NUM_ENTRIES-1:0] ent_cancel;
   logic    [NUM_ENTRIES-1:0] ent_killed;
   logic    [NUM_ENTRIES-1:0] ent_port_open;
+  logic    [NUM_ENTRIES-1:0] ent_path_open;
   logic    [NUM_ENTRIES-1:0] ent_eligible_sc;
   shadow_t [NUM_ENTRIES-1:0] ent_shadow_start;
   shadow_t [NUM_ENTRIES-1:0] ent_shadow_sc;
+  shadow_t [NUM_ENTRIES-1:0] ent_shadow_sel;
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
+      ent_fix[i] = |src_fix_q[i];
+      ent_path_open[i] = ent_fix[i] | ~fix_only_q;
       ent_shadow_start[i] = src_shadow_q[i][0] | src_shadow_q[i][1];
       ent_shadow_start[i][EPOCH_LSB+:NUM_EPOCHS] =
           ent_shadow_start[i][EPOCH_LSB+:NUM_EPOCHS] | ent_own_epoch_q[i];
@@ -181,7 +172,7 @@ module rn_sched_part
       unique case (PART_CLASS)
         CLASS_MDU: begin
           if (ent_fixed_q[i].kind.is_mul) begin
-            ent_port_open[i] = port_prt_open.mul_open;
+            ent_port_open[i] = ent_fix[i] ? port_prt_open.mul_fix_open : port_prt_open.mul_open;
           end else if (ent_fixed_q[i].kind.is_div) begin
             ent_port_open[i] = port_prt_open.div_open;
           end else begin
@@ -199,9 +190,15 @@ module rn_sched_part
       endcase
 
       ent_eligible_sc[i] = ent_valid_q[i] & ~ent_issued_q[i] & (&src_ready_sc[i]) &
-          ~(|src_hold_sc[i]) & ~ent_cancel[i] & ~ent_killed[i] & ~rob_all_flush & ent_port_open[i];
+          ent_path_open[i] & ~ent_cancel[i] & ~ent_killed[i] & ~rob_all_flush & ent_port_open[i];
 
+      // A plain ALU op adds this cycle's read epoch, a corrected one adds none
       ent_shadow_sc[i] = src_shadow_sc[i][0] | src_shadow_sc[i][1];
+      ent_shadow_sel[i] = ent_shadow_sc[i];
+      if (IS_ALU && !ent_fix[i]) begin
+        ent_shadow_sel[i][EPOCH_LSB+:NUM_EPOCHS] = ent_shadow_sc[i][EPOCH_LSB+:NUM_EPOCHS] |
+            rpl_prt_epoch;
+      end
     end
   end
 
@@ -223,34 +220,52 @@ module rn_sched_part
   );
 
   // GRANT MUX
-  sel_t sel_sc;
+  // The launch kind of an ALU grant is a mux of flop bits like the fix flag, so the
+  // bus valid needs no tag compare after the mux.
+  sel_t                   sel_sc;
+  logic [NUM_ENTRIES-1:0] ent_has_dest;
+  logic                   sel_launch_plain;
+  logic                   sel_launch_late;
 
   always_comb begin
-    sel_sc       = '0;
-    sel_sc.valid = |ent_grant_sc;
+    sel_sc           = '0;
+    sel_sc.valid     = |ent_grant_sc;
+    sel_launch_plain = 1'b0;
+    sel_launch_late  = 1'b0;
     for (int i = 0; i < NUM_ENTRIES; i++) begin
+      ent_has_dest[i] = ent_fixed_q[i].dest_tag != '0;
       if (ent_grant_sc[i]) begin
-        sel_sc.idx      = sel_sc.idx | ENT_IDX_W'(i);
-        sel_sc.src1_tag = sel_sc.src1_tag | src_tag_q[i][0];
-        sel_sc.src2_tag = sel_sc.src2_tag | src_tag_q[i][1];
-        sel_sc.dest_tag = sel_sc.dest_tag | ent_fixed_q[i].dest_tag;
-        sel_sc.rob_idx  = sel_sc.rob_idx | ent_fixed_q[i].rob_idx;
-        sel_sc.part     = sel_sc.part | ent_fixed_q[i].part;
-        sel_sc.br_mask  = sel_sc.br_mask | ent_br_mask_q[i];
-        sel_sc.shadow   = sel_sc.shadow | ent_shadow_sc[i];
-        sel_sc.kind     = sel_sc.kind | ent_fixed_q[i].kind;
+        sel_sc.idx       = sel_sc.idx | ENT_IDX_W'(i);
+        sel_sc.src1_tag  = sel_sc.src1_tag | src_tag_q[i][0];
+        sel_sc.src2_tag  = sel_sc.src2_tag | src_tag_q[i][1];
+        sel_sc.dest_tag  = sel_sc.dest_tag | ent_fixed_q[i].dest_tag;
+        sel_sc.rob_idx   = sel_sc.rob_idx | ent_fixed_q[i].rob_idx;
+        sel_sc.part      = sel_sc.part | ent_fixed_q[i].part;
+        sel_sc.br_mask   = sel_sc.br_mask | ent_br_mask_q[i];
+        sel_sc.shadow    = sel_sc.shadow | ent_shadow_sel[i];
+        sel_sc.kind      = sel_sc.kind | ent_fixed_q[i].kind;
+        sel_sc.fix       = sel_sc.fix | ent_fix[i];
+        sel_launch_plain = sel_launch_plain | (ent_has_dest[i] & ~ent_fix[i]);
+        sel_launch_late  = sel_launch_late | (ent_has_dest[i] & ent_fix[i]);
       end
-    end
-    if (IS_ALU) begin
-      sel_sc.shadow[EPOCH_LSB+:NUM_EPOCHS] = sel_sc.shadow[EPOCH_LSB+:NUM_EPOCHS] | rpl_prt_epoch;
     end
   end
 
   assign prt_port_sel = sel_sc;
 
+  // CLOSED CYCLE
+  // The cycle after a corrected grant belongs to its late EX slot, so only another
+  // corrected op can be selected in it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_only_q <= 1'b0;
+    end else begin
+      fix_only_q <= sel_sc.fix;
+    end
+  end
+
   // NEXT ENTRY STATE
-  // Flush beats everything, then a dispatch write, then the grant. A scrub end
-  // beats a hold set in the same cycle so that the hold cannot outlive its scrub.
+  // Flush beats everything, then a dispatch write, then the grant.
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       ent_state_en[i] = ent_valid_q[i] | dsp_write_en[i] | rob_all_flush;
@@ -270,7 +285,7 @@ module rn_sched_part
         ent_own_epoch_d[i] = '0;
       end else if (ent_grant_sc[i]) begin
         ent_issued_d[i]    = 1'b1;
-        ent_own_epoch_d[i] = IS_ALU ? rpl_prt_epoch : '0;
+        ent_own_epoch_d[i] = (IS_ALU && !ent_fix[i]) ? rpl_prt_epoch : '0;
       end else if (ent_cancel[i] || revert_hit[i]) begin
         ent_issued_d[i]    = 1'b0;
         ent_own_epoch_d[i] = '0;
@@ -286,15 +301,14 @@ module rn_sched_part
         ent_br_mask_d[i] = br_cleared(ent_br_mask_q[i], rcv_all_clear_mask);
       end
 
-      // sources
-      for (int s = 0; s < NUM_SRC; s++) begin
-        if (dsp_write_en[i]) begin
-          src_hold_d[i][s] = 1'b0;
-        end else begin
-          src_hold_d[i][s] = (src_hold_sc[i][s] | revert_hold[i][s]) & ~src_scrubbed[i][s];
-        end
+      // Fix bits of a freed entry go stale and are cleared by its next write
+      if (dsp_write_en[i]) begin
+        src_fix_d[i] = '0;
+      end else begin
+        src_fix_d[i] = src_fix_q[i] | revert_fix[i];
       end
 
+      // sources
       if (rob_all_flush) begin
         src_ready_d[i]  = '0;
         src_shadow_d[i] = '0;
@@ -317,7 +331,7 @@ module rn_sched_part
       ent_issued_q    <= '0;
       ent_own_epoch_q <= '0;
       src_ready_q     <= '0;
-      src_hold_q      <= '0;
+      src_fix_q       <= '0;
       src_shadow_q    <= '0;
     end else begin
       for (int i = 0; i < NUM_ENTRIES; i++) begin
@@ -326,7 +340,7 @@ module rn_sched_part
           ent_issued_q[i]    <= ent_issued_d[i];
           ent_own_epoch_q[i] <= ent_own_epoch_d[i];
           src_ready_q[i]     <= src_ready_d[i];
-          src_hold_q[i]      <= src_hold_d[i];
+          src_fix_q[i]       <= src_fix_d[i];
           src_shadow_q[i]    <= src_shadow_d[i];
         end
       end
@@ -357,14 +371,52 @@ module rn_sched_part
   end
 
   // BUS LAUNCH
+  // A corrected op launches one cycle late, as if selected then. Its held record
+  // takes that cycle's flush, kill, cancel and confirm like a grant would. The
+  // record is loaded every cycle and the clear of its select cycle applied late,
+  // to keep enables and gates off the select path.
   if (IS_ALU) begin : g_launch
-    bus_t launch_d;
-    bus_t launch_q;
+    logic     late_valid_q;
+    preg_t    late_tag_q;
+    br_mask_t late_br_mask_q;
+    br_mask_t late_clear_q;
+    shadow_t  late_shadow_q;
+    logic     late_live;
+    bus_t     launch_d;
+    bus_t     launch_q;
 
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        late_valid_q <= 1'b0;
+      end else begin
+        late_valid_q <= sel_launch_late;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      late_tag_q     <= sel_sc.dest_tag;
+      late_br_mask_q <= sel_sc.br_mask;
+      late_clear_q   <= rcv_all_clear_mask;
+      late_shadow_q  <= sel_sc.shadow;
+    end
+
+    assign late_live = late_valid_q & ~rob_all_flush & ~br_killed(
+        br_cleared(late_br_mask_q, late_clear_q), rcv_all_kill_mask
+    ) & ~shadow_hit(
+        late_shadow_q, rpl_all_cancel
+    );
+
+    // The cycle of a late launch has no plain grant
     always_comb begin
-      launch_d.valid  = sel_sc.valid & (sel_sc.dest_tag != '0);
-      launch_d.tag    = sel_sc.dest_tag;
-      launch_d.shadow = sel_sc.shadow;
+      if (late_valid_q) begin
+        launch_d.valid  = late_live;
+        launch_d.tag    = late_tag_q;
+        launch_d.shadow = shadow_confirmed(late_shadow_q, rpl_all_confirm);
+      end else begin
+        launch_d.valid  = sel_launch_plain;
+        launch_d.tag    = sel_sc.dest_tag;
+        launch_d.shadow = sel_sc.shadow;
+      end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin

@@ -15,13 +15,11 @@ module rn_sched_part_fv
     input ent_write_t   [DISPATCH_WIDTH-1:0] dsp_prt_write,
     input port_open_t                        port_prt_open,
     input ent_release_t [               1:0] port_prt_release,
-    input ent_revert_t  [               1:0] port_prt_revert,
-    input scrub_done_t                       prf_prt_scrub_done
+    input ent_revert_t  [               1:0] port_prt_revert
 );
 
   localparam op_class_e PART_CLASS = op_class_e'(CLASS_ID);
   localparam int NUM_ENTRIES = 4;
-  localparam int TAG_BITS = 4;  // registers 0 to 15 only
 
   // RESET
   // Reset is asserted in the first cycle and released for good afterwards.
@@ -53,7 +51,6 @@ module rn_sched_part_fv
       .port_prt_open     (port_prt_open),
       .port_prt_release  (port_prt_release),
       .port_prt_revert   (port_prt_revert),
-      .prf_prt_scrub_done(prf_prt_scrub_done),
       .prt_port_sel      (prt_port_sel),
       .prt_bus_launch    (prt_bus_launch),
       .prt_dsp_valid_vec (prt_dsp_valid_vec),
@@ -61,21 +58,11 @@ module rn_sched_part_fv
   );
 
   // ENVIRONMENT
-  // Tags keep the package width, so 4-bit tags are modelled by keeping every
-  // tag below 16. Dispatch writes only free entries, each at most once a cycle.
-  function automatic logic small_tag(preg_t tag);
-    return (tag >> TAG_BITS) == '0;
-  endfunction
-
+  // Dispatch writes only free entries, each at most once a cycle. The ports
+  // release and revert only valid entries, and two ports never release one
+  // entry in the same cycle.
   always_comb begin
-    for (int b = 0; b < NUM_BUS; b++) begin
-      assume (small_tag(wkup_bus[b].tag));
-    end
-    assume (small_tag(prf_prt_scrub_done.tag));
     for (int k = 0; k < DISPATCH_WIDTH; k++) begin
-      assume (small_tag(dsp_prt_write[k].ent.src1.tag));
-      assume (small_tag(dsp_prt_write[k].ent.src2.tag));
-      assume (small_tag(dsp_prt_write[k].ent.dest_tag));
       assume (!dsp_prt_write[k].valid ||
               (int'(dsp_prt_write[k].idx) < NUM_ENTRIES &&
                !prt_dsp_valid_vec[dsp_prt_write[k].idx]));
@@ -84,6 +71,16 @@ module rn_sched_part_fv
                 dsp_prt_write[k].idx != dsp_prt_write[m].idx);
       end
     end
+    for (int c = 0; c < 2; c++) begin
+      assume (!port_prt_release[c].valid ||
+              (int'(port_prt_release[c].idx) < NUM_ENTRIES &&
+               prt_dsp_valid_vec[port_prt_release[c].idx]));
+      assume (!port_prt_revert[c].valid ||
+              (int'(port_prt_revert[c].idx) < NUM_ENTRIES &&
+               prt_dsp_valid_vec[port_prt_revert[c].idx]));
+    end
+    assume (!(port_prt_release[0].valid && port_prt_release[1].valid) ||
+            port_prt_release[0].idx != port_prt_release[1].idx);
   end
 
   // OCCUPANCY
@@ -101,8 +98,9 @@ module rn_sched_part_fv
 
 endmodule
 
-// Issue bound, bound into the partition for its internal state.
-module rn_sched_part_fv_bound
+// Exactly-once, corrected-path and issue-bound properties, bound into the
+// partition for its shadows.
+module rn_sched_part_fv_props
   import rn_pkg::*;
 #(
     parameter op_class_e PART_CLASS  = CLASS_ALU,
@@ -111,37 +109,94 @@ module rn_sched_part_fv_bound
     input logic clk,
     input logic rst_n,
 
-    input logic                            rob_all_flush,
-    input br_mask_t                        rcv_all_kill_mask,
-    input shadow_t                         rpl_all_cancel,
-    input bus_t       [       NUM_BUS-1:0] wkup_bus,
-    input ent_write_t [DISPATCH_WIDTH-1:0] dsp_prt_write,
-    input port_open_t                      port_prt_open,
-    input scrub_done_t                     prf_prt_scrub_done,
-    input sel_t                            prt_port_sel,
+    input logic                              rob_all_flush,
+    input br_mask_t                          rcv_all_kill_mask,
+    input br_mask_t                          rcv_all_clear_mask,
+    input shadow_t                           rpl_all_cancel,
+    input shadow_t                           rpl_all_confirm,
+    input epoch_t                            rpl_prt_epoch,
+    input bus_t         [       NUM_BUS-1:0] wkup_bus,
+    input ent_write_t   [DISPATCH_WIDTH-1:0] dsp_prt_write,
+    input port_open_t                        port_prt_open,
+    input ent_release_t [               1:0] port_prt_release,
+    input ent_revert_t  [               1:0] port_prt_revert,
+    input sel_t                              prt_port_sel,
+    input bus_t                              prt_bus_launch,
+    input logic         [   MAX_ENTRIES-1:0] prt_dsp_valid_vec,
 
-    input logic     [NUM_ENTRIES-1:0]      ent_valid_q,
-    input logic     [NUM_ENTRIES-1:0]      ent_issued_q,
     input epoch_t   [NUM_ENTRIES-1:0]      ent_own_epoch_q,
     input br_mask_t [NUM_ENTRIES-1:0]      ent_br_mask_q,
     input preg_t    [NUM_ENTRIES-1:0][1:0] src_tag_q,
     input logic     [NUM_ENTRIES-1:0][1:0] src_ready_q,
-    input logic     [NUM_ENTRIES-1:0][1:0] src_hold_q,
     input shadow_t  [NUM_ENTRIES-1:0][1:0] src_shadow_q
 );
 
   localparam int COUNT_W = 4;
   localparam int COUNT_MAX = (1 << COUNT_W) - 1;
+  localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
 
-  // OWN AGE ORDER AND KIND
-  // older_q[i][j] is set when entry j was written before entry i.
+  logic [NUM_ENTRIES-1:0] valid;
+
+  assign valid = prt_dsp_valid_vec[NUM_ENTRIES-1:0];
+
+  // EVENTS OF THIS CYCLE
+  logic [NUM_ENTRIES-1:0]      written;
+  logic [NUM_ENTRIES-1:0]      released;
+  logic [NUM_ENTRIES-1:0]      reverted;
+  logic [NUM_ENTRIES-1:0][1:0] revert_fix;
+  logic [NUM_ENTRIES-1:0]      killed;
+  logic [NUM_ENTRIES-1:0]      cancel_hit;
+  logic [NUM_ENTRIES-1:0]      grant;
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      written[i]    = 1'b0;
+      released[i]   = 1'b0;
+      reverted[i]   = 1'b0;
+      revert_fix[i] = '0;
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        if (dsp_prt_write[k].valid && int'(dsp_prt_write[k].idx) == i) written[i] = 1'b1;
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (port_prt_release[c].valid && int'(port_prt_release[c].idx) == i) released[i] = 1'b1;
+        if (port_prt_revert[c].valid && int'(port_prt_revert[c].idx) == i) begin
+          reverted[i]   = 1'b1;
+          revert_fix[i] = revert_fix[i] | port_prt_revert[c].fix;
+        end
+      end
+      killed[i] = (ent_br_mask_q[i] & rcv_all_kill_mask) != '0;
+      cancel_hit[i] = ((src_shadow_q[i][0] | src_shadow_q[i][1] |
+                        (shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB)) & rpl_all_cancel) != '0;
+      grant[i] = prt_port_sel.valid && int'(prt_port_sel.idx) == i;
+    end
+  end
+
+  // OWN AGE ORDER, KIND, FIX BITS AND GRANT STATE
+  // older_q[i][j] is set when entry j was written before entry i. A grant is
+  // outstanding until a revert or a cancel hit.
   logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_q;
   op_kind_t [NUM_ENTRIES-1:0]                  kind_q;
+  logic     [NUM_ENTRIES-1:0]                  fix_q;
+  logic     [NUM_ENTRIES-1:0]                  outstanding_q;
+  logic     [NUM_ENTRIES-1:0]                  released_q;
+  logic     [NUM_ENTRIES-1:0]                  keep_q;  // valid and not leaving
+  logic     [NUM_ENTRIES-1:0]                  absent_q;  // free and not written
+  logic     [NUM_ENTRIES-1:0]                  corrected_q;  // granted on the corrected path
+  logic                                        closed_q;
+  logic                                        late_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      older_q <= '0;
-      kind_q  <= '0;
+      older_q       <= '0;
+      kind_q        <= '0;
+      fix_q         <= '0;
+      outstanding_q <= '0;
+      released_q    <= '0;
+      keep_q        <= '0;
+      absent_q      <= '0;
+      corrected_q   <= '0;
+      closed_q      <= 1'b0;
+      late_q        <= 1'b0;
     end else begin
       logic [NUM_ENTRIES-1:0] earlier;
       earlier = '0;
@@ -152,54 +207,163 @@ module rn_sched_part_fv_bound
       end
       for (int k = 0; k < DISPATCH_WIDTH; k++) begin
         if (dsp_prt_write[k].valid) begin
-          older_q[dsp_prt_write[k].idx] <= (ent_valid_q | earlier) &
+          older_q[dsp_prt_write[k].idx] <= (valid | earlier) &
               ~(NUM_ENTRIES'(1) << dsp_prt_write[k].idx);
           kind_q[dsp_prt_write[k].idx] <= dsp_prt_write[k].ent.kind;
           earlier[dsp_prt_write[k].idx] = 1'b1;
         end
       end
+      for (int i = 0; i < NUM_ENTRIES; i++) begin
+        if (written[i] || rob_all_flush || (valid[i] && (killed[i] || released[i]))) begin
+          fix_q[i]         <= 1'b0;
+          outstanding_q[i] <= 1'b0;
+        end else begin
+          fix_q[i] <= fix_q[i] | (|revert_fix[i]);
+          if (grant[i]) outstanding_q[i] <= 1'b1;
+          else if (reverted[i] || cancel_hit[i]) outstanding_q[i] <= 1'b0;
+        end
+        if (written[i]) released_q[i] <= 1'b0;
+        else if (released[i]) released_q[i] <= 1'b1;
+      end
+      keep_q <= valid & ~released & ~killed & ~{NUM_ENTRIES{rob_all_flush}};
+      absent_q <= ~valid & ~written;
+      corrected_q <= grant & {NUM_ENTRIES{prt_port_sel.fix}};
+      closed_q <= prt_port_sel.valid && prt_port_sel.fix;
+      late_q <= prt_port_sel.valid && prt_port_sel.fix && prt_port_sel.dest_tag != '0;
     end
   end
 
-  // ELIGIBILITY
-  logic [NUM_ENTRIES-1:0] eligible;
-  logic [NUM_ENTRIES-1:0] candidate;
-  logic [NUM_ENTRIES-1:0] grant;
+  // ELIGIBILITY AND SELECT SHADOW
+  logic    [NUM_ENTRIES-1:0] eligible;
+  logic    [NUM_ENTRIES-1:0] candidate;
+  shadow_t [NUM_ENTRIES-1:0] entry_shadow;
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      logic    ready_now [2];
-      logic    hold_now  [2];
-      logic    port_open;
-      shadow_t start_shadow;
+      logic ready_now [2];
+      logic port_open;
+      entry_shadow[i] = '0;
       for (int s = 0; s < 2; s++) begin
-        logic woken;
-        woken = 1'b0;
+        logic    woken;
+        shadow_t woken_shadow;
+        logic    source_hit;
+        woken        = 1'b0;
+        woken_shadow = '0;
         for (int b = 0; b < NUM_BUS; b++) begin
           if (wkup_bus[b].valid && ((wkup_bus[b].shadow & rpl_all_cancel) == '0) &&
               wkup_bus[b].tag == src_tag_q[i][s]) begin
-            woken = 1'b1;
+            woken        = 1'b1;
+            woken_shadow = woken_shadow | wkup_bus[b].shadow;
           end
         end
-        ready_now[s] = woken || (src_ready_q[i][s] && ((src_shadow_q[i][s] & rpl_all_cancel) == '0));
+        source_hit   = (src_shadow_q[i][s] & rpl_all_cancel) != '0;
+        ready_now[s] = woken || (src_ready_q[i][s] && !source_hit);
+        if (woken) entry_shadow[i] = entry_shadow[i] | (woken_shadow & ~rpl_all_confirm);
+        else if (!source_hit)
+          entry_shadow[i] = entry_shadow[i] | (src_shadow_q[i][s] & ~rpl_all_confirm);
       end
-      start_shadow = src_shadow_q[i][0] | src_shadow_q[i][1] |
-          (shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB);
-      if (PART_CLASS == CLASS_MDU && kind_q[i].is_mul) port_open = port_prt_open.mul_open;
-      else if (PART_CLASS == CLASS_MDU && kind_q[i].is_div) port_open = port_prt_open.div_open;
-      else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load) port_open = port_prt_open.load_open;
-      else port_open = port_prt_open.any_open;
-      // A scrub that ends this cycle releases its holds at once
-      for (int s = 0; s < 2; s++) begin
-        hold_now[s] = src_hold_q[i][s] &&
-            !(prf_prt_scrub_done.valid && prf_prt_scrub_done.tag == src_tag_q[i][s]);
+      if (PART_CLASS == CLASS_MDU && kind_q[i].is_mul) begin
+        port_open = fix_q[i] ? port_prt_open.mul_fix_open : port_prt_open.mul_open;
+      end else if (PART_CLASS == CLASS_MDU && kind_q[i].is_div) begin
+        port_open = port_prt_open.div_open;
+      end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load) begin
+        port_open = port_prt_open.load_open;
+      end else begin
+        port_open = port_prt_open.any_open;
       end
-      candidate[i] = ent_valid_q[i] && !ent_issued_q[i] && !hold_now[0] && !hold_now[1];
-      eligible[i] = candidate[i] && ready_now[0] && ready_now[1] &&
-          ((start_shadow & rpl_all_cancel) == '0) &&
-          ((ent_br_mask_q[i] & rcv_all_kill_mask) == '0) && !rob_all_flush && port_open;
-      grant[i] = prt_port_sel.valid && int'(prt_port_sel.idx) == i;
+      candidate[i] = valid[i] && !outstanding_q[i];
+      eligible[i] = candidate[i] && ready_now[0] && ready_now[1] && (fix_q[i] || !closed_q) &&
+          !cancel_hit[i] && !killed[i] && !rob_all_flush && port_open;
     end
+  end
+
+  // EXACTLY ONCE
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_once
+    a_grant_once :
+    assert property (@(posedge clk) !rst_n || !(grant[i] && outstanding_q[i]));
+
+    a_release_once :
+    assert property (@(posedge clk) !rst_n || !(released[i] && released_q[i]));
+
+    a_never_dropped :
+    assert property (@(posedge clk) !rst_n || !keep_q[i] || valid[i]);
+
+    a_valid_by_write :
+    assert property (@(posedge clk) !rst_n || !absent_q[i] || !valid[i]);
+  end
+
+  // CORRECTED PATH
+  a_grant_eligible :
+  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
+                   (int'(prt_port_sel.idx) < NUM_ENTRIES && eligible[prt_port_sel.idx]));
+
+  a_fix_flag :
+  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
+                   prt_port_sel.fix == fix_q[prt_port_sel.idx]);
+
+  a_closed_cycle :
+  assert property (@(posedge clk) !rst_n || !closed_q || !prt_port_sel.valid || prt_port_sel.fix);
+
+  // A plain ALU op adds the read epoch to its select shadow and its entry, a
+  // corrected op adds it to neither.
+  a_sel_shadow :
+  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
+                   prt_port_sel.shadow == (entry_shadow[prt_port_sel.idx] |
+                   ((IS_ALU && !prt_port_sel.fix) ? (shadow_t'(rpl_prt_epoch) << EPOCH_LSB) : '0)));
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_epoch
+    a_corrected_no_epoch :
+    assert property (@(posedge clk) !rst_n || !corrected_q[i] || ent_own_epoch_q[i] == '0);
+  end
+
+  // A plain grant launches its tag in the next cycle. A corrected grant is held
+  // a cycle, takes that cycle's flush, kill, cancel and confirm, and launches in
+  // the cycle after, never beside a plain grant.
+  if (IS_ALU) begin : g_alu
+    preg_t    late_tag_q;
+    br_mask_t late_br_mask_q;
+    shadow_t  late_shadow_q;
+    logic     late_live;
+    bus_t     launch_d;
+    bus_t     launch_q;
+
+    assign late_live = late_q && !rob_all_flush && ((late_br_mask_q & rcv_all_kill_mask) == '0) &&
+        ((late_shadow_q & rpl_all_cancel) == '0);
+
+    always_comb begin
+      launch_d = '0;
+      if (late_live) begin
+        launch_d.valid  = 1'b1;
+        launch_d.tag    = late_tag_q;
+        launch_d.shadow = late_shadow_q & ~rpl_all_confirm;
+      end else if (prt_port_sel.valid && !prt_port_sel.fix && prt_port_sel.dest_tag != '0) begin
+        launch_d.valid  = 1'b1;
+        launch_d.tag    = prt_port_sel.dest_tag;
+        launch_d.shadow = prt_port_sel.shadow;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        late_tag_q     <= '0;
+        late_br_mask_q <= '0;
+        late_shadow_q  <= '0;
+        launch_q       <= '0;
+      end else begin
+        late_tag_q     <= prt_port_sel.dest_tag;
+        late_br_mask_q <= prt_port_sel.br_mask & ~rcv_all_clear_mask;
+        late_shadow_q  <= prt_port_sel.shadow;
+        launch_q       <= launch_d;
+      end
+    end
+
+    a_late_alone :
+    assert property (@(posedge clk) !rst_n || !late_q ||
+                     !(prt_port_sel.valid && !prt_port_sel.fix));
+
+    a_launch :
+    assert property (@(posedge clk) !rst_n || (prt_bus_launch.valid == launch_q.valid &&
+                     (!launch_q.valid || prt_bus_launch == launch_q)));
   end
 
   // WAITING CYCLES AGAINST OLDER ELIGIBLE RUNS
@@ -247,26 +411,29 @@ module rn_sched_part_fv_bound
 
 endmodule
 
-bind rn_sched_part rn_sched_part_fv_bound #(
+bind rn_sched_part rn_sched_part_fv_props #(
     .PART_CLASS (PART_CLASS),
     .NUM_ENTRIES(NUM_ENTRIES)
-) u_fv_bound (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .rob_all_flush    (rob_all_flush),
-    .rcv_all_kill_mask(rcv_all_kill_mask),
-    .rpl_all_cancel   (rpl_all_cancel),
-    .wkup_bus         (wkup_bus),
-    .dsp_prt_write    (dsp_prt_write),
-    .port_prt_open    (port_prt_open),
-    .prf_prt_scrub_done(prf_prt_scrub_done),
-    .prt_port_sel     (prt_port_sel),
-    .ent_valid_q      (ent_valid_q),
-    .ent_issued_q     (ent_issued_q),
-    .ent_own_epoch_q  (ent_own_epoch_q),
-    .ent_br_mask_q    (ent_br_mask_q),
-    .src_tag_q        (src_tag_q),
-    .src_ready_q      (src_ready_q),
-    .src_hold_q       (src_hold_q),
-    .src_shadow_q     (src_shadow_q)
+) u_fv_props (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .rob_all_flush     (rob_all_flush),
+    .rcv_all_kill_mask (rcv_all_kill_mask),
+    .rcv_all_clear_mask(rcv_all_clear_mask),
+    .rpl_all_cancel    (rpl_all_cancel),
+    .rpl_all_confirm   (rpl_all_confirm),
+    .rpl_prt_epoch     (rpl_prt_epoch),
+    .wkup_bus          (wkup_bus),
+    .dsp_prt_write     (dsp_prt_write),
+    .port_prt_open     (port_prt_open),
+    .port_prt_release  (port_prt_release),
+    .port_prt_revert   (port_prt_revert),
+    .prt_port_sel      (prt_port_sel),
+    .prt_bus_launch    (prt_bus_launch),
+    .prt_dsp_valid_vec (prt_dsp_valid_vec),
+    .ent_own_epoch_q   (ent_own_epoch_q),
+    .ent_br_mask_q     (ent_br_mask_q),
+    .src_tag_q         (src_tag_q),
+    .src_ready_q       (src_ready_q),
+    .src_shadow_q      (src_shadow_q)
 );

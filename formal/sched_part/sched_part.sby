@@ -10,9 +10,9 @@ mode prove
 abc pdr
 
 [script]
-alu: read_slang -G CLASS_ID=0 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
-mdu: read_slang -G CLASS_ID=1 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
-agu: read_slang -G CLASS_ID=2 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
+alu: read_slang -D RN_CFG_FORMAL -G CLASS_ID=0 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
+mdu: read_slang -D RN_CFG_FORMAL -G CLASS_ID=1 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
+agu: read_slang -D RN_CFG_FORMAL -G CLASS_ID=2 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
 prep -top rn_sched_part_fv
 
 [files]

@@ -9,13 +9,17 @@ module rn_sched_part_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                            rob_all_flush,
-    input br_mask_t                        rcv_all_kill_mask,
-    input shadow_t                         rpl_all_cancel,
-    input epoch_t                          rpl_prt_epoch,
-    input bus_t       [       NUM_BUS-1:0] wkup_bus,
-    input ent_write_t [DISPATCH_WIDTH-1:0] dsp_prt_write,
-    input port_open_t                      port_prt_open,
+    input logic                              rob_all_flush,
+    input br_mask_t                          rcv_all_kill_mask,
+    input br_mask_t                          rcv_all_clear_mask,
+    input shadow_t                           rpl_all_cancel,
+    input shadow_t                           rpl_all_confirm,
+    input epoch_t                            rpl_prt_epoch,
+    input bus_t         [       NUM_BUS-1:0] wkup_bus,
+    input ent_write_t   [DISPATCH_WIDTH-1:0] dsp_prt_write,
+    input port_open_t                        port_prt_open,
+    input ent_release_t [               1:0] port_prt_release,
+    input ent_revert_t  [               1:0] port_prt_revert,
 
     input sel_t                   prt_port_sel,
     input bus_t                   prt_bus_launch,
@@ -29,7 +33,6 @@ module rn_sched_part_chk
     input br_mask_t [NUM_ENTRIES-1:0]      ent_br_mask_q,
     input preg_t    [NUM_ENTRIES-1:0][1:0] src_tag_q,
     input logic     [NUM_ENTRIES-1:0][1:0] src_ready_q,
-    input logic     [NUM_ENTRIES-1:0][1:0] src_hold_sc,      // after this cycle's scrub end
     input shadow_t  [NUM_ENTRIES-1:0][1:0] src_shadow_q
 );
 
@@ -61,39 +64,117 @@ module rn_sched_part_chk
     return age_seq_q[a] < age_seq_q[b];
   endfunction
 
-  // ELIGIBILITY, RECOMPUTED
-  logic [NUM_ENTRIES-1:0] eligible;
-  logic [NUM_ENTRIES-1:0] grant;
-  int                     older_eligible_count[NUM_ENTRIES];
+  // PER-ENTRY EVENTS OF THIS CYCLE
+  logic [NUM_ENTRIES-1:0]      written;
+  logic [NUM_ENTRIES-1:0]      released;
+  logic [NUM_ENTRIES-1:0]      double_release;
+  logic [NUM_ENTRIES-1:0]      reverted;
+  logic [NUM_ENTRIES-1:0][1:0] revert_fix;
+  logic [NUM_ENTRIES-1:0]      killed;
+  logic [NUM_ENTRIES-1:0]      cancel_hit;
+  logic [NUM_ENTRIES-1:0]      grant;
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      logic    ready_now [2];
-      logic    port_open;
-      shadow_t start_shadow;
+      written[i]    = 1'b0;
+      released[i]   = 1'b0;
+      reverted[i]   = 1'b0;
+      revert_fix[i] = '0;
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        if (dsp_prt_write[k].valid && int'(dsp_prt_write[k].idx) == i) written[i] = 1'b1;
+      end
+      for (int c = 0; c < 2; c++) begin
+        if (port_prt_release[c].valid && int'(port_prt_release[c].idx) == i) released[i] = 1'b1;
+        if (port_prt_revert[c].valid && int'(port_prt_revert[c].idx) == i) begin
+          reverted[i]   = 1'b1;
+          revert_fix[i] = revert_fix[i] | port_prt_revert[c].fix;
+        end
+      end
+      double_release[i] = port_prt_release[0].valid && port_prt_release[1].valid &&
+          int'(port_prt_release[0].idx) == i && int'(port_prt_release[1].idx) == i;
+      killed[i] = br_killed(ent_br_mask_q[i], rcv_all_kill_mask);
+      cancel_hit[i] = shadow_hit(
+        src_shadow_q[i][0] | src_shadow_q[i][1] | (shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB),
+        rpl_all_cancel
+      );
+      grant[i] = prt_port_sel.valid && int'(prt_port_sel.idx) == i;
+    end
+  end
+
+  // FIX BITS AND GRANTS, TRACKED FROM THE PORTS
+  // A fix bit lives from its revert until the entry is freed or written. A grant is
+  // outstanding until a revert or a cancel hit sends the entry back to waiting.
+  logic [NUM_ENTRIES-1:0][1:0] fix_q;
+  logic [NUM_ENTRIES-1:0]      outstanding_q;
+  logic [NUM_ENTRIES-1:0]      released_q;
+  logic                        closed_q;  // the last grant took the corrected path
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_q         <= '0;
+      outstanding_q <= '0;
+      released_q    <= '0;
+      closed_q      <= 1'b0;
+    end else begin
+      closed_q <= prt_port_sel.valid && prt_port_sel.fix;
+      for (int i = 0; i < NUM_ENTRIES; i++) begin
+        if (written[i] || rob_all_flush || (ent_valid_q[i] && (killed[i] || released[i]))) begin
+          fix_q[i]         <= '0;
+          outstanding_q[i] <= 1'b0;
+        end else begin
+          fix_q[i] <= fix_q[i] | revert_fix[i];
+          if (grant[i]) outstanding_q[i] <= 1'b1;
+          else if (reverted[i] || cancel_hit[i]) outstanding_q[i] <= 1'b0;
+        end
+        if (written[i]) released_q[i] <= 1'b0;
+        else if (released[i]) released_q[i] <= 1'b1;
+      end
+    end
+  end
+
+  // ELIGIBILITY AND SELECT SHADOW, RECOMPUTED
+  logic [NUM_ENTRIES-1:0] eligible;
+  shadow_t [NUM_ENTRIES-1:0] entry_shadow;  // after this cycle's wakeup, cancel and confirm
+  int older_eligible_count[NUM_ENTRIES];
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      logic ready_now [2];
+      logic port_open;
+      logic has_fix;
+      entry_shadow[i] = '0;
       for (int s = 0; s < 2; s++) begin
-        logic woken;
-        woken = 1'b0;
+        logic    woken;
+        shadow_t woken_shadow;
+        logic    source_hit;
+        woken        = 1'b0;
+        woken_shadow = '0;
         for (int b = 0; b < NUM_BUS; b++) begin
           if (wkup_bus[b].valid && !shadow_hit(
                   wkup_bus[b].shadow, rpl_all_cancel
               ) && wkup_bus[b].tag == src_tag_q[i][s]) begin
-            woken = 1'b1;
+            woken        = 1'b1;
+            woken_shadow = woken_shadow | wkup_bus[b].shadow;
           end
         end
-        ready_now[s] = woken ||
-            (src_ready_q[i][s] && !shadow_hit(src_shadow_q[i][s], rpl_all_cancel));
+        source_hit   = shadow_hit(src_shadow_q[i][s], rpl_all_cancel);
+        ready_now[s] = woken || (src_ready_q[i][s] && !source_hit);
+        if (woken) entry_shadow[i] |= shadow_confirmed(woken_shadow, rpl_all_confirm);
+        else if (!source_hit)
+          entry_shadow[i] |= shadow_confirmed(src_shadow_q[i][s], rpl_all_confirm);
       end
-      start_shadow = src_shadow_q[i][0] | src_shadow_q[i][1] |
-          (shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB);
-      if (PART_CLASS == CLASS_MDU && kind_q[i].is_mul) port_open = port_prt_open.mul_open;
-      else if (PART_CLASS == CLASS_MDU && kind_q[i].is_div) port_open = port_prt_open.div_open;
-      else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load) port_open = port_prt_open.load_open;
-      else port_open = port_prt_open.any_open;
-      eligible[i] = ent_valid_q[i] && !ent_issued_q[i] && ready_now[0] && ready_now[1] &&
-          !src_hold_sc[i][0] && !src_hold_sc[i][1] && !shadow_hit(start_shadow, rpl_all_cancel) &&
-          !br_killed(ent_br_mask_q[i], rcv_all_kill_mask) && !rob_all_flush && port_open;
-      grant[i] = prt_port_sel.valid && int'(prt_port_sel.idx) == i;
+      has_fix = |fix_q[i];
+      if (PART_CLASS == CLASS_MDU && kind_q[i].is_mul) begin
+        port_open = has_fix ? port_prt_open.mul_fix_open : port_prt_open.mul_open;
+      end else if (PART_CLASS == CLASS_MDU && kind_q[i].is_div) begin
+        port_open = port_prt_open.div_open;
+      end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load) begin
+        port_open = port_prt_open.load_open;
+      end else begin
+        port_open = port_prt_open.any_open;
+      end
+      eligible[i] = ent_valid_q[i] && !outstanding_q[i] && ready_now[0] && ready_now[1] &&
+          (has_fix || !closed_q) && !cancel_hit[i] && !killed[i] && !rob_all_flush && port_open;
     end
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       older_eligible_count[i] = 0;
@@ -163,6 +244,63 @@ module rn_sched_part_chk
         "partition %0d: entry %0d granted over an older eligible entry", PART_ID, prt_port_sel.idx
     );
 
+  // CORRECTED PATH
+  a_fix_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prt_port_sel.valid |-> prt_port_sel.fix == (|fix_q[prt_port_sel.idx]))
+  else
+    $error(
+        "partition %0d: grant of entry %0d has fix %b, fix bits %b",
+        PART_ID,
+        prt_port_sel.idx,
+        prt_port_sel.fix,
+        fix_q[prt_port_sel.idx]
+    );
+
+  a_closed_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prt_port_sel.valid && prt_port_sel.fix |=> !prt_port_sel.valid || prt_port_sel.fix)
+  else $error("partition %0d: plain grant in the cycle after a corrected grant", PART_ID);
+
+  // EXACTLY ONCE
+  // An entry is granted again only after a revert or a cancel hit, released once
+  // per dispatch write, and leaves only by release, kill or flush.
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_once
+    a_grant_once :
+    assert property (@(posedge clk) disable iff (!rst_n) grant[i] |-> !outstanding_q[i])
+    else $error("partition %0d: entry %0d granted again without a revert or cancel", PART_ID, i);
+
+    a_release_granted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        released[i] |-> ent_valid_q[i] && outstanding_q[i] && !released_q[i] && !double_release[i])
+    else $error("partition %0d: entry %0d released without an outstanding grant", PART_ID, i);
+
+    a_revert_granted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reverted[i] |-> ent_valid_q[i] && outstanding_q[i])
+    else $error("partition %0d: entry %0d reverted without an outstanding grant", PART_ID, i);
+
+    a_never_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ent_valid_q[i] && !released[i] && !killed[i] && !rob_all_flush |=> ent_valid_q[i])
+    else $error("partition %0d: entry %0d dropped without release, kill or flush", PART_ID, i);
+
+    a_valid_by_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !ent_valid_q[i] && !written[i] |=> !ent_valid_q[i])
+    else $error("partition %0d: entry %0d became valid without a write", PART_ID, i);
+
+    a_write_takes :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        written[i] && !rob_all_flush |=> ent_valid_q[i] && !ent_issued_q[i])
+    else $error("partition %0d: write of entry %0d not taken", PART_ID, i);
+
+    a_freed_by_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        released[i] && !written[i] |=> !ent_valid_q[i])
+    else $error("partition %0d: entry %0d still valid after its release", PART_ID, i);
+  end
+
   // SHADOWS
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_entry
     for (genvar s = 0; s < 2; s++) begin : g_src
@@ -177,30 +315,103 @@ module rn_sched_part_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         !ent_issued_q[i] |-> ent_own_epoch_q[i] == '0)
     else $error("partition %0d: entry %0d keeps an epoch while not issued", PART_ID, i);
+
+    if (IS_ALU) begin : g_alu
+      a_own_epoch_plain :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          grant[i] && !prt_port_sel.fix |=> ent_own_epoch_q[i] == $past(
+          rpl_prt_epoch
+      ))
+      else
+        $error("partition %0d: plain grant of entry %0d did not take the read epoch", PART_ID, i);
+
+      a_own_epoch_corrected :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          grant[i] && prt_port_sel.fix |=> ent_own_epoch_q[i] == '0)
+      else $error("partition %0d: corrected grant of entry %0d took a read epoch", PART_ID, i);
+    end
   end
 
+  a_sel_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prt_port_sel.valid |-> prt_port_sel.shadow == (entry_shadow[prt_port_sel.idx] | (
+      (IS_ALU && !prt_port_sel.fix) ? (shadow_t'(rpl_prt_epoch) << EPOCH_LSB) : '0)))
+  else
+    $error(
+        "partition %0d: grant shadow %h, expected %h plus the epoch of a plain ALU op",
+        PART_ID,
+        prt_port_sel.shadow,
+        entry_shadow[prt_port_sel.idx]
+    );
+
   // BUS LAUNCH
+  // A plain grant launches in the next cycle. A corrected grant is held a cycle,
+  // takes that cycle's flush, kill, cancel and confirm, and launches one cycle later.
   if (IS_ALU) begin : g_launch
+    logic     late_valid_q;
+    preg_t    late_tag_q;
+    br_mask_t late_br_mask_q;
+    shadow_t  late_shadow_q;
+    logic     late_live;
+    bus_t     launch_expected_d;
+    bus_t     launch_expected_q;
+
+    assign late_live = late_valid_q && !rob_all_flush && !br_killed(
+        late_br_mask_q, rcv_all_kill_mask
+    ) && !shadow_hit(
+        late_shadow_q, rpl_all_cancel
+    );
+
+    always_comb begin
+      launch_expected_d = '0;
+      if (late_live) begin
+        launch_expected_d.valid  = 1'b1;
+        launch_expected_d.tag    = late_tag_q;
+        launch_expected_d.shadow = shadow_confirmed(late_shadow_q, rpl_all_confirm);
+      end else if (prt_port_sel.valid && !prt_port_sel.fix && prt_port_sel.dest_tag != '0) begin
+        launch_expected_d.valid  = 1'b1;
+        launch_expected_d.tag    = prt_port_sel.dest_tag;
+        launch_expected_d.shadow = prt_port_sel.shadow;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        late_valid_q      <= 1'b0;
+        late_tag_q        <= '0;
+        late_br_mask_q    <= '0;
+        late_shadow_q     <= '0;
+        launch_expected_q <= '0;
+      end else begin
+        late_valid_q      <= prt_port_sel.valid && prt_port_sel.fix && prt_port_sel.dest_tag != '0;
+        late_tag_q        <= prt_port_sel.dest_tag;
+        late_br_mask_q    <= br_cleared(prt_port_sel.br_mask, rcv_all_clear_mask);
+        late_shadow_q     <= prt_port_sel.shadow;
+        launch_expected_q <= launch_expected_d;
+      end
+    end
+
     a_launch :
     assert property (@(posedge clk) disable iff (!rst_n)
-        prt_port_sel.valid && prt_port_sel.dest_tag != '0 |=>
+        prt_bus_launch.valid == launch_expected_q.valid &&
+        (!prt_bus_launch.valid || prt_bus_launch == launch_expected_q))
+    else
+      $error(
+          "partition %0d: bus launch %h, expected %h", PART_ID, prt_bus_launch, launch_expected_q
+      );
+
+    a_late_launch :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prt_port_sel.valid && prt_port_sel.fix && prt_port_sel.dest_tag != '0 ##1 late_live |=>
         prt_bus_launch.valid && prt_bus_launch.tag == $past(
-        prt_port_sel.dest_tag
-    ) && prt_bus_launch.shadow == $past(
-        prt_port_sel.shadow
+        late_tag_q
     ))
-    else $error("partition %0d: grant did not launch its bus", PART_ID);
+    else $error("partition %0d: corrected grant did not launch one cycle late", PART_ID);
 
-    a_no_launch :
+    a_late_alone :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(prt_port_sel.valid && prt_port_sel.dest_tag != '0) |=> !prt_bus_launch.valid)
-    else $error("partition %0d: bus launched without a grant", PART_ID);
-
-    a_sel_epoch :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        prt_port_sel.valid |->
-        (prt_port_sel.shadow[EPOCH_LSB+:NUM_EPOCHS] & rpl_prt_epoch) == rpl_prt_epoch)
-    else $error("partition %0d: grant without the read epoch", PART_ID);
+        late_valid_q |-> !(prt_port_sel.valid && !prt_port_sel.fix))
+    else $error("partition %0d: plain grant beside a late launch", PART_ID);
   end else begin : g_no_launch
     a_no_launch :
     assert property (@(posedge clk) disable iff (!rst_n) !prt_bus_launch.valid)
@@ -224,7 +435,7 @@ module rn_sched_part_chk
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       int tokens;
-      candidate[i] = ent_valid_q[i] && !ent_issued_q[i] && !src_hold_sc[i][0] && !src_hold_sc[i][1];
+      candidate[i] = ent_valid_q[i] && !outstanding_q[i];
       tokens = 0;
       for (int j = 0; j < NUM_ENTRIES; j++) begin
         if (j != i && ent_valid_q[j] && eligible[j] && older(
@@ -285,11 +496,15 @@ bind rn_sched_part rn_sched_part_chk #(
     .rst_n             (rst_n),
     .rob_all_flush     (rob_all_flush),
     .rcv_all_kill_mask (rcv_all_kill_mask),
+    .rcv_all_clear_mask(rcv_all_clear_mask),
     .rpl_all_cancel    (rpl_all_cancel),
+    .rpl_all_confirm   (rpl_all_confirm),
     .rpl_prt_epoch     (rpl_prt_epoch),
     .wkup_bus          (wkup_bus),
     .dsp_prt_write     (dsp_prt_write),
     .port_prt_open     (port_prt_open),
+    .port_prt_release  (port_prt_release),
+    .port_prt_revert   (port_prt_revert),
     .prt_port_sel      (prt_port_sel),
     .prt_bus_launch    (prt_bus_launch),
     .prt_dsp_valid_vec (prt_dsp_valid_vec),
@@ -300,6 +515,5 @@ bind rn_sched_part rn_sched_part_chk #(
     .ent_br_mask_q     (ent_br_mask_q),
     .src_tag_q         (src_tag_q),
     .src_ready_q       (src_ready_q),
-    .src_hold_sc       (src_hold_sc),
     .src_shadow_q      (src_shadow_q)
 );

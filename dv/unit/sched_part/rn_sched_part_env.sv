@@ -29,7 +29,7 @@ module rn_sched_part_env
 
   always_comb begin
     dut_in = stim;
-    if (IS_ALU) dut_in.bus[PART_ID] = prt_bus_launch;
+    if (IS_ALU) dut_in.bus[IS_ALU?PART_ID : 0] = prt_bus_launch;
   end
 
   rn_sched_part #(
@@ -50,7 +50,6 @@ module rn_sched_part_env
       .port_prt_open     (dut_in.open),
       .port_prt_release  (dut_in.rel),
       .port_prt_revert   (dut_in.revert),
-      .prf_prt_scrub_done(dut_in.scrub),
       .prt_port_sel      (prt_port_sel),
       .prt_bus_launch    (prt_bus_launch),
       .prt_dsp_valid_vec (prt_dsp_valid_vec),
@@ -63,7 +62,7 @@ module rn_sched_part_env
   sel_t               last_sel;  // grant seen in the last compared cycle
 
   initial begin
-    model  = new(NUM_ENTRIES, PART_CLASS);
+    model  = new(NUM_ENTRIES, PART_CLASS, PART_ID);
     errors = 0;
     cycle  = 0;
   end
@@ -223,6 +222,7 @@ module rn_sched_part_env
     // port conditions
     in.open.any_open = 1'(chance(90));
     in.open.mul_open = 1'(chance(70));
+    in.open.mul_fix_open = 1'(chance(70));
     in.open.div_open = 1'(chance(50));
     in.open.load_open = 1'(chance(70));
 
@@ -233,21 +233,16 @@ module rn_sched_part_env
         in.rel[c].idx   = ent_idx_t'(issued_list.pop_front());
       end
     end
-    if (issued_list.size() > 0 && chance(10)) begin
-      int victim;
-      victim = issued_list.pop_front();
-      in.revert[0].valid = 1'b1;
-      in.revert[0].idx = ent_idx_t'(victim);
-      for (int s = 0; s < 2; s++) begin
-        in.revert[0].fix[s] = model.tag[victim][s] != '0 && chance(40);
+    for (int c = 0; c < 2 && issued_list.size() > 0; c++) begin
+      if (chance(c == 0 ? 10 : 4)) begin
+        int victim;
+        victim = issued_list.pop_front();
+        in.revert[c].valid = 1'b1;
+        in.revert[c].idx = ent_idx_t'(victim);
+        for (int s = 0; s < 2; s++) begin
+          in.revert[c].fix[s] = model.tag[victim][s] != '0 && chance(40);
+        end
       end
-    end
-
-    // end of a scrub
-    if (chance(15)) begin
-      in.scrub.valid  = 1'b1;
-      in.scrub.tag    = pool_tag();
-      in.scrub.result = scrub_result_e'($urandom % 4);
     end
     return in;
   endfunction
@@ -259,29 +254,52 @@ module rn_sched_part_env
     cycle_count++;
   endtask
 
-  // Checks the grant of the current cycle
-  task automatic expect_grant(string what, logic want_valid, int want_idx);
+  // Checks the grant of the current cycle, corrected path included
+  task automatic expect_grant(string what, logic want_valid, int want_idx, logic want_fix);
     @(negedge clk);
     #1;
-    if (last_sel.valid !== want_valid || (want_valid && int'(last_sel.idx) != want_idx)) begin
+    if (last_sel.valid !== want_valid ||
+        (want_valid && (int'(last_sel.idx) != want_idx || last_sel.fix !== want_fix))) begin
       fail($sformatf(
-           "%s: grant %b/%0d, expected %b/%0d",
+           "%s: grant %b/%0d fix %b, expected %b/%0d fix %b",
            what,
            last_sel.valid,
            last_sel.idx,
+           last_sel.fix,
            want_valid,
-           want_idx
+           want_idx,
+           want_fix
            ));
     end
   endtask
 
   // Applies stim for one cycle, checks its grant, and leaves the clock after the edge
-  task automatic cycle_expect(part_in_t in, string what, logic want_valid, int want_idx);
+  task automatic cycle_expect(part_in_t in, string what, logic want_valid, int want_idx,
+                              logic want_fix = 1'b0);
     stim = in;
-    expect_grant(what, want_valid, want_idx);
+    expect_grant(what, want_valid, want_idx, want_fix);
     @(posedge clk);
     #1;
     cycle_count++;
+  endtask
+
+  // Checks the bus launched at the last edge
+  task automatic expect_launch(string what, logic want_valid, preg_t want_tag,
+                               shadow_t want_shadow);
+    if (prt_bus_launch.valid !== want_valid ||
+        (want_valid && (prt_bus_launch.tag !== want_tag || prt_bus_launch.shadow !== want_shadow)))
+        begin
+      fail($sformatf(
+           "%s: bus %b/%0d/%h, expected %b/%0d/%h",
+           what,
+           prt_bus_launch.valid,
+           prt_bus_launch.tag,
+           prt_bus_launch.shadow,
+           want_valid,
+           want_tag,
+           want_shadow
+           ));
+    end
   endtask
 
   function automatic ent_init_t ready_entry(preg_t dest);
@@ -392,34 +410,178 @@ module rn_sched_part_env
     cycle_expect(in, "release", 1'b0, 0);
   endtask
 
-  // A revert with a hold waits for the scrub of that source's register, and the
-  // scrub end itself lets the entry be selected
-  task automatic directed_hold();
+  // A revert with fix bits makes the entry eligible at once on the corrected
+  // path. The cycle after a corrected grant takes only corrected ops, and the fix
+  // bits outlive a cancel and a plain revert.
+  task automatic directed_fix();
     part_in_t in;
     empty_partition();
     in = idle_in();
     in.write[0].valid = 1'b1;
     in.write[0].idx = ent_idx_t'(1);
-    in.write[0].ent = ready_entry('0);
-    in.write[0].ent.src1.tag = DIRECTED_TAG + 30;
-    in.write[0].ent.src2.tag = DIRECTED_TAG + 31;
+    in.write[0].ent = ready_entry(DIRECTED_TAG + 30);
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 31;
+    in.write[0].ent.src1.shadow = shadow_t'(1) << 1;
+    in.write[0].ent.src2.tag = DIRECTED_TAG + 32;
+    in.write[1].valid = 1'b1;
+    in.write[1].idx = ent_idx_t'(4);
+    in.write[1].ent = ready_entry(DIRECTED_TAG + 33);
+    in.write[1].ent.src1.tag = DIRECTED_TAG + 34;
+    in.write[1].ent.src1.ready = 1'b0;
     step(in);
     cycle_expect(idle_in(), "first issue", 1'b1, 1);
-    cycle_expect(idle_in(), "issued", 1'b0, 0);
     in = idle_in();
-    in.revert[1] = '{valid: 1'b1, idx: ent_idx_t'(1), hold: 2'b10};
-    cycle_expect(in, "revert", 1'b0, 0);
+    in.revert[1] = '{valid: 1'b1, idx: ent_idx_t'(1), fix: 2'b10};
+    cycle_expect(in, "revert with fix", 1'b0, 0);
     in = idle_in();
-    in.scrub = '{valid: 1'b1, tag: DIRECTED_TAG + 30, result: SCRUB_CORRECTED, syndrome: '0};
-    cycle_expect(in, "held", 1'b0, 0);
-    cycle_expect(idle_in(), "other scrub does not release", 1'b0, 0);
+    in.bus[BUS_LD0] = '{valid: 1'b1, tag: DIRECTED_TAG + 34, shadow: '0};
+    cycle_expect(in, "corrected reissue at once", 1'b1, 1, 1'b1);
+    cycle_expect(idle_in(), "closed to the plain entry", 1'b0, 0);
+    cycle_expect(idle_in(), "plain entry after the closed cycle", 1'b1, 4);
     in = idle_in();
-    in.scrub = '{valid: 1'b1, tag: DIRECTED_TAG + 31, result: SCRUB_DOUBLE, syndrome: '0};
-    cycle_expect(in, "reissue at the scrub end", 1'b1, 1);
-    cycle_expect(idle_in(), "issued again", 1'b0, 0);
+    in.cancel = shadow_t'(1) << 1;
+    cycle_expect(in, "cancel of the corrected op", 1'b0, 0);
+    in = idle_in();
+    in.bus[BUS_MDU] = '{valid: 1'b1, tag: DIRECTED_TAG + 31, shadow: '0};
+    cycle_expect(in, "fix bits kept after a cancel", 1'b1, 1, 1'b1);
+    in = idle_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(1), fix: 2'b00};
+    cycle_expect(in, "plain revert", 1'b0, 0);
+    cycle_expect(idle_in(), "fix bits kept after a plain revert", 1'b1, 1, 1'b1);
     in = idle_in();
     in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(1)};
+    in.rel[1] = '{valid: 1'b1, idx: ent_idx_t'(4)};
     cycle_expect(in, "release", 1'b0, 0);
+    in = idle_in();
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(1);
+    in.write[0].ent = ready_entry(DIRECTED_TAG + 35);
+    cycle_expect(in, "rewrite", 1'b0, 0);
+    cycle_expect(idle_in(), "rewritten entry is plain", 1'b1, 1);
+
+    // two corrected grants in a row keep the plain entry out for two cycles
+    empty_partition();
+    in = idle_in();
+    for (int k = 0; k < 3; k++) begin
+      in.write[k].valid = 1'b1;
+      in.write[k].ent = ready_entry(DIRECTED_TAG + preg_t'(36 + k));
+      in.write[k].ent.src1.tag = DIRECTED_TAG + preg_t'(40 + k);
+    end
+    in.write[0].idx = ent_idx_t'(2);
+    in.write[1].idx = ent_idx_t'(5);
+    in.write[1].ent.src1.shadow = shadow_t'(1) << 2;
+    in.write[2].idx = ent_idx_t'(3);
+    step(in);
+    cycle_expect(idle_in(), "plain C", 1'b1, 2);
+    cycle_expect(idle_in(), "plain E", 1'b1, 5);
+    cycle_expect(idle_in(), "plain D", 1'b1, 3);
+    in = idle_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(2), fix: 2'b01};
+    in.revert[1] = '{valid: 1'b1, idx: ent_idx_t'(3), fix: 2'b10};
+    in.cancel = shadow_t'(1) << 2;
+    cycle_expect(in, "revert C and D, cancel E", 1'b0, 0);
+    in = idle_in();
+    in.bus[BUS_LD1] = '{valid: 1'b1, tag: DIRECTED_TAG + 41, shadow: '0};
+    cycle_expect(in, "corrected C", 1'b1, 2, 1'b1);
+    cycle_expect(idle_in(), "corrected D in the closed cycle", 1'b1, 3, 1'b1);
+    cycle_expect(idle_in(), "closed again", 1'b0, 0);
+    cycle_expect(idle_in(), "plain E", 1'b1, 5);
+  endtask
+
+  // A corrected ALU grant launches its tag one cycle late, with that cycle's
+  // confirm, and not at all when that cycle cancels, kills or flushes it
+  task automatic directed_late_launch();
+    part_in_t in;
+    shadow_t  load_bit;
+    load_bit = shadow_t'(1) << 0;
+    empty_partition();
+    in = idle_in();
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(0);
+    in.write[0].ent = ready_entry(DIRECTED_TAG + 50);
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 51;
+    in.write[0].ent.src1.shadow = load_bit;
+    step(in);
+    cycle_expect(idle_in(), "plain producer", 1'b1, 0);
+    in = idle_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(0), fix: 2'b01};
+    cycle_expect(in, "revert with fix", 1'b0, 0);
+    in = idle_in();
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(6);
+    in.write[0].ent = ready_entry(DIRECTED_TAG + 52);
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 50;
+    in.write[0].ent.src1.ready = 1'b0;
+    cycle_expect(in, "corrected producer", 1'b1, 0, 1'b1);
+    if (last_sel.shadow !== load_bit) begin
+      fail($sformatf(
+           "corrected grant shadow %h, expected %h without an epoch", last_sel.shadow, load_bit));
+    end
+    expect_launch("no launch in the corrected select cycle", 1'b0, '0, '0);
+    in = idle_in();
+    in.confirm = load_bit;
+    cycle_expect(in, "held cycle", 1'b0, 0);
+    expect_launch("late launch", 1'b1, DIRECTED_TAG + 50, '0);
+    cycle_expect(idle_in(), "dependent of the late launch", 1'b1, 6);
+    expect_launch("dependent launch", 1'b1, DIRECTED_TAG + 52,
+                  shadow_t'(epoch_t'(1 << ((cycle_count - 1) % NUM_EPOCHS))) << EPOCH_LSB);
+
+    // cancel, kill and flush in the held cycle, then a kill of a bit that the
+    // select cycle cleared
+    for (int mode = 0; mode < 4; mode++) begin
+      empty_partition();
+      in = idle_in();
+      in.write[0].valid = 1'b1;
+      in.write[0].idx = ent_idx_t'(2);
+      in.write[0].ent = ready_entry(DIRECTED_TAG + 53);
+      in.write[0].ent.src1.tag = DIRECTED_TAG + 54;
+      in.write[0].ent.src1.shadow = shadow_t'(1) << 1;
+      in.write[0].ent.br_mask = 16'h0004;
+      step(in);
+      cycle_expect(idle_in(), "plain", 1'b1, 2);
+      in = idle_in();
+      in.revert[1] = '{valid: 1'b1, idx: ent_idx_t'(2), fix: 2'b01};
+      cycle_expect(in, "revert with fix", 1'b0, 0);
+      in = idle_in();
+      if (mode == 3) in.clear = 16'h0004;
+      cycle_expect(in, "corrected", 1'b1, 2, 1'b1);
+      in = idle_in();
+      unique case (mode)
+        0: in.cancel = shadow_t'(1) << 1;
+        1, 3: in.kill = 16'h0004;
+        default: in.flush = 1'b1;
+      endcase
+      cycle_expect(in, "held cycle", 1'b0, 0);
+      if (mode == 3)
+        expect_launch("late launch after a clear", 1'b1, DIRECTED_TAG + 53, shadow_t'(1) << 1);
+      else expect_launch("late launch dropped", 1'b0, '0, '0);
+    end
+  endtask
+
+  // A corrected multiply takes its own write-slot gate
+  task automatic directed_mul_fix();
+    part_in_t in;
+    empty_partition();
+    in = idle_in();
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(3);
+    in.write[0].ent = ready_entry('0);
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 60;
+    in.write[0].ent.kind.is_mul = 1'b1;
+    step(in);
+    in = idle_in();
+    in.open.mul_open = 1'b0;
+    cycle_expect(in, "plain multiply ignores the corrected gate", 1'b0, 0);
+    cycle_expect(idle_in(), "plain multiply", 1'b1, 3);
+    in = idle_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(3), fix: 2'b01};
+    cycle_expect(in, "revert with fix", 1'b0, 0);
+    in = idle_in();
+    in.open.mul_fix_open = 1'b0;
+    cycle_expect(in, "corrected multiply held by its gate", 1'b0, 0);
+    in = idle_in();
+    in.open.mul_open = 1'b0;
+    cycle_expect(in, "corrected multiply", 1'b1, 3, 1'b1);
   endtask
 
   // Kill, clear and cancel meet on the same entries in one cycle
@@ -468,9 +630,11 @@ module rn_sched_part_env
       directed_chain();
       directed_wake_under_cancel();
       directed_epoch_cancel();
-      directed_hold();
+      directed_late_launch();
       directed_kill_clear();
     end
+    if (PART_CLASS == CLASS_MDU) directed_mul_fix();
+    directed_fix();
     empty_partition();
 
     // random traffic in three moods: busy, cancel-heavy, and sparse

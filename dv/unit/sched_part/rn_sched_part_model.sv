@@ -14,8 +14,15 @@ package rn_sched_part_tb_pkg;
     port_open_t                      open;
     ent_release_t [1:0]              rel;
     ent_revert_t [1:0]               revert;
-    scrub_done_t                     scrub;
   } part_in_t;
+
+  // Corrected grant held for its late launch
+  typedef struct packed {
+    logic     valid;
+    preg_t    tag;
+    br_mask_t br_mask;
+    shadow_t  shadow;
+  } late_rec_t;
 
   // Event counts that show what the stimulus reached
   typedef struct {
@@ -30,66 +37,93 @@ package rn_sched_part_tb_pkg;
     int kills;
     int clears_used;
     int reverts;
-    int holds_released;
     int port_blocked;
     int flushes;
     int waits_behind_older;
+    int fix_grants;          // grants on the corrected path
+    int fix_back_to_back;    // corrected grant in the cycle after another
+    int closed_blocked;      // plain entry kept out of the cycle after a corrected grant
+    int fix_kept;            // revert without fix bits of an entry that has them
+    int fix_reissue;         // corrected op granted again after a cancel or revert
+    int late_launches;
+    int late_cancelled;
+    int late_killed;
+    int late_flushed;
+    int late_wakes;          // a late launch woke a source of this partition
+    int mul_fix_blocked;     // corrected multiply held by its own gate with mul_open set
+    int mul_fix_taken;       // corrected multiply granted with mul_open clear
   } part_events_t;
 
   class rn_sched_part_model;
-    int           num_entries;
-    op_class_e    part_class;
+    int num_entries;
+    op_class_e part_class;
+    int own_bus;  // bus that carries this partition's launch
 
     // entry state
-    bit           valid       [MAX_ENTRIES];
-    bit           issued      [MAX_ENTRIES];
-    epoch_t       own         [MAX_ENTRIES];
-    br_mask_t     mask        [MAX_ENTRIES];
-    preg_t        tag         [MAX_ENTRIES] [2];
-    bit           ready       [MAX_ENTRIES] [2];
-    bit           hold        [MAX_ENTRIES] [2];
-    shadow_t      shadow      [MAX_ENTRIES] [2];
-    preg_t        dest        [MAX_ENTRIES];
-    rob_idx_t     rob         [MAX_ENTRIES];
-    bit           part        [MAX_ENTRIES];
-    op_kind_t     kind        [MAX_ENTRIES];
-    longint       age         [MAX_ENTRIES];
-    longint       next_age;
-    bus_t         launch;
+    bit valid[MAX_ENTRIES];
+    bit issued[MAX_ENTRIES];
+    epoch_t own[MAX_ENTRIES];
+    br_mask_t mask[MAX_ENTRIES];
+    preg_t tag[MAX_ENTRIES][2];
+    bit ready[MAX_ENTRIES][2];
+    bit fix[MAX_ENTRIES][2];
+    bit fix_granted[MAX_ENTRIES];  // granted on the corrected path since written
+    shadow_t shadow[MAX_ENTRIES][2];
+    preg_t dest[MAX_ENTRIES];
+    rob_idx_t rob[MAX_ENTRIES];
+    bit part[MAX_ENTRIES];
+    op_kind_t kind[MAX_ENTRIES];
+    longint age[MAX_ENTRIES];
+    longint next_age;
+    bus_t launch;
+    bit launch_late;  // the launch on the bus is a late one
+    late_rec_t late;
+    bit closed;  // the last grant took the corrected path
 
     // results of evaluate()
-    bit           eligible    [MAX_ENTRIES];
-    bit           ready_now   [MAX_ENTRIES] [2];
-    shadow_t      shadow_now  [MAX_ENTRIES] [2];
-    bit           hit         [MAX_ENTRIES];
-    sel_t         expected;
+    bit eligible[MAX_ENTRIES];
+    bit ready_now[MAX_ENTRIES][2];
+    shadow_t shadow_now[MAX_ENTRIES][2];
+    bit hit[MAX_ENTRIES];
+    sel_t expected;
 
     part_events_t events;
 
-    function new(int num_entries, op_class_e part_class);
+    function new(int num_entries, op_class_e part_class, int part_id);
       this.num_entries = num_entries;
       this.part_class  = part_class;
+      this.own_bus     = part_id;
       events           = '{default: 0};
       reset();
     endfunction
 
     function void reset();
       for (int i = 0; i < MAX_ENTRIES; i++) begin
-        valid[i]  = 0;
-        issued[i] = 0;
-        own[i]    = '0;
+        valid[i]       = 0;
+        issued[i]      = 0;
+        own[i]         = '0;
+        fix_granted[i] = 0;
         for (int s = 0; s < 2; s++) begin
           ready[i][s]  = 0;
-          hold[i][s]   = 0;
+          fix[i][s]    = 0;
           shadow[i][s] = '0;
         end
       end
-      launch   = '0;
-      next_age = 0;
+      launch      = '0;
+      launch_late = 0;
+      late        = '0;
+      closed      = 0;
+      next_age    = 0;
+    endfunction
+
+    function bit has_fix(int i);
+      return fix[i][0] || fix[i][1];
     endfunction
 
     function bit port_ok(int i, port_open_t open);
-      if (part_class == CLASS_MDU && kind[i].is_mul) return open.mul_open;
+      if (part_class == CLASS_MDU && kind[i].is_mul) begin
+        return has_fix(i) ? open.mul_fix_open : open.mul_open;
+      end
       if (part_class == CLASS_MDU && kind[i].is_div) return open.div_open;
       if (part_class == CLASS_AGU && kind[i].is_load) return open.load_open;
       return open.any_open;
@@ -101,7 +135,7 @@ package rn_sched_part_tb_pkg;
       pick = -1;
       for (int i = 0; i < num_entries; i++) begin
         shadow_t start;
-        bit      held_now[2];
+        bit      waiting_ready;
         for (int s = 0; s < 2; s++) begin
           bit      woken;
           shadow_t bus_shadow;
@@ -113,6 +147,9 @@ package rn_sched_part_tb_pkg;
               if ((in.bus[b].shadow & in.cancel) == '0) begin
                 woken      = 1;
                 bus_shadow = bus_shadow | in.bus[b].shadow;
+                if (valid[i] && part_class == CLASS_ALU && b == own_bus && launch_late) begin
+                  events.late_wakes++;
+                end
               end else if (valid[i]) begin
                 events.wake_blocked++;
               end
@@ -125,20 +162,15 @@ package rn_sched_part_tb_pkg;
           else shadow_now[i][s] = shadow[i][s] & ~in.confirm;
           if (valid[i] && woken && src_hit) events.wake_under_cancel++;
         end
-        // A scrub end releases its holds for this cycle's select already
-        for (int s = 0; s < 2; s++) begin
-          held_now[s] = hold[i][s] && !(in.scrub.valid && in.scrub.tag == tag[i][s]);
-        end
         start = shadow[i][0] | shadow[i][1] | (shadow_t'(own[i]) << EPOCH_LSB);
         hit[i] = (start & in.cancel) != '0;
-        eligible[i] = valid[i] && !issued[i] && ready_now[i][0] && ready_now[i][1] &&
-            !held_now[0] && !held_now[1] && !hit[i] && (mask[i] & in.kill) == '0 &&
-            !in.flush && port_ok(i, in.open);
-        if (valid[i] && !issued[i] && ready_now[i][0] && ready_now[i][1] && !held_now[0] &&
-            !held_now[1] && !port_ok(
-                i, in.open
-            )) begin
-          events.port_blocked++;
+        waiting_ready = valid[i] && !issued[i] && ready_now[i][0] && ready_now[i][1] && !hit[i] &&
+            (mask[i] & in.kill) == '0 && !in.flush;
+        eligible[i] = waiting_ready && port_ok(i, in.open) && (has_fix(i) || !closed);
+        if (waiting_ready && !port_ok(i, in.open)) events.port_blocked++;
+        if (waiting_ready && port_ok(i, in.open) && !has_fix(i) && closed) events.closed_blocked++;
+        if (part_class == CLASS_MDU && waiting_ready && kind[i].is_mul && has_fix(i)) begin
+          if (in.open.mul_open && !in.open.mul_fix_open) events.mul_fix_blocked++;
         end
         if (eligible[i] && (pick < 0 || age[i] < age[pick])) pick = i;
       end
@@ -154,10 +186,21 @@ package rn_sched_part_tb_pkg;
         expected.part     = part[pick];
         expected.br_mask  = mask[pick];
         expected.shadow   = shadow_now[pick][0] | shadow_now[pick][1];
-        if (part_class == CLASS_ALU) expected.shadow |= shadow_t'(in.epoch) << EPOCH_LSB;
+        expected.fix      = has_fix(pick);
+        if (part_class == CLASS_ALU && !expected.fix) begin
+          expected.shadow |= shadow_t'(in.epoch) << EPOCH_LSB;
+        end
         expected.kind = kind[pick];
         for (int i = 0; i < num_entries; i++) begin
           if (eligible[i] && i != pick) events.waits_behind_older++;
+        end
+        if (expected.fix) begin
+          events.fix_grants++;
+          if (closed) events.fix_back_to_back++;
+          if (fix_granted[pick]) events.fix_reissue++;
+          if (part_class == CLASS_MDU && kind[pick].is_mul && !in.open.mul_open) begin
+            events.mul_fix_taken++;
+          end
         end
       end
     endfunction
@@ -171,18 +214,18 @@ package rn_sched_part_tb_pkg;
         bit granted;
         bit reverted;
         bit released;
-        bit [1:0] hold_set;
+        bit [1:0] fix_set;
         int slot;
         granted  = expected.valid && int'(expected.idx) == i;
         reverted = 0;
         released = 0;
-        hold_set = '0;
+        fix_set  = '0;
         slot     = -1;
         for (int c = 0; c < 2; c++) begin
           if (in.rel[c].valid && int'(in.rel[c].idx) == i) released = 1;
           if (in.revert[c].valid && int'(in.revert[c].idx) == i) begin
             reverted = 1;
-            hold_set |= in.revert[c].fix;
+            fix_set |= in.revert[c].fix;
           end
         end
         for (int k = 0; k < DISPATCH_WIDTH; k++) begin
@@ -190,34 +233,36 @@ package rn_sched_part_tb_pkg;
         end
 
         if (in.flush) begin
-          valid[i]  = 0;
-          issued[i] = 0;
-          own[i]    = '0;
+          valid[i]       = 0;
+          issued[i]      = 0;
+          own[i]         = '0;
+          fix_granted[i] = 0;
           for (int s = 0; s < 2; s++) begin
             ready[i][s]  = 0;
             shadow[i][s] = '0;
-            hold[i][s]   = hold[i][s] && !(in.scrub.valid && in.scrub.tag == tag[i][s]);
+            fix[i][s]    = 0;
           end
         end else if (slot >= 0) begin
           ent_init_t e;
-          e            = in.write[slot].ent;
-          valid[i]     = 1;
-          issued[i]    = 0;
-          own[i]       = '0;
-          mask[i]      = e.br_mask;
-          tag[i][0]    = e.src1.tag;
-          tag[i][1]    = e.src2.tag;
-          ready[i][0]  = e.src1.ready;
-          ready[i][1]  = e.src2.ready;
-          shadow[i][0] = e.src1.ready ? e.src1.shadow : '0;
-          shadow[i][1] = e.src2.ready ? e.src2.shadow : '0;
-          hold[i][0]   = 0;
-          hold[i][1]   = 0;
-          dest[i]      = e.dest_tag;
-          rob[i]       = e.rob_idx;
-          part[i]      = e.part;
-          kind[i]      = e.kind;
-          age[i]       = next_age + slot;
+          e              = in.write[slot].ent;
+          valid[i]       = 1;
+          issued[i]      = 0;
+          own[i]         = '0;
+          fix_granted[i] = 0;
+          mask[i]        = e.br_mask;
+          tag[i][0]      = e.src1.tag;
+          tag[i][1]      = e.src2.tag;
+          ready[i][0]    = e.src1.ready;
+          ready[i][1]    = e.src2.ready;
+          shadow[i][0]   = e.src1.ready ? e.src1.shadow : '0;
+          shadow[i][1]   = e.src2.ready ? e.src2.shadow : '0;
+          fix[i][0]      = 0;
+          fix[i][1]      = 0;
+          dest[i]        = e.dest_tag;
+          rob[i]         = e.rob_idx;
+          part[i]        = e.part;
+          kind[i]        = e.kind;
+          age[i]         = next_age + slot;
           writes++;
         end else begin
           if (valid[i] && (mask[i] & in.kill) != '0) events.kills++;
@@ -230,11 +275,13 @@ package rn_sched_part_tb_pkg;
             if (valid[i] && ready[i][s] && !ready_now[i][s]) events.cancel_ready++;
           end
           if (valid[i] && reverted) events.reverts++;
+          if (valid[i] && reverted && fix_set == '0 && has_fix(i)) events.fix_kept++;
 
           valid[i] = valid[i] && (mask[i] & in.kill) == '0 && !released;
           if (granted) begin
             issued[i] = 1;
-            own[i]    = part_class == CLASS_ALU ? in.epoch : '0;
+            own[i]    = (part_class == CLASS_ALU && !has_fix(i)) ? in.epoch : '0;
+            if (has_fix(i)) fix_granted[i] = 1;
           end else if (hit[i] || reverted) begin
             issued[i] = 0;
             own[i]    = '0;
@@ -243,10 +290,7 @@ package rn_sched_part_tb_pkg;
           end
           mask[i] = mask[i] & ~in.clear;
           for (int s = 0; s < 2; s++) begin
-            bit scrub_match;
-            scrub_match = in.scrub.valid && in.scrub.tag == tag[i][s];
-            if (valid[i] && hold[i][s] && scrub_match) events.holds_released++;
-            hold[i][s]   = (hold[i][s] || hold_set[s]) && !scrub_match;
+            fix[i][s]    = valid[i] && (fix[i][s] || fix_set[s]);
             ready[i][s]  = ready_now[i][s];
             shadow[i][s] = shadow_now[i][s];
           end
@@ -257,13 +301,39 @@ package rn_sched_part_tb_pkg;
       if (expected.valid) events.grants++;
       if (free_count() == 0) events.full_cycles++;
 
-      if (part_class == CLASS_ALU && expected.valid && expected.dest_tag != '0) begin
+      // Bus launch: a held corrected grant goes out one cycle late unless this
+      // cycle squashes it, otherwise a plain grant goes out at once.
+      launch      = '0;
+      launch_late = 0;
+      if (late.valid) begin
+        if (in.flush) begin
+          events.late_flushed++;
+        end else if ((late.br_mask & in.kill) != '0) begin
+          events.late_killed++;
+        end else if ((late.shadow & in.cancel) != '0) begin
+          events.late_cancelled++;
+        end else begin
+          events.late_launches++;
+          launch.valid  = 1'b1;
+          launch.tag    = late.tag;
+          launch.shadow = late.shadow & ~in.confirm;
+          launch_late   = 1;
+        end
+      end else if (part_class == CLASS_ALU && expected.valid && !expected.fix &&
+                   expected.dest_tag != '0) begin
         launch.valid  = 1'b1;
         launch.tag    = expected.dest_tag;
         launch.shadow = expected.shadow;
-      end else begin
-        launch = '0;
       end
+
+      late = '0;
+      if (part_class == CLASS_ALU && expected.valid && expected.fix && expected.dest_tag != '0) begin
+        late.valid   = 1'b1;
+        late.tag     = expected.dest_tag;
+        late.br_mask = expected.br_mask & ~in.clear;
+        late.shadow  = expected.shadow;
+      end
+      closed = expected.valid && expected.fix;
     endfunction
 
     function int free_count();

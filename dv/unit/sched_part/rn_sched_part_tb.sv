@@ -157,14 +157,20 @@ module rn_sched_part_tb;
     $display(
         "  %0d ready cancelled, %0d issued cancelled (%0d by own epoch), %0d kills, %0d clears,",
         ev.cancel_ready, ev.cancel_issued, ev.cancel_own_epoch, ev.kills, ev.clears_used);
+    $display("  %0d reverts, %0d port blocked, %0d flushes, %0d waits behind older", ev.reverts,
+             ev.port_blocked, ev.flushes, ev.waits_behind_older);
     $display(
-        "  %0d reverts, %0d holds released, %0d port blocked, %0d flushes, %0d waits behind older",
-        ev.reverts, ev.holds_released, ev.port_blocked, ev.flushes, ev.waits_behind_older);
+        "  %0d corrected grants (%0d back to back, %0d again), %0d plain closed out, %0d fix kept,",
+        ev.fix_grants, ev.fix_back_to_back, ev.fix_reissue, ev.closed_blocked, ev.fix_kept);
+    $display("  %0d late launches (%0d woke), %0d late cancelled, %0d killed, %0d flushed,",
+             ev.late_launches, ev.late_wakes, ev.late_cancelled, ev.late_killed, ev.late_flushed);
+    $display("  %0d corrected multiplies gated, %0d taken with mul_open clear", ev.mul_fix_blocked,
+             ev.mul_fix_taken);
   endtask
 
   // Every case the stimulus must reach in a run, checked by name at the end
   function automatic string missing_events(string name, rn_sched_part_tb_pkg::part_events_t ev,
-                                           bit is_alu, bit has_port_kinds);
+                                           bit is_alu, bit has_port_kinds, bit is_mdu);
     string missing;
     missing = "";
     if (ev.grants == 0) missing = {missing, " grants"};
@@ -177,9 +183,20 @@ module rn_sched_part_tb;
     if (ev.kills == 0) missing = {missing, " kills"};
     if (ev.clears_used == 0) missing = {missing, " clears"};
     if (ev.reverts == 0) missing = {missing, " reverts"};
-    if (ev.holds_released == 0) missing = {missing, " holds_released"};
     if (has_port_kinds && ev.port_blocked == 0) missing = {missing, " port_blocked"};
     if (ev.waits_behind_older == 0) missing = {missing, " waits_behind_older"};
+    if (ev.fix_grants == 0) missing = {missing, " fix_grants"};
+    if (ev.fix_back_to_back == 0) missing = {missing, " fix_back_to_back"};
+    if (ev.fix_reissue == 0) missing = {missing, " fix_reissue"};
+    if (ev.closed_blocked == 0) missing = {missing, " closed_blocked"};
+    if (ev.fix_kept == 0) missing = {missing, " fix_kept"};
+    if (is_alu && ev.late_launches == 0) missing = {missing, " late_launches"};
+    if (is_alu && ev.late_wakes == 0) missing = {missing, " late_wakes"};
+    if (is_alu && ev.late_cancelled == 0) missing = {missing, " late_cancelled"};
+    if (is_alu && ev.late_killed == 0) missing = {missing, " late_killed"};
+    if (is_alu && ev.late_flushed == 0) missing = {missing, " late_flushed"};
+    if (is_mdu && ev.mul_fix_blocked == 0) missing = {missing, " mul_fix_blocked"};
+    if (is_mdu && ev.mul_fix_taken == 0) missing = {missing, " mul_fix_taken"};
     return missing == "" ? "" : {name, ":", missing};
   endfunction
 
@@ -205,12 +222,12 @@ module rn_sched_part_tb;
     report_events("std8", u_std8.model.events);
 
     missing = {
-      missing_events("alu24", u_alu24.model.events, 1, 1),
-      missing_events("alu8", u_alu8.model.events, 1, 1),
-      missing_events("alu32", u_alu32.model.events, 1, 1),
-      missing_events("mdu16", u_mdu16.model.events, 0, 1),
-      missing_events("agu32", u_agu32.model.events, 0, 1),
-      missing_events("std8", u_std8.model.events, 0, 1)
+      missing_events("alu24", u_alu24.model.events, 1, 1, 0),
+      missing_events("alu8", u_alu8.model.events, 1, 1, 0),
+      missing_events("alu32", u_alu32.model.events, 1, 1, 0),
+      missing_events("mdu16", u_mdu16.model.events, 0, 1, 1),
+      missing_events("agu32", u_agu32.model.events, 0, 1, 0),
+      missing_events("std8", u_std8.model.events, 0, 1, 0)
     };
 
     total_errors = 0;
