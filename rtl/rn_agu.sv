@@ -211,7 +211,7 @@ module rn_agu
   );
 
   always_ff @(posedge clk) begin
-    if (rc_load) begin
+    if (rr_valid_q && rr_q.fix) begin
       rc_exec_q <= rr_next;
     end
   end
@@ -258,10 +258,10 @@ module rn_agu
   );
 
   always_ff @(posedge clk) begin
-    if (ex_load) begin
+    if (ex_prev_valid) begin
       ex_q <= rc_valid_q ? rc_exec_q : rr_next;
     end
-    if (ex_load && rc_valid_q) begin
+    if (rc_valid_q) begin
       ex_fixed_q <= rc_fixed;
     end
   end
@@ -303,7 +303,18 @@ module rn_agu
     end
   end
 
-  assign ex_addr    = ex_base + {{(XLEN - IMM_W) {ex_q.imm[IMM_W-1]}}, ex_q.imm};
+  logic ex_addr_carry_unused;
+
+  rn_adder #(
+      .WIDTH(XLEN)
+  ) u_addr (
+      .a        (ex_base),
+      .b        ({{(XLEN - IMM_W) {ex_q.imm[IMM_W-1]}}, ex_q.imm}),
+      .carry_in (1'b0),
+      .sum      (ex_addr),
+      .carry_out(ex_addr_carry_unused)
+  );
+
   assign ex_br_mask = br_cleared(ex_issue_q.br_mask, rcv_all_clear_mask);
 
   always_comb begin
@@ -345,7 +356,7 @@ module rn_agu
   end
 
   always_ff @(posedge clk) begin
-    if (ex_live) begin
+    if (ex_valid_q) begin
       addr_q <= ex_next;
     end
   end

@@ -92,11 +92,11 @@ module rn_alu
   logic             rr_valid_q;
   op_rec_t          rr_q;
   logic             rr_load;
+  logic             rc_load;
 
   logic             rc_valid_q;
   op_rec_t          rc_ctl_q;
   rc_rec_t          rc_q;
-  logic             rc_load;
   logic       [1:0] rc_src_rf;
   logic       [1:0] rc_src_double;
   logic             rc_err_src;
@@ -108,7 +108,6 @@ module rn_alu
   logic             ex_valid_q;
   op_rec_t          ex_ctl_q;
   ex_rec_t          ex_q;
-  logic             ex_load;
   logic             ex_live;
 
   logic       [1:0] ex_src_rf;
@@ -133,6 +132,7 @@ module rn_alu
   r1_ctl_t          r1_ctl_q;
   r1_rec_t          r1_q;
   logic             r1_load;
+  logic             ex_load;
   logic             r1_squash;
   logic             r1_complete;
   logic             r1_revert;
@@ -205,7 +205,7 @@ module rn_alu
   );
 
   always_ff @(posedge clk) begin
-    if (rc_load) begin
+    if (rr_valid_q && rr_q.fix) begin
       rc_q.payload <= pld_alu_rd_data;
       rc_q.perr    <= pld_alu_rd_perr;
       rc_q.pc      <= HAS_BRANCH ? fe_alu_pc_rsp : '0;
@@ -247,7 +247,7 @@ module rn_alu
 
   // The RC flags are read in EX only for a corrected op.
   always_ff @(posedge clk) begin
-    if (ex_load) begin
+    if (ex_in_valid) begin
       ex_q.payload    <= ex_from_rc ? rc_q.payload : pld_alu_rd_data;
       ex_q.perr       <= ex_from_rc ? rc_q.perr : pld_alu_rd_perr;
       ex_q.pc         <= ex_from_rc ? rc_q.pc : (HAS_BRANCH ? fe_alu_pc_rsp : '0);
@@ -264,7 +264,9 @@ module rn_alu
   assign ex_src2 = ex_q.payload.use_imm ? ex_imm : byp_alu_operand[1];
 
   rn_alu_exec u_exec (
-      .uop_ex   (ex_q.payload.uop),
+      .clk      (clk),
+      .op_load  (ex_in_valid),
+      .uop_next (ex_from_rc ? rc_q.payload.uop : pld_alu_rd_data.uop),
       .src1_ex  (byp_alu_operand[0]),
       .src2_ex  (ex_src2),
       .pc_ex    (ex_q.pc.pc),
@@ -326,8 +328,10 @@ module rn_alu
       .stage_rec_q       (r1_ctl_q)
   );
 
+  // The data flops load on every valid EX record, so that the late cancel and kill
+  // reach only the valid flops of R1, the branch result and the error event.
   always_ff @(posedge clk) begin
-    if (r1_load) begin
+    if (ex_valid_q) begin
       r1_q.replay <= ex_replay;
       r1_q.fix    <= ex_revert_fix;
       r1_q.mcheck <= ex_mcheck;
@@ -374,7 +378,7 @@ module rn_alu
     end
 
     always_ff @(posedge clk) begin
-      if (result_d.valid) result_q <= result_d;
+      if (ex_valid_q) result_q <= result_d;
     end
 
     always_comb begin
@@ -408,7 +412,7 @@ module rn_alu
   end
 
   always_ff @(posedge clk) begin
-    if (err_d.valid) err_data_q <= err_d;
+    if (ex_valid_q) err_data_q <= err_d;
   end
 
   always_comb begin

@@ -13,18 +13,32 @@ module rn_branch_unit
     output logic   mispredict_ex
 );
 
-  logic   equal;
-  logic   less_signed;
-  logic   less_unsigned;
-  xdata_t jump_base;
-  xdata_t jump_sum;
-  xdata_t target;
-  xdata_t fall_through;
+  logic         equal;
+  logic         less_signed;
+  logic         less_unsigned;
+  xdata_t       difference;
+  logic         no_borrow;
+  xdata_t       jump_base;
+  xdata_t       jump_sum;
+  xdata_t       target;
+  xdata_t       fall_through;
+  logic   [1:0] unused_carry;
 
   // CONDITION
+  // The compares take the borrow of a subtract, built as a fast adder.
+  rn_adder #(
+      .WIDTH(XLEN)
+  ) u_compare (
+      .a        (src1_ex),
+      .b        (~src2_ex),
+      .carry_in (1'b1),
+      .sum      (difference),
+      .carry_out(no_borrow)
+  );
+
   assign equal         = src1_ex == src2_ex;
-  assign less_signed   = $signed(src1_ex) < $signed(src2_ex);
-  assign less_unsigned = src1_ex < src2_ex;
+  assign less_unsigned = !no_borrow;
+  assign less_signed   = (src1_ex[XLEN-1] != src2_ex[XLEN-1]) ? src1_ex[XLEN-1] : difference[XLEN-1];
 
   always_comb begin
     unique case (uop_ex)
@@ -41,9 +55,27 @@ module rn_branch_unit
 
   // TARGETS
   assign jump_base = (uop_ex == UOP_JALR) ? src1_ex : pc_ex;
-  assign jump_sum = jump_base + imm_ex;
+  rn_adder #(
+      .WIDTH(XLEN)
+  ) u_target (
+      .a        (jump_base),
+      .b        (imm_ex),
+      .carry_in (1'b0),
+      .sum      (jump_sum),
+      .carry_out(unused_carry[0])
+  );
+
+  rn_adder #(
+      .WIDTH(XLEN)
+  ) u_fall_through (
+      .a        (pc_ex),
+      .b        (XLEN'(4)),
+      .carry_in (1'b0),
+      .sum      (fall_through),
+      .carry_out(unused_carry[1])
+  );
+
   assign target = (uop_ex == UOP_JALR) ? (jump_sum & ~XLEN'(1)) : jump_sum;
-  assign fall_through = pc_ex + XLEN'(4);
 
   // Both compares run beside the condition so that only a 2:1 select
   // follows the slowest compare.

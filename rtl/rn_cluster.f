@@ -10,6 +10,7 @@ rtl/rn_dispatch.sv
 rtl/rn_regstat.sv
 rtl/rn_sched_part.sv
 rtl/rn_payload.sv
+rtl/rn_adder.sv
 rtl/rn_alu_exec.sv
 rtl/rn_branch_unit.sv
 rtl/rn_port_stage.sv

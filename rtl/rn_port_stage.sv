@@ -54,8 +54,10 @@ module rn_port_stage
     else stage_valid_q <= stage_load;
   end
 
+  // The record loads on every valid entry, squashed or not, so that the late cancel
+  // and kill reach only the valid flop and not every enable of the record.
   always_ff @(posedge clk) begin
-    if (stage_load) stage_q <= next;
+    if (prev_valid) stage_q <= next;
   end
 
   assign stage_rec_q = stage_q;

@@ -72,16 +72,16 @@ module rn_std
 
   std_rec_t    rec_sc;
   logic        load_rr;
+  logic        load_rc;
+  logic        load_ex;
   logic        valid_rr_q;
   std_rec_t    rec_rr_q;
-  logic        load_rc;
   logic        valid_rc_q;
   std_rec_t    rec_rc_q;
   logic        perr_rc_q;
   std_fixed_t  fixed_rc;
   logic        valid_to_ex;
   std_rec_t    rec_to_ex;
-  logic        load_ex;
   logic        valid_ex_q;
   std_rec_t    rec_ex_q;
   std_r1_rec_t rec_to_r1;
@@ -153,7 +153,7 @@ module rn_std
   );
 
   always_ff @(posedge clk) begin
-    if (load_rc) perr_rc_q <= pld_std_rd_perr;
+    if (valid_rr_q && rec_rr_q.fix) perr_rc_q <= pld_std_rd_perr;
   end
 
   // RR OR RC TO EX
@@ -180,8 +180,8 @@ module rn_std
   );
 
   always_ff @(posedge clk) begin
-    if (load_ex) perr_ex_q <= valid_rc_q ? perr_rc_q : pld_std_rd_perr;
-    if (load_ex && valid_rc_q) fixed_ex_q <= fixed_rc;
+    if (valid_to_ex) perr_ex_q <= valid_rc_q ? perr_rc_q : pld_std_rd_perr;
+    if (valid_rc_q) fixed_ex_q <= fixed_rc;
   end
 
   // EX SEND
@@ -250,7 +250,7 @@ module rn_std
   end
 
   always_ff @(posedge clk) begin
-    if (load_r1) res_r1_q <= res_r1_d;
+    if (valid_ex_q) res_r1_q <= res_r1_d;
   end
 
   // R1 COMPLETE OR REVERT

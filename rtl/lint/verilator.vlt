@@ -57,3 +57,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_alu.sv" -match "*'rr_load'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_mdu.sv" -match "*'rr_load'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_agu.sv" -match "*'sel_live'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_std.sv" -match "*'load_rr'*"
+
+// rn_alu, rn_agu, rn_std: the RC and EX fields of the port load on every valid
+// entry, so that the cancel and kill reach only the valid flops, and the
+// squash-gated enables of those stages are not read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_alu.sv" -match "*'rc_load'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_alu.sv" -match "*'ex_load'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_agu.sv" -match "*'rc_load'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_agu.sv" -match "*'ex_load'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_std.sv" -match "*'load_rc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_std.sv" -match "*'load_ex'*"

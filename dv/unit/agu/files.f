@@ -1,5 +1,6 @@
 rtl/rn_pkg.sv
 rtl/rn_port_stage.sv
+rtl/rn_adder.sv
 rtl/rn_agu.sv
 rtl/rn_std.sv
 rtl/rn_bypass.sv

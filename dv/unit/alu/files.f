@@ -1,5 +1,6 @@
 rtl/rn_pkg.sv
 rtl/rn_port_stage.sv
+rtl/rn_adder.sv
 rtl/rn_alu_exec.sv
 rtl/rn_branch_unit.sv
 rtl/rn_alu.sv
