@@ -190,8 +190,10 @@ proc write_synth_report {out_dir top build period} {
   puts $channel [format "%-28s %s um2" area $area]
   puts $channel ""
   puts $channel "Worst slack is the setup timing of the netlist with an ideal clock and"
-  puts $channel "wires estimated by fan-out, before any buffering of wide nets. The layout"
-  puts $channel "estimate adds wires, clock tree and port buffers as synthesis models them."
+  puts $channel "wires estimated by fan-out. Nets that synthesis leaves to layout (FLOW-045)"
+  puts $channel "count as buffered, and every other net is timed as synthesis left it. The"
+  puts $channel "layout estimate adds wires, clock tree, port buffers and the buffers that"
+  puts $channel "layout is expected to build, as synthesis models them."
   puts $channel "Bit indexes below the unit are folded to \[*\], so each line stands for the"
   puts $channel "worst bit of its start and end registers."
   puts $channel ""
