@@ -170,14 +170,24 @@ Fields
 Counting and logging
 ~~~~~~~~~~~~~~~~~~~~
 
-Every error event of an issue port is counted once, in the cycle after the
-micro-op's execute cycle. An event that names a second register (single-bit
-errors on both sources, in two registers) adds two to the corrected counter.
+Every error event of an issue port is counted in the cycle after the
+micro-op's execute cycle. The event's own kind adds one to ``CNT_CORR``,
+``CNT_UNCORR`` or ``CNT_PARITY``. An event can also name a second register,
+which always holds a single-bit error. It is the other source beside a
+single-bit error, or a source beside a double-bit or payload parity error on
+the same micro-op. Every such register adds one more to ``CNT_CORR``, so a
+micro-op with single-bit errors in two registers adds two, and one with a
+double-bit error on one source and a single-bit error on the other adds one
+to ``CNT_UNCORR`` and one to ``CNT_CORR``. The status bits, the interrupt and
+the log follow the kind of the event alone, so a second register never sets
+``STATUS.ECC_SINGLE`` and is never logged.
+
 The scrub engine adds an event only when its own read finds an uncorrectable
-word. A corrected scrub is not counted again, because
-the operand read that queued it was already counted. A register with one
-flipped bit is counted once for every micro-op that reads it before its scrub
-lands.
+word. A corrected scrub is not counted again, because the operand read that
+queued it was already counted. A register with one flipped bit is counted
+once for every micro-op that finds it on the normal path before its scrub
+lands. A micro-op that reissues on the corrected path raises no single-bit
+event, so its second read of the register is not counted.
 
 ``cls_irq`` is high while any ``STATUS`` kind bit is set together with its
 ``CTRL`` enable. It follows the registers without delay, so it rises in the

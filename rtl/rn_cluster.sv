@@ -88,6 +88,7 @@ module rn_cluster
   xdata_t    [NUM_RD-1:0] prf_port_fixed_data;
   xdata_t    [NUM_RD-1:0] byp_port_operand;
   logic      [NUM_RD-1:0] byp_port_use_rf;
+  logic      [NUM_RD-1:0] port_byp_fix;
   scrub_req_t             rpl_prf_scrub_req;
   logic                   prf_rpl_scrub_ready;
   scrub_done_t            prf_all_scrub_done;
@@ -192,7 +193,6 @@ module rn_cluster
         .port_prt_open      (port_prt_open[p]),
         .port_prt_release   (port_prt_release[p]),
         .port_prt_revert    (port_prt_revert[p]),
-        .prf_prt_scrub_done (prf_all_scrub_done),
         .prt_port_sel       (prt_port_sel[p]),
         .prt_bus_launch     (prt_bus_launch[p]),
         .prt_dsp_valid_vec  (prt_dsp_valid_vec[p]),
@@ -234,7 +234,7 @@ module rn_cluster
           .byp_alu_use_rf     (byp_port_use_rf[2*a+1:2*a]),
           .prf_alu_ecc        (prf_port_ecc[2*a+1:2*a]),
           .prf_alu_syndrome   (prf_port_syndrome[2*a+1:2*a]),
-          .prf_alu_fixed_data (prf_port_fixed_data[2*a+1:2*a]),
+          .alu_byp_fix        (port_byp_fix[2*a+1:2*a]),
           .alu_fe_pc_req      (cls_fe_pc_req[a]),
           .fe_alu_pc_rsp      (fe_cls_pc_rsp[a]),
           .alu_rcv_result     (alu_rcv_result[a]),
@@ -271,7 +271,7 @@ module rn_cluster
           .byp_alu_use_rf     (byp_port_use_rf[2*a+1:2*a]),
           .prf_alu_ecc        (prf_port_ecc[2*a+1:2*a]),
           .prf_alu_syndrome   (prf_port_syndrome[2*a+1:2*a]),
-          .prf_alu_fixed_data (prf_port_fixed_data[2*a+1:2*a]),
+          .alu_byp_fix        (port_byp_fix[2*a+1:2*a]),
           .alu_fe_pc_req      (alu_fe_pc_req_unused),
           .fe_alu_pc_rsp      ('0),
           .alu_rcv_result     (alu_rcv_result_unused),
@@ -428,16 +428,21 @@ module rn_cluster
       .prf_dsp_init_done   (prf_dsp_init_done)
   );
 
+  // Only the ALU ports take their corrected operand from the bypass.
+  assign port_byp_fix[NUM_RD-1:2*NUM_ALU] = '0;
+
   rn_bypass u_bypass (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .port_byp_rd_req  (port_prf_rd_req),
-      .wb_ex            (wb_ex),
-      .wb_r1            (wb_r1),
-      .wb_r2            (wb_r2),
-      .prf_byp_rd_data  (prf_byp_rd_data),
-      .byp_port_operand (byp_port_operand),
-      .byp_port_use_rf  (byp_port_use_rf)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .port_byp_rd_req    (port_prf_rd_req),
+      .port_byp_fix       (port_byp_fix),
+      .wb_ex              (wb_ex),
+      .wb_r1              (wb_r1),
+      .wb_r2              (wb_r2),
+      .prf_byp_rd_data    (prf_byp_rd_data),
+      .prf_byp_fixed_data (prf_port_fixed_data),
+      .byp_port_operand   (byp_port_operand),
+      .byp_port_use_rf    (byp_port_use_rf)
   );
 
   // REPLAY AND RECOVERY
@@ -453,7 +458,6 @@ module rn_cluster
       .port_rpl_err        (port_all_err),
       .rpl_prf_scrub_req   (rpl_prf_scrub_req),
       .prf_rpl_scrub_ready (prf_rpl_scrub_ready),
-      .prf_rpl_scrub_done  (prf_all_scrub_done),
       .rpl_prt_epoch       (rpl_prt_epoch),
       .rpl_all_cancel      (rpl_all_cancel),
       .rpl_all_confirm     (rpl_all_confirm)

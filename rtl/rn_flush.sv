@@ -1,4 +1,4 @@
-// Flush request register with its replicated copies, and output suppression in both flush cycles.
+// Registered flush copies, and output suppression in both flush cycles.
 module rn_flush
   import rn_pkg::*;
 (
@@ -8,12 +8,12 @@ module rn_flush
     input  logic                        rob_fls_flush,
     output logic [NUM_FLUSH_COPIES-1:0] fls_all_flush,
 
-    input  cmp_t        [   NUM_CMP-1:0] int_rob_cmp,
-    input  br_mask_t                     int_all_kill_mask,
-    input  br_mask_t                     int_all_clear_mask,
-    input  br_resolve_t [NUM_BR_ALU-1:0] int_fe_resolve,
-    input  lsu_req_t    [           1:0] int_lsu_req,
-    input  std_data_t                    int_lsu_std,
+    input cmp_t        [   NUM_CMP-1:0] int_rob_cmp,
+    input br_mask_t                     int_all_kill_mask,
+    input br_mask_t                     int_all_clear_mask,
+    input br_resolve_t [NUM_BR_ALU-1:0] int_fe_resolve,
+    input lsu_req_t    [           1:0] int_lsu_req,
+    input std_data_t                    int_lsu_std,
 
     output cmp_t        [   NUM_CMP-1:0] cls_rob_cmp,
     output br_mask_t                     cls_all_kill_mask,
@@ -24,8 +24,9 @@ module rn_flush
 );
 
   // FLUSH COPIES
-  // Each copy drives the state of one unit only. The copies are kept apart in
-  // synthesis, so that no single flop fans out to every entry and stage.
+  // Each copy drives the state of one unit only. The keep attribute stops
+  // synthesis from merging the copies back into one flop that reaches every
+  // entry and stage.
   (* keep *) logic [NUM_FLUSH_COPIES-1:0] flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -36,7 +37,7 @@ module rn_flush
   assign fls_all_flush = flush_q;
 
   // OUTPUT SUPPRESSION
-  // The request cycle uses the raw input and the next cycle the registered copy.
+  // The request cycle uses the raw input, the next cycle a registered copy.
   logic mute;
 
   assign mute = rob_fls_flush || flush_q[FLUSH_RCV];
@@ -45,7 +46,7 @@ module rn_flush
     cls_rob_cmp = int_rob_cmp;
     for (int c = 0; c < NUM_CMP; c++) cls_rob_cmp[c].valid = int_rob_cmp[c].valid && !mute;
 
-    cls_all_kill_mask  = mute ? '0 : int_all_kill_mask;
+    cls_all_kill_mask = mute ? '0 : int_all_kill_mask;
     cls_all_clear_mask = mute ? '0 : int_all_clear_mask;
 
     cls_fe_resolve = int_fe_resolve;

@@ -119,19 +119,22 @@ module rn_recover
   logic [  NUM_KINDS-1:0][NUM_EVENTS-1:0] kind_hits;
   logic [ NUM_EVENTS-1:0]                 second_hits;
   logic [  NUM_KINDS-1:0]                 kind_seen;
+  logic                                   corr_seen;
   logic [EVENT_CNT_W-1:0]                 count_single;
   logic [EVENT_CNT_W-1:0]                 count_uncorr;
   logic [EVENT_CNT_W-1:0]                 count_parity;
 
+  // The second register of an event is always a single-bit one, whatever the event's kind.
   always_comb begin
     for (int e = 0; e < NUM_EVENTS; e++) begin
       kind_hits[KIND_SINGLE][e] = events[e].valid && (events[e].kind == ERR_ECC_SINGLE);
       kind_hits[KIND_DOUBLE][e] = events[e].valid && (events[e].kind == ERR_ECC_DOUBLE);
       kind_hits[KIND_PARITY][e] = events[e].valid && (events[e].kind == ERR_PARITY);
       kind_hits[KIND_SCRUB][e]  = events[e].valid && (events[e].kind == ERR_SCRUB_DOUBLE);
-      second_hits[e]            = kind_hits[KIND_SINGLE][e] && events[e].second_valid;
+      second_hits[e]            = events[e].valid && events[e].second_valid;
     end
     for (int k = 0; k < NUM_KINDS; k++) kind_seen[k] = |kind_hits[k];
+    corr_seen = kind_seen[KIND_SINGLE] || (|second_hits);
     count_single = EVENT_CNT_W'($countones(kind_hits[KIND_SINGLE])) +
         EVENT_CNT_W'($countones(second_hits));
     count_uncorr = EVENT_CNT_W'($countones(kind_hits[KIND_DOUBLE])) +
@@ -242,7 +245,7 @@ module rn_recover
       cnt_uncorr_q <= '0;
       cnt_parity_q <= '0;
     end else begin
-      if (wr_cnt_corr || kind_seen[KIND_SINGLE]) begin
+      if (wr_cnt_corr || corr_seen) begin
         cnt_corr_q <= count_next(cnt_corr_q, wr_cnt_corr, count_single);
       end
       if (wr_cnt_uncorr || kind_seen[KIND_DOUBLE] || kind_seen[KIND_SCRUB]) begin

@@ -13,24 +13,31 @@ module rn_replay
     input  ld_resolve_t    [1:0] agu_rpl_resolve,
     output logic           [1:0] rpl_agu_load_open,
 
-    input  err_event_t  [NUM_PARTS-1:0] port_rpl_err,
-    output scrub_req_t                  rpl_prf_scrub_req,
-    input  logic                        prf_rpl_scrub_ready,
-    input  scrub_done_t                 prf_rpl_scrub_done,
+    input  err_event_t [NUM_PARTS-1:0] port_rpl_err,
+    output scrub_req_t                 rpl_prf_scrub_req,
+    input  logic                       prf_rpl_scrub_ready,
 
     output epoch_t  rpl_prt_epoch,
     output shadow_t rpl_all_cancel,
     output shadow_t rpl_all_confirm
 );
 
-  localparam int BudgetW = $clog2(NUM_LD_TRACK + 1);
-  localparam int PickGroup = 16;
-  localparam int PickGroups = (NUM_PREGS + PickGroup - 1) / PickGroup;
-  localparam int PickGroupW = (PickGroups > 1) ? $clog2(PickGroups) : 1;
+  localparam int NUM_CAND = 2 * NUM_PARTS;
+  localparam int GroupSize = 16;
+  localparam int NumGroups = (NUM_PREGS + GroupSize - 1) / GroupSize;
 
   typedef logic [NUM_LD_TRACK-1:0] slot_vec_t;
   typedef logic [NUM_PREGS-1:0] preg_vec_t;
-  typedef logic [BudgetW-1:0] budget_t;
+  typedef logic [NumGroups-1:0] group_t;
+  typedef logic [GroupSize-1:0] member_t;
+  typedef member_t [NumGroups-1:0] group_vec_t;
+
+  typedef struct packed {
+    logic      valid;
+    preg_vec_t first;
+    preg_vec_t later;  // every register above the first
+    preg_t     tag;
+  } pick_t;
 
   function automatic slot_vec_t lowest_slot(slot_vec_t slots);
     slot_vec_t pick;
@@ -55,39 +62,58 @@ module rn_replay
     return index;
   endfunction
 
-  // Lowest pending register, in two levels of sixteen to keep the pick shallow.
-  function automatic preg_t lowest_preg(preg_vec_t regs);
-    logic [PickGroups-1:0] group_any;
-    logic [PickGroupW-1:0] group;
-    logic [PickGroup-1:0] members;
-    logic [3:0] member;
-    group_any = '0;
-    for (int g = 0; g < PickGroups; g++) begin
-      for (int m = 0; m < PickGroup; m++) begin
-        if (g * PickGroup + m < NUM_PREGS) begin
-          group_any[g] |= regs[g*PickGroup+m];
-        end
-      end
-    end
-    group = '0;
-    for (int g = PickGroups - 1; g >= 0; g--) begin
-      if (group_any[g]) begin
-        group = PickGroupW'(g);
-      end
-    end
+  // Each bit is set when it or any bit below it is set.
+  function automatic group_t prefix_or_group(group_t bits);
+    group_t seen;
+    seen[0] = bits[0];
+    for (int g = 1; g < NumGroups; g++) seen[g] = seen[g-1] | bits[g];
+    return seen;
+  endfunction
+
+  function automatic member_t prefix_or_member(member_t bits);
+    member_t seen;
+    seen[0] = bits[0];
+    for (int m = 1; m < GroupSize; m++) seen[m] = seen[m-1] | bits[m];
+    return seen;
+  endfunction
+
+  // First pending register, by group and then by register inside the group
+  function automatic pick_t first_pending(group_vec_t pending);
+    pick_t   pick;
+    group_t  groups;
+    group_t  group_first;
+    group_t  group_later;
+    member_t members;
+    member_t member_first;
+    member_t member_later;
+
+    for (int g = 0; g < NumGroups; g++) groups[g] = |pending[g];
+    group_first = groups & ~(prefix_or_group(groups) << 1);
+    group_later = prefix_or_group(groups) & ~group_first;
+
     members = '0;
-    for (int m = 0; m < PickGroup; m++) begin
-      if (int'(group) * PickGroup + m < NUM_PREGS) begin
-        members[m] = regs[int'(group)*PickGroup+m];
-      end
+    for (int g = 0; g < NumGroups; g++) begin
+      if (group_first[g]) members = members | pending[g];
     end
-    member = '0;
-    for (int m = PickGroup - 1; m >= 0; m--) begin
-      if (members[m]) begin
-        member = 4'(m);
-      end
+    member_first = members & ~(prefix_or_member(members) << 1);
+    member_later = prefix_or_member(members) & ~member_first;
+
+    pick.valid = |groups;
+    pick.first = '0;
+    pick.later = '0;
+    pick.tag = '0;
+    for (int r = 0; r < NUM_PREGS; r++) begin
+      pick.first[r] = group_first[r/GroupSize] && member_first[r%GroupSize];
+      pick.later[r] = group_later[r/GroupSize] ||
+          (group_first[r/GroupSize] && member_later[r%GroupSize]);
     end
-    return preg_t'(int'(group) * PickGroup + int'(member));
+    for (int g = 0; g < NumGroups; g++) begin
+      if (group_first[g]) pick.tag = pick.tag | preg_t'(g * GroupSize);
+    end
+    for (int m = 0; m < GroupSize; m++) begin
+      if (member_first[m]) pick.tag = pick.tag | preg_t'(m);
+    end
+    return pick;
   endfunction
 
   function automatic preg_vec_t preg_bit(preg_t tag);
@@ -164,43 +190,79 @@ module rn_replay
   end
 
   // LOAD BUDGET
-  // The budget counts loads granted in the last three cycles, whether or not they later take
-  // a slot, so it never runs below the slots actually in use.
-  logic    [1:0] load_grants;
-  logic    [1:0] grants_q    [2];
-  budget_t       budget_q;
-  budget_t       budget_next;
-  logic          swap_q;
+  // Every load selected in the last three cycles is charged, whether or not it takes a slot
+  // later. A corrected load takes its slot one cycle late and is charged in its select cycle
+  // and again in the next. This cycle's selects arrive late, so both thresholds are formed
+  // for every count of them and the selects choose one pair.
+  logic [1:0] load_sel;  // loads selected now, corrected ones included
+  logic [1:0] fix_sel;
+  logic [1:0] load_sel_q[2];  // one and two cycles ago
+  logic [1:0] fix_sel_q[3];  // one to three cycles ago
+  logic [2:0] one_left;
+  logic [2:0] two_left;
+  logic budget_one_q;
+  logic budget_two_q;
+  logic swap_q;
 
-  assign load_grants = 2'(prt_rpl_agu_sel[0].valid && prt_rpl_agu_sel[0].kind.is_load) +
-      2'(prt_rpl_agu_sel[1].valid && prt_rpl_agu_sel[1].kind.is_load);
-  assign budget_next = budget_t'(NUM_LD_TRACK) - budget_t'(load_grants) -
-      budget_t'(grants_q[0]) - budget_t'(grants_q[1]);
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      load_sel[g] = prt_rpl_agu_sel[g].valid && prt_rpl_agu_sel[g].kind.is_load;
+      fix_sel[g]  = load_sel[g] && prt_rpl_agu_sel[g].fix;
+    end
+  end
+
+  always_comb begin
+    int left;
+    left = NUM_LD_TRACK - $countones(load_sel_q[0]) - $countones(load_sel_q[1]) -
+        $countones(fix_sel_q[0]) - $countones(fix_sel_q[1]) - $countones(fix_sel_q[2]);
+    for (int n = 0; n < 3; n++) begin
+      one_left[n] = left - n >= 1;
+      two_left[n] = left - n >= 2;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grants_q[0] <= '0;
-      grants_q[1] <= '0;
-      budget_q    <= budget_t'(NUM_LD_TRACK);
-      swap_q      <= 1'b0;
+      load_sel_q   <= '{default: '0};
+      fix_sel_q    <= '{default: '0};
+      budget_one_q <= 1'b1;
+      budget_two_q <= 1'b1;
+      swap_q       <= 1'b0;
     end else begin
       swap_q <= !swap_q;
       if (rob_all_flush) begin
-        grants_q[0] <= '0;
-        grants_q[1] <= '0;
-        budget_q    <= budget_t'(NUM_LD_TRACK);
+        load_sel_q   <= '{default: '0};
+        fix_sel_q    <= '{default: '0};
+        budget_one_q <= 1'b1;
+        budget_two_q <= 1'b1;
       end else begin
-        grants_q[0] <= load_grants;
-        grants_q[1] <= grants_q[0];
-        budget_q    <= budget_next;
+        load_sel_q[0] <= load_sel;
+        load_sel_q[1] <= load_sel_q[0];
+        fix_sel_q[0]  <= fix_sel;
+        fix_sel_q[1]  <= fix_sel_q[0];
+        fix_sel_q[2]  <= fix_sel_q[1];
+        unique case (load_sel)
+          2'b00: begin
+            budget_one_q <= one_left[0];
+            budget_two_q <= two_left[0];
+          end
+          2'b11: begin
+            budget_one_q <= one_left[2];
+            budget_two_q <= two_left[2];
+          end
+          default: begin
+            budget_one_q <= one_left[1];
+            budget_two_q <= two_left[1];
+          end
+        endcase
       end
     end
   end
 
   // The port with the lower threshold alternates every cycle, so a load stream on one port
   // cannot keep the other port below its threshold.
-  assign rpl_agu_load_open[0] = swap_q ? (budget_q >= budget_t'(2)) : (budget_q >= budget_t'(1));
-  assign rpl_agu_load_open[1] = swap_q ? (budget_q >= budget_t'(1)) : (budget_q >= budget_t'(2));
+  assign rpl_agu_load_open[0] = swap_q ? budget_two_q : budget_one_q;
+  assign rpl_agu_load_open[1] = swap_q ? budget_one_q : budget_two_q;
 
   // READ EPOCHS
   epoch_t epoch_q;
@@ -230,164 +292,116 @@ module rn_replay
   assign rpl_all_cancel  = {alu_single ? epoch_due : epoch_t'(0), slot_cancel_q};
   assign rpl_all_confirm = {alu_single ? epoch_t'(0) : epoch_due, slot_confirm_q};
 
-  // SCRUB QUEUE
-  // Registers found this cycle, in the order of the error log: port 0 source 1, port 0
-  // source 2, port 1 and so on. A candidate that repeats an earlier one is marked.
-  localparam int NUM_CAND = 2 * NUM_PARTS;
-
-  preg_vec_t                 pending_q;
-  scrub_req_t                scrub_q;
-
-  logic       [NUM_CAND-1:0] cand_valid;
-  preg_t      [NUM_CAND-1:0] cand_tag;
-  logic       [NUM_CAND-1:0] cand_live;
-  logic       [NUM_CAND-1:0] cand_repeat;
-  logic       [NUM_CAND-1:0] cand_first;
-  logic       [NUM_CAND-1:0] cand_second;
-  logic                      any_first;
-  logic                      any_second;
-  preg_t                     first_tag;
-  preg_t                     second_tag;
-  preg_vec_t                 cand_bits;
-  preg_vec_t                 first_bit;
-  preg_vec_t                 second_bit;
+  // SCRUB CANDIDATES
+  // Source 1 of a single-bit event, and the second register of any event
+  logic      [NUM_CAND-1:0] cand_valid;
+  preg_t     [NUM_CAND-1:0] cand_tag;
+  preg_vec_t                found_bits;
 
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       cand_valid[2*p] = port_rpl_err[p].valid && (port_rpl_err[p].kind == ERR_ECC_SINGLE) &&
           (port_rpl_err[p].tag != '0);
       cand_tag[2*p] = port_rpl_err[p].tag;
-      cand_valid[2*p+1] = port_rpl_err[p].valid && (port_rpl_err[p].kind == ERR_ECC_SINGLE) &&
-          port_rpl_err[p].second_valid && (port_rpl_err[p].second_tag != '0);
+      cand_valid[2*p+1] = port_rpl_err[p].valid && port_rpl_err[p].second_valid &&
+          (port_rpl_err[p].second_tag != '0);
       cand_tag[2*p+1] = port_rpl_err[p].second_tag;
     end
   end
 
-  // A register waiting in the request register is dropped from the candidates.
   always_comb begin
+    found_bits = '0;
     for (int k = 0; k < NUM_CAND; k++) begin
-      cand_live[k] = cand_valid[k] && !(scrub_q.valid && (cand_tag[k] == scrub_q.tag));
+      if (cand_valid[k]) found_bits = found_bits | preg_bit(cand_tag[k]);
     end
   end
+
+  // ROTATING PICK
+  // The first pending register above the last one sent, else the first one of all. A mask
+  // of the registers above the last one sent stands in for a pointer. Both picks run side
+  // by side in two levels of sixteen, and the choice between them comes last.
+  preg_vec_t  pending_q;
+  preg_vec_t  above_q;
+  scrub_req_t scrub_q;
+
+  group_vec_t pending_above;
+  group_vec_t pending_all;
+  pick_t      pick_upper;
+  pick_t      pick_lower;
+  logic       pick_valid;
+  preg_vec_t  pick_bit;
+  preg_vec_t  above_next;
+  preg_t      pick_tag;
 
   always_comb begin
-    cand_repeat = '0;
-    for (int k = 1; k < NUM_CAND; k++) begin
-      for (int j = 0; j < k; j++) begin
-        if (cand_valid[j] && (cand_tag[j] == cand_tag[k])) cand_repeat[k] = 1'b1;
-      end
+    pending_all   = '0;
+    pending_above = '0;
+    for (int r = 0; r < NUM_PREGS; r++) begin
+      pending_all[r/GroupSize][r%GroupSize]   = pending_q[r];
+      pending_above[r/GroupSize][r%GroupSize] = pending_q[r] && above_q[r];
     end
   end
+
+  assign pick_upper = first_pending(pending_above);
+  assign pick_lower = first_pending(pending_all);
+  assign pick_valid = pick_lower.valid;
+  assign pick_bit   = pick_upper.valid ? pick_upper.first : pick_lower.first;
+  assign above_next = pick_upper.valid ? pick_upper.later : pick_lower.later;
+  assign pick_tag   = pick_upper.valid ? pick_upper.tag : pick_lower.tag;
+
+  // DIRECT REQUEST
+  // While nothing waits, the first register found this cycle goes straight to the scrub
+  // port. Its scrub then reads in the cycle of the error event and writes before a
+  // machine-check flush that the same micro-op causes can drop it.
+  logic  direct_valid;
+  preg_t direct_tag;
 
   always_comb begin
-    cand_first  = '0;
-    cand_second = '0;
-    any_first   = 1'b0;
-    any_second  = 1'b0;
-    for (int k = 0; k < NUM_CAND; k++) begin
-      if (cand_live[k] && !any_first) begin
-        cand_first[k] = 1'b1;
-        any_first     = 1'b1;
-      end else if (cand_live[k] && !cand_repeat[k] && !any_second) begin
-        cand_second[k] = 1'b1;
-        any_second     = 1'b1;
-      end
+    direct_tag = '0;
+    for (int k = NUM_CAND - 1; k >= 0; k--) begin
+      if (cand_valid[k]) direct_tag = cand_tag[k];
     end
   end
 
-  always_comb begin
-    first_tag  = '0;
-    second_tag = '0;
-    cand_bits  = '0;
-    first_bit  = '0;
-    second_bit = '0;
-    for (int k = 0; k < NUM_CAND; k++) begin
-      if (cand_first[k]) begin
-        first_tag = first_tag | cand_tag[k];
-        first_bit = first_bit | preg_bit(cand_tag[k]);
-      end
-      if (cand_second[k]) begin
-        second_tag = second_tag | cand_tag[k];
-        second_bit = second_bit | preg_bit(cand_tag[k]);
-      end
-      if (cand_live[k]) cand_bits = cand_bits | preg_bit(cand_tag[k]);
-    end
-  end
+  assign direct_valid = !scrub_q.valid && !pick_valid && (|cand_valid);
 
-  // REQUEST
-  // The request register goes first. When it is empty, so is the queue, and the first
-  // register found this cycle is sent straight to the scrub engine. That keeps the scrub
-  // read in the cycle of the error event, because a register in between would cost every
-  // replay one cycle.
-  preg_vec_t pending_next;
+  // SCRUB REQUEST
+  // The request register is loaded from the queue whenever it is empty or taken, and a
+  // register found again while it waits there or in the queue is not queued twice. A direct
+  // request that is not taken waits in the request register.
   logic      scrub_free;
-  logic      scrub_direct;
-  logic      scrub_accept;
-  preg_vec_t scrub_req_bit;
-  preg_t     scrub_pick;
-  logic      load_valid;
-  preg_t     load_tag;
-  preg_vec_t load_bit;
+  logic      scrub_load;
+  preg_vec_t held_bits;
+  preg_vec_t pending_next;
 
-  assign scrub_direct = !scrub_q.valid && any_first;
-  assign rpl_prf_scrub_req.valid = scrub_q.valid || any_first;
-  assign rpl_prf_scrub_req.tag = scrub_q.valid ? scrub_q.tag : first_tag;
-  assign scrub_accept = rpl_prf_scrub_req.valid && prf_rpl_scrub_ready;
-  assign scrub_req_bit = scrub_q.valid ? preg_bit(scrub_q.tag) : first_bit;
+  assign rpl_prf_scrub_req.valid = scrub_q.valid || direct_valid;
+  assign rpl_prf_scrub_req.tag = scrub_q.valid ? scrub_q.tag : direct_tag;
   assign scrub_free = !scrub_q.valid || prf_rpl_scrub_ready;
-  assign scrub_pick = lowest_preg(pending_q);
+  assign scrub_load = scrub_free && pick_valid;
+  assign held_bits = rpl_prf_scrub_req.valid ? preg_bit(rpl_prf_scrub_req.tag) : '0;
 
-  // NEXT REQUEST
-  // A direct request that is not taken waits in the register. Otherwise the queue goes
-  // first, then the registers found this cycle that were not sent.
   always_comb begin
-    if (scrub_direct && !prf_rpl_scrub_ready) begin
-      load_valid = 1'b1;
-      load_tag   = first_tag;
-      load_bit   = first_bit;
-    end else if (|pending_q) begin
-      load_valid = 1'b1;
-      load_tag   = scrub_pick;
-      load_bit   = preg_bit(scrub_pick);
-    end else if (scrub_q.valid) begin
-      load_valid = any_first;
-      load_tag   = first_tag;
-      load_bit   = first_bit;
-    end else begin
-      load_valid = any_second;
-      load_tag   = second_tag;
-      load_bit   = second_bit;
-    end
-  end
-
-  // A register whose scrub is read now or waits in the request register is not queued
-  // again. Its scrub end comes no earlier than the revert of the new reader, so it
-  // releases that hold too.
-  always_comb begin
-    pending_next = pending_q | cand_bits;
-    if (scrub_accept) pending_next = pending_next & ~scrub_req_bit;
-    if (scrub_free && load_valid) pending_next = pending_next & ~load_bit;
-    if (!scrub_free) pending_next = pending_next & ~preg_bit(scrub_q.tag);
+    pending_next = (pending_q | found_bits) & ~held_bits;
+    if (scrub_load) pending_next = pending_next & ~pick_bit;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
+      above_q   <= '0;
       scrub_q   <= '0;
     end else if (rob_all_flush) begin
       pending_q <= '0;
+      above_q   <= '0;
       scrub_q   <= '0;
     end else begin
       pending_q <= pending_next;
+      if (scrub_load) above_q <= above_next;
       if (scrub_free) begin
-        scrub_q.valid <= load_valid;
-        scrub_q.tag   <= load_tag;
+        scrub_q.valid <= pick_valid || (direct_valid && !prf_rpl_scrub_ready);
+        scrub_q.tag   <= pick_valid ? pick_tag : direct_tag;
       end
     end
   end
-
-  // UNUSED INPUTS
-  logic unused_inputs;
-  assign unused_inputs = ^{prt_rpl_agu_sel, port_rpl_err, prf_rpl_scrub_done};
 
 endmodule

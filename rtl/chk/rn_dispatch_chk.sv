@@ -48,14 +48,15 @@ module rn_dispatch_chk
 
   // HANDSHAKE
   // Rename may only change a waiting group by a kill or clear it saw, or drop
-  // it on a flush.
+  // it after a flush request. Dispatch sees the request one cycle later, as
+  // the registered copy.
   a_group_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     ren_dsp_valid && !dsp_ren_ready && !rob_all_flush
     && (rcv_all_kill_mask == '0) && (rcv_all_clear_mask == '0)
-    |=> ren_dsp_valid && $stable(
+    |=> rob_all_flush || (ren_dsp_valid && $stable(
       ren_dsp_group
-  ));
+  )));
 
   a_ready_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -81,6 +82,9 @@ module rn_dispatch_chk
   a_flush_empties :
   assert property (@(posedge clk) disable iff (!rst_n)
     rob_all_flush |=> (ds1_valid == '0) && (ds2_valid == '0));
+
+  a_flush_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_all_flush |-> (ds2_write == '0));
 
   // Every op that DS2 writes found a free entry, because credit was checked.
   for (genvar i = 0; i < Width; i++) begin : g_slot

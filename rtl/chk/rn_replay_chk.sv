@@ -19,32 +19,58 @@ module rn_replay_chk
 
     input logic [NUM_LD_TRACK-1:0] slot_granted,
     input logic [NUM_LD_TRACK-1:0] slot_held_two,
-    input logic [NUM_PREGS-1:0]    pending
+    input logic [   NUM_PREGS-1:0] found,
+    input logic [   NUM_PREGS-1:0] held,
+    input logic [   NUM_PREGS-1:0] pending,
+    input logic                    request_held
 );
+
+  localparam int WaitW = $clog2(NUM_PREGS + 2);
 
   typedef logic [NUM_LD_TRACK-1:0] slot_vec_t;
 
-  // Loads granted in this and the last three cycles never exceed the slots.
-  logic [1:0] loads_now;
-  logic [1:0] loads_q[3];
-  slot_vec_t alloc_q[3];
-  logic [1:0] age_q;
+  // LOAD WINDOW
+  // A corrected load counts in the cycle after its select, where its slot is placed.
+  logic      [1:0] plain_now;
+  logic      [1:0] fix_now;
+  logic      [1:0] fix_q;
+  logic      [2:0] loads_now;
+  logic      [2:0] loads_q   [3];
+  logic      [1:0] req_now;
+  logic      [1:0] req_q     [3];
+  slot_vec_t       alloc_q   [3];
+  logic      [1:0] age_q;
 
-  assign loads_now = 2'(prt_rpl_agu_sel[0].valid && prt_rpl_agu_sel[0].kind.is_load) +
-      2'(prt_rpl_agu_sel[1].valid && prt_rpl_agu_sel[1].kind.is_load);
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      plain_now[g] = prt_rpl_agu_sel[g].valid && prt_rpl_agu_sel[g].kind.is_load &&
+          !prt_rpl_agu_sel[g].fix;
+      fix_now[g] = prt_rpl_agu_sel[g].valid && prt_rpl_agu_sel[g].kind.is_load &&
+          prt_rpl_agu_sel[g].fix;
+    end
+  end
+
+  assign loads_now = 3'(plain_now[0]) + 3'(plain_now[1]) + 3'(fix_q[0]) + 3'(fix_q[1]);
+  assign req_now   = 2'(agu_rpl_slot_req[0]) + 2'(agu_rpl_slot_req[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fix_q   <= '0;
       loads_q <= '{default: '0};
+      req_q   <= '{default: '0};
       alloc_q <= '{default: '0};
       age_q   <= '0;
     end else begin
       if (age_q != 2'd3) begin
         age_q <= age_q + 2'd1;
       end
-      loads_q[0] <= rob_all_flush ? 2'd0 : loads_now;
-      loads_q[1] <= rob_all_flush ? 2'd0 : loads_q[0];
-      loads_q[2] <= rob_all_flush ? 2'd0 : loads_q[1];
+      fix_q      <= rob_all_flush ? '0 : fix_now;
+      loads_q[0] <= rob_all_flush ? '0 : loads_now;
+      loads_q[1] <= rob_all_flush ? '0 : loads_q[0];
+      loads_q[2] <= rob_all_flush ? '0 : loads_q[1];
+      req_q[0]   <= rob_all_flush ? '0 : req_now;
+      req_q[1]   <= rob_all_flush ? '0 : req_q[0];
+      req_q[2]   <= rob_all_flush ? '0 : req_q[1];
       alloc_q[0] <= rob_all_flush ? '0 : slot_granted;
       alloc_q[1] <= rob_all_flush ? '0 : alloc_q[0];
       alloc_q[2] <= rob_all_flush ? '0 : alloc_q[1];
@@ -55,6 +81,11 @@ module rn_replay_chk
   a_loads_within_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(loads_now) + 32'(loads_q[0]) + 32'(loads_q[1]) + 32'(loads_q[2]) <= NUM_LD_TRACK);
+
+  // Loads in A+1 to A+4 hold slots, and no more of them than there are slots.
+  a_holders_within_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(req_now) + 32'(req_q[0]) + 32'(req_q[1]) + 32'(req_q[2]) <= NUM_LD_TRACK);
 
   a_request_granted_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -98,6 +129,35 @@ module rn_replay_chk
   ));
 
   // SCRUB QUEUE
+  logic [NUM_PREGS-1:0]            request_bit;
+  logic [NUM_PREGS-1:0][WaitW-1:0] wait_q;
+  logic                            overdue;
+
+  always_comb begin
+    request_bit = '0;
+    if (rpl_prf_scrub_req.valid) request_bit[rpl_prf_scrub_req.tag] = 1'b1;
+  end
+
+  // A pending register is sent within as many cycles as there are registers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_PREGS; r++) begin
+        if (!pending[r] || rob_all_flush) wait_q[r] <= '0;
+        else if (prf_rpl_scrub_ready && wait_q[r] != '1) wait_q[r] <= wait_q[r] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    overdue = 1'b0;
+    for (int r = 0; r < NUM_PREGS; r++) overdue |= 32'(wait_q[r]) > NUM_PREGS;
+  end
+
+  a_scrub_in_turn :
+  assert property (@(posedge clk) disable iff (!rst_n) !overdue);
+
   a_scrub_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       rpl_prf_scrub_req.valid && !prf_rpl_scrub_ready && !rob_all_flush |=>
@@ -108,6 +168,17 @@ module rn_replay_chk
   a_scrub_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       rpl_prf_scrub_req.valid |-> !pending[rpl_prf_scrub_req.tag] && rpl_prf_scrub_req.tag != '0);
+
+  // Every register found with a single-bit error is queued, unless it already waits for
+  // the scrub port.
+  a_scrub_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) !rob_all_flush |=> (($past(
+      found & ~held
+  ) & ~(pending | request_bit)) == '0));
+
+  a_scrub_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_all_flush |=> pending == '0 && !request_held);
 
 endmodule
 
@@ -126,5 +197,8 @@ bind rn_replay rn_replay_chk u_chk (
     .rpl_all_confirm    (rpl_all_confirm),
     .slot_granted       (grant_vec0 | grant_vec1),
     .slot_held_two      (held_q[1]),
-    .pending            (pending_q)
+    .found              (found_bits),
+    .held               (held_bits),
+    .pending            (pending_q),
+    .request_held       (scrub_q.valid)
 );

@@ -7,9 +7,6 @@
 // rn_sched_part: the partition index is fixed by the port list and is read
 // only by the bound checker.
 lint_off -rule UNUSEDPARAM -file "*/rn_sched_part.sv" -match "*PART_ID*"
-// rn_sched_part: every end of a scrub releases the holds on its register, so
-// the result and syndrome fields are not read.
-lint_off -rule UNUSEDSIGNAL -file "*/rn_sched_part.sv" -match "*prf_prt_scrub_done*"
 // rn_payload: the payload words are data and are not reset; dispatch writes
 // nothing while reset is asserted.
 lint_off -rule UNUSEDSIGNAL -file "*/rn_payload.sv" -match "*rst_n*"

@@ -1419,6 +1419,7 @@ module rn_agu_tb;
         hit_cover("scrub_second_register");
       end
     end
+    foreach (found_now[tag]) scrub_set[tag] = 1;
     if (scrub_req.valid && scrub_ready) begin
       if (!scrub_set.exists(int'(scrub_req.tag))) begin
         fail($sformatf("scrub of register %0d that was not queued", scrub_req.tag));
@@ -1430,7 +1431,6 @@ module rn_agu_tb;
         requeue_sends++;
       end
     end
-    foreach (found_now[tag]) scrub_set[tag] = 1;
     if (scrub_req.valid && scrub_ready) scrub_set.delete(int'(scrub_req.tag));
 
     // Advance every op to the end of the cycle

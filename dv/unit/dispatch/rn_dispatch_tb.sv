@@ -24,7 +24,7 @@ module rn_dispatch_tb;
   dsp_group_t                                  ren_dsp_group;
   logic                                        dsp_ren_ready;
   logic                                        prf_dsp_init_done;
-  logic                                        rob_all_flush;
+  logic                                        rob_all_flush;  // registered copy, high in F+1
   br_mask_t                                    rcv_all_kill_mask;
   br_mask_t                                    rcv_all_clear_mask;
   shadow_t                                     rpl_all_cancel;
@@ -115,6 +115,7 @@ module rn_dispatch_tb;
     COV_HOLD_TAKE,
     COV_HOLD_KILL,
     COV_HOLD_FLUSH,
+    COV_TAKE_IN_REQUEST,
     COV_LAST
   } cover_e;
 
@@ -432,6 +433,7 @@ module rn_dispatch_tb;
   int cycles_since_reset;
   int reset_hold;
   int stall_run;
+  bit flush_request;  // the ROB's request in F, which dispatch sees in F+1
 
   function automatic shadow_t random_shadow();
     shadow_t shadow = '0;
@@ -466,7 +468,7 @@ module rn_dispatch_tb;
 
     // rename holds a waiting group and applies last cycle's masks to it
     if (ren_offer && !ren_taken) begin
-      if (rob_all_flush) begin
+      if (flush_request) begin
         ren_offer = 1'b0;
       end else begin
         ren_group = apply_masks(ren_group, rcv_all_kill_mask, rcv_all_clear_mask);
@@ -491,7 +493,8 @@ module rn_dispatch_tb;
       rcv_all_clear_mask[$urandom_range(BR_MASK_W-1)] = 1'b1;
       rcv_all_clear_mask &= ~rcv_all_kill_mask;
     end
-    rob_all_flush = rst_n && ($urandom_range(299) == 0);
+    rob_all_flush = rst_n && flush_request;
+    flush_request = rst_n && ($urandom_range(299) == 0);
 
     // buses, some aimed at the sources in DS2
     for (int b = 0; b < NUM_BUS; b++) begin
@@ -599,6 +602,7 @@ module rn_dispatch_tb;
     if (busy1) cover_count[steer_ok?COV_MOVE : COV_STALL]++;
     if (taken && busy1 && !steer_ok) cover_count[COV_HOLD_TAKE]++;
     if (taken && cycles_since_reset == 0) cover_count[COV_FIRST_CYCLE_TAKE]++;
+    if (taken && flush_request) cover_count[COV_TAKE_IN_REQUEST]++;
 
     // DS2 writes
     for (int p = 0; p < NUM_PARTS; p++) begin
@@ -852,6 +856,7 @@ module rn_dispatch_tb;
     ren_taken = 1'b0;
     reset_hold = 0;
     stall_run = 0;
+    flush_request = 1'b0;
     release_percent = 12;
     init_count = 0;
     init_delay = 0;

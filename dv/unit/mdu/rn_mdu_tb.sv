@@ -858,11 +858,12 @@ module rn_mdu_tb;
       else finished = op_replay(op) ? age == ex_age(op) + 1 : age == mul_r1_age(op);
       if (dies_now(op, now)) begin
         string cause = rob_all_flush ? "flushed" : (killed_now(op) ? "killed" : "cancelled");
+        string path = op.fix ? "corrected" : "plain";
         op.alive = 1'b0;
         give_back(op, now);
         if (age <= ex_age(op))
           seen[$sformatf(
-              "%s %s in %s", op.fix?"corrected" : "plain", cause, stage_name(op, age)
+              "%s %s in %s", path, cause, stage_name(op, age)
           )]++;
         if (op.is_div) seen[age>ex_age(op)+1?"divide killed in flight" : "divide squashed early"]++;
         else if (age > ex_age(op)) seen["multiply killed in the multiplier"]++;

@@ -321,10 +321,12 @@ module rn_recover_tb;
       if (!event_now.valid) continue;
       exp_status[kind_bit(event_now.kind)] = 1'b1;
       case (event_now.kind)
-        ERR_ECC_SINGLE: exp_corr = saturate(exp_corr + (event_now.second_valid ? 2 : 1));
+        ERR_ECC_SINGLE: exp_corr = saturate(exp_corr + 1);
         ERR_PARITY: exp_parity = saturate(exp_parity + 1);
         default: exp_uncorr = saturate(exp_uncorr + 1);
       endcase
+      // The second register has a single-bit error whatever the kind of the event
+      if (event_now.second_valid) exp_corr = saturate(exp_corr + 1);
       if (!exp_logged && !logged_now) begin
         logged_now = 1'b1;
         exp_log_info = {
@@ -373,8 +375,9 @@ module rn_recover_tb;
     value.tag = preg_t'($urandom_range(1, NUM_PREGS - 1));
     value.syndrome = ecc_t'($urandom());
     value.rob_idx = rob_idx_t'($urandom());
-    // Ports with two sources may name a second register, which is never the one logged
-    value.second_valid = (port < NUM_ALU || port == PART_MDU) && value.kind == ERR_ECC_SINGLE &&
+    // A second register is never the one logged. Beside a single-bit error it is the other
+    // source of a two-source port, beside a double-bit or parity error any source.
+    value.second_valid = (port < NUM_ALU || port == PART_MDU || value.kind != ERR_ECC_SINGLE) &&
         $urandom_range(1) == 1;
     value.second_tag = preg_t'($urandom_range(1, NUM_PREGS - 1));
     value.second_syndrome = ecc_t'($urandom());
@@ -472,6 +475,27 @@ module rn_recover_tb;
     end
     inject(events, scrub);
     check_registers("two registers on two ports");
+
+    // A single-bit register beside a double-bit or a parity error counts as corrected, and
+    // only the event's own kind sets a status bit
+    apb_write(REG_STATUS, 32'h0000_010f);
+    exp_status = '0;
+    exp_logged = 1'b0;
+    for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
+    events[0] = random_event(0);
+    events[0].kind = ERR_ECC_DOUBLE;
+    events[0].second_valid = 1'b1;
+    inject(events, scrub);
+    check_registers("single-bit register beside a double-bit error");
+    events[0] = '0;
+    events[PART_STD] = random_event(PART_STD);
+    events[PART_STD].kind = ERR_PARITY;
+    events[PART_STD].second_valid = 1'b1;
+    events[PART_MDU] = random_event(PART_MDU);
+    events[PART_MDU].kind = ERR_ECC_DOUBLE;
+    events[PART_MDU].second_valid = 1'b1;
+    inject(events, scrub);
+    check_registers("single-bit registers beside a parity and a double-bit error");
 
     // Clearing writes in the cycle of new errors: the new errors stand
     apb_write(REG_LOG_CLEAR, 32'h0);

@@ -1,0 +1,123 @@
+// Assertions on the cluster ports around a flush and on the load broadcasts.
+module rn_cluster_chk
+  import rn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                        rob_cls_flush,
+    input logic [NUM_FLUSH_COPIES-1:0] fls_all_flush,
+
+    input logic                          dsp_ren_ready,
+    input cmp_t         [   NUM_CMP-1:0] cls_rob_cmp,
+    input br_mask_t                      cls_all_kill_mask,
+    input br_mask_t                      cls_all_clear_mask,
+    input br_resolve_t  [NUM_BR_ALU-1:0] cls_fe_resolve,
+    input lsu_req_t     [           1:0] cls_lsu_req,
+    input std_data_t                     cls_lsu_std,
+    input fill_notice_t [           1:0] lsu_cls_fill_notice,
+    input logic         [           1:0] cls_lsu_fill_ready,
+
+    input bus_t [  NUM_BUS-1:0]                  wkup_bus,
+    input logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec,
+    input logic [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count,
+
+    input logic           [1:0] agu_rpl_slot_req,
+    input ld_slot_grant_t [1:0] rpl_agu_slot_grant
+);
+
+  // FLUSH CYCLES
+  // F is the request cycle, F+1 the cycle of the registered copies, and F+2 the first
+  // cycle after the state was cleared.
+  logic flush_next;
+  logic flush_after;
+  logic ports_quiet;
+
+  assign flush_next = fls_all_flush[FLUSH_RCV];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_after <= 1'b0;
+    else flush_after <= flush_next;
+  end
+
+  always_comb begin
+    ports_quiet = (cls_all_kill_mask == '0) && (cls_all_clear_mask == '0) && !cls_lsu_std.valid;
+    for (int c = 0; c < NUM_CMP; c++) ports_quiet &= !cls_rob_cmp[c].valid;
+    for (int b = 0; b < NUM_BR_ALU; b++) ports_quiet &= !cls_fe_resolve[b].valid;
+    for (int g = 0; g < 2; g++) ports_quiet &= !cls_lsu_req[g].valid;
+  end
+
+  a_flush_copies_equal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fls_all_flush == '0) || (fls_all_flush == '1));
+
+  a_quiet_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_cls_flush || flush_next |-> ports_quiet && (cls_lsu_fill_ready == '0));
+
+  a_ready_low_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_next |-> !dsp_ren_ready);
+
+  // Nothing that was in flight before the flush reaches a port once the state is cleared.
+  a_quiet_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_after |-> ports_quiet);
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
+    a_part_empty_after_flush :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        flush_after |-> (prt_dsp_valid_vec[p] == '0)
+                        && (32'(prt_dsp_free_count[p]) == part_entries(
+        p
+    )));
+  end
+
+  // A bus shows the launch of the cycle before, and nothing is launched in F+1.
+  for (genvar b = 0; b < NUM_BUS; b++) begin : g_bus
+    a_bus_quiet_after_flush :
+    assert property (@(posedge clk) disable iff (!rst_n) flush_after |-> !wkup_bus[b].valid);
+  end
+
+  // LOAD BROADCASTS
+  // A load bus carries the broadcast launched in the cycle before. Unless that was a fill,
+  // it is a load in A+1, which holds a tracker slot and carries that slot's bit.
+  for (genvar g = 0; g < 2; g++) begin : g_agu
+    logic fill_take;
+
+    assign fill_take = lsu_cls_fill_notice[g].valid && cls_lsu_fill_ready[g];
+
+    a_load_slot_granted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        agu_rpl_slot_req[g] |-> rpl_agu_slot_grant[g].valid);
+
+    a_load_bus_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !fill_take ##1 wkup_bus[BUS_LD0+g].valid |->
+        $past(
+        agu_rpl_slot_req[g]
+    ) && wkup_bus[BUS_LD0+g].shadow[$past(
+        rpl_agu_slot_grant[g].slot
+    )]);
+  end
+
+endmodule
+
+bind rn_cluster rn_cluster_chk u_cluster_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .rob_cls_flush      (rob_cls_flush),
+    .fls_all_flush      (fls_all_flush),
+    .dsp_ren_ready      (dsp_ren_ready),
+    .cls_rob_cmp        (cls_rob_cmp),
+    .cls_all_kill_mask  (cls_all_kill_mask),
+    .cls_all_clear_mask (cls_all_clear_mask),
+    .cls_fe_resolve     (cls_fe_resolve),
+    .cls_lsu_req        (cls_lsu_req),
+    .cls_lsu_std        (cls_lsu_std),
+    .lsu_cls_fill_notice(lsu_cls_fill_notice),
+    .cls_lsu_fill_ready (cls_lsu_fill_ready),
+    .wkup_bus           (wkup_bus),
+    .prt_dsp_valid_vec  (prt_dsp_valid_vec),
+    .prt_dsp_free_count (prt_dsp_free_count),
+    .agu_rpl_slot_req   (agu_rpl_slot_req),
+    .rpl_agu_slot_grant (rpl_agu_slot_grant)
+);
