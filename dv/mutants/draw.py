@@ -204,7 +204,10 @@ def main():
                         help="the run meant to catch the unit's mutants; the unit testbench by default")
     parser.add_argument("--table", type=Path, default=HERE / "table.tsv")
     parser.add_argument("--seed", type=Path, default=HERE / "seed")
+    parser.add_argument("--match", metavar="REGEX",
+                        help="draw only lines whose code matches, such as the lines of one feature")
     args = parser.parse_args()
+    match = re.compile(args.match) if args.match else None
 
     unit_tests = read_unit_tests(ROOT / "dv" / "tests" / "unitlist")
     for entry in args.test:
@@ -225,6 +228,8 @@ def main():
         if unit not in unit_tests:
             sys.exit(f"error: unit {unit} has no test; give --test {unit}=TEST SEED BUILD")
         for number, text in enumerate((ROOT / name).read_text().splitlines(), start=1):
+            if match and not match.search(split_comment(text)[0]):
+                continue
             if candidate(text) and (name, text.strip()) not in drawn:
                 pools[kind_of(text)].append(f"{name}:{number}")
                 units[name] = unit
