@@ -49,7 +49,7 @@ test:
 	  $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED)) $(if $(PARAMS),--params $(PARAMS))
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_TEMPLATES)
+	$(PYTHON) dv/mutants/run.py --out $(OUT)/mutants --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_TEMPLATES)
 
 model:
 	bash model/run.sh

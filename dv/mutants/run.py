@@ -108,6 +108,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=float, default=600.0)
     parser.add_argument("--id", action="append", default=[], help="run this row whatever its unit")
+    parser.add_argument("--out", type=Path, default=Path("build/mutants"),
+                        help="work folder, relative to the repository root unless absolute")
     args = parser.parse_args()
 
     templates = {name: getattr(args, name) for name in run_tests.TEMPLATES}
@@ -126,8 +128,9 @@ def main():
         print("0 passed, 0 failed")
         return 1
 
-    work = ROOT / "build" / "mutants"
+    work = args.out if args.out.is_absolute() else ROOT / args.out
     work.mkdir(parents=True, exist_ok=True)
+    shutil.copyfile(table, work / "table.tsv")
 
     # Every test must pass on the unchanged design first, or its kills mean nothing.
     baseline = work / "baseline"

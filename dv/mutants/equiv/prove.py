@@ -56,7 +56,10 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant ids; every folder beside this script by default")
     parser.add_argument("--build", action="append", choices=sorted(BUILDS), help="prove only this build")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--out", type=Path, default=Path("build/mutants/equiv"),
+                        help="work folder, relative to the repository root unless absolute")
     args = parser.parse_args()
+    out = args.out if args.out.is_absolute() else ROOT / args.out
 
     rows = {row["id"]: row for row in read_table(HERE.parent / "table.tsv")}
     ids = args.ids or sorted(path.name for path in HERE.iterdir() if path.is_dir())
@@ -70,7 +73,7 @@ def main():
             sys.exit(f"error: {ident} is not in the mutant table")
         if not setup.is_file():
             sys.exit(f"error: {setup} is missing")
-        work = ROOT / "build" / "mutants" / "equiv" / ident
+        work = out / ident
         work.mkdir(parents=True, exist_ok=True)
         gold, gate = prepare(rows[ident], work)
         failed += [f"{ident} {build}" for build in prove(ident, setup, gold, gate, work, args.build or list(BUILDS), args.jobs)]
