@@ -13,7 +13,13 @@ module rn_cover_points
     input ld_resolve_t [          1:0]         agu_rpl_resolve,
     input preg_t       [2*DISPATCH_WIDTH-1:0]  dsp_rgs_ds2_tag,
     input reg_state_t  [2*DISPATCH_WIDTH-1:0]  rgs_dsp_ds2_state,
-    input logic        [WBS_SLOTS-1:0]         wbs_mdu_slot_busy
+    input logic        [WBS_SLOTS-1:0]         wbs_mdu_slot_busy,
+    input cmp_t        [  NUM_CMP-1:0]         cls_rob_cmp,
+    input ecc_flag_t   [   NUM_RD-1:0]         prf_port_ecc,
+    input br_mask_t                            rcv_all_kill_mask,
+    input br_mask_t                            rcv_all_clear_mask,
+    input lsu_req_t    [          1:0]         int_lsu_req,
+    input std_data_t                           int_lsu_std
 );
 
   localparam int Width = DISPATCH_WIDTH;
@@ -238,6 +244,151 @@ module rn_cover_points
     end
   end
 
+  // CORRECTED OPS ON THE ALU PORTS
+  // An ALU op is in R1 in the cycle after EX, so a corrected op that left EX
+  // alive completes in the next cycle unless R1 squashes it. The plain point
+  // counts the ports without a branch unit (ALU2 on, default and max builds),
+  // and the branch point a resolving branch on ALU0 or ALU1.
+  logic [NUM_ALU-1:0] alu_fix_ex;
+  logic [NUM_ALU-1:0] branch_fix_ex;
+  logic [NUM_ALU-1:0] alu_fix_r1_q;
+  logic [NUM_ALU-1:0] branch_fix_r1_q;
+  logic [NUM_ALU-1:0] alu_fix_done;
+  logic [NUM_ALU-1:0] branch_fix_done;
+
+  for (genvar a = 0; a < NUM_ALU; a++) begin : g_alu_fix
+    if (a < NUM_BR_ALU) begin : g_branch_port
+      assign alu_fix_ex[a] = g_alu[a].g_branch.u_alu.r1_load &&
+          g_alu[a].g_branch.u_alu.ex_ctl_q.fix;
+      assign branch_fix_ex[a] = alu_fix_ex[a] &&
+          g_alu[a].g_branch.u_alu.g_branch.result_d.valid;
+    end else begin : g_plain_port
+      assign alu_fix_ex[a] = g_alu[a].g_plain.u_alu.r1_load &&
+          g_alu[a].g_plain.u_alu.ex_ctl_q.fix;
+      assign branch_fix_ex[a] = 1'b0;
+    end
+
+    assign alu_fix_done[a] = alu_fix_r1_q[a] && cls_rob_cmp[a].valid && !cls_rob_cmp[a].mcheck;
+    assign branch_fix_done[a] = branch_fix_r1_q[a] && cls_rob_cmp[a].valid &&
+        !cls_rob_cmp[a].mcheck;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alu_fix_r1_q    <= '0;
+      branch_fix_r1_q <= '0;
+    end else begin
+      alu_fix_r1_q    <= alu_fix_ex;
+      branch_fix_r1_q <= branch_fix_ex;
+    end
+  end
+
+  logic plain_alu_fix_done;
+  logic branch_alu_fix_done;
+
+  always_comb begin
+    plain_alu_fix_done  = 1'b0;
+    branch_alu_fix_done = 1'b0;
+    for (int a = 0; a < NUM_ALU; a++) begin
+      if (a >= NUM_BR_ALU) plain_alu_fix_done = plain_alu_fix_done || alu_fix_done[a];
+      else branch_alu_fix_done = branch_alu_fix_done || branch_fix_done[a];
+    end
+  end
+
+  // CORRECTED OPS ON THE OTHER PORTS
+  // Each kind remembers the ROB index of its last corrected op that left EX
+  // alive, and is done when that index completes on its channel without a
+  // machine check. Kill and both flush cycles drop the record.
+  localparam int FixMul = 0;
+  localparam int FixDiv = 1;
+  localparam int FixLoad = 2;  // one per AGU port
+  localparam int FixStore = 4;  // one per AGU port
+  localparam int FixStd = 6;
+  localparam int FixKinds = 7;
+
+  function automatic int fix_channel(int kind);
+    case (kind)
+      FixMul, FixDiv:       return CMP_MDU;
+      FixLoad, FixLoad + 1: return CMP_LD0 + kind - FixLoad;
+      FixStore, FixStore + 1: return CMP_STA0 + kind - FixStore;
+      default:              return CMP_STD;
+    endcase
+  endfunction
+
+  logic     [FixKinds-1:0] fix_start;
+  rob_idx_t [FixKinds-1:0] fix_start_rob;
+  br_mask_t [FixKinds-1:0] fix_start_mask;
+  logic     [FixKinds-1:0] fix_pending_q;
+  rob_idx_t [FixKinds-1:0] fix_rob_q;
+  br_mask_t [FixKinds-1:0] fix_mask_q;
+  logic     [FixKinds-1:0] fix_done;
+  logic                    flush_q;
+
+  assign fix_start[FixMul] = u_mdu.mul_start && u_mdu.ex_fix;
+  assign fix_start[FixDiv] = u_mdu.div_start && u_mdu.ex_fix;
+  assign fix_start_rob[FixMul] = u_mdu.ex_ctl_q.rob_idx;
+  assign fix_start_rob[FixDiv] = u_mdu.ex_ctl_q.rob_idx;
+  assign fix_start_mask[FixMul] = u_mdu.ex_ctl_q.br_mask;
+  assign fix_start_mask[FixDiv] = u_mdu.ex_ctl_q.br_mask;
+
+  for (genvar g = 0; g < 2; g++) begin : g_agu_fix
+    logic agu_fix;
+
+    assign agu_fix = int_lsu_req[g].valid && g_agu[g].u_agu.ex_issue_q.fix;
+    assign fix_start[FixLoad+g] = agu_fix && int_lsu_req[g].is_load;
+    assign fix_start[FixStore+g] = agu_fix && !int_lsu_req[g].is_load;
+    assign fix_start_rob[FixLoad+g] = int_lsu_req[g].rob_idx;
+    assign fix_start_rob[FixStore+g] = int_lsu_req[g].rob_idx;
+    assign fix_start_mask[FixLoad+g] = int_lsu_req[g].br_mask;
+    assign fix_start_mask[FixStore+g] = int_lsu_req[g].br_mask;
+  end
+
+  assign fix_start[FixStd] = int_lsu_std.valid && u_std.rec_ex_q.fix;
+  assign fix_start_rob[FixStd] = int_lsu_std.rob_idx;
+  assign fix_start_mask[FixStd] = u_std.rec_ex_q.br_mask;
+
+  always_comb begin
+    for (int k = 0; k < FixKinds; k++) begin
+      fix_done[k] = fix_pending_q[k] && cls_rob_cmp[fix_channel(k)].valid &&
+          (cls_rob_cmp[fix_channel(k)].rob_idx == fix_rob_q[k]) &&
+          !cls_rob_cmp[fix_channel(k)].mcheck;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q       <= 1'b0;
+      fix_pending_q <= '0;
+      fix_rob_q     <= '0;
+      fix_mask_q    <= '0;
+    end else begin
+      flush_q <= flush;
+      for (int k = 0; k < FixKinds; k++) begin
+        if (flush || flush_q) begin
+          fix_pending_q[k] <= 1'b0;
+        end else if (fix_start[k]) begin
+          fix_pending_q[k] <= 1'b1;
+          fix_rob_q[k]     <= fix_start_rob[k];
+          fix_mask_q[k]    <= br_cleared(fix_start_mask[k], rcv_all_clear_mask);
+        end else if (fix_done[k] || br_killed(fix_mask_q[k], rcv_all_kill_mask)) begin
+          fix_pending_q[k] <= 1'b0;
+        end else begin
+          fix_mask_q[k] <= br_cleared(fix_mask_q[k], rcv_all_clear_mask);
+        end
+      end
+    end
+  end
+
+  // SINGLE-BIT ERRORS ON EVERY READ PORT IN ONE CYCLE
+  logic every_port_single;
+
+  always_comb begin
+    every_port_single = 1'b1;
+    for (int r = 0; r < NUM_RD; r++) begin
+      every_port_single = every_port_single && prf_port_ecc[r].single_bit;
+    end
+  end
+
   // COVER POINTS
   c_dispatch_meets_broadcast :
   cover property (@(posedge clk) disable iff (!rst_n) dispatch_meets_broadcast);
@@ -253,6 +404,36 @@ module rn_cover_points
 
   c_single_error_on_replayed_load :
   cover property (@(posedge clk) disable iff (!rst_n) single_error_on_replayed);
+
+  c_corrected_alu :
+  cover property (@(posedge clk) disable iff (!rst_n) plain_alu_fix_done);
+
+  c_corrected_branch :
+  cover property (@(posedge clk) disable iff (!rst_n) branch_alu_fix_done);
+
+  c_corrected_multiply :
+  cover property (@(posedge clk) disable iff (!rst_n) fix_done[FixMul]);
+
+  c_corrected_divide :
+  cover property (@(posedge clk) disable iff (!rst_n) fix_done[FixDiv]);
+
+  c_corrected_load_agu0 :
+  cover property (@(posedge clk) disable iff (!rst_n) fix_done[FixLoad]);
+
+  c_corrected_load_agu1 :
+  cover property (@(posedge clk) disable iff (!rst_n) fix_done[FixLoad+1]);
+
+  c_corrected_store_address_agu0 :
+  cover property (@(posedge clk) disable iff (!rst_n) fix_done[FixStore]);
+
+  c_corrected_store_address_agu1 :
+  cover property (@(posedge clk) disable iff (!rst_n) fix_done[FixStore+1]);
+
+  c_corrected_store_data :
+  cover property (@(posedge clk) disable iff (!rst_n) fix_done[FixStd]);
+
+  c_single_error_every_read_port :
+  cover property (@(posedge clk) disable iff (!rst_n) every_port_single);
 
 endmodule
 

@@ -70,7 +70,7 @@ def simulate(run, templates, root, out, timeout):
 # SCHEDULING
 # Every model is built at once, with the compile jobs shared out, and each
 # model's runs start as soon as it is ready.
-def run_all(runs, templates, root, out, jobs, timeout, report):
+def run_all(runs, templates, root, out, jobs, timeout, build_timeout, report):
     groups = {}
     for run in runs:
         key = (UNIT_BUILD, run.test) if run.is_unit else (run.build, "")
@@ -85,7 +85,7 @@ def run_all(runs, templates, root, out, jobs, timeout, report):
         pending = {}
         for key, members in groups.items():
             build_jobs = 2 if key[0] == UNIT_BUILD else top_jobs
-            future = builders.submit(build, members[0], templates, root, out, build_jobs, timeout * 4)
+            future = builders.submit(build, members[0], templates, root, out, build_jobs, build_timeout)
             pending[future] = ("build", key)
 
         while pending:
@@ -115,6 +115,7 @@ def main():
     parser.add_argument("--out", default="build/coverage", type=Path)
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--timeout", type=float, default=600.0, help="seconds per run")
+    parser.add_argument("--build-timeout", type=float, default=2400.0, help="seconds per model build")
     parser.add_argument("--target", type=float, default=90.0, help="percent of lines and branches")
     for name in TEMPLATES:
         parser.add_argument("--" + name.replace("_", "-"), required=True)
@@ -151,7 +152,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     (out / "summary.txt").unlink(missing_ok=True)
     print(f"{len(runs)} runs on {args.jobs} jobs, output in {out}", flush=True)
-    verdicts = run_all(runs, templates, root, out, args.jobs, args.timeout, report)
+    verdicts = run_all(runs, templates, root, out, args.jobs, args.timeout, args.build_timeout, report)
 
     failed = [run for run in runs if verdicts[run][0] != "pass" and run not in known]
     known_failed = [run for run in runs if verdicts[run][0] != "pass" and run in known]

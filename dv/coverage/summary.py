@@ -12,6 +12,16 @@ COVER_POINTS = (
     "c_mispredict_meets_cancel",
     "c_divide_into_reserved_slot",
     "c_single_error_on_replayed_load",
+    "c_corrected_alu",
+    "c_corrected_branch",
+    "c_corrected_multiply",
+    "c_corrected_divide",
+    "c_corrected_load_agu0",
+    "c_corrected_load_agu1",
+    "c_corrected_store_address_agu0",
+    "c_corrected_store_address_agu1",
+    "c_corrected_store_data",
+    "c_single_error_every_read_port",
 )
 
 # Verilator puts if and else outcomes and the arms of ?: in branch points. Case
@@ -200,7 +210,7 @@ def summarize(data_path, exclusions, target, root):
     sources = sorted(str(path.relative_to(root)) for path in Path(root).glob("rtl/*.sv"))
     unmeasured = [name for name in sources if name not in files]
 
-    return Result(
+    result = Result(
         files=dict(sorted(files.items())),
         lines_total=sum(f.lines_total for f in files.values()),
         lines_hit=sum(f.lines_hit for f in files.values()),
@@ -212,6 +222,18 @@ def summarize(data_path, exclusions, target, root):
         target=target,
         errors=errors,
     )
+
+    # A missed target or a cover point that no run hit fails the check.
+    line_pct = percent(result.lines_hit, result.lines_total)
+    branch_pct = percent(result.branches_hit, result.branches_total)
+    if line_pct < target:
+        errors.append(f"line coverage {line_pct:.1f}% is below the {target:g}% target")
+    if branch_pct < target:
+        errors.append(f"branch coverage {branch_pct:.1f}% is below the {target:g}% target")
+    for name, count in covers.items():
+        if count == 0:
+            errors.append(f"cover point {name} was not hit")
+    return result
 
 
 def percent(hit, total):
@@ -265,19 +287,9 @@ def render(result, header):
             out.append(f"  {name:<36} {'hit' if count else 'NOT HIT':<8} {count} cycles")
     out.append("")
 
-    gaps = []
-    if line_pct < result.target:
-        gaps.append(f"line coverage {line_pct:.1f}% is below the {result.target:g}% target")
-    if branch_pct < result.target:
-        gaps.append(f"branch coverage {branch_pct:.1f}% is below the {result.target:g}% target")
-    for name, count in result.covers.items():
-        if count == 0:
-            gaps.append(f"cover point {name} was not hit")
-    for gap in gaps:
-        out.append(f"known issue: {gap}")
     for error in result.errors:
         out.append(f"error: {error}")
-    if gaps or result.errors:
+    if result.errors:
         out.append("")
 
     out.append("Branches not taken, by file and line:")
