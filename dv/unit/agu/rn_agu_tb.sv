@@ -29,6 +29,14 @@ module rn_agu_tb;
   localparam preg_t RequeueTag = preg_t'(NUM_PREGS - 5);
   localparam int NoiseTagBase = NUM_PREGS - 4;
 
+  // Registers of the scrub order case, three of them in one group of sixteen
+  localparam int ScrubGroup = 16;
+  localparam int OrderStart = DrainStart + 30;
+  localparam preg_t OrderOther = preg_t'(3);
+  localparam preg_t OrderLow = preg_t'(17);
+  localparam preg_t OrderMid = preg_t'(20);
+  localparam preg_t OrderHigh = preg_t'(26);
+
   typedef enum int {
     OP_FREE,
     OP_WAIT,  // in the partition, not issued
@@ -400,6 +408,10 @@ module rn_agu_tb;
   wb_t exp_r2[2];
 
   int scrub_set[int];
+  bit scrub_pending[int];  // model of the scrub queue
+  bit scrub_waiting;  // model of the request register
+  int scrub_waiting_tag;
+  int scrub_last;  // last register taken from the queue, -1 for none
   int errors;
   int seed;
   int max_starve_wait[2];
@@ -693,6 +705,25 @@ module rn_agu_tb;
         scrub_ready = cycle == DrainStart + 12;
         requeue_step = requeue_step + 1;
         if (cycle == DrainStart + 12) hit_cover("scrub_requeue_directed");
+      end
+
+      // Other goes straight to the port and waits. Mid is then taken from the queue while
+      // High is found, and Low is found while Mid waits, so High must follow Mid.
+      if (cycle >= OrderStart && cycle <= OrderStart + 3) begin
+        tb_port_err[PART_MDU] = '{
+            valid: cycle != OrderStart + 3,
+            kind: ERR_ECC_SINGLE,
+            part: part_idx_t'(PART_MDU),
+            idx: '0,
+            tag: (cycle == OrderStart) ? OrderOther :
+                 (cycle == OrderStart + 1) ? OrderHigh : OrderLow,
+            syndrome: '0,
+            rob_idx: '0,
+            second_valid: cycle == OrderStart,
+            second_tag: OrderMid,
+            second_syndrome: '0
+        };
+        scrub_ready = cycle == OrderStart + 1 || cycle == OrderStart + 3;
       end
     end
     prf_init_done = cycles_since_reset >= 12;
@@ -1018,6 +1049,80 @@ module rn_agu_tb;
     if (ops[id].fix && age == 2) return "rc";
     if (age == ex_age(id)) return "ex";
     return $sformatf("age%0d", age);
+  endfunction
+
+  // SCRUB ORDER
+  function automatic int next_pending();
+    int lowest;
+    int above;
+    lowest = -1;
+    above  = -1;
+    for (int r = 0; r < NUM_PREGS; r++) begin
+      if (!scrub_pending.exists(r)) continue;
+      if (lowest < 0) lowest = r;
+      if (above < 0 && r > scrub_last) above = r;
+    end
+    return (above >= 0) ? above : lowest;
+  endfunction
+
+  // The request register is loaded with the next pending register whenever it is empty or
+  // its request is taken. While it and the queue are empty, the first register found in port
+  // order goes to the port in its own cycle and waits there if it is not taken. A register
+  // that is requested now is not queued again.
+  function automatic void scrub_order_step();
+    int found_order[$];
+    bit expect_valid;
+    int expect_tag;
+    bit refill;
+    int next;
+
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (port_err[p].valid && port_err[p].kind == ERR_ECC_SINGLE && port_err[p].tag != '0) begin
+        found_order.push_back(int'(port_err[p].tag));
+      end
+      if (port_err[p].valid && port_err[p].second_valid && port_err[p].second_tag != '0) begin
+        found_order.push_back(int'(port_err[p].second_tag));
+      end
+    end
+
+    expect_valid = scrub_waiting || (scrub_pending.num() == 0 && found_order.size() != 0);
+    expect_tag = scrub_waiting ? scrub_waiting_tag : (found_order.size() != 0) ? found_order[0] : 0;
+    if (scrub_req.valid !== expect_valid) begin
+      fail($sformatf("scrub request valid %b, expected %b", scrub_req.valid, expect_valid));
+    end else if (expect_valid && int'(scrub_req.tag) != expect_tag) begin
+      fail($sformatf("scrub of register %0d, expected %0d", scrub_req.tag, expect_tag));
+    end
+    if (expect_valid && !scrub_waiting) hit_cover("scrub_direct");
+
+    if (rob_all_flush) begin
+      scrub_pending.delete();
+      scrub_waiting = 1'b0;
+      scrub_last = -1;
+      return;
+    end
+
+    refill = !scrub_waiting || scrub_ready;
+    next = refill ? next_pending() : -1;
+    if (next > scrub_last && scrub_last >= 0 && next / ScrubGroup == scrub_last / ScrubGroup) begin
+      for (int r = (scrub_last / ScrubGroup) * ScrubGroup; r < scrub_last; r++) begin
+        if (scrub_pending.exists(r)) begin
+          hit_cover("scrub_order_past_lower");
+          break;
+        end
+      end
+    end
+
+    foreach (found_order[i]) scrub_pending[found_order[i]] = 1'b1;
+    if (expect_valid) scrub_pending.delete(expect_tag);
+    if (next >= 0) begin
+      scrub_pending.delete(next);
+      scrub_waiting = 1'b1;
+      scrub_waiting_tag = next;
+      scrub_last = next;
+    end else if (refill) begin
+      scrub_waiting = expect_valid && !scrub_ready;
+      scrub_waiting_tag = expect_tag;
+    end
   endfunction
 
   task automatic check_and_update();
@@ -1432,6 +1537,7 @@ module rn_agu_tb;
       end
     end
     if (scrub_req.valid && scrub_ready) scrub_set.delete(int'(scrub_req.tag));
+    scrub_order_step();
 
     // Advance every op to the end of the cycle
     foreach (active[i]) begin
@@ -1665,6 +1771,10 @@ module rn_agu_tb;
     m_swap = 1'b0;
     epoch_hist = {};
     scrub_set.delete();
+    scrub_pending.delete();
+    scrub_waiting = 1'b0;
+    scrub_waiting_tag = 0;
+    scrub_last = -1;
     cycles_since_reset = 0;
   endtask
 
@@ -1871,6 +1981,8 @@ module rn_agu_tb;
       "fill_result_in_flush_request",
       "reset_in_traffic",
       "scrub_requeue_directed",
+      "scrub_direct",
+      "scrub_order_past_lower",
       "fill_kill_age1",
       "fill_kill_age2",
       "fill_kill_age3",
