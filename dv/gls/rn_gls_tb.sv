@@ -41,8 +41,8 @@ module rn_gls_tb;
   );
 
   // NO BACKDOOR
-  // The arrays are flops without names in the netlist, so a test that reads
-  // or flips them stops here instead of passing without its errors.
+  // The arrays and probed nets have no names in the netlist, so a test that
+  // reads or flips them stops here instead of passing without its checks.
   class rn_gls_backdoor extends rn_backdoor;
     virtual function logic [WORD_W-1:0] read_prf(preg_t tag);
       $fatal(1, "the netlist has no register-file backdoor");
@@ -55,6 +55,22 @@ module rn_gls_tb;
 
     virtual function void flip_payload_bit(int part, int bit_index);
       $fatal(1, "the netlist has no payload backdoor");
+    endfunction
+
+    // Internal nets of the MDU and write-slot table are gone in the netlist
+    virtual function logic [WBS_SLOTS-1:0] mdu_slot_busy();
+      $fatal(1, "the netlist has no write-slot probes");
+      return '0;
+    endfunction
+
+    virtual function slot_claim_t mdu_div_claim();
+      $fatal(1, "the netlist has no write-slot probes");
+      return '0;
+    endfunction
+
+    virtual function logic [WBS_SLOTS-1:0] mdu_slot_free();
+      $fatal(1, "the netlist has no write-slot probes");
+      return '0;
     endfunction
   endclass
 
