@@ -2,10 +2,14 @@ Design review
 =============
 
 The architecture was reviewed before design work by reading it against ordinary
-operation, limits, errors and mode changes, and budgets. A second reading of
-the architecture and the requirements added three cases. Each row gives the failing
-case, its severity, the fix now in the microarchitecture, and the test or run
-that covers it. Test names are runs of ``make test``.
+operation, limits, errors and mode changes, and budgets (rows 1 to 17). A
+second reading of the architecture and the requirements added three cases
+(S1 to S3). The change from scrub-wait replay to in-line correction, together
+with the registered flush and the write-slot give-back, was reviewed again
+before its RTL (rows 18 to 22). The registered flush and the give-back held up
+in every case that review worked through. Each row gives the failing case, its
+severity, the fix now in the microarchitecture, and the test or run that
+covers it. Test names are runs of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +28,8 @@ that covers it. Test names are runs of ``make test``.
      - Serious
      - Only errors on ALU ops cancel an epoch. A cancelled epoch squashes and
        reverts every ALU op selected in that cycle, so each broadcasts again.
-       Only the erring op is held. A sibling branch's resolution is dropped.
+       Only the erring op gets fix bits. A sibling branch's resolution is
+       dropped.
      - ``ecc_single`` (epoch sibling rounds), unit ``alu``
    * - 2
      - A group taken from rename in the kill or clear cycle keeps the killed
@@ -38,8 +43,8 @@ that covers it. Test names are runs of ``make test``.
      - A multiply and the divider book the same MDU slot in one cycle, and a
        multiply stream starves the divider.
      - Serious
-     - The divider claims ``t + 3`` to ``t + 5`` or ``t + 7`` on, never
-       ``t + 6``, and holds its result until its slot.
+     - The divider claims ``t + 3`` to ``t + 5`` or ``t + 8`` on, never
+       ``t + 6`` or ``t + 7``, and holds its result until its slot.
      - ``mdu_mix``, unit ``mdu``
    * - 4
      - With fewer than eight tracker slots, two AGU ports over-subscribe the
@@ -120,30 +125,82 @@ that covers it. Test names are runs of ``make test``.
      - One hold bit per entry breaks the delay bound when both sources have
        errors.
      - Minor
-     - A hold bit per source, released by the scrub of that register.
+     - A hold bit per source, released by the scrub of that register. Since
+       replaced by in-line correction with a fix bit per source, so no op
+       waits for a scrub.
      - ``ecc_single`` (both sources)
    * - 17
      - Reset leaves every register not ready and every credit empty.
      - Minor
      - Reset gives the post-flush state.
      - ``reset_traffic``, ``apb_regs``
-   * - 18
+   * - S1
      - A consumer held for an error whose scrub finds the word already
        corrected (a second reader of the register) is never released.
      - Serious
-     - Every end of a scrub releases all holds on its register, whatever the
-       result. An error reported while a scrub ends queues a new one.
+     - Every end of a scrub released all holds on its register. Superseded by
+       in-line correction, under which nothing waits for a scrub.
      - ``ecc_single`` (two readers), ``make model``
-   * - 19
+   * - S2
      - With four tracker slots, replaying loads on AGU0 hold the budget at one
        and starve the oldest ready load on AGU1 forever.
      - Serious
      - The two budget thresholds swap between the AGU ports every cycle by a
        registered bit.
      - ``tracker_budget``, unit ``agu``, ``make model``
-   * - 20
+   * - S3
      - Three register errors found in one cycle delay the last consumer by six
-       cycles, over the five-cycle target.
+       cycles, over the five-cycle target, because the scrub engine has one
+       port.
+     - Serious
+     - In-line correction: every read port corrects its own words on the
+       corrected path, so every consumer is five cycles late whatever the
+       number of errors.
+     - ``ecc_three_regs``, ``ecc_all_ports``
+   * - 18
+     - The late tag launch of a corrected ALU op escapes the cancel of its own
+       cycle, so a dependent completes with a stale operand when the load's
+       slot is reused.
+     - Serious
+     - The late launch applies the cancel and confirm of ``S' + 1`` and is
+       dropped when the op is squashed.
+     - Unit ``sched_part``, ``make formal``, ``ecc_corr_shadow`` (case not
+       reachable at the ports, listed)
+   * - 19
+     - A corrected load on AGU1 oversubscribes the tracker with four slots.
+     - Serious
+     - The budget charges a corrected load as selected in both ``S'`` and
+       ``S' + 1``.
+     - ``ecc_corr_review`` (min build), unit ``agu``, ``make model``
+   * - 20
+     - Closed select cycles stack, so two readers of one flipped register in
+       one partition are six cycles late, and a corrected multiply loses its
+       slot to a far divider claim.
+     - Serious
+     - In ``S' + 1`` the port may still grant another entry with fix bits,
+       and a corrected multiply takes back a divider slot claimed as
+       ``t + 8`` or later.
+     - ``ecc_readers``, unit ``mdu``
+   * - 21
+     - The single-bit syndrome still gates sends and resolutions on the
+       corrected path, so a store never gets its data when its register's
+       scrub is delayed.
+     - Serious
+     - On the corrected path only a double-bit or parity error suppresses
+       the LSU request, the store data and the resolution.
+     - ``ecc_corr_review``, ``ecc_scrub``
+   * - 22
+     - The RC record holds no shadow, so a bit cancelled in RC is missed.
      - Minor
-     - None yet. Known issue, see the README.
-     - ``ecc_three_regs`` (fails, known issue)
+     - RC is a full stage record with shadow and branch mask.
+     - Units ``alu``, ``mdu`` and ``agu`` (cancel in RC), ``ecc_corr_shadow``
+       (case not reachable at the ports, listed)
+
+The failing cases of rows 18 and 22 cannot be built at the ports of the
+cluster as it stands. An entry gets its fix bits in R1 of an op that
+executed, and every bit that op inherited has resolved by its first EX cycle,
+so the sources of a corrected op are final and its shadow is empty when it is
+granted again. We kept both fixes, because they cost little and keep the
+corrected path safe against a later change of that rule. The partition's unit
+testbench and proof drive the late launch into a cancel, kill and flush
+directly, and the port testbenches cancel records in RC.

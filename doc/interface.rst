@@ -198,7 +198,7 @@ Rename offers a group with ``ren_dsp_valid`` and holds it, unchanged, until
 ``dsp_ren_ready`` is high. Valid slots are in program order by slot index and
 need not be contiguous. A group that needs a partition without enough free
 entries waits whole. ``dsp_ren_ready`` is low during reset, during
-register-file initialization, in a flush cycle, and while a group waits in a
+register-file initialization, in the cycle after a flush request, and while a group waits in a
 holding register in front of a stalled first dispatch stage. The cluster can
 therefore take one more group while the first dispatch stage is stalled.
 
@@ -353,8 +353,11 @@ Load-store unit
 Requests
   In the address cycle ``A`` an AGU port drives ``cls_lsu_req`` with the ROB
   index, destination, branch mask, size, signedness and address. The LSU takes
-  every request. A request is not made when the micro-op was cancelled,
-  killed, or its base showed a register-file error.
+  every request. A request is not made when the micro-op was cancelled or
+  killed, when its base showed an uncorrectable error or its payload a parity
+  error, or when its base showed a correctable error that was not yet
+  corrected. In the last case the request is made again five cycles later
+  with the corrected address.
 
 Outcomes
   For every load request the LSU must drive ``lsu_cls_rsp`` exactly three
@@ -378,7 +381,7 @@ Replay
 Store data
   ``cls_lsu_std`` carries the ROB index and data of a store-data micro-op in
   ``S + 2``. Every store-data micro-op that is not killed or flushed sends its
-  data exactly once, and never sends data that came from a register with a
+  data exactly once, and never sends data read with an uncorrected
   register-file error.
 
 Fill ready
@@ -389,14 +392,47 @@ Fill ready
 Full flush
 ----------
 
-``rob_cls_flush`` removes every micro-op from the cluster at the end of its
-cycle and makes every register ready. Completions, LSU requests, store data
-and resolutions presented in the flush cycle itself belong to removed
-micro-ops and must be ignored. From the cycle after the flush nothing that was
-in the cluster appears on any port. The LSU must drop every outstanding load at
-a flush, and a fill notice taken in the flush cycle is void. Outcomes of loads
-requested before the flush are ignored, so the LSU may give them or not. A flush wins over
-a kill or a cancel in the same cycle.
+A flush is requested by holding ``rob_cls_flush`` high for one cycle ``F``.
+The request is registered at the boundary, and the cluster removes every
+micro-op and makes every register ready with an empty shadow at the end of
+``F + 1``. The two cycles look as follows at the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - ``F``
+     - ``F + 1``
+   * - ``cls_rob_cmp``, ``cls_fe_resolve``, ``cls_lsu_req``, ``cls_lsu_std``
+     - Suppressed (valid low)
+     - Suppressed
+   * - ``cls_all_kill_mask``, ``cls_all_clear_mask``
+     - Zero
+     - Zero
+   * - ``cls_lsu_fill_ready``
+     - Low
+     - Low
+   * - ``dsp_ren_ready``
+     - As usual. A group taken in ``F`` is discarded.
+     - Low
+   * - ``cls_fe_pc_req``
+     - Not suppressed
+     - Not suppressed
+
+From ``F + 2`` nothing that was in the cluster, or was taken in ``F``, appears
+on any port, and ``dsp_ren_ready`` follows its usual rules. Rename must offer
+only groups renamed after the flush from ``F + 1`` on. The front end must answer
+every PC request as usual, and the cluster ignores the answers that belong to
+removed micro-ops.
+
+The LSU must drop every outstanding load at a flush. Fill data for a notice
+taken before ``F`` arrives as usual and has no visible effect. Outcomes of
+loads requested before the flush are ignored, so the LSU may give them or not.
+
+A flush wins over a kill or a cancel in ``F`` and in ``F + 1``, because the
+masks are suppressed in both cycles. A second request in ``F + 1`` starts two
+cycles of its own, so its ``F + 2`` again has every output suppressed and
+dispatch ready low.
 
 Register-file errors
 --------------------
@@ -406,15 +442,30 @@ testbench may flip bits through the hierarchical path
 ``u_prf.u_array.mem[tag]`` (bits 63 to 0 data, 71 to 64 check). Operands
 taken from the bypass are not checked.
 
-* A single-bit error is corrected and scrubbed, and the micro-op that saw it
-  is reissued. The ROB sees only the correct result, at most five cycles later
-  than without the error. Errors on several registers found in one cycle may
-  take longer, as the microarchitecture notes state.
-* A double-bit error completes the micro-op with ``mcheck``.
+* A single-bit error is corrected in line. The micro-op that saw it is
+  reissued from its own entry and reads its operands through the correction,
+  so it completes with the correct result exactly five cycles later than it
+  would have without the error. Every visible event of the micro-op (PC
+  request aside) moves by the same five cycles: its completion, its branch
+  resolution and kill or clear, its LSU request and its store data. The
+  bound holds however many registers with errors are found in one cycle and
+  however many micro-ops of one partition read a flipped register, because
+  every read port corrects its own words.
+* A micro-op that reissues after a correctable error may be delayed further
+  for other reasons like any micro-op (a load miss in its shadow, a forwarding
+  replay, a kill, a flush), but never again by a correctable error.
+* A double-bit error completes the micro-op with ``mcheck``, also on the
+  reissue.
 * A payload parity error (flip through ``g_part[p].u_payload.u_ram.mem[entry]``)
   completes the micro-op with ``mcheck``.
+* The flipped register is scrubbed later by a separate port of the register
+  file, which writes the corrected word back unless a micro-op writes the
+  register first. Nothing waits for the scrub. A word that the scrub finds
+  uncorrectable stays as it is and is logged.
 
-Every error is counted and the first is logged in the APB registers.
+Every error is counted and the first is logged in the APB registers, by the
+rules of the register map. A micro-op that reissues after a correctable error
+counts no correctable error on its reissue.
 
 Where requests meet
 -------------------
@@ -436,9 +487,19 @@ Where requests meet
        new loads on that port.
    * - Multiply and divide on the MDU write port
      - A multiply reserves its slot at select. The divider takes the next free
-       slot and holds its result, never starving.
+       slot and holds its result, never starving. A killed or cancelled
+       multiply and a killed divide give their slot back.
    * - Kill, cancel and flush in one cycle
      - Flush wins. Kill and cancel both apply.
+   * - Kill or cancel in the cycle after a flush request
+     - Flush wins. Nothing of it is seen at the ports.
+   * - Correctable errors in several registers, or several readers of one
+       flipped register, in one cycle
+     - Each micro-op completes five cycles late, independently of the others.
+   * - Correctable error on one source and uncorrectable on the other
+     - The micro-op completes with ``mcheck``. Both errors are counted. The
+       correctable register is scrubbed, unless other registers are waiting
+       for the scrub port when the machine-check flush clears the queue.
    * - Two branches resolve in one cycle
      - Both kills apply. A wrong-path resolution is not reported.
    * - Scrub write and a normal write to one register
@@ -461,7 +522,8 @@ README.
   cycles after warm-up, in the builds with four ALU ports.
 * After a miss, the first dependent executes no more than one cycle after the
   fill data reaches the bypass.
-* A corrected register-file error delays its consumer by at most five cycles.
+* A corrected register-file error delays its consumer by at most five cycles,
+  whatever the number of errors.
 * Entries killed by a mispredict are free to dispatch in the second cycle
   after the branch resolves.
 

@@ -61,8 +61,9 @@ Units
 Small shared modules have their own files: the parallel-prefix picker
 (``rn_prefix_pick``), the age matrix (``rn_age_matrix``), the SECDED codec
 (``rn_secded_enc``, ``rn_secded_dec``), the flop RAM wrapper (``rn_ram_flop``)
-and the port stage register (``rn_port_stage``), which applies flush, kill,
-clear, cancel and confirm to a record as it moves down a port's pipeline.
+the port stage register (``rn_port_stage``), which applies flush, kill,
+clear, cancel and confirm to a record as it moves down a port's pipeline, and
+the flush register (``rn_flush``).
 
 Partitions are numbered ALU0 up to ``NUM_ALU - 1``, then MDU, AGU0, AGU1 and
 STD. Buses and register-file write ports share one order (ALU0 and up, MDU,
@@ -76,6 +77,8 @@ A micro-op spends one cycle in each of DS1 and DS2, waits in its partition,
 and is selected in SC. It reads its payload, its registers and its bypass
 choice in RR, executes in EX, writes the register file and completes in R1,
 and stays one more cycle in R2 for the bypass. Nothing stalls after select.
+A micro-op reissued after a correctable register-file error takes one more
+stage, RC, between RR and EX (see ECC and parity).
 
 A producer launches its tag in its broadcast cycle ``B``. The bus is a
 register, so the CAMs compare the tag in ``B + 1``, where the consumer can be
@@ -124,7 +127,8 @@ its producer's last execute cycle was ``E - 1``, R2 when it was ``E - 2``, and
 the register file otherwise. R1 writes land at the end of R1, so a read in
 ``E - 1`` sees every value written by the end of ``E - 2``. The choice is made
 in RR by comparing each source tag with every write port's EX and R1 tags, and
-registered. EX then muxes 15 sources in the default build.
+registered. EX then muxes 15 sources in the default build, and an ALU port
+one more, the operand that RC corrected (see ECC and parity).
 
 Dispatch
 --------
@@ -168,19 +172,22 @@ cycle it spends in the holding register, DS1 or DS2.
 Scheduler partition
 -------------------
 
-An entry holds valid, issued, per source a tag, ready bit, shadow and hold
+An entry holds valid, issued, per source a tag, ready bit, shadow and fix
 bit, the branch mask, the destination tag, the ROB index, the op kind bits that
 select needs, and the read epoch of its last ALU issue. The destination tag and
 ROB index stay on the CAM side because the broadcast needs the tag in SC and
 because a payload parity error must not redirect a write or a completion.
 
-An entry is eligible when both sources are ready, it is not issued, no source
-is held, its shadow is not hit by this cycle's cancel, it is not killed or
+An entry is eligible when both sources are ready, it is not issued, its
+shadow is not hit by this cycle's cancel, it is not killed or
 flushed, and its port condition is open. The port conditions are a free write
 slot for a multiply, an idle divider for a divide, and tracker budget with no
 pending fill for a load. The age matrix picks the oldest eligible entry.
 Select sets issued, and the entry is freed only at completion, on a kill or on
-a flush.
+a flush. An entry with a fix bit is granted on the corrected path, and in the
+cycle after such a grant the partition grants only entries with fix bits.
+That restriction is a registered bit in the eligibility term, so the
+wakeup-select loop keeps its length.
 
 Speculation, cancel and confirm
 -------------------------------
@@ -206,14 +213,17 @@ Loads
   freed. A slot is held four cycles, so eight slots cover two ports. With fewer
   slots a registered budget (slots less the loads selected in the last three
   cycles) gates AGU select. One AGU port needs a budget of one and the other a
-  budget of two, and a registered bit swaps the two every cycle. With a fixed
+  budget of two, and a registered bit swaps the two every cycle. A load on the
+  corrected path takes its slot one cycle later than a plain load, so the
+  budget charges it in its select cycle and in the next. With a fixed
   assignment, a stream of replaying loads on one port could hold the budget at
   one forever and starve the oldest ready load on the other.
 
 Read epochs
   An ALU op broadcasts in its select cycle, before its operands are checked,
   so it adds read epoch ``S mod 4`` to its broadcast, its stage record and its
-  entry. The check runs in EX. In ``S + 3`` the epoch is confirmed, or
+  entry. An op on the corrected path adds no epoch, because its words are
+  corrected before use. The check runs in EX. In ``S + 3`` the epoch is confirmed, or
   cancelled when an ALU op selected in ``S`` saw a correctable error. A
   cancelled epoch squashes every ALU op selected in ``S`` in R1 and reverts it
   through its entry's epoch bit, so each of them broadcasts again when it
@@ -245,12 +255,21 @@ Multiplier, divider and write slots
 A multiply reserves its R1 slot (``S + 6``) when it is selected and is not
 selected while that slot is taken. The divider is one radix-4 unit with early
 out. In cycle ``t`` it may claim a free R1 slot from ``t + 3`` to ``t + 5`` or
-from ``t + 7`` on, never ``t + 6``, which a multiply selected in ``t`` may be
-taking in the same cycle. It holds its result until its slot, so a multiply
-stream delays it by a few cycles at most and can never starve it. It launches
-its tag two cycles before its last cycle and never before ``S + 3``, after its
-operands have been checked, so every divide takes at least four divider
-cycles.
+from ``t + 8`` on. It never claims ``t + 6`` or ``t + 7``, which a multiply or
+a corrected multiply selected in ``t`` may be taking in the same cycle. It
+holds its result until its slot, so a multiply stream delays it by a few
+cycles at most and can never starve it. It launches its tag two cycles before
+its last cycle and never before ``S + 3``, after its operands have been
+checked, so every divide takes at least four divider cycles.
+
+A multiply on the corrected path reserves ``S' + 7``. When the divider holds
+that slot from a claim made as ``t + 8`` or later, the multiply takes it and
+the divider claims again. The divider has not launched its tag for that slot
+yet and holds its result, so nothing is lost.
+
+A multiply that is killed, flushed or squashed, and a divide that is killed,
+give their slot back in the same cycle, so no slot is held by work that will
+not write. The load ports keep the same kind of table for hits and fills.
 
 ECC and parity
 --------------
@@ -260,23 +279,51 @@ port. The syndrome of every register-file operand is checked in EX beside the
 execution, from the operand flops, while the unchecked data is used. Bypassed
 operands are not checked.
 
-* A single-bit error squashes the op and reverts it with the hold bit of the
-  erring source set, and queues the register for the scrub engine (one queue
-  entry per register, cleared by a flush). On an ALU op it also cancels the
-  read epoch.
+A single-bit error is corrected in line. Waiting for the scrub engine would
+delay the last of three consumers that find errors in one cycle by six
+cycles, because the engine has one port.
+
+* A single-bit error squashes the op in R1 (``S + 3``) and reverts it with the
+  fix bit of each flipped source set. On an ALU op it also cancels read epoch
+  ``S``, and the epoch's other ops revert without fix bits. The entry is
+  eligible again in ``S + 4``.
+* An entry with a fix bit issues on the corrected path: select ``S'``, RR
+  ``S' + 1``, RC ``S' + 2``, EX ``S' + 3``. In RC every register-file word
+  passes through the full SECDED correction at its own read port, and the
+  operand mux chooses between bypass and corrected word as it would in EX. The
+  operand is registered, and EX takes it from that register. The consumer
+  executed first in ``S + 2`` and now executes in ``S + 7``, five cycles late,
+  however many errors were found in the same cycle.
+* In ``S' + 1`` the port takes no select except another entry with fix bits,
+  so corrected ops may follow each other in consecutive cycles and several
+  readers of one flipped register stay within five cycles. A corrected op uses
+  the EX, write, broadcast and LSU slots of an op selected in ``S' + 1``. An ALU
+  op launches its tag one cycle late, applying the cancel and confirm of
+  ``S' + 1`` and dropping the launch when the op is squashed. A branch keeps
+  its PC response one more cycle.
+* RC is a full stage record and takes cancel, confirm, kill and flush like RR
+  and EX, because a bit inherited in ``S' - 1`` resolves in RC.
+* On the corrected path the single-bit syndrome gates nothing. A double-bit
+  or parity error still suppresses the LSU request, the store data and the
+  resolution. Fix bits stay set until the entry is freed, so an op cancelled
+  for another reason reissues on the corrected path again.
+* Every register with a single-bit error is queued for the scrub engine, also
+  when the other source of the same op has a double-bit error. The queue
+  holds one bit per register, serves pending registers in rotating order and
+  is cleared by a flush. The scrub only cleans the array so that later readers
+  do not pay the corrected path, and nothing waits for it.
+* The rotation starts above the last register taken from the queue, and from
+  the lowest pending register after a flush or reset. When nothing is
+  waiting, the first register found (lowest port, source 1 ahead of source 2)
+  goes to the scrub port in its event cycle without passing the queue, and
+  does not move the rotation. That keeps the scrub of a register beside a
+  double-bit error ahead of the machine-check flush that follows it.
 * The scrub engine reads the register on its own port and acts on the syndrome
-  of that read. A single-bit error is corrected and written. A clean word and a
-  double-bit word are not written. A scrub is dropped when a normal port writes
-  the register in the scrub's read or write cycle, since the register may have
-  been freed and reused.
-* Every end of a scrub releases all holds on its register, whatever its
-  result. A consumer that read the register after an earlier scrub had already
-  corrected it therefore cannot wait forever, and an error reported while a
-  scrub is ending queues the register again.
-* For one error the consumer reissues in ``S + 4`` and executes in ``S + 6``,
-  four cycles late. The engine has one port, so errors on ``k`` registers found
-  in one cycle delay the last consumer by ``4 + (k - 1)`` cycles. Above two
-  registers this exceeds the five-cycle target (listed in the README).
+  of that read. A single-bit error is corrected and written in the next
+  cycle. A clean word and a double-bit word are not written, and the latter is
+  logged. A scrub is dropped when a normal port writes the register in the
+  scrub's read or write cycle, since the register may have been freed and
+  reused.
 * A double-bit error or a payload parity error completes the op with the
   machine-check flag, writes zero, sends nothing to the LSU and resolves no
   branch.
@@ -295,12 +342,17 @@ when its read epoch is cancelled in ``S + 3``, because the branch will reissue.
 When both branch ALUs resolve, both kills apply, and the younger one is not
 reported when it is on the older one's wrong path.
 
-A full flush from the ROB clears every partition, stage, tracker slot, epoch,
-reservation, the divider and both dispatch stages at the end of its cycle, and
-makes every register ready with an empty shadow. A flush wins over a kill and a
-cancel in the same cycle. Killed and flushed producers never broadcast or write
-afterwards, because a stale write could land in a register that rename has
-already given to another op.
+The flush input would reach every entry and stage flop in its own cycle, which
+at full size does not fit the cycle after an input delay. ``rn_flush``
+therefore registers it into one copy per partition, one per port and one for
+each other unit, and every unit clears its state from its copy at the end of
+``F + 1``. The outputs that the ROB, front end or LSU act on (completions,
+resolutions, kill and clear masks, LSU requests, store data, fill ready) are
+suppressed in ``F`` from the raw input and in ``F + 1`` from the copy, and
+dispatch ready is low in ``F + 1``. A flush wins over a kill and a cancel in
+both cycles. Killed and flushed producers never broadcast or write afterwards,
+because a stale write could land in a register that rename has already given
+to another op.
 
 Reset
 -----
