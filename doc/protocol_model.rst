@@ -1,31 +1,32 @@
-Load cancel protocol models
-===========================
+Cancel and correction protocol models
+=====================================
 
-The speculative load wakeup, cancel and reissue protocol is checked with two
-Murphi models run by rumur. Both use two loads and three levels of dependents,
-the smallest size at which a cancel, a fill, a kill and a second load meet on
-the same entries, registers and tracker slots. The message model checks the
-protocol between the scheduler, the replay unit, the LSU and the branch and
+The speculative load wakeup, the cancel and reissue that follow a miss or a
+forwarding replay, and the in-line correction of single-bit register-file
+errors are checked with two Murphi models run by rumur. Both use two loads and
+three levels of dependents, the smallest size at which a cancel, a fill, a
+kill, a corrected reissue and a second load meet on the same entries,
+registers and tracker slots. The message model checks the protocol between
+the scheduler, the replay unit, the register file, the LSU and the branch and
 flush logic with arbitrary message delays. The pipeline model runs the
-scheduler, register status, tracker and stage records cycle by cycle, with the
-stalls and bypasses of the design and nothing else. The rules decided while
-writing them are stated below and belong to the specification.
+scheduler, register status, tracker and stage records cycle by cycle, with
+the stalls and bypasses of the design and nothing else. The rules decided
+while writing them are stated below and belong to the specification.
 
 Both models live in ``model/``. ``make model`` runs ``model/run.sh``, which
 generates each verifier with rumur, compiles it with ``-O2 -mcx16`` and fails
-on any error, any cover point that is never reached, or a missing result line.
-``model/run.sh --faults`` (not part of ``make model``, 4 minutes 27 seconds)
-applies each deliberate test bug of
-``model/faults.tsv`` to a copy in the output folder and checks that it is
-caught. rumur comes from the Debian package ``rumur``.
+on any error, any cover point that is never reached, or a missing result
+line. ``model/run.sh --faults`` (not part of ``make model``) applies each
+deliberate test bug of ``model/faults.tsv`` to a copy in the output folder
+and checks that it is caught. rumur comes from the Debian package ``rumur``.
 
 Micro-ops
 ---------
 
 Both models run the same five micro-ops in program order: loads ``L0`` and
-``L1``, and ALU ops ``C``, ``G`` and ``K``. A register written outside the
-model (``X``) is always ready, and in the pipeline model it can take a bit
-flip. Each run starts from one of four dataflow shapes.
+``L1``, and ALU ops ``C``, ``G`` and ``K``. Registers written outside the
+model (``X``, and ``Z`` in the pipeline model) are always ready. Each run
+starts from one of five dataflow shapes.
 
 .. list-table::
    :header-rows: 1
@@ -49,26 +50,34 @@ flip. Each run starts from one of four dataflow shapes.
      - ``G``, ``X``
      - A load whose base comes from a load, four levels deep
    * - 2
-     - ``X``
+     - ``Z`` (``X`` in the message model)
      - ``L0``, ``X``
      - ``C``, ``L1``
      - ``G``, ``C``
-     - The second load joins at the second level
+     - The second load joins at the second level, and its base can be clean
+       while ``L0`` takes the corrected path
    * - 3
      - ``X``
      - ``L0``, ``X``
      - ``L1``, ``X``
      - ``C``, ``G``
      - ``C`` and ``G`` are siblings on ALU0 and ALU1
+   * - 4
+     - ``X``
+     - ``L0``, ``X``
+     - ``L1``, ``X``
+     - ``C``, ``G``
+     - As shape 3 with ``G`` on ALU0, so two readers of ``X`` share a
+       partition (pipeline model only)
 
 Message model
 -------------
 
 ``model/cancel_msg.m`` treats each message as a one-deep channel per load.
 Broadcasts, confirms and cancels reach every holder in one cycle, so each is
-one atomic step. Everything else is delivered after an arbitrary delay, in any
-interleaving with the other agents. Every receiver names the states in which
-it expects a message and raises an explicit error in any other.
+one atomic step. Everything else is delivered after an arbitrary delay, in
+any interleaving with the other agents. Every receiver names the states in
+which it expects a message and raises an explicit error in any other.
 
 .. list-table::
    :header-rows: 1
@@ -78,7 +87,8 @@ it expects a message and raises an explicit error in any other.
      - Expected in
    * - Load broadcast with its slot bit
      - AGU, every holder
-     - Sent with the request once the load's inherited shadow is empty
+     - Sent with the request once the load's inherited shadow is empty and
+       its base read was clean
    * - Request
      - AGU, LSU
      - LSU idle for that load
@@ -88,6 +98,12 @@ it expects a message and raises an explicit error in any other.
    * - Confirm or cancel of a slot bit
      - Replay unit, every holder
      - Taken with the outcome, slot freed in the same step
+   * - Single-bit error report, with the read-epoch cancel of an ALU op
+     - Register file, scheduler and every holder
+     - Op issued with a flipped read and its inherited shadow empty
+   * - Late launch of a corrected ALU op
+     - Scheduler, every holder
+     - Op issued on the corrected path and not yet launched
    * - Fill notice
      - LSU, scheduler
      - Load owned by the LSU, or sent with its miss outcome not yet taken
@@ -99,7 +115,13 @@ it expects a message and raises an explicit error in any other.
      - Any time, once each
 
 Each load may miss or replay once, and two tracker slots serve the two loads.
-A consumer records the version of the broadcast that woke each source, so a
+One plain issue per run may read a flipped word. An ALU op that does so
+broadcasts with a read-epoch bit, which the error report cancels. The clean
+ops carry no epoch here, because a consumer completes only after its
+producer, whose epoch is confirmed by then. An op that reported an error
+keeps its fix bit, reissues on the corrected path, sees no error and, as an
+ALU op, launches its tag in a separate step with the shadow it holds then. A
+consumer records the version of the broadcast that woke each source, so a
 completion is checked against the version its producer completed with. The
 model assumes the pipeline's timing contract that a woken consumer never
 executes before its producer's value reaches the bypass. The pipeline model
@@ -117,37 +139,46 @@ step. Every update in a cycle reads the state at the start of the cycle.
    * - State
      - Contents
    * - Partitions
-     - ALU0 (``C``, ``K``), ALU1 (``G``), AGU0 (``L0``), AGU0 or AGU1 (``L1``),
-       oldest-first select, one per partition per cycle
+     - ALU0 (``C``, ``K``, and ``G`` in shape 4), ALU1 (``G``), AGU0
+       (``L0``), AGU0 or AGU1 (``L1``), oldest-first select, one per
+       partition per cycle, and the registered bit that closes the cycle
+       after a corrected grant to entries without fix bits
    * - Entry
-     - Valid, issued, per source ready, shadow and hold
+     - Valid, issued, per source ready, shadow and fix bit
    * - Register status
      - Speculative ready and shadow per register
    * - Buses
      - ALU0, ALU1, LD0, LD1, each tag and shadow, compared in ``B + 1``
    * - Stage records
-     - ALU ``RR``, ``EX``, ``R1``, ``R2``; load ``RR``, ``A`` to ``A + 5``;
-       fill ``Y + 1`` to ``Y + 4``, each with its shadow and value
+     - ALU ``RR``, ``RC``, ``EX``, ``R1``, ``R2``; load ``RR``, ``RC``,
+       ``A`` to ``A + 5``; fill ``Y + 1`` to ``Y + 4``, each with its shadow,
+       value and corrected-path flag
    * - Replay unit
-     - One tracker slot, loads selected in the last three cycles, the
-       threshold swap bit, cycle mod 4, the registered epoch error flag
+     - One tracker slot, the loads charged in the last three cycles, the
+       corrected loads selected in the last cycle, the threshold swap bit,
+       cycle mod 4, the registered epoch error flag
    * - Register file
-     - Final value present, bit flip, one scrub queue entry, scrub write stage
+     - Final value present, one bit flip (in ``X``, ``Z`` or a result) that
+       stays for the rest of the run
    * - DS2
      - Zero to three micro-ops per cycle in program order
 
-Runs start from each shape with ``L1`` on AGU0 and on AGU1. The environment
-chooses, before each cycle, the LSU outcome of a load reaching
-``A + 4``, when and on which load port a fill notice is offered, one bit flip
-in a register that a waiting micro-op reads, the number of micro-ops rename
-hands over, and one branch kill or one full flush. Each load may miss or
-replay once. A shadow is eight bits, one tracker slot bit and four read-epoch
-bits, and every holder applies the cycle's confirm and cancel.
+Runs start from shapes 0 to 3 with ``L1`` on AGU0 and on AGU1, and from
+shape 4 with ``L1`` on AGU1. The environment chooses, before each cycle, the
+LSU outcome of a load reaching ``A + 4``, when and on which load port a fill
+notice is offered, one bit flip in a register that a waiting micro-op reads,
+the number of micro-ops rename hands over, and one branch kill or one full
+flush. Each load may miss or replay once. A shadow is eight bits, one
+tracker slot bit and four read-epoch bits, and every holder applies the
+cycle's confirm and cancel.
 
 Operand values are abstract. A value is good when the op computed it from
-good operands. An operand in ``EX`` comes from ``R1``, then ``R2``, then what
-``RR`` read from the array, so a squashed producer leaves a stale value behind
-and a miss leaves garbage on the load port.
+good operands. An operand in ``EX`` (in ``RC`` on the corrected path) comes
+from ``R1``, then ``R2``, then what ``RR`` read from the array, so a squashed
+producer leaves a stale value behind and a miss leaves garbage on the load
+port. A plain op that takes a flipped word from the array sees the error in
+``EX``. ``RC`` turns a flipped word into the good one and drops the
+single-bit syndrome.
 
 Properties
 ----------
@@ -165,19 +196,26 @@ Properties
        shadow bit
    * - Every unflushed micro-op completes exactly once
      - Completion assertion, liveness
-     - Completion assertion, liveness
+     - Completion assertion, watchdog
    * - No lost wakeup
      - Invariant: a completed producer leaves every waiting source and its
-       register ready with an empty shadow and its final version, and every
-       shadow bit held names a held slot
+       register ready with an empty shadow and its final version, every slot
+       bit held names a held slot, and the epoch bit is held only while its
+       erring op is issued
      - The same invariants, where a shadow bit may also name an unresolved
        read epoch
    * - No deadlock, everything completes
      - Liveness (from every state all can complete), no state without a
        successor
-     - Liveness, no state without a successor, and a 16-cycle watchdog on
-       every path once rename and the LSU stop holding back
-   * - Tracker slots never over-subscribed
+     - No state without a successor, a 16-cycle watchdog on every path
+       once rename and the LSU stop holding back, and liveness in a copy run
+       by hand
+   * - Order of a port's slots
+     - Not applicable
+     - Assertion: one launch on each bus and one op in the EX (or ``A``)
+       cycle of each port per cycle
+   * - Tracker slots never over-subscribed, with the double charge of a
+       corrected load
      - Assertion at allocation
      - Assertion at allocation in ``A + 1``
    * - Tracker slots always resolved
@@ -185,22 +223,37 @@ Properties
        outcome
      - Invariant: a slot is held exactly from its load's ``A + 1`` to its
        ``A + 4``
+   * - A corrected op executes five cycles after its first ``EX``
+     - Not applicable
+     - Assertion in the corrected ``EX`` (or ``A``), unless the op was
+       cancelled, killed or held in ``S + 4`` for another reason (rule 15)
+   * - No corrected op raises a single-bit replay
+     - By the issue rule
+     - Assertion where a replay is raised (``R1``, ``A + 1``)
    * - Unexpected message
      - Explicit error in every receiver
      - Not applicable
 
-The pipeline model has 20 cover points and the message model five, on the
+The watchdog counts cycles with no stage record in flight, no completion
+and nothing from rename or the LSU. Every revert in the model comes from an
+event that is bounded per run (a miss, a forwarding replay, one bit flip, one
+kill), so every run drains into such a quiet state and a hang there fires
+the watchdog. A livelock that keeps records in flight without end is caught
+only by the liveness pass, which ``make model`` leaves out (see Results).
+
+The pipeline model has 25 cover points and the message model seven, on the
 collision corners that the test cases list. A cover point that is never
 reached fails the run.
 
 Results
 -------
 
-Measured by ``make model`` on an 8-core machine shared with other jobs (load
-average 13 to 19), with the verifiers using every core. The whole target took
-4 minutes 31 seconds including generation and compilation. An earlier run of
-the same models on a lighter load took 4 s and 199 s. The liveness pass after
-the search runs on one thread and takes most of the pipeline model's time.
+Measured with ``model/run.sh``, the script behind ``make model``, on an
+8-core machine shared with other jobs (load average 23 to 38), with the
+verifiers using every core. The whole run took 3 minutes 37 seconds
+including generation and compilation. A run of the revision before the
+last change to slot allocation, with the same state counts, took 87 s and
+279 s under a load of 44 to 47.
 
 .. list-table::
    :header-rows: 1
@@ -211,19 +264,22 @@ the search runs on one thread and takes most of the pipeline model's time.
      - Time
      - Result
    * - ``cancel_msg``
-     - 151,200
-     - 685,962
-     - 14 s
+     - 714,458
+     - 3,594,175
+     - 45 s
      - pass
    * - ``cancel_pipe``
-     - 1,842,344
-     - 8,446,000
-     - 239 s
+     - 1,493,960
+     - 8,680,506
+     - 144 s
      - pass
 
-The pipeline verifier generated for two threads (``rumur --threads 2``, run by
-hand) took 237 s for the same states, so the target stays within five minutes
-on a 2-core machine.
+A copy of the pipeline model with the message model's liveness property
+appended was run by hand on this revision. It passed with the same state
+count in 663 s (144 s of search, the rest in the liveness pass, which runs on
+one thread), next to the fault run below under a load of 30 to 37. A run of
+an earlier revision with the property took 381 s. That is past five minutes,
+so ``make model`` runs the pipeline model without it.
 
 Rules
 -----
@@ -244,11 +300,12 @@ silent or open. Each is a rule of the specification.
    the cycle, including this cycle's bus compares, cancel and confirm, and
    takes a source produced by an older op of its own group as not ready.
 #. A tracker slot is allocated in ``A + 1`` from the slots free at the start of
-   the cycle, and a slot freed in ``A + 4`` is free from ``A + 5``. The
-   registered budget (slots less the loads selected in ``S - 1`` to ``S - 3``)
+   the cycle, and a slot freed in ``A + 4`` or by a kill is free from the
+   next cycle. The
+   registered budget (slots less the loads charged in ``S - 1`` to ``S - 3``)
    with thresholds one and two, swapped every cycle, always leaves a free slot,
    so no same-cycle reuse is needed.
-#. The budget counts selected loads whether or not they later take a slot. A
+#. The budget charges selected loads whether or not they later take a slot. A
    load squashed before ``A + 1`` takes no slot and does not broadcast.
 #. A notice is pending while the LSU offers it and it is not taken in that
    cycle. A pending notice on a port blocks AGU select of loads on that port in
@@ -264,66 +321,88 @@ silent or open. Each is a rule of the specification.
    ``A + 4`` after a forwarding replay. A load in ``A + 4`` after a miss
    releases its entry.
 #. A register-file error seen by a record that is squashed in the same cycle
-   is not reported. It sets no hold and queues no scrub, and the next read of
-   the register finds the error again.
-#. A load whose base shows a single-bit error sends no request in ``A``, is
-   squashed in ``A + 1`` without broadcast or slot, and is reverted with the
-   hold of its base set in ``A + 1``, when the scrub reads the register.
-#. A detected error queues its register unless that register is already
-   waiting for its scrub read. A scrub already past its read does not count.
-#. A scrub releases every hold on its register in its write cycle whatever its
-   read found, also when the word was clean and nothing is written. The
-   release makes the consumer eligible in that same cycle.
-#. A hold set in the write cycle of its register's scrub is released by that
-   scrub. Setting it instead and leaving the release to the scrub that the new
-   error queues also passed, in a copy run by hand on an earlier revision of
-   the model in which the notice always used its load's own port.
+   is not reported. It sets no fix bit and cancels no epoch, and the next
+   plain read of the register finds the error again.
+#. A plain op with a single-bit error is squashed in ``S + 3`` and its entry
+   reverted with the fix bit of each flipped source, so it is eligible in
+   ``S + 4``. For a load that is ``A + 1``. It sends no request in ``A`` and
+   takes no slot and makes no broadcast in ``A + 1``.
+#. An entry is granted on the corrected path when any of its fix bits is set.
+   The grant sets a registered bit of the partition, and in the next cycle
+   only entries with fix bits are eligible there.
+#. A corrected ALU op launches its tag from its ``RR`` record in ``S' + 1``,
+   with that record's shadow after the cycle's confirm and without a read
+   epoch. The launch is dropped when the cycle's cancel meets the record or
+   the op is killed.
+#. ``RC`` picks each operand as ``EX`` would for an op selected a cycle later
+   (``R1``, ``R2``, or the word read in ``RR``) and corrects the word. The
+   value is carried to ``EX`` unchanged, and ``RC`` and ``EX`` both take
+   cancel, confirm and kill.
+#. The budget charges a corrected load in ``S'`` and again in ``S' + 1``,
+   whether or not it is squashed. It takes its slot in ``S' + 4``, and a fill
+   notice on its port is refused in that cycle.
+#. The five-cycle figure holds for an op that is eligible and the oldest
+   eligible entry of its partition in ``S + 4``. A cancel or kill of the op,
+   an older eligible entry, or a closed port condition (the load budget, a
+   pending fill) delays it like any micro-op, and the figure then no longer
+   applies to that reissue.
+#. Fix bits stay until the entry is freed. A corrected load reverted by a
+   forwarding replay reissues on the corrected path.
 
-Counterexamples
----------------
+Findings
+--------
 
-One counterexample was found in the design as written. The scrub engine there
-wrote only a corrected word and released holds only on that write or on a
-double-bit error, so a clean scrub left its holds set.
+The models found no counterexample in the design as described, and no case
+where a corrected op executes other than five cycles after its first ``EX``
+except for the reasons of rule 15. Two properties of the corrected path were
+found and are now checked.
 
-The first trace found runs shape 2 with both loads on AGU0. After ``L0``
-misses, a bit of ``X`` flips before ``L1`` (selected in ``S``) reads it.
-``L1`` sees the error in ``S + 2``, is squashed with its hold set in
-``S + 3``, and the scrub reads ``X`` in ``S + 3``. ``C`` is
-selected in ``S + 3`` and reads ``X`` in ``RR`` in ``S + 4``, the scrub's write
-cycle, so it still reads the flipped word. The scrub writes the correction and
-releases ``L1`` in ``S + 4``. ``C`` sees the error in ``EX`` in ``S + 5`` and
-is squashed in ``R1`` in ``S + 6`` with its hold set, and ``X`` is queued
-again. The second scrub reads a clean word in ``S + 6`` and writes nothing, so
-``C`` is never released and the watchdog fires. A kill of ``G`` and ``K`` in
-the same trace plays no part. Later traces show the same hang with the roles
-of ``L1`` and ``C`` swapped. Rule 12 closes it, and the model with rule 12
-passes. The design review lists the same case as a serious finding.
+* A corrected op never holds an inherited shadow bit from select to its
+  ``EX`` (or ``A``), and ``RC`` never takes ``R1`` or ``R2``. An op reports
+  an error only from a record that survived its ``EX``, by which every bit it
+  inherited has resolved, so its sources are final when the fix bits are
+  set. A final source stays ready until the entry is freed, and its producer
+  was written to the array by ``S + 2``, three cycles before the corrected
+  ``RR``. The invariant "a corrected op carries no inherited bit" holds in
+  both models, and the ``RC`` assertion in the pipeline model. The failing cases of design review
+  findings 18 and 22 (a corrected op in the shadow of a load that misses in
+  ``S' + 1`` or in ``RC``) therefore cannot occur, and the two deliberate
+  bugs that remove the cancel from the late launch and from ``RC`` reach
+  exactly the states of the model. Only a corrected load's own slot bit is
+  ever cancelled on the corrected path, by its forwarding replay.
+* The closed cycle after a corrected grant holds off plain entries that are
+  ready in it (cover point reached). Two readers of one flipped register in
+  one partition, selected in consecutive cycles, both execute five cycles
+  late, and the bug that closes that cycle to entries with fix bits too
+  (the design as first written) is caught by the five-cycle assertion.
 
-The message model found two places where its first version did not hold the
-pipeline timing (a load's address used before its base producer's fill data
-was written, and the address of a missed load discarded before its fill
-completed). Both were errors of the model, fixed by the timing contract above.
+The model of the previous revision found that a scrub whose read found the
+word clean left its holds set. Nothing waits for the scrub any more, so that
+case is gone, and its test cases now describe the corrected path.
 
-The pipeline model found nothing else. Notes on the design description:
-
-* The design review case of a fill notice losing its wakeup to its own load's
-  cancel in ``rn_regstat`` needs the register status to be written in the
-  notice cycle. With rule 1 the two never meet. A copy in which the cancel wins
-  over a same-cycle wakeup of the same source or register reached exactly the
-  same 1,612,474 states as the model (an earlier revision in which the notice
-  always used its load's own port, run by hand), so the priority of rule 2 is
-  never exercised on one source. It still decides the case of a wakeup in an entry whose other
-  source is cancelled, which is reached.
-* The notice port, the meaning of a pending notice, the outcome of a killed
-  load and the slot reuse cycle were open and are fixed by rules 4, 6 and 7.
+While the models were written, the message model overflowed its version
+counter, because a corrected ALU op broadcasts once more than a replayed
+one. That was a bound of the model and was raised to four. In a first
+version of the pipeline model both loads read ``X``, so a flip in ``X`` sent
+both of them down the corrected path and no plain load could be selected on
+the same port in ``S' + 4``. The single-charge bug could not be reached
+there (its copy was stopped at 830,000 states with no error), so ``L1`` in
+shape 2 got a base of its own (``Z``). A full run of the copy then still
+found no over-subscription, because the model let a load in ``A + 1`` take a
+slot freed in the same cycle by a load of lower index in ``A + 4``, which
+rule 4 and the replay unit forbid.
+Allocation now looks only at the slots free at the start of the cycle, with
+no change to the states of the model.
 
 Deliberate test bugs
 --------------------
 
 These are deliberate test bugs, applied one at a time to a copy of a model by
 ``model/run.sh --faults``. Each must make the copy fail with the listed
-message. All 12 were caught.
+message, or, where the table says equivalent, pass with exactly the states
+of the model, which shows that the changed line is never reached. All 18
+were caught, and both equivalent copies reached the model's 1,493,960
+states. The fault run took 19 minutes 47 seconds on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -355,9 +434,27 @@ message. All 12 were caught.
    * - A kill leaves the slot of a killed load held
      - Slot resolution
      - Tracker slot invariant
-   * - A clean scrub releases no hold (the design as first written)
-     - Deadlock
-     - Watchdog
+   * - The late launch ignores the cancel of ``S' + 1``
+     - Stale shadow
+     - Equivalent (never reached)
+   * - ``RC`` ignores the cancel
+     - Stale shadow
+     - Equivalent (never reached)
+   * - The budget charges a corrected load once
+     - Over-subscription
+     - Tracker over-subscribed
+   * - The cycle after a corrected grant is closed to every entry
+     - Delay bound
+     - Five-cycle assertion
+   * - The cycle after a corrected grant is not closed
+     - Port order
+     - Port used twice in one cycle
+   * - ``RC`` keeps the single-bit syndrome
+     - Replay
+     - Corrected op raised a single-bit replay
+   * - ``RC`` uses the word read in ``RR`` uncorrected
+     - Data
+     - Completion or load with a wrong operand or address
    * - The LSU keeps offering the fill of a killed load (message model)
      - Unexpected message
      - Fill notice for a killed load
@@ -367,33 +464,51 @@ message. All 12 were caught.
    * - The replay unit keeps the slot after the outcome (message model)
      - Slot resolution
      - Tracker slot invariant
+   * - The error report cancels no read epoch (message model)
+     - Stale shadow
+     - Read-epoch invariant
+   * - A corrected ALU op completes without its late launch (message model)
+     - Lost wakeup
+     - No lost wakeup
 
 What the models leave out
 -------------------------
 
-* The multiplier, divider, write-slot tables and store data. Their broadcasts
-  come after the operand check and carry no shadow.
+* The multiplier, divider, write-slot tables and store data, and with them
+  the corrected multiply's slot ``S' + 7``, the divider's claim rules and the
+  slot give-back. Their broadcasts come after the operand check and carry no
+  shadow.
+* The scrub engine and its queue. A flipped word stays in the array for the
+  rest of the run, as when its scrub is delayed or dropped, so every plain
+  read of it finds the error. Error counts and the error log are not
+  modelled.
+* The registered flush. The flush is taken as instantaneous, because the two
+  cycles before the clear run the pipeline with every port output
+  suppressed and nothing of them survives.
 * Double-bit and payload parity errors. To the protocol they are a hit
   answered by the AGU for a load and a plain completion for any other op.
-* More than one bit flip per run, errors on two registers in one cycle and
-  the five-cycle bound for them.
+* More than one bit flip per run, errors on two registers in one cycle, and
+  more than two readers of one flipped register in one partition.
 * Register and branch-tag reuse after a kill or flush, and the scrub dropped
   by a normal write to its register, which needs reuse.
-* DS1 steering and credits, partition sizes, and select contention beyond one
-  entry per op. The ALU ops form a chain or a sibling pair, so two ALU ops of
-  one partition are never ready together.
+* DS1 steering and credits, partition sizes, and select contention beyond
+  the entries of the five ops.
 * The message model has no cycle timing. It takes the timing contract of
   fills and bypasses from the pipeline model.
-* The pipeline model runs one tracker slot. The two-slot copy below leaves
-  out the liveness pass to stay within five minutes.
+* The pipeline model runs one tracker slot, in which the port with threshold
+  two never selects. The two-slot copy below covers that port.
+* ``make model`` leaves the liveness pass out of the pipeline model (see
+  Results).
 
 Two-slot run
 ------------
 
-A copy of the pipeline model with ``TRACK`` set to two, the liveness property
-removed (the watchdog and every other check kept) and one more cover point
-(two loads selected in one cycle) was run by hand with the same options. It is
-not part of ``make model``.
+A copy of the pipeline model with ``TRACK`` set to two and one more cover
+point (two loads selected in one cycle) was run by hand with the same
+options. The cover point of a load held off in a corrected load's ``A + 1``
+was taken out of the copy, because with two slots and two loads the budget
+never holds one load off for the other's second charge. It is not part of
+``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -404,7 +519,7 @@ not part of ``make model``.
      - Time
      - Result
    * - ``cancel_pipe``, two slots
-     - 3,282,670
-     - 14,772,860
-     - 218 s
-     - pass, all 21 cover points reached
+     - 2,687,648
+     - 15,327,366
+     - 151 s
+     - pass, all 25 cover points reached

@@ -5,9 +5,11 @@ const
   NOSRC: 6;
   NONE: 5;
   TRACK: 2;                -- tracker slots
-  SHMAX: 3;                -- one shadow bit per slot
-  VMAX: 3;                 -- result versions per micro-op
+  SHMAX: 7;                -- one shadow bit per slot, and the read epoch
+  EPOCH: 4;
+  VMAX: 4;                 -- result versions per micro-op
   ADVMAX: 1;               -- misses or forwarding replays per load
+  ERRMAX: 1;               -- single-bit errors per run
 
 type
   op_t: 0..NOPS-1;
@@ -40,6 +42,11 @@ var
   rs: array [op_t] of source_t;
   slot: array [0..TRACK-1] of 0..NONE;
   adv: array [op_t] of 0..ADVMAX;
+
+  fix: array [op_t] of boolean;              -- entry takes the corrected path
+  erring: array [op_t] of boolean;           -- issued with a flipped operand
+  launched: array [op_t] of boolean;         -- late launch of a corrected ALU op done
+  errs: 0..ERRMAX;
 
   -- channels, one message deep
   req: array [op_t] of boolean;              -- AGU to LSU
@@ -120,10 +127,10 @@ begin
   rs[p].ver := ver[p];
 end;
 
-procedure confirm(b: 0..TRACK-1);
+procedure confirm(c: 0..SHMAX);
 var m: 0..SHMAX;
 begin
-  m := SHMAX - (1 << b);
+  m := SHMAX - c;
   for o: op_t do
     if st[o] = WAIT | st[o] = ISSUED | st[o] = SENT then
       for s := 0 to nsrc(o) - 1 do
@@ -135,15 +142,17 @@ begin
   endfor;
 end;
 
-procedure cancel(b: 0..TRACK-1);
-var m: 0..SHMAX;
+-- An op reverted here drops the error it may have seen, as a squashed record
+-- reports none.
+procedure cancel(m: 0..SHMAX);
 begin
-  m := 1 << b;
   for o: op_t do
     if st[o] = ISSUED then
       if (ish[o] & m) != 0 then
         cover "cancel reverts an issued grandchild" o = 3 & src[3][0] = 2;
         st[o] := WAIT;
+        erring[o] := false;
+        launched[o] := false;
         undefine ish[o];
         undefine iver[o];
       endif;
@@ -181,6 +190,8 @@ begin
   endfor;
   st[o] := DONE;
   final[o] := ver[o];
+  fix[o] := false;
+  launched[o] := false;
   undefine ent[o];
   undefine ish[o];
   undefine iver[o];
@@ -222,19 +233,58 @@ ruleset o: op_t do
       endif;
     endfor;
   end;
+end;
 
+-- ISSUE AND THE CORRECTED PATH
+-- A plain op may read a flipped word. Only that op's broadcast needs the read
+-- epoch here, because a consumer completes only after its producer, whose
+-- epoch is confirmed by then. A corrected op never sees the error and an ALU
+-- op launches its tag later, with the shadow it holds then.
+ruleset o: op_t; flipped: boolean do
   rule "issue"
-    st[o] = WAIT & ready(o)
+    st[o] = WAIT & ready(o) & (flipped -> (errs > 0 & !fix[o]))
   ==>
   begin
     takeissue(o);
-    if !isload(o) then wakeup(o, ish[o]); endif;
+    erring[o] := flipped;
+    if flipped then errs := errs - 1; endif;
+    if !isload(o) & !fix[o] then
+      launched[o] := true;
+      if flipped then wakeup(o, ish[o] | EPOCH); else wakeup(o, ish[o]); endif;
+    endif;
+  end;
+end;
+
+ruleset o: op_t do
+  rule "late launch"
+    !isload(o) & st[o] = ISSUED & fix[o] & !launched[o]
+  ==>
+  begin
+    launched[o] := true;
+    wakeup(o, ish[o]);
+  end;
+
+  -- The error is reported once every inherited bit has resolved. An ALU op
+  -- cancels its read epoch, and the op returns to waiting with its fix bit.
+  rule "error report"
+    st[o] = ISSUED & erring[o] & ish[o] = 0
+  ==>
+  begin
+    if !isload(o) then cancel(EPOCH); endif;
+    cover "error report reverts an issued consumer"
+      exists q: op_t do q != o & st[q] = WAIT & (src[q][0] = o | src[q][1] = o) endexists;
+    st[o] := WAIT;
+    erring[o] := false;
+    launched[o] := false;
+    fix[o] := true;
+    undefine ish[o];
+    undefine iver[o];
   end;
 
   -- The AGU sends the address once every inherited bit has resolved, takes a
   -- tracker slot and broadcasts with that slot's bit.
   rule "agu send"
-    isload(o) & st[o] = ISSUED & ish[o] = 0
+    isload(o) & st[o] = ISSUED & ish[o] = 0 & !erring[o]
     & (producer(o, 0) -> st[src[o][0]] = DONE)
   ==>
   var b: 0..TRACK;
@@ -253,10 +303,11 @@ ruleset o: op_t do
   end;
 
   rule "execute"
-    !isload(o) & st[o] = ISSUED & ish[o] = 0
+    !isload(o) & st[o] = ISSUED & ish[o] = 0 & !erring[o] & launched[o]
     & forall s: 0..1 do producer(o, s) -> st[src[o][s]] = DONE endforall
   ==>
   begin
+    cover "corrected op completes" fix[o];
     complete(o);
   end;
 end;
@@ -317,10 +368,10 @@ ruleset o: 0..1 do
       freeslot(o);
       switch outcome[o].k
         case HIT:
-          confirm(b);
+          confirm(1 << b);
           complete(o);
         case MISS:
-          cancel(b);
+          cancel(1 << b);
           if st[o] = SENT then
             st[o] := OWNED;
             undefine ent[o];
@@ -328,7 +379,7 @@ ruleset o: 0..1 do
           endif;
         case FWD:
           cover "forwarding replay reverts the load" true;
-          cancel(b);
+          cancel(1 << b);
           st[o] := WAIT;
           undefine ish[o];
           undefine iver[o];
@@ -381,6 +432,9 @@ begin
   cover "kill with a fill message in flight" notice[o] | fdata[o];
   if isload(o) & !isundefined(slotof[o]) then freeslot(o); endif;
   st[o] := KILLED;
+  fix[o] := false;
+  erring[o] := false;
+  launched[o] := false;
   undefine ent[o];
   undefine ish[o];
   undefine iver[o];
@@ -465,7 +519,11 @@ ruleset shape: 0..3 do
       notice[o] := false;
       fdata[o] := false;
       lsu[o] := LIDLE;
+      fix[o] := false;
+      erring[o] := false;
+      launched[o] := false;
     endfor;
+    errs := ERRMAX;
     for i := 0 to TRACK - 1 do slot[i] := NONE; endfor;
     killpt := NONE;
     flushed := false;
@@ -505,6 +563,23 @@ invariant "every shadow bit names a held slot"
        endforall)
     & (live(o) & rs[o].rdy ->
          forall i: 0..TRACK-1 do ((rs[o].sh & (1 << i)) != 0) -> slot[i] != NONE endforall)
+  endforall;
+
+invariant "read epoch held only while its erring op is issued"
+  forall o: op_t do
+    (((st[o] = WAIT | st[o] = ISSUED | st[o] = SENT) ->
+        forall s: 0..1 do
+          (s < nsrc(o) & ent[o][s].rdy) -> (ent[o][s].sh & EPOCH) = 0
+        endforall)
+     & (live(o) & rs[o].rdy -> (rs[o].sh & EPOCH) = 0))
+  endforall
+  | exists q: op_t do st[q] = ISSUED & erring[q] & !isload(q) endexists;
+
+-- An op reports its error only once its inherited bits have resolved, and
+-- those sources then stay final, so a corrected op inherits no bit.
+invariant "a corrected op carries no inherited bit"
+  forall o: op_t do
+    (fix[o] & (st[o] = ISSUED | st[o] = SENT)) -> ish[o] = 0
   endforall;
 
 liveness "every micro-op completes or is flushed"

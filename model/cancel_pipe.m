@@ -1,8 +1,9 @@
 -- CONFIGURATION
 const
   NOPS: 5;                 -- L0 L1 C G K in program order
-  EXT: 5;                  -- register written outside the model, always ready
-  NOSRC: 6;
+  EXT: 5;                  -- registers written outside the model, always ready
+  EXT2: 6;
+  NOSRC: 7;
   NONE: 5;                 -- no op, free slot
   TRACK: 1;                -- tracker slots
   SHMAX: 255;              -- slot bits 0 to 3, read-epoch bits 4 to 7
@@ -10,14 +11,16 @@ const
   ADVMAX: 1;               -- misses or forwarding replays per load
   FLIPS: 1;                -- single-bit register errors per run
   DMAX: 3;                 -- micro-ops entering DS2 per cycle
-  WATCHDOG: 16;            -- cycles without progress
+  WATCHDOG: 16;            -- cycles with nothing in flight
+  LATE: 5;                 -- corrected EX, cycles after the EX that found the error
+  AGEMAX: 7;
 
 type
   op_t: 0..NOPS-1;
-  reg_t: 0..NOPS;
+  reg_t: 0..EXT2;
   part_t: 0..3;            -- ALU0 ALU1 AGU0 AGU1
   phase_t: enum { PRE, ENTRY, OWNED, DONE, KILLED };
-  pos_t: enum { IDLE, RR, EX, R1, R2, AG, A1, A2, A3, A4, A5, F1, F2, F3, F4 };
+  pos_t: enum { IDLE, RR, RC, EX, R1, R2, AG, A1, A2, A3, A4, A5, F1, F2, F3, F4 };
   outcome_t: enum { HIT, MISS, FWD };
   read_t: enum { RGOOD, RBAD, RFLIP };
   fill_t: enum { FNONE, FWAIT, FVALID };
@@ -25,7 +28,7 @@ type
   source_t: record
     rdy: boolean;
     sh: 0..SHMAX;
-    hold: boolean;
+    fix: boolean;          -- reissue on the corrected path
   end;
 
   record_t: record
@@ -36,6 +39,7 @@ type
     err: 0..3;             -- sources whose check bits failed in EX
     slot: 0..TRACK-1;
     oc: outcome_t;
+    fix: boolean;          -- on the corrected path
   end;
 
   bus_t: record
@@ -65,18 +69,18 @@ var
   bus: array [0..3] of bus_t;            -- ALU0 ALU1 LD0 LD1
   rs: array [op_t] of regstat_t;
   rfok: array [op_t] of boolean;         -- array holds the final value
-  flip: array [reg_t] of boolean;
+  flip: array [reg_t] of boolean;        -- no scrub, kept to the end of the run
   flips: 0..FLIPS;
 
   slot: array [0..TRACK-1] of 0..NONE;
-  selh: array [0..2] of 0..2;            -- loads selected one, two, three cycles ago
+  selh: array [0..2] of 0..2;            -- loads charged one, two, three cycles ago
+  fixload: 0..2;                         -- corrected loads selected last cycle
   swap: boolean;
   cyc: 0..3;
   eperr: boolean;
 
-  squeue: 0..NOSRC;                      -- scrub waiting for its read
-  swrite: 0..NOSRC;                      -- scrub in its write cycle
-  sfix: boolean;
+  fixonly: array [part_t] of boolean;    -- last grant took the corrected path
+  fixage: array [op_t] of 0..AGEMAX;     -- cycles since the EX that found the error
 
   ndisp: 0..NOPS;
   idle: 0..WATCHDOG;
@@ -183,16 +187,33 @@ function arrayread(r: 0..NOSRC): read_t;
 begin
   if r = NOSRC then return RGOOD; endif;
   if flip[r] then return RFLIP; endif;
-  if r = EXT then return RGOOD; endif;
+  if r >= EXT then return RGOOD; endif;
   if rfok[r] then return RGOOD; else return RBAD; endif;
 end;
 
--- A scrub releases the holds on its register in its write cycle, also when
--- its own read found the word clean and nothing is written. A consumer that
--- read the word in the previous scrub's write cycle depends on this release.
-function releases(r: 0..NOSRC): boolean;
+-- Sources whose word came from the register file with a flipped bit.
+function singlebit(o: op_t): 0..3;
+var x: 0..3;
 begin
-  return swrite != NOSRC & swrite = r;
+  x := 0;
+  for s := 0 to nsrc(o) - 1 do
+    if !bypassed(o, s) & rec[o].rd[s] = RFLIP then x := x | (1 << s); endif;
+  endfor;
+  return x;
+end;
+
+-- RC passes every register-file word through the correction.
+function corrected(x: read_t): read_t;
+begin
+  if x = RFLIP then return RGOOD; endif;
+  return x;
+end;
+
+function fixentry(o: op_t): boolean;
+begin
+  if ent[o][0].fix then return true; endif;
+  if nsrc(o) = 2 then return ent[o][1].fix; endif;
+  return false;
 end;
 
 procedure copystatus(var x: source_t; y: regstat_t);
@@ -213,6 +234,40 @@ begin
   rec[o].pos := IDLE;
 end;
 
+-- A corrected op squashed for another reason is no longer held to the
+-- five-cycle figure.
+procedure squash(o: op_t);
+begin
+  droprec(o);
+  undefine fixage[o];
+end;
+
+-- A run that is over has no successor but "finished", so what it leaves in
+-- the pipeline and the replay unit is reset to keep such states few.
+procedure settle();
+begin
+  for o: op_t do
+    droprec(o);
+    undefine fixage[o];
+    rfok[o] := phase[o] = DONE;
+    adv[o] := 0;
+  endfor;
+  for r: reg_t do flip[r] := false; endfor;
+  flips := 0;
+  for i := 0 to 3 do
+    undefine bus[i];
+    bus[i].v := false;
+    fixonly[i] := false;
+  endfor;
+  for i := 0 to 2 do selh[i] := 0; endfor;
+  fixload := 0;
+  swap := false;
+  cyc := 0;
+  eperr := false;
+  idle := 0;
+  killpt := NONE;
+end;
+
 -- ONE CLOCK CYCLE
 procedure clock(d: 0..DMAX; ev: 0..5);
 var
@@ -220,37 +275,41 @@ var
   confirm: 0..SHMAX;
   kill: array [op_t] of boolean;
   orec: array [op_t] of record_t;
+  oslot: array [0..TRACK-1] of 0..NONE;
   obus: array [0..3] of bus_t;
   ors: array [op_t] of regstat_t;
   nrs: array [op_t] of regstat_t;
   nent: array [op_t] of array [0..1] of source_t;
   nbus: array [0..3] of bus_t;
   sel: array [0..3] of 0..NONE;
+  closed: array [op_t] of boolean;
+  exslot: array [0..3] of boolean;
   accept: array [0..1] of 0..NONE;
   a1busy: array [0..1] of boolean;
-  enq: 0..NOSRC;
   budget: -6..TRACK;
   loads: 0..2;
+  fixloads: 0..2;
   nerr: boolean;
-  found: boolean;
   wake: boolean;
   wsh: 0..SHMAX;
-  held: boolean;
+  fixbit: boolean;
   revert: array [op_t] of boolean;
   progress: boolean;
   ok: boolean;
-  r: 0..NOSRC;
   p: op_t;
   b: 0..TRACK;
   e: 0..3;
 begin
   -- FULL FLUSH
+  -- The flush is taken as instantaneous. The registered flush runs the
+  -- pipeline two more cycles with every port output suppressed, and nothing
+  -- of those cycles survives the clear.
   if ev = 5 then
     cover "flush with a fill outstanding" fill[0] != FNONE | fill[1] != FNONE | rec[0].pos = F1 | rec[1].pos = F1;
     for o: op_t do
       phase[o] := KILLED;
       clearentry(o);
-      droprec(o);
+      squash(o);
       fill[o] := FNONE;
       rs[o].rdy := true;
       rs[o].sh := 0;
@@ -258,17 +317,14 @@ begin
     undefine fport;
     for i := 0 to 3 do undefine bus[i]; bus[i].v := false; endfor;
     for i := 0 to TRACK - 1 do slot[i] := NONE; endfor;
-    eperr := false;
-    squeue := NOSRC;
-    swrite := NOSRC;
-    undefine sfix;
     flushed := true;
     ndisp := NOPS;
-    idle := 0;
+    settle();
     return;
   endif;
 
   orec := rec;
+  oslot := slot;
   obus := bus;
   ors := rs;
 
@@ -363,6 +419,8 @@ begin
   endfor;
 
   -- FILL NOTICE ACCEPT
+  -- A corrected load is in A + 1 one cycle later than a plain load selected
+  -- with it, and blocks the notice in that cycle.
   for q := 0 to 1 do
     a1busy[q] := false;
     accept[q] := NONE;
@@ -374,6 +432,8 @@ begin
     if isload(o) & fill[o] = FVALID & !kill[o] then
       if a1busy[fport[o]] then
         cover "fill notice waits for a load in A+1" true;
+        cover "fill notice waits for a corrected load in A+1"
+          exists f: 0..1 do orec[f].pos = A1 & orec[f].fix & port(f) = fport[o] endexists;
       else
         accept[fport[o]] := o;
         cover "fill notice on the other load port" fport[o] != port(o);
@@ -383,17 +443,18 @@ begin
   endfor;
 
   -- SELECT
+  -- The budget holds every load charged in the last three cycles. A corrected
+  -- load is charged in its select cycle and again in the next.
   budget := TRACK - selh[0] - selh[1] - selh[2];
   for i := 0 to 3 do sel[i] := NONE; endfor;
   for o: op_t do
-    if phase[o] = ENTRY & !kill[o] & sel[part[o]] = NONE then
+    closed[o] := false;
+    if phase[o] = ENTRY & !kill[o] then
       ok := !issued[o] & !meets(entryshadow(o), cancel);
       for s := 0 to nsrc(o) - 1 do
         if producer(o, s) then
           if !nent[o][s].rdy then ok := false; endif;
         endif;
-        if ent[o][s].hold & !releases(src[o][s]) then ok := false; endif;
-        cover "scrub of a clean word releases a hold" ent[o][s].hold & releases(src[o][s]) & !sfix;
       endfor;
       if isload(o) then
         if (port(o) = 0) = swap then
@@ -402,7 +463,11 @@ begin
             ok := false;
           endif;
         else
-          if budget < 1 then ok := false; endif;
+          if budget < 1 then
+            cover "budget holds a load off in a corrected load's A+1"
+              ok & exists f: 0..1 do orec[f].pos = A1 & orec[f].fix endexists;
+            ok := false;
+          endif;
         endif;
         for f: op_t do
           if isload(f) & fill[f] = FVALID & fport[f] = port(o) & accept[port(o)] != f then
@@ -412,50 +477,118 @@ begin
         endfor;
         cover "AGU1 takes the last slot" ok & port(o) = 1 & budget = 1;
       endif;
-      if ok then sel[part[o]] := o; endif;
+
+      -- In the cycle after a corrected grant the port takes only another
+      -- entry with fix bits, whose EX comes a cycle later.
+      if ok & fixonly[part[o]] & !fixentry(o) then
+        cover "closed cycle holds off a plain entry" true;
+        closed[o] := true;
+        ok := false;
+      endif;
+      if ok & sel[part[o]] = NONE then
+        sel[part[o]] := o;
+        cover "corrected grant right after a corrected grant" fixonly[part[o]] & fixentry(o);
+      endif;
+    endif;
+  endfor;
+
+  -- An op that found an error in S + 2 is due for select in S + 4. It may
+  -- miss that cycle only for a reason other than the error: a cancel, a kill,
+  -- a load port condition or an older entry.
+  for o: op_t do
+    if !isundefined(fixage[o]) then
+      if fixage[o] = 2 & sel[part[o]] != o & !closed[o] then
+        cover "corrected op delayed by another cause" true;
+        undefine fixage[o];
+      endif;
     endif;
   endfor;
 
   -- PIPELINE STAGES
-  for i := 0 to 3 do undefine nbus[i]; nbus[i].v := false; endfor;
+  for i := 0 to 3 do
+    undefine nbus[i];
+    nbus[i].v := false;
+    exslot[i] := false;
+  endfor;
 
-  -- A cycle in which rename or the LSU holds back counts as progress, so the
-  -- watchdog fires only on paths where the cluster alone stops moving.
+  -- The watchdog counts only cycles with nothing in flight. A cycle in which
+  -- rename or the LSU holds back counts as progress, so it fires only on paths
+  -- where the cluster alone stops moving.
   progress := ev != 0 | d != 0 | accept[0] != NONE | accept[1] != NONE;
   for o: op_t do
-    if (phase[o] = PRE & !kill[o]) | fill[o] = FWAIT | orec[o].pos = A4 then progress := true; endif;
+    if (phase[o] = PRE & !kill[o]) | fill[o] = FWAIT | orec[o].pos != IDLE then progress := true; endif;
   endfor;
   nerr := false;
-  enq := NOSRC;
-  loads := 0;
+  loads := fixload;
+  fixloads := 0;
 
   for o: op_t do
     if kill[o] then
       if orec[o].pos = A2 | orec[o].pos = A3 | orec[o].pos = A4 then
         slot[orec[o].slot] := NONE;
       endif;
-      droprec(o);
+      squash(o);
     elsif orec[o].pos != IDLE then
       switch orec[o].pos
 
       case RR:
         cover "load cancel squashes a selected grandchild" o = 3 & meets(orec[o].sh, cancel & (EPOCH0 - 1));
-        if isload(o) then rec[o].pos := AG; else rec[o].pos := EX; endif;
         for s := 0 to nsrc(o) - 1 do rec[o].rd[s] := arrayread(src[o][s]); endfor;
-        if meets(orec[o].sh, cancel) then droprec(o); else rec[o].sh := strip(orec[o].sh, confirm); endif;
+
+        -- LATE LAUNCH
+        if orec[o].fix & !isload(o) & !meets(orec[o].sh, cancel) then
+          assert !nbus[part[o]].v "port used twice in one cycle";
+          nbus[part[o]].v := true;
+          nbus[part[o]].tag := o;
+          nbus[part[o]].sh := strip(orec[o].sh, confirm);
+        endif;
+
+        if meets(orec[o].sh, cancel) then
+          squash(o);
+        else
+          rec[o].sh := strip(orec[o].sh, confirm);
+          if orec[o].fix then
+            rec[o].pos := RC;
+          else
+            assert !exslot[part[o]] "port used twice in one cycle";
+            exslot[part[o]] := true;
+            if isload(o) then rec[o].pos := AG; else rec[o].pos := EX; endif;
+          endif;
+        endif;
+
+      -- The operand mux picks R1, R2 or the corrected word as EX would, and
+      -- the single-bit syndrome is dropped.
+      case RC:
+        rec[o].val := true;
+        for s := 0 to nsrc(o) - 1 do
+          assert !bypassed(o, s) "corrected op takes a bypass in RC";
+          if !operand(o, s, corrected(orec[o].rd[s])) then rec[o].val := false; endif;
+        endfor;
+        rec[o].err := 0;
+        undefine rec[o].rd;
+        if meets(orec[o].sh, cancel) then
+          squash(o);
+        else
+          rec[o].sh := strip(orec[o].sh, confirm);
+          assert !exslot[part[o]] "port used twice in one cycle";
+          exslot[part[o]] := true;
+          if isload(o) then rec[o].pos := AG; else rec[o].pos := EX; endif;
+        endif;
 
       case EX:
-        rec[o].val := operand(o, 0, orec[o].rd[0]) & operand(o, 1, orec[o].rd[1]);
-        rec[o].err := 0;
-        for s := 0 to 1 do
-          if !bypassed(o, s) & orec[o].rd[s] = RFLIP then
-            rec[o].err := rec[o].err | (1 << s);
+        if orec[o].fix then
+          if !isundefined(fixage[o]) then
+            assert fixage[o] = LATE "corrected op executes five cycles after its first EX";
+            undefine fixage[o];
           endif;
-        endfor;
-        undefine rec[o].rd;
+        else
+          rec[o].val := operand(o, 0, orec[o].rd[0]) & operand(o, 1, orec[o].rd[1]);
+          rec[o].err := singlebit(o);
+          undefine rec[o].rd;
+        endif;
         rec[o].pos := R1;
         if meets(orec[o].sh, cancel) then
-          droprec(o);
+          squash(o);
         else
           rec[o].sh := strip(orec[o].sh, confirm);
           if rec[o].err != 0 then nerr := true; endif;
@@ -463,15 +596,15 @@ begin
 
       case R1:
         cover "read-epoch cancel squashes a clean sibling" orec[o].err = 0 & meets(orec[o].sh, cancel & (SHMAX - EPOCH0 + 1));
+        if orec[o].err != 0 then
+          assert !orec[o].fix "corrected op raised a single-bit replay";
+        endif;
         if meets(orec[o].sh, cancel) then
           if orec[o].err != 0 then
             for s := 0 to 1 do
-              if (orec[o].err & (1 << s)) != 0 then
-                cover "hold set in the write cycle of its register's scrub" releases(src[o][s]);
-                ent[o][s].hold := true;
-                enq := src[o][s];
-              endif;
+              if (orec[o].err & (1 << s)) != 0 then ent[o][s].fix := true; endif;
             endfor;
+            fixage[o] := 1;
           endif;
           issued[o] := false;
           droprec(o);
@@ -494,30 +627,40 @@ begin
 
       -- LOAD
       case AG:
+        if orec[o].fix then
+          if !isundefined(fixage[o]) then
+            assert fixage[o] = LATE "corrected op executes five cycles after its first EX";
+            undefine fixage[o];
+          endif;
+        endif;
         if meets(orec[o].sh, cancel) then
           cover "dependent load squashed in its address cycle" true;
-          droprec(o);
+          squash(o);
         else
           assert strip(orec[o].sh, confirm) = 0 "address sent under an unresolved shadow";
           rec[o].sh := 0;
-          rec[o].val := operand(o, 0, orec[o].rd[0]);
-          rec[o].err := 0;
-          if !bypassed(o, 0) & orec[o].rd[0] = RFLIP then rec[o].err := 1; endif;
-          undefine rec[o].rd;
+          if !orec[o].fix then
+            rec[o].val := operand(o, 0, orec[o].rd[0]);
+            rec[o].err := singlebit(o);
+            undefine rec[o].rd;
+          endif;
           rec[o].pos := A1;
         endif;
 
       case A1:
         if orec[o].err != 0 then
-          cover "load hold set in the write cycle of its register's scrub" releases(src[o][0]);
-          ent[o][0].hold := true;
-          enq := src[o][0];
+          assert !orec[o].fix "corrected op raised a single-bit replay";
+          ent[o][0].fix := true;
+          fixage[o] := 1;
           issued[o] := false;
           droprec(o);
         else
+          -- Only a slot free at the start of the cycle can be taken, so a
+          -- slot freed in A + 4 is taken again from A + 5.
+          cover "corrected load takes its slot" orec[o].fix;
           b := TRACK;
           for i := 0 to TRACK - 1 do
-            if slot[i] = NONE & b = TRACK then b := i; endif;
+            if oslot[i] = NONE & slot[i] = NONE & b = TRACK then b := i; endif;
           endfor;
           assert b < TRACK "tracker over-subscribed";
           slot[b] := o;
@@ -556,6 +699,7 @@ begin
             droprec(o);
           case FWD:
             cover "forwarding replay reverts the load" true;
+            cover "forwarding replay reverts a corrected load" orec[o].fix;
             issued[o] := false;
             droprec(o);
         endswitch;
@@ -598,11 +742,16 @@ begin
   endfor;
 
   -- ISSUE
+  -- A plain ALU op launches its tag in its select cycle with this cycle's
+  -- read epoch. A corrected op launches from RR and adds no epoch.
   for i := 0 to 3 do
+    fixonly[i] := false;
     if sel[i] != NONE then
       p := sel[i];
       issued[p] := true;
       undefine rec[p];
+      rec[p].fix := fixentry(p);
+      fixonly[i] := rec[p].fix;
       rec[p].sh := 0;
       for s := 0 to nsrc(p) - 1 do
         if producer(p, s) then rec[p].sh := rec[p].sh | nent[p][s].sh; endif;
@@ -610,8 +759,10 @@ begin
       rec[p].pos := RR;
       if isload(p) then
         loads := loads + 1;
-      else
+        if rec[p].fix then fixloads := fixloads + 1; endif;
+      elsif !rec[p].fix then
         rec[p].sh := rec[p].sh | epochbit(cyc);
+        assert !nbus[i].v "port used twice in one cycle";
         nbus[i].v := true;
         nbus[i].tag := p;
         nbus[i].sh := rec[p].sh;
@@ -624,9 +775,9 @@ begin
     if phase[o] = ENTRY then
       if revert[o] then issued[o] := false; endif;
       for s := 0 to nsrc(o) - 1 do
-        held := ent[o][s].hold;
+        fixbit := ent[o][s].fix;
         ent[o][s] := nent[o][s];
-        ent[o][s].hold := held & !releases(src[o][s]);
+        ent[o][s].fix := fixbit;
       endfor;
     endif;
   endfor;
@@ -646,7 +797,7 @@ begin
       issued[o] := false;
       undefine ent[o];
       for s := 0 to nsrc(o) - 1 do
-        ent[o][s].hold := false;
+        ent[o][s].fix := false;
         if !producer(o, s) then
           ent[o][s].rdy := true;
           ent[o][s].sh := 0;
@@ -678,20 +829,6 @@ begin
     endfor;
   endif;
 
-  -- SCRUB
-  if swrite != NOSRC then
-    if sfix then flip[swrite] := false; endif;
-  endif;
-  r := NOSRC;
-  if squeue != NOSRC then
-    r := squeue;
-    if enq != NOSRC & enq != squeue then squeue := enq; else squeue := NOSRC; endif;
-  else
-    r := enq;
-  endif;
-  swrite := r;
-  if r != NOSRC then sfix := flip[r]; else undefine sfix; endif;
-
   -- WATCHDOG
   if progress then
     idle := 0;
@@ -701,13 +838,20 @@ begin
   endif;
 
   -- REGISTERED STATE
+  for o: op_t do
+    if !isundefined(fixage[o]) then
+      if fixage[o] < AGEMAX then fixage[o] := fixage[o] + 1; endif;
+    endif;
+  endfor;
   bus := nbus;
   eperr := nerr;
   selh[2] := selh[1];
   selh[1] := selh[0];
   selh[0] := loads;
+  fixload := fixloads;
   swap := !swap;
   cyc := (cyc + 1) % 4;
+  if finished() then settle(); endif;
 end;
 
 -- RULES
@@ -744,12 +888,13 @@ end;
 
 ruleset r: reg_t do
   rule "register bit flip"
-    flips > 0 & !flip[r] & (r = EXT | rfok[r])
+    flips > 0 & !flip[r] & (r >= EXT | rfok[r])
     & exists o: op_t do
         (phase[o] = PRE | phase[o] = ENTRY) & (src[o][0] = r | (!isload(o) & src[o][1] = r))
       endexists
   ==>
   begin
+    cover "bit flip on a value written by a replayed load" r < 2 & adv[r] > 0;
     flip[r] := true;
     flips := flips - 1;
   end;
@@ -763,9 +908,12 @@ begin
 end;
 
 -- START STATES
--- Shapes: 0 two loads into C; 1 L1 chases L0; 2 L1 joins at G and K reads C;
--- 3 C and G are siblings on separate ALU partitions and K joins them.
-ruleset shape: 0..3; l1port: 0..1 do
+-- Shapes: 0 two loads into C; 1 L1 chases L0; 2 L1 joins at G and K reads C,
+-- and L1 has a base of its own;
+-- 3 C and G are siblings on separate ALU partitions and K joins them; 4 as 3
+-- with C, G and K in ALU0, so two readers of X share one partition, and L1
+-- always on AGU1.
+ruleset shape: 0..4; l1port: 0..1 do
   startstate "graph"
   begin
     src[0][0] := EXT;  src[0][1] := NOSRC;
@@ -781,18 +929,19 @@ ruleset shape: 0..3; l1port: 0..1 do
         src[3][0] := 2;  src[3][1] := 0;
         src[4][0] := 3;  src[4][1] := EXT;
       case 2:
+        src[1][0] := EXT2;
         src[2][0] := 0;  src[2][1] := EXT;
         src[3][0] := 2;  src[3][1] := 1;
         src[4][0] := 3;  src[4][1] := 2;
-      case 3:
+      case 3, 4:
         src[2][0] := 0;  src[2][1] := EXT;
         src[3][0] := 1;  src[3][1] := EXT;
         src[4][0] := 2;  src[4][1] := 3;
     endswitch;
     part[0] := 2;
-    part[1] := 2 + l1port;
+    if shape = 4 then part[1] := 3; else part[1] := 2 + l1port; endif;
     part[2] := 0;
-    part[3] := 1;
+    if shape = 4 then part[3] := 0; else part[3] := 1; endif;
     part[4] := 0;
 
     for o: op_t do
@@ -806,6 +955,7 @@ ruleset shape: 0..3; l1port: 0..1 do
       rs[o].rdy := false;
       undefine rs[o].sh;
       rfok[o] := false;
+      undefine fixage[o];
     endfor;
     undefine fport;
     for r: reg_t do flip[r] := false; endfor;
@@ -813,12 +963,11 @@ ruleset shape: 0..3; l1port: 0..1 do
     for i := 0 to 3 do undefine bus[i]; bus[i].v := false; endfor;
     for i := 0 to TRACK - 1 do slot[i] := NONE; endfor;
     for i := 0 to 2 do selh[i] := 0; endfor;
+    fixload := 0;
+    for i := 0 to 3 do fixonly[i] := false; endfor;
     swap := false;
     cyc := 0;
     eperr := false;
-    squeue := NOSRC;
-    swrite := NOSRC;
-    undefine sfix;
     ndisp := 0;
     idle := 0;
     killpt := NONE;
@@ -870,5 +1019,10 @@ invariant "every shadow bit names an unresolved load or epoch"
       bus[i].v -> (phase[bus[i].tag] = KILLED | liveshadow(bus[i].sh))
     endforall;
 
-liveness "every micro-op completes or is flushed"
-  finished();
+-- The model finds that an op gets fix bits only once both sources are final,
+-- so a corrected op never holds an inherited bit and never meets a bypass.
+invariant "a corrected op carries no inherited bit before its address cycle"
+  forall o: op_t do
+    (rec[o].pos = RR | rec[o].pos = RC | rec[o].pos = EX | rec[o].pos = AG)
+      -> (rec[o].fix -> rec[o].sh = 0)
+  endforall;

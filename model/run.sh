@@ -43,7 +43,10 @@ fi
 
 # PLANTED FAULTS
 # A line of faults.tsv holds id, model, expected message, old text and new
-# text, with \n standing for a line break.
+# text, with \n standing for a line break. The message "equivalent" means the
+# copy must pass with exactly the states of the model itself, because the
+# changed line is never reached.
+declare -A base
 while IFS=$'\t' read -r id model expect old new; do
   case "$id" in ''|'#'*) continue ;; esac
   copy=$out/$id.m
@@ -56,9 +59,24 @@ while IFS=$'\t' read -r id model expect old new; do
     continue
   fi
   perl -0pe 's/\Q$ENV{OLD}\E/$ENV{NEW}/' "$here/$model.m" >"$copy"
+  if [ "$expect" = equivalent ] && [ -z "${base[$model]:-}" ]; then
+    if ! check "$model" "$here/$model.m" >/dev/null; then
+      echo "$id: $model itself does not pass, see $out/$model.log"
+      status=1
+      continue
+    fi
+    base[$model]=${states%% states*}
+  fi
   rc=0
   check "$id" "$copy" >/dev/null || rc=$?
-  if [ $rc -eq 1 ] && grep -qF -- "$expect" "$out/$id.log"; then
+  if [ "$expect" = equivalent ]; then
+    if [ $rc -eq 0 ] && [ "${states%% states*}" = "${base[$model]}" ]; then
+      echo "$id: equivalent (${base[$model]} states)"
+    else
+      echo "$id: NOT EQUIVALENT ($states, model ${base[$model]} states)"
+      status=1
+    fi
+  elif [ $rc -eq 1 ] && grep -qF -- "$expect" "$out/$id.log"; then
     echo "$id: caught ($expect)"
   else
     echo "$id: NOT CAUGHT (wanted: $expect)"
