@@ -464,8 +464,8 @@ taken from the bypass are not checked.
   uncorrectable stays as it is and is logged.
 
 Every error is counted and the first is logged in the APB registers, by the
-rules of the register map. A micro-op that reissues after a correctable error
-counts no correctable error on its reissue.
+rules of the register map. A micro-op that reissues on the corrected path
+after a correctable error counts no correctable error on its reissue.
 
 Where requests meet
 -------------------

@@ -178,16 +178,18 @@ single-bit error, or a source beside a double-bit or payload parity error on
 the same micro-op. Every such register adds one more to ``CNT_CORR``, so a
 micro-op with single-bit errors in two registers adds two, and one with a
 double-bit error on one source and a single-bit error on the other adds one
-to ``CNT_UNCORR`` and one to ``CNT_CORR``. The status bits, the interrupt and
-the log follow the kind of the event alone, so a second register never sets
-``STATUS.ECC_SINGLE`` and is never logged.
+to ``CNT_UNCORR`` and one to ``CNT_CORR``. A second register also sets
+``STATUS.ECC_SINGLE``, beside the bit of the event's own kind. The log
+follows the kind of the event alone, so a second register is never logged.
 
 The scrub engine adds an event only when its own read finds an uncorrectable
 word. A corrected scrub is not counted again, because the operand read that
 queued it was already counted. A register with one flipped bit is counted
 once for every micro-op that finds it on the normal path before its scrub
 lands. A micro-op that reissues on the corrected path raises no single-bit
-event, so its second read of the register is not counted.
+event, so its second read of the register is not counted. A micro-op that is
+reissued for another reason (a cancelled read epoch, a load miss in its
+shadow) takes the normal path again and counts the register again.
 
 ``cls_irq`` is high while any ``STATUS`` kind bit is set together with its
 ``CTRL`` enable. It follows the registers without delay, so it rises in the

@@ -393,7 +393,7 @@ module rn_agu
     agu_all_err.part     = PortId;
     agu_all_err.idx      = addr_q.idx;
     agu_all_err.tag      = (addr_q.err == ERR_PARITY) ? '0 : addr_q.base_tag;
-    agu_all_err.syndrome = addr_q.syndrome;
+    agu_all_err.syndrome = (addr_q.err == ERR_PARITY) ? '0 : addr_q.syndrome;
     agu_all_err.rob_idx  = addr_q.rob_idx;
   end
 

@@ -218,12 +218,19 @@ module rn_recover
   // An error in the cycle of a clearing write sets its bit again, so none is missed.
   logic [NUM_KINDS-1:0] status_q;
   logic [NUM_KINDS-1:0] status_clear;
+  logic [NUM_KINDS-1:0] status_seen;
+
+  // A single-bit register named beside another kind of error sets ECC_SINGLE too.
+  always_comb begin
+    status_seen              = kind_seen;
+    status_seen[KIND_SINGLE] = corr_seen;
+  end
 
   assign status_clear = wr_status ? apb_pwdata[NUM_KINDS-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) status_q <= '0;
-    else if (wr_status || (|kind_seen)) status_q <= (status_q & ~status_clear) | kind_seen;
+    else if (wr_status || (|status_seen)) status_q <= (status_q & ~status_clear) | status_seen;
   end
 
   assign rcv_irq = |(status_q & ctrl_irq_en_q);

@@ -1039,7 +1039,7 @@ module rn_agu_tb;
     event_exp.part = part_idx_t'(std_port ? PART_STD : PART_AGU0 + ops[id].port);
     event_exp.idx = ops[id].idx;
     event_exp.tag = (kind == ERR_PARITY) ? '0 : ops[id].base_tag;
-    event_exp.syndrome = (std_port && kind == ERR_PARITY) ? '0 : ops[id].syndrome;
+    event_exp.syndrome = (kind == ERR_PARITY) ? '0 : ops[id].syndrome;
     event_exp.rob_idx = ops[id].rob_idx;
     return event_exp;
   endfunction

@@ -326,7 +326,10 @@ module rn_recover_tb;
         default: exp_uncorr = saturate(exp_uncorr + 1);
       endcase
       // The second register has a single-bit error whatever the kind of the event
-      if (event_now.second_valid) exp_corr = saturate(exp_corr + 1);
+      if (event_now.second_valid) begin
+        exp_corr = saturate(exp_corr + 1);
+        exp_status[kind_bit(ERR_ECC_SINGLE)] = 1'b1;
+      end
       if (!exp_logged && !logged_now) begin
         logged_now = 1'b1;
         exp_log_info = {
@@ -476,8 +479,8 @@ module rn_recover_tb;
     inject(events, scrub);
     check_registers("two registers on two ports");
 
-    // A single-bit register beside a double-bit or a parity error counts as corrected, and
-    // only the event's own kind sets a status bit
+    // A single-bit register beside a double-bit or a parity error counts as corrected and
+    // sets the correctable status bit beside the event's own kind
     apb_write(REG_STATUS, 32'h0000_010f);
     exp_status = '0;
     exp_logged = 1'b0;
