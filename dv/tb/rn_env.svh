@@ -299,7 +299,7 @@ class rn_env;
     foreach (book.window[i]) begin
       rn_uop uop = book.window[i];
       if (uop.fields.br_owner && uop.mispredict && !uop.resolved && uop.pc_requests > 0
-          && uop.last_pc_request inside {cycle - 3, cycle - 2}) begin
+          && (uop.last_pc_request == cycle - 3 || uop.last_pc_request == cycle - 2)) begin
         book.flush_with_kill++;
         return;
       end

@@ -12,6 +12,11 @@ class rn_generator;
   int unsigned instr_count;
   rn_instr edge_sequence[$];
 
+  // Set by a test: registers random code must not read, and op classes it
+  // must not produce for a while
+  bit blocked_source[32];
+  bit hold_class[4];
+
   localparam uop_e ALU_OPS[15] = '{
       UOP_ADD,
       UOP_SUB,
@@ -65,6 +70,8 @@ class rn_generator;
     foreach (written_at[i]) written_at[i] = -1000;
     recent.delete();
     edge_sequence.delete();
+    foreach (blocked_source[i]) blocked_source[i] = 1'b0;
+    foreach (hold_class[i]) hold_class[i] = 1'b0;
   endfunction
 
   function bit done();
@@ -120,11 +127,13 @@ class rn_generator;
     int candidate;
     if (recent.size() > 0 && $urandom_range(99) < book.knobs.dep_pct) begin
       candidate = recent[$urandom_range(recent.size()-1)];
-      if (effective_depth(candidate) < int'(book.knobs.chain_depth)) return candidate;
+      if (effective_depth(candidate) < int'(book.knobs.chain_depth) && !blocked_source[candidate])
+        return candidate;
     end
     for (int attempt = 0; attempt < 4; attempt++) begin
       candidate = $urandom_range(31);
-      if (effective_depth(candidate) < int'(book.knobs.chain_depth)) return candidate;
+      if (effective_depth(candidate) < int'(book.knobs.chain_depth) && !blocked_source[candidate])
+        return candidate;
     end
     return 0;
   endfunction
@@ -150,7 +159,7 @@ class rn_generator;
     int unsigned pick;
     int kind = 0;
 
-    if ($urandom_range(99) < book.knobs.edge_value_pct) begin
+    if ($urandom_range(99) < book.knobs.edge_value_pct && !hold_class[CLASS_ALU]) begin
       load_constant(edge_sequence, $urandom_range(31, 1), EDGE_VALUES[$urandom_range(9)]);
       return;
     end
@@ -164,7 +173,25 @@ class rn_generator;
         book.knobs.weight_load,
         book.knobs.weight_store
     };
+    if (hold_class[CLASS_ALU]) begin
+      weights[0] = 0;
+      weights[1] = 0;
+      weights[2] = 0;
+    end
+    if (hold_class[CLASS_MDU]) begin
+      weights[3] = 0;
+      weights[4] = 0;
+    end
+    if (hold_class[CLASS_AGU]) begin
+      weights[5] = 0;
+      weights[6] = 0;
+    end
+    if (hold_class[CLASS_STD]) weights[6] = 0;
     foreach (weights[i]) total += weights[i];
+    if (total == 0) begin
+      weights[0] = 1;
+      total = 1;
+    end
     pick = $urandom_range(total - 1);
     for (kind = 0; kind < 6; kind++) begin
       if (pick < weights[kind]) break;
@@ -242,6 +269,12 @@ class rn_generator;
         instr.rs1 = pick_source();
         instr.use_imm = 1'b1;
         instr.imm = imm12();
+        if (book.knobs.fill_min_pct + book.knobs.fill_long_pct > 0) begin
+          int unsigned roll = $urandom_range(99);
+          if (roll < book.knobs.fill_min_pct) instr.fill_latency = 4;
+          else if (roll < book.knobs.fill_min_pct + book.knobs.fill_long_pct)
+            instr.fill_latency = $urandom_range(book.knobs.fill_long_max, 45);
+        end
       end
       default: begin
         instr.uop = STORE_OPS[$urandom_range(3)];

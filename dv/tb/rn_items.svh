@@ -119,6 +119,10 @@ class rn_uop;
   bit flushed;
   bit retired;
 
+  // Errors the test put in its way
+  bit expect_mcheck;
+  bit expect_fix;  // reissues on the corrected path after a single-bit error
+
   function bit is_load();
     return uop_is_load(fields.uop);
   endfunction

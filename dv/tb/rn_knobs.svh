@@ -28,6 +28,18 @@ class rn_knobs;
   rand bit preg_lifo;
   rand bit tag_lowest;
 
+  // Error stress. Plain fields, so that the knobs of the other tests
+  // randomize as before, and zero unless a test sets them.
+  int unsigned fill_min_pct;  // misses whose fill comes at the earliest notice
+  int unsigned fill_long_pct;  // misses whose fill comes late, up to fill_long_max
+  int unsigned fill_long_max;
+  int unsigned error_gap_min;  // cycles between error episodes
+  int unsigned error_gap_max;
+  int unsigned single_weight;
+  int unsigned double_weight;
+  int unsigned parity_weight;
+  int unsigned stray_per_1k;  // flips that nothing may read, per 1,000 cycles
+
   int unsigned watchdog_cycles = 2000;
   int unsigned max_cycles = 400000;
   bit allow_mcheck;
@@ -69,6 +81,24 @@ class rn_knobs;
   constraint c_offer_mostly_full {offer_full -> offer_pct == 100;}
 
   function string describe();
+    string errors = "";
+    if (single_weight + double_weight + parity_weight > 0)
+      errors = $sformatf(
+          " errors single %0d double %0d parity %0d gap %0d..%0d stray %0d/1k fill-min %0d%% fill-long %0d%% to %0d",
+          single_weight,
+          double_weight,
+          parity_weight,
+          error_gap_min,
+          error_gap_max,
+          stray_per_1k,
+          fill_min_pct,
+          fill_long_pct,
+          fill_long_max
+      );
+    return {describe_traffic(), errors};
+  endfunction
+
+  function string describe_traffic();
     return $sformatf(
         {
           "alu %0d br %0d jmp %0d mul %0d div %0d ld %0d st %0d mispredict %0d%% ",

@@ -893,26 +893,31 @@ class rn_test_flush_random extends rn_test;
       book.fatal("knobs do not randomize");
   endfunction
 
-  // A flush in the cycle a mispredicted branch kills, in the cycle after
-  // a group is taken, and while a divide runs.
-  // The branch reads ready registers in an idle cluster, so it resolves
-  // six cycles after dispatch, and the flush is put into that cycle.
+  // A flush in the cycle a mispredicted branch kills or in the cycle
+  // before, so that the kill falls into F + 1, and while a divide runs.
+  // The branch reads ready registers in an idle cluster, so it resolves six
+  // cycles after dispatch. Even rounds flush in that cycle, odd rounds one
+  // cycle earlier.
   virtual function void cycle_hook(int cycle);
     foreach (flush_branches[i]) begin
       rn_uop owner = flush_branches[i].first();
+      int offset = i % 2 == 0 ? 6 : 5;
       if (owner == null || !owner.dispatched) continue;
-      if (owner.dispatch_cycle == cycle) env.rob.flush_at.push_back(cycle + 6);
-      if (owner.dispatch_cycle + 6 == cycle && env.rob.flush_driven && !owner.resolved)
+      if (owner.dispatch_cycle == cycle) env.rob.flush_at.push_back(cycle + offset);
+      if (owner.dispatch_cycle + offset == cycle && env.rob.flush_driven && !owner.resolved)
         flushed_at_kill++;
     end
 
-    // The store data of an idle cluster is sent five cycles after dispatch,
-    // so a flush six cycles after dispatch meets it in R1.
+    // The store data of an idle cluster is sent five cycles after dispatch.
+    // A flush six cycles after dispatch meets it in R1, and one five cycles
+    // after dispatch suppresses the send itself.
     foreach (flush_stores[i]) begin
       rn_uop data = flush_stores[i].uops.size() > 1 ? flush_stores[i].uops[1] : null;
+      int offset = i % 2 == 0 ? 6 : 5;
       if (data == null || !data.dispatched) continue;
-      if (data.dispatch_cycle == cycle) env.rob.flush_at.push_back(cycle + 6);
-      if (data.dispatch_cycle + 6 == cycle && env.rob.flush_driven && data.std_count == 1)
+      if (data.dispatch_cycle == cycle) env.rob.flush_at.push_back(cycle + offset);
+      if (data.dispatch_cycle + offset == cycle && env.rob.flush_driven
+          && data.std_count == (offset == 6 ? 1 : 0))
         flushed_at_store_data++;
     end
   endfunction
@@ -946,9 +951,11 @@ class rn_test_flush_random extends rn_test;
   virtual function void final_check();
     require(book.flushes > 0, "a flush");
     require(flushed_at_kill == flush_branches.size(),
-            "a flush in the kill cycle of every directed branch");
+            "a flush in or just before the kill cycle of every directed branch");
     require(flushed_at_store_data == flush_stores.size(),
-            "a flush while every directed store data is in R1");
+            "a flush while every directed store data is sent or in R1");
+    require(book.flush_with_kill >= flush_branches.size(),
+            "a mispredict due in every directed flush or the cycle after");
   endfunction
 endclass
 

@@ -392,9 +392,10 @@ class rn_test_ecc_readers extends rn_test_corr_base;
     settle();
     compare_pair(pair);
     corrected += count;
-    note_reached($sformatf("%0d %s readers selected back to back%s", count,
-                           mdu ? "multiply" : "ALU", mdu ? "" : " in one partition"),
-                 back_to_back(clean_readers));
+    if (mdu) note_reached($sformatf("%0d multiply readers selected back to back", count),
+                          back_to_back(clean_readers));
+    else note_reached($sformatf("%0d ALU readers selected back to back in one partition", count),
+                      back_to_back(clean_readers));
     if (dirty_divide != null && done(dirty_divide) && done(dirty_readers[0])) begin
       int divide_end = uop_of(dirty_divide).complete_cycle;
       bit near = 1'b0;

@@ -25,6 +25,7 @@ endclass
 class rn_test_ecc_base extends rn_test;
   localparam int DELAY_BOUND = 5;
   localparam int APB_LIMIT = 40;
+  localparam int SCRUB_DRAIN = 4 * NUM_RD + 16;  // cycles the scrub may trail the last completion
 
   rn_flip flips[$];
   rn_payload_flip payload_flips[$];
@@ -34,6 +35,7 @@ class rn_test_ecc_base extends rn_test;
 
   function new(rn_env env);
     super.new(env);
+    env.rob.corrected_ops = 1'b1;
   endfunction
 
   // FLIPS
@@ -77,9 +79,10 @@ class rn_test_ecc_base extends rn_test;
 
   // Two flips of one register, the second a given number of cycles later
   function void double_flip_on(rn_instr trigger, logic [WORD_W-1:0] first_mask,
-                               logic [WORD_W-1:0] second_mask, int second_delay);
-    rn_flip first = flip_on(trigger, 1, first_mask);
-    rn_flip second = flip_on(trigger, 1, second_mask, second_delay);
+                               logic [WORD_W-1:0] second_mask, int second_delay,
+                               int source = 1, int uop_index = 0);
+    rn_flip first = flip_on(trigger, source, first_mask, 0, uop_index);
+    rn_flip second = flip_on(trigger, source, second_mask, second_delay, uop_index);
     first.restore_check = 1'b0;
     second.restore_check = 1'b0;
     second.value_check = 1'b0;
@@ -133,6 +136,14 @@ class rn_test_ecc_base extends rn_test;
     if (env.sample_cmp[channel].valid && env.sample_cmp[channel].mcheck) mcheck_seen[channel]++;
   endfunction
 
+  function bit restore_pending();
+    foreach (flips[i])
+    if (flips[i].done && !flips[i].checked && flips[i].restore_check
+        && env.backdoor.read_prf(flips[i].tag) !== flips[i].old_word)
+      return 1'b1;
+    return 1'b0;
+  endfunction
+
   // A scrubbed register holds its word from before the flip
   function void check_restored();
     foreach (flips[i]) begin
@@ -158,20 +169,24 @@ class rn_test_ecc_base extends rn_test;
     if (!payload_flips[i].done) book.error("a directed payload flip was never made");
   endfunction
 
+  // Nothing waits for the scrub, so it may still run when the cluster is idle
   task settle();
     env.run_until_idle();
+    for (int i = 0; i < SCRUB_DRAIN && restore_pending() && !env.stopped(); i++) env.step();
     check_restored();
   endtask
 
   // DELAY AGAINST THE CLEAN RUN
   function int finish_cycle(rn_instr item);
     int last = -1;
+    if (item.first() == null) return -1;
     foreach (item.uops[i]) if (item.uops[i].complete_cycle > last) last = item.uops[i].complete_cycle;
     return last - item.first().dispatch_cycle;
   endfunction
 
+  // With exactly set, the delay must be that number of cycles
   function int delay_of(rn_instr clean, rn_instr flipped, string what, int bound,
-                        bit must_delay = 1'b0);
+                        bit must_delay = 1'b0, int exactly = -1);
     int delay;
     if (!done(clean) || !done(flipped)) return -1;
     foreach (flipped.uops[i])
@@ -191,6 +206,9 @@ class rn_test_ecc_base extends rn_test;
                  ));
     if (must_delay && delay < 1)
       book.error($sformatf("%s: no reissue seen, delay %0d against the clean run", what, delay));
+    if (exactly >= 0 && delay != exactly)
+      book.error($sformatf("%s: completes %0d cycles later than without the error, expected %0d",
+                           what, delay, exactly));
     return delay;
   endfunction
 
@@ -417,6 +435,7 @@ class rn_test_ecc_single extends rn_test_ecc_base;
     rn_instr dirty[$];
     string what[$];
     bit must[$];
+    int exact[$];
     rn_instr first;
     rn_instr second;
     rn_instr members[$];
@@ -434,6 +453,7 @@ class rn_test_ecc_single extends rn_test_ecc_base;
       dirty.push_back(port_case(kind, 1'b1));
       what.push_back($sformatf("port case %0d (%s)", kind, dirty[$].uop.name()));
       must.push_back(1'b1);
+      exact.push_back(DELAY_BOUND);
     end
     settle();
 
@@ -446,6 +466,7 @@ class rn_test_ecc_single extends rn_test_ecc_base;
       dirty.push_back(divide_case(kind, bit_index, 1'b1));
       what.push_back($sformatf("divide case %0d", kind));
       must.push_back(1'b1);
+      exact.push_back(DELAY_BOUND);
       settle();
     end
 
@@ -463,11 +484,15 @@ class rn_test_ecc_single extends rn_test_ecc_base;
       what.push_back($sformatf("two readers, first on %s, chain %0d: second", mdu ? "MDU" : "ALU", chain));
       must.push_back(1'b1);
       must.push_back(1'b0);
+      exact.push_back(DELAY_BOUND);
+      exact.push_back(-1);
       settle();
       if (first.first().complete_channel != second.first().complete_channel) split_readers++;
     end
     require(split_readers > 0, "two readers of one flipped register in different partitions");
-    foreach (clean[i]) void'(delay_of(clean[i], dirty[i], what[i], DELAY_BOUND, must[i]));
+    // A second reader that finds the word already scrubbed may still wait
+    // behind the first one's corrected issue in its partition.
+    foreach (clean[i]) void'(delay_of(clean[i], dirty[i], what[i], DELAY_BOUND, must[i], exact[i]));
     clean.delete();
     dirty.delete();
 
@@ -491,7 +516,8 @@ class rn_test_ecc_single extends rn_test_ecc_base;
         string what = $sformatf("sibling order %s x%0d member %0d (%s)%s", order, source, i,
                                 members[i].uop.name(), sibling ? " selected with the erring op" : "");
         if (members[i].shadow) continue;
-        void'(delay_of(members_clean[i], members[i], what, DELAY_BOUND, i == erring || sibling));
+        void'(delay_of(members_clean[i], members[i], what, DELAY_BOUND, i == erring || sibling,
+                       i == erring ? DELAY_BOUND : -1));
         if (sibling) same_cycle_siblings++;
         if (sibling && q.fields.br_owner) branch_siblings++;
       end
@@ -506,7 +532,8 @@ class rn_test_ecc_single extends rn_test_ecc_base;
       replayed_load_case(1'b0, load_clean, consumer_clean);
       replayed_load_case(1'b1, load_dirty, consumer_dirty);
       settle();
-      void'(delay_of(consumer_clean, consumer_dirty, "consumer of a replayed load", DELAY_BOUND, 1'b1));
+      void'(delay_of(consumer_clean, consumer_dirty, "consumer of a replayed load", DELAY_BOUND,
+                     1'b1, DELAY_BOUND));
       if (load_dirty.first() != null && load_dirty.first().lsu_requests == 2) replays++;
     end
     require(replays == 3, "a load replayed once by forwarding, then its register flipped");
@@ -554,12 +581,12 @@ class rn_test_ecc_three_regs extends rn_test_ecc_base;
       book.fatal("knobs do not randomize");
   endfunction
 
-  function void three_case(bit flipped, ref rn_instr pair, ref rn_instr single);
+  function void three_case(bit flipped, ref rn_instr pair, ref rn_instr single, ref rn_instr sum);
     wait_idle();
     group_end();
     pair = op(UOP_ADD, 10, 5, 6);
     single = op(UOP_XOR, 11, 7, 1);
-    void'(op(UOP_ADD, 12, 10, 11));
+    sum = op(UOP_ADD, 12, 10, 11);
     group_end();
     if (flipped) begin
       void'(flip_on(pair, 1, single_mask()));
@@ -571,15 +598,24 @@ class rn_test_ecc_three_regs extends rn_test_ecc_base;
   virtual task body();
     int same_cycle = 0;
     for (int round = 0; round < 4; round++) begin
-      rn_instr pair_clean, single_clean, pair_dirty, single_dirty;
-      for (int reg_index = 1; reg_index <= 7; reg_index++) set_register(reg_index, random_value());
+      rn_instr pair_clean, single_clean, sum_clean, pair_dirty, single_dirty, sum_dirty;
+      // Loaded values pull neither op to the partition of their producer
+      set_register(31, 64'h0000_0000_4000_0000 + 64'(64 * $urandom_range(4095)));
+      for (int reg_index = 1; reg_index <= 7; reg_index++) begin
+        rn_instr item = op_imm(UOP_LD, reg_index, 31, 32'(8 * reg_index));
+        item.outcome = OUTCOME_HIT;
+      end
       wait_idle();
-      three_case(1'b0, pair_clean, single_clean);
-      three_case(1'b1, pair_dirty, single_dirty);
+      three_case(1'b0, pair_clean, single_clean, sum_clean);
+      three_case(1'b1, pair_dirty, single_dirty, sum_dirty);
       settle();
+      if (!done(pair_clean) || !done(single_clean)) break;
       if (pair_clean.first().complete_cycle == single_clean.first().complete_cycle) same_cycle++;
-      void'(delay_of(pair_clean, pair_dirty, "op with two flipped sources", DELAY_BOUND, 1'b1));
-      void'(delay_of(single_clean, single_dirty, "op with one flipped source", DELAY_BOUND, 1'b1));
+      void'(delay_of(pair_clean, pair_dirty, "op with two flipped sources", DELAY_BOUND, 1'b1,
+                     DELAY_BOUND));
+      void'(delay_of(single_clean, single_dirty, "op with one flipped source", DELAY_BOUND, 1'b1,
+                     DELAY_BOUND));
+      void'(delay_of(sum_clean, sum_dirty, "dependent of both", DELAY_BOUND, 1'b1, DELAY_BOUND));
     end
     require(same_cycle > 0, "the two ops selected in one cycle");
     require_flips_done();
@@ -676,21 +712,41 @@ class rn_test_ecc_double extends rn_test_ecc_base;
                     flushes_before);
     end
 
-    // A second flip of the same register between detection and the scrub read
-    for (int round = 0; round < 4; round++) begin
+    // A second flip of the same register after the first read found one
+    // flipped bit, so that the reissue on the corrected path and the scrub
+    // read both find two. In an idle cluster the first read is in RR four
+    // cycles after dispatch, and a flip made in the hook of cycle c is seen
+    // from c + 1.
+    for (int round = 0; round < 12; round++) begin
+      int kind = round % 6;
       logic [WORD_W-1:0] first_mask = single_mask();
       logic [WORD_W-1:0] second_mask;
       do second_mask = single_mask(); while (second_mask == first_mask);
+      set_register(1, random_value());
       set_register(5, random_value());
       wait_idle();
       settle();
       flushes_before = env.rob.mcheck_flushes;
-      item = round % 2 ? op(UOP_MUL, 10, 5, 1) : op(UOP_ADD, 10, 5, 1);
-      void'(op_imm(UOP_ADD, 11, 10, 32'd1));
+      item = target(kind);
+      if (kind == 5) for (int i = 0; i < 4; i++) void'(shadow(op_imm(UOP_ADD, 11 + i, 1, 32'(i))));
+      else void'(op_imm(UOP_ADD, 11, 10, 32'd1));
       group_end();
-      double_flip_on(item, first_mask, second_mask, 4 + round / 2);
+      double_flip_on(item, first_mask, second_mask, 4 + round / 6, kind == 1 ? 2 : 1,
+                     kind == 4 ? 1 : 0);
       settle();
-      expect_mcheck(item, 0, $sformatf("second flip before the scrub, round %0d", round), flushes_before);
+      expect_mcheck(item, kind == 4 ? 1 : 0,
+                    $sformatf("second flip before the corrected read, %s, round %0d",
+                              item.uop.name(), round), flushes_before);
+      // Found on the corrected path, so at least five cycles after the
+      // earliest plain completion
+      begin
+        rn_uop uop = item.uops.size() > (kind == 4 ? 1 : 0) ? item.uops[kind == 4 ? 1 : 0] : null;
+        if (uop != null && uop.completed
+            && uop.complete_cycle - uop.dispatch_cycle < env.rob.min_latency(uop) + DELAY_BOUND)
+          book.error($sformatf("second flip %0d: machine check %0d cycles after dispatch, %s",
+                               round, uop.complete_cycle - uop.dispatch_cycle,
+                               "before the corrected issue"));
+      end
     end
 
     // A load with a double-bit base or a payload parity error, with
@@ -738,7 +794,7 @@ class rn_test_ecc_double extends rn_test_ecc_base;
   endtask
 
   virtual function void final_check();
-    require(cases == 11 + 2 * NUM_LD_TRACK + 2, "every machine-check case checked");
+    require(cases == 19 + 2 * NUM_LD_TRACK + 2, "every machine-check case checked");
   endfunction
 endclass
 
@@ -781,7 +837,9 @@ class rn_test_parity extends rn_test_ecc_base;
           targets.push_back(op_imm(UOP_LD, 11, 5, 32'd8));
           foreach (targets[i]) targets[i].outcome = OUTCOME_HIT;
         end
-        3: targets.push_back(store(UOP_SD, 5, 2, 32'd0));
+        // Store addresses are shared out over both AGU partitions
+        3:
+        for (int i = 0; i < 2 + round / 5; i++) targets.push_back(store(UOP_SD, 5, 2, 32'(8 * i)));
         default: targets.push_back(store(UOP_SD, 1, 5, 32'd16));
       endcase
       void'(op_imm(UOP_ADD, 20, 10, 32'd1));
@@ -794,10 +852,15 @@ class rn_test_parity extends rn_test_ecc_base;
       endcase
       settle();
       begin
-        rn_uop first = targets[0].uops[kind == 4 ? 1 : 0];
+        rn_uop first = targets[0].uops[kind==4?1 : 0];
         if (!first.completed || !first.mcheck)
-          book.error($sformatf("parity kind %0d: %s completed %0d machine check %0d", kind,
-                               first.describe(), first.completed, first.mcheck));
+          book.error($sformatf(
+                     "parity kind %0d: %s completed %0d machine check %0d",
+                     kind,
+                     first.describe(),
+                     first.completed,
+                     first.mcheck
+                     ));
         else kinds_hit[kind]++;
         if (kind == 4 && first.std_count != 0) book.error("store data sent after a parity error");
         foreach (targets[i])
@@ -807,7 +870,10 @@ class rn_test_parity extends rn_test_ecc_base;
         if (!first.flushed) book.error($sformatf("parity kind %0d: no machine-check flush", kind));
       end
     end
-    foreach (kinds_hit[kind]) require(kinds_hit[kind] > 0, $sformatf("parity on partition kind %0d", kind));
+    foreach (kinds_hit[kind])
+      require(kinds_hit[kind] > 0, $sformatf("parity on partition kind %0d", kind));
+    require(mcheck_seen[CMP_STA0] > 0 && mcheck_seen[CMP_STA1] > 0,
+            "parity on a store address in AGU0 and in AGU1");
     require_flips_done();
   endtask
 
@@ -832,13 +898,26 @@ class rn_test_apb_regs extends rn_test_ecc_base;
   localparam logic [APB_ADDR_W-1:0] LOG_DATA = 12'h020;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h524E_0100;
   localparam logic [APB_ADDR_W-1:0] UNMAPPED[9] = '{
-      12'h024, 12'h028, 12'h100, 12'h7FC, 12'hFFC, 12'h001, 12'h002, 12'h006, 12'h00F
+      12'h024,
+      12'h028,
+      12'h100,
+      12'h7FC,
+      12'hFFC,
+      12'h001,
+      12'h002,
+      12'h006,
+      12'h00F
   };
 
   localparam int KIND_SINGLE = 1;
   localparam int KIND_DOUBLE = 2;
   localparam int KIND_PARITY = 3;
   localparam int KIND_SCRUB = 4;
+
+  localparam int COUNT_MAX = 'hFFFF;
+  localparam int PAST_MAX = 200;  // errors counted on top of a saturated counter
+  localparam int ROUND_UOPS = 232;  // machine-check micro-ops behind one missed load
+  localparam int STALE_SCRUB_CYCLES = 4 * NUM_PREGS;
 
   int corrected;
   int uncorrected;
@@ -898,10 +977,14 @@ class rn_test_apb_regs extends rn_test_ecc_base;
   endtask
 
   task check_counters(string what);
-    apb_expect(CNT_CORR, corrected, what);
-    apb_expect(CNT_UNCORR, uncorrected, what);
-    apb_expect(CNT_PARITY, parity, what);
+    apb_expect(CNT_CORR, saturated(corrected), what);
+    apb_expect(CNT_UNCORR, saturated(uncorrected), what);
+    apb_expect(CNT_PARITY, saturated(parity), what);
   endtask
+
+  static function logic [APB_DATA_W-1:0] saturated(int count);
+    return count > COUNT_MAX ? COUNT_MAX : count;
+  endfunction
 
   // The log must hold exactly the fields of the given micro-op's error
   task check_log(int kind, rn_uop uop, preg_t tag, logic [WORD_W-1:0] mask, string what);
@@ -917,43 +1000,53 @@ class rn_test_apb_regs extends rn_test_ecc_base;
       return;
     end
     if (kind == KIND_SCRUB) begin
-      if (info[30:3] != '0) book.error($sformatf("%s: scrub LOG_INFO %h has port, entry or ROB index", what, info));
+      if (info[30:3] != '0)
+        book.error($sformatf("%s: scrub LOG_INFO %h has port, entry or ROB index", what, info));
     end else begin
       entries = part_entries(port_of(uop));
       if (info[6:4] != port_of(uop))
         book.error($sformatf("%s: LOG_INFO port %0d, expected %0d", what, info[6:4], port_of(uop)));
       if (info[12:8] >= entries)
-        book.error($sformatf("%s: LOG_INFO entry %0d, the partition has %0d", what, info[12:8], entries));
+        book.error($sformatf(
+                   "%s: LOG_INFO entry %0d, the partition has %0d", what, info[12:8], entries));
       if (info[23:16] != uop.fields.rob_idx)
-        book.error($sformatf("%s: LOG_INFO ROB index %0d, expected %0d", what, info[23:16],
-                             uop.fields.rob_idx));
+        book.error($sformatf(
+                   "%s: LOG_INFO ROB index %0d, expected %0d", what, info[23:16], uop.fields.rob_idx
+                   ));
     end
-    if (info[30:24] != '0 || info[15:13] != '0 || info[7] || info[3]) book.error($sformatf("%s: reserved bits set in LOG_INFO %h", what, info));
-    if (data[31:16] != '0) book.error($sformatf("%s: reserved bits set in LOG_DATA %h", what, data));
+    if (info[30:24] != '0 || info[15:13] != '0 || info[7] || info[3])
+      book.error($sformatf("%s: reserved bits set in LOG_INFO %h", what, info));
+    if (data[31:16] != '0)
+      book.error($sformatf("%s: reserved bits set in LOG_DATA %h", what, data));
     if (kind == KIND_PARITY) begin
       if (data != '0) book.error($sformatf("%s: LOG_DATA %h for a parity error", what, data));
       return;
     end
-    if (data[7:0] != 8'(tag)) book.error($sformatf("%s: LOG_DATA register %0d, expected %0d", what, data[7:0], tag));
+    if (data[7:0] != 8'(tag))
+      book.error($sformatf("%s: LOG_DATA register %0d, expected %0d", what, data[7:0], tag));
     // A flipped check bit gives its own syndrome bit, a data bit an odd
     // syndrome and two bits an even nonzero one
     if ($countones(mask) == 1 && mask[WORD_W-1:XLEN] != '0) begin
       if (syndrome != mask[WORD_W-1:XLEN])
-        book.error($sformatf("%s: syndrome %h, expected %h for check bit flip", what, syndrome,
-                             mask[WORD_W-1:XLEN]));
+        book.error(
+            $sformatf(
+            "%s: syndrome %h, expected %h for check bit flip", what, syndrome, mask[WORD_W-1:XLEN]
+            ));
     end else if ($countones(mask) == 1) begin
       if ($countones(syndrome) % 2 != 1)
         book.error($sformatf("%s: syndrome %h of a single-bit error is not odd", what, syndrome));
     end else if (syndrome == '0 || $countones(syndrome) % 2 != 0) begin
-      book.error($sformatf("%s: syndrome %h of a double-bit error is not even and nonzero", what, syndrome));
+      book.error($sformatf(
+                 "%s: syndrome %h of a double-bit error is not even and nonzero", what, syndrome));
     end
   endtask
 
   // One error and its consumer, run to idle
-  task error_case(int kind, int port_kind, ref rn_uop uop, ref preg_t tag, ref logic [WORD_W-1:0] mask);
+  task error_case(int kind, int port_kind, ref rn_uop uop, ref preg_t tag,
+                  ref logic [WORD_W-1:0] mask);
     rn_instr item;
     rn_instr blocker;
-    rn_flip flip;
+    rn_flip  flip;
     set_register(1, 64'h0000_0000_6000_0000);
     set_register(5, random_value());
     wait_idle();
@@ -1017,17 +1110,26 @@ class rn_test_apb_regs extends rn_test_ecc_base;
   endtask
 
   // Random traffic with single-bit flips on registers not flipped before
+  // The first flip also gets a reader of its own on the correct path, so
+  // that at least one error is counted
   task error_traffic(int cycles);
     bit flipped[NUM_PREGS];
+    bit read = 1'b0;
     random_traffic(600);
     for (int i = 0; i < cycles && !env.stopped(); i++) begin
       env.step();
       if (i % 23 == 5) begin
         int arch = $urandom_range(31, 1);
         preg_t tag = env.rename.map[arch];
-        if (!flipped[tag] && producer_written(env.rename.producer[arch], env.cycle)) begin
+        rn_uop producer = env.rename.producer[arch];
+        if (!flipped[tag] && producer_written(producer, env.cycle)) begin
           flipped[tag] = 1'b1;
           env.backdoor.flip_prf_bits(tag, single_mask());
+          if (!read && (producer == null || producer.retired)) begin
+            void'(add(rn_instr::marker(ITEM_WAIT_BRANCHES)));
+            void'(op(UOP_XOR, 0, arch, 0));
+            read = 1'b1;
+          end
         end
       end
     end
@@ -1074,7 +1176,8 @@ class rn_test_apb_regs extends rn_test_ecc_base;
       error_case(KIND_SINGLE, port_kind, uop, tag, mask);
       apb_expect(STATUS, 32'h101, "STATUS after a corrected error");
       check_counters("after a corrected error");
-      check_log(KIND_SINGLE, uop, tag, mask, $sformatf("corrected error on port kind %0d", port_kind));
+      check_log(KIND_SINGLE, uop, tag, mask, $sformatf("corrected error on port kind %0d", port_kind
+                ));
       irq_check(1'b0, "corrected error with the interrupt disabled");
       apb_write(CTRL, 32'h1);
       irq_check(1'b1, "corrected error with its interrupt enabled");
@@ -1111,7 +1214,8 @@ class rn_test_apb_regs extends rn_test_ecc_base;
       if (!uop.mcheck) book.error("double-bit error without machine check");
       apb_expect(STATUS, 32'h102, "STATUS after an uncorrectable error");
       check_counters("after an uncorrectable error");
-      check_log(KIND_DOUBLE, uop, tag, mask, $sformatf("uncorrectable error on port kind %0d", port_kind));
+      check_log(KIND_DOUBLE, uop, tag, mask, $sformatf(
+                "uncorrectable error on port kind %0d", port_kind));
       apb_write(CTRL, 32'h2);
       irq_check(1'b1, "uncorrectable error with its interrupt enabled");
       apb_write(STATUS, 32'h102);
@@ -1166,7 +1270,8 @@ class rn_test_apb_regs extends rn_test_ecc_base;
       if (!timed_clear.done) book.error("the timed log clear was not made");
       corrected++;
       uncorrected += 2;
-      if (!item.first().mcheck) book.error("a register with a failed scrub read without machine check");
+      if (!item.first().mcheck)
+        book.error("a register with a failed scrub read without machine check");
       apb_read(STATUS, status);
       if (status[3:0] != 4'b1011)
         book.error($sformatf("STATUS %h after a failed scrub read, expected kinds 1011", status));
@@ -1188,6 +1293,8 @@ class rn_test_apb_regs extends rn_test_ecc_base;
       settle();
     end
     require(scrub_logged > 0, "a failed scrub read in the log");
+
+    saturate_counters();
 
     // Writes clear the counters
     apb_write(CNT_CORR, 32'h1234);
@@ -1228,8 +1335,328 @@ class rn_test_apb_regs extends rn_test_ecc_base;
     final_check();
   endtask
 
+  // COUNTER SATURATION
+  // A counter is driven past 0xFFFF by errors whose number is known exactly,
+  // and must then read 0xFFFF however many more come. This takes 35,000 to
+  // 110,000 cycles a counter, so each run saturates one of them, chosen by
+  // its seed, and the three rows of the test list cover all three.
+  task saturate_counters();
+    int seed = 1;
+    int start = env.cycle;
+    string name;
+    void'($value$plusargs("SEED=%d", seed));
+    apb_write(CNT_CORR, '0);
+    apb_write(CNT_UNCORR, '0);
+    apb_write(CNT_PARITY, '0);
+    corrected = 0;
+    uncorrected = 0;
+    parity = 0;
+    case (seed % 3)
+      0: begin
+        saturate_uncorrected();
+        require(uncorrected > COUNT_MAX, "CNT_UNCORR driven past 0xFFFF");
+        name = "CNT_UNCORR";
+      end
+      1: begin
+        saturate_parity();
+        require(parity > COUNT_MAX, "CNT_PARITY driven past 0xFFFF");
+        name = "CNT_PARITY";
+      end
+      default: begin
+        saturate_corrected();
+        require(corrected > COUNT_MAX, "CNT_CORR driven past 0xFFFF");
+        name = "CNT_CORR";
+      end
+    endcase
+    $display("RN_INFO %s saturated in %0d cycles", name, env.cycle - start);
+    check_counters("after saturation");
+    apb_write(STATUS, 32'h10F);
+  endtask
+
+  task settle_or_stop();
+    settle();
+    if (env.stopped()) book.fatal("saturation stopped");
+  endtask
+
+  // A missed load at the head of the ROB holds back the machine-check flush
+  // until every reader has completed, so each is counted exactly once
+  function rn_instr head_load(int rd, int base, int latency);
+    rn_instr item = op_imm(UOP_LD, rd, base, 32'd0);
+    item.outcome = OUTCOME_MISS;
+    item.fill_latency = latency;
+    return item;
+  endfunction
+
+  function void count_mcheck(rn_instr items[$], int uop_index, ref int count, input string what);
+    foreach (items[i])
+    foreach (items[i].uops[j]) begin
+      rn_uop uop = items[i].uops[j];
+      if (uop_index >= 0 && j != uop_index) continue;
+      if (!uop.completed || !uop.mcheck) begin
+        book.error($sformatf(
+                   "%s: %s completed %0d machine check %0d",
+                   what,
+                   uop.describe(),
+                   uop.completed,
+                   uop.mcheck
+                   ));
+        return;
+      end
+      count++;
+    end
+  endfunction
+
+  // Readers of one register with a double-bit flip on every port kind
+  task saturate_uncorrected();
+    int loads = NUM_PREGS / 4;
+    set_register(1, random_value());
+    set_register(2, 64'h0000_0000_6100_0000);
+    wait_idle();
+    settle_or_stop();
+    env.backdoor.flip_prf_bits(env.rename.map[1], double_mask());
+    while (uncorrected <= COUNT_MAX + PAST_MAX && !env.stopped()) begin
+      rn_instr readers[$];
+      int uops = 0;
+      void'(head_load(3, 2, 30 + ROUND_UOPS / 3));
+      while (uops < ROUND_UOPS) begin
+        rn_instr item;
+        case (uops % 5)
+          0, 1: item = op_imm(UOP_XOR, 0, 1, 32'(uops));
+          2: item = op(UOP_MUL, 0, 1, 2);
+          // Loads keep a destination, so their number stays within the free registers
+          3: begin
+            if (loads > 0) begin
+              item = op_imm(UOP_LD, 4 + uops % 28, 1, 32'(8 * uops));
+              item.outcome = OUTCOME_HIT;
+              loads--;
+            end else item = op_imm(UOP_AND, 0, 1, 32'(uops));
+          end
+          default: item = store(UOP_SD, 1, 1, 32'(8 * uops));
+        endcase
+        uops += uop_is_store(item.uop) ? 2 : 1;
+        readers.push_back(item);
+      end
+      loads = NUM_PREGS / 4;
+      settle_or_stop();
+      count_mcheck(readers, -1, uncorrected, "reader of a double-bit register");
+      apb_expect(CNT_UNCORR, saturated(uncorrected), "CNT_UNCORR on the way to saturation");
+    end
+    set_register(1, 64'h0000_0000_6000_0000);
+    wait_idle();
+    settle_or_stop();
+  endtask
+
+  // Every partition filled with micro-ops that wait on a missed load while
+  // a bit of every payload entry flips. A load after them shows, once it is
+  // selected, that they are all written. The fill latencies follow what the
+  // earlier rounds needed, so that a round takes little more than its work.
+  task saturate_parity();
+    int alu_count = NUM_ALU * (ALU_ENTRIES - 2);
+    int load_count = AGU_ENTRIES - 4;
+    int store_count = STD_ENTRIES - 1;
+    int uops = 3 + alu_count + MDU_ENTRIES - 1 + load_count + 2 * store_count;
+    int blocker_latency = 20 + uops / 4;
+    int drain = ALU_ENTRIES + MDU_ENTRIES + 16;
+    int rounds = 0;
+    int missed_rounds = 0;
+    while (parity <= COUNT_MAX + PAST_MAX && !env.stopped()) begin
+      rn_instr head, blocker, marker;
+      rn_instr targets[$];
+      rn_instr stores[$];
+      int flip_cycle = -1;
+      int fill_cycle = -1;
+      int last_done = -1;
+      head = head_load(2, 1, blocker_latency + drain + 12);
+      blocker = head_load(3, 1, blocker_latency);
+      group_end();
+      for (int i = 0; i < alu_count; i++) targets.push_back(op_imm(UOP_ADD, 0, 3, 32'(i)));
+      for (int i = 0; i < MDU_ENTRIES - 1; i++) targets.push_back(op(UOP_MUL, 0, 3, 3));
+      for (int i = 0; i < load_count; i++) begin
+        rn_instr item = op_imm(UOP_LD, 5 + i % 27, 3, 32'(8 * i));
+        item.outcome = OUTCOME_HIT;
+        targets.push_back(item);
+      end
+      for (int i = 0; i < store_count; i++) stores.push_back(store(UOP_SD, 1, 3, 32'(8 * i)));
+      group_end();
+      marker = op_imm(UOP_LD, 4, 1, 32'd64);
+      marker.outcome = OUTCOME_HIT;
+      group_end();
+
+      // Flip once the marker is selected, the store addresses are done and
+      // both missed loads have left their partitions, while the fill of the
+      // blocking load is still at least three cycles away
+      while (flip_cycle < 0 && fill_cycle < 0 && !env.stopped()) begin
+        bit ready = marker.first() != null && marker.first().lsu_requests > 0 && missed(
+            head
+        ) && missed(
+            blocker
+        );
+        foreach (stores[i]) ready &= stores[i].first() != null && stores[i].first().completed;
+        foreach (env.lsu.fills[i])
+        if (env.lsu.fills[i].uop == blocker.first() && blocker.first() != null) begin
+          if (env.lsu.fills[i].ready_cycle < env.cycle + 3)
+            fill_cycle = env.lsu.fills[i].ready_cycle;
+          else if (ready) begin
+            for (int part = 0; part < NUM_PARTS; part++)
+            env.backdoor.flip_payload_bit(part, $urandom_range(PAYLOAD_W - 1));
+            flip_cycle = env.cycle;
+            fill_cycle = env.lsu.fills[i].ready_cycle;
+          end
+        end
+        if (blocker.first() != null && blocker.first().fill_taken_cycle >= 0 && fill_cycle < 0)
+          fill_cycle = blocker.first().fill_taken_cycle;
+        if (flip_cycle < 0 && fill_cycle < 0) env.step();
+      end
+      settle_or_stop();
+      rounds++;
+
+      // A round whose blocker filled too early has clean targets
+      if (flip_cycle < 0) begin
+        missed_rounds++;
+        blocker_latency += 8;
+        foreach (targets[i])
+        if (targets[i].first() == null || !targets[i].first().completed || targets[i].first().mcheck)
+          book.error("a target of a payload round without a flip did not complete cleanly");
+        continue;
+      end
+      count_mcheck(targets, -1, parity, "target of a payload flip");
+      count_mcheck(stores, 1, parity, "store data with a payload flip");
+      apb_expect(CNT_PARITY, saturated(parity), "CNT_PARITY on the way to saturation");
+
+      // Next latencies from this round
+      foreach (targets[i])
+      if (targets[i].first().complete_cycle > last_done)
+        last_done = targets[i].first().complete_cycle;
+      foreach (stores[i])
+      if (stores[i].uops[1].complete_cycle > last_done)
+        last_done = stores[i].uops[1].complete_cycle;
+      if (last_done - fill_cycle > drain) drain = last_done - fill_cycle;
+      if (fill_cycle - flip_cycle > 8) blocker_latency -= (fill_cycle - flip_cycle - 8 + 1) / 2;
+    end
+    $display("RN_INFO %0d payload rounds, %0d without a flip, blocking latency %0d, drain %0d",
+             rounds, missed_rounds, blocker_latency, drain);
+    require(missed_rounds * 10 <= rounds, "payload flips in nine rounds of ten");
+  endtask
+
+  function bit missed(rn_instr item);
+    rn_uop uop = item.first();
+    return uop != null && uop.lsu_owned && uop.last_lsu_request + 5 <= env.cycle;
+  endfunction
+
+  // Every architectural register written anew, then a single-bit flip in
+  // each new word and one reader for every two of them. A register whose
+  // scrub from an earlier life is not yet seen is left clean, because that
+  // scrub could correct the new flip before its reader.
+  task saturate_corrected();
+    logic [WORD_W-1:0] clean[NUM_PREGS];
+    int pending_until[NUM_PREGS];
+    rn_instr writers[$];
+    rn_instr readers[$];
+    int found[$];
+    int generation = 0;
+    foreach (pending_until[i]) pending_until[i] = -1;
+    for (int arch = 1; arch < 32; arch++) writers.push_back(op_imm(UOP_ADD, arch, 0, 32'(arch)));
+    while (corrected <= COUNT_MAX + PAST_MAX && !env.stopped()) begin
+      bit flipped[32];
+      bit ready = 1'b0;
+      while (!ready && !env.stopped()) begin
+        ready = 1'b1;
+        foreach (writers[i])
+        ready &= writers[i].first() != null && writers[i].first().completed
+            && writers[i].first().complete_cycle < env.cycle;
+        if (!ready) begin
+          env.step();
+          watch_scrubs(clean, pending_until);
+        end
+      end
+      foreach (writers[i]) begin
+        rn_uop writer = writers[i].first();
+        preg_t tag = writer.fields.dest_tag;
+        logic [WORD_W-1:0] word = env.backdoor.read_prf(tag);
+        flipped[writers[i].rd] = 1'b0;
+        if (word[XLEN-1:0] !== writer.result)
+          book.error($sformatf(
+                     "register %0d holds %h, expected %h", tag, word[XLEN-1:0], writer.result));
+        if (pending_until[tag] >= 0) continue;
+        clean[tag] = word;
+        pending_until[tag] = env.cycle + STALE_SCRUB_CYCLES;
+        env.backdoor.flip_prf_bits(tag, single_mask());
+        flipped[writers[i].rd] = 1'b1;
+      end
+      // Branches read them, because the two PC requests of a branch show
+      // its corrected reissue. They also keep the errors within the rate of
+      // the one scrub port, so that a scrub from an earlier life is seen.
+      for (int arch = 1; arch < 32; arch += 2) begin
+        int second = arch < 31 ? arch + 1 : 0;
+        readers.push_back(branch(UOP_BNE, arch, second, 1'b0));
+        found.push_back(int'(flipped[arch]) + int'(second != 0 && flipped[second]));
+        corrected += found[$];
+      end
+      writers.delete();
+      for (int arch = 1; arch < 32; arch++)
+      writers.push_back(op_imm(UOP_ADD, arch, 0, 32'($urandom_range(4095))));
+      if (++generation % 64 == 0) begin
+        wait_idle();
+        settle_or_stop();
+        apb_expect(CNT_CORR, saturated(corrected), "CNT_CORR on the way to saturation");
+        check_corrected(readers, found);
+      end
+    end
+    $display(
+        "RN_INFO %0d generations of flipped registers, %0d scrubs seen, %0d rewritten first, longest %0d cycles",
+        generation, scrubs_seen, scrubs_unseen, scrub_worst);
+    wait_idle();
+    settle_or_stop();
+    check_corrected(readers, found);
+  endtask
+
+  // A scrub is seen when the word is back to its value before the flip
+  int scrubs_seen;
+  int scrubs_unseen;
+  int scrub_worst;
+
+  function void watch_scrubs(ref logic [WORD_W-1:0] clean[NUM_PREGS],
+                             ref int pending_until[NUM_PREGS]);
+    foreach (pending_until[tag]) begin
+      int latency = env.cycle - (pending_until[tag] - STALE_SCRUB_CYCLES);
+      if (pending_until[tag] < 0) continue;
+      if (env.backdoor.read_prf(preg_t'(tag)) === clean[tag]) begin
+        scrubs_seen++;
+        if (latency > scrub_worst) scrub_worst = latency;
+      end else if (env.cycle > pending_until[tag]) begin
+        scrubs_unseen++;
+      end else continue;
+      pending_until[tag] = -1;
+    end
+  endfunction
+
+  // A branch reader that found a flipped word is selected again on the
+  // corrected path, so it makes two PC requests and completes four cycles
+  // after the second
+  function void check_corrected(ref rn_instr readers[$], ref int found[$]);
+    foreach (readers[i]) begin
+      rn_uop uop = readers[i].first();
+      int requests = found[i] > 0 ? 2 : 1;
+      if (uop == null || !uop.completed || uop.mcheck) begin
+        book.error("a reader of flipped registers did not complete cleanly");
+        continue;
+      end
+      if (uop.pc_requests != requests || uop.complete_cycle != uop.last_pc_request + requests + 2)
+        book.error($sformatf(
+                   "%s with %0d flipped sources: %0d PC requests, completes %0d cycles after the last, expected %0d and %0d",
+                   uop.describe(),
+                   found[i],
+                   uop.pc_requests,
+                   uop.complete_cycle - uop.last_pc_request,
+                   requests,
+                   requests + 2
+                   ));
+    end
+    readers.delete();
+    found.delete();
+  endfunction
+
   virtual function void final_check();
-    $display("RN_INFO counter saturation at 0xFFFF is not reached: it needs 65,535 errors");
   endfunction
 endclass
 

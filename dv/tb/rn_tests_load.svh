@@ -39,7 +39,7 @@ class rn_test_load extends rn_test;
 
     dispatch_ready[cycle] = env.sample_ready;
     for (int port = 0; port < NUM_BR_ALU; port++)
-    if (env.sample_pc_req[port].valid && !flushing) begin
+    if (env.sample_pc_req[port].valid && !flushing && !last_flush) begin
       rn_uop uop = book.lookup(env.sample_pc_req[port].rob_idx, 1'b0);
       if (uop != null) pc_log[uop.seq].push_back(cycle);
     end
@@ -659,9 +659,10 @@ class rn_test_load_kill_flush extends rn_test_load;
       if (uop != null && uop.last_lsu_request == cycle && uop.lsu_requests == 1) begin
         int notice = cycle + flush_loads[i].fill_latency;
         env.rob.flush_at.push_back(notice + flush_offsets[i]);
+        // Writes of removed loads are allowed until F + 1
         watch_tag.push_back(uop.fields.dest_tag);
-        watch_from.push_back(notice + (flush_offsets[i] < 0 ? flush_offsets[i] : 0));
-        watch_until.push_back(notice + 8);
+        watch_from.push_back(notice + flush_offsets[i] + 2);
+        watch_until.push_back(notice + 10);
         watch_word.push_back('x);
       end
     end
@@ -795,10 +796,9 @@ class rn_test_load_kill_flush extends rn_test_load;
             book.error({where, ": case not reached, the load was not flushed"});
             continue;
           end
-          // Whether fill ready may be high in the flush cycle is left open
+          // Fill ready is low in F and F + 1, and the LSU drops the load
           if (round.variant > 0) expect_cycle({where, " notice taken"}, y, a + 6);
-          else if (round.variant == 0 && y >= 0) expect_cycle({where, " notice taken"}, y, a + 6);
-          else if (y >= 0) book.error({where, ": notice taken after the flush"});
+          else if (y >= 0) book.error({where, ": notice taken in or after the flush cycle"});
           if (!done(round.items["A"]) || !done(round.items["B"])) continue;
           expect_cycle({where, " consumer after the flush completes"}, completion(round.items["A"]),
                        uop_of(round.items["A"]).dispatch_cycle + 6);
@@ -866,8 +866,12 @@ class rn_test_tracker_budget extends rn_test_load;
       void'(store(UOP_SD, 1, 2, 32'(8 * i)));
       if (i % 2 == 1) group_end();
     end
+    // With both ports always ready the loads of three cycles are even, so
+    // the budget never falls to one. A store now and then takes one port
+    // for a cycle and makes the count odd.
     for (int i = 0; i < 48; i++) begin
       stream.push_back(load(16 + i % 8, 1, OUTCOME_HIT));
+      if (i % 8 == 3) void'(store(UOP_SD, 1, 2, 32'(8 * i)));
       if (i % 6 == 5) group_end();
     end
     wait_idle();
@@ -947,6 +951,7 @@ class rn_test_tracker_budget extends rn_test_load;
         end
       end
     end
+    $display("RN_INFO budget of one with both AGUs ready in %0d cycles", both_ready_single);
     if (NUM_LD_TRACK < 8) require(both_ready_single > 0, "both AGUs ready with a budget of one");
     require(full_budget_cycles > 0, "a budget of two or more");
 
