@@ -47,9 +47,16 @@ register-file errors, mispredicts and flushes.
 - Speculative load wakeup on an assumed L1 hit, with a one-cycle transitive
   cancel and in-place reissue on a miss or a store-forwarding replay.
 - 192 x 64-bit register file with Hsiao SECDED, 14 read ports, 7 write ports
-  and a scrub port. Single-bit errors are corrected and replayed, double-bit
-  and payload parity errors complete with the machine-check flag.
-- Branch-mask kill and clear from two branch ALUs, full flush.
+  and a scrub port. A single-bit error is corrected in line: the micro-op
+  reissues from its own entry through a correction stage (RC) and completes
+  five cycles late, however many errors are found at once. The scrub engine
+  cleans the array behind it. Double-bit and payload parity errors complete
+  with the machine-check flag.
+- Branch-mask kill and clear from two branch ALUs. A full flush is registered
+  at the boundary into one copy per partition, port and unit, and takes two
+  cycles.
+- Write slots of killed and cancelled multiplies and killed divides are given
+  back at once.
 - APB error registers with counters, a first-error log and an interrupt. The
   C header is `sw/rn_cluster_regs.h`.
 - Configurable at compile time: default, `PARAMS=min`, `PARAMS=max`, and the
@@ -98,65 +105,92 @@ tree. The test figures hold for every seed in `dv/tests/testlist`.
 | Load hit to dependent execute, cycles after the address cycle | 4 | 4 | 4 | 4 | `make test` (`load_hit_use`) |
 | Independent ALU issues per cycle over 10,000 cycles | 3.9 (four ALU ports) | 4.00 | 1.58 (two ALU ports) | 4.00 | `make test` (`alu_throughput`) |
 | Fill data in the bypass to first dependent execute, cycles | at most 1 | 1 | 1 | 1 | `make test` (`load_miss_chain`) |
-| Delay of a consumer by a corrected register error, cycles | at most 5 | 5 | 5 | 5 | `make test` (`ecc_single`) |
+| Delay of a consumer by a corrected register error, one register, cycles | at most 5 | 5 | 5 | 5 | `make test` (`ecc_single`) |
+| The same, three registers found in one cycle | at most 5 | 5 | 5 | 5 | `make test` (`ecc_three_regs`) |
+| The same, an error on every operand read port in one cycle (13, 9 and 13 ports) | at most 5 | 5 | 5 | 5 | `make test` (`ecc_all_ports`) |
+| The same, two and three readers of one flipped register in one partition | at most 5 | 5 | 5 | 5 | `make test` (`ecc_readers`) |
+| The same, on every port type (ALU, branch, multiply, divide, load, store) | at most 5 | 5 | 5 | 5 | `make test` (`ecc_corr_ports`) |
 | Kill output to the first correct-path group taken, cycles | second cycle after resolution | 1 | 1 | 1 | `make test` (`branch_mispredict`) |
 | Multiplies per cycle, one stream | | 0.99 | 0.86 | 0.99 | `make test` (`mdu_mix`) |
 | Reset release to dispatch ready, cycles | | 28 | 26 | 37 | `make test` |
 
 The kill figure counts from the cycle the kill mask is output, which is the
 first cycle after the branch executes, so a group taken one cycle later is
-taken in the second cycle after resolution.
+taken in the second cycle after resolution. A corrected load that also gets
+a store-forwarding replay completes six cycles late (see the known issues).
 
 | Check | Result | Measured by |
 |---|---|---|
-| Line and branch coverage of `rtl/` | 99.7% of lines, 99.3% of branches, all five cover points of the test plan hit | `make coverage` |
-| One-line RTL faults | 29 of 30 killed, one equivalent and waived | `make mutants` |
-| Partition proofs (4 entries): valid plus free equals size, issue bound | proved (unbounded), ALU, MDU and AGU partitions | `make formal` |
-| Protocol models: message model, pipeline model | pass, 151,200 and 1,842,344 states | `make model` |
-| Full-size default build, synthesis | 613,351 cells, layout estimate slack +5 ps at 2.5 ns, netlist slack before buffering −772 ps | `make synth` |
-| Layout build (2 ALU partitions, 8 entries, 96 registers), run whole | 296,264 cells, every net routed, 0 router DRC violations, setup slack +283 ps (slow) and +920 ps (fast), hold slack +66 ps (slow) and +23 ps (fast) | `make pnr` |
+| Line and branch coverage of `rtl/` | 99.8% of lines (1,713 of 1,717), 99.4% of branches (695 of 699), all 15 cover points of the test plan hit | `make coverage` |
+| One-line RTL faults (deliberate test bugs) | 32 rows, 31 killed, `m028` waived as equivalent (proved by eqy in all four builds) | `make mutants` |
+| Partition proofs (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped | proved (unbounded), ALU, MDU and AGU partitions | `make formal` |
+| Protocol models: message model, pipeline model with a corrected-path op | pass, 714,458 and 1,493,960 states; 18 of 20 planted model faults caught, two on a path that cannot be reached | `make model` |
+| Full-size default build, synthesis at 2.5 ns | 619,040 cells, netlist worst slack −599.8 ps (30,157 of 54,726 endpoints failing), layout estimate slack +24.5 ps | `make synth` |
+| Layout build (2 ALU partitions, 8 entries, 96 registers), run whole | 317,307 cells, every net routed, 0 router DRC violations, setup slack +144.7 ps (slow) and +891.7 ps (fast), hold slack +59.7 ps (slow) and +19.9 ps (fast) | `make pnr` |
 | Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both | `make pnr` |
 | Layout build, synthesized netlist in the simulator | `reset_traffic` from X passes with every control output known, `alu_chain` passes | `make pnr` |
 
-Lint, elaboration, the unit testbenches and every top-level test run in CI.
-`make pnr` ran the layout build whole, without the unit-by-unit fallback.
-`make synth`, `make pnr` and `make model` run outside CI.
+Lint, elaboration, the unit testbenches, every top-level test, the proofs,
+the mutants and coverage run in CI. `make pnr` ran the layout build whole,
+without the unit-by-unit fallback, on a machine shared with other jobs, and
+its synthesized-netlist proof and `alu_chain` run had to be started a second
+time after the first try ran out of memory or of its time budget (see
+`tools/README.rst`). `make synth`, `make pnr` and `make model` run outside CI.
+
+This tree is not release 1.0. The clock target is not met at full size, and
+one combined case misses the five-cycle bound, both listed below.
 
 ## Known issues
 
-Each item is also listed where its test or check lives (`dv/tests/known_issues`,
-`dv/mutants/waived`).
+Each item that has a test or check is also listed where it lives
+(`dv/tests/known_issues`, `dv/mutants/waived`).
 
-- Single-bit errors in three registers found in one cycle delay the last
-  consumer by six cycles, over the five-cycle target, because the scrub engine
-  has one port. Two registers stay within five. Test `ecc_three_regs`
-  fails and is listed.
-- `tracker_budget` seed 2 in the min build cannot reach its case of both AGU
-  ports ready with a budget of one, because a group that waits in DS1 for
-  credit is not visible at the ports. The budget swap itself is checked by the
-  unit testbench `agu` and `make model`.
-- The full-size default build has not been placed and routed. Its synthesized
-  netlist misses the clock by 772 ps before wide nets are buffered, and every
-  one of its 20 worst paths is the fan-out of `rob_cls_flush` to the entries.
-  The synthesis layout estimate, which buffers them, closes with 5 ps to spare.
+- The full-size default build misses 2.5 ns. After two attempts in the RTL
+  (prefix adders and a pre-decoded ALU op, late cancel and kill kept off the
+  data enables of the port stages), the synthesized netlist of this tree has a
+  worst slack of −599.8 ps. The best figure of the attempts was −355.2 ps, on
+  the tree before the partition and replay changes landed, and the figure moves
+  by 150 to 250 ps between runs because wide nets are left unbuffered. The worst
+  path runs from the branch result register of ALU1 through the kill mask to
+  the age matrix of every partition (−599.8 ps). Others are the error counters
+  in `rn_recover` (−474.5 ps), the payload and register-file writes behind the
+  kill (−440.6 and −362.0 ps), dispatch from `ds2_part_q` to `ds1_group_q`
+  (−352.6 ps), ALU EX (−262.4 ps), the divider's radix-4 step (−225.7 ps) and
+  the scrub pick in `rn_replay` (−175.4 ps). The synthesis layout estimate,
+  which counts the buffers that layout builds, meets the clock with 24.5 ps.
+  The full-size build has not been placed and routed.
+- A load on the corrected path that also gets a store-forwarding replay
+  reissues on the corrected path again, because fix bits stay until the entry
+  is freed, and completes six cycles late in all (`ecc_corr_ports` prints
+  `ecc_replayed_corrected_load_delay_cycles` 6).
+- `ecc_corr_shadow` fails in all three builds and is listed. Its cases
+  (design-review rows 18 and 22, and a corrected op whose other source comes
+  from R1 or R2) cannot be built at the ports, because an entry gets fix bits
+  only after every source it has is final. Its correctness checks pass.
+- A plain op in the partition of a corrected op can lose up to two select
+  cycles without an error of its own, because of the cycle after a corrected
+  grant that only fix-bit entries may use. The partition's issue bound counts
+  those cycles as closed.
+- A run of corrected multiplies takes back every far divider claim, so the
+  divider waits for the length of the run, at most the MDU partition's size.
+- The scrub of a single-bit register named beside a double-bit error is lost
+  when other registers wait for the scrub port as the machine-check flush
+  clears the queue. The word stays flipped and later readers correct it again.
+- An op on the corrected path neither counts nor queues a new single-bit error
+  on another register it reads, and an op with a payload parity error and two
+  single-bit sources names only source 1.
 - The equivalence checks of `make pnr` leave registers free and take an
   unknown value in the RTL as any value. The netlist simulations run without
-  timing and cover the synthesized netlist only.
-- Fault `m028` is waived as equivalent on a Yosys equivalence proof of the
-  default build. Its eqy setup did not finish.
-- A single-bit error on one source and a double-bit error on the other source
-  of the same op complete it with the machine-check flag, but the single-bit
-  register is neither counted nor scrubbed.
-- The scrub queue serves the lowest register first, so steady errors on low
-  registers could delay a high one.
-- The write slot of a killed divide, or of a killed or replayed multiply,
-  stays reserved and unused.
-- The partition proofs run with the 8-bit tags of the package, restricted by
-  assumption to tags below 16, rather than with 4-bit tags.
+  timing, on the synthesized netlist only. `reset_traffic` has no flush, and
+  the tests that use the register-file backdoor cannot run on a netlist.
+- The hold slack of the layout build at the fast corner is +19.9 ps, on the
+  path from the RR to the RC stage register of AGU1.
+- `make model` runs the pipeline model without its liveness property, which
+  took 663 s when run by hand (pass). The models leave out the multiplier and
+  divider, the scrub queue, the error counters, the registered flush, double-bit
+  and parity errors and register reuse (`doc/protocol_model.rst`).
 - Every simulator run but the `_xinit` tests starts the design from a random
   two-state value, so checks for unknown values fire only in those tests.
-- Counter saturation at 0xFFFF is not reached by `apb_regs`, and the parity
-  test never lands a payload error on a store address in AGU0.
 - Not built yet: two-way SMT, a floating-point partition, fused macro-op
   entries, a pre-scheduler for dependents of long-latency ops, and early
   register release, which the requirements list as later work.
