@@ -180,7 +180,7 @@ covers it. Test names are runs of ``make test``.
      - In ``S' + 1`` the port may still grant another entry with fix bits,
        and a corrected multiply takes back a divider slot claimed as
        ``t + 8`` or later.
-     - ``ecc_readers``, unit ``mdu``
+     - ``ecc_readers``, unit ``mdu``, ``make model``
    * - 21
      - The single-bit syndrome still gates sends and resolutions on the
        corrected path, so a store never gets its data when its register's
