@@ -1079,7 +1079,7 @@ class rn_test_apb_regs extends rn_test_ecc_base;
     settle();
     uop = item.first();
     tag = flip != null ? flip.tag : '0;
-    if (!uop.completed) book.error("the erring micro-op did not complete");
+    if (uop == null || !uop.completed) book.error("the erring micro-op did not complete");
     case (kind)
       KIND_SINGLE: corrected++;
       KIND_DOUBLE: uncorrected++;
@@ -1631,25 +1631,28 @@ class rn_test_apb_regs extends rn_test_ecc_base;
   endfunction
 
   // A branch reader that found a flipped word is selected again on the
-  // corrected path, so it makes two PC requests and completes four cycles
-  // after the second
+  // corrected path, so it makes at least two PC requests and completes four
+  // cycles after the last. A clean reader completes three cycles after its
+  // last request, and it makes more than one when a read epoch it shared with
+  // an erring ALU op was cancelled.
   function void check_corrected(ref rn_instr readers[$], ref int found[$]);
     foreach (readers[i]) begin
       rn_uop uop = readers[i].first();
       int requests = found[i] > 0 ? 2 : 1;
+      int gap = found[i] > 0 ? 4 : 3;
       if (uop == null || !uop.completed || uop.mcheck) begin
         book.error("a reader of flipped registers did not complete cleanly");
         continue;
       end
-      if (uop.pc_requests != requests || uop.complete_cycle != uop.last_pc_request + requests + 2)
+      if (uop.pc_requests < requests || uop.complete_cycle != uop.last_pc_request + gap)
         book.error($sformatf(
-                   "%s with %0d flipped sources: %0d PC requests, completes %0d cycles after the last, expected %0d and %0d",
+                   "%s with %0d flipped sources: %0d PC requests, completes %0d cycles after the last, expected at least %0d and %0d",
                    uop.describe(),
                    found[i],
                    uop.pc_requests,
                    uop.complete_cycle - uop.last_pc_request,
                    requests,
-                   requests + 2
+                   gap
                    ));
     end
     readers.delete();
