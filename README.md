@@ -122,7 +122,7 @@ a store-forwarding replay completes six cycles late (see the known issues).
 | Check | Result | Measured by |
 |---|---|---|
 | Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | pass, 30 of 30 | `make test` (`stress`) |
-| Line and branch coverage of `rtl/` | 99.8% of lines (1,713 of 1,717), 99.4% of branches (695 of 699), all 15 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 99.8% of lines (1,716 of 1,720), 99.4% of branches (697 of 701), all 15 cover points of the test plan hit | `make coverage` |
 | One-line RTL faults (deliberate test bugs) | 32 rows, 31 killed, `m028` waived as equivalent (proved by eqy in all four builds) | `make mutants` |
 | Partition proofs (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped | proved (unbounded), ALU, MDU and AGU partitions | `make formal` |
 | Protocol models: message model, pipeline model with a corrected-path op | pass, 714,458 and 1,493,960 states; 18 of 20 planted model faults caught, two on a path that cannot be reached | `make model` |
