@@ -322,8 +322,14 @@ a mispredicted branch and ``cls_all_clear_mask`` the tag of a correctly
 predicted one.
 
 * Every micro-op in the cluster whose branch mask meets the kill mask is
-  removed in that cycle. It never completes, writes, broadcasts, sends to the
-  LSU or resolves a branch from that cycle on.
+  removed in that cycle. It never completes, sends to the LSU, sends store
+  data or resolves a branch from that cycle on.
+* A micro-op killed in cycle ``K`` may still be selected in ``K``, because
+  select does not wait for the kill of its own cycle. Such a micro-op may
+  drive a PC request in ``K`` and may write its destination register in
+  ``K``. Nothing else of it is seen, and from ``K + 1`` on it neither writes
+  a register nor wakes a consumer. Rename cannot hand its destination out
+  again before ``K + 1``, so the write is never seen by a later micro-op.
 * The clear mask removes its bits from every branch mask in the cluster.
 * The entries of killed micro-ops are free to the group in the first dispatch
   stage in the next cycle. A group taken in the kill cycle can already use
@@ -346,6 +352,9 @@ A PC op selected on ALU0 or ALU1 in ``S`` drives ``cls_fe_pc_req`` (valid and
 ROB index) in ``S``. In ``S + 1`` the front end must drive ``fe_cls_pc_rsp``
 with the PC of that micro-op and the next PC it predicted. The response is
 not checked for validity. A request is made again when the micro-op reissues.
+A request can also come from a micro-op killed in the cycle of its request,
+or removed by a flush in either flush cycle. The front end answers it as
+usual and the cluster ignores the answer.
 
 Load-store unit
 ---------------
@@ -460,12 +469,17 @@ taken from the bypass are not checked.
   completes the micro-op with ``mcheck``.
 * The flipped register is scrubbed later by a separate port of the register
   file, which writes the corrected word back unless a micro-op writes the
-  register first. Nothing waits for the scrub. A word that the scrub finds
-  uncorrectable stays as it is and is logged.
+  register at any time between the scrub's read and its write. Nothing waits
+  for the scrub. A word that the scrub finds uncorrectable stays as it is
+  and is logged. Every register found with a correctable error is scrubbed,
+  whatever else happens meanwhile (other errors, kills, flushes).
 
 Every error is counted and the first is logged in the APB registers, by the
 rules of the register map. A micro-op that reissues on the corrected path
-after a correctable error counts no correctable error on its reissue.
+after a correctable error does not count again the registers it was reissued
+for. A new correctable error that it finds on another register is counted,
+and that register is scrubbed, but it causes no further reissue, because the
+corrected path corrects every operand it reads.
 
 Where requests meet
 -------------------
@@ -497,12 +511,20 @@ Where requests meet
        flipped register, in one cycle
      - Each micro-op completes five cycles late, independently of the others.
    * - Correctable error on one source and uncorrectable on the other
-     - The micro-op completes with ``mcheck``. Both errors are counted. The
-       correctable register is scrubbed, unless other registers are waiting
-       for the scrub port when the machine-check flush clears the queue.
+     - The micro-op completes with ``mcheck``. Both errors are counted and
+       the correctable register is scrubbed.
+   * - Payload parity error and correctable errors on both sources
+     - The micro-op completes with ``mcheck``. The parity error and both
+       registers are counted, and both registers are scrubbed.
+   * - Flush while registers wait for the scrub port
+     - Every waiting register is still scrubbed after the flush.
+   * - Kill in the cycle a micro-op of that branch is selected
+     - The micro-op is removed. Only its PC request and its register write
+       in that cycle can happen, as described under kill and clear.
    * - Two branches resolve in one cycle
      - Both kills apply. A wrong-path resolution is not reported.
-   * - Scrub write and a normal write to one register
+   * - Scrub of a register and a normal write to it in any cycle from the
+       scrub's read to its write
      - The scrub is dropped and the normal write stands.
    * - Fill notice in the cycle its load's miss is cancelled
      - The fill's wakeup stands.

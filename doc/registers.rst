@@ -74,6 +74,21 @@ Fields
      - Field
      - Access
      - Meaning
+   * - ``ID``
+     - 31:16
+     - ``BLOCK``
+     - RO
+     - ``0x524E``
+   * - ``ID``
+     - 15:8
+     - ``MAJOR``
+     - RO
+     - Major release, 1
+   * - ``ID``
+     - 7:0
+     - ``MINOR``
+     - RO
+     - Minor release, 0
    * - ``CTRL``
      - 0
      - ``IE_ECC_SINGLE``
@@ -170,15 +185,21 @@ Fields
 Counting and logging
 ~~~~~~~~~~~~~~~~~~~~
 
-Every error event of an issue port is counted in the cycle after the
-micro-op's execute cycle. The event's own kind adds one to ``CNT_CORR``,
+Error events are registered once on their way to the counters, ``STATUS``
+and the log. An operand error or a payload parity error of a micro-op whose
+execute cycle is ``E`` updates them at the end of ``E + 2``, so an APB read
+whose access cycle is ``E + 3`` is the first to see it, and ``cls_irq`` rises
+in ``E + 3``. A scrub result updates them at the end of the cycle after the
+scrub's write. The event's own kind adds one to ``CNT_CORR``,
 ``CNT_UNCORR`` or ``CNT_PARITY``. An event can also name a second register,
 which always holds a single-bit error. It is the other source beside a
 single-bit error, or a source beside a double-bit or payload parity error on
 the same micro-op. Every such register adds one more to ``CNT_CORR``, so a
-micro-op with single-bit errors in two registers adds two, and one with a
+micro-op with single-bit errors in two registers adds two, one with a
 double-bit error on one source and a single-bit error on the other adds one
-to ``CNT_UNCORR`` and one to ``CNT_CORR``. A second register also sets
+to ``CNT_UNCORR`` and one to ``CNT_CORR``, and one with a payload parity
+error and single-bit errors on both sources adds one to ``CNT_PARITY`` and
+two to ``CNT_CORR``. A second register also sets
 ``STATUS.ECC_SINGLE``, beside the bit of the event's own kind. The log
 follows the kind of the event alone, so a second register is never logged.
 
@@ -186,14 +207,16 @@ The scrub engine adds an event only when its own read finds an uncorrectable
 word. A corrected scrub is not counted again, because the operand read that
 queued it was already counted. A register with one flipped bit is counted
 once for every micro-op that finds it on the normal path before its scrub
-lands. A micro-op that reissues on the corrected path raises no single-bit
-event, so its second read of the register is not counted. A micro-op that is
-reissued for another reason (a cancelled read epoch, a load miss in its
-shadow) takes the normal path again and counts the register again.
+lands. A micro-op that reissues on the corrected path does not count again
+the registers it was reissued for, so one flip read by one consumer counts
+once. A single-bit error that it finds on its other source is new, and is
+counted and scrubbed. A micro-op that is reissued for another reason (a
+cancelled read epoch, a load miss in its shadow) before it was given the
+corrected path takes the normal path again and counts the register again.
 
 ``cls_irq`` is high while any ``STATUS`` kind bit is set together with its
 ``CTRL`` enable. It follows the registers without delay, so it rises in the
-cycle after the error event or the ``CTRL`` write that sets it.
+cycle after the ``STATUS`` update or the ``CTRL`` write that sets it.
 
 The syndrome is the XOR of the stored check bits with the check bits computed
 from the stored data. Check bit ``i`` covers the data bits whose column in the

@@ -444,23 +444,26 @@ package rn_pkg;
   // ERRORS
   typedef enum logic [2:0] {
     ERR_NONE = 3'd0,
-    ERR_ECC_SINGLE = 3'd1,  // corrected and replayed
+    ERR_ECC_SINGLE = 3'd1,  // corrected
     ERR_ECC_DOUBLE = 3'd2,  // machine check
     ERR_PARITY = 3'd3,      // payload parity, machine check
     ERR_SCRUB_DOUBLE = 3'd4 // found uncorrectable by the scrub read
   } err_kind_e;
 
+  // An event names every source register with a single-bit error, whatever its kind,
+  // and each one named is counted and queued for the scrub.
   typedef struct packed {
     logic valid;
-    err_kind_e kind;
+    err_kind_e kind;  // logged kind
+    logic replay;  // normal-path single-bit error: the op reverts and its read epoch is cancelled
     part_idx_t part;  // issue port
     ent_idx_t idx;
-    preg_t tag;  // register of an ECC error, source 1 when both have one
+    preg_t tag;  // register of the logged ECC error, source 1 when both have one, zero for parity
     ecc_t syndrome;
     rob_idx_t rob_idx;
-    logic second_valid;  // one more register with a single-bit error, counted and scrubbed
-    preg_t second_tag;
-    ecc_t second_syndrome;
+    logic [1:0] single_valid;  // per source, a single-bit error to count and scrub
+    preg_t [1:0] single_tag;
+    ecc_t [1:0] single_syndrome;
   } err_event_t;
 
   // Scrub request and its end

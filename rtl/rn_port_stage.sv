@@ -2,7 +2,8 @@
 module rn_port_stage
   import rn_pkg::*;
 #(
-    parameter int REC_W = BR_MASK_W + SHADOW_W + 1
+    parameter int REC_W     = BR_MASK_W + SHADOW_W + 1,
+    parameter bit LATE_KILL = 1'b0  // grant stage: kill of the load cycle applied from a flop copy
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,10 +35,14 @@ module rn_port_stage
   rec_t stage_q;
 
   // SQUASH ON ENTRY
+  // A grant stage leaves the kill off its load, so that the kill compare does not
+  // follow the partition's pick. The kill of the load cycle is registered and drops
+  // the record here one cycle later, before it reads, sends or reserves anything.
+  logic entry_killed;
+
   assign prev = prev_rec;
-  assign stage_load = prev_valid && !rob_all_flush && !br_killed(
-      prev.br_mask, rcv_all_kill_mask
-  ) && !shadow_hit(
+  assign entry_killed = !LATE_KILL && br_killed(prev.br_mask, rcv_all_kill_mask);
+  assign stage_load = prev_valid && !rob_all_flush && !entry_killed && !shadow_hit(
       prev.shadow, rpl_all_cancel
   );
 
@@ -49,9 +54,11 @@ module rn_port_stage
   end
 
   // STAGE FLOPS
+  logic load_valid_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stage_valid_q <= 1'b0;
-    else stage_valid_q <= stage_load;
+    if (!rst_n) load_valid_q <= 1'b0;
+    else load_valid_q <= stage_load;
   end
 
   // The record loads on every valid entry, squashed or not, so that the late cancel
@@ -61,5 +68,19 @@ module rn_port_stage
   end
 
   assign stage_rec_q = stage_q;
+
+  // LATE KILL
+  if (LATE_KILL) begin : g_late_kill
+    br_mask_t load_kill_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) load_kill_q <= '0;
+      else load_kill_q <= rcv_all_kill_mask;
+    end
+
+    assign stage_valid_q = load_valid_q && !br_killed(stage_q.br_mask, load_kill_q);
+  end else begin : g_entry_kill
+    assign stage_valid_q = load_valid_q;
+  end
 
 endmodule
