@@ -286,6 +286,7 @@ package rn_pkg;
     shadow_t shadow;  // entry shadow plus the read epoch of a plain ALU op
     op_kind_t kind;
     logic fix;  // corrected path, RC stage between RR and EX
+    logic [1:0] src_fix;  // per source, the flip that sent it there, already counted
   } sel_t;
 
   // Port conditions that gate select
