@@ -267,7 +267,7 @@ module rn_replay
   // READ EPOCHS
   epoch_t epoch_q;
   epoch_t epoch_due;
-  logic   alu_single;
+  logic   alu_replay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -282,30 +282,30 @@ module rn_replay
   // The epoch of S is the one after the current epoch in S+3.
   assign epoch_due = {epoch_q[NUM_EPOCHS-2:0], epoch_q[NUM_EPOCHS-1]};
 
+  // Only a normal-path replay reverts its op, so only that cancels the epoch.
   always_comb begin
-    alu_single = 1'b0;
+    alu_replay = 1'b0;
     for (int a = 0; a < NUM_ALU; a++) begin
-      alu_single |= port_rpl_err[a].valid && (port_rpl_err[a].kind == ERR_ECC_SINGLE);
+      alu_replay |= port_rpl_err[a].valid && port_rpl_err[a].replay;
     end
   end
 
-  assign rpl_all_cancel  = {alu_single ? epoch_due : epoch_t'(0), slot_cancel_q};
-  assign rpl_all_confirm = {alu_single ? epoch_t'(0) : epoch_due, slot_confirm_q};
+  assign rpl_all_cancel  = {alu_replay ? epoch_due : epoch_t'(0), slot_cancel_q};
+  assign rpl_all_confirm = {alu_replay ? epoch_t'(0) : epoch_due, slot_confirm_q};
 
   // SCRUB CANDIDATES
-  // Source 1 of a single-bit event, and the second register of any event
+  // Every source named with a single-bit error, whatever the kind of its event
   logic      [NUM_CAND-1:0] cand_valid;
   preg_t     [NUM_CAND-1:0] cand_tag;
   preg_vec_t                found_bits;
 
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      cand_valid[2*p] = port_rpl_err[p].valid && (port_rpl_err[p].kind == ERR_ECC_SINGLE) &&
-          (port_rpl_err[p].tag != '0);
-      cand_tag[2*p] = port_rpl_err[p].tag;
-      cand_valid[2*p+1] = port_rpl_err[p].valid && port_rpl_err[p].second_valid &&
-          (port_rpl_err[p].second_tag != '0);
-      cand_tag[2*p+1] = port_rpl_err[p].second_tag;
+      for (int s = 0; s < 2; s++) begin
+        cand_valid[2*p+s] = port_rpl_err[p].valid && port_rpl_err[p].single_valid[s] &&
+            (port_rpl_err[p].single_tag[s] != '0);
+        cand_tag[2*p+s] = port_rpl_err[p].single_tag[s];
+      end
     end
   end
 
@@ -320,10 +320,16 @@ module rn_replay
   // The first pending register above the last one sent, else the first one of all. A mask
   // of the registers above the last one sent stands in for a pointer. Both picks run side
   // by side in two levels of sixteen, and the choice between them comes last.
+  //
+  // The register in the request register is masked out of the pick and leaves the pending
+  // vector one cycle after it was picked, so the pick result only loads the request
+  // register and never feeds the pending vector in its own cycle.
   preg_vec_t  pending_q;
   preg_vec_t  above_q;
+  preg_vec_t  request_bit_q;  // one-hot copy of the request register
   scrub_req_t scrub_q;
 
+  preg_vec_t  avail;
   group_vec_t pending_above;
   group_vec_t pending_all;
   pick_t      pick_upper;
@@ -333,12 +339,14 @@ module rn_replay
   preg_vec_t  above_next;
   preg_t      pick_tag;
 
+  assign avail = pending_q & ~request_bit_q;
+
   always_comb begin
     pending_all   = '0;
     pending_above = '0;
     for (int r = 0; r < NUM_PREGS; r++) begin
-      pending_all[r/GroupSize][r%GroupSize]   = pending_q[r];
-      pending_above[r/GroupSize][r%GroupSize] = pending_q[r] && above_q[r];
+      pending_all[r/GroupSize][r%GroupSize]   = avail[r];
+      pending_above[r/GroupSize][r%GroupSize] = avail[r] && above_q[r];
     end
   end
 
@@ -349,57 +357,31 @@ module rn_replay
   assign above_next = pick_upper.valid ? pick_upper.later : pick_lower.later;
   assign pick_tag   = pick_upper.valid ? pick_upper.tag : pick_lower.tag;
 
-  // DIRECT REQUEST
-  // While nothing waits, the first register found this cycle goes straight to the scrub
-  // port. Its scrub then reads in the cycle of the error event and writes before a
-  // machine-check flush that the same micro-op causes can drop it.
-  logic  direct_valid;
-  preg_t direct_tag;
-
-  always_comb begin
-    direct_tag = '0;
-    for (int k = NUM_CAND - 1; k >= 0; k--) begin
-      if (cand_valid[k]) direct_tag = cand_tag[k];
-    end
-  end
-
-  assign direct_valid = !scrub_q.valid && !pick_valid && (|cand_valid);
-
   // SCRUB REQUEST
-  // The request register is loaded from the queue whenever it is empty or taken, and a
-  // register found again while it waits there or in the queue is not queued twice. A direct
-  // request that is not taken waits in the request register.
+  // A register found again while it waits in the queue or the request register is not
+  // queued twice. The queue names array words, not speculative state, so a flush leaves it.
   logic      scrub_free;
   logic      scrub_load;
-  preg_vec_t held_bits;
   preg_vec_t pending_next;
 
-  assign rpl_prf_scrub_req.valid = scrub_q.valid || direct_valid;
-  assign rpl_prf_scrub_req.tag = scrub_q.valid ? scrub_q.tag : direct_tag;
-  assign scrub_free = !scrub_q.valid || prf_rpl_scrub_ready;
-  assign scrub_load = scrub_free && pick_valid;
-  assign held_bits = rpl_prf_scrub_req.valid ? preg_bit(rpl_prf_scrub_req.tag) : '0;
-
-  always_comb begin
-    pending_next = (pending_q | found_bits) & ~held_bits;
-    if (scrub_load) pending_next = pending_next & ~pick_bit;
-  end
+  assign rpl_prf_scrub_req = scrub_q;
+  assign scrub_free        = !scrub_q.valid || prf_rpl_scrub_ready;
+  assign scrub_load        = scrub_free && pick_valid;
+  assign pending_next      = (pending_q | found_bits) & ~request_bit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= '0;
       above_q   <= '0;
-      scrub_q   <= '0;
-    end else if (rob_all_flush) begin
-      pending_q <= '0;
-      above_q   <= '0;
+      request_bit_q    <= '0;
       scrub_q   <= '0;
     end else begin
       pending_q <= pending_next;
       if (scrub_load) above_q <= above_next;
       if (scrub_free) begin
-        scrub_q.valid <= pick_valid || (direct_valid && !prf_rpl_scrub_ready);
-        scrub_q.tag   <= pick_valid ? pick_tag : direct_tag;
+        request_bit_q        <= pick_valid ? pick_bit : '0;
+        scrub_q.valid <= pick_valid;
+        scrub_q.tag   <= pick_tag;
       end
     end
   end

@@ -14,6 +14,7 @@ module rn_replay_chk
     input scrub_req_t           rpl_prf_scrub_req,
     input logic                 prf_rpl_scrub_ready,
     input epoch_t               rpl_prt_epoch,
+    input err_event_t [NUM_PARTS-1:0] port_rpl_err,
     input shadow_t              rpl_all_cancel,
     input shadow_t              rpl_all_confirm,
 
@@ -21,8 +22,7 @@ module rn_replay_chk
     input logic [NUM_LD_TRACK-1:0] slot_held_two,
     input logic [   NUM_PREGS-1:0] found,
     input logic [   NUM_PREGS-1:0] held,
-    input logic [   NUM_PREGS-1:0] pending,
-    input logic                    request_held
+    input logic [   NUM_PREGS-1:0] pending
 );
 
   localparam int WaitW = $clog2(NUM_PREGS + 2);
@@ -128,6 +128,25 @@ module rn_replay_chk
       rpl_prt_epoch, 3
   ));
 
+  // EPOCH CANCEL
+  logic alu_replay;
+
+  always_comb begin
+    alu_replay = 1'b0;
+    for (int a = 0; a < NUM_ALU; a++) alu_replay |= port_rpl_err[a].valid && port_rpl_err[a].replay;
+  end
+
+  a_epoch_cancel_on_replay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rpl_all_cancel[SHADOW_W-1:EPOCH_LSB] != '0) == alu_replay);
+
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_event
+    a_replay_is_single :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        port_rpl_err[p].valid && port_rpl_err[p].replay |->
+        port_rpl_err[p].kind == ERR_ECC_SINGLE && port_rpl_err[p].single_valid != '0);
+  end
+
   // SCRUB QUEUE
   logic [NUM_PREGS-1:0]            request_bit;
   logic [NUM_PREGS-1:0][WaitW-1:0] wait_q;
@@ -138,13 +157,14 @@ module rn_replay_chk
     if (rpl_prf_scrub_req.valid) request_bit[rpl_prf_scrub_req.tag] = 1'b1;
   end
 
-  // A pending register is sent within as many cycles as there are registers.
+  // A pending register is sent within as many open cycles of the port as there are
+  // registers, flushes or not.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wait_q <= '0;
     end else begin
       for (int r = 0; r < NUM_PREGS; r++) begin
-        if (!pending[r] || rob_all_flush) wait_q[r] <= '0;
+        if (!pending[r] || held[r]) wait_q[r] <= '0;
         else if (prf_rpl_scrub_ready && wait_q[r] != '1) wait_q[r] <= wait_q[r] + 1'b1;
       end
     end
@@ -160,25 +180,48 @@ module rn_replay_chk
 
   a_scrub_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rpl_prf_scrub_req.valid && !prf_rpl_scrub_ready && !rob_all_flush |=>
+      rpl_prf_scrub_req.valid && !prf_rpl_scrub_ready |=>
       rpl_prf_scrub_req.valid && $stable(
       rpl_prf_scrub_req.tag
   ));
 
-  a_scrub_once :
+  // The one-hot copy names the register of the request and nothing else.
+  a_scrub_held_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) held == request_bit);
+
+  a_scrub_not_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rpl_prf_scrub_req.valid |-> !pending[rpl_prf_scrub_req.tag] && rpl_prf_scrub_req.tag != '0);
+      rpl_prf_scrub_req.valid |-> rpl_prf_scrub_req.tag != '0);
+
+  // A new request takes a register that was waiting in the queue and not already held, so no
+  // register is sent twice for one finding.
+  logic [NUM_PREGS-1:0] avail_q;
+  logic                 request_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avail_q     <= '0;
+      request_new <= 1'b1;
+    end else begin
+      avail_q     <= pending & ~held;
+      request_new <= !rpl_prf_scrub_req.valid || prf_rpl_scrub_ready;
+    end
+  end
+
+  a_scrub_from_queue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpl_prf_scrub_req.valid && request_new |-> avail_q[rpl_prf_scrub_req.tag]);
+
+  // A register leaves the queue only into the request register, flush or not.
+  a_scrub_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ##1 (($past(pending) & ~$past(held) & ~pending) == '0));
 
   // Every register found with a single-bit error is queued, unless it already waits for
   // the scrub port.
   a_scrub_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) !rob_all_flush |=> (($past(
-      found & ~held
-  ) & ~(pending | request_bit)) == '0));
-
-  a_scrub_flush_empties :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rob_all_flush |=> pending == '0 && !request_held);
+      ##1 (($past(found & ~held) & ~(pending | request_bit)) == '0));
 
 endmodule
 
@@ -193,12 +236,12 @@ bind rn_replay rn_replay_chk u_chk (
     .rpl_prf_scrub_req  (rpl_prf_scrub_req),
     .prf_rpl_scrub_ready(prf_rpl_scrub_ready),
     .rpl_prt_epoch      (rpl_prt_epoch),
+    .port_rpl_err       (port_rpl_err),
     .rpl_all_cancel     (rpl_all_cancel),
     .rpl_all_confirm    (rpl_all_confirm),
     .slot_granted       (grant_vec0 | grant_vec1),
     .slot_held_two      (held_q[1]),
     .found              (found_bits),
-    .held               (held_bits),
-    .pending            (pending_q),
-    .request_held       (scrub_q.valid)
+    .held               (request_bit_q),
+    .pending            (pending_q)
 );
