@@ -120,83 +120,105 @@ module rn_prf
     assign prf_port_ecc[r].double_bit = rd_valid_ex[r] & err_double;
   end
 
+  // SCRUB ENGINE
+  // Three cycles: read, check and write. The check result is registered so that the write
+  // enable of the scrub port comes from flops and the write-port compare alone. A normal
+  // write to the register in any of the three cycles drops the scrub, because the register
+  // may have been freed and given to a new producer meanwhile.
+  function automatic logic normal_write_hit(wb_t [NUM_WR-1:0] writes, preg_t tag);
+    logic hit;
+    hit = 1'b0;
+    for (int w = 0; w < NUM_WR; w++) hit |= writes[w].valid && (writes[w].tag == tag);
+    return hit;
+  endfunction
+
   // SCRUB READ
-  // The scrub reads in the cycle it is accepted and writes in the next one.
-  logic  scrub_accept;
-  logic  scrub_rd_hit;
-  logic  scrub_valid_q;
-  preg_t scrub_tag_q;
-  logic  scrub_rd_hit_q;  // a normal write landed in the read cycle
-  word_t scrub_word_q;
+  // The port pauses in the flush cycle, while the request waits in the queue.
+  logic scrub_accept_rd;
+  logic scrub_hit_rd;
 
   assign prf_rpl_scrub_ready = init_done_q && !rob_all_flush;
-  assign scrub_accept = rpl_prf_scrub_req.valid && prf_rpl_scrub_ready;
+  assign scrub_accept_rd = rpl_prf_scrub_req.valid && prf_rpl_scrub_ready;
   assign array_rd_addr[SCRUB_PORT_RD] = rpl_prf_scrub_req.tag;
+  assign scrub_hit_rd = normal_write_hit(port_prf_wr, rpl_prf_scrub_req.tag);
 
-  always_comb begin
-    scrub_rd_hit = 1'b0;
-    for (int w = 0; w < NUM_WR; w++) begin
-      if (port_prf_wr[w].valid && (port_prf_wr[w].tag == rpl_prf_scrub_req.tag)) begin
-        scrub_rd_hit = 1'b1;
-      end
+  // SCRUB CHECK
+  logic   scrub_valid_ck;
+  preg_t  scrub_tag_ck;
+  logic   scrub_hit_ck;  // a normal write met the scrub before this cycle
+  word_t  scrub_word_ck;
+  ecc_t   scrub_syndrome_ck;
+  logic   scrub_single_ck;
+  logic   scrub_double_ck;
+  xdata_t scrub_data_fixed_ck;
+  ecc_t   scrub_check_fixed_ck;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) scrub_valid_ck <= 1'b0;
+    else scrub_valid_ck <= scrub_accept_rd;
+  end
+
+  // Register 0 reads as zero here too, like at the read ports.
+  always_ff @(posedge clk) begin
+    if (scrub_accept_rd) begin
+      scrub_tag_ck  <= rpl_prf_scrub_req.tag;
+      scrub_hit_ck  <= scrub_hit_rd;
+      scrub_word_ck <= (rpl_prf_scrub_req.tag == '0) ? '0 : array_rd_data[SCRUB_PORT_RD];
     end
   end
 
+  rn_secded_dec u_scrub_dec (
+      .data       (scrub_word_ck[XLEN-1:0]),
+      .check      (scrub_word_ck[WORD_W-1:XLEN]),
+      .syndrome   (scrub_syndrome_ck),
+      .err_single (scrub_single_ck),
+      .err_double (scrub_double_ck),
+      .data_fixed (scrub_data_fixed_ck),
+      .check_fixed(scrub_check_fixed_ck)
+  );
+
+  // SCRUB WRITE
+  logic  scrub_valid_wr;
+  preg_t scrub_tag_wr;
+  logic  scrub_hit_wr;
+  ecc_t  scrub_syndrome_wr;
+  logic  scrub_single_wr;
+  logic  scrub_double_wr;
+  word_t scrub_word_wr;
+  logic  scrub_dropped;
+  logic  scrub_write;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) scrub_valid_q <= 1'b0;
-    else scrub_valid_q <= scrub_accept;
+    if (!rst_n) scrub_valid_wr <= 1'b0;
+    else scrub_valid_wr <= scrub_valid_ck;
   end
 
   always_ff @(posedge clk) begin
-    if (scrub_accept) begin
-      scrub_tag_q    <= rpl_prf_scrub_req.tag;
-      scrub_rd_hit_q <= scrub_rd_hit;
-      scrub_word_q   <= (rpl_prf_scrub_req.tag == '0) ? '0 : array_rd_data[SCRUB_PORT_RD];
+    if (scrub_valid_ck) begin
+      scrub_tag_wr      <= scrub_tag_ck;
+      scrub_hit_wr      <= scrub_hit_ck || normal_write_hit(port_prf_wr, scrub_tag_ck);
+      scrub_syndrome_wr <= scrub_syndrome_ck;
+      scrub_single_wr   <= scrub_single_ck;
+      scrub_double_wr   <= scrub_double_ck;
+      scrub_word_wr     <= {scrub_check_fixed_ck, scrub_data_fixed_ck};
     end
   end
 
-  // SCRUB CHECK AND WRITE
-  ecc_t   scrub_syndrome;
-  logic   scrub_single;
-  logic   scrub_double;
-  xdata_t scrub_data_fixed;
-  ecc_t   scrub_check_fixed;
-  logic   scrub_wr_hit;
-  logic   scrub_dropped;
-  logic   scrub_write;
-
-  rn_secded_dec u_scrub_dec (
-      .data       (scrub_word_q[XLEN-1:0]),
-      .check      (scrub_word_q[WORD_W-1:XLEN]),
-      .syndrome   (scrub_syndrome),
-      .err_single (scrub_single),
-      .err_double (scrub_double),
-      .data_fixed (scrub_data_fixed),
-      .check_fixed(scrub_check_fixed)
-  );
-
-  always_comb begin
-    scrub_wr_hit = 1'b0;
-    for (int w = 0; w < NUM_WR; w++) begin
-      if (port_prf_wr[w].valid && (port_prf_wr[w].tag == scrub_tag_q)) scrub_wr_hit = 1'b1;
-    end
-  end
-
-  assign scrub_dropped = rob_all_flush || scrub_rd_hit_q || scrub_wr_hit;
-  assign scrub_write = scrub_valid_q && !scrub_dropped && scrub_single;
+  assign scrub_dropped = scrub_hit_wr || normal_write_hit(port_prf_wr, scrub_tag_wr);
+  assign scrub_write = scrub_valid_wr && !scrub_dropped && scrub_single_wr;
 
   assign array_wr_en[SCRUB_PORT_WR] = scrub_write;
-  assign array_wr_addr[SCRUB_PORT_WR] = scrub_tag_q;
-  assign array_wr_data[SCRUB_PORT_WR] = {scrub_check_fixed, scrub_data_fixed};
+  assign array_wr_addr[SCRUB_PORT_WR] = scrub_tag_wr;
+  assign array_wr_data[SCRUB_PORT_WR] = scrub_word_wr;
 
   // SCRUB END
   always_comb begin
-    prf_all_scrub_done.valid    = scrub_valid_q;
-    prf_all_scrub_done.tag      = scrub_tag_q;
-    prf_all_scrub_done.syndrome = scrub_syndrome;
+    prf_all_scrub_done.valid    = scrub_valid_wr;
+    prf_all_scrub_done.tag      = scrub_tag_wr;
+    prf_all_scrub_done.syndrome = scrub_syndrome_wr;
     if (scrub_dropped) prf_all_scrub_done.result = SCRUB_DROPPED;
-    else if (scrub_single) prf_all_scrub_done.result = SCRUB_CORRECTED;
-    else if (scrub_double) prf_all_scrub_done.result = SCRUB_DOUBLE;
+    else if (scrub_single_wr) prf_all_scrub_done.result = SCRUB_CORRECTED;
+    else if (scrub_double_wr) prf_all_scrub_done.result = SCRUB_DOUBLE;
     else prf_all_scrub_done.result = SCRUB_CLEAN;
   end
 

@@ -17,10 +17,17 @@ module rn_prf_chk
   logic scrub_accept;
   assign scrub_accept = rpl_prf_scrub_req.valid && prf_rpl_scrub_ready;
 
+  function automatic logic normal_write_hit(wb_t [NUM_WR-1:0] writes, preg_t tag);
+    logic hit;
+    hit = 1'b0;
+    for (int w = 0; w < NUM_WR; w++) hit |= writes[w].valid && (writes[w].tag == tag);
+    return hit;
+  endfunction
+
   // A held scrub request keeps its register until it is taken
   property p_req_stable;
     @(posedge clk) disable iff (!rst_n)
-    rpl_prf_scrub_req.valid && !prf_rpl_scrub_ready && !rob_all_flush |=>
+    rpl_prf_scrub_req.valid && !prf_rpl_scrub_ready |=>
       rpl_prf_scrub_req.valid && $stable(
         rpl_prf_scrub_req.tag
     );
@@ -28,16 +35,16 @@ module rn_prf_chk
   a_req_stable :
   assert property (p_req_stable);
 
-  // Every taken scrub ends exactly one cycle later, with its register
+  // Every taken scrub ends exactly two cycles later, with its register
   a_end_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_accept |=> prf_all_scrub_done.valid &&
+    scrub_accept |=> ##1 prf_all_scrub_done.valid &&
       (prf_all_scrub_done.tag == $past(
-      rpl_prf_scrub_req.tag
+      rpl_prf_scrub_req.tag, 2
   )));
   a_end_has_start :
   assert property (@(posedge clk) disable iff (!rst_n) prf_all_scrub_done.valid |-> $past(
-      scrub_accept
+      scrub_accept, 2
   ));
 
   // Nothing is taken before the array is initialized
@@ -46,12 +53,26 @@ module rn_prf_chk
   a_init_stays :
   assert property (@(posedge clk) disable iff (!rst_n) prf_dsp_init_done |=> prf_dsp_init_done);
 
-  // A scrub writes only a corrected word, never over a normal write or in a flush
+  // A scrub writes only a corrected word, and never when a normal port wrote its register
+  // in its read, check or write cycle
   a_write_corrected :
   assert property (@(posedge clk) disable iff (!rst_n)
     scrub_write |-> prf_all_scrub_done.valid && prf_all_scrub_done.result == SCRUB_CORRECTED);
-  a_write_no_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) scrub_write |-> !rob_all_flush);
+  a_write_guarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_write |-> !normal_write_hit(port_prf_wr, prf_all_scrub_done.tag) &&
+      !normal_write_hit($past(port_prf_wr), prf_all_scrub_done.tag) &&
+      !normal_write_hit($past(port_prf_wr, 2), prf_all_scrub_done.tag));
+
+  // A clean word has a zero syndrome and a corrected one does not
+  a_syndrome_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prf_all_scrub_done.valid && prf_all_scrub_done.result != SCRUB_DROPPED |->
+      (prf_all_scrub_done.syndrome == '0) == (prf_all_scrub_done.result == SCRUB_CLEAN));
+
+  // The port pauses in the flush cycle
+  a_pause_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_all_flush |-> !prf_rpl_scrub_ready);
 
   // Register 0 is never a write target
   for (genvar w = 0; w < NUM_WR; w++) begin : g_wr

@@ -29,6 +29,36 @@ module rn_prf_tb;
   scrub_done_t              scrub_done;
   logic                     init_done;
 
+  // Scrub queue in front of the register file, used by the queue cases
+  logic                           queue_mode;
+  scrub_req_t                     prf_scrub_req;
+  scrub_req_t                     queue_req;
+  err_event_t     [NUM_PARTS-1:0] queue_err;
+  ld_slot_grant_t [          1:0] queue_slot_grant;
+  logic           [          1:0] queue_load_open;
+  epoch_t                         queue_epoch;
+  shadow_t                        queue_cancel;
+  shadow_t                        queue_confirm;
+
+  assign prf_scrub_req = queue_mode ? queue_req : scrub_req;
+
+  rn_replay u_replay (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rob_all_flush      (rob_all_flush),
+      .prt_rpl_agu_sel    ('0),
+      .agu_rpl_slot_req   ('0),
+      .rpl_agu_slot_grant (queue_slot_grant),
+      .agu_rpl_resolve    ('0),
+      .rpl_agu_load_open  (queue_load_open),
+      .port_rpl_err       (queue_err),
+      .rpl_prf_scrub_req  (queue_req),
+      .prf_rpl_scrub_ready(scrub_ready),
+      .rpl_prt_epoch      (queue_epoch),
+      .rpl_all_cancel     (queue_cancel),
+      .rpl_all_confirm    (queue_confirm)
+  );
+
   rn_prf u_prf (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -39,7 +69,7 @@ module rn_prf_tb;
       .prf_port_syndrome  (rd_syndrome),
       .prf_port_fixed_data(rd_fixed),
       .port_prf_wr        (wr),
-      .rpl_prf_scrub_req  (scrub_req),
+      .rpl_prf_scrub_req  (prf_scrub_req),
       .prf_rpl_scrub_ready(scrub_ready),
       .prf_all_scrub_done (scrub_done),
       .prf_dsp_init_done  (init_done)
@@ -263,6 +293,8 @@ module rn_prf_tb;
     rd_req        = '0;
     wr            = '0;
     scrub_req     = '0;
+    queue_mode    = 1'b0;
+    queue_err     = '0;
   endtask
 
   function automatic word_t array_word(int tag);
@@ -449,14 +481,21 @@ module rn_prf_tb;
   endtask
 
   // SCRUB
-  // Presents a scrub and returns once it has been taken
+  // A scrub reads in the cycle it is taken (r), checks in r + 1 and writes and ends in r + 2.
+  localparam int SCRUB_END_CYCLES = 2;
+
+  // Presents a scrub and returns in its read cycle, once it has been taken
   task automatic scrub_start(int tag);
     @(negedge clk);
     scrub_req = '{valid: 1'b1, tag: preg_t'(tag)};
-    while (scrub_ready !== 1'b1) @(negedge clk);
+    #1;
+    while (scrub_ready !== 1'b1) begin
+      @(negedge clk);
+      #1;
+    end
   endtask
 
-  // Checks the end of a scrub, sampled in the cycle after it was taken
+  // Checks the end of a scrub in its write cycle
   task automatic scrub_expect(int tag, scrub_result_e result, ecc_t syndrome, string what);
     if (scrub_done.valid !== 1'b1) begin
       fail($sformatf("%s: no scrub end", what));
@@ -481,13 +520,54 @@ module rn_prf_tb;
     if (scrub_done.valid !== 1'b0) fail($sformatf("%s: unexpected scrub end", what));
   endtask
 
+  // Takes a scrub of a word with one flipped bit and drives a normal write of fresh data to
+  // the same register in cycle r + write_at. The scrub must be dropped for a write from its
+  // read to its write cycle, and the register must then read the fresh data. A write before
+  // the read leaves a clean word, and one after the write lands over the corrected word.
+  task automatic scrub_guard_case(int tag, int position, int write_at, int port);
+    xdata_t fresh = random_data();
+    string  what = $sformatf("guard, write in r%+0d", write_at);
+    word_t  good = model_word(model_mem[tag]);
+    flip_bit(tag, position);
+    if (write_at < 0) begin
+      @(negedge clk);
+      wr[port] = '{valid: 1'b1, tag: preg_t'(tag), data: fresh};
+      @(negedge clk);
+      wr[port] = '0;
+      model_mem[tag] = fresh;
+      good = model_word(fresh);
+    end
+    scrub_start(tag);
+    for (int k = 0; k <= SCRUB_END_CYCLES + 1; k++) begin
+      if (k > 0) begin
+        @(negedge clk);
+        scrub_req = '0;
+      end
+      wr[port] = (k == write_at) ? '{valid: 1'b1, tag: preg_t'(tag), data: fresh} : '0;
+      #1;
+      if (k == SCRUB_END_CYCLES) begin
+        if (write_at < 0) scrub_expect(tag, SCRUB_CLEAN, '0, what);
+        else if (write_at <= SCRUB_END_CYCLES) scrub_expect(tag, SCRUB_DROPPED, '0, what);
+        else scrub_expect(tag, SCRUB_CORRECTED, model_column[position], what);
+      end else begin
+        expect_no_scrub_end(what);
+      end
+    end
+    @(negedge clk);
+    wr[port] = '0;
+    if (write_at >= 0) model_mem[tag] = fresh;
+    expect_word(tag, model_word(model_mem[tag]), what);
+    read_check((port + tag) % NUM_RD, tag, model_word(model_mem[tag]), model_mem[tag], {
+               what, ", later reader"});
+    if (write_at < 0 && good !== model_word(fresh)) fail({what, ": model"});
+  endtask
+
   task automatic test_scrub();
     int    tag;
     int    position;
     int    other;
     word_t good;
     word_t bad;
-    xdata_t fresh;
 
     // Corrected, on data and check bits
     for (int n = 0; n < 40; n++) begin
@@ -499,17 +579,20 @@ module rn_prf_tb;
       expect_no_scrub_end("corrected, read cycle");
       @(negedge clk);
       scrub_req = '0;
+      expect_no_scrub_end("corrected, check cycle");
+      @(negedge clk);
       scrub_expect(tag, SCRUB_CORRECTED, model_column[position], "corrected");
       @(negedge clk);
       expect_no_scrub_end("corrected, after end");
       expect_word(tag, good, "corrected");
     end
 
-    // Clean: a flip after the read must survive, which shows nothing was written
+    // Clean: a flip after the check must survive, which shows nothing was written
     tag = 17;
     scrub_start(tag);
     @(negedge clk);
     scrub_req = '0;
+    @(negedge clk);
     scrub_expect(tag, SCRUB_CLEAN, '0, "clean");
     flip_bit(tag, 9);
     bad = model_word(model_mem[tag]);
@@ -528,92 +611,207 @@ module rn_prf_tb;
     scrub_start(tag);
     @(negedge clk);
     scrub_req = '0;
+    @(negedge clk);
     scrub_expect(tag, SCRUB_DOUBLE, model_column[position] ^ model_column[other], "double");
     @(negedge clk);
     expect_word(tag, bad, "double not written");
     restore(tag);
 
-    // Dropped by a normal write in the read cycle
-    tag   = 45;
-    fresh = random_data();
-    flip_bit(tag, 12);
-    scrub_start(tag);
-    wr[3] = '{valid: 1'b1, tag: preg_t'(tag), data: fresh};
-    @(negedge clk);
-    wr[3] = '0;
-    scrub_req = '0;
-    model_mem[tag] = fresh;
-    #1;
-    scrub_expect(tag, SCRUB_DROPPED, '0, "dropped in read cycle");
-    @(negedge clk);
-    expect_word(tag, model_word(fresh), "dropped in read cycle");
-
-    // Dropped by a normal write in the write cycle
-    tag   = 46;
-    fresh = random_data();
-    flip_bit(tag, 40);
-    scrub_start(tag);
-    @(negedge clk);
-    scrub_req = '0;
-    wr[NUM_WR-1] = '{valid: 1'b1, tag: preg_t'(tag), data: fresh};
-    #1;
-    scrub_expect(tag, SCRUB_DROPPED, '0, "dropped in write cycle");
-    model_mem[tag] = fresh;
-    @(negedge clk);
-    wr[NUM_WR-1] = '0;
-    expect_word(tag, model_word(fresh), "dropped in write cycle");
-
-    // Flush in the write cycle drops it, and the word keeps its error
-    tag = 50;
-    flip_bit(tag, 20);
+    // A second flip between the error and the scrub read makes the word uncorrectable
+    tag = 34;
+    flip_bit(tag, 2);
+    flip_bit(tag, 71);
     bad = array_word(tag);
     scrub_start(tag);
     @(negedge clk);
     scrub_req = '0;
-    rob_all_flush = 1'b1;
-    #1;
-    scrub_expect(tag, SCRUB_DROPPED, '0, "flush");
     @(negedge clk);
-    rob_all_flush = 1'b0;
-    expect_word(tag, bad, "flushed scrub not written");
+    scrub_expect(tag, SCRUB_DOUBLE, model_column[2] ^ model_column[71], "second flip");
+    @(negedge clk);
+    expect_word(tag, bad, "second flip not written");
     restore(tag);
 
-    // No scrub is taken in a flush cycle
+    // Guard: a normal write in each cycle from the read to the write drops the scrub, on
+    // every write port, and writes just outside that window do not
+    for (int write_at = -1; write_at <= SCRUB_END_CYCLES + 1; write_at++) begin
+      for (int port = 0; port < NUM_WR; port++) begin
+        scrub_guard_case(40 + port, $urandom_range(WORD_W - 1), write_at, port);
+      end
+    end
+
+    // A flush does not stop a scrub already taken, and the word is corrected
+    for (int flush_at = 1; flush_at <= SCRUB_END_CYCLES; flush_at++) begin
+      tag  = 50 + flush_at;
+      good = model_word(model_mem[tag]);
+      flip_bit(tag, 20);
+      scrub_start(tag);
+      for (int k = 1; k <= SCRUB_END_CYCLES; k++) begin
+        @(negedge clk);
+        scrub_req = '0;
+        rob_all_flush = (k == flush_at);
+      end
+      #1;
+      scrub_expect(tag, SCRUB_CORRECTED, model_column[20], "flush while in flight");
+      @(negedge clk);
+      rob_all_flush = 1'b0;
+      expect_word(tag, good, "flush while in flight");
+    end
+
+    // No scrub is taken in a flush cycle, and the held request is taken in the next one
+    tag = 55;
+    good = model_word(model_mem[tag]);
+    flip_bit(tag, 30);
     @(negedge clk);
-    scrub_req = '{valid: 1'b1, tag: preg_t'(51)};
+    scrub_req = '{valid: 1'b1, tag: preg_t'(tag)};
     rob_all_flush = 1'b1;
     #1;
     if (scrub_ready !== 1'b0) fail("scrub ready in a flush cycle");
     @(negedge clk);
-    scrub_req = '0;
     rob_all_flush = 1'b0;
+    #1;
+    if (scrub_ready !== 1'b1) fail("scrub not ready after a flush cycle");
     expect_no_scrub_end("scrub offered in a flush cycle");
+    @(negedge clk);
+    scrub_req = '0;
+    expect_no_scrub_end("scrub offered in a flush cycle");
+    @(negedge clk);
+    scrub_expect(tag, SCRUB_CORRECTED, model_column[30], "scrub held over a flush cycle");
+    @(negedge clk);
+    expect_word(tag, good, "scrub held over a flush cycle");
 
     // Register 0 is clean and never written
     scrub_start(0);
     @(negedge clk);
     scrub_req = '0;
+    @(negedge clk);
     scrub_expect(0, SCRUB_CLEAN, '0, "register 0");
 
-    // Three errors queued back to back end in three consecutive cycles
+    // Three scrubs taken back to back end in three consecutive cycles
     begin
       int tags[3] = '{60, 61, 62};
       int positions[3] = '{1, 65, 63};
       for (int k = 0; k < 3; k++) flip_bit(tags[k], positions[k]);
       scrub_start(tags[0]);
-      for (int k = 1; k < 3; k++) begin
+      for (int k = 1; k < 3 + SCRUB_END_CYCLES; k++) begin
         @(negedge clk);
-        scrub_req = '{valid: 1'b1, tag: preg_t'(tags[k])};
-        if (scrub_ready !== 1'b1) fail("scrub not taken back to back");
-        scrub_expect(tags[k-1], SCRUB_CORRECTED, model_column[positions[k-1]], "back to back");
+        scrub_req = (k < 3) ? '{valid: 1'b1, tag: preg_t'(tags[k])} : '0;
+        #1;
+        if (k < 3 && scrub_ready !== 1'b1) fail("scrub not taken back to back");
+        if (k >= SCRUB_END_CYCLES) begin
+          scrub_expect(tags[k-SCRUB_END_CYCLES], SCRUB_CORRECTED,
+                       model_column[positions[k-SCRUB_END_CYCLES]], "back to back");
+        end else begin
+          expect_no_scrub_end("back to back");
+        end
       end
-      @(negedge clk);
-      scrub_req = '0;
-      scrub_expect(tags[2], SCRUB_CORRECTED, model_column[positions[2]], "back to back");
       @(negedge clk);
       for (int k = 0; k < 3; k++)
       expect_word(tags[k], model_word(model_mem[tags[k]]), "back to back");
     end
+  endtask
+
+  // SCRUB QUEUE
+  // Error events name registers with one flipped bit each. The queue must scrub every one of
+  // them exactly once, in rotating order from above the last register sent, also when a
+  // flush comes while they wait.
+  int queue_last;  // last register the queue sent, -1 before the first
+
+  function automatic err_event_t single_event(int port, int tag_a, int tag_b, err_kind_e kind,
+                                              logic replay);
+    err_event_t value = '0;
+    value.valid = 1'b1;
+    value.kind = kind;
+    value.replay = replay;
+    value.part = part_idx_t'(port);
+    value.single_valid = {tag_b != 0, tag_a != 0};
+    value.single_tag[0] = preg_t'(tag_a);
+    value.single_tag[1] = preg_t'(tag_b);
+    value.tag = (kind == ERR_PARITY) ? '0 : preg_t'(tag_a);
+    return value;
+  endfunction
+
+  // Expected service order of a batch found together while nothing else waits
+  function automatic void rotate_order(ref int tags[$]);
+    int upper[$];
+    int lower[$];
+    tags.sort();
+    foreach (tags[k]) begin
+      if (tags[k] > queue_last) upper.push_back(tags[k]);
+      else lower.push_back(tags[k]);
+    end
+    tags = {upper, lower};
+  endfunction
+
+  // Runs until every register of the batch has been scrubbed, with flushes on the cycles
+  // given, and checks the order, the results and the words.
+  task automatic queue_drain(int tags[$], int flush_cycles[$], string what);
+    int order[$] = tags;
+    int served[$];
+    int waited = 0;
+    rotate_order(order);
+    while (served.size() < order.size() && waited < 4 * NUM_PREGS) begin
+      @(negedge clk);
+      queue_err = '0;
+      rob_all_flush = (waited inside {flush_cycles});
+      #1;
+      if (queue_req.valid && scrub_ready) served.push_back(int'(queue_req.tag));
+      if (scrub_done.valid && scrub_done.result !== SCRUB_CORRECTED) begin
+        fail($sformatf("%s: register %0d scrub %s", what, scrub_done.tag, scrub_done.result.name()));
+      end
+      waited++;
+    end
+    // A register sent twice would show up here
+    repeat (SCRUB_END_CYCLES + 4) begin
+      @(negedge clk);
+      rob_all_flush = 1'b0;
+      #1;
+      if (queue_req.valid && scrub_ready) served.push_back(int'(queue_req.tag));
+    end
+    if (served != order) fail($sformatf("%s: served %p, expected %p", what, served, order));
+    if (queue_req.valid) fail($sformatf("%s: request left after the batch", what));
+    foreach (tags[k]) expect_word(tags[k], model_word(model_mem[tags[k]]), what);
+    if (served.size() > 0) queue_last = served[$];
+  endtask
+
+  task automatic test_scrub_queue();
+    int tags[$];
+    queue_last = -1;
+    @(negedge clk);
+    queue_mode = 1'b1;
+
+    // A parity error with two single-bit sources queues both, and a corrected-path flip
+    // without replay queues its source. A register named twice is scrubbed once.
+    tags = '{90, 12, 150, 33};
+    foreach (tags[k]) flip_bit(tags[k], $urandom_range(WORD_W - 1));
+    @(negedge clk);
+    queue_err[PART_STD] = single_event(PART_STD, 90, 12, ERR_PARITY, 1'b0);
+    queue_err[PART_MDU] = single_event(PART_MDU, 150, 0, ERR_ECC_SINGLE, 1'b0);
+    queue_err[0] = single_event(0, 33, 90, ERR_ECC_SINGLE, 1'b1);
+    #1;
+    if (queue_cancel[SHADOW_W-1:EPOCH_LSB] == '0) fail("queue: ALU replay did not cancel");
+    queue_drain(tags, '{}, "queue, two sources and a corrected-path flip");
+
+    // No epoch cancel from an ALU event without replay
+    @(negedge clk);
+    flip_bit(7, 5);
+    queue_err[1] = single_event(1, 7, 0, ERR_ECC_SINGLE, 1'b0);
+    #1;
+    if (queue_cancel[SHADOW_W-1:EPOCH_LSB] != '0) fail("queue: cancel without replay");
+    queue_drain('{7}, '{}, "queue, corrected-path ALU flip");
+
+    // Flushes while registers wait: every one is still scrubbed afterwards
+    tags = '{};
+    for (int k = 0; k < 2 * NUM_PARTS; k++) tags.push_back(100 + 3 * k - (k % 2) * 90);
+    foreach (tags[k]) flip_bit(tags[k], $urandom_range(WORD_W - 1));
+    @(negedge clk);
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      queue_err[p] = single_event(p, tags[2*p], tags[2*p+1], (p % 3 == 0) ? ERR_ECC_DOUBLE :
+                                  ERR_ECC_SINGLE, 1'b0);
+    end
+    queue_drain(tags, '{0, 1, 4, 5, 9}, "queue, flushes while waiting");
+
+    @(negedge clk);
+    queue_mode = 1'b0;
   endtask
 
   // RESET IN MID-TRAFFIC
@@ -624,6 +822,8 @@ module rn_prf_tb;
     @(posedge clk);
     #1;
     scrub_req = '0;
+    @(posedge clk);
+    #1;
     if (scrub_done.valid !== 1'b1) fail("scrub not in flight before reset");
     rst_n = 1'b0;
     #1;
@@ -655,6 +855,7 @@ module rn_prf_tb;
     test_read_errors();
     test_fixed_all_ports();
     test_scrub();
+    test_scrub_queue();
     test_reset_mid_traffic();
     test_traffic();
 
