@@ -37,7 +37,9 @@ module rn_recover
   localparam logic [APB_ADDR_W-1:0] ADDR_LOG_INFO = 12'h01c;
   localparam logic [APB_ADDR_W-1:0] ADDR_LOG_DATA = 12'h020;
 
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h524e_0100;
+  localparam logic [15:0] ID_BLOCK = 16'h524e;
+  localparam logic [7:0] ID_MAJOR = 8'd1;
+  localparam logic [7:0] ID_MINOR = 8'd0;
 
   localparam int NUM_KINDS = 4;  // ECC single, ECC double, parity, scrub double
   localparam int KIND_SINGLE = 0;
@@ -48,7 +50,7 @@ module rn_recover
 
   localparam int CNT_W = 16;
   localparam int NUM_EVENTS = NUM_PARTS + 1;  // every port, then the scrub engine
-  localparam int EVENT_CNT_W = $clog2(2 * NUM_EVENTS + 1);  // an event can name two registers
+  localparam int EVENT_CNT_W = $clog2(2 * NUM_EVENTS + 1);  // two single-bit registers an event
 
   typedef logic [CNT_W-1:0] count_t;
 
@@ -104,63 +106,97 @@ module rn_recover
   end
 
   // ERROR EVENTS
-  err_event_t [NUM_EVENTS-1:0] events;
+  // Every event is registered once before it is counted or logged, because the events come
+  // from every port and the counters would otherwise take the wires and the sums in one cycle.
+  // Only the fields used here are kept.
+  typedef struct packed {
+    err_kind_e kind;
+    logic [1:0] single_valid;
+    part_idx_t part;
+    ent_idx_t idx;
+    preg_t tag;
+    ecc_t syndrome;
+    rob_idx_t rob_idx;
+  } event_t;
+
+  event_t [NUM_EVENTS-1:0] event_in;
+  logic   [NUM_EVENTS-1:0] event_in_valid;
+  event_t [NUM_EVENTS-1:0] event_q;
+  logic   [NUM_EVENTS-1:0] event_valid_q;
 
   always_comb begin
-    events[NUM_PARTS-1:0] = port_rcv_err;
-    events[NUM_PARTS] = '0;
-    events[NUM_PARTS].valid      = prf_rcv_scrub_done.valid &&
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      event_in_valid[p]        = port_rcv_err[p].valid;
+      event_in[p].kind         = port_rcv_err[p].kind;
+      event_in[p].single_valid = port_rcv_err[p].single_valid;
+      event_in[p].part         = port_rcv_err[p].part;
+      event_in[p].idx          = port_rcv_err[p].idx;
+      event_in[p].tag          = port_rcv_err[p].tag;
+      event_in[p].syndrome     = port_rcv_err[p].syndrome;
+      event_in[p].rob_idx      = port_rcv_err[p].rob_idx;
+    end
+    event_in_valid[NUM_PARTS] = prf_rcv_scrub_done.valid &&
         (prf_rcv_scrub_done.result == SCRUB_DOUBLE);
-    events[NUM_PARTS].kind = ERR_SCRUB_DOUBLE;
-    events[NUM_PARTS].tag = prf_rcv_scrub_done.tag;
-    events[NUM_PARTS].syndrome = prf_rcv_scrub_done.syndrome;
+    event_in[NUM_PARTS]          = '0;
+    event_in[NUM_PARTS].kind     = ERR_SCRUB_DOUBLE;
+    event_in[NUM_PARTS].tag      = prf_rcv_scrub_done.tag;
+    event_in[NUM_PARTS].syndrome = prf_rcv_scrub_done.syndrome;
   end
 
-  logic [  NUM_KINDS-1:0][NUM_EVENTS-1:0] kind_hits;
-  logic [ NUM_EVENTS-1:0]                 second_hits;
-  logic [  NUM_KINDS-1:0]                 kind_seen;
-  logic                                   corr_seen;
-  logic [EVENT_CNT_W-1:0]                 count_single;
-  logic [EVENT_CNT_W-1:0]                 count_uncorr;
-  logic [EVENT_CNT_W-1:0]                 count_parity;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) event_valid_q <= '0;
+    else event_valid_q <= event_in_valid;
+  end
 
-  // The second register of an event is always a single-bit one, whatever the event's kind.
+  for (genvar e = 0; e < NUM_EVENTS; e++) begin : g_event
+    always_ff @(posedge clk) begin
+      if (event_in_valid[e]) event_q[e] <= event_in[e];
+    end
+  end
+
+  // COUNTS
+  logic [  NUM_KINDS-1:0][NUM_EVENTS-1:0] kind_hits;
+  logic [2*NUM_EVENTS-1:0]                single_hits;
+  logic [  NUM_KINDS-1:0]                 kind_seen;
+  logic                                   single_seen;
+  logic [ EVENT_CNT_W-1:0]                count_single;
+  logic [ EVENT_CNT_W-1:0]                count_uncorr;
+  logic [ EVENT_CNT_W-1:0]                count_parity;
+
+  // A single-bit register counts whatever the kind of its event.
   always_comb begin
     for (int e = 0; e < NUM_EVENTS; e++) begin
-      kind_hits[KIND_SINGLE][e] = events[e].valid && (events[e].kind == ERR_ECC_SINGLE);
-      kind_hits[KIND_DOUBLE][e] = events[e].valid && (events[e].kind == ERR_ECC_DOUBLE);
-      kind_hits[KIND_PARITY][e] = events[e].valid && (events[e].kind == ERR_PARITY);
-      kind_hits[KIND_SCRUB][e]  = events[e].valid && (events[e].kind == ERR_SCRUB_DOUBLE);
-      second_hits[e]            = events[e].valid && events[e].second_valid;
+      kind_hits[KIND_SINGLE][e] = event_valid_q[e] && (event_q[e].kind == ERR_ECC_SINGLE);
+      kind_hits[KIND_DOUBLE][e] = event_valid_q[e] && (event_q[e].kind == ERR_ECC_DOUBLE);
+      kind_hits[KIND_PARITY][e] = event_valid_q[e] && (event_q[e].kind == ERR_PARITY);
+      kind_hits[KIND_SCRUB][e]  = event_valid_q[e] && (event_q[e].kind == ERR_SCRUB_DOUBLE);
+      single_hits[2*e]          = event_valid_q[e] && event_q[e].single_valid[0];
+      single_hits[2*e+1]        = event_valid_q[e] && event_q[e].single_valid[1];
     end
     for (int k = 0; k < NUM_KINDS; k++) kind_seen[k] = |kind_hits[k];
-    corr_seen = kind_seen[KIND_SINGLE] || (|second_hits);
-    count_single = EVENT_CNT_W'($countones(kind_hits[KIND_SINGLE])) +
-        EVENT_CNT_W'($countones(second_hits));
+    single_seen  = |single_hits;
+    count_single = EVENT_CNT_W'($countones(single_hits));
     count_uncorr = EVENT_CNT_W'($countones(kind_hits[KIND_DOUBLE])) +
         EVENT_CNT_W'($countones(kind_hits[KIND_SCRUB]));
     count_parity = EVENT_CNT_W'($countones(kind_hits[KIND_PARITY]));
   end
 
-  // The lowest event index wins the log. A second register of an event comes
-  // after its first, so it is never the one logged.
+  // The lowest event index wins the log, so the scrub engine comes after every port.
   logic any_event;
   log_t first_event;
 
   always_comb begin
-    any_event   = 1'b0;
+    any_event   = |event_valid_q;
     first_event = '0;
     for (int e = NUM_EVENTS - 1; e >= 0; e--) begin
-      if (kind_hits[KIND_SINGLE][e] || kind_hits[KIND_DOUBLE][e] || kind_hits[KIND_PARITY][e] ||
-          kind_hits[KIND_SCRUB][e]) begin
-        any_event = 1'b1;
+      if (event_valid_q[e]) begin
         first_event = '{
-            kind: events[e].kind,
-            part: events[e].part,
-            idx: events[e].idx,
-            tag: events[e].tag,
-            syndrome: events[e].syndrome,
-            rob_idx: events[e].rob_idx
+            kind: event_q[e].kind,
+            part: event_q[e].part,
+            idx: event_q[e].idx,
+            tag: event_q[e].tag,
+            syndrome: event_q[e].syndrome,
+            rob_idx: event_q[e].rob_idx
         };
       end
     end
@@ -223,7 +259,7 @@ module rn_recover
   // A single-bit register named beside another kind of error sets ECC_SINGLE too.
   always_comb begin
     status_seen              = kind_seen;
-    status_seen[KIND_SINGLE] = corr_seen;
+    status_seen[KIND_SINGLE] = kind_seen[KIND_SINGLE] || single_seen;
   end
 
   assign status_clear = wr_status ? apb_pwdata[NUM_KINDS-1:0] : '0;
@@ -252,7 +288,7 @@ module rn_recover
       cnt_uncorr_q <= '0;
       cnt_parity_q <= '0;
     end else begin
-      if (wr_cnt_corr || corr_seen) begin
+      if (wr_cnt_corr || single_seen) begin
         cnt_corr_q <= count_next(cnt_corr_q, wr_cnt_corr, count_single);
       end
       if (wr_cnt_uncorr || kind_seen[KIND_DOUBLE] || kind_seen[KIND_SCRUB]) begin
@@ -290,7 +326,7 @@ module rn_recover
   always_comb begin
     read_data = '0;
     unique case (apb_paddr)
-      ADDR_ID:         read_data = ID_VALUE;
+      ADDR_ID:         read_data = {ID_BLOCK, ID_MAJOR, ID_MINOR};
       ADDR_CTRL:       read_data[NUM_KINDS-1:0] = ctrl_irq_en_q;
       ADDR_STATUS: begin
         read_data[NUM_KINDS-1:0]  = status_q;

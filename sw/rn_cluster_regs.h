@@ -14,6 +14,15 @@
 
 /* ID */
 #define RN_ID_VALUE           0x524E0100u
+#define RN_ID_BLOCK_SHIFT              16u
+#define RN_ID_BLOCK_MASK               0xFFFF0000u
+#define RN_ID_MAJOR_SHIFT              8u
+#define RN_ID_MAJOR_MASK               0x0000FF00u
+#define RN_ID_MINOR_SHIFT              0u
+#define RN_ID_MINOR_MASK               0x000000FFu
+#define RN_ID_BLOCK_VALUE              0x524Eu
+#define RN_ID_MAJOR_VALUE              1u
+#define RN_ID_MINOR_VALUE              0u
 
 /* CTRL */
 #define RN_CTRL_IE_ECC_SINGLE_SHIFT    0u

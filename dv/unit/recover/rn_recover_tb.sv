@@ -268,8 +268,9 @@ module rn_recover_tb;
   endtask
 
   // ERROR MODEL
-  // Counters, sticky status and the first-error log as the register document
-  // describes them, updated from the events the testbench injects.
+  // Counters, sticky status and the first-error log as the register document describes
+  // them. The model runs on every clock edge from the inputs of that cycle. An event is held
+  // for one cycle and applied at the end of the next, together with that cycle's APB write.
   int          exp_corr;
   int          exp_uncorr;
   int          exp_parity;
@@ -278,6 +279,8 @@ module rn_recover_tb;
   logic        exp_logged;
   logic [31:0] exp_log_info;
   logic [31:0] exp_log_data;
+  err_event_t  staged_events[NUM_PARTS+1];
+  logic        irq_checking;
 
   function automatic int saturate(int value);
     return (value > COUNT_MAX) ? COUNT_MAX : value;
@@ -293,7 +296,7 @@ module rn_recover_tb;
     endcase
   endfunction
 
-  task automatic model_reset();
+  function automatic void model_reset();
     exp_corr     = 0;
     exp_uncorr   = 0;
     exp_parity   = 0;
@@ -302,33 +305,44 @@ module rn_recover_tb;
     exp_logged   = 1'b0;
     exp_log_info = '0;
     exp_log_data = '0;
-  endtask
+    foreach (staged_events[e]) staged_events[e] = '0;
+  endfunction
 
-  // Applies the events now on the inputs, in the cycle that ends at the next edge
-  task automatic model_events();
+  // The APB write of the cycle, applied before the events of the same edge
+  function automatic void model_write();
+    if (!(psel && penable && pwrite && pready)) return;
+    case (paddr)
+      REG_CTRL: exp_ctrl = pwdata[3:0];
+      REG_STATUS: begin
+        exp_status = exp_status & ~pwdata[3:0];
+        if (pwdata[STATUS_LOGGED]) exp_logged = 1'b0;
+      end
+      REG_CNT_CORR: exp_corr = 0;
+      REG_CNT_UNCORR: exp_uncorr = 0;
+      REG_CNT_PARITY: exp_parity = 0;
+      REG_LOG_CLEAR: if (pwdata[0]) exp_logged = 1'b0;
+      default: ;
+    endcase
+  endfunction
+
+  // Every single-bit source counts as corrected whatever the event's kind. The kind counts
+  // double-bit and parity errors, and the lowest port is logged ahead of the scrub.
+  function automatic void model_events(err_event_t events[NUM_PARTS+1]);
     logic logged_now = 1'b0;
     for (int e = 0; e <= NUM_PARTS; e++) begin
-      err_event_t event_now;
-      if (e < NUM_PARTS) begin
-        event_now = err[e];
-      end else begin
-        event_now = '0;
-        event_now.valid = scrub_done.valid && scrub_done.result == SCRUB_DOUBLE;
-        event_now.kind = ERR_SCRUB_DOUBLE;
-        event_now.tag = scrub_done.tag;
-        event_now.syndrome = scrub_done.syndrome;
-      end
+      err_event_t event_now = events[e];
       if (!event_now.valid) continue;
       exp_status[kind_bit(event_now.kind)] = 1'b1;
       case (event_now.kind)
-        ERR_ECC_SINGLE: exp_corr = saturate(exp_corr + 1);
+        ERR_ECC_DOUBLE, ERR_SCRUB_DOUBLE: exp_uncorr = saturate(exp_uncorr + 1);
         ERR_PARITY: exp_parity = saturate(exp_parity + 1);
-        default: exp_uncorr = saturate(exp_uncorr + 1);
+        default: ;
       endcase
-      // The second register has a single-bit error whatever the kind of the event
-      if (event_now.second_valid) begin
-        exp_corr = saturate(exp_corr + 1);
-        exp_status[kind_bit(ERR_ECC_SINGLE)] = 1'b1;
+      for (int source = 0; source < 2; source++) begin
+        if (event_now.single_valid[source]) begin
+          exp_corr = saturate(exp_corr + 1);
+          exp_status[kind_bit(ERR_ECC_SINGLE)] = 1'b1;
+        end
       end
       if (!exp_logged && !logged_now) begin
         logged_now = 1'b1;
@@ -347,7 +361,33 @@ module rn_recover_tb;
       end
     end
     if (logged_now) exp_logged = 1'b1;
-  endtask
+  endfunction
+
+  function automatic void stage_inputs();
+    for (int e = 0; e < NUM_PARTS; e++) staged_events[e] = err[e];
+    staged_events[NUM_PARTS] = '0;
+    staged_events[NUM_PARTS].valid = scrub_done.valid && scrub_done.result == SCRUB_DOUBLE;
+    staged_events[NUM_PARTS].kind = ERR_SCRUB_DOUBLE;
+    staged_events[NUM_PARTS].tag = scrub_done.tag;
+    staged_events[NUM_PARTS].syndrome = scrub_done.syndrome;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      model_write();
+      model_events(staged_events);
+      stage_inputs();
+    end
+  end
+
+  // The interrupt follows the registers in every cycle
+  always @(negedge clk) begin
+    if (rst_n && irq_checking && irq !== |(exp_status & exp_ctrl)) begin
+      fail($sformatf("irq %b, expected %b", irq, |(exp_status & exp_ctrl)));
+    end
+  end
 
   task automatic check_registers(string what);
     read_expect(REG_ID, ID_VALUE, what);
@@ -359,9 +399,12 @@ module rn_recover_tb;
     read_expect(REG_LOG_CLEAR, 32'h0, what);
     read_expect(REG_LOG_INFO, exp_logged ? exp_log_info : 32'h0, what);
     read_expect(REG_LOG_DATA, exp_logged ? exp_log_data : 32'h0, what);
-    #1;
-    if (irq !== |(exp_status & exp_ctrl)) fail($sformatf("%s: irq %b", what, irq));
   endtask
+
+  // Ports with two register sources name two single-bit registers at most
+  function automatic logic two_sources(int port);
+    return port < NUM_ALU || port == PART_MDU;
+  endfunction
 
   function automatic err_event_t random_event(int port);
     err_event_t value;
@@ -375,27 +418,148 @@ module rn_recover_tb;
     endcase
     value.part = part_idx_t'(port);
     value.idx = ent_idx_t'($urandom());
-    value.tag = preg_t'($urandom_range(1, NUM_PREGS - 1));
-    value.syndrome = ecc_t'($urandom());
+    value.tag = (value.kind == ERR_PARITY) ? '0 : preg_t'($urandom_range(1, NUM_PREGS - 1));
+    value.syndrome = (value.kind == ERR_PARITY) ? '0 : ecc_t'($urandom());
     value.rob_idx = rob_idx_t'($urandom());
-    // A second register is never the one logged. Beside a single-bit error it is the other
-    // source of a two-source port, beside a double-bit or parity error any source.
-    value.second_valid = (port < NUM_ALU || port == PART_MDU || value.kind != ERR_ECC_SINGLE) &&
-        $urandom_range(1) == 1;
-    value.second_tag = preg_t'($urandom_range(1, NUM_PREGS - 1));
-    value.second_syndrome = ecc_t'($urandom());
+    value.single_valid = 2'($urandom());
+    if (!two_sources(port)) value.single_valid[1] = 1'b0;
+    if (value.kind == ERR_ECC_SINGLE && value.single_valid == '0) value.single_valid[0] = 1'b1;
+    value.replay = (value.kind == ERR_ECC_SINGLE) && $urandom_range(1);
+    for (int source = 0; source < 2; source++) begin
+      value.single_tag[source] = preg_t'($urandom_range(1, NUM_PREGS - 1));
+      value.single_syndrome[source] = ecc_t'($urandom());
+    end
     return value;
   endfunction
 
-  // Drives one cycle of events, applied at the next edge
+  // Gives an event another kind, with the fields that kind must have
+  function automatic err_event_t with_kind(err_event_t value, err_kind_e kind);
+    value.kind = kind;
+    if (kind == ERR_PARITY) begin
+      value.tag = '0;
+      value.syndrome = '0;
+    end else if (value.tag == '0) begin
+      value.tag = preg_t'($urandom_range(1, NUM_PREGS - 1));
+    end
+    if (kind == ERR_ECC_SINGLE && value.single_valid == '0) value.single_valid[0] = 1'b1;
+    value.replay = value.replay && kind == ERR_ECC_SINGLE;
+    return value;
+  endfunction
+
+  // Drives one cycle of events
   task automatic inject(err_event_t events[NUM_PARTS], scrub_done_t scrub);
     @(negedge clk);
     for (int e = 0; e < NUM_PARTS; e++) err[e] = events[e];
     scrub_done = scrub;
-    model_events();
     @(negedge clk);
     err = '0;
     scrub_done = '0;
+  endtask
+
+  // An APB write whose access cycle meets the registered copy of the events given, which
+  // are driven in the setup cycle
+  task automatic write_meets_events(logic [11:0] addr, logic [31:0] data,
+                                    err_event_t events[NUM_PARTS]);
+    @(negedge clk);
+    psel   = 1'b1;
+    pwrite = 1'b1;
+    paddr  = addr;
+    pwdata = data;
+    for (int e = 0; e < NUM_PARTS; e++) err[e] = events[e];
+    @(negedge clk);
+    penable = 1'b1;
+    err = '0;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
+  // TIMING
+  // An event driven in cycle X (the cycle after the execute cycle E of its micro-op, or the
+  // write cycle of a scrub) updates the registers at the end of X + 1. A read whose access
+  // cycle is X + 1 still sees the old value, one in X + 2 the new one, and cls_irq rises in
+  // X + 2. Each case runs twice, once for each read.
+  task automatic lag_case(err_event_t event_now, int port, scrub_done_t scrub, logic [11:0] addr,
+                          int status_bit, string what);
+    logic [31:0] data;
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    for (int access = 1; access <= 2; access++) begin
+      apb_write(REG_STATUS, 32'h0000_010f);
+      apb_write(REG_CNT_CORR, 32'h0);
+      apb_write(REG_CNT_UNCORR, 32'h0);
+      apb_write(REG_CNT_PARITY, 32'h0);
+      apb_write(REG_CTRL, 32'h1 << status_bit);
+      repeat (2) @(negedge clk);
+      old_value = 32'h0;  // every register of the case was cleared above
+      @(negedge clk);
+      if (port >= 0) err[port] = event_now;
+      scrub_done = scrub;
+      if (access == 1) begin
+        psel  = 1'b1;
+        paddr = addr;
+      end
+      #1;
+      if (irq !== 1'b0) fail($sformatf("%s: irq in the event cycle", what));
+      @(negedge clk);
+      err = '0;
+      scrub_done = '0;
+      if (access == 1) penable = 1'b1;
+      else begin
+        psel  = 1'b1;
+        paddr = addr;
+      end
+      #1;
+      if (irq !== 1'b0) fail($sformatf("%s: irq in the cycle after the event", what));
+      if (access == 1) data = prdata;
+      @(negedge clk);
+      if (access == 2) penable = 1'b1;
+      #1;
+      if (irq !== 1'b1) fail($sformatf("%s: no irq two cycles after the event", what));
+      if (access == 2) data = prdata;
+      new_value = (addr == REG_STATUS) ? (32'(exp_status) | (32'(exp_logged) << STATUS_LOGGED)) :
+          (addr == REG_CNT_CORR) ? 32'(exp_corr) : (addr == REG_CNT_UNCORR) ? 32'(exp_uncorr) :
+          32'(exp_parity);
+      if (new_value == old_value) fail($sformatf("%s: the event changed nothing in the model", what));
+      if (data !== ((access == 1) ? old_value : new_value)) begin
+        fail($sformatf("%s: read with access in X + %0d gives %h, expected %h", what, access,
+                       data, (access == 1) ? old_value : new_value));
+      end
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+    end
+    apb_write(REG_CTRL, 32'h0);
+  endtask
+
+  task automatic test_timing();
+    err_event_t  event_now;
+    scrub_done_t scrub;
+    scrub = '0;
+
+    event_now = random_event(1);
+    event_now = with_kind(event_now, ERR_ECC_SINGLE);
+    event_now.single_valid = 2'b01;
+    lag_case(event_now, 1, scrub, REG_CNT_CORR, 0, "single-bit, counter");
+    lag_case(event_now, 1, scrub, REG_STATUS, 0, "single-bit, status");
+
+    event_now = random_event(PART_MDU);
+    event_now = with_kind(event_now, ERR_ECC_DOUBLE);
+    event_now.single_valid = 2'b00;
+    lag_case(event_now, PART_MDU, scrub, REG_CNT_UNCORR, 1, "double-bit, counter");
+    lag_case(event_now, PART_MDU, scrub, REG_STATUS, 1, "double-bit, status");
+
+    event_now = random_event(PART_STD);
+    event_now = with_kind(event_now, ERR_PARITY);
+    event_now.single_valid = 2'b00;
+    lag_case(event_now, PART_STD, scrub, REG_CNT_PARITY, 2, "parity, counter");
+    lag_case(event_now, PART_STD, scrub, REG_STATUS, 2, "parity, status");
+
+    event_now = '0;
+    scrub = '{valid: 1'b1, tag: preg_t'(91), result: SCRUB_DOUBLE, syndrome: 8'h5a};
+    lag_case(event_now, -1, scrub, REG_CNT_UNCORR, 3, "scrub double, counter");
+    lag_case(event_now, -1, scrub, REG_STATUS, 3, "scrub double, status");
   endtask
 
   task automatic test_registers();
@@ -403,7 +567,6 @@ module rn_recover_tb;
     scrub_done_t scrub;
     logic [31:0] data;
 
-    model_reset();
     check_registers("after reset");
 
     // Writes to read-only registers change nothing
@@ -413,23 +576,22 @@ module rn_recover_tb;
 
     // Control keeps only its enable bits
     apb_write(REG_CTRL, 32'hffff_fff5);
-    exp_ctrl = 4'h5;
     check_registers("control");
 
     // One error of each kind, the first one logged
     for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
     scrub = '0;
     events[5] = random_event(5);
-    events[5].kind = ERR_ECC_SINGLE;
+    events[5] = with_kind(events[5], ERR_ECC_SINGLE);
     inject(events, scrub);
     check_registers("single");
     events[5] = '0;
     events[2] = random_event(2);
-    events[2].kind = ERR_ECC_DOUBLE;
+    events[2] = with_kind(events[2], ERR_ECC_DOUBLE);
     inject(events, scrub);
     events[2] = '0;
     events[7] = random_event(7);
-    events[7].kind = ERR_PARITY;
+    events[7] = with_kind(events[7], ERR_PARITY);
     inject(events, scrub);
     events[7] = '0;
     scrub = '{valid: 1'b1, tag: preg_t'(77), result: SCRUB_DOUBLE, syndrome: 8'h3c};
@@ -441,10 +603,8 @@ module rn_recover_tb;
 
     // W1C on one status bit, then on the log
     apb_write(REG_STATUS, 32'h0000_0002);
-    exp_status[1] = 1'b0;
     check_registers("status clear");
     apb_write(REG_STATUS, 32'h1 << STATUS_LOGGED);
-    exp_logged = 1'b0;
     check_registers("log clear through status");
 
     // Several events in one cycle: every one counted, the lowest port logged
@@ -459,107 +619,103 @@ module rn_recover_tb;
 
     // Scrub double alone is logged with its register and syndrome
     apb_write(REG_LOG_CLEAR, 32'h1);
-    exp_logged = 1'b0;
     for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
     inject(events, scrub);
     check_registers("scrub double logged");
+    if (exp_log_info[2:0] != 3'(ERR_SCRUB_DOUBLE)) fail("scrub double not the one logged");
 
-    // Two registers on each of two ports: four counted, source 1 of the lower port logged
+    // Two registers on each of two ports: four counted, the lower port logged
     apb_write(REG_LOG_CLEAR, 32'h1);
-    exp_logged = 1'b0;
+    apb_write(REG_CNT_CORR, 32'h0);
     for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
     scrub = '0;
     foreach (events[e]) begin
       if (e == 1 || e == PART_MDU) begin
         events[e] = random_event(e);
-        events[e].kind = ERR_ECC_SINGLE;
-        events[e].second_valid = 1'b1;
+        events[e] = with_kind(events[e], ERR_ECC_SINGLE);
+        events[e].single_valid = 2'b11;
       end
     end
     inject(events, scrub);
     check_registers("two registers on two ports");
+    if (exp_corr != 4) fail("two registers on two ports: model count");
 
-    // A single-bit register beside a double-bit or a parity error counts as corrected and
-    // sets the correctable status bit beside the event's own kind
+    // Single-bit registers beside a double-bit or a parity error count as corrected and set
+    // the correctable status bit beside the event's own kind. A parity error with two
+    // single-bit sources adds two.
     apb_write(REG_STATUS, 32'h0000_010f);
-    exp_status = '0;
-    exp_logged = 1'b0;
+    apb_write(REG_CNT_CORR, 32'h0);
     for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
     events[0] = random_event(0);
-    events[0].kind = ERR_ECC_DOUBLE;
-    events[0].second_valid = 1'b1;
+    events[0] = with_kind(events[0], ERR_ECC_DOUBLE);
+    events[0].single_valid = 2'b10;
     inject(events, scrub);
     check_registers("single-bit register beside a double-bit error");
+    if (exp_status != 4'b0011 || exp_corr != 1) fail("beside a double-bit error: model");
+    apb_write(REG_STATUS, 32'h0000_010f);
+    apb_write(REG_CNT_CORR, 32'h0);
+    events[0] = random_event(0);
+    events[0] = with_kind(events[0], ERR_PARITY);
+    events[0].single_valid = 2'b11;
+    inject(events, scrub);
+    check_registers("parity with two single-bit sources");
+    if (exp_status != 4'b0101 || exp_corr != 2) fail("parity with two sources: model");
     events[0] = '0;
     events[PART_STD] = random_event(PART_STD);
-    events[PART_STD].kind = ERR_PARITY;
-    events[PART_STD].second_valid = 1'b1;
+    events[PART_STD] = with_kind(events[PART_STD], ERR_PARITY);
+    events[PART_STD].single_valid = 2'b01;
     events[PART_MDU] = random_event(PART_MDU);
-    events[PART_MDU].kind = ERR_ECC_DOUBLE;
-    events[PART_MDU].second_valid = 1'b1;
+    events[PART_MDU] = with_kind(events[PART_MDU], ERR_ECC_DOUBLE);
+    events[PART_MDU].single_valid = 2'b01;
     inject(events, scrub);
     check_registers("single-bit registers beside a parity and a double-bit error");
 
-    // Clearing writes in the cycle of new errors: the new errors stand
+    // A corrected-path flip without replay is counted like any other
+    apb_write(REG_CNT_CORR, 32'h0);
+    for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
+    events[2] = random_event(2);
+    events[2] = with_kind(events[2], ERR_ECC_SINGLE);
+    events[2].replay = 1'b0;
+    events[2].single_valid = 2'b10;
+    inject(events, scrub);
+    check_registers("corrected-path flip");
+    if (exp_corr != 1) fail("corrected-path flip: model count");
+
+    // Clearing writes in the cycle the registered errors land: the new errors stand
     apb_write(REG_LOG_CLEAR, 32'h0);
     check_registers("log clear with bit 0 low");
     for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
     events[6] = random_event(6);
-    events[6].kind = ERR_ECC_SINGLE;
-    @(negedge clk);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = REG_STATUS;
-    pwdata = 32'h0000_010f;
-    @(negedge clk);
-    penable = 1'b1;
-    err[6] = events[6];
-    exp_status = '0;
-    exp_logged = 1'b0;
-    model_events();
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    err = '0;
+    events[6] = with_kind(events[6], ERR_ECC_SINGLE);
+    write_meets_events(REG_STATUS, 32'h0000_010f, events);
     check_registers("status clear meets a new error");
+    if (!exp_status[0] || !exp_logged) fail("status clear meets a new error: model");
 
-    @(negedge clk);
-    psel   = 1'b1;
-    pwrite = 1'b1;
-    paddr  = REG_CNT_CORR;
-    pwdata = 32'h1234_5678;
-    @(negedge clk);
-    penable = 1'b1;
-    err[1] = random_event(1);
-    err[1].kind = ERR_ECC_SINGLE;
-    err[4] = random_event(4);
-    err[4].kind = ERR_ECC_SINGLE;
-    exp_corr = 0;
-    model_events();
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    err = '0;
+    events[6] = '0;
+    events[1] = random_event(1);
+    events[1] = with_kind(events[1], ERR_ECC_SINGLE);
+    events[1].single_valid = 2'b11;
+    events[4] = random_event(4);
+    events[4] = with_kind(events[4], ERR_ECC_SINGLE);
+    events[4].single_valid = 2'b01;
+    write_meets_events(REG_CNT_CORR, 32'h1234_5678, events);
     check_registers("counter clear meets new errors");
+    if (exp_corr != 3) fail("counter clear meets new errors: model");
+
+    write_meets_events(REG_LOG_CLEAR, 32'h1, events);
+    check_registers("log clear meets new errors");
 
     // Any write clears a counter
     apb_write(REG_CNT_UNCORR, 32'h0);
     apb_write(REG_CNT_PARITY, 32'hdead_beef);
-    exp_uncorr = 0;
-    exp_parity = 0;
     check_registers("counter clear");
 
     // Interrupt follows status and control
     apb_write(REG_CTRL, 32'h0);
-    exp_ctrl = '0;
     check_registers("interrupt off");
     apb_write(REG_CTRL, 32'h8);
-    exp_ctrl = 4'h8;
     check_registers("interrupt on");
     apb_write(REG_STATUS, 32'h8);
-    exp_status[3] = 1'b0;
     check_registers("interrupt cleared");
 
     // Unmapped and unaligned addresses answer with an error and change nothing
@@ -578,27 +734,44 @@ module rn_recover_tb;
     end
     check_registers("after unmapped accesses");
 
-    // Saturation: nine events a cycle until every counter is full
+    // Saturation: events every cycle until every counter is full
     for (int e = 0; e < NUM_PARTS; e++) events[e] = random_event(e);
     scrub = '{valid: 1'b1, tag: preg_t'(3), result: SCRUB_DOUBLE, syndrome: 8'h11};
     @(negedge clk);
     for (int n = 0; n < 3 * COUNT_MAX / NUM_PARTS + 400; n++) begin
       for (int e = 0; e < NUM_PARTS; e++) begin
         err[e] = events[e];
-        err[e].kind = (n % 3 == 0) ? ERR_ECC_SINGLE : (n % 3 == 1) ? ERR_PARITY : ERR_ECC_DOUBLE;
+        err_kind_e kind = (n % 3 == 0) ? ERR_ECC_SINGLE : (n % 3 == 1) ? ERR_PARITY : ERR_ECC_DOUBLE;
+        err[e] = with_kind(err[e], kind);
+        err[e].single_valid[0] = 1'b1;
       end
       scrub_done = scrub;
-      model_events();
       @(negedge clk);
     end
     err = '0;
     scrub_done = '0;
+    @(negedge clk);
     if (exp_corr != COUNT_MAX || exp_uncorr != COUNT_MAX || exp_parity != COUNT_MAX) begin
       fail("saturation run too short");
     end
     check_registers("saturated");
+
+    // One more event at saturation leaves the counters full
+    for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
+    events[0] = random_event(0);
+    events[0] = with_kind(events[0], ERR_PARITY);
+    events[0].single_valid = 2'b11;
+    events[PART_MDU] = random_event(PART_MDU);
+    events[PART_MDU] = with_kind(events[PART_MDU], ERR_ECC_DOUBLE);
+    inject(events, '0);
+    check_registers("event at saturation");
+    if (exp_corr != COUNT_MAX || exp_uncorr != COUNT_MAX || exp_parity != COUNT_MAX) begin
+      fail("event at saturation: model");
+    end
+    write_meets_events(REG_CNT_PARITY, 32'h0, events);
+    check_registers("clear at saturation meets an event");
+    if (exp_parity != 1) fail("clear at saturation meets an event: model");
     apb_write(REG_CNT_CORR, 32'h0);
-    exp_corr = 0;
     check_registers("cleared after saturation");
   endtask
 
@@ -611,9 +784,9 @@ module rn_recover_tb;
     if (pready !== 1'b0 || irq !== 1'b0) fail("outputs not quiet in reset");
     repeat (hold_cycles) @(negedge clk);
     rst_n = 1'b1;
-    model_reset();
   endtask
 
+  // Reset lands while an event sits in the register stage, so nothing of it may survive
   task automatic test_reset_mid_traffic();
     err_event_t  events[NUM_PARTS];
     scrub_done_t scrub;
@@ -625,6 +798,7 @@ module rn_recover_tb;
     err[0] = random_event(0);
     psel   = 1'b1;
     paddr  = REG_STATUS;
+    @(negedge clk);
     apply_reset(2);
 
     // Access in the first cycle after reset
@@ -641,11 +815,12 @@ module rn_recover_tb;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
     rst_n = 1'b0;
-    model_reset();
+    irq_checking = 1'b1;
     apply_reset(3);
 
     test_branches();
     test_registers();
+    test_timing();
     test_reset_mid_traffic();
 
     repeat (3) @(negedge clk);
