@@ -308,22 +308,35 @@ cycles, because the engine has one port.
   resolution. Fix bits stay set until the entry is freed, so an op cancelled
   for another reason reissues on the corrected path again.
 * Every register with a single-bit error is queued for the scrub engine, also
-  when the other source of the same op has a double-bit error. The queue
-  holds one bit per register, serves pending registers in rotating order and
-  is cleared by a flush. The scrub only cleans the array so that later readers
-  do not pay the corrected path, and nothing waits for it.
-* The rotation starts above the last register taken from the queue, and from
-  the lowest pending register after a flush or reset. When nothing is
-  waiting, the first register found (lowest port, source 1 ahead of source 2)
-  goes to the scrub port in its event cycle without passing the queue, and
-  does not move the rotation. That keeps the scrub of a register beside a
-  double-bit error ahead of the machine-check flush that follows it.
-* The scrub engine reads the register on its own port and acts on the syndrome
-  of that read. A single-bit error is corrected and written in the next
-  cycle. A clean word and a double-bit word are not written, and the latter is
-  logged. A scrub is dropped when a normal port writes the register in the
-  scrub's read or write cycle, since the register may have been freed and
-  reused.
+  when the other source of the same op has a double-bit error. An error event
+  names each such source (``single_valid``, ``single_tag``) whatever its kind,
+  and ``rn_replay`` queues every one named, so a parity error with two
+  flipped sources queues both and a new flip found on the corrected path is
+  queued too. The queue holds one bit per register and serves pending
+  registers in rotating order. A flush leaves it as it is, because it names
+  array words, not speculative state. The scrub only cleans the array so that
+  later readers do not pay the corrected path, and nothing waits for it.
+* The rotation starts above the last register sent and from the lowest
+  pending register after reset. The pick loads only the request register and
+  a one-hot copy of it. That copy masks the register out of the next pick and
+  clears its pending bit one cycle later, so the pick never feeds the pending
+  vector in its own cycle, which is what kept it from closing at full size.
+* Only an ALU event with ``replay`` set (a normal-path single-bit error, whose
+  op reverts) cancels its read epoch. A single-bit error found on the
+  corrected path is counted and queued but cancels nothing.
+* The scrub engine reads the register on its own port in the cycle the
+  request is taken (``r``), decodes the word and registers the syndrome, the
+  flags and the corrected word in ``r + 1``, and writes in ``r + 2``. It acts
+  on the syndrome of its own read. A single-bit error is corrected and
+  written. A clean word and a double-bit word are not written, and the latter
+  is logged. The write enable therefore comes from flops and the compare with
+  the normal write ports alone.
+* A scrub is dropped when a normal port writes the register in ``r``,
+  ``r + 1`` or ``r + 2``, since the register may have been freed and given to
+  a new producer. A flush does not drop a scrub, because a register freed by
+  the flush is written by its next producer before anyone reads it. The port
+  takes no request in the cycle of the registered flush, and the request
+  waits in ``rn_replay``.
 * A double-bit error or a payload parity error completes the op with the
   machine-check flag, writes zero, sends nothing to the LSU and resolves no
   branch.
@@ -353,6 +366,19 @@ dispatch ready is low in ``F + 1``. A flush wins over a kill and a cancel in
 both cycles. Killed and flushed producers never broadcast or write afterwards,
 because a stale write could land in a register that rename has already given
 to another op.
+
+Error registers
+---------------
+
+``rn_recover`` registers every port's error event and the scrub engine's
+uncorrectable result once before anything counts or logs them. Without that
+stage the wires from eight ports, the kind decode, the count of named
+registers and the saturating add all fell in one cycle, which missed the
+clock at full size. The counters, ``STATUS``, the log and ``cls_irq`` are
+therefore one cycle behind the events, as the register map states. Only the
+fields that the registers use are kept in that stage (kind, the
+``single_valid`` bits, port, entry, register, syndrome and ROB index). The
+counting and logging rules are those of the register map.
 
 Reset
 -----

@@ -190,18 +190,23 @@ and the log. An operand error or a payload parity error of a micro-op whose
 execute cycle is ``E`` updates them at the end of ``E + 2``, so an APB read
 whose access cycle is ``E + 3`` is the first to see it, and ``cls_irq`` rises
 in ``E + 3``. A scrub result updates them at the end of the cycle after the
-scrub's write. The event's own kind adds one to ``CNT_CORR``,
-``CNT_UNCORR`` or ``CNT_PARITY``. An event can also name a second register,
-which always holds a single-bit error. It is the other source beside a
-single-bit error, or a source beside a double-bit or payload parity error on
-the same micro-op. Every such register adds one more to ``CNT_CORR``, so a
-micro-op with single-bit errors in two registers adds two, one with a
-double-bit error on one source and a single-bit error on the other adds one
-to ``CNT_UNCORR`` and one to ``CNT_CORR``, and one with a payload parity
-error and single-bit errors on both sources adds one to ``CNT_PARITY`` and
-two to ``CNT_CORR``. A second register also sets
-``STATUS.ECC_SINGLE``, beside the bit of the event's own kind. The log
-follows the kind of the event alone, so a second register is never logged.
+scrub's write.
+
+An event has one kind and names every source register in which it found a
+single-bit error, whatever its kind. The counters add:
+
+* ``CNT_CORR``, one for every register so named, so a micro-op with
+  single-bit errors in two registers adds two, and so does one with a payload
+  parity error and single-bit errors on both sources.
+* ``CNT_UNCORR``, one for every event of kind uncorrectable or scrub
+  uncorrectable.
+* ``CNT_PARITY``, one for every event of kind parity.
+
+A micro-op with a double-bit error on one source and a single-bit error on
+the other therefore adds one to ``CNT_UNCORR`` and one to ``CNT_CORR``. Any
+named register sets ``STATUS.ECC_SINGLE`` beside the bit of the event's own
+kind. The log takes the event's kind, register and syndrome, so a register
+named only for the count is never logged.
 
 The scrub engine adds an event only when its own read finds an uncorrectable
 word. A corrected scrub is not counted again, because the operand read that
@@ -230,17 +235,24 @@ is cleared again.
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
 
+An APB write and the events that update the registers at the end of its
+access cycle (those of micro-ops that executed two cycles before it, or of
+a scrub that wrote in the cycle before it) meet as follows.
+
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Outcome
-   * - Several errors in one cycle
+   * - Several errors update the registers in one cycle
      - Every one is counted. The one on the lowest port is logged, and the
        scrub engine comes after every port.
-   * - Write 1 to a ``STATUS`` bit in the cycle of an error of that kind
+   * - Write 1 to a ``STATUS`` bit in the cycle an error of that kind updates
+       the registers
      - The bit stays set.
-   * - Write to a counter in the cycle of errors it counts
-     - The counter holds the number of errors of that cycle.
-   * - Log clear in the cycle of an error
+   * - Write to a counter in the cycle errors it counts update the registers
+     - The counter holds the number of those errors.
+   * - Log clear in the cycle an error updates the registers
      - The new error is logged.
+   * - Errors that would take a counter past ``0xFFFF``
+     - The counter stays at ``0xFFFF`` until it is written.
