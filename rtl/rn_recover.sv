@@ -137,9 +137,9 @@ module rn_recover
     end
     event_in_valid[NUM_PARTS] = prf_rcv_scrub_done.valid &&
         (prf_rcv_scrub_done.result == SCRUB_DOUBLE);
-    event_in[NUM_PARTS]          = '0;
-    event_in[NUM_PARTS].kind     = ERR_SCRUB_DOUBLE;
-    event_in[NUM_PARTS].tag      = prf_rcv_scrub_done.tag;
+    event_in[NUM_PARTS] = '0;
+    event_in[NUM_PARTS].kind = ERR_SCRUB_DOUBLE;
+    event_in[NUM_PARTS].tag = prf_rcv_scrub_done.tag;
     event_in[NUM_PARTS].syndrome = prf_rcv_scrub_done.syndrome;
   end
 
@@ -155,13 +155,13 @@ module rn_recover
   end
 
   // COUNTS
-  logic [  NUM_KINDS-1:0][NUM_EVENTS-1:0] kind_hits;
-  logic [2*NUM_EVENTS-1:0]                single_hits;
-  logic [  NUM_KINDS-1:0]                 kind_seen;
-  logic                                   single_seen;
-  logic [ EVENT_CNT_W-1:0]                count_single;
-  logic [ EVENT_CNT_W-1:0]                count_uncorr;
-  logic [ EVENT_CNT_W-1:0]                count_parity;
+  logic [   NUM_KINDS-1:0][NUM_EVENTS-1:0] kind_hits;
+  logic [2*NUM_EVENTS-1:0]                 single_hits;
+  logic [   NUM_KINDS-1:0]                 kind_seen;
+  logic                                    single_seen;
+  logic [ EVENT_CNT_W-1:0]                 count_single;
+  logic [ EVENT_CNT_W-1:0]                 count_uncorr;
+  logic [ EVENT_CNT_W-1:0]                 count_parity;
 
   // A single-bit register counts whatever the kind of its event.
   always_comb begin
@@ -174,7 +174,7 @@ module rn_recover
       single_hits[2*e+1]        = event_valid_q[e] && event_q[e].single_valid[1];
     end
     for (int k = 0; k < NUM_KINDS; k++) kind_seen[k] = |kind_hits[k];
-    single_seen  = |single_hits;
+    single_seen = |single_hits;
     count_single = EVENT_CNT_W'($countones(single_hits));
     count_uncorr = EVENT_CNT_W'($countones(kind_hits[KIND_DOUBLE])) +
         EVENT_CNT_W'($countones(kind_hits[KIND_SCRUB]));

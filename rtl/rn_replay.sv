@@ -379,7 +379,7 @@ module rn_replay
       pending_q <= pending_next;
       if (scrub_load) above_q <= above_next;
       if (scrub_free) begin
-        request_bit_q        <= pick_valid ? pick_bit : '0;
+        request_bit_q <= pick_valid ? pick_bit : '0;
         scrub_q.valid <= pick_valid;
         scrub_q.tag   <= pick_tag;
       end

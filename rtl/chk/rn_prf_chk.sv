@@ -59,10 +59,13 @@ module rn_prf_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     scrub_write |-> prf_all_scrub_done.valid && prf_all_scrub_done.result == SCRUB_CORRECTED);
   a_write_guarded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_write |-> !normal_write_hit(port_prf_wr, prf_all_scrub_done.tag) &&
-      !normal_write_hit($past(port_prf_wr), prf_all_scrub_done.tag) &&
-      !normal_write_hit($past(port_prf_wr, 2), prf_all_scrub_done.tag));
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_write |-> !normal_write_hit(
+      port_prf_wr, prf_all_scrub_done.tag
+  ) && !normal_write_hit(
+      $past(port_prf_wr), prf_all_scrub_done.tag
+  ) && !normal_write_hit(
+      $past(port_prf_wr, 2), prf_all_scrub_done.tag
+  ));
 
   // A clean word has a zero syndrome and a corrected one does not
   a_syndrome_clean :

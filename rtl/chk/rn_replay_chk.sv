@@ -7,16 +7,16 @@ module rn_replay_chk
 
     input logic rob_all_flush,
 
-    input sel_t           [1:0] prt_rpl_agu_sel,
-    input logic           [1:0] agu_rpl_slot_req,
-    input ld_slot_grant_t [1:0] rpl_agu_slot_grant,
-    input ld_resolve_t    [1:0] agu_rpl_resolve,
-    input scrub_req_t           rpl_prf_scrub_req,
-    input logic                 prf_rpl_scrub_ready,
-    input epoch_t               rpl_prt_epoch,
-    input err_event_t [NUM_PARTS-1:0] port_rpl_err,
-    input shadow_t              rpl_all_cancel,
-    input shadow_t              rpl_all_confirm,
+    input sel_t           [          1:0] prt_rpl_agu_sel,
+    input logic           [          1:0] agu_rpl_slot_req,
+    input ld_slot_grant_t [          1:0] rpl_agu_slot_grant,
+    input ld_resolve_t    [          1:0] agu_rpl_resolve,
+    input scrub_req_t                     rpl_prf_scrub_req,
+    input logic                           prf_rpl_scrub_ready,
+    input epoch_t                         rpl_prt_epoch,
+    input err_event_t     [NUM_PARTS-1:0] port_rpl_err,
+    input shadow_t                        rpl_all_cancel,
+    input shadow_t                        rpl_all_confirm,
 
     input logic [NUM_LD_TRACK-1:0] slot_granted,
     input logic [NUM_LD_TRACK-1:0] slot_held_two,
@@ -214,14 +214,18 @@ module rn_replay_chk
 
   // A register leaves the queue only into the request register, flush or not.
   a_scrub_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ##1 (($past(pending) & ~$past(held) & ~pending) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (($past(
+      pending
+  ) & ~$past(
+      held
+  ) & ~pending) == '0));
 
   // Every register found with a single-bit error is queued, unless it already waits for
   // the scrub port.
   a_scrub_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ##1 (($past(found & ~held) & ~(pending | request_bit)) == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (($past(
+      found & ~held
+  ) & ~(pending | request_bit)) == '0));
 
 endmodule
 

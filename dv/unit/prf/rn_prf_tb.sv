@@ -10,24 +10,24 @@ module rn_prf_tb;
 
   typedef logic [WORD_W-1:0] word_t;
 
-  logic                     clk;
-  logic                     rst_n;
-  int                       cycle;
-  int                       errors;
-  string                    first_failure;
+  logic                           clk;
+  logic                           rst_n;
+  int                             cycle;
+  int                             errors;
+  string                          first_failure;
 
   // DUT SIGNALS
-  logic                     rob_all_flush;
-  rd_req_t     [NUM_RD-1:0] rd_req;
-  xdata_t      [NUM_RD-1:0] rd_data;
-  ecc_flag_t   [NUM_RD-1:0] rd_ecc;
-  ecc_t        [NUM_RD-1:0] rd_syndrome;
-  xdata_t      [NUM_RD-1:0] rd_fixed;
-  wb_t         [NUM_WR-1:0] wr;
-  scrub_req_t               scrub_req;
-  logic                     scrub_ready;
-  scrub_done_t              scrub_done;
-  logic                     init_done;
+  logic                           rob_all_flush;
+  rd_req_t        [   NUM_RD-1:0] rd_req;
+  xdata_t         [   NUM_RD-1:0] rd_data;
+  ecc_flag_t      [   NUM_RD-1:0] rd_ecc;
+  ecc_t           [   NUM_RD-1:0] rd_syndrome;
+  xdata_t         [   NUM_RD-1:0] rd_fixed;
+  wb_t            [   NUM_WR-1:0] wr;
+  scrub_req_t                     scrub_req;
+  logic                           scrub_ready;
+  scrub_done_t                    scrub_done;
+  logic                           init_done;
 
   // Scrub queue in front of the register file, used by the queue cases
   logic                           queue_mode;
@@ -658,7 +658,7 @@ module rn_prf_tb;
     end
 
     // No scrub is taken in a flush cycle, and the held request is taken in the next one
-    tag = 55;
+    tag  = 55;
     good = model_word(model_mem[tag]);
     flip_bit(tag, 30);
     @(negedge clk);
@@ -756,7 +756,8 @@ module rn_prf_tb;
       #1;
       if (queue_req.valid && scrub_ready) served.push_back(int'(queue_req.tag));
       if (scrub_done.valid && scrub_done.result !== SCRUB_CORRECTED) begin
-        fail($sformatf("%s: register %0d scrub %s", what, scrub_done.tag, scrub_done.result.name()));
+        fail($sformatf("%s: register %0d scrub %s", what, scrub_done.tag, scrub_done.result.name()
+             ));
       end
       waited++;
     end
@@ -805,8 +806,8 @@ module rn_prf_tb;
     foreach (tags[k]) flip_bit(tags[k], $urandom_range(WORD_W - 1));
     @(negedge clk);
     for (int p = 0; p < NUM_PARTS; p++) begin
-      queue_err[p] = single_event(p, tags[2*p], tags[2*p+1], (p % 3 == 0) ? ERR_ECC_DOUBLE :
-                                  ERR_ECC_SINGLE, 1'b0);
+      queue_err[p] = single_event(p, tags[2*p], tags[2*p+1],
+                                  (p % 3 == 0) ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE, 1'b0);
     end
     queue_drain(tags, '{0, 1, 4, 5, 9}, "queue, flushes while waiting");
 

@@ -271,16 +271,16 @@ module rn_recover_tb;
   // Counters, sticky status and the first-error log as the register document describes
   // them. The model runs on every clock edge from the inputs of that cycle. An event is held
   // for one cycle and applied at the end of the next, together with that cycle's APB write.
-  int          exp_corr;
-  int          exp_uncorr;
-  int          exp_parity;
-  logic [ 3:0] exp_status;
-  logic [ 3:0] exp_ctrl;
-  logic        exp_logged;
-  logic [31:0] exp_log_info;
-  logic [31:0] exp_log_data;
-  err_event_t  staged_events[NUM_PARTS+1];
-  logic        irq_checking;
+  int                exp_corr;
+  int                exp_uncorr;
+  int                exp_parity;
+  logic       [ 3:0] exp_status;
+  logic       [ 3:0] exp_ctrl;
+  logic              exp_logged;
+  logic       [31:0] exp_log_info;
+  logic       [31:0] exp_log_data;
+  err_event_t        staged_events[NUM_PARTS+1];
+  logic              irq_checking;
 
   function automatic int saturate(int value);
     return (value > COUNT_MAX) ? COUNT_MAX : value;
@@ -485,7 +485,7 @@ module rn_recover_tb;
     logic [31:0] data;
     logic [31:0] old_value;
     logic [31:0] new_value;
-    for (int access = 1; access <= 2; access++) begin
+    for (int access = 1; access <= 2; access ++) begin
       apb_write(REG_STATUS, 32'h0000_010f);
       apb_write(REG_CNT_CORR, 32'h0);
       apb_write(REG_CNT_UNCORR, 32'h0);
@@ -521,10 +521,16 @@ module rn_recover_tb;
       new_value = (addr == REG_STATUS) ? (32'(exp_status) | (32'(exp_logged) << STATUS_LOGGED)) :
           (addr == REG_CNT_CORR) ? 32'(exp_corr) : (addr == REG_CNT_UNCORR) ? 32'(exp_uncorr) :
           32'(exp_parity);
-      if (new_value == old_value) fail($sformatf("%s: the event changed nothing in the model", what));
+      if (new_value == old_value)
+        fail($sformatf("%s: the event changed nothing in the model", what));
       if (data !== ((access == 1) ? old_value : new_value)) begin
-        fail($sformatf("%s: read with access in X + %0d gives %h, expected %h", what, access,
-                       data, (access == 1) ? old_value : new_value));
+        fail($sformatf(
+             "%s: read with access in X + %0d gives %h, expected %h",
+             what,
+             access,
+             data,
+             (access == 1) ? old_value : new_value
+             ));
       end
       @(negedge clk);
       psel    = 1'b0;
