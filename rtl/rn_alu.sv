@@ -44,15 +44,16 @@ module rn_alu
   // STAGE RECORDS
   // Branch mask and shadow close every control record, where rn_port_stage finds them.
   typedef struct packed {
-    ent_idx_t idx;
-    preg_t    src1_tag;
-    preg_t    src2_tag;
-    preg_t    dest_tag;
-    rob_idx_t rob_idx;
-    logic     part;
-    logic     fix;       // corrected path, through RC
-    br_mask_t br_mask;
-    shadow_t  shadow;
+    ent_idx_t   idx;
+    preg_t      src1_tag;
+    preg_t      src2_tag;
+    preg_t      dest_tag;
+    rob_idx_t   rob_idx;
+    logic       part;
+    logic       fix;       // corrected path, through RC
+    logic [1:0] src_fix;   // sources whose flip sent the op to the corrected path
+    br_mask_t   br_mask;
+    shadow_t    shadow;
   } op_rec_t;
 
   // Taken in RR, carried through RC by a corrected op
@@ -62,12 +63,14 @@ module rn_alu
     pc_rsp_t  pc;
   } rc_rec_t;
 
+  // The read flags of a corrected op belong to RC and are carried into EX.
   typedef struct packed {
     payload_t   payload;
     logic       perr;
     pc_rsp_t    pc;
-    logic [1:0] double_bit;  // corrected op only, taken in RC
-    ecc_t       syndrome;    // corrected op only, of the source named by the error event
+    logic [1:0] single_bit;
+    logic [1:0] double_bit;
+    ecc_t [1:0] syndrome;
   } ex_rec_t;
 
   typedef struct packed {
@@ -98,8 +101,6 @@ module rn_alu
   op_rec_t          rc_ctl_q;
   rc_rec_t          rc_q;
   logic       [1:0] rc_src_rf;
-  logic       [1:0] rc_src_double;
-  logic             rc_err_src;
 
   logic             ex_from_rr;
   logic             ex_from_rc;
@@ -113,15 +114,14 @@ module rn_alu
   logic       [1:0] ex_src_rf;
   logic       [1:0] ex_src_single;
   logic       [1:0] ex_src_double;
+  ecc_t       [1:0] ex_src_syndrome;
   logic       [1:0] ex_single_only;
-  logic       [1:0] ex_second_cand;
+  logic       [1:0] ex_single_new;
+  logic       [1:0] ex_single_named;
+  logic             ex_same_reg;
   logic             ex_mcheck;
   logic             ex_replay;
-  logic             ex_err_src;  // source named by the error event
-  preg_t            ex_err_tag;
-  logic             ex_second_src;
-  preg_t            ex_second_tag;
-  logic             ex_second_err;
+  logic             ex_err_src;  // source of the logged register
   logic       [1:0] ex_revert_fix;
   xdata_t           ex_imm;
   xdata_t           ex_src2;
@@ -153,12 +153,16 @@ module rn_alu
           rob_idx: prt_alu_sel.rob_idx,
           part: prt_alu_sel.part,
           fix: prt_alu_sel.fix,
+          src_fix: prt_alu_sel.fix ? prt_alu_sel.src_fix : 2'b00,
           br_mask: prt_alu_sel.br_mask,
           shadow: prt_alu_sel.shadow
       };
 
+  // The grant may be killed in its own select cycle. RR drops it one cycle
+  // later, so that the kill compare stays off the partition's pick.
   rn_port_stage #(
-      .REC_W($bits(op_rec_t))
+      .REC_W    ($bits(op_rec_t)),
+      .LATE_KILL(1'b1)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -175,6 +179,7 @@ module rn_alu
   );
 
   // PC READ
+  // A grant killed in its select cycle still asks, and its answer is not used.
   assign alu_fe_pc_req.valid = HAS_BRANCH && prt_alu_sel.valid && prt_alu_sel.kind.is_pc;
   assign alu_fe_pc_req.rob_idx = prt_alu_sel.rob_idx;
 
@@ -213,12 +218,10 @@ module rn_alu
   end
 
   // RC OPERAND CHECK
-  // The corrected operand itself is formed and registered in rn_bypass. Only
-  // the double-bit flags are kept, because a corrected op ignores single-bit errors.
+  // The corrected operand itself is formed and registered in rn_bypass. The
+  // flags go on to EX, where they are reported but never replay.
   assign rc_src_rf[0] = byp_alu_use_rf[0] && (rc_ctl_q.src1_tag != '0);
   assign rc_src_rf[1] = byp_alu_use_rf[1] && (rc_ctl_q.src2_tag != '0) && !rc_q.payload.use_imm;
-  assign rc_src_double = rc_src_rf & {prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit};
-  assign rc_err_src = !rc_src_double[0];
 
   // RR OR RC INTO EX
   // The partition never selects a plain op in the cycle after a corrected one,
@@ -251,8 +254,9 @@ module rn_alu
       ex_q.payload    <= ex_from_rc ? rc_q.payload : pld_alu_rd_data;
       ex_q.perr       <= ex_from_rc ? rc_q.perr : pld_alu_rd_perr;
       ex_q.pc         <= ex_from_rc ? rc_q.pc : (HAS_BRANCH ? fe_alu_pc_rsp : '0);
-      ex_q.double_bit <= rc_src_double;
-      ex_q.syndrome   <= prf_alu_syndrome[rc_err_src];
+      ex_q.single_bit <= rc_src_rf & {prf_alu_ecc[1].single_bit, prf_alu_ecc[0].single_bit};
+      ex_q.double_bit <= rc_src_rf & {prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit};
+      ex_q.syndrome   <= prf_alu_syndrome;
     end
   end
 
@@ -275,30 +279,41 @@ module rn_alu
   );
 
   // OPERAND CHECK
-  // Only a register-file operand with a real tag is checked, and a corrected op
-  // brings its double-bit flags from RC. The register of the event comes first,
-  // then one more single-bit register as the second, so that it is scrubbed
-  // also beside a double-bit or parity error.
-  assign ex_src_rf[0] = !ex_ctl_q.fix && byp_alu_use_rf[0] && (ex_ctl_q.src1_tag != '0);
-  assign ex_src_rf[1] = !ex_ctl_q.fix && byp_alu_use_rf[1] && (ex_ctl_q.src2_tag != '0) &&
-      !ex_q.payload.use_imm;
-  assign ex_src_single = ex_src_rf & {prf_alu_ecc[1].single_bit, prf_alu_ecc[0].single_bit};
-  assign ex_src_double = ex_ctl_q.fix ? ex_q.double_bit :
-      ex_src_rf & {prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit};
-  assign ex_mcheck = ex_q.perr || (|ex_src_double);
-  assign ex_replay = !ex_mcheck && (|ex_src_single);
-  assign ex_err_src = ex_mcheck ? !ex_src_double[0] : !ex_src_single[0];
-  assign ex_err_tag = ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag;
-  assign ex_revert_fix = ex_replay ? ex_src_single : 2'b00;
+  // Only a register-file operand with a real tag is checked. A corrected op
+  // brings its flags from RC, and a flip on a source that sent it there was
+  // counted when first found, so that source is not named again.
+  assign ex_src_rf[0] = byp_alu_use_rf[0] && (ex_ctl_q.src1_tag != '0);
+  assign ex_src_rf[1] = byp_alu_use_rf[1] && (ex_ctl_q.src2_tag != '0) && !ex_q.payload.use_imm;
 
+  always_comb begin
+    if (ex_ctl_q.fix) begin
+      ex_src_single   = ex_q.single_bit;
+      ex_src_double   = ex_q.double_bit;
+      ex_src_syndrome = ex_q.syndrome;
+    end else begin
+      ex_src_single   = ex_src_rf & {prf_alu_ecc[1].single_bit, prf_alu_ecc[0].single_bit};
+      ex_src_double   = ex_src_rf & {prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit};
+      ex_src_syndrome = prf_alu_syndrome;
+    end
+  end
+
+  assign ex_mcheck = ex_q.perr || (|ex_src_double);
   assign ex_single_only = ex_src_single & ~ex_src_double;
-  assign ex_second_cand = ex_replay ? {&ex_src_single, 1'b0} : ex_single_only;
-  assign ex_second_src = !ex_second_cand[0];
-  assign ex_second_tag = ex_second_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag;
-  assign ex_second_err = (|ex_second_cand) && (ex_q.perr || (ex_second_tag != ex_err_tag));
+  assign ex_replay = !ex_ctl_q.fix && !ex_mcheck && (|ex_single_only);
+  assign ex_revert_fix = ex_replay ? ex_single_only : 2'b00;
+
+  // Both sources on one register name it once.
+  assign ex_same_reg = ex_ctl_q.src1_tag == ex_ctl_q.src2_tag;
+  assign ex_single_new = ex_single_only & ~ex_ctl_q.src_fix;
+  assign ex_single_named[0] = ex_single_new[0];
+  assign ex_single_named[1] = ex_single_new[1] && !(ex_single_only[0] && ex_same_reg);
+
+  assign ex_err_src = (|ex_src_double) ? !ex_src_double[0] : !ex_single_named[0];
 
   // EARLY TAG FOR THE BYPASS
-  assign alu_all_wb_ex.valid = ex_live && (ex_ctl_q.dest_tag != '0);
+  // Kill, flush and cancel stay off this tag. A consumer that matches a dying
+  // producer is younger or in its shadow, so it dies in the same cycle.
+  assign alu_all_wb_ex.valid = ex_valid_q && (ex_ctl_q.dest_tag != '0);
   assign alu_all_wb_ex.tag = ex_ctl_q.dest_tag;
 
   // EX INTO R1
@@ -391,19 +406,20 @@ module rn_alu
 
   // ERROR EVENT
   always_comb begin
-    err_d         = '0;
-    err_d.valid   = ex_live && (ex_mcheck || ex_replay);
-    err_d.kind    = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
-    err_d.part    = PortIdx;
-    err_d.idx     = ex_ctl_q.idx;
-    err_d.rob_idx = ex_ctl_q.rob_idx;
-    err_d.tag     = ex_q.perr ? '0 : ex_err_tag;
-    if (ex_q.perr) err_d.syndrome = '0;
-    else if (ex_ctl_q.fix) err_d.syndrome = ex_q.syndrome;
-    else err_d.syndrome = prf_alu_syndrome[ex_err_src];
-    err_d.second_valid    = ex_second_err;
-    err_d.second_tag      = ex_second_tag;
-    err_d.second_syndrome = prf_alu_syndrome[ex_second_src];
+    err_d       = '0;
+    err_d.valid = ex_live && (ex_mcheck || (|ex_single_named));
+    if (ex_q.perr) err_d.kind = ERR_PARITY;
+    else if (|ex_src_double) err_d.kind = ERR_ECC_DOUBLE;
+    else err_d.kind = ERR_ECC_SINGLE;
+    err_d.replay          = ex_replay;
+    err_d.part            = PortIdx;
+    err_d.idx             = ex_ctl_q.idx;
+    err_d.rob_idx         = ex_ctl_q.rob_idx;
+    err_d.tag             = ex_q.perr ? '0 : (ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag);
+    err_d.syndrome        = ex_q.perr ? '0 : ex_src_syndrome[ex_err_src];
+    err_d.single_valid    = ex_single_named;
+    err_d.single_tag      = {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
+    err_d.single_syndrome = ex_src_syndrome;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -434,7 +450,13 @@ module rn_alu
       r1_ctl_q.br_mask, rcv_all_kill_mask
   );
 
-  assign alu_all_wb_r1.valid = r1_complete && (r1_ctl_q.dest_tag != '0);
+  // The write of an op killed or flushed in this cycle still lands, so that
+  // the kill stays off the register-file write enables. Rename cannot hand
+  // its register out again before the next cycle. A cancelled read epoch
+  // still stops the write, because the op reissues and writes again.
+  assign alu_all_wb_r1.valid = r1_valid_q && !r1_q.replay && !shadow_hit(
+      r1_ctl_q.shadow, rpl_all_cancel
+  ) && (r1_ctl_q.dest_tag != '0);
   assign alu_all_wb_r1.tag = r1_ctl_q.dest_tag;
   assign alu_all_wb_r1.data = r1_q.result;
 
@@ -461,7 +483,7 @@ module rn_alu
   end
 
   always_ff @(posedge clk) begin
-    if (alu_all_wb_r1.valid) begin
+    if (r1_valid_q) begin
       r2_tag_q  <= alu_all_wb_r1.tag;
       r2_data_q <= alu_all_wb_r1.data;
     end

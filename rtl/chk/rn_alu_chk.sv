@@ -38,10 +38,11 @@ module rn_alu_chk
   // R1, with every kill, clear, cancel, confirm and flush applied, to know
   // whether it must reach R1.
   typedef struct packed {
-    logic     valid;
-    logic     fix;
-    br_mask_t mask;
-    shadow_t  shadow;
+    logic       valid;
+    logic       fix;
+    logic [1:0] src_fix;
+    br_mask_t   mask;
+    shadow_t    shadow;
   } track_t;
 
   track_t track_rr_q;
@@ -70,6 +71,7 @@ module rn_alu_chk
     track_rr_in = '{
         valid: prt_alu_sel.valid,
         fix: prt_alu_sel.fix,
+        src_fix: prt_alu_sel.fix ? prt_alu_sel.src_fix : 2'b00,
         mask: prt_alu_sel.br_mask,
         shadow: prt_alu_sel.shadow
     };
@@ -113,7 +115,32 @@ module rn_alu_chk
 
   a_revert_after_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alu_prt_revert[0].valid |-> alu_all_err.valid && alu_all_err.kind == ERR_ECC_SINGLE);
+    alu_prt_revert[0].valid |-> alu_all_err.valid && alu_all_err.replay);
+
+  // ERROR EVENTS
+  // A replay is a single-bit error alone, and it reverts the op unless the
+  // op is killed or flushed.
+  a_replay_is_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_all_err.valid && alu_all_err.replay |->
+      alu_all_err.kind == ERR_ECC_SINGLE && alu_all_err.single_valid != 2'b00);
+
+  a_replay_reverts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_all_err.valid && alu_all_err.replay && !rob_all_flush &&
+      !(|(track_r1_q.mask & rcv_all_kill_mask)) |-> alu_prt_revert[0].valid);
+
+  a_single_kind_names :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_all_err.valid && alu_all_err.kind == ERR_ECC_SINGLE |-> alu_all_err.single_valid != 2'b00);
+
+  a_parity_logs_no_register :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_all_err.valid && alu_all_err.kind == ERR_PARITY |->
+      alu_all_err.tag == '0 && alu_all_err.syndrome == '0);
+
+  a_event_has_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) alu_all_err.valid |-> track_r1_q.valid);
 
   // CORRECTED PATH
   // RC holds only corrected grants, and EX takes at most one op per cycle.
@@ -134,10 +161,11 @@ module rn_alu_chk
   a_fix_no_revert :
   assert property (@(posedge clk) disable iff (!rst_n) alu_prt_revert[0].valid |-> !track_r1_q.fix);
 
-  a_fix_no_single_event :
+  // A flip that sent the op to the corrected path is not named again.
+  a_fix_no_replay :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alu_all_err.valid && track_r1_q.fix |-> alu_all_err.kind != ERR_ECC_SINGLE &&
-      !alu_all_err.second_valid);
+    alu_all_err.valid && track_r1_q.fix |-> !alu_all_err.replay &&
+      (alu_all_err.single_valid & track_r1_q.src_fix) == 2'b00);
 
   a_revert_names_source :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -148,10 +176,17 @@ module rn_alu_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     alu_prt_release[0].valid == alu_rob_cmp.valid);
 
+  // A write goes with a completion, except that an op killed or flushed in
+  // R1 still writes. No op writes after the cycle it is removed in.
   a_write_with_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alu_all_wb_r1.valid |-> alu_rob_cmp.valid && alu_all_wb_r1.tag == alu_rob_cmp.dest_tag &&
-        alu_all_wb_r1.tag != '0);
+    alu_rob_cmp.valid && alu_rob_cmp.dest_tag != '0 |->
+      alu_all_wb_r1.valid && alu_all_wb_r1.tag == alu_rob_cmp.dest_tag);
+
+  a_write_has_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_all_wb_r1.valid |-> track_r1_q.valid && !(|(track_r1_q.shadow & rpl_all_cancel)) &&
+      alu_all_wb_r1.tag != '0 && !alu_prt_revert[0].valid);
 
   a_channel_one_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -176,7 +211,8 @@ module rn_alu_chk
 
   a_branch_has_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alu_rcv_result.valid |-> track_r1_q.valid && !alu_all_err.valid);
+    alu_rcv_result.valid |-> track_r1_q.valid &&
+      (!alu_all_err.valid || alu_all_err.kind == ERR_ECC_SINGLE && !alu_all_err.replay));
 
   // KNOWN CONTROL
   a_known_control :

@@ -39,6 +39,7 @@ module rn_alu_tb;
     bit            valid;
     bit            alive;
     bit            fix;
+    bit [1:0]      src_fix;     // sources whose flip sent the op to the corrected path
     uop_e          uop;
     bit            use_imm;
     bit [31:0]     imm;
@@ -295,37 +296,48 @@ module rn_alu_tb;
 
   // A corrected op never replays.
   function automatic bit op_replay(op_t op);
-    return !op.fix && !op_mcheck(op) && |(checked_sources(op) & op.single_bit);
+    return !op.fix && !op_mcheck(op) && |(checked_sources(op) & op.single_bit & ~op.double_bit);
   endfunction
 
-  // The event names the first erring source, and one more register with a
-  // single-bit error as the second, on a plain op only.
+  // Single-bit registers an event must name: every one on the normal path,
+  // and on the corrected path only those without a fix bit. A register read
+  // by both sources is named once.
+  function automatic bit [1:0] named_sources(op_t op);
+    bit [1:0] single = checked_sources(op) & op.single_bit & ~op.double_bit;
+    bit [1:0] fresh = single & ~(op.fix ? op.src_fix : 2'b00);
+    bit [1:0] named;
+    named[0] = fresh[0];
+    named[1] = fresh[1] && !(single[0] && op.tag[0] == op.tag[1]);
+    return named;
+  endfunction
+
+  function automatic bit op_event(op_t op);
+    return op_mcheck(op) || |named_sources(op);
+  endfunction
+
+  // The logged register is the first source with a double-bit error, else the
+  // first named single-bit source. A parity event logs none.
   function automatic err_event_t expected_event(op_t op);
     err_event_t event_d = '0;
-    bit [1:0] checked = checked_sources(op);
-    bit [1:0] single = op.fix ? 2'b00 : checked & op.single_bit;
-    bit [1:0] double = checked & op.double_bit;
-    int first = -1;
-    int second = -1;
-    if (op_mcheck(op)) begin
-      event_d.kind = op.perr ? ERR_PARITY : ERR_ECC_DOUBLE;
-      if (!op.perr) first = double[0] ? 0 : 1;
-      for (int s = 0; s < 2; s++) begin
-        if (second < 0 && single[s] && !double[s]) second = s;
-      end
-    end else begin
-      event_d.kind = ERR_ECC_SINGLE;
-      first = single[0] ? 0 : 1;
-      if (single == 2'b11) second = 1;
+    bit [1:0] double = checked_sources(op) & op.double_bit;
+    bit [1:0] named = named_sources(op);
+    int logged = -1;
+    if (op.perr) event_d.kind = ERR_PARITY;
+    else if (|double) event_d.kind = ERR_ECC_DOUBLE;
+    else event_d.kind = ERR_ECC_SINGLE;
+    if (!op.perr) begin
+      if (|double) logged = double[0] ? 0 : 1;
+      else if (|named) logged = named[0] ? 0 : 1;
     end
-    if (first >= 0) begin
-      event_d.tag      = op.tag[first];
-      event_d.syndrome = op.syndrome[first];
+    if (logged >= 0) begin
+      event_d.tag      = op.tag[logged];
+      event_d.syndrome = op.syndrome[logged];
     end
-    if (second >= 0 && (first < 0 || op.tag[second] != op.tag[first])) begin
-      event_d.second_valid    = 1'b1;
-      event_d.second_tag      = op.tag[second];
-      event_d.second_syndrome = op.syndrome[second];
+    event_d.replay       = op_replay(op);
+    event_d.single_valid = named;
+    for (int s = 0; s < 2; s++) begin
+      event_d.single_tag[s]      = op.tag[s];
+      event_d.single_syndrome[s] = op.syndrome[s];
     end
     return event_d;
   endfunction
@@ -375,7 +387,7 @@ module rn_alu_tb;
 
   // Register-file word of one source: the flip model gives the data as read
   // and as corrected. A flip in a check bit leaves the data as it is.
-  function automatic op_t flip_source(op_t op, int s, bit fix);
+  function automatic op_t flip_source(op_t op, int s, bit fix, bit force_single);
     int position;
     int other;
     op.single_bit[s] = 1'b0;
@@ -383,7 +395,7 @@ module rn_alu_tb;
     op.syndrome[s]   = ecc_t'($urandom);
     op.raw[s]        = op.src[s];
     op.fixed[s]      = op.src[s];
-    if ($urandom_range(0, fix ? 1 : 5) == 0) begin
+    if (force_single || $urandom_range(0, fix ? 1 : 5) == 0) begin
       op.single_bit[s] = 1'b1;
       position = $urandom_range(0, WORD_W - 1);
       if (position < XLEN) op.raw[s][position] = !op.raw[s][position];
@@ -421,21 +433,23 @@ module rn_alu_tb;
   function automatic op_t new_op(int d, bit fix);
     op_t op;
     bit  pc_op = (d == 0) && ($urandom_range(0, 2) == 0);
+    bit  two_singles = ($urandom_range(0, 39) == 0);  // both sources flipped, often with parity
     op = empty_op();
     op.valid = 1'b1;
     op.alive = 1'b1;
     op.fix = fix;
+    op.src_fix = fix ? 2'($urandom_range(1, 3)) : 2'b00;
     op.uop = pc_op ? pc_uops[$urandom_range(0, pc_uops.size()-1)] :
         alu_uops[$urandom_range(0, alu_uops.size()-1)];
     op.use_imm = $urandom_range(0, 1);
     op.imm = ($urandom_range(0, 1) == 0) ? 32'(Edge[$urandom_range(0, 11)]) : $urandom;
     if (op.uop == UOP_JALR) op.use_imm = 1'b1;
-    if (is_branch(op.uop)) op.use_imm = 1'b0;
+    if (is_branch(op.uop) || (two_singles && op.uop != UOP_JALR)) op.use_imm = 1'b0;
 
     // Source kinds and tags
     for (int s = 0; s < 2; s++) begin
       int w = SrcPort[d][s];
-      int choice = $urandom_range(0, 7);
+      int choice = two_singles ? 1 : $urandom_range(0, 7);
       if (choice == 0 || (op.uop inside {UOP_AUIPC, UOP_JAL}) || (s == 1 && op.use_imm)) begin
         op.kind[s] = KindNone;
       end else if (choice < 5) begin
@@ -457,7 +471,7 @@ module rn_alu_tb;
     end
 
     for (int s = 0; s < 2; s++) begin
-      if (op.kind[s] == KindRf) op = flip_source(op, s, fix);
+      if (op.kind[s] == KindRf) op = flip_source(op, s, fix && op.src_fix[s], two_singles);
       else op = stale_source(op, s);
     end
 
@@ -485,7 +499,7 @@ module rn_alu_tb;
     op.pc       = {$urandom, $urandom} & ~64'd1;
     op.pred     = ($urandom_range(0, 1) == 0) ? ref_next_pc(op) : {$urandom, $urandom};
     if ($urandom_range(0, 5) == 0) op.pred = op.pc + 64'd4;
-    op.perr = ($urandom_range(0, 39) == 0);
+    op.perr = ($urandom_range(0, two_singles ? 1 : 39) == 0);
     return op;
   endfunction
 
@@ -516,8 +530,17 @@ module rn_alu_tb;
       "ERR_ECC_SINGLE",
       "ERR_ECC_DOUBLE",
       "ERR_PARITY",
-      "second register",
-      "second beside double",
+      "two registers named",
+      "single beside double",
+      "parity with two singles",
+      "fix new single named",
+      "fix flipped source not named",
+      "fix new single beside flipped source",
+      "SC kill of a branch owner",
+      "SC kill of a corrected op",
+      "R1 kill write",
+      "R1 flush write",
+      "R1 cancel no write",
       "operand R1",
       "operand R2",
       "fix completed",
@@ -535,6 +558,12 @@ module rn_alu_tb;
 
   function automatic bit dies(op_t op);
     return rob_all_flush || |(op.br_mask & rcv_all_kill_mask) || |(op.shadow & rpl_all_cancel);
+  endfunction
+
+  // A write is stopped only by the cancel of its own read epoch
+  function automatic bit r1_writes(op_t op);
+    return op.valid && op.alive && !(|(op.shadow & rpl_all_cancel)) && !op_replay(op) &&
+        op.dest_tag != 0;
   endfunction
 
   function automatic string death_cause(op_t op);
@@ -622,6 +651,7 @@ module rn_alu_tb;
       sel[d].shadow     = pipe[d][StSc].shadow;
       sel[d].kind.is_pc = uop_is_pc(pipe[d][StSc].uop);
       sel[d].fix        = pipe[d][StSc].fix;
+      sel[d].src_fix    = pipe[d][StSc].src_fix;
 
       // Payload and PC answer in RR, random when RR is empty
       if (rr.valid && rr.alive) begin
@@ -697,6 +727,7 @@ module rn_alu_tb;
       op_t r1 = pipe[d][StR1];
       op_t r2 = pipe[d][StR2];
       bit ex_live = ex.valid && ex.alive && !dies(ex);
+      bit ex_in = ex.valid && ex.alive;
       bit r1_in = r1.valid && r1.alive;
       bit r1_done = r1_in && !dies(r1) && !op_replay(r1);
       bit r1_revert = r1_in && op_replay(
@@ -722,8 +753,8 @@ module rn_alu_tb;
       end
 
       // EX
-      if (wb_ex[d].valid !== (ex_live && ex.dest_tag != 0))
-        fail($sformatf("alu%0d wb_ex valid", d));
+      // The early tag ignores kill, flush and cancel of its own cycle
+      if (wb_ex[d].valid !== (ex_in && ex.dest_tag != 0)) fail($sformatf("alu%0d wb_ex valid", d));
       if (wb_ex[d].valid && wb_ex[d].tag !== ex.dest_tag) fail($sformatf("alu%0d wb_ex tag", d));
       if (ex_live && ex.fix && rc.valid && rc.alive && rc.fix) seen["fix back to back"]++;
 
@@ -774,10 +805,17 @@ module rn_alu_tb;
           end
         end
       end
-      if (wb_r1[d].valid !== (r1_done && r1.dest_tag != 0))
-        fail($sformatf("alu%0d wb_r1 valid", d));
-      if (wb_r1[d].valid && (wb_r1[d].tag !== r1.dest_tag || wb_r1[d].data !== cmp[d].data))
+      // The write ignores kill and flush of its own cycle, but not a cancel
+      if (wb_r1[d].valid !== r1_writes(r1)) fail($sformatf("alu%0d wb_r1 valid", d));
+      if (wb_r1[d].valid && (wb_r1[d].tag !== r1.dest_tag || wb_r1[d].data !== (op_mcheck(
+              r1
+          ) ? '0 : ref_result(
+              r1
+          ))))
         fail($sformatf("alu%0d wb_r1 fields", d));
+      if (r1_writes(r1) && !r1_done) seen[{"R1 ", death_cause(r1), " write"}]++;
+      if (r1_in && r1.dest_tag != 0 && !op_replay(r1) && |(r1.shadow & rpl_all_cancel))
+        seen["R1 cancel no write"]++;
       if (release_ch[d][0].valid !== r1_done || (r1_done && release_ch[d][0].idx !== r1.idx))
         fail($sformatf("alu%0d release", d));
       if (revert_ch[d][0].valid !== r1_revert) fail($sformatf("alu%0d revert valid", d));
@@ -818,7 +856,7 @@ module rn_alu_tb;
         if (r1.fix) seen[{"fix ", name}]++;
       end
 
-      exp_err = r1_in && (op_mcheck(r1) || op_replay(r1));
+      exp_err = r1_in && op_event(r1);
       if (err[d].valid !== exp_err) begin
         fail($sformatf("alu%0d error event valid (fix %0b)", d, r1.fix));
       end else if (exp_err) begin
@@ -830,14 +868,35 @@ module rn_alu_tb;
           fail($sformatf("alu%0d error event register", d));
         if (r1.perr && (err[d].tag !== '0 || err[d].syndrome !== '0))
           fail($sformatf("alu%0d parity event names a register", d));
-        if (err[d].second_valid !== exp_event.second_valid)
-          fail($sformatf("alu%0d error event second valid (fix %0b)", d, r1.fix));
-        else if (exp_event.second_valid && (err[d].second_tag !== exp_event.second_tag ||
-                                            err[d].second_syndrome !== exp_event.second_syndrome))
-          fail($sformatf("alu%0d error event second register", d));
-        if (exp_event.second_valid) begin
-          seen["second register"]++;
-          if (exp_event.kind == ERR_ECC_DOUBLE) seen["second beside double"]++;
+        if (err[d].replay !== exp_event.replay)
+          fail($sformatf("alu%0d error event replay (fix %0b)", d, r1.fix));
+        if (err[d].single_valid !== exp_event.single_valid)
+          fail($sformatf(
+               "alu%0d error event names %b, expected %b (fix %0b src_fix %b)",
+               d,
+               err[d].single_valid,
+               exp_event.single_valid,
+               r1.fix,
+               r1.src_fix
+               ));
+        for (int s = 0; s < 2; s++) begin
+          if (exp_event.single_valid[s] && (err[d].single_tag[s] !== exp_event.single_tag[s] ||
+                                            err[d].single_syndrome[s] !==
+                                            exp_event.single_syndrome[s]))
+            fail($sformatf("alu%0d error event single register %0d", d, s));
+        end
+        if (exp_event.single_valid == 2'b11) begin
+          seen["two registers named"]++;
+          if (exp_event.kind == ERR_PARITY) seen["parity with two singles"]++;
+        end
+        if (|exp_event.single_valid && exp_event.kind == ERR_ECC_DOUBLE)
+          seen["single beside double"]++;
+        if (r1.fix) begin
+          bit [1:0] single = checked_sources(r1) & r1.single_bit & ~r1.double_bit;
+          if (|(exp_event.single_valid & ~r1.src_fix)) seen["fix new single named"]++;
+          if (|(single & r1.src_fix)) seen["fix flipped source not named"]++;
+          if (|(exp_event.single_valid & ~r1.src_fix) && |(single & r1.src_fix))
+            seen["fix new single beside flipped source"]++;
         end
         seen[exp_event.kind.name()]++;
         if (r1.fix) seen[{"fix ", exp_event.kind.name()}]++;
@@ -854,6 +913,10 @@ module rn_alu_tb;
 
       // Squashes seen in the earlier stages
       if (sc.valid && dies(sc)) seen[{"SC ", death_cause(sc)}]++;
+      if (sc.valid && !rob_all_flush && |(sc.br_mask & rcv_all_kill_mask)) begin
+        if (sc.br_owner) seen["SC kill of a branch owner"]++;
+        if (sc.fix) seen["SC kill of a corrected op"]++;
+      end
       if (rr.valid && rr.alive && dies(rr)) seen[{"RR ", death_cause(rr)}]++;
       if (rc.valid && rc.alive && dies(rc)) begin
         seen[{"RC ", death_cause(rc)}]++;
@@ -881,7 +944,7 @@ module rn_alu_tb;
 
       last_rd[d] = (rr.valid && rr.alive) ? rr : empty_op();
 
-      r1.wrote = r1.valid && r1.alive && !dies(r1) && !op_replay(r1) && r1.dest_tag != 0;
+      r1.wrote = r1_writes(r1);
       r1.wdata = op_mcheck(r1) ? '0 : ref_result(r1);
       pipe[d][StR2] = r1;
       pipe[d][StR1] = pass_stage(ex);
