@@ -39,6 +39,7 @@ module rn_std
     rob_idx_t rob_idx;
     logic     part;
     logic     fix;      // corrected path, through RC
+    logic     src_fix;  // the flip that sent it there, already counted
     br_mask_t br_mask;
     shadow_t  shadow;
   } std_rec_t;
@@ -55,6 +56,7 @@ module rn_std
 
   // Operand of a corrected op and its flags, registered at the end of RC
   typedef struct packed {
+    logic   ecc_single;
     logic   ecc_double;
     ecc_t   syndrome;
     xdata_t data;
@@ -62,7 +64,8 @@ module rn_std
 
   typedef struct packed {
     logic   perr;
-    logic   ecc_single;
+    logic   ecc_single;  // plain op, reverts unless worse
+    logic   ecc_named;   // single-bit register to count and scrub
     logic   ecc_double;
     ecc_t   syndrome;
     xdata_t data;
@@ -100,16 +103,21 @@ module rn_std
           rob_idx: prt_std_sel.rob_idx,
           part: prt_std_sel.part,
           fix: prt_std_sel.fix,
+          src_fix: prt_std_sel.fix && prt_std_sel.src_fix[0],
           br_mask: prt_std_sel.br_mask,
           shadow: prt_std_sel.shadow
       };
 
   // Store data has one source and no destination
-  logic [2*PREG_W+$bits(op_kind_t)-1:0] sel_unused;
-  assign sel_unused = {prt_std_sel.src2_tag, prt_std_sel.dest_tag, prt_std_sel.kind};
+  logic [2*PREG_W+$bits(op_kind_t):0] sel_unused;
+  assign sel_unused = {
+    prt_std_sel.src2_tag, prt_std_sel.dest_tag, prt_std_sel.kind, prt_std_sel.src_fix[1]
+  };
 
+  // A grant killed in its own select cycle is dropped here one cycle later.
   rn_port_stage #(
-      .REC_W($bits(std_rec_t))
+      .REC_W    ($bits(std_rec_t)),
+      .LATE_KILL(1'b1)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -190,6 +198,7 @@ module rn_std
   logic   rf_single_ex;
   logic   rf_double_ex;
   logic   single_ex;
+  logic   named_ex;
   logic   double_ex;
   ecc_t   syndrome_ex;
   xdata_t data_ex;
@@ -224,14 +233,17 @@ module rn_std
   assign rf_double_ex = byp_std_use_rf && prf_std_ecc.double_bit;
 
   always_comb begin
+    fixed_rc.ecc_single = rf_single_ex;
     fixed_rc.ecc_double = rf_double_ex;
     fixed_rc.syndrome   = prf_std_syndrome;
     fixed_rc.data       = byp_std_use_rf ? prf_std_fixed_data : byp_std_operand;
   end
 
-  // A corrected op sends the word registered in RC and ignores a single-bit error.
+  // A corrected op sends the word registered in RC and does not replay on a
+  // single-bit error. It names the register only if that flip is a new one.
   assign single_ex   = !rec_ex_q.fix && rf_single_ex;
   assign double_ex   = rec_ex_q.fix ? fixed_ex_q.ecc_double : rf_double_ex;
+  assign named_ex    = rec_ex_q.fix ? fixed_ex_q.ecc_single && !rec_ex_q.src_fix : rf_single_ex;
   assign syndrome_ex = rec_ex_q.fix ? fixed_ex_q.syndrome : prf_std_syndrome;
   assign data_ex     = rec_ex_q.fix ? fixed_ex_q.data : byp_std_operand;
 
@@ -244,6 +256,7 @@ module rn_std
   always_comb begin
     res_r1_d.perr       = perr_ex_q;
     res_r1_d.ecc_single = single_ex;
+    res_r1_d.ecc_named  = named_ex && !double_ex;
     res_r1_d.ecc_double = double_ex;
     res_r1_d.syndrome   = syndrome_ex;
     res_r1_d.data       = data_ex;
@@ -295,16 +308,18 @@ module rn_std
 
   // ERROR EVENT
   always_comb begin
-    std_all_err.valid           = live_r1 && (mcheck_r1 || replay_r1);
-    std_all_err.kind            = err_kind_r1;
-    std_all_err.part            = part_idx_t'(PART_STD);
-    std_all_err.idx             = rec_r1_q.idx;
-    std_all_err.tag             = res_r1_q.perr ? '0 : rec_r1_q.src_tag;
-    std_all_err.syndrome        = res_r1_q.perr ? '0 : res_r1_q.syndrome;
-    std_all_err.rob_idx         = rec_r1_q.rob_idx;
-    std_all_err.second_valid    = 1'b0;
-    std_all_err.second_tag      = '0;
-    std_all_err.second_syndrome = '0;
+    std_all_err                    = '0;
+    std_all_err.valid              = live_r1 && (mcheck_r1 || replay_r1 || res_r1_q.ecc_named);
+    std_all_err.kind               = err_kind_r1;
+    std_all_err.replay             = replay_r1;
+    std_all_err.part               = part_idx_t'(PART_STD);
+    std_all_err.idx                = rec_r1_q.idx;
+    std_all_err.tag                = res_r1_q.perr ? '0 : rec_r1_q.src_tag;
+    std_all_err.syndrome           = res_r1_q.perr ? '0 : res_r1_q.syndrome;
+    std_all_err.rob_idx            = rec_r1_q.rob_idx;
+    std_all_err.single_valid[0]    = res_r1_q.ecc_named;
+    std_all_err.single_tag[0]      = rec_r1_q.src_tag;
+    std_all_err.single_syndrome[0] = res_r1_q.syndrome;
   end
 
   // PORT CONDITIONS

@@ -59,8 +59,7 @@ module rn_std_chk
   ) |-> std_lsu_data.valid);
   a_no_fix_replay :
   assert property (@(posedge clk) disable iff (!rst_n)
-    std_prt_revert[0].valid || (std_all_err.valid && std_all_err.kind == ERR_ECC_SINGLE) |->
-      !$past(
+    std_prt_revert[0].valid || (std_all_err.valid && std_all_err.replay) |-> !$past(
       fix_ex
   ));
 
@@ -95,7 +94,21 @@ module rn_std_chk
   a_revert_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
     std_prt_revert[0].valid |-> std_prt_revert[0].fix == 2'b01 && std_all_err.valid &&
-      std_all_err.kind == ERR_ECC_SINGLE);
+      std_all_err.kind == ERR_ECC_SINGLE && std_all_err.replay &&
+      std_all_err.single_valid == 2'b01);
+  a_replay_reverts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    std_all_err.valid && std_all_err.replay |-> std_prt_revert[0].valid);
+
+  // One source, so one register at most, and a parity event logs none
+  a_one_register :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    std_all_err.valid |-> !std_all_err.single_valid[1] &&
+      (std_all_err.kind != ERR_ECC_SINGLE || std_all_err.single_valid[0]));
+  a_parity_logs_no_register :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    std_all_err.valid && std_all_err.kind == ERR_PARITY |->
+      std_all_err.tag == '0 && std_all_err.syndrome == '0);
   a_mcheck_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
     std_rob_cmp.valid && std_rob_cmp.mcheck |-> std_all_err.valid);
