@@ -17,6 +17,9 @@ module rn_bypass
     output logic   [NUM_RD-1:0] byp_port_use_rf
 );
 
+  localparam int Slices = 4;
+  localparam int SliceW = XLEN / Slices;
+
   // Source choice of one operand, registered at the end of RR
   typedef struct packed {
     logic [NUM_WR-1:0] from_r1;
@@ -24,13 +27,18 @@ module rn_bypass
     logic              from_rf;
   } byp_choice_t;
 
-  byp_choice_t [NUM_RD-1:0] choice_rr;
-  byp_choice_t [NUM_RD-1:0] choice_ex;  // plain op, used in EX
-  byp_choice_t [NUM_RD-1:0] choice_rc;  // corrected op, used in RC
-  logic        [NUM_RD-1:0] fix_rc_q;
-  logic        [NUM_RD-1:0] fix_ex_q;
-  xdata_t      [NUM_RD-1:0] fix_operand_rc;
-  xdata_t      [NUM_RD-1:0] fix_operand_q;
+  byp_choice_t [NUM_RD-1:0]             choice_rr;
+  byp_choice_t [NUM_RD-1:0]             choice_ex;  // plain op, used in EX
+  byp_choice_t [NUM_RD-1:0]             choice_rc;  // corrected op, used in RC
+  logic        [NUM_RD-1:0]             fix_rc_q;
+  logic        [NUM_RD-1:0]             fix_ex_q;
+
+  // Each 16-bit slice of an EX operand has its own copy of the choice, so that
+  // no choice flop drives the whole word. keep stops synthesis from joining them.
+  (* keep *)byp_choice_t [NUM_RD-1:0][Slices-1:0] choice_ex_q;
+  (* keep *)logic        [NUM_RD-1:0][Slices-1:0] fix_ex_copy_q;
+  xdata_t      [NUM_RD-1:0]             fix_operand_rc;
+  xdata_t      [NUM_RD-1:0]             fix_operand_q;
 
   for (genvar r = 0; r < NUM_RD; r++) begin : g_operand
     logic [NUM_WR-1:0] hit_ex;
@@ -56,17 +64,20 @@ module rn_bypass
     // ahead of it still sees a one-hot select.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        choice_ex[r] <= '0;
-        choice_rc[r] <= '0;
-        fix_rc_q[r]  <= 1'b0;
-        fix_ex_q[r]  <= 1'b0;
+        choice_ex_q[r]   <= '0;
+        choice_rc[r]     <= '0;
+        fix_rc_q[r]      <= 1'b0;
+        fix_ex_copy_q[r] <= '0;
       end else begin
-        choice_ex[r] <= port_byp_fix[r] ? '0 : choice_rr[r];
-        choice_rc[r] <= port_byp_fix[r] ? choice_rr[r] : '0;
-        fix_rc_q[r]  <= port_byp_rd_req[r].valid && port_byp_fix[r];
-        fix_ex_q[r]  <= fix_rc_q[r];
+        choice_ex_q[r]   <= {Slices{port_byp_fix[r] ? '0 : choice_rr[r]}};
+        choice_rc[r]     <= port_byp_fix[r] ? choice_rr[r] : '0;
+        fix_rc_q[r]      <= port_byp_rd_req[r].valid && port_byp_fix[r];
+        fix_ex_copy_q[r] <= {Slices{fix_rc_q[r]}};
       end
     end
+
+    assign choice_ex[r] = choice_ex_q[r][0];
+    assign fix_ex_q[r]  = fix_ex_copy_q[r][0];
 
     // RC MUX
     // The same choice as in EX, with the corrected word in place of the raw one.
@@ -84,13 +95,23 @@ module rn_bypass
 
     // EX MUX
     // The corrected operand is one more AND-OR term, so that RC adds no level to EX.
-    always_comb begin
-      byp_port_operand[r] = choice_ex[r].from_rf ? prf_byp_rd_data[r] : '0;
-      for (int w = 0; w < NUM_WR; w++) begin
-        if (choice_ex[r].from_r1[w]) byp_port_operand[r] = byp_port_operand[r] | wb_r1[w].data;
-        if (choice_ex[r].from_r2[w]) byp_port_operand[r] = byp_port_operand[r] | wb_r2[w].data;
+    for (genvar s = 0; s < Slices; s++) begin : g_slice
+      localparam int Low = s * SliceW;
+      byp_choice_t choice;
+      logic [SliceW-1:0] operand;
+
+      assign choice = choice_ex_q[r][s];
+
+      always_comb begin
+        operand = choice.from_rf ? prf_byp_rd_data[r][Low+:SliceW] : '0;
+        for (int w = 0; w < NUM_WR; w++) begin
+          if (choice.from_r1[w]) operand = operand | wb_r1[w].data[Low+:SliceW];
+          if (choice.from_r2[w]) operand = operand | wb_r2[w].data[Low+:SliceW];
+        end
+        if (fix_ex_copy_q[r][s]) operand = operand | fix_operand_q[r][Low+:SliceW];
       end
-      if (fix_ex_q[r]) byp_port_operand[r] = byp_port_operand[r] | fix_operand_q[r];
+
+      assign byp_port_operand[r][Low+:SliceW] = operand;
     end
 
     // Register-file source of the op read in the cycle before, plain in EX or corrected in RC
