@@ -68,6 +68,7 @@ module rn_alu
     payload_t   payload;
     logic       perr;
     pc_rsp_t    pc;
+    xdata_t     link;        // PC plus 4
     logic [1:0] single_bit;
     logic [1:0] double_bit;
     ecc_t [1:0] syndrome;
@@ -123,8 +124,9 @@ module rn_alu
   logic             ex_replay;
   logic             ex_err_src;  // source of the logged register
   logic       [1:0] ex_revert_fix;
+  pc_rsp_t          ex_pc_next;
+  xdata_t           ex_link_next;
   xdata_t           ex_imm;
-  xdata_t           ex_src2;
   xdata_t           ex_alu_result;
 
   r1_ctl_t          r1_d;
@@ -248,12 +250,41 @@ module rn_alu
       .stage_rec_q       (ex_ctl_q)
   );
 
+  // PC plus 4 is formed on the way into EX, because the adder would otherwise
+  // lengthen EX for no operand.
+  assign ex_pc_next = ex_from_rc ? rc_q.pc : (HAS_BRANCH ? fe_alu_pc_rsp : '0);
+
+  // The carries of the increment are a prefix AND over the word address,
+  // written out and kept, because synthesis was seen to turn a constant add
+  // into a ripple chain that misses the clock.
+  localparam int WordAddrW = XLEN - 2;
+  localparam int IncLevels = $clog2(WordAddrW);
+
+  (* keep *) logic [IncLevels:0][WordAddrW-1:0] ex_inc_all_ones;
+
+  assign ex_inc_all_ones[0] = ex_pc_next.pc[XLEN-1:2];
+  for (genvar l = 0; l < IncLevels; l++) begin : g_inc_level
+    localparam int Span = 1 << l;
+    for (genvar i = 0; i < WordAddrW; i++) begin : g_bit
+      if (i >= Span) begin : g_merge
+        assign ex_inc_all_ones[l+1][i] = ex_inc_all_ones[l][i] && ex_inc_all_ones[l][i-Span];
+      end else begin : g_pass
+        assign ex_inc_all_ones[l+1][i] = ex_inc_all_ones[l][i];
+      end
+    end
+  end
+
+  assign ex_link_next = {
+    ex_pc_next.pc[XLEN-1:2] ^ {ex_inc_all_ones[IncLevels][WordAddrW-2:0], 1'b1}, ex_pc_next.pc[1:0]
+  };
+
   // The RC flags are read in EX only for a corrected op.
   always_ff @(posedge clk) begin
     if (ex_in_valid) begin
       ex_q.payload    <= ex_from_rc ? rc_q.payload : pld_alu_rd_data;
       ex_q.perr       <= ex_from_rc ? rc_q.perr : pld_alu_rd_perr;
-      ex_q.pc         <= ex_from_rc ? rc_q.pc : (HAS_BRANCH ? fe_alu_pc_rsp : '0);
+      ex_q.pc         <= ex_pc_next;
+      ex_q.link       <= ex_link_next;
       ex_q.single_bit <= rc_src_rf & {prf_alu_ecc[1].single_bit, prf_alu_ecc[0].single_bit};
       ex_q.double_bit <= rc_src_rf & {prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit};
       ex_q.syndrome   <= prf_alu_syndrome;
@@ -265,17 +296,19 @@ module rn_alu
   assign ex_live = r1_load;
 
   assign ex_imm  = XLEN'($signed(ex_q.payload.imm));
-  assign ex_src2 = ex_q.payload.use_imm ? ex_imm : byp_alu_operand[1];
 
   rn_alu_exec u_exec (
-      .clk      (clk),
-      .op_load  (ex_in_valid),
-      .uop_next (ex_from_rc ? rc_q.payload.uop : pld_alu_rd_data.uop),
-      .src1_ex  (byp_alu_operand[0]),
-      .src2_ex  (ex_src2),
-      .pc_ex    (ex_q.pc.pc),
-      .imm_ex   (ex_imm),
-      .result_ex(ex_alu_result)
+      .clk           (clk),
+      .op_load       (ex_in_valid),
+      .uop_next      (ex_from_rc ? rc_q.payload.uop : pld_alu_rd_data.uop),
+      .use_imm_next  (ex_from_rc ? rc_q.payload.use_imm : pld_alu_rd_data.use_imm),
+      .shamt_imm_next(ex_from_rc ? rc_q.payload.imm[5:0] : pld_alu_rd_data.imm[5:0]),
+      .src1_ex       (byp_alu_operand[0]),
+      .src2_ex       (byp_alu_operand[1]),
+      .pc_ex         (ex_q.pc.pc),
+      .link_ex       (ex_q.link),
+      .imm_ex        (ex_imm),
+      .result_ex     (ex_alu_result)
   );
 
   // OPERAND CHECK
@@ -363,11 +396,15 @@ module rn_alu
     logic       result_valid_q;
     br_result_t result_q;
 
+    // A compare never takes the immediate, so the unit reads the register operand.
     rn_branch_unit u_branch (
-        .uop_ex         (ex_q.payload.uop),
+        .clk            (clk),
+        .op_load        (ex_in_valid),
+        .uop_next       (ex_from_rc ? rc_q.payload.uop : pld_alu_rd_data.uop),
         .src1_ex        (byp_alu_operand[0]),
-        .src2_ex        (ex_src2),
+        .src2_ex        (byp_alu_operand[1]),
         .pc_ex          (ex_q.pc.pc),
+        .fall_through_ex(ex_q.link),
         .imm_ex         (ex_imm),
         .pred_next_pc_ex(ex_q.pc.pred_next_pc),
         .taken_ex       (taken_ex),

@@ -2,10 +2,13 @@
 module rn_branch_unit
   import rn_pkg::*;
 (
-    input  uop_e   uop_ex,
+    input  logic   clk,
+    input  logic   op_load,          // the op entering EX
+    input  uop_e   uop_next,
     input  xdata_t src1_ex,
     input  xdata_t src2_ex,
     input  xdata_t pc_ex,
+    input  xdata_t fall_through_ex,  // PC plus 4, formed before EX
     input  xdata_t imm_ex,
     input  xdata_t pred_next_pc_ex,
     output logic   taken_ex,
@@ -13,16 +16,54 @@ module rn_branch_unit
     output logic   mispredict_ex
 );
 
-  logic         equal;
-  logic         less_signed;
-  logic         less_unsigned;
-  xdata_t       difference;
-  logic         no_borrow;
-  xdata_t       jump_base;
-  xdata_t       jump_sum;
-  xdata_t       target;
-  xdata_t       fall_through;
-  logic   [1:0] unused_carry;
+  localparam int Slices = 4;
+  localparam int SliceW = XLEN / Slices;
+
+  // Condition and target select, decoded before EX
+  typedef struct packed {
+    logic if_equal;
+    logic if_not_equal;
+    logic if_less;
+    logic if_not_less;
+    logic if_less_unsigned;
+    logic if_not_less_unsigned;
+    logic always_taken;  // JAL, JALR
+  } cond_sel_t;
+
+  function automatic cond_sel_t cond_decode(uop_e uop);
+    cond_sel_t sel;
+    sel.if_equal             = uop == UOP_BEQ;
+    sel.if_not_equal         = uop == UOP_BNE;
+    sel.if_less              = uop == UOP_BLT;
+    sel.if_not_less          = uop == UOP_BGE;
+    sel.if_less_unsigned     = uop == UOP_BLTU;
+    sel.if_not_less_unsigned = uop == UOP_BGEU;
+    sel.always_taken         = uop inside {UOP_JAL, UOP_JALR};
+    return sel;
+  endfunction
+
+  // The register-based jump select drives a whole word, so each 16-bit slice
+  // has its own copy. keep stops synthesis from joining the copies.
+  cond_sel_t              cond_q;
+  (* keep *)logic      [Slices-1:0] register_jump_q;
+
+  logic                   equal;
+  logic                   less_signed;
+  logic                   less_unsigned;
+  xdata_t                 difference;
+  logic                   no_borrow;
+  xdata_t                 jump_base;
+  xdata_t                 jump_sum;
+  xdata_t                 target;
+  logic                   unused_carry;
+
+  // SELECT FLOPS
+  always_ff @(posedge clk) begin
+    if (op_load) begin
+      cond_q          <= cond_decode(uop_next);
+      register_jump_q <= {Slices{uop_next == UOP_JALR}};
+    end
+  end
 
   // CONDITION
   // The compares take the borrow of a subtract, built as a fast adder.
@@ -36,25 +77,21 @@ module rn_branch_unit
       .carry_out(no_borrow)
   );
 
-  assign equal         = src1_ex == src2_ex;
+  assign equal = src1_ex == src2_ex;
   assign less_unsigned = !no_borrow;
-  assign less_signed   = (src1_ex[XLEN-1] != src2_ex[XLEN-1]) ? src1_ex[XLEN-1] : difference[XLEN-1];
+  assign less_signed = (src1_ex[XLEN-1] != src2_ex[XLEN-1]) ? src1_ex[XLEN-1] : difference[XLEN-1];
 
-  always_comb begin
-    unique case (uop_ex)
-      UOP_BEQ:           taken_ex = equal;
-      UOP_BNE:           taken_ex = !equal;
-      UOP_BLT:           taken_ex = less_signed;
-      UOP_BGE:           taken_ex = !less_signed;
-      UOP_BLTU:          taken_ex = less_unsigned;
-      UOP_BGEU:          taken_ex = !less_unsigned;
-      UOP_JAL, UOP_JALR: taken_ex = 1'b1;
-      default:           taken_ex = 1'b0;
-    endcase
-  end
+  assign taken_ex = (cond_q.if_equal && equal) || (cond_q.if_not_equal && !equal) ||
+      (cond_q.if_less && less_signed) || (cond_q.if_not_less && !less_signed) ||
+      (cond_q.if_less_unsigned && less_unsigned) ||
+      (cond_q.if_not_less_unsigned && !less_unsigned) || cond_q.always_taken;
 
   // TARGETS
-  assign jump_base = (uop_ex == UOP_JALR) ? src1_ex : pc_ex;
+  for (genvar s = 0; s < Slices; s++) begin : g_base
+    localparam int Low = s * SliceW;
+    assign jump_base[Low+:SliceW] = register_jump_q[s] ? src1_ex[Low+:SliceW] : pc_ex[Low+:SliceW];
+  end
+
   rn_adder #(
       .WIDTH(XLEN)
   ) u_target (
@@ -62,24 +99,14 @@ module rn_branch_unit
       .b        (imm_ex),
       .carry_in (1'b0),
       .sum      (jump_sum),
-      .carry_out(unused_carry[0])
+      .carry_out(unused_carry)
   );
 
-  rn_adder #(
-      .WIDTH(XLEN)
-  ) u_fall_through (
-      .a        (pc_ex),
-      .b        (XLEN'(4)),
-      .carry_in (1'b0),
-      .sum      (fall_through),
-      .carry_out(unused_carry[1])
-  );
-
-  assign target = (uop_ex == UOP_JALR) ? (jump_sum & ~XLEN'(1)) : jump_sum;
+  assign target = {jump_sum[XLEN-1:1], jump_sum[0] && !register_jump_q[0]};
 
   // Both compares run beside the condition so that only a 2:1 select
   // follows the slowest compare.
-  assign next_pc_ex = taken_ex ? target : fall_through;
-  assign mispredict_ex = taken_ex ? (target != pred_next_pc_ex) : (fall_through != pred_next_pc_ex);
+  assign next_pc_ex = taken_ex ? target : fall_through_ex;
+  assign mispredict_ex = taken_ex ? (target != pred_next_pc_ex) : (fall_through_ex != pred_next_pc_ex);
 
 endmodule
