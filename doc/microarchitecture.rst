@@ -128,7 +128,20 @@ the register file otherwise. R1 writes land at the end of R1, so a read in
 ``E - 1`` sees every value written by the end of ``E - 2``. The choice is made
 in RR by comparing each source tag with every write port's EX and R1 tags, and
 registered. EX then muxes 15 sources in the default build, and an ALU port
-one more, the operand that RC corrected (see ECC and parity).
+one more, the operand that RC corrected (see ECC and parity). Each 16-bit slice
+of an operand has its own copy of the registered choice, so that no choice
+flop drives a whole word.
+
+After the operand mux, an ALU's EX holds one 64-bit prefix adder for add,
+subtract and the set-less-than compares, one right shifter and an AND-OR
+result select. We decode every select from the payload on the way into EX and
+keep one copy per 16-bit slice. A left shift enters the shifter and leaves it
+bit-reversed, and a word shift enters with its word extended. The shift amount
+is decoded per slice, or taken decoded from the select flops when it is an
+immediate, so the low bits of the second operand, which also feed the adder,
+carry a light load. PC plus 4, used by jumps and by the fall-through compare
+of a branch, is formed as the PC enters EX. The branch unit of ALU0 and ALU1
+has its own compare adder and target adder beside the result path.
 
 Dispatch
 --------
@@ -307,6 +320,19 @@ cycles, because the engine has one port.
   or parity error still suppresses the LSU request, the store data and the
   resolution. Fix bits stay set until the entry is freed, so an op cancelled
   for another reason reissues on the corrected path again.
+* A corrected op that finds a single-bit error on a source without its fix
+  bit names that register in its error event, so it is counted and scrubbed,
+  and the op still completes with the corrected value. The source whose flip
+  gave it the fix bit is not named again, so one flip read by one consumer
+  counts once.
+* An ALU or store-data port reports its errors in R1 in one event (an ALU
+  registers it at the end of EX). The event names every source register with
+  a single-bit error, also beside a double-bit or parity error, and names a
+  register read by both sources once. Its kind is the worst error found. It
+  logs the first source with a double-bit error, or else the first named
+  single-bit source, and no register for a parity error. The replay bit is set only for a single-bit
+  error alone on the normal path, where the op reverts, and ``rn_replay``
+  cancels a read epoch only from the replay bit of an ALU port.
 * Every register with a single-bit error is queued for the scrub engine, also
   when the other source of the same op has a double-bit error. An error event
   names each such source (``single_valid``, ``single_tag``) whatever its kind,
@@ -354,6 +380,24 @@ group taken in ``S + 3`` sees them in DS1 in ``S + 4``. A resolution is dropped
 when its read epoch is cancelled in ``S + 3``, because the branch will reissue.
 When both branch ALUs resolve, both kills apply, and the younger one is not
 reported when it is on the older one's wrong path.
+
+Select does not wait for the kill of its own cycle, so a partition may grant
+an entry that is killed in the same cycle. The ALU and store-data ports drop
+such a grant in RR, from a registered copy of the kill of the select cycle
+(``LATE_KILL`` of ``rn_port_stage``), before it reads anything that is used,
+sends anything or resolves a branch. Only the PC request of the select cycle
+may still go out, and its answer is ignored. The ALU's tag launch in that
+cycle is harmless, because every consumer of the tag is younger and killed in
+the same cycle.
+
+Inside its own cycle a kill clears valid bits and suppresses completions,
+resolutions and store data, and nothing else. The R1 write of an op killed or
+flushed in that cycle still lands, and the early bypass tag of EX ignores kill,
+flush and cancel, because rename cannot hand the register out again before the
+next cycle and every consumer that matches the tag is removed in the same
+cycle. That keeps kill and flush off the register-file write enables and the
+data flop enables. A cancelled read epoch still stops the write, because the
+op reissues and writes again.
 
 The flush input would reach every entry and stage flop in its own cycle, which
 at full size does not fit the cycle after an input delay. ``rn_flush``
