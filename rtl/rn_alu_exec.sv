@@ -142,17 +142,16 @@ module rn_alu_exec
   assign shift_level[0] = shift_in;
   for (genvar l = 0; l < ShiftLevels; l++) begin : g_shift_level
     localparam int Unit = 1 << (2 * l);
-    always_comb begin
-      shift_level[l+1] = '0;
-      for (int i = 0; i < XLEN; i++) begin
-        for (int j = 0; j < ShiftRadix; j++) begin
-          if (i + j * Unit < XLEN) begin
-            shift_level[l+1][i] |= shift_step[i/SliceW][l][j] && shift_level[l][i+j*Unit];
-          end else begin
-            shift_level[l+1][i] |= shift_step[i/SliceW][l][j] && shift_fill[i/SliceW];
-          end
+    for (genvar i = 0; i < XLEN; i++) begin : g_bit
+      logic [ShiftRadix-1:0] term;
+      for (genvar j = 0; j < ShiftRadix; j++) begin : g_distance
+        if (i + j * Unit < XLEN) begin : g_inside
+          assign term[j] = shift_step[i/SliceW][l][j] && shift_level[l][i+j*Unit];
+        end else begin : g_fill
+          assign term[j] = shift_step[i/SliceW][l][j] && shift_fill[i/SliceW];
         end
       end
+      assign shift_level[l+1][i] = |term;
     end
   end
 
