@@ -31,7 +31,6 @@ module rn_bypass
   byp_choice_t [NUM_RD-1:0]             choice_ex;  // plain op, used in EX
   byp_choice_t [NUM_RD-1:0]             choice_rc;  // corrected op, used in RC
   logic        [NUM_RD-1:0]             fix_rc_q;
-  logic        [NUM_RD-1:0]             fix_ex_q;
 
   // Each 16-bit slice of an EX operand has its own copy of the choice, so that
   // no choice flop drives the whole word. keep stops synthesis from joining them.
@@ -77,7 +76,6 @@ module rn_bypass
     end
 
     assign choice_ex[r] = choice_ex_q[r][0];
-    assign fix_ex_q[r]  = fix_ex_copy_q[r][0];
 
     // RC MUX
     // The same choice as in EX, with the corrected word in place of the raw one.

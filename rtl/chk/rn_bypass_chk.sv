@@ -8,7 +8,6 @@ module rn_bypass_chk
     input tag_valid_t [NUM_WR-1:0]                         wb_ex,
     input logic       [NUM_RD-1:0][2*NUM_WR:0]             choice_ex,
     input logic       [NUM_RD-1:0][2*NUM_WR:0]             choice_rc,
-    input logic       [NUM_RD-1:0]                         fix_ex_q,
     input logic       [NUM_RD-1:0][       3:0][2*NUM_WR:0] choice_ex_q,
     input logic       [NUM_RD-1:0][       3:0]             fix_ex_copy_q
 );
@@ -16,7 +15,9 @@ module rn_bypass_chk
   for (genvar r = 0; r < NUM_RD; r++) begin : g_operand
     // Each operand takes at most one source, also with the corrected operand
     a_one_source :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0({choice_ex[r], fix_ex_q[r]}));
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+        {choice_ex[r], fix_ex_copy_q[r][0]}
+    ));
 
     a_one_source_rc :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(choice_rc[r]));
@@ -46,7 +47,6 @@ bind rn_bypass rn_bypass_chk u_bypass_chk (
     .wb_ex        (wb_ex),
     .choice_ex    (choice_ex),
     .choice_rc    (choice_rc),
-    .fix_ex_q     (fix_ex_q),
     .choice_ex_q  (choice_ex_q),
     .fix_ex_copy_q(fix_ex_copy_q)
 );
