@@ -102,9 +102,15 @@ module rn_div
   logic       [DigitCountW-1:0] digits_prep;
   xdata_t                       shift_prep;
   logic       [       RemW-1:0] partial;
-  logic       [         RemW:0] less_one;
-  logic       [         RemW:0] less_two;
-  logic       [         RemW:0] less_three;
+  logic       [       RemW-1:0] less_one;
+  logic       [       RemW-1:0] less_two;
+  logic       [       RemW-1:0] less_three;
+  logic                         fits_one;
+  logic                         fits_two;
+  logic                         fits_three;
+  logic       [       RemW-1:0] divisor3;
+  logic                         unused_carry;
+  logic       [            5:0] unused_trial_high;  // a remainder below the divisor fits in XLEN
   logic       [            1:0] digit;
   xdata_t                       remainder_next;
   xdata_t                       result_magnitude;
@@ -195,20 +201,63 @@ module rn_div
   assign digits_prep = DigitCountW'(DigitCount) - lead_digits;
   assign shift_prep  = shift_q << {lead_digits, 1'b0};
 
+  rn_adder #(
+      .WIDTH(RemW)
+  ) u_divisor3 (
+      .a        ({2'b00, divisor_q}),
+      .b        ({1'b0, divisor_q, 1'b0}),
+      .carry_in (1'b0),
+      .sum      (divisor3),
+      .carry_out(unused_carry)
+  );
+
   // ITERATION: ONE RADIX-4 DIGIT
-  assign partial    = {remainder_q, shift_q[XLEN-1-:2]};
-  assign less_one   = {1'b0, partial} - {3'b000, divisor_q};
-  assign less_two   = {1'b0, partial} - {2'b00, divisor_q, 1'b0};
-  assign less_three = {1'b0, partial} - {1'b0, divisor3_q};
+  // The three trial subtractions are prefix adders on the inverted multiple.
+  // A carry out means no borrow, so the partial remainder is at least that multiple.
+  assign partial = {remainder_q, shift_q[XLEN-1-:2]};
+
+  rn_adder #(
+      .WIDTH(RemW)
+  ) u_less_one (
+      .a        (partial),
+      .b        (~{2'b00, divisor_q}),
+      .carry_in (1'b1),
+      .sum      (less_one),
+      .carry_out(fits_one)
+  );
+
+  rn_adder #(
+      .WIDTH(RemW)
+  ) u_less_two (
+      .a        (partial),
+      .b        (~{1'b0, divisor_q, 1'b0}),
+      .carry_in (1'b1),
+      .sum      (less_two),
+      .carry_out(fits_two)
+  );
+
+  rn_adder #(
+      .WIDTH(RemW)
+  ) u_less_three (
+      .a        (partial),
+      .b        (~divisor3_q),
+      .carry_in (1'b1),
+      .sum      (less_three),
+      .carry_out(fits_three)
+  );
+
+  assign unused_trial_high = {
+    less_one[RemW-1:XLEN], less_two[RemW-1:XLEN], less_three[RemW-1:XLEN]
+  };
 
   always_comb begin
-    if (!less_three[RemW]) begin
+    if (fits_three) begin
       digit          = 2'd3;
       remainder_next = less_three[XLEN-1:0];
-    end else if (!less_two[RemW]) begin
+    end else if (fits_two) begin
       digit          = 2'd2;
       remainder_next = less_two[XLEN-1:0];
-    end else if (!less_one[RemW]) begin
+    end else if (fits_one) begin
       digit          = 2'd1;
       remainder_next = less_one[XLEN-1:0];
     end else begin
@@ -241,7 +290,7 @@ module rn_div
       end
       DIV_PREP: begin
         shift_q     <= shift_prep;
-        divisor3_q  <= {2'b00, divisor_q} + {1'b0, divisor_q, 1'b0};
+        divisor3_q  <= divisor3;
         remainder_q <= '0;
         count_q     <= digits_prep;
       end

@@ -1,5 +1,6 @@
 rtl/rn_pkg.sv
 rtl/rn_port_stage.sv
+rtl/rn_adder.sv
 rtl/rn_csa_tree.sv
 rtl/rn_mul.sv
 rtl/rn_div.sv
