@@ -10,7 +10,10 @@ module rn_div
     input br_mask_t rcv_all_clear_mask,
 
     input logic     mdu_div_start_ex,
+    input logic     mdu_div_kill_ex,  // the start clears no data enable
     input uop_e     mdu_div_uop_ex,
+    input logic     mdu_div_word_ex,
+    input logic     mdu_div_signed_ex,
     input xdata_t   mdu_div_src1_ex,
     input xdata_t   mdu_div_src2_ex,
     input preg_t    mdu_div_dest_tag_ex,
@@ -29,6 +32,7 @@ module rn_div
     output logic     div_mdu_busy,
     output logic     div_mdu_launch,
     output logic     div_mdu_last,
+    output logic     div_mdu_dead,  // launch and last stand only while this is low
     output preg_t    div_mdu_dest_tag,
     output rob_idx_t div_mdu_rob_idx,
     output ent_idx_t div_mdu_idx,
@@ -126,8 +130,8 @@ module rn_div
   logic       [  WBS_OFS_W-1:0] claim_ofs;
 
   // OPERANDS IN EX
-  assign is_word_ex   = mdu_div_uop_ex inside {UOP_DIVW, UOP_DIVUW, UOP_REMW, UOP_REMUW};
-  assign is_signed_ex = mdu_div_uop_ex inside {UOP_DIV, UOP_REM, UOP_DIVW, UOP_REMW};
+  assign is_word_ex   = mdu_div_word_ex;
+  assign is_signed_ex = mdu_div_signed_ex;
 
   always_comb begin
     dividend_ex = mdu_div_src1_ex;
@@ -152,7 +156,7 @@ module rn_div
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      DIV_IDLE: if (mdu_div_start_ex) state_d = DIV_PREP;
+      DIV_IDLE: if (mdu_div_start_ex && !mdu_div_kill_ex) state_d = DIV_PREP;
       DIV_PREP: state_d = (digits_prep == '0) ? DIV_FIX : DIV_ITER;
       DIV_ITER: if (count_q == DigitCountW'(1)) state_d = DIV_FIX;
       DIV_FIX:  state_d = DIV_HOLD;
@@ -361,10 +365,12 @@ module rn_div
 
   // LAUNCH AND LAST CYCLE
   // The launch is three cycles before the R1 slot, so a claim three cycles
-  // ahead launches in its own cycle.
-  assign div_mdu_launch = !dead && ((div_wbs_claim.valid && claim_ofs == WBS_OFS_W'(MinClaimOfs)) ||
-                                    (claimed_q && slot_in_q == WBS_OFS_W'(MinClaimOfs)));
-  assign div_mdu_last = !dead && claimed_q && (slot_in_q == WBS_OFS_W'(1));
+  // ahead launches in its own cycle. Both leave the kill to the port, which
+  // keeps it off the data enables.
+  assign div_mdu_launch = (div_wbs_claim.valid && claim_ofs == WBS_OFS_W'(MinClaimOfs)) ||
+      (claimed_q && slot_in_q == WBS_OFS_W'(MinClaimOfs));
+  assign div_mdu_last = claimed_q && (slot_in_q == WBS_OFS_W'(1));
+  assign div_mdu_dead = dead;
 
   // HELD SLOT AND GIVE-BACK
   assign div_mdu_slot_held.valid = claimed_q;

@@ -52,19 +52,28 @@ module rn_mdu
     rob_idx_t rob_idx;
     logic     part;
     logic     is_div;
-    logic     fix;       // corrected path
-    br_mask_t br_mask;
+    logic       fix;      // corrected path
+    logic [1:0] src_fix;  // flipped sources already counted
+    br_mask_t   br_mask;
     shadow_t  shadow;
   } op_rec_t;
 
+  // Payload fields, decoded in RR so that EX starts from flops
   typedef struct packed {
     uop_e uop;
     logic perr;
+    logic mul_high;     // upper product half
+    logic mul_word;     // MULW
+    logic src1_signed;  // multiply operand signs
+    logic src2_signed;
+    logic div_word;
+    logic div_signed;
   } ex_rec_t;
 
   // Corrected operands and their uncorrectable flags, registered at the end of RC
   typedef struct packed {
     xdata_t [1:0] operand;
+    logic [1:0]   single_bit;
     logic [1:0]   double_bit;
     ecc_t [1:0]   syndrome;
   } fix_rec_t;
@@ -105,6 +114,19 @@ module rn_mdu
   localparam int RcSlotOfs = MUL_FIX_SLOT_OFS - 2;
   localparam int ExSlotOfs = MUL_SLOT_OFS - 2;
 
+  function automatic ex_rec_t ex_decode(uop_e uop, logic perr);
+    ex_rec_t rec;
+    rec.uop         = uop;
+    rec.perr        = perr;
+    rec.mul_high    = uop inside {UOP_MULH, UOP_MULHSU, UOP_MULHU};
+    rec.mul_word    = uop == UOP_MULW;
+    rec.src1_signed = uop inside {UOP_MULH, UOP_MULHSU};
+    rec.src2_signed = uop == UOP_MULH;
+    rec.div_word    = uop inside {UOP_DIVW, UOP_DIVUW, UOP_REMW, UOP_REMUW};
+    rec.div_signed  = uop inside {UOP_DIV, UOP_REM, UOP_DIVW, UOP_REMW};
+    return rec;
+  endfunction
+
   op_rec_t                     rr_d;
   logic                        rr_valid_q;
   op_rec_t                     rr_q;
@@ -113,14 +135,18 @@ module rn_mdu
   logic                        rr_plain;
   logic                        rr_mul;
   logic                        rr_dead;
+  logic                        rr_taken_q;
+  logic                        rr_dropped;
+  logic                        rr_dropped_mul;
 
   logic                        rc_valid_q;
   op_rec_t                     rc_q;
-  logic                        rc_load;
+  logic                        unused_rc_load;  // data enables do not wait for the kill
   ex_rec_t                     rc_pld_q;
   logic                        rc_mul;
   logic                        rc_dead;
   logic        [          1:0] rc_src_rf;
+  ex_rec_t                     rr_pld;
   fix_rec_t                    rc_fix_d;
 
   logic                        ex_in_valid;
@@ -129,9 +155,12 @@ module rn_mdu
   op_rec_t                     ex_ctl_q;
   ex_rec_t                     ex_q;
   fix_rec_t                    ex_fix_q;
-  logic                        ex_load;
+  logic                        unused_ex_load;
+  logic                        ex_run;
+  logic                        ex_killed;
   logic                        ex_live;
   logic                        ex_fix;
+  logic        [          1:0] ex_src_fix;
   xdata_t      [          1:0] ex_operand;
   ecc_t        [          1:0] ex_syndrome;
   logic        [          1:0] ex_src_rf;
@@ -139,20 +168,18 @@ module rn_mdu
   logic        [          1:0] ex_src_double;
   logic                        ex_mcheck;
   logic                        ex_replay;
+  logic        [          1:0] ex_single_named;
   logic                        ex_err_src;
-  logic        [          1:0] ex_single_only;
-  logic        [          1:0] ex_second_cand;
-  logic                        ex_second_src;
-  logic                        ex_second_err;
+  logic                        ex_err_load;
   logic                        ex_is_mul;
   logic                        ex_is_div;
-  logic                        ex_src1_signed;
-  logic                        ex_src2_signed;
+  logic                        mul_take;
   logic                        mul_start;
   logic                        div_start;
 
   logic        [MulStages-1:0] mul_valid_q;
   mul_rec_t    [MulStages-1:0] mul_q;
+  logic        [MulStages-1:0] mul_run;
   logic        [MulStages-1:0] mul_live;
   mul_rec_t                    mul_ex1;
   logic        [   2*XLEN-1:0] mul_product;
@@ -160,6 +187,9 @@ module rn_mdu
 
   logic                        div_busy;
   logic                        div_launch;
+  logic                        div_dead;
+  logic                        div_launch_live;
+  logic                        div_last_live;
   logic                        div_slot_taken;
   slot_claim_t                 div_slot_held;
   slot_claim_t                 div_slot_free;
@@ -175,11 +205,15 @@ module rn_mdu
   logic                        bus_valid_q;
   preg_t                       bus_tag_q;
   logic                        bus_load;
+  logic                        bus_tag_load;
   preg_t                       bus_tag_d;
 
   logic                        r1_valid_q;
   r1_rec_t                     r1_q;
   logic                        r1_load;
+  logic                        r1_take;
+  logic                        r1_write;
+  logic                        r1_killed;
   r1_rec_t                     r1_d;
   logic                        r1_complete;
 
@@ -207,12 +241,16 @@ module rn_mdu
           part: prt_mdu_sel.part,
           is_div: prt_mdu_sel.kind.is_div,
           fix: prt_mdu_sel.fix,
+          src_fix: prt_mdu_sel.src_fix,
           br_mask: prt_mdu_sel.br_mask,
           shadow: prt_mdu_sel.shadow
       };
 
+  // The grant stage takes the kill of the select cycle one cycle late, so
+  // that the kill compare stays off the partition's pick.
   rn_port_stage #(
-      .REC_W($bits(op_rec_t))
+      .REC_W    ($bits(op_rec_t)),
+      .LATE_KILL(1'b1)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -227,6 +265,15 @@ module rn_mdu
       .stage_valid_q     (rr_valid_q),
       .stage_rec_q       (rr_q)
   );
+
+  // A grant that entered RR and was then dropped by the late kill
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rr_taken_q <= 1'b0;
+    else rr_taken_q <= rr_load;
+  end
+
+  assign rr_dropped = rr_taken_q && !rr_valid_q;
+  assign rr_dropped_mul = rr_dropped && !rr_q.is_div;
 
   // RR READS
   assign mdu_pld_rd_idx = rr_q.idx;
@@ -253,16 +300,16 @@ module rn_mdu
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (rr_valid_q && rr_fix),
       .prev_rec          (rr_q),
-      .stage_load        (rc_load),
+      .stage_load        (unused_rc_load),
       .stage_valid_q     (rc_valid_q),
       .stage_rec_q       (rc_q)
   );
 
+  // Data enables follow the valid of the record before, never the kill of this cycle.
+  assign rr_pld = ex_decode(pld_mdu_rd_data.uop, pld_mdu_rd_perr);
+
   always_ff @(posedge clk) begin
-    if (rc_load) begin
-      rc_pld_q.uop  <= pld_mdu_rd_data.uop;
-      rc_pld_q.perr <= pld_mdu_rd_perr;
-    end
+    if (rr_valid_q && rr_fix) rc_pld_q <= rr_pld;
   end
 
   // RC OPERANDS
@@ -275,6 +322,7 @@ module rn_mdu
   always_comb begin
     for (int src = 0; src < 2; src++) begin
       rc_fix_d.operand[src] = byp_mdu_use_rf[src] ? prf_mdu_fixed_data[src] : byp_mdu_operand[src];
+      rc_fix_d.single_bit[src] = rc_src_rf[src] && prf_mdu_ecc[src].single_bit;
       rc_fix_d.double_bit[src] = rc_src_rf[src] && prf_mdu_ecc[src].double_bit;
       rc_fix_d.syndrome[src] = prf_mdu_syndrome[src];
     end
@@ -299,33 +347,29 @@ module rn_mdu
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_in_valid),
       .prev_rec          (ex_in_rec),
-      .stage_load        (ex_load),
+      .stage_load        (unused_ex_load),
       .stage_valid_q     (ex_valid_q),
       .stage_rec_q       (ex_ctl_q)
   );
 
   always_ff @(posedge clk) begin
-    if (ex_load) begin
-      ex_q.uop  <= rc_valid_q ? rc_pld_q.uop : pld_mdu_rd_data.uop;
-      ex_q.perr <= rc_valid_q ? rc_pld_q.perr : pld_mdu_rd_perr;
-    end
+    if (ex_in_valid) ex_q <= rc_valid_q ? rc_pld_q : rr_pld;
   end
 
   always_ff @(posedge clk) begin
-    if (ex_load && rc_valid_q) ex_fix_q <= rc_fix_d;
+    if (rc_valid_q) ex_fix_q <= rc_fix_d;
   end
 
   // EX AND OPERAND CHECK
   // A plain op checks its register-file operands here. A corrected op uses
   // the operands registered in RC and only their uncorrectable flags, so a
   // single-bit error never replays it.
-  assign ex_live = ex_valid_q && !rob_all_flush && !br_killed(
-      ex_ctl_q.br_mask, rcv_all_kill_mask
-  ) && !shadow_hit(
-      ex_ctl_q.shadow, rpl_all_cancel
-  );
+  assign ex_run = ex_valid_q && !rob_all_flush && !shadow_hit(ex_ctl_q.shadow, rpl_all_cancel);
+  assign ex_killed = br_killed(ex_ctl_q.br_mask, rcv_all_kill_mask);
+  assign ex_live = ex_run && !ex_killed;
 
   assign ex_fix = ex_ctl_q.fix;
+  assign ex_src_fix = ex_ctl_q.src_fix;
   assign ex_operand[0] = ex_fix ? ex_fix_q.operand[0] : byp_mdu_operand[0];
   assign ex_operand[1] = ex_fix ? ex_fix_q.operand[1] : byp_mdu_operand[1];
   assign ex_syndrome = ex_fix ? ex_fix_q.syndrome : prf_mdu_syndrome;
@@ -337,38 +381,38 @@ module rn_mdu
       (ex_fix ? ex_fix_q.double_bit : 2'b00);
   assign ex_mcheck = ex_q.perr || (|ex_src_double);
   assign ex_replay = !ex_mcheck && (|ex_src_single);
-  assign ex_err_src = ex_mcheck ? !ex_src_double[0] : !ex_src_single[0];
 
-  // The event names one more single-bit register as its second, so that it is
-  // scrubbed and counted also beside a double-bit or parity error. On a replay
-  // that is source 2 when both sources flipped in different registers.
-  assign ex_single_only = ex_src_single & ~ex_src_double;
-  assign ex_second_cand = ex_replay ? {&ex_src_single, 1'b0} : ex_single_only;
-  assign ex_second_src = !ex_second_cand[0];
-  assign ex_second_err = (|ex_second_cand) &&
-      (ex_q.perr || (ex_ctl_q.src1_tag != ex_ctl_q.src2_tag));
+  // SINGLE-BIT SOURCES
+  // Every flipped source is named, on the corrected path only those that did
+  // not send the op there. A register read on both sources is named once.
+  always_comb begin
+    ex_single_named = ex_fix ? (ex_fix_q.single_bit & ~ex_src_fix) : ex_src_single;
+    ex_single_named &= ~ex_src_double;
+    if (ex_single_named[0] && (ex_ctl_q.src1_tag == ex_ctl_q.src2_tag)) ex_single_named[1] = 1'b0;
+  end
+
+  assign ex_err_src = ex_mcheck ? !ex_src_double[0] : !ex_single_named[0];
+  assign ex_err_load = ex_run && (ex_mcheck || (|ex_single_named));
 
   // The payload may be corrupt under a parity error, so the op kind comes
   // from the CAM-side kind bit and the payload only picks the variant.
   assign ex_is_div = ex_ctl_q.is_div;
   assign ex_is_mul = !ex_is_div;
 
+  assign mul_take  = ex_valid_q && ex_is_mul;
   assign mul_start = ex_live && ex_is_mul && !ex_replay;
-  assign div_start = ex_live && ex_is_div && !ex_replay;
-
-  assign ex_src1_signed = ex_q.uop inside {UOP_MULH, UOP_MULHSU};
-  assign ex_src2_signed = ex_q.uop == UOP_MULH;
+  assign div_start = ex_run && ex_is_div && !ex_replay;
 
   // MULTIPLIER
   rn_mul u_mul (
       .clk            (clk),
-      .ex1_valid      (mul_start),
+      .ex1_valid      (mul_take),
       .src1_ex1       (ex_operand[0]),
       .src2_ex1       (ex_operand[1]),
-      .src1_signed_ex1(ex_src1_signed),
-      .src2_signed_ex1(ex_src2_signed),
-      .ex2_valid      (mul_live[0]),
-      .ex3_valid      (mul_live[1]),
+      .src1_signed_ex1(ex_q.src1_signed),
+      .src2_signed_ex1(ex_q.src2_signed),
+      .ex2_valid      (mul_valid_q[0]),
+      .ex3_valid      (mul_valid_q[1]),
       .product_ex4    (mul_product)
   );
 
@@ -379,14 +423,15 @@ module rn_mdu
     mul_ex1.part     = ex_ctl_q.part;
     mul_ex1.br_mask  = br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
     mul_ex1.mcheck   = ex_mcheck;
-    mul_ex1.high     = ex_q.uop inside {UOP_MULH, UOP_MULHSU, UOP_MULHU};
-    mul_ex1.word     = ex_q.uop == UOP_MULW;
+    mul_ex1.high     = ex_q.mul_high;
+    mul_ex1.word     = ex_q.mul_word;
   end
 
+  // The kill clears the valid bits only. Every data enable takes the valid
+  // of the stage before, so the kill of this cycle reaches no enable.
   for (genvar stage = 0; stage < MulStages; stage++) begin : g_mul_stage
-    assign mul_live[stage] = mul_valid_q[stage] && !rob_all_flush && !br_killed(
-        mul_q[stage].br_mask, rcv_all_kill_mask
-    );
+    assign mul_run[stage] = mul_valid_q[stage] && !rob_all_flush;
+    assign mul_live[stage] = mul_run[stage] && !br_killed(mul_q[stage].br_mask, rcv_all_kill_mask);
 
     if (stage == 0) begin : g_first
       always_ff @(posedge clk or negedge rst_n) begin
@@ -395,7 +440,7 @@ module rn_mdu
       end
 
       always_ff @(posedge clk) begin
-        if (mul_start) mul_q[stage] <= mul_ex1;
+        if (mul_take) mul_q[stage] <= mul_ex1;
       end
     end else begin : g_next
       always_ff @(posedge clk or negedge rst_n) begin
@@ -404,7 +449,7 @@ module rn_mdu
       end
 
       always_ff @(posedge clk) begin
-        if (mul_live[stage-1]) begin
+        if (mul_valid_q[stage-1]) begin
           mul_q[stage]         <= mul_q[stage-1];
           mul_q[stage].br_mask <= br_cleared(mul_q[stage-1].br_mask, rcv_all_clear_mask);
         end
@@ -428,7 +473,10 @@ module rn_mdu
       .rcv_all_kill_mask  (rcv_all_kill_mask),
       .rcv_all_clear_mask (rcv_all_clear_mask),
       .mdu_div_start_ex   (div_start),
+      .mdu_div_kill_ex    (ex_killed),
       .mdu_div_uop_ex     (ex_q.uop),
+      .mdu_div_word_ex    (ex_q.div_word),
+      .mdu_div_signed_ex  (ex_q.div_signed),
       .mdu_div_src1_ex    (ex_operand[0]),
       .mdu_div_src2_ex    (ex_operand[1]),
       .mdu_div_dest_tag_ex(ex_ctl_q.dest_tag),
@@ -445,6 +493,7 @@ module rn_mdu
       .div_mdu_busy       (div_busy),
       .div_mdu_launch     (div_launch),
       .div_mdu_last       (div_last),
+      .div_mdu_dead       (div_dead),
       .div_mdu_dest_tag   (div_dest_tag),
       .div_mdu_rob_idx    (div_rob_idx),
       .div_mdu_idx        (div_idx),
@@ -457,9 +506,13 @@ module rn_mdu
   // BROADCAST
   // A multiply launches in EX2 and the divider three cycles before its slot.
   // Both are three cycles before R1, so distinct slots never share the bus.
+  assign div_launch_live = div_launch && !div_dead;
+  assign div_last_live = div_last && !div_dead;
+
   assign bus_load = (mul_live[0] && (mul_q[0].dest_tag != '0)) ||
-      (div_launch && (div_dest_tag != '0));
-  assign bus_tag_d = mul_live[0] ? mul_q[0].dest_tag : div_dest_tag;
+      (div_launch_live && (div_dest_tag != '0));
+  assign bus_tag_load = mul_valid_q[0] || div_launch;
+  assign bus_tag_d = mul_valid_q[0] ? mul_q[0].dest_tag : div_dest_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) bus_valid_q <= 1'b0;
@@ -467,7 +520,7 @@ module rn_mdu
   end
 
   always_ff @(posedge clk) begin
-    if (bus_load) bus_tag_q <= bus_tag_d;
+    if (bus_tag_load) bus_tag_q <= bus_tag_d;
   end
 
   assign mdu_all_bus.valid = bus_valid_q;
@@ -475,15 +528,16 @@ module rn_mdu
   assign mdu_all_bus.shadow = '0;
 
   // EARLY TAG FOR THE BYPASS
-  assign mdu_all_wb_ex.valid = (mul_live[MulStages-1] && (mul_q[MulStages-1].dest_tag != '0)) ||
-      (div_last && (div_dest_tag != '0));
-  assign mdu_all_wb_ex.tag = mul_live[MulStages-1] ? mul_q[MulStages-1].dest_tag : div_dest_tag;
+  assign mdu_all_wb_ex.valid = (mul_run[MulStages-1] && (mul_q[MulStages-1].dest_tag != '0)) ||
+      (div_last && !rob_all_flush && (div_dest_tag != '0));
+  assign mdu_all_wb_ex.tag = mul_valid_q[MulStages-1] ? mul_q[MulStages-1].dest_tag : div_dest_tag;
 
   // INTO R1
-  assign r1_load = mul_live[MulStages-1] || div_last;
+  assign r1_load = mul_live[MulStages-1] || div_last_live;
+  assign r1_take = mul_valid_q[MulStages-1] || div_last;
 
   always_comb begin
-    if (mul_live[MulStages-1]) begin
+    if (mul_valid_q[MulStages-1]) begin
       r1_d.idx      = mul_q[MulStages-1].idx;
       r1_d.dest_tag = mul_q[MulStages-1].dest_tag;
       r1_d.rob_idx  = mul_q[MulStages-1].rob_idx;
@@ -508,13 +562,18 @@ module rn_mdu
   end
 
   always_ff @(posedge clk) begin
-    if (r1_load) r1_q <= r1_d;
+    if (r1_take) r1_q <= r1_d;
   end
 
   // R1 WRITE, COMPLETION AND RELEASE
-  assign r1_complete = r1_valid_q && !rob_all_flush && !br_killed(r1_q.br_mask, rcv_all_kill_mask);
+  // A record killed in its R1 cycle still writes its register, because the
+  // kill must not reach the write enable in its own cycle. Rename cannot
+  // hand the register out again before the next cycle.
+  assign r1_killed = br_killed(r1_q.br_mask, rcv_all_kill_mask);
+  assign r1_write = r1_valid_q && !rob_all_flush && (r1_q.dest_tag != '0);
+  assign r1_complete = r1_valid_q && !rob_all_flush && !r1_killed;
 
-  assign mdu_all_wb_r1.valid = r1_complete && (r1_q.dest_tag != '0);
+  assign mdu_all_wb_r1.valid = r1_write;
   assign mdu_all_wb_r1.tag = r1_q.dest_tag;
   assign mdu_all_wb_r1.data = r1_q.result;
 
@@ -532,11 +591,11 @@ module rn_mdu
   // R2 BYPASS STAGE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) r2_valid_q <= 1'b0;
-    else r2_valid_q <= mdu_all_wb_r1.valid;
+    else r2_valid_q <= r1_write && !r1_killed;
   end
 
   always_ff @(posedge clk) begin
-    if (mdu_all_wb_r1.valid) begin
+    if (r1_write) begin
       r2_tag_q  <= mdu_all_wb_r1.tag;
       r2_data_q <= mdu_all_wb_r1.data;
     end
@@ -554,7 +613,7 @@ module rn_mdu
   end
 
   always_ff @(posedge clk) begin
-    if (ex_live && ex_replay) begin
+    if (ex_valid_q) begin
       revert_q.idx     <= ex_ctl_q.idx;
       revert_q.br_mask <= br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
       revert_q.hold    <= ex_src_single;
@@ -569,18 +628,24 @@ module rn_mdu
   assign mdu_prt_revert[1] = '0;
 
   // ERROR EVENT
+  // The logged register is the uncorrectable one, or else the first single-bit
+  // source named. A parity error logs no register.
   always_comb begin
-    err_d                 = '0;
-    err_d.valid           = ex_live && (ex_mcheck || ex_replay);
-    err_d.kind            = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
-    err_d.part            = PortIdx;
-    err_d.idx             = ex_ctl_q.idx;
-    err_d.rob_idx         = ex_ctl_q.rob_idx;
-    err_d.tag             = ex_q.perr ? '0 : (ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag);
-    err_d.syndrome        = ex_q.perr ? '0 : ex_syndrome[ex_err_src];
-    err_d.second_valid    = ex_second_err;
-    err_d.second_tag      = ex_second_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag;
-    err_d.second_syndrome = ex_syndrome[ex_second_src];
+    err_d                    = '0;
+    err_d.valid              = ex_err_load && !ex_killed;
+    err_d.kind               = ex_q.perr ? ERR_PARITY :
+        (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
+    err_d.replay             = ex_replay;
+    err_d.part               = PortIdx;
+    err_d.idx                = ex_ctl_q.idx;
+    err_d.rob_idx            = ex_ctl_q.rob_idx;
+    err_d.tag                = ex_q.perr ? '0 : (ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag);
+    err_d.syndrome           = ex_q.perr ? '0 : ex_syndrome[ex_err_src];
+    err_d.single_valid       = ex_single_named;
+    err_d.single_tag[0]      = ex_ctl_q.src1_tag;
+    err_d.single_tag[1]      = ex_ctl_q.src2_tag;
+    err_d.single_syndrome[0] = ex_syndrome[0];
+    err_d.single_syndrome[1] = ex_syndrome[1];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -589,7 +654,7 @@ module rn_mdu
   end
 
   always_ff @(posedge clk) begin
-    if (err_d.valid) err_data_q <= err_d;
+    if (ex_err_load) err_data_q <= err_d;
   end
 
   always_comb begin
@@ -600,7 +665,8 @@ module rn_mdu
   // WRITE-SLOT GIVE-BACK
   // A multiply that dies before R1 and a killed divide free their reserved
   // slot, by its offset in this cycle. A grant that does not enter RR frees
-  // the slot reserved for it in this cycle.
+  // the slot reserved for it in this cycle, and one dropped in RR by the kill
+  // of its select cycle frees it one cycle later.
   assign mul_fix_sel = prt_mdu_sel.valid && !prt_mdu_sel.kind.is_div && prt_mdu_sel.fix;
   assign mul_sel_dead = prt_mdu_sel.valid && !prt_mdu_sel.kind.is_div && !rr_load;
 
@@ -624,6 +690,8 @@ module rn_mdu
     slot_free[MUL_FIX_SLOT_OFS] |= mul_sel_dead && prt_mdu_sel.fix;
     slot_free[RrSlotOfs] |= rr_mul && !rr_fix && rr_dead;
     slot_free[RrFixSlotOfs] |= rr_mul && rr_fix && rr_dead;
+    slot_free[RrSlotOfs] |= rr_dropped_mul && !rr_fix;
+    slot_free[RrFixSlotOfs] |= rr_dropped_mul && rr_fix;
     slot_free[RcSlotOfs] |= rc_mul && rc_dead;
     slot_free[ExSlotOfs] |= ex_valid_q && ex_is_mul && !mul_start;
     for (int stage = 0; stage < MulStages; stage++) begin

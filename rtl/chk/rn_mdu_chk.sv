@@ -15,6 +15,8 @@ module rn_mdu_chk
     input logic                        rr_plain,
     input logic                        rr_mul,
     input logic                        rr_fix,
+    input logic                        rr_dropped,
+    input logic                        rr_dropped_mul,
     input logic                        rc_valid_q,
     input logic                        rc_mul,
     input logic                        ex_valid_q,
@@ -22,9 +24,12 @@ module rn_mdu_chk
     input logic                        ex_fix,
     input logic                        ex_replay,
     input logic        [          1:0] ex_src_single,
+    input logic        [          1:0] ex_src_fix,
+    input logic                        ex_killed,
     input err_event_t                  err_d,
     input logic        [          2:0] mul_valid_q,
     input logic                        r1_valid_q,
+    input logic                        r1_killed,
     input slot_claim_t                 div_slot_held,
     input logic                        div_slot_taken,
 
@@ -36,6 +41,7 @@ module rn_mdu_chk
     input bus_t               mdu_all_bus,
     input tag_valid_t         mdu_all_wb_ex,
     input wb_t                mdu_all_wb_r1,
+    input wb_t                mdu_all_wb_r2,
     input cmp_t               mdu_rob_cmp,
     input ent_release_t [1:0] mdu_prt_release,
     input ent_revert_t  [1:0] mdu_prt_revert,
@@ -54,11 +60,12 @@ module rn_mdu_chk
   always_comb begin
     slot_owned  = '0;
     slot_shared = 1'b0;
-    if (rr_mul && !rr_fix) begin
+    // A grant dropped by the late kill holds its slot until the end of RR
+    if ((rr_mul || rr_dropped_mul) && !rr_fix) begin
       slot_shared = slot_shared || slot_owned[MUL_SLOT_OFS-1];
       slot_owned[MUL_SLOT_OFS-1] = 1'b1;
     end
-    if (rr_mul && rr_fix) begin
+    if ((rr_mul || rr_dropped_mul) && rr_fix) begin
       slot_shared = slot_shared || slot_owned[MUL_FIX_SLOT_OFS-1];
       slot_owned[MUL_FIX_SLOT_OFS-1] = 1'b1;
     end
@@ -109,13 +116,44 @@ module rn_mdu_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ex_valid_q && ex_fix |-> !ex_replay && (ex_src_single == '0));
 
-  a_fix_no_single_event :
+  a_fix_no_replay_event :
+  assert property (@(posedge clk) disable iff (!rst_n) err_d.valid && ex_fix |-> !err_d.replay);
+
+  a_fix_source_named_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-    err_d.valid && ex_fix |-> (err_d.kind != ERR_ECC_SINGLE) && !err_d.second_valid);
+    err_d.valid && ex_fix |-> (err_d.single_valid & ex_src_fix) == '0);
+
+  a_single_event_names_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_d.valid && err_d.kind == ERR_ECC_SINGLE |-> err_d.single_valid != '0);
+
+  a_replay_only_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_d.valid && err_d.replay |-> err_d.kind == ERR_ECC_SINGLE);
+
+  // KILL INSIDE ITS CYCLE
+  // The kill clears valid bits and completions and leaves the register-file write alone.
+  a_killed_r1_still_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r1_valid_q && !rob_all_flush && (mdu_all_wb_r1.tag != '0) |-> mdu_all_wb_r1.valid);
+
+  a_killed_r1_no_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_killed |-> !mdu_rob_cmp.valid);
+
+  a_killed_r1_no_later_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r1_valid_q && r1_killed |=> !mdu_all_wb_r2.valid);
+
+  a_dropped_grant_reads_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rr_dropped |-> !rr_valid_q && !rr_plain && !rr_mul);
+
+  a_killed_ex_no_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) ex_killed |=> !mul_valid_q[0]);
 
   // ONE WRITER PER R1 SLOT
   a_single_r1_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) !(mul_live[2] && div_last));
+  assert property (@(posedge clk) disable iff (!rst_n) !(mul_valid_q[2] && div_last));
 
   // DIVIDER TIMING
   // A launch needs a divide that entered the divider in an earlier cycle,

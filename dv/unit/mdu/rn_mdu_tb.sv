@@ -17,7 +17,9 @@ module rn_mdu_tb;
     PH_TAKE_BACK,
     PH_FAR_KILL,
     PH_DIV_KILL,
-    PH_DIV_FLUSH
+    PH_DIV_FLUSH,
+    PH_SELECT_KILL,
+    PH_ERROR_MIX
   } phase_e;
 
   // Where a source operand comes from
@@ -35,6 +37,7 @@ module rn_mdu_tb;
     int            id;
     bit            is_div;
     bit            fix;
+    bit [1:0]      src_fix;      // corrected op: sources whose flip sent it there
     uop_e          uop;
     xdata_t        src1;
     xdata_t        src2;
@@ -254,6 +257,19 @@ module rn_mdu_tb;
     return !op.fix && !op_mcheck(op) && |single_sources(op);
   endfunction
 
+  // Single-bit sources an error event must name: on the corrected path only
+  // those without a fix bit, and a register read twice only once.
+  function automatic bit [1:0] named_sources(op_t op);
+    bit [1:0] named = single_sources(op) & ~(rf_sources(op) & op.double_bit);
+    if (op.fix) named &= ~op.src_fix;
+    if (named[0] && op.src1_tag == op.src2_tag) named[1] = 1'b0;
+    return named;
+  endfunction
+
+  function automatic bit event_expected(op_t op);
+    return op_mcheck(op) || |named_sources(op);
+  endfunction
+
   function automatic xdata_t expected_data(op_t op);
     return op_mcheck(op) ? '0 : ref_result(op);
   endfunction
@@ -328,6 +344,10 @@ module rn_mdu_tb;
       op.src2_tag = op.src1_tag;
     op.src1 = (op.src1_tag == 0) ? '0 : pick_value();
     op.src2 = (op.src2_tag == 0) ? '0 : pick_value();
+    // A one-digit dividend lets the divider claim four cycles ahead, where a
+    // multiply granted in the cycle after the divide may just have been dropped.
+    if (phase == PH_SELECT_KILL && is_div && op.src1_tag != 0 && $urandom_range(0, 1) == 0)
+      op.src1 = 64'($urandom_range(1, 3));
     if (op.src2_tag == op.src1_tag) op.src2 = op.src1;
     op.dest_tag = ($urandom_range(0, 9) == 0) ? '0 : preg_t'($urandom_range(1, NUM_PREGS - 1));
     op.idx = ent_idx_t'($urandom_range(0, MDU_ENTRIES - 1));
@@ -364,6 +384,31 @@ module rn_mdu_tb;
       op.double_bit[1] = op.double_bit[0];
       op.syndrome[1] = op.syndrome[0];
     end
+
+    // A corrected op was sent there by a flip on one source or both
+    if (fix) begin
+      op.src_fix = 2'($urandom_range(1, 3));
+      if (op.src1_tag == op.src2_tag) op.src_fix = 2'b11;
+    end
+
+    // Directed error mixes: parity beside two flipped registers, and a
+    // corrected op that finds a new flip beside the one it was sent for
+    if (phase == PH_ERROR_MIX && $urandom_range(0, 1) == 0) begin
+      int fixed_src = $urandom_range(0, 1);
+      op.src1_tag = preg_t'($urandom_range(1, NUM_PREGS - 1));
+      op.src2_tag = preg_t'(int'(op.src1_tag) % (NUM_PREGS - 1) + 1);
+      op.src1 = pick_value();
+      op.src2 = pick_value();
+      op.perr = !fix;
+      op.src_fix = fix ? 2'b01 << fixed_src : 2'b00;
+      for (int src = 0; src < 2; src++) begin
+        xdata_t value = (src == 0) ? op.src1 : op.src2;
+        op.from[src] = SRC_RF;
+        op.double_bit[src] = 1'b0;
+        op.single_bit[src] = !fix || src != fixed_src || $urandom_range(0, 1) == 0;
+        op.raw[src] = op.single_bit[src] ? flip_bits(value, 1) : value;
+      end
+    end
     return op;
   endfunction
 
@@ -373,6 +418,9 @@ module rn_mdu_tb;
   bit div_ids[int];
   bit mul_given_back[int];  // slots given back by a multiply
   bit div_given_back[int];  // slots given back by a killed divide
+  bit drop_given_back[int];  // slots given back by a multiply dropped in RR
+  op_t late_give_back[$];  // grants killed in their select cycle, dropped in RR now
+  int drop_cycle = -100;  // last select cycle of a dropped multiply
   bit load_sel_hist[2][int];
   bit fix_load_hist[2][int];
   bit agu_fix_last[2];
@@ -428,8 +476,10 @@ module rn_mdu_tb;
     br_mask_t clear = '0;
     shadow_t  cancel = '0;
     shadow_t  confirm = '0;
-    bit       random_kills = phase inside {PH_RANDOM, PH_FIX, PH_GIVE_BACK};
+    bit       random_kills = phase inside {PH_RANDOM, PH_FIX, PH_GIVE_BACK, PH_ERROR_MIX};
     if (random_kills && $urandom_range(1, kill_rate) == 1)
+      kill[$urandom_range(0, BR_MASK_W-1)] = 1'b1;
+    if (phase == PH_SELECT_KILL && $urandom_range(0, 1) == 0)
       kill[$urandom_range(0, BR_MASK_W-1)] = 1'b1;
     if ($urandom_range(0, 5) == 0) clear = br_mask_t'($urandom) & ~kill;
     if ($urandom_range(1, cancel_rate) == 1) cancel[$urandom_range(0, SHADOW_W-1)] = 1'b1;
@@ -496,6 +546,7 @@ module rn_mdu_tb;
     if (div_pick || mul_pick) begin
       op = new_op(div_pick, fix_pick, now);
       if (phase == PH_TAKE_BACK) op.br_mask &= ~rcv_all_kill_mask;
+      if (phase == PH_SELECT_KILL && $urandom_range(0, 1) == 0) op.br_mask |= rcv_all_kill_mask;
       flight.push_back(op);
     end
     last_grant_fix  = op.valid && op.fix;
@@ -514,6 +565,7 @@ module rn_mdu_tb;
     sel.kind.is_mul = op.valid && !op.is_div;
     sel.kind.is_div = op.valid && op.is_div;
     sel.fix         = op.valid && op.fix;
+    sel.src_fix     = op.valid ? op.src_fix : 2'b00;
 
     // Payload of the op in RR, anything otherwise
     foreach (flight[i]) begin
@@ -575,42 +627,37 @@ module rn_mdu_tb;
   // CHECKS
   task automatic check_event(op_t op);
     bit [1:0] rf = rf_sources(op);
-    bit [1:0] single = rf & op.single_bit;
     bit [1:0] double = rf & op.double_bit;
+    bit [1:0] named = named_sources(op);
     bit mcheck = op_mcheck(op);
     err_kind_e kind = op.perr ? ERR_PARITY : (mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
-    int first = mcheck ? (double[0] ? 0 : 1) : (single[0] ? 0 : 1);
-    bit [1:0] single_only = single & ~double;
-    int other;
-    bit exp_second = 1'b0;
-
-    // One more single-bit register is named beside a double-bit or parity
-    // error, and source 2 beside source 1 on a replay. A register is named
-    // once, except that a parity event names no register of its own.
-    if (op.fix) begin
-      other = 0;
-    end else if (mcheck) begin
-      other = single_only[0] ? 0 : 1;
-      exp_second = |single_only && (op.perr || op.src1_tag != op.src2_tag);
-    end else begin
-      other = 1;
-      exp_second = &single && op.src1_tag != op.src2_tag;
-    end
+    int first = mcheck ? (double[0] ? 0 : 1) : (named[0] ? 0 : 1);
+    preg_t tags[2] = '{op.src1_tag, op.src2_tag};
 
     if (!err.valid || err.kind !== kind || err.idx !== op.idx || err.rob_idx !== op.rob_idx ||
-        err.part !== part_idx_t'(PART_MDU))
+        err.part !== part_idx_t'(PART_MDU) || err.replay !== op_replay(op))
       fail($sformatf("error event of %s", op.uop.name()));
-    else if (!op.perr && (err.tag !== (first ? op.src2_tag : op.src1_tag) ||
-                          err.syndrome !== op.syndrome[first]))
+    else if (op.perr && (err.tag !== '0 || err.syndrome !== '0))
+      fail("parity event names a register");
+    else if (!op.perr && (err.tag !== tags[first] || err.syndrome !== op.syndrome[first]))
       fail("error event register");
-    if (err.second_valid !== exp_second) fail("error event second valid");
-    else if (exp_second && (err.second_tag !== (other ? op.src2_tag : op.src1_tag) ||
-                            err.second_syndrome !== op.syndrome[other]))
-      fail("error event second register");
-    if (exp_second && op.perr && op.src1_tag == op.src2_tag)
+    if (err.single_valid !== named) begin
+      fail($sformatf("error event single sources %b, expected %b", err.single_valid, named));
+    end else begin
+      for (int src = 0; src < 2; src++) begin
+        if (named[src] && (err.single_tag[src] !== tags[src] ||
+                           err.single_syndrome[src] !== op.syndrome[src]))
+          fail($sformatf("error event single source %0d", src + 1));
+      end
+    end
+
+    if (op.perr && &named) seen["parity with two single-bit registers"]++;
+    else if (op.perr && |named && op.src1_tag == op.src2_tag)
       seen["single read twice beside parity"]++;
-    else if (exp_second)
-      seen[op.perr?"single beside parity" : (mcheck?"single beside double" : "second register")]++;
+    else if (op.perr && |named) seen["single beside parity"]++;
+    else if (mcheck && |named) seen["single beside double"]++;
+    else if (&named) seen["two single-bit registers"]++;
+    if (op.fix && |named) seen["corrected single-bit error on a new source"]++;
     if (op.fix) seen[{"corrected ", kind.name()}]++;
     else seen[kind.name()]++;
   endtask
@@ -619,6 +666,9 @@ module rn_mdu_tb;
     bit       bus_expected = 1'b0;
     bit       wb_ex_expected = 1'b0;
     bit       cmp_expected = 1'b0;
+    bit       write_expected = 1'b0;
+    preg_t    write_tag = '0;
+    xdata_t   write_data = '0;
     ent_idx_t release_idx = '0;
     bit       revert_expected = 1'b0;
     bit       err_expected = 1'b0;
@@ -661,7 +711,7 @@ module rn_mdu_tb;
           fail("register read request");
       end
       if (age == ex_age(op) + 1) begin
-        if (op_mcheck(op) || op_replay(op)) begin
+        if (event_expected(op)) begin
           err_expected = 1'b1;
           check_event(op);
         end
@@ -674,16 +724,23 @@ module rn_mdu_tb;
             fail("revert");
           seen[op.is_div?"divide replay" : "multiply replay"]++;
         end
-        if (op.fix && |single_sources(op)) seen["corrected op ignores a single-bit error"]++;
+        if (op.fix && |(single_sources(op) & op.src_fix))
+          seen["corrected single-bit error on a fixed source"]++;
       end
       if (op.is_div || op_replay(op)) continue;
       if (age == r1_age - 2 && op.dest_tag != 0) begin
         bus_expected = 1'b1;
         if (!bus.valid || bus.tag !== op.dest_tag || bus.shadow !== '0) fail("multiply broadcast");
       end
-      if (age == r1_age - 1 && !killed_now(op) && op.dest_tag != 0) begin
+      if (age == r1_age - 1 && !rob_all_flush && op.dest_tag != 0) begin
         wb_ex_expected = 1'b1;
         if (!wb_ex.valid || wb_ex.tag !== op.dest_tag) fail("multiply wb_ex");
+      end
+      if (age == r1_age && !rob_all_flush && op.dest_tag != 0) begin
+        write_expected = 1'b1;
+        write_tag = op.dest_tag;
+        write_data = expected_data(op);
+        if (killed_now(op)) seen["killed R1 record writes"]++;
       end
       if (age == r1_age && !killed_now(op)) begin
         cmp_expected = 1'b1;
@@ -719,9 +776,15 @@ module rn_mdu_tb;
         bus_expected = 1'b1;
         if (!bus.valid || bus.tag !== div_op.dest_tag) fail("divide broadcast");
       end
-      if (div_slot >= 0 && now == div_slot - 1 && div_op.dest_tag != 0 && !killed_now(div_op)) begin
+      if (div_slot >= 0 && now == div_slot - 1 && div_op.dest_tag != 0 && !rob_all_flush) begin
         wb_ex_expected = 1'b1;
         if (!wb_ex.valid || wb_ex.tag !== div_op.dest_tag) fail("divide wb_ex");
+      end
+      if (div_slot >= 0 && now == div_slot && !rob_all_flush && div_op.dest_tag != 0) begin
+        write_expected = 1'b1;
+        write_tag = div_op.dest_tag;
+        write_data = expected_data(div_op);
+        if (killed_now(div_op)) seen["killed R1 divide writes"]++;
       end
       if (div_slot >= 0 && now == div_slot && !killed_now(div_op)) begin
         cmp_expected = 1'b1;
@@ -771,8 +834,8 @@ module rn_mdu_tb;
     if (cmp.valid !== cmp_expected) fail("completion valid");
     if (release_ch[0].valid !== cmp_expected || (cmp_expected && release_ch[0].idx !== release_idx))
       fail("release valid");
-    if (wb_r1.valid !== (cmp_expected && cmp.dest_tag != 0) ||
-        (wb_r1.valid && (wb_r1.tag !== cmp.dest_tag || wb_r1.data !== cmp.data)))
+    if (wb_r1.valid !== write_expected ||
+        (wb_r1.valid && (wb_r1.tag !== write_tag || wb_r1.data !== write_data)))
       fail("wb_r1");
     if (wb_r2.valid !== r2_expect.valid ||
         (wb_r2.valid && (wb_r2.tag !== r2_expect.dest_tag || wb_r2.data !== expected_data(
@@ -813,12 +876,22 @@ module rn_mdu_tb;
     int  old [$];
     r2_expect = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
 
+    // Grants killed in their select cycle give their slot back from RR
+    foreach (late_give_back[i]) begin
+      foreach (reserved[slot]) begin
+        if (reserved[slot] == late_give_back[i].id && slot > now) drop_given_back[slot] = 1'b1;
+      end
+      give_back(late_give_back[i], now);
+    end
+    late_give_back.delete();
+
     // New claims and reservations
     if (div_claim.valid && claim_owner >= 0) begin
       int slot = now + div_claim.offset;
       reserved[slot] = flight[claim_owner].id;
       flight[claim_owner].claim_slot = slot;
       if (mul_given_back.exists(slot)) seen["divider claims a multiply's given-back slot"]++;
+      if (drop_given_back.exists(slot)) seen["divider claims the slot of a multiply dropped in RR"]++;
       if (div_claim.offset >= FarClaimOfs) begin
         seen["divider far claim"]++;
         if (phase == PH_FAR_KILL && flight[claim_owner].br_mask != '0) begin
@@ -841,6 +914,7 @@ module rn_mdu_tb;
         seen["corrected multiply takes a divider slot"]++;
       end
       if (div_given_back.exists(slot)) seen["multiply takes a killed divide's slot"]++;
+      if (drop_cycle == now - 1) seen["multiply granted after a dropped multiply"]++;
       reserved[slot] = id;
     end
     if (sel.valid && sel.kind.is_div) div_ids[flight[$].id] = 1'b1;
@@ -860,7 +934,16 @@ module rn_mdu_tb;
         string cause = rob_all_flush ? "flushed" : (killed_now(op) ? "killed" : "cancelled");
         string path = op.fix ? "corrected" : "plain";
         op.alive = 1'b0;
-        give_back(op, now);
+        // The grant stage drops a grant killed in its select cycle one cycle
+        // later, and only then gives its slot back.
+        if (age == 0 && !rob_all_flush && killed_now(op) && !(|(op.shadow & rpl_all_cancel))) begin
+          late_give_back.push_back(op);
+          seen[op.is_div ? "divide killed in its select cycle" :
+              "multiply killed in its select cycle"]++;
+          if (!op.is_div) drop_cycle = now;
+        end else begin
+          give_back(op, now);
+        end
         if (age <= ex_age(op))
           seen[$sformatf(
               "%s %s in %s", path, cause, stage_name(op, age)
@@ -905,7 +988,7 @@ module rn_mdu_tb;
       "ERR_PARITY",
       "corrected ERR_ECC_DOUBLE",
       "corrected ERR_PARITY",
-      "second register",
+      "two single-bit registers",
       "single beside double",
       "single beside parity",
       "single read twice beside parity",
@@ -913,7 +996,15 @@ module rn_mdu_tb;
       "corrected divide",
       "corrected op with an R1 bypass",
       "corrected op with an R2 bypass",
-      "corrected op ignores a single-bit error",
+      "corrected single-bit error on a fixed source",
+      "corrected single-bit error on a new source",
+      "corrected ERR_ECC_SINGLE",
+      "parity with two single-bit registers",
+      "multiply killed in its select cycle",
+      "divide killed in its select cycle",
+      "divider claims the slot of a multiply dropped in RR",
+      "multiply granted after a dropped multiply",
+      "killed R1 record writes",
       "corrected load blocks a fill",
       "divider far claim",
       "divider claims a multiply's given-back slot",
@@ -963,6 +1054,7 @@ module rn_mdu_tb;
     agu_sel = '0;
     flight.delete();
     reserved.delete();
+    late_give_back.delete();
     load_sel_hist[0].delete();
     load_sel_hist[1].delete();
     fix_load_hist[0].delete();
@@ -1047,6 +1139,18 @@ module rn_mdu_tb;
     // A divide killed just after a far claim gives the slot to a multiply
     phase = PH_FAR_KILL;
     repeat (40) divide_under_multiplies();
+    drain();
+
+    // Kills in the select cycle, dropped in RR
+    phase = PH_SELECT_KILL;
+    repeat (60) divide_under_multiplies();
+    drain();
+
+    // Parity beside two flipped registers, and new flips on the corrected path
+    phase = PH_ERROR_MIX;
+    fix_rate = 50;
+    error_rate = 1;
+    for (int step = 0; step < 3000; step++) run_cycle(60, 20);
     drain();
 
     // Kill and flush of a divide in flight
