@@ -284,6 +284,48 @@ A multiply that is killed, flushed or squashed, and a divide that is killed,
 give their slot back in the same cycle, so no slot is held by work that will
 not write. The load ports keep the same kind of table for hits and fills.
 
+The MDU partition may grant an entry that is killed in the same cycle, because
+the kill mask does not gate its pick. RR registers that kill and drops the
+grant one cycle later, before it reads anything. A multiply dropped so gives
+its slot back from RR, one cycle later than one dropped by a flush or a cancel
+in its select cycle. A divide dropped so never reaches the divider, and the
+divider is free again in the next cycle. RC and EX apply the kill of their own
+cycle as before.
+
+Within its own cycle a kill only clears valid bits and suppresses the
+completion. The write enable of the MDU write port and the enables of every
+stage's data flops ignore it, so an R1 record killed in its R1 cycle still
+writes its register. Rename cannot hand that register out again before the
+next cycle, so the write is never seen. From the next cycle on a killed op
+neither broadcasts, writes nor feeds R2, and a killed multiply or divide still
+gives back its slot.
+
+We keep the divider's radix-4 step in one cycle. Its three trial subtractions
+(one, two and three times the divisor) and the three-times divisor are
+prefix adders whose carry out chooses the digit, because synthesis built them
+as ripple chains. The word and sign variants of a divide and a multiply are
+decoded from the payload in RR, so the operand negation in EX starts from
+flops.
+
+MDU error events
+~~~~~~~~~~~~~~~~
+
+The MDU registers one error event per op in the cycle after EX. It names
+every source register with a single-bit error, and a register read on both
+sources once. The logged kind is a payload parity error, else a double-bit
+error, else a single-bit error. The logged register is the double-bit source,
+or else the first single-bit source, and a parity error logs none.
+
+* On the normal path a single-bit error alone marks the event as a replay,
+  and the op reverts with a fix bit on each flipped source.
+* A parity or double-bit error completes the op with the machine-check flag,
+  and any single-bit sources beside it are still named, so a parity error
+  with two flipped registers names both.
+* On the corrected path a single-bit error is named only on a source whose
+  fix bit is clear. It is counted and scrubbed, and the op completes with
+  the corrected value without a replay. A source with its fix bit set was
+  counted when its flip was first found and is not named again.
+
 ECC and parity
 --------------
 
