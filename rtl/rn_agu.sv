@@ -65,6 +65,7 @@ module rn_agu
     logic     part;
     logic     is_load;
     logic     fix;       // corrected path, through RC
+    logic     base_fix;  // the base flip that sent it there, already counted
     br_mask_t br_mask;
     shadow_t  shadow;
   } issue_rec_t;
@@ -78,6 +79,7 @@ module rn_agu
 
   // Base of a corrected op and its read flags, registered at the end of RC
   typedef struct packed {
+    logic   single_bit;
     logic   double_bit;
     ecc_t   syndrome;
     xdata_t base;
@@ -91,7 +93,9 @@ module rn_agu
     logic      part;
     br_mask_t  br_mask;
     logic      is_load;
-    err_kind_e err;
+    err_kind_e err;       // logged kind
+    logic      replay;    // plain single-bit base error, the op reverts
+    logic      single;    // base named as a single-bit error
     ecc_t      syndrome;
     xdata_t    addr;
   } addr_rec_t;
@@ -152,12 +156,15 @@ module rn_agu
     sel_rec.part     = prt_agu_sel.part;
     sel_rec.is_load  = prt_agu_sel.kind.is_load;
     sel_rec.fix      = prt_agu_sel.fix;
+    sel_rec.base_fix = prt_agu_sel.src_fix[0];
     sel_rec.br_mask  = prt_agu_sel.br_mask;
     sel_rec.shadow   = prt_agu_sel.shadow;
   end
 
+  // Select does not wait for the kill of its own cycle, so RR drops a grant killed in SC.
   rn_port_stage #(
-      .REC_W($bits(issue_rec_t))
+      .REC_W    ($bits(issue_rec_t)),
+      .LATE_KILL(1'b1)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -221,6 +228,7 @@ module rn_agu
   fixed_rec_t rc_fixed;
 
   always_comb begin
+    rc_fixed.single_bit = byp_agu_use_rf && prf_agu_ecc.single_bit;
     rc_fixed.double_bit = byp_agu_use_rf && prf_agu_ecc.double_bit;
     rc_fixed.syndrome   = prf_agu_syndrome;
     rc_fixed.base       = byp_agu_use_rf ? prf_agu_fixed_data : byp_agu_operand;
@@ -270,8 +278,10 @@ module rn_agu
   logic      ex_killed;
   logic      ex_cancelled;
   logic      ex_live;
-  logic      ecc_single;
-  logic      ecc_double;
+  logic      ex_single;
+  logic      ex_double;
+  logic      ex_replay;
+  logic      ex_named;
   ecc_t      ex_syndrome;
   xdata_t    ex_base;
   err_kind_e ex_err;
@@ -283,20 +293,26 @@ module rn_agu
   assign ex_cancelled = shadow_hit(ex_issue_q.shadow, rpl_all_cancel);
   assign ex_live = ex_valid_q && !ex_killed && !ex_cancelled && !rob_all_flush;
 
-  // A corrected op takes its base and flags from RC and ignores a single-bit error.
+  // A corrected op takes its base and flags from RC.
   assign ex_base = ex_issue_q.fix ? ex_fixed_q.base : byp_agu_operand;
   assign ex_syndrome = ex_issue_q.fix ? ex_fixed_q.syndrome : prf_agu_syndrome;
-  assign ecc_single = !ex_issue_q.fix && byp_agu_use_rf && prf_agu_ecc.single_bit;
-  assign ecc_double = ex_issue_q.fix ? ex_fixed_q.double_bit :
+  assign ex_single = ex_issue_q.fix ? ex_fixed_q.single_bit :
+      (byp_agu_use_rf && prf_agu_ecc.single_bit);
+  assign ex_double = ex_issue_q.fix ? ex_fixed_q.double_bit :
       (byp_agu_use_rf && prf_agu_ecc.double_bit);
+
+  // Only a plain op reverts on a single-bit base error. A corrected op names one unless it is
+  // the flip that sent the op there, which was counted when it was first found.
+  assign ex_replay = !ex_issue_q.fix && ex_single && !ex_double && !ex_q.perr;
+  assign ex_named = ex_single && !ex_double && !(ex_issue_q.fix && ex_issue_q.base_fix);
 
   // A parity error outranks a single-bit error because a replay would read the same bad payload.
   always_comb begin
-    if (ecc_double) begin
+    if (ex_double) begin
       ex_err = ERR_ECC_DOUBLE;
     end else if (ex_q.perr) begin
       ex_err = ERR_PARITY;
-    end else if (ecc_single) begin
+    end else if (ex_named) begin
       ex_err = ERR_ECC_SINGLE;
     end else begin
       ex_err = ERR_NONE;
@@ -319,7 +335,7 @@ module rn_agu
 
   always_comb begin
     agu_lsu_req             = '0;
-    agu_lsu_req.valid       = ex_live && (ex_err == ERR_NONE);
+    agu_lsu_req.valid       = ex_live && !ex_double && !ex_q.perr && !ex_replay;
     agu_lsu_req.is_load     = ex_issue_q.is_load;
     agu_lsu_req.rob_idx     = ex_issue_q.rob_idx;
     agu_lsu_req.dest_tag    = ex_issue_q.dest_tag;
@@ -340,6 +356,8 @@ module rn_agu
     ex_next.br_mask  = ex_br_mask;
     ex_next.is_load  = ex_issue_q.is_load;
     ex_next.err      = ex_err;
+    ex_next.replay   = ex_replay;
+    ex_next.single   = ex_named;
     ex_next.syndrome = ex_syndrome;
     ex_next.addr     = ex_addr;
   end
@@ -364,16 +382,14 @@ module rn_agu
   // A+1: STORE COMPLETION, ECC REPLAY, SLOT
   logic      addr_killed;
   logic      addr_live;
-  logic      addr_replay;
   logic      addr_mcheck;
   logic      sta_done;
   load_rec_t load_next;
 
   assign addr_killed = br_killed(addr_q.br_mask, rcv_all_kill_mask);
   assign addr_live = addr_valid_q && !addr_killed && !rob_all_flush;
-  assign addr_replay = addr_q.err == ERR_ECC_SINGLE;
   assign addr_mcheck = addr_q.err inside {ERR_ECC_DOUBLE, ERR_PARITY};
-  assign sta_done = addr_live && !addr_q.is_load && !addr_replay;
+  assign sta_done = addr_live && !addr_q.is_load && !addr_q.replay;
 
   always_comb begin
     agu_rob_sta_cmp          = '0;
@@ -385,20 +401,28 @@ module rn_agu
     agu_rob_sta_cmp.data     = addr_mcheck ? '0 : addr_q.addr;
   end
 
-  // Every error is reported here, one cycle after EX, so at most one event is due per cycle.
+  // ERROR EVENT
+  // An error found in EX is reported whatever the kill or flush of this cycle, so that its
+  // register is still counted and scrubbed. One event at most is due per cycle.
   always_comb begin
-    agu_all_err          = '0;
-    agu_all_err.valid    = addr_live && (addr_q.err != ERR_NONE);
-    agu_all_err.kind     = addr_q.err;
-    agu_all_err.part     = PortId;
-    agu_all_err.idx      = addr_q.idx;
-    agu_all_err.tag      = (addr_q.err == ERR_PARITY) ? '0 : addr_q.base_tag;
-    agu_all_err.syndrome = (addr_q.err == ERR_PARITY) ? '0 : addr_q.syndrome;
-    agu_all_err.rob_idx  = addr_q.rob_idx;
+    agu_all_err                    = '0;
+    agu_all_err.valid              = addr_valid_q && (addr_q.err != ERR_NONE);
+    agu_all_err.kind               = addr_q.err;
+    agu_all_err.replay             = addr_q.replay;
+    agu_all_err.part               = PortId;
+    agu_all_err.idx                = addr_q.idx;
+    agu_all_err.tag                = (addr_q.err == ERR_PARITY) ? '0 : addr_q.base_tag;
+    agu_all_err.syndrome           = (addr_q.err == ERR_PARITY) ? '0 : addr_q.syndrome;
+    agu_all_err.rob_idx            = addr_q.rob_idx;
+    agu_all_err.single_valid[0]    = addr_q.single;
+    agu_all_err.single_tag[0]      = addr_q.base_tag;
+    agu_all_err.single_syndrome[0] = addr_q.syndrome;
   end
 
-  // A load with a single-bit base error was never sent and takes no slot.
-  assign agu_rpl_slot_req = addr_live && addr_q.is_load && !addr_replay;
+  // A load with a plain single-bit base error was never sent and takes no slot. A load killed
+  // in this cycle still takes one and launches its tag, so that the kill stays off the slot
+  // pick. Rename cannot give the tag out again before the next cycle.
+  assign agu_rpl_slot_req = addr_valid_q && addr_q.is_load && !addr_q.replay && !rob_all_flush;
 
   always_comb begin
     load_next          = '0;
@@ -428,7 +452,7 @@ module rn_agu
       load2_valid_q <= 1'b0;
       load2_slot_q  <= 1'b0;
     end else begin
-      load2_valid_q <= agu_rpl_slot_req;
+      load2_valid_q <= agu_rpl_slot_req && !addr_killed;
       load2_slot_q  <= agu_rpl_slot_req && rpl_agu_slot_grant.valid;
     end
   end
@@ -458,7 +482,7 @@ module rn_agu
   end
 
   always_ff @(posedge clk) begin
-    if (load2_slot_q || load2_live) begin
+    if (load2_slot_q || load2_valid_q) begin
       load3_q <= load3_next;
     end
   end
@@ -472,8 +496,11 @@ module rn_agu
   assign load3_killed = br_killed(load3_q.br_mask, rcv_all_kill_mask);
   assign load3_live = load3_valid_q && !load3_killed && !rob_all_flush;
 
-  // A killed load, or one answered here, reports a hit so that its slot is confirmed.
-  assign load3_outcome = (load3_live && !load3_q.mcheck) ? lsu_agu_rsp.outcome : LD_HIT;
+  // A load removed before this cycle, or one answered here, reports a hit so that its slot is
+  // confirmed. The kill of this cycle stays off the outcome. The LSU answers a load killed now,
+  // and a miss cancels only the slot bit of killed work.
+  assign load3_outcome = (load3_valid_q && !rob_all_flush && !load3_q.mcheck) ?
+      lsu_agu_rsp.outcome : LD_HIT;
   assign load3_hit = load3_outcome == LD_HIT;
 
   assign agu_rpl_resolve.valid = load3_slot_q;
@@ -529,7 +556,7 @@ module rn_agu
     if (fill_live) begin
       fill1_q <= fill_next;
     end
-    if (fill1_live) begin
+    if (fill1_valid_q) begin
       fill2_q <= fill2_next;
     end
   end
@@ -566,10 +593,11 @@ module rn_agu
   assign agu_all_bus = bus_q;
 
   // A+3 / Y+2: DATA AT THE PORT
-  logic        load_result;
+  logic        result_load_next;
   result_rec_t result_next;
 
-  assign load_result = load3_live;
+  // A load in A+3 and a fill in Y+2 never meet, because a notice waits while a load is in A+1.
+  assign result_load_next = load3_valid_q;
 
   always_comb begin
     agu_all_wb_ex = '0;
@@ -584,7 +612,7 @@ module rn_agu
 
   always_comb begin
     result_next = '0;
-    if (load_result) begin
+    if (result_load_next) begin
       result_next.outcome  = load3_outcome;
       result_next.mcheck   = load3_q.mcheck;
       result_next.idx      = load3_q.idx;
@@ -616,7 +644,7 @@ module rn_agu
   end
 
   always_ff @(posedge clk) begin
-    if (load3_live || fill2_live) begin
+    if (load3_valid_q || fill2_valid_q) begin
       result_q <= result_next;
     end
   end
@@ -625,18 +653,24 @@ module rn_agu
   logic result_killed;
   logic result_cancelled;
   logic result_live;
+  logic result_write;
   logic result_done;
   logic result_load;
 
-  // A missed or replayed load is also hit by its own slot cancel, which squashes the write.
   assign result_killed = br_killed(result_q.br_mask, rcv_all_kill_mask);
   assign result_live = result_valid_q && !result_killed && !rob_all_flush;
   assign result_cancelled = shadow_hit(result_q.shadow, rpl_all_cancel);
   assign result_done = result_live && (result_q.outcome == LD_HIT) && !result_cancelled;
   assign result_load = result_live && !result_q.from_fill;
 
+  // The write enable takes neither the kill nor the flush of its own cycle. Rename cannot give
+  // the register out again before the next cycle, so the write of a removed load is never
+  // read. A hit is never cancelled on its own slot bit, so the write needs no cancel either.
+  assign result_write = result_valid_q && (result_q.outcome == LD_HIT) &&
+      (result_q.dest_tag != '0);
+
   always_comb begin
-    agu_all_wb_r1.valid = result_done && (result_q.dest_tag != '0);
+    agu_all_wb_r1.valid = result_write;
     agu_all_wb_r1.tag   = result_q.dest_tag;
     agu_all_wb_r1.data  = result_q.data;
   end
@@ -661,12 +695,13 @@ module rn_agu
     agu_prt_revert[0].valid = result_load && (result_q.outcome == LD_REPLAY);
     agu_prt_revert[0].idx = result_q.idx;
     agu_prt_revert[0].fix = '0;
-    agu_prt_revert[1].valid = addr_live && addr_replay;
+    agu_prt_revert[1].valid = addr_live && addr_q.replay;
     agu_prt_revert[1].idx = addr_q.idx;
     agu_prt_revert[1].fix = FixBase;
   end
 
   // R2
+  // A write that went ahead under a kill or flush is not kept for the bypass.
   logic   r2_valid_q;
   preg_t  r2_tag_q;
   xdata_t r2_data_q;
@@ -675,14 +710,14 @@ module rn_agu
     if (!rst_n) begin
       r2_valid_q <= 1'b0;
     end else begin
-      r2_valid_q <= agu_all_wb_r1.valid;
+      r2_valid_q <= result_write && !result_killed && !rob_all_flush;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (agu_all_wb_r1.valid) begin
-      r2_tag_q  <= agu_all_wb_r1.tag;
-      r2_data_q <= agu_all_wb_r1.data;
+    if (result_write) begin
+      r2_tag_q  <= result_q.dest_tag;
+      r2_data_q <= result_q.data;
     end
   end
 
@@ -703,6 +738,7 @@ module rn_agu
   logic unused_inputs;
   assign unused_inputs = ^{
     prt_agu_sel.src2_tag,
+    prt_agu_sel.src_fix[1],
     prt_agu_sel.kind.is_mul,
     prt_agu_sel.kind.is_div,
     prt_agu_sel.kind.is_pc,
