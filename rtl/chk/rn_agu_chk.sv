@@ -38,14 +38,14 @@ module rn_agu_chk
     input logic     rc_fix,
     input logic     ex_live,
     input logic     ex_fix,
+    input logic     ex_base_fix,
     input logic     ex_is_load,
     input shadow_t  ex_shadow,
     input logic     addr_valid,
     input logic     addr_is_load,
-    input logic     addr_killed,
     input logic     addr_live,
     input br_mask_t addr_br_mask,
-    input logic     load3_live,
+    input logic     load3_valid,
     input logic     load3_mcheck,
     input logic     fill_take,
     input logic     fill2_valid,
@@ -63,9 +63,10 @@ module rn_agu_chk
       agu_lsu_req.valid && agu_lsu_req.is_load, 3
   ));
 
+  // The LSU answers a load killed after its request, and the port uses that answer.
   a_outcome_consumed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load3_live && !load3_mcheck |-> lsu_agu_rsp.valid);
+      load3_valid && !rob_all_flush && !load3_mcheck |-> lsu_agu_rsp.valid);
 
   a_outcome_known :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -94,6 +95,13 @@ module rn_agu_chk
       agu_all_bus.shadow
   ));
 
+  // LATE KILL
+  a_grant_killed_in_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prt_agu_sel.valid && br_killed(
+      prt_agu_sel.br_mask, rcv_all_kill_mask
+  ) |=> !rr_valid);
+
   // CORRECTED PATH
   a_grant_after_fix :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -112,11 +120,32 @@ module rn_agu_chk
       ex_fix
   ) && agu_prt_revert[1].fix == 2'b01);
 
-  a_no_fix_single_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agu_all_err.valid && agu_all_err.kind == ERR_ECC_SINGLE |-> !$past(
+  a_no_fix_replay_event :
+  assert property (@(posedge clk) disable iff (!rst_n) agu_all_err.valid && agu_all_err.replay |->
+      !$past(
       ex_fix
+  ) && agu_all_err.kind == ERR_ECC_SINGLE && agu_all_err.single_valid[0]);
+
+  // The base flip that sent an op to the corrected path was named when it was first found.
+  a_fix_base_named_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_all_err.valid && agu_all_err.single_valid[0] && $past(
+      ex_fix
+  ) |-> !$past(
+      ex_base_fix
   ));
+
+  a_single_event_names_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_all_err.valid && agu_all_err.kind == ERR_ECC_SINGLE |-> agu_all_err.single_valid[0] &&
+      agu_all_err.single_tag[0] == agu_all_err.tag);
+
+  a_event_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_all_err.valid |-> !agu_all_err.single_valid[1]);
+
+  a_event_has_record :
+  assert property (@(posedge clk) disable iff (!rst_n) agu_all_err.valid |-> addr_valid);
 
   a_forward_replay_keeps_fix :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -142,9 +171,10 @@ module rn_agu_chk
       prt_agu_sel.valid && prt_agu_sel.fix && prt_agu_sel.kind.is_load, 4
   ));
 
+  // A load killed in A+1 still takes its slot.
   a_fix_load_takes_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ex_live && ex_fix && ex_is_load |=> agu_rpl_slot_req || rob_all_flush || addr_killed);
+      ex_live && ex_fix && ex_is_load |=> agu_rpl_slot_req || rob_all_flush);
 
   // ERROR GATES
   // Checked from the port inputs: a plain op reads its flags in EX and its parity in RR,
@@ -185,7 +215,7 @@ module rn_agu_chk
       rob_agu_flush_now || rob_all_flush |-> !agu_lsu_fill_ready);
 
   a_port_results_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(load3_live && fill2_live));
+  assert property (@(posedge clk) disable iff (!rst_n) !(load3_valid && fill2_valid));
 
   a_fill_data_present :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -219,9 +249,21 @@ module rn_agu_chk
       addr_br_mask, rcv_all_kill_mask
   ));
 
+  // A write may go ahead in the cycle its load is killed or flushed, and then only completes
+  // when neither happens.
+  a_write_from_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_all_wb_r1.valid |-> result_valid && result_hit && agu_all_wb_r1.tag != '0);
+
   a_write_completes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agu_all_wb_r1.valid |-> agu_rob_ld_cmp.valid && agu_all_wb_r1.tag != '0);
+      agu_all_wb_r1.valid && !rob_all_flush && !br_killed(
+      result_br_mask, rcv_all_kill_mask
+  ) |-> agu_rob_ld_cmp.valid);
+
+  a_completion_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_rob_ld_cmp.valid && agu_rob_ld_cmp.dest_tag != '0 |-> agu_all_wb_r1.valid);
 
 endmodule
 
@@ -258,14 +300,14 @@ bind rn_agu rn_agu_chk u_chk (
     .rc_fix             (rc_q.fix),
     .ex_live            (ex_live),
     .ex_fix             (ex_issue_q.fix),
+    .ex_base_fix        (ex_issue_q.base_fix),
     .ex_is_load         (ex_issue_q.is_load),
     .ex_shadow          (ex_issue_q.shadow),
     .addr_valid         (addr_valid_q),
     .addr_is_load       (addr_q.is_load),
-    .addr_killed        (addr_killed),
     .addr_live          (addr_live),
     .addr_br_mask       (addr_q.br_mask),
-    .load3_live         (load3_live),
+    .load3_valid        (load3_valid_q),
     .load3_mcheck       (load3_q.mcheck),
     .fill_take          (fill_take),
     .fill2_valid        (fill2_valid_q),
