@@ -88,6 +88,7 @@ module rn_agu_tb;
     logic [31:0] imm;
     bit          perr;
     bit          fix;
+    bit          base_fix;      // the base flip that sent it to the corrected path
     bit          err_on;
     bit          after_single;
     bit          replayed;
@@ -499,12 +500,22 @@ module rn_agu_tb;
     return ops[id].fix ? 3 : 2;
   endfunction
 
+  // A single-bit base error is named unless it is the flip that sent the op to the
+  // corrected path.
+  function automatic bit agu_single_named(int id);
+    return ops[id].src == SRC_RF && ops[id].ecc == ECC_SINGLE && !(ops[id].fix && ops[id].base_fix);
+  endfunction
+
+  function automatic bit agu_replay(int id);
+    return ops[id].src == SRC_RF && ops[id].ecc == ECC_SINGLE && !ops[id].fix && !ops[id].perr;
+  endfunction
+
   function automatic err_kind_e agu_error(int id);
     bit from_rf;
     from_rf = ops[id].src == SRC_RF;
     if (from_rf && ops[id].ecc == ECC_DOUBLE) return ERR_ECC_DOUBLE;
     if (ops[id].perr) return ERR_PARITY;
-    if (from_rf && ops[id].ecc == ECC_SINGLE && !ops[id].fix) return ERR_ECC_SINGLE;
+    if (agu_single_named(id)) return ERR_ECC_SINGLE;
     return ERR_NONE;
   endfunction
 
@@ -608,6 +619,7 @@ module rn_agu_tb;
     op.err_on = errors_on;
     op.perr = errors_on && ($urandom_range(0, 32) == 0);
     op.fix = $urandom_range(0, 99) < fix_pct;
+    op.base_fix = op.fix && ($urandom_range(0, 3) != 0);
     op.after_single = op.fix && ($urandom_range(0, 1) == 0);
     op.replayed = 1'b0;
     op.outcome = random_outcome(miss_pct, replay_pct);
@@ -674,12 +686,18 @@ module rn_agu_tb;
           tb_port_err[p].part  = part_idx_t'(p);
           // A few registers only, so that repeats meet a queued or waiting scrub
           tb_port_err[p].tag   = preg_t'($urandom_range(0, 6));
-          // Ports with two sources may name a second register with a single-bit error
-          if ((p < NUM_ALU || p == PART_MDU) && $urandom_range(0, 1) == 0) begin
-            tb_port_err[p].second_valid = 1'b1;
-            tb_port_err[p].second_tag   = preg_t'($urandom_range(0, 6));
+          if (tb_port_err[p].kind == ERR_ECC_SINGLE) begin
+            tb_port_err[p].single_valid[0] = 1'b1;
+            tb_port_err[p].single_tag[0]   = tb_port_err[p].tag;
+            // A corrected op names a new error without a replay
+            tb_port_err[p].replay = $urandom_range(0, 3) != 0;
           end
-          if (p < NUM_ALU && tb_port_err[p].kind == ERR_ECC_SINGLE) alu_single_now = 1'b1;
+          // Ports with two sources may name the other source with a single-bit error
+          if ((p < NUM_ALU || p == PART_MDU) && $urandom_range(0, 1) == 0) begin
+            tb_port_err[p].single_valid[1] = 1'b1;
+            tb_port_err[p].single_tag[1]   = preg_t'($urandom_range(0, 6));
+          end
+          if (p < NUM_ALU && tb_port_err[p].replay) alu_single_now = 1'b1;
         end
       end
     end
@@ -690,18 +708,14 @@ module rn_agu_tb;
     // same register in the cycle its scrub is read. Neither queues the register again.
     if (phase == "drain" && !in_reset) begin
       if (cycle >= DrainStart + 10 && cycle <= DrainStart + 12) begin
-        tb_port_err[PART_MDU] = '{
-            valid: 1'b1,
-            kind: ERR_ECC_SINGLE,
-            part: part_idx_t'(PART_MDU),
-            idx: '0,
-            tag: RequeueTag,
-            syndrome: '0,
-            rob_idx: '0,
-            second_valid: 1'b0,
-            second_tag: '0,
-            second_syndrome: '0
-        };
+        tb_port_err[PART_MDU] = '0;
+        tb_port_err[PART_MDU].valid = 1'b1;
+        tb_port_err[PART_MDU].kind = ERR_ECC_SINGLE;
+        tb_port_err[PART_MDU].replay = 1'b1;
+        tb_port_err[PART_MDU].part = part_idx_t'(PART_MDU);
+        tb_port_err[PART_MDU].tag = RequeueTag;
+        tb_port_err[PART_MDU].single_valid[0] = 1'b1;
+        tb_port_err[PART_MDU].single_tag[0] = RequeueTag;
         scrub_ready = cycle == DrainStart + 12;
         requeue_step = requeue_step + 1;
         if (cycle == DrainStart + 12) hit_cover("scrub_requeue_directed");
@@ -710,19 +724,17 @@ module rn_agu_tb;
       // Other goes straight to the port and waits. Mid is then taken from the queue while
       // High is found, and Low is found while Mid waits, so High must follow Mid.
       if (cycle >= OrderStart && cycle <= OrderStart + 3) begin
-        tb_port_err[PART_MDU] = '{
-            valid: cycle != OrderStart + 3,
-            kind: ERR_ECC_SINGLE,
-            part: part_idx_t'(PART_MDU),
-            idx: '0,
-            tag: (cycle == OrderStart) ? OrderOther :
-                 (cycle == OrderStart + 1) ? OrderHigh : OrderLow,
-            syndrome: '0,
-            rob_idx: '0,
-            second_valid: cycle == OrderStart,
-            second_tag: OrderMid,
-            second_syndrome: '0
-        };
+        tb_port_err[PART_MDU] = '0;
+        tb_port_err[PART_MDU].valid = cycle != OrderStart + 3;
+        tb_port_err[PART_MDU].kind = ERR_ECC_SINGLE;
+        tb_port_err[PART_MDU].replay = 1'b1;
+        tb_port_err[PART_MDU].part = part_idx_t'(PART_MDU);
+        tb_port_err[PART_MDU].tag = (cycle == OrderStart) ? OrderOther :
+            (cycle == OrderStart + 1) ? OrderHigh : OrderLow;
+        tb_port_err[PART_MDU].single_valid[0] = 1'b1;
+        tb_port_err[PART_MDU].single_tag[0] = tb_port_err[PART_MDU].tag;
+        tb_port_err[PART_MDU].single_valid[1] = cycle == OrderStart;
+        tb_port_err[PART_MDU].single_tag[1] = OrderMid;
         scrub_ready = cycle == OrderStart + 1 || cycle == OrderStart + 3;
       end
     end
@@ -864,11 +876,15 @@ module rn_agu_tb;
         id = waitq[p][i];
         is_load = ops[id].kind == KIND_LOAD;
         if (ops[id].ready_cycle > cycle) continue;
-        if (br_killed(ops[id].mask, kill_now)) continue;
+        // The partition may grant an entry killed in this cycle, and the port drops it in RR.
+        if (br_killed(ops[id].mask, kill_now) && $urandom_range(0, 1) == 0) continue;
         // The cycle after a corrected grant takes only another corrected op
         if (fix_only && !ops[id].fix) continue;
         if (is_load && !port_open[p].load_open) continue;
         if (!is_load && !port_open[p].any_open) continue;
+        if (br_killed(ops[id].mask, kill_now)) begin
+          hit_cover($sformatf("%s%s_granted_killed", path_prefix(id), op_kind(id)));
+        end
         ops[id].shadow = ops[id].want_shadow ? pick_shadow() : '0;
         ops[id].want_shadow = 1'b0;
         if (ops[id].shadow != '0) hit_cover($sformatf("%sshadowed_select", path_prefix(id)));
@@ -893,6 +909,7 @@ module rn_agu_tb;
         prt_sel[p].shadow = ops[id].shadow;
         prt_sel[p].kind = '{is_load: is_load, is_mul: 1'b0, is_div: 1'b0, is_pc: 1'b0};
         prt_sel[p].fix = ops[id].fix;
+        prt_sel[p].src_fix = {1'b0, ops[id].fix && ops[id].base_fix};
         last_grant_fix[p] = ops[id].fix;
         if (is_load) begin
           int a1;
@@ -1041,10 +1058,33 @@ module rn_agu_tb;
     event_exp.tag = (kind == ERR_PARITY) ? '0 : ops[id].base_tag;
     event_exp.syndrome = (kind == ERR_PARITY) ? '0 : ops[id].syndrome;
     event_exp.rob_idx = ops[id].rob_idx;
+    if (std_port) begin
+      event_exp.replay = kind == ERR_ECC_SINGLE;
+      event_exp.single_valid[0] = kind == ERR_ECC_SINGLE;
+    end else begin
+      event_exp.replay = agu_replay(id);
+      event_exp.single_valid[0] = agu_single_named(id);
+    end
+    event_exp.single_tag[0] = ops[id].base_tag;
+    event_exp.single_syndrome[0] = ops[id].syndrome;
     return event_exp;
   endfunction
 
+  // Register and syndrome of a source are compared only where the source is named.
+  function automatic err_event_t named_only(err_event_t event_in);
+    err_event_t event_out;
+    event_out = event_in.valid ? event_in : '0;
+    for (int s = 0; s < 2; s++) begin
+      if (!event_out.single_valid[s]) begin
+        event_out.single_tag[s] = '0;
+        event_out.single_syndrome[s] = '0;
+      end
+    end
+    return event_out;
+  endfunction
+
   function automatic string stage_name(int id, int age);
+    if (age == 0) return "sc";
     if (age == 1) return "rr";
     if (ops[id].fix && age == 2) return "rc";
     if (age == ex_age(id)) return "ex";
@@ -1077,11 +1117,9 @@ module rn_agu_tb;
     int next;
 
     for (int p = 0; p < NUM_PARTS; p++) begin
-      if (port_err[p].valid && port_err[p].kind == ERR_ECC_SINGLE && port_err[p].tag != '0) begin
-        found_order.push_back(int'(port_err[p].tag));
-      end
-      if (port_err[p].valid && port_err[p].second_valid && port_err[p].second_tag != '0) begin
-        found_order.push_back(int'(port_err[p].second_tag));
+      for (int s = 0; s < 2; s++) begin
+        if (port_err[p].valid && port_err[p].single_valid[s] && port_err[p].single_tag[s] != '0)
+          found_order.push_back(int'(port_err[p].single_tag[s]));
       end
     end
 
@@ -1129,6 +1167,7 @@ module rn_agu_tb;
     expect_t     exp               [           2];
     std_expect_t sexp;
     bus_t        bus_next          [           2];
+    bit          keep_r2           [           2];
     bit          slot_taken        [NUM_LD_TRACK];
     shadow_t     slot_cancel_next;
     shadow_t     slot_confirm_next;
@@ -1138,6 +1177,7 @@ module rn_agu_tb;
       exp[p] = '{default: '0};
       exp[p].fill_ready = prf_init_done && wbs_fill_open[p] && !flush_req && !rob_all_flush;
       bus_next[p] = '0;
+      keep_r2[p] = 1'b0;
     end
     sexp = '{default: '0};
     slot_cancel_next = '0;
@@ -1209,7 +1249,7 @@ module rn_agu_tb;
             if (shadow_confirmed(ops[id].shadow, m_confirm) != '0) begin
               fail($sformatf("op %0d keeps shadow %h past EX", id, ops[id].shadow));
             end
-            if (err == ERR_NONE) begin
+            if (!is_mcheck(err) && !agu_replay(id)) begin
               exp[p].req = '{
                   valid: 1'b1,
                   is_load: ops[id].kind == KIND_LOAD,
@@ -1224,32 +1264,44 @@ module rn_agu_tb;
               hit_cover($sformatf("%ssrc_%s_%s", path_prefix(id), src_name(ops[id].src), op_kind(id)
                         ));
               if (ops[id].fix && ops[id].src == SRC_RF && ops[id].ecc == ECC_SINGLE) begin
-                hit_cover($sformatf("fix_single_ignored_%s", op_kind(id)));
+                hit_cover($sformatf("fix_single_%s_%s", ops[id].base_fix ? "ignored" : "named",
+                                    op_kind(id)));
               end
             end
           end
-          if (age == ex + 1 && !killed && !rob_all_flush) begin
-            if (err != ERR_NONE) exp[p].err = error_event(id, err, 1'b0);
+
+          // A+1: the error event and the slot do not take the kill of this cycle.
+          if (age == ex + 1) begin
+            bit removed;
+            removed = killed || rob_all_flush;
+            if (err != ERR_NONE) begin
+              exp[p].err = error_event(id, err, 1'b0);
+              if (removed) hit_cover("error_event_when_removed");
+              if (err == ERR_PARITY && agu_single_named(id)) hit_cover("parity_names_single");
+            end
             if (ops[id].fix && err == ERR_ECC_DOUBLE)
               hit_cover($sformatf("fix_double_%s", op_kind(id)));
             if (ops[id].fix && err == ERR_PARITY)
               hit_cover($sformatf("fix_parity_%s", op_kind(id)));
-            if (err == ERR_ECC_SINGLE) begin
-              exp[p].rev1 = '{valid: 1'b1, idx: ops[id].idx, fix: 2'b01};
+            if (agu_replay(id)) begin
+              if (!removed) exp[p].rev1 = '{valid: 1'b1, idx: ops[id].idx, fix: 2'b01};
             end else if (ops[id].kind == KIND_STORE) begin
-              exp[p].sta_cmp = '{
-                  valid: 1'b1,
-                  rob_idx: ops[id].rob_idx,
-                  part: 1'b0,
-                  mcheck: is_mcheck(err),
-                  dest_tag: '0,
-                  data: is_mcheck(err) ? '0 : address_of(id)
-              };
-              exp[p].rel1 = '{valid: 1'b1, idx: ops[id].idx};
-              if (ops[id].fix && !is_mcheck(err)) hit_cover("fix_store_complete");
-            end else begin
+              if (!removed) begin
+                exp[p].sta_cmp = '{
+                    valid: 1'b1,
+                    rob_idx: ops[id].rob_idx,
+                    part: 1'b0,
+                    mcheck: is_mcheck(err),
+                    dest_tag: '0,
+                    data: is_mcheck(err) ? '0 : address_of(id)
+                };
+                exp[p].rel1 = '{valid: 1'b1, idx: ops[id].idx};
+                if (ops[id].fix && !is_mcheck(err)) hit_cover("fix_store_complete");
+              end
+            end else if (!rob_all_flush) begin
               int slot;
               exp[p].slot_req = 1'b1;
+              if (killed) hit_cover("load_killed_takes_slot");
               slot = -1;
               for (int s = NUM_LD_TRACK - 1; s >= 0; s--) begin
                 if (slot_hold_until[s] < cycle && !slot_taken[s]) slot = s;
@@ -1275,14 +1327,24 @@ module rn_agu_tb;
               exp[p].wb_ex = '{valid: 1'b1, tag: ops[id].dest_tag};
             end
           end
-          if (age == ex + 4 && !killed && !rob_all_flush) begin
-            if (is_mcheck(err) || ops[id].outcome == LD_HIT) begin
+
+          // A+4: the write goes ahead under a kill or flush of this cycle, the rest does not.
+          if (age == ex + 4) begin
+            bit removed;
+            removed = killed || rob_all_flush;
+            if ((is_mcheck(err) || ops[id].outcome == LD_HIT) && ops[id].dest_tag != '0) begin
               exp[p].wb_r1 = '{
-                  valid: ops[id].dest_tag != '0,
+                  valid: 1'b1,
                   tag: ops[id].dest_tag,
                   data: is_mcheck(err) ? '0 : ops[id].data
               };
-              if (ops[id].dest_tag == '0) exp[p].wb_r1 = '0;
+              keep_r2[p] = !removed;
+              if (killed) hit_cover("load_write_when_killed");
+              if (rob_all_flush) hit_cover("load_write_when_flushed");
+            end
+            if (removed) begin
+              if (ops[id].outcome == LD_HIT) hit_cover("load_hit_killed_at_write");
+            end else if (is_mcheck(err) || ops[id].outcome == LD_HIT) begin
               exp[p].ld_cmp = '{
                   valid: 1'b1,
                   rob_idx: ops[id].rob_idx,
@@ -1303,12 +1365,12 @@ module rn_agu_tb;
           end
         end
 
-        // Slot resolve in A+3, whether or not the load is still alive
+        // Slot resolve in A+3, whether or not the load is still alive. The kill of this cycle
+        // does not reach the outcome.
         if (age == ex + 3 && ops[id].has_slot) begin
-          bit alive_now;
           ld_outcome_e outcome;
-          alive_now = ops[id].live && !killed && !rob_all_flush;
-          outcome = (alive_now && ops[id].sent) ? ops[id].outcome : LD_HIT;
+          outcome = (ops[id].live && !rob_all_flush && ops[id].sent) ? ops[id].outcome : LD_HIT;
+          if (killed && ops[id].live && outcome != LD_HIT) hit_cover("load_killed_at_outcome_miss");
           exp[p].resolve = '{valid: 1'b1, slot: ld_slot_t'(ops[id].slot), outcome: outcome};
           if (!rob_all_flush) begin
             if (outcome == LD_HIT) slot_confirm_next[ops[id].slot] = 1'b1;
@@ -1385,14 +1447,17 @@ module rn_agu_tb;
         if (ops[id].port != p) continue;
         age = cycle - ops[id].take_cycle;
         killed = br_killed(ops[id].mask, kill_now);
+        // The fill writes in Y+3 under a kill or flush of that cycle.
+        if (age == 3 && ops[id].dest_tag != '0) begin
+          exp[p].wb_r1 = '{valid: 1'b1, tag: ops[id].dest_tag, data: ops[id].data};
+          keep_r2[p] = !killed && !rob_all_flush;
+          if (killed) hit_cover("fill_write_when_killed");
+        end
         if (killed || rob_all_flush) continue;
         if (age == 2 && ops[id].dest_tag != '0) begin
           exp[p].wb_ex = '{valid: 1'b1, tag: ops[id].dest_tag};
         end
         if (age == 3) begin
-          if (ops[id].dest_tag != '0) begin
-            exp[p].wb_r1 = '{valid: 1'b1, tag: ops[id].dest_tag, data: ops[id].data};
-          end
           exp[p].ld_cmp = '{
               valid: 1'b1,
               rob_idx: ops[id].rob_idx,
@@ -1454,7 +1519,7 @@ module rn_agu_tb;
       check_struct("release1", p, port_release[p][1].valid ? port_release[p][1] : '0, exp[p].rel1);
       check_struct("revert0", p, port_revert[p][0].valid ? port_revert[p][0] : '0, exp[p].rev0);
       check_struct("revert1", p, port_revert[p][1].valid ? port_revert[p][1] : '0, exp[p].rev1);
-      check_struct("err", p, port_err[PART_AGU0+p].valid ? port_err[PART_AGU0+p] : '0, exp[p].err);
+      check_struct("err", p, named_only(port_err[PART_AGU0+p]), named_only(exp[p].err));
       check_struct("bus", p, agu_bus[p].valid ? agu_bus[p] : '0, exp_bus[p]);
       check_struct("rd_req", p, prf_rd_req[p].valid ? prf_rd_req[p] : '0, exp[p].rd_req);
       if (exp[p].rd_req.valid) check_struct("pld_idx", p, pld_rd_idx[p], exp[p].pld_idx);
@@ -1470,7 +1535,7 @@ module rn_agu_tb;
       if (exp[p].err.valid && exp[p].err.kind == ERR_PARITY) hit_cover("parity_error");
       if (exp[p].err.valid && exp[p].err.kind == ERR_ECC_DOUBLE) hit_cover("double_error");
       exp_bus[p] = bus_next[p];
-      exp_r2[p]  = exp[p].wb_r1;
+      exp_r2[p]  = keep_r2[p] ? exp[p].wb_r1 : '0;
     end
 
     check_struct("std_data", PortStd, std_lsu_data.valid ? std_lsu_data : '0, sexp.data);
@@ -1481,7 +1546,7 @@ module rn_agu_tb;
                  sexp.rev);
     check_struct("release1", PortStd, port_release[PortStd][1].valid, 1'b0);
     check_struct("revert1", PortStd, port_revert[PortStd][1].valid, 1'b0);
-    check_struct("err", PortStd, port_err[PART_STD].valid ? port_err[PART_STD] : '0, sexp.err);
+    check_struct("err", PortStd, named_only(port_err[PART_STD]), named_only(sexp.err));
     check_struct("rd_req", PortStd, prf_rd_req[PortStd].valid ? prf_rd_req[PortStd] : '0,
                  sexp.rd_req);
     if (sexp.rd_req.valid) check_struct("pld_idx", PortStd, pld_rd_idx[PortStd], sexp.pld_idx);
@@ -1516,12 +1581,11 @@ module rn_agu_tb;
     // cycle that scrub is sent, is not queued again.
     found_now.delete();
     for (int p = 0; p < NUM_PARTS; p++) begin
-      if (port_err[p].valid && port_err[p].kind == ERR_ECC_SINGLE && port_err[p].tag != '0) begin
-        found_now[int'(port_err[p].tag)] = 1;
-      end
-      if (port_err[p].valid && port_err[p].second_valid && port_err[p].second_tag != '0) begin
-        found_now[int'(port_err[p].second_tag)] = 1;
-        hit_cover("scrub_second_register");
+      for (int s = 0; s < 2; s++) begin
+        if (port_err[p].valid && port_err[p].single_valid[s] && port_err[p].single_tag[s] != '0) begin
+          found_now[int'(port_err[p].single_tag[s])] = 1;
+          if (s == 1) hit_cover("scrub_second_register");
+        end
       end
     end
     foreach (found_now[tag]) scrub_set[tag] = 1;
@@ -1566,11 +1630,12 @@ module rn_agu_tb;
                       ));
             requeue(id, $urandom_range(0, 3));
           end else if (age == ex + 1) begin
-            err_kind_e err;
-            err = (ops[id].kind == KIND_DATA) ? std_error(id) : agu_error(id);
-            if (err == ERR_ECC_SINGLE) begin
+            bit replay;
+            replay = (ops[id].kind == KIND_DATA) ? std_error(id) == ERR_ECC_SINGLE : agu_replay(id);
+            if (replay) begin
               // Eligible again in the next cycle, on the corrected path
               ops[id].fix = 1'b1;
+              ops[id].base_fix = 1'b1;
               ops[id].after_single = 1'b1;
               requeue(id, 0);
             end else if (ops[id].kind != KIND_LOAD) begin
@@ -2035,7 +2100,23 @@ module rn_agu_tb;
       "fix_load_cancel_rr",
       "fix_load_cancel_rc",
       "fix_data_cancel_rr",
-      "fix_data_cancel_rc"
+      "fix_data_cancel_rc",
+      // kill and error cases of the port
+      "load_granted_killed",
+      "store_granted_killed",
+      "fix_load_granted_killed",
+      "load_kill_sc",
+      "store_kill_sc",
+      "fix_load_kill_sc",
+      "load_killed_takes_slot",
+      "load_killed_at_outcome_miss",
+      "load_write_when_killed",
+      "load_write_when_flushed",
+      "fill_write_when_killed",
+      "error_event_when_removed",
+      "parity_names_single",
+      "fix_single_named_load",
+      "fix_single_named_store"
     };
     for (int a = 1; a <= 6; a++) begin
       string stage;
