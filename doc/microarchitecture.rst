@@ -262,6 +262,36 @@ A fill notice is taken only when no load is in ``A + 1`` on that port, because
 a fill and a hit use the same bus and write-port spacing. A pending notice
 keeps new loads off the port.
 
+Select does not wait for the kill of its own cycle, so a partition may grant
+an AGU entry that is killed in that cycle. The AGU's RR stage registers the
+kill of the select cycle and drops such a grant before it reads the register
+file. The op then sends nothing and takes no tracker slot, although the load
+budget has already charged it, as it charges a squashed load. RC and EX take
+the kill of the cycle in which they load, like every other port stage.
+
+Inside its own cycle a kill only clears valid bits and suppresses the
+completions, releases and LSU requests of the AGU. We keep it off everything
+else to shorten the paths from the kill mask:
+
+* A load killed in ``A + 1`` still takes its tracker slot and launches its
+  tag. Rename cannot give the tag out again before the next cycle, and the
+  slot is confirmed in ``A + 4`` like that of any removed load.
+* The outcome of a load killed in ``A + 3`` goes to the tracker as the LSU
+  gave it. A miss then cancels a slot bit that only killed work carries.
+* A hit or fill writes the register file in R1 even when it is killed or
+  flushed in that cycle, because the register cannot have been reused yet.
+  Its completion is dropped and R2 does not keep it.
+* A fill notice takes the kill of the cycle in which it is taken.
+
+The error event of an AGU op is raised in ``A + 1``, also when the op is
+killed or flushed in that cycle, so that every register found with a
+correctable error is counted and scrubbed. The event names the base as source
+0 whenever it shows a single-bit error, also beside a payload parity error.
+On the corrected path the base is not named when its fix bit is set, because
+that flip was counted when it was first found. A single-bit base error found
+there without the fix bit is named, and the op is neither reverted nor held
+back, so the request leaves with the corrected address.
+
 Multiplier, divider and write slots
 -----------------------------------
 
