@@ -666,8 +666,7 @@ module rn_agu
   // The write enable takes neither the kill nor the flush of its own cycle. Rename cannot give
   // the register out again before the next cycle, so the write of a removed load is never
   // read. A hit is never cancelled on its own slot bit, so the write needs no cancel either.
-  assign result_write = result_valid_q && (result_q.outcome == LD_HIT) &&
-      (result_q.dest_tag != '0);
+  assign result_write = result_valid_q && (result_q.outcome == LD_HIT) && (result_q.dest_tag != '0);
 
   always_comb begin
     agu_all_wb_r1.valid = result_write;

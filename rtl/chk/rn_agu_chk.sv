@@ -97,8 +97,7 @@ module rn_agu_chk
 
   // LATE KILL
   a_grant_killed_in_select :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prt_agu_sel.valid && br_killed(
+  assert property (@(posedge clk) disable iff (!rst_n) prt_agu_sel.valid && br_killed(
       prt_agu_sel.br_mask, rcv_all_kill_mask
   ) |=> !rr_valid);
 

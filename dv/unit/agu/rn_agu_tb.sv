@@ -688,7 +688,7 @@ module rn_agu_tb;
           tb_port_err[p].tag   = preg_t'($urandom_range(0, 6));
           if (tb_port_err[p].kind == ERR_ECC_SINGLE) begin
             tb_port_err[p].single_valid[0] = 1'b1;
-            tb_port_err[p].single_tag[0]   = tb_port_err[p].tag;
+            tb_port_err[p].single_tag[0] = tb_port_err[p].tag;
             // A corrected op names a new error without a replay
             tb_port_err[p].replay = $urandom_range(0, 3) != 0;
           end
@@ -1110,7 +1110,7 @@ module rn_agu_tb;
   // order goes to the port in its own cycle and waits there if it is not taken. A register
   // that is requested now is not queued again.
   function automatic void scrub_order_step();
-    int found_order[$];
+    int found_order  [$];
     bit expect_valid;
     int expect_tag;
     bit refill;
@@ -1140,7 +1140,7 @@ module rn_agu_tb;
     end
 
     refill = !scrub_waiting || scrub_ready;
-    next = refill ? next_pending() : -1;
+    next   = refill ? next_pending() : -1;
     if (next > scrub_last && scrub_last >= 0 && next / ScrubGroup == scrub_last / ScrubGroup) begin
       for (int r = (scrub_last / ScrubGroup) * ScrubGroup; r < scrub_last; r++) begin
         if (scrub_pending.exists(r)) begin
@@ -1264,8 +1264,8 @@ module rn_agu_tb;
               hit_cover($sformatf("%ssrc_%s_%s", path_prefix(id), src_name(ops[id].src), op_kind(id)
                         ));
               if (ops[id].fix && ops[id].src == SRC_RF && ops[id].ecc == ECC_SINGLE) begin
-                hit_cover($sformatf("fix_single_%s_%s", ops[id].base_fix ? "ignored" : "named",
-                                    op_kind(id)));
+                hit_cover($sformatf(
+                          "fix_single_%s_%s", ops[id].base_fix ? "ignored" : "named", op_kind(id)));
               end
             end
           end
@@ -1450,7 +1450,7 @@ module rn_agu_tb;
         // The fill writes in Y+3 under a kill or flush of that cycle.
         if (age == 3 && ops[id].dest_tag != '0) begin
           exp[p].wb_r1 = '{valid: 1'b1, tag: ops[id].dest_tag, data: ops[id].data};
-          keep_r2[p] = !killed && !rob_all_flush;
+          keep_r2[p]   = !killed && !rob_all_flush;
           if (killed) hit_cover("fill_write_when_killed");
         end
         if (killed || rob_all_flush) continue;
