@@ -1264,8 +1264,8 @@ module rn_agu_tb;
               hit_cover($sformatf("%ssrc_%s_%s", path_prefix(id), src_name(ops[id].src), op_kind(id)
                         ));
               if (ops[id].fix && ops[id].src == SRC_RF && ops[id].ecc == ECC_SINGLE) begin
-                hit_cover($sformatf(
-                          "fix_single_%s_%s", ops[id].base_fix ? "ignored" : "named", op_kind(id)));
+                if (ops[id].base_fix) hit_cover($sformatf("fix_single_ignored_%s", op_kind(id)));
+                else hit_cover($sformatf("fix_single_named_%s", op_kind(id)));
               end
             end
           end
