@@ -64,18 +64,25 @@ module rn_sched_part
   // DISPATCH WRITE DECODE
   logic       [   NUM_ENTRIES-1:0]              dsp_write_en;
   ent_init_t  [   NUM_ENTRIES-1:0]              dsp_write_data;
+  logic       [   NUM_ENTRIES-1:0]              dsp_write_live;
   logic       [DISPATCH_WIDTH-1:0]              dsp_write_valid;
+  logic       [DISPATCH_WIDTH-1:0]              dsp_write_killed;
   ent_idx_t   [DISPATCH_WIDTH-1:0]              dsp_write_idx;
 
+  // Dispatch writes the data of an op killed in its write cycle, and only the
+  // valid bit takes the kill, so that no write enable waits on the kill mask.
   always_comb begin
     dsp_write_en   = '0;
+    dsp_write_live = '0;
     dsp_write_data = '0;
     for (int k = 0; k < DISPATCH_WIDTH; k++) begin
-      dsp_write_valid[k] = dsp_prt_write[k].valid;
-      dsp_write_idx[k]   = dsp_prt_write[k].idx;
+      dsp_write_valid[k]  = dsp_prt_write[k].valid;
+      dsp_write_idx[k]    = dsp_prt_write[k].idx;
+      dsp_write_killed[k] = br_killed(dsp_prt_write[k].ent.br_mask, rcv_all_kill_mask);
       for (int i = 0; i < NUM_ENTRIES; i++) begin
         if (dsp_prt_write[k].valid && (int'(dsp_prt_write[k].idx) == i)) begin
           dsp_write_en[i]   = 1'b1;
+          dsp_write_live[i] = !dsp_write_killed[k];
           dsp_write_data[i] = dsp_prt_write[k].ent;
         end
       end
@@ -148,7 +155,9 @@ module rn_sched_part
   // ELIGIBILITY
   // The cancel test takes the shadows held at the start of the cycle, own epoch included.
   // The fix bits and the closed cycle after a corrected grant come from flops, so they
-  // add one AND term and no depth to the wakeup-select loop.
+  // add one AND term and no depth to the wakeup-select loop. The kill of this cycle is
+  // left out because it arrives too late for the pick. A killed entry can still be
+  // granted, and its port drops it in RR.
   logic    [NUM_ENTRIES-1:0] ent_fix;
   logic    [NUM_ENTRIES-1:0] ent_cancel;
   logic    [NUM_ENTRIES-1:0] ent_killed;
@@ -190,7 +199,7 @@ module rn_sched_part
       endcase
 
       ent_eligible_sc[i] = ent_valid_q[i] & ~ent_issued_q[i] & (&src_ready_sc[i]) &
-          ent_path_open[i] & ~ent_cancel[i] & ~ent_killed[i] & ~rob_all_flush & ent_port_open[i];
+          ent_path_open[i] & ~ent_cancel[i] & ~rob_all_flush & ent_port_open[i];
 
       // A plain ALU op adds this cycle's read epoch, a corrected one adds none
       ent_shadow_sc[i] = src_shadow_sc[i][0] | src_shadow_sc[i][1];
@@ -245,6 +254,7 @@ module rn_sched_part
         sel_sc.shadow    = sel_sc.shadow | ent_shadow_sel[i];
         sel_sc.kind      = sel_sc.kind | ent_fixed_q[i].kind;
         sel_sc.fix       = sel_sc.fix | ent_fix[i];
+        sel_sc.src_fix   = sel_sc.src_fix | src_fix_q[i];
         sel_launch_plain = sel_launch_plain | (ent_has_dest[i] & ~ent_fix[i]);
         sel_launch_late  = sel_launch_late | (ent_has_dest[i] & ent_fix[i]);
       end
@@ -265,7 +275,8 @@ module rn_sched_part
   end
 
   // NEXT ENTRY STATE
-  // Flush beats everything, then a dispatch write, then the grant.
+  // Flush beats everything, then a dispatch write, then the grant. A killed entry
+  // granted in its kill cycle is freed at the end of it like any killed entry.
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       ent_state_en[i] = ent_valid_q[i] | dsp_write_en[i] | rob_all_flush;
@@ -274,7 +285,7 @@ module rn_sched_part
       if (rob_all_flush) begin
         ent_valid_d[i] = 1'b0;
       end else if (dsp_write_en[i]) begin
-        ent_valid_d[i] = 1'b1;
+        ent_valid_d[i] = dsp_write_live[i];
       end else begin
         ent_valid_d[i] = ent_valid_q[i] & ~ent_killed[i] & ~release_hit[i];
       end
@@ -380,6 +391,7 @@ module rn_sched_part
     preg_t    late_tag_q;
     br_mask_t late_br_mask_q;
     br_mask_t late_clear_q;
+    br_mask_t late_kill_q;
     shadow_t  late_shadow_q;
     logic     late_live;
     bus_t     launch_d;
@@ -397,10 +409,15 @@ module rn_sched_part
       late_tag_q     <= sel_sc.dest_tag;
       late_br_mask_q <= sel_sc.br_mask;
       late_clear_q   <= rcv_all_clear_mask;
+      late_kill_q    <= rcv_all_kill_mask;
       late_shadow_q  <= sel_sc.shadow;
     end
 
+    // The op may have been granted in its own kill cycle, so the kill of the
+    // grant cycle is applied here from its flop copy as well.
     assign late_live = late_valid_q & ~rob_all_flush & ~br_killed(
+        late_br_mask_q, late_kill_q
+    ) & ~br_killed(
         br_cleared(late_br_mask_q, late_clear_q), rcv_all_kill_mask
     ) & ~shadow_hit(
         late_shadow_q, rpl_all_cancel

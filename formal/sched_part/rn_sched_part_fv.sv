@@ -141,6 +141,7 @@ module rn_sched_part_fv_props
 
   // EVENTS OF THIS CYCLE
   logic [NUM_ENTRIES-1:0]      written;
+  logic [NUM_ENTRIES-1:0]      write_killed;  // written and killed in the same cycle
   logic [NUM_ENTRIES-1:0]      released;
   logic [NUM_ENTRIES-1:0]      reverted;
   logic [NUM_ENTRIES-1:0][1:0] revert_fix;
@@ -150,12 +151,16 @@ module rn_sched_part_fv_props
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      written[i]    = 1'b0;
-      released[i]   = 1'b0;
-      reverted[i]   = 1'b0;
-      revert_fix[i] = '0;
+      written[i]      = 1'b0;
+      write_killed[i] = 1'b0;
+      released[i]     = 1'b0;
+      reverted[i]     = 1'b0;
+      revert_fix[i]   = '0;
       for (int k = 0; k < DISPATCH_WIDTH; k++) begin
-        if (dsp_prt_write[k].valid && int'(dsp_prt_write[k].idx) == i) written[i] = 1'b1;
+        if (dsp_prt_write[k].valid && int'(dsp_prt_write[k].idx) == i) begin
+          written[i]      = 1'b1;
+          write_killed[i] = (dsp_prt_write[k].ent.br_mask & rcv_all_kill_mask) != '0;
+        end
       end
       for (int c = 0; c < 2; c++) begin
         if (port_prt_release[c].valid && int'(port_prt_release[c].idx) == i) released[i] = 1'b1;
@@ -176,11 +181,13 @@ module rn_sched_part_fv_props
   // outstanding until a revert or a cancel hit.
   logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_q;
   op_kind_t [NUM_ENTRIES-1:0]                  kind_q;
-  logic     [NUM_ENTRIES-1:0]                  fix_q;
+  logic     [NUM_ENTRIES-1:0][1:0]             fix_q;
   logic     [NUM_ENTRIES-1:0]                  outstanding_q;
   logic     [NUM_ENTRIES-1:0]                  released_q;
   logic     [NUM_ENTRIES-1:0]                  keep_q;  // valid and not leaving
   logic     [NUM_ENTRIES-1:0]                  absent_q;  // free and not written
+  logic     [NUM_ENTRIES-1:0]                  taken_q;  // written, not killed or flushed
+  logic     [NUM_ENTRIES-1:0]                  dropped_q;  // written and killed or flushed
   logic     [NUM_ENTRIES-1:0]                  corrected_q;  // granted on the corrected path
   logic                                        closed_q;
   logic                                        late_q;
@@ -194,6 +201,8 @@ module rn_sched_part_fv_props
       released_q    <= '0;
       keep_q        <= '0;
       absent_q      <= '0;
+      taken_q       <= '0;
+      dropped_q     <= '0;
       corrected_q   <= '0;
       closed_q      <= 1'b0;
       late_q        <= 1'b0;
@@ -218,7 +227,7 @@ module rn_sched_part_fv_props
           fix_q[i]         <= 1'b0;
           outstanding_q[i] <= 1'b0;
         end else begin
-          fix_q[i] <= fix_q[i] | (|revert_fix[i]);
+          fix_q[i] <= fix_q[i] | revert_fix[i];
           if (grant[i]) outstanding_q[i] <= 1'b1;
           else if (reverted[i] || cancel_hit[i]) outstanding_q[i] <= 1'b0;
         end
@@ -227,6 +236,8 @@ module rn_sched_part_fv_props
       end
       keep_q <= valid & ~released & ~killed & ~{NUM_ENTRIES{rob_all_flush}};
       absent_q <= ~valid & ~written;
+      taken_q <= written & ~write_killed & ~{NUM_ENTRIES{rob_all_flush}};
+      dropped_q <= written & (write_killed | {NUM_ENTRIES{rob_all_flush}});
       corrected_q <= grant & {NUM_ENTRIES{prt_port_sel.fix}};
       closed_q <= prt_port_sel.valid && prt_port_sel.fix;
       late_q <= prt_port_sel.valid && prt_port_sel.fix && prt_port_sel.dest_tag != '0;
@@ -263,7 +274,7 @@ module rn_sched_part_fv_props
           entry_shadow[i] = entry_shadow[i] | (src_shadow_q[i][s] & ~rpl_all_confirm);
       end
       if (PART_CLASS == CLASS_MDU && kind_q[i].is_mul) begin
-        port_open = fix_q[i] ? port_prt_open.mul_fix_open : port_prt_open.mul_open;
+        port_open = (|fix_q[i]) ? port_prt_open.mul_fix_open : port_prt_open.mul_open;
       end else if (PART_CLASS == CLASS_MDU && kind_q[i].is_div) begin
         port_open = port_prt_open.div_open;
       end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load) begin
@@ -272,8 +283,9 @@ module rn_sched_part_fv_props
         port_open = port_prt_open.any_open;
       end
       candidate[i] = valid[i] && !outstanding_q[i];
-      eligible[i] = candidate[i] && ready_now[0] && ready_now[1] && (fix_q[i] || !closed_q) &&
-          !cancel_hit[i] && !killed[i] && !rob_all_flush && port_open;
+      // The kill of the cycle does not gate select.
+      eligible[i] = candidate[i] && ready_now[0] && ready_now[1] && ((|fix_q[i]) || !closed_q) &&
+          !cancel_hit[i] && !rob_all_flush && port_open;
     end
   end
 
@@ -290,6 +302,12 @@ module rn_sched_part_fv_props
 
     a_valid_by_write :
     assert property (@(posedge clk) !rst_n || !absent_q[i] || !valid[i]);
+
+    a_write_taken :
+    assert property (@(posedge clk) !rst_n || !taken_q[i] || valid[i]);
+
+    a_write_dropped :
+    assert property (@(posedge clk) !rst_n || !dropped_q[i] || !valid[i]);
   end
 
   // CORRECTED PATH
@@ -299,7 +317,11 @@ module rn_sched_part_fv_props
 
   a_fix_flag :
   assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
-                   prt_port_sel.fix == fix_q[prt_port_sel.idx]);
+                   prt_port_sel.fix == (|fix_q[prt_port_sel.idx]));
+
+  a_src_fix :
+  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
+                   prt_port_sel.src_fix == fix_q[prt_port_sel.idx]);
 
   a_closed_cycle :
   assert property (@(posedge clk) !rst_n || !closed_q || !prt_port_sel.valid || prt_port_sel.fix);
@@ -317,17 +339,20 @@ module rn_sched_part_fv_props
   end
 
   // A plain grant launches its tag in the next cycle. A corrected grant is held
-  // a cycle, takes that cycle's flush, kill, cancel and confirm, and launches in
-  // the cycle after, never beside a plain grant.
+  // a cycle, takes that cycle's flush, kill, cancel and confirm and the kill of
+  // its grant cycle, and launches in the cycle after, never beside a plain grant.
   if (IS_ALU) begin : g_alu
     preg_t    late_tag_q;
     br_mask_t late_br_mask_q;
+    br_mask_t late_grant_mask_q;  // before the clear of the grant cycle
+    br_mask_t late_kill_q;
     shadow_t  late_shadow_q;
     logic     late_live;
     bus_t     launch_d;
     bus_t     launch_q;
 
-    assign late_live = late_q && !rob_all_flush && ((late_br_mask_q & rcv_all_kill_mask) == '0) &&
+    assign late_live = late_q && !rob_all_flush &&
+        ((late_br_mask_q & rcv_all_kill_mask) == '0) && ((late_grant_mask_q & late_kill_q) == '0) &&
         ((late_shadow_q & rpl_all_cancel) == '0);
 
     always_comb begin
@@ -347,11 +372,15 @@ module rn_sched_part_fv_props
       if (!rst_n) begin
         late_tag_q     <= '0;
         late_br_mask_q <= '0;
+        late_grant_mask_q <= '0;
+        late_kill_q    <= '0;
         late_shadow_q  <= '0;
         launch_q       <= '0;
       end else begin
         late_tag_q     <= prt_port_sel.dest_tag;
         late_br_mask_q <= prt_port_sel.br_mask & ~rcv_all_clear_mask;
+        late_grant_mask_q <= prt_port_sel.br_mask;
+        late_kill_q    <= rcv_all_kill_mask;
         late_shadow_q  <= prt_port_sel.shadow;
         launch_q       <= launch_d;
       end

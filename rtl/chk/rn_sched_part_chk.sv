@@ -66,6 +66,7 @@ module rn_sched_part_chk
 
   // PER-ENTRY EVENTS OF THIS CYCLE
   logic [NUM_ENTRIES-1:0]      written;
+  logic [NUM_ENTRIES-1:0]      write_killed;  // written and killed in the same cycle
   logic [NUM_ENTRIES-1:0]      released;
   logic [NUM_ENTRIES-1:0]      double_release;
   logic [NUM_ENTRIES-1:0]      reverted;
@@ -76,12 +77,16 @@ module rn_sched_part_chk
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      written[i]    = 1'b0;
-      released[i]   = 1'b0;
-      reverted[i]   = 1'b0;
-      revert_fix[i] = '0;
+      written[i]      = 1'b0;
+      write_killed[i] = 1'b0;
+      released[i]     = 1'b0;
+      reverted[i]     = 1'b0;
+      revert_fix[i]   = '0;
       for (int k = 0; k < DISPATCH_WIDTH; k++) begin
-        if (dsp_prt_write[k].valid && int'(dsp_prt_write[k].idx) == i) written[i] = 1'b1;
+        if (dsp_prt_write[k].valid && int'(dsp_prt_write[k].idx) == i) begin
+          written[i]      = 1'b1;
+          write_killed[i] = br_killed(dsp_prt_write[k].ent.br_mask, rcv_all_kill_mask);
+        end
       end
       for (int c = 0; c < 2; c++) begin
         if (port_prt_release[c].valid && int'(port_prt_release[c].idx) == i) released[i] = 1'b1;
@@ -133,6 +138,7 @@ module rn_sched_part_chk
   end
 
   // ELIGIBILITY AND SELECT SHADOW, RECOMPUTED
+  // The kill of the cycle is not part of eligibility.
   logic [NUM_ENTRIES-1:0] eligible;
   shadow_t [NUM_ENTRIES-1:0] entry_shadow;  // after this cycle's wakeup, cancel and confirm
   int older_eligible_count[NUM_ENTRIES];
@@ -174,7 +180,7 @@ module rn_sched_part_chk
         port_open = port_prt_open.any_open;
       end
       eligible[i] = ent_valid_q[i] && !outstanding_q[i] && ready_now[0] && ready_now[1] &&
-          (has_fix || !closed_q) && !cancel_hit[i] && !killed[i] && !rob_all_flush && port_open;
+          (has_fix || !closed_q) && !cancel_hit[i] && !rob_all_flush && port_open;
     end
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       older_eligible_count[i] = 0;
@@ -257,6 +263,18 @@ module rn_sched_part_chk
         fix_q[prt_port_sel.idx]
     );
 
+  a_src_fix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prt_port_sel.valid |-> prt_port_sel.src_fix == fix_q[prt_port_sel.idx])
+  else
+    $error(
+        "partition %0d: grant of entry %0d has source fix %b, fix bits %b",
+        PART_ID,
+        prt_port_sel.idx,
+        prt_port_sel.src_fix,
+        fix_q[prt_port_sel.idx]
+    );
+
   a_closed_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
       prt_port_sel.valid && prt_port_sel.fix |=> !prt_port_sel.valid || prt_port_sel.fix)
@@ -292,8 +310,21 @@ module rn_sched_part_chk
 
     a_write_takes :
     assert property (@(posedge clk) disable iff (!rst_n)
-        written[i] && !rob_all_flush |=> ent_valid_q[i] && !ent_issued_q[i])
+        written[i] && !write_killed[i] && !rob_all_flush |=> ent_valid_q[i] && !ent_issued_q[i])
     else $error("partition %0d: write of entry %0d not taken", PART_ID, i);
+
+    a_write_killed_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        written[i] && write_killed[i] |=> !ent_valid_q[i])
+    else $error("partition %0d: write of entry %0d killed in its cycle left it valid", PART_ID, i);
+
+    a_killed_freed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ent_valid_q[i] && killed[i] |=> !ent_valid_q[i])
+    else $error("partition %0d: killed entry %0d still valid", PART_ID, i);
+
+    c_killed_grant :
+    cover property (@(posedge clk) disable iff (!rst_n) grant[i] && killed[i]);
 
     a_freed_by_release :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -346,11 +377,14 @@ module rn_sched_part_chk
 
   // BUS LAUNCH
   // A plain grant launches in the next cycle. A corrected grant is held a cycle,
-  // takes that cycle's flush, kill, cancel and confirm, and launches one cycle later.
+  // takes that cycle's flush, kill, cancel and confirm and the kill of its grant
+  // cycle, and launches one cycle later.
   if (IS_ALU) begin : g_launch
     logic     late_valid_q;
     preg_t    late_tag_q;
     br_mask_t late_br_mask_q;
+    br_mask_t late_grant_mask_q;  // before the clear of the grant cycle
+    br_mask_t late_kill_q;  // kill of the grant cycle
     shadow_t  late_shadow_q;
     logic     late_live;
     bus_t     launch_expected_d;
@@ -358,6 +392,8 @@ module rn_sched_part_chk
 
     assign late_live = late_valid_q && !rob_all_flush && !br_killed(
         late_br_mask_q, rcv_all_kill_mask
+    ) && !br_killed(
+        late_grant_mask_q, late_kill_q
     ) && !shadow_hit(
         late_shadow_q, rpl_all_cancel
     );
@@ -380,12 +416,16 @@ module rn_sched_part_chk
         late_valid_q      <= 1'b0;
         late_tag_q        <= '0;
         late_br_mask_q    <= '0;
+        late_grant_mask_q <= '0;
+        late_kill_q       <= '0;
         late_shadow_q     <= '0;
         launch_expected_q <= '0;
       end else begin
         late_valid_q      <= prt_port_sel.valid && prt_port_sel.fix && prt_port_sel.dest_tag != '0;
         late_tag_q        <= prt_port_sel.dest_tag;
         late_br_mask_q    <= br_cleared(prt_port_sel.br_mask, rcv_all_clear_mask);
+        late_grant_mask_q <= prt_port_sel.br_mask;
+        late_kill_q       <= rcv_all_kill_mask;
         late_shadow_q     <= prt_port_sel.shadow;
         launch_expected_q <= launch_expected_d;
       end

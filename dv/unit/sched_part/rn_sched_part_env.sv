@@ -526,9 +526,9 @@ module rn_sched_part_env
     expect_launch("dependent launch", 1'b1, DIRECTED_TAG + 52,
                   shadow_t'(epoch_t'(1 << ((cycle_count - 1) % NUM_EPOCHS))) << EPOCH_LSB);
 
-    // cancel, kill and flush in the held cycle, then a kill of a bit that the
-    // select cycle cleared
-    for (int mode = 0; mode < 4; mode++) begin
+    // cancel, kill and flush in the held cycle, a kill of a bit that the select
+    // cycle cleared, and a kill in the select cycle itself
+    for (int mode = 0; mode < 5; mode++) begin
       empty_partition();
       in = idle_in();
       in.write[0].valid = 1'b1;
@@ -544,12 +544,14 @@ module rn_sched_part_env
       cycle_expect(in, "revert with fix", 1'b0, 0);
       in = idle_in();
       if (mode == 3) in.clear = 16'h0004;
+      if (mode == 4) in.kill = 16'h0004;
       cycle_expect(in, "corrected", 1'b1, 2, 1'b1);
       in = idle_in();
       unique case (mode)
         0: in.cancel = shadow_t'(1) << 1;
         1, 3: in.kill = 16'h0004;
-        default: in.flush = 1'b1;
+        2: in.flush = 1'b1;
+        default: ;
       endcase
       cycle_expect(in, "held cycle", 1'b0, 0);
       if (mode == 3)
@@ -617,6 +619,76 @@ module rn_sched_part_env
     if (last_sel.br_mask != '0) fail("cleared mask bit still set");
   endtask
 
+  // A killed entry can be granted in its kill cycle and is freed at its end. A
+  // dispatch write killed in its write cycle leaves its data and a free entry.
+  // A kill and a cancel on the same entries in one cycle free them both.
+  task automatic directed_kill_grant();
+    part_in_t in;
+    empty_partition();
+    in = idle_in();
+    for (int k = 0; k < 2; k++) begin
+      in.write[k].valid = 1'b1;
+      in.write[k].idx   = ent_idx_t'(4 + k);
+      in.write[k].ent   = ready_entry('0);
+    end
+    in.write[0].ent.br_mask = 16'h0008;
+    in.open.any_open = 1'b0;
+    step(in);
+    in = idle_in();
+    in.kill = 16'h0008;
+    cycle_expect(in, "grant in its own kill cycle", 1'b1, 4);
+    if (last_sel.br_mask !== 16'h0008) fail("killed grant lost its branch mask");
+    if (prt_dsp_valid_vec[4] !== 1'b0 || int'(prt_dsp_free_count) != NUM_ENTRIES - 1) begin
+      fail($sformatf("killed grant not freed: valid %b, free count %0d", prt_dsp_valid_vec[4],
+                     prt_dsp_free_count));
+    end
+    cycle_expect(idle_in(), "next entry after the killed grant", 1'b1, 5);
+
+    empty_partition();
+    in = idle_in();
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(7);
+    in.write[0].ent = ready_entry(DIRECTED_TAG + 70);
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 71;
+    in.write[0].ent.br_mask = 16'h0004;
+    in.kill = 16'h0004;
+    cycle_expect(in, "write killed in its write cycle", 1'b0, 0);
+    if (prt_dsp_valid_vec[7] !== 1'b0 || int'(prt_dsp_free_count) != NUM_ENTRIES) begin
+      fail($sformatf("killed write took its entry: valid %b, free count %0d", prt_dsp_valid_vec[7],
+                     prt_dsp_free_count));
+    end
+    if (u_dut.ent_fixed_q[7].dest_tag !== DIRECTED_TAG + 70 ||
+        u_dut.src_tag_q[7][0] !== DIRECTED_TAG + 71) begin
+      fail("killed write did not write its data");
+    end
+    cycle_expect(idle_in(), "no grant of a killed write", 1'b0, 0);
+
+    empty_partition();
+    in = idle_in();
+    for (int k = 0; k < 3; k++) begin
+      in.write[k].valid = 1'b1;
+      in.write[k].idx   = ent_idx_t'(k);
+      in.write[k].ent   = ready_entry('0);
+      in.write[k].ent.src1.tag    = DIRECTED_TAG + 72;
+      in.write[k].ent.src1.shadow = shadow_t'(1) << 2;
+    end
+    in.write[0].ent.br_mask = 16'h0010;
+    in.write[1].ent.br_mask = 16'h0010;
+    step(in);
+    cycle_expect(idle_in(), "issue before the kill", 1'b1, 0);
+    in = idle_in();
+    in.kill = 16'h0010;
+    in.cancel = shadow_t'(1) << 2;
+    cycle_expect(in, "kill and cancel on the same entries", 1'b0, 0);
+    if (prt_dsp_valid_vec[2:0] !== 3'b100 || int'(prt_dsp_free_count) != NUM_ENTRIES - 1) begin
+      fail($sformatf("kill with cancel: valid %b, free count %0d", prt_dsp_valid_vec[2:0],
+                     prt_dsp_free_count));
+    end
+    in = idle_in();
+    in.bus[BUS_LD0] = '{valid: 1'b1, tag: DIRECTED_TAG + 72, shadow: '0};
+    cycle_expect(in, "survivor woken again", 1'b1, 2);
+  endtask
+
   // MAIN SEQUENCE
   initial begin
     done        = 1'b0;
@@ -633,6 +705,7 @@ module rn_sched_part_env
       directed_late_launch();
       directed_kill_clear();
     end
+    directed_kill_grant();
     if (PART_CLASS == CLASS_MDU) directed_mul_fix();
     directed_fix();
     empty_partition();

@@ -21,6 +21,7 @@ package rn_sched_part_tb_pkg;
     logic     valid;
     preg_t    tag;
     br_mask_t br_mask;
+    br_mask_t kill;  // bits of the grant mask killed in the grant cycle
     shadow_t  shadow;
   } late_rec_t;
 
@@ -52,6 +53,9 @@ package rn_sched_part_tb_pkg;
     int late_wakes;          // a late launch woke a source of this partition
     int mul_fix_blocked;     // corrected multiply held by its own gate with mul_open set
     int mul_fix_taken;       // corrected multiply granted with mul_open clear
+    int killed_grants;       // entry granted in its own kill cycle
+    int writes_killed;       // dispatch write killed in its write cycle
+    int kill_with_cancel;    // entry killed and hit by a cancel in one cycle
   } part_events_t;
 
   class rn_sched_part_model;
@@ -164,8 +168,9 @@ package rn_sched_part_tb_pkg;
         end
         start = shadow[i][0] | shadow[i][1] | (shadow_t'(own[i]) << EPOCH_LSB);
         hit[i] = (start & in.cancel) != '0;
+        // the kill of this cycle does not gate select
         waiting_ready = valid[i] && !issued[i] && ready_now[i][0] && ready_now[i][1] && !hit[i] &&
-            (mask[i] & in.kill) == '0 && !in.flush;
+            !in.flush;
         eligible[i] = waiting_ready && port_ok(i, in.open) && (has_fix(i) || !closed);
         if (waiting_ready && !port_ok(i, in.open)) events.port_blocked++;
         if (waiting_ready && port_ok(i, in.open) && !has_fix(i) && closed) events.closed_blocked++;
@@ -187,6 +192,7 @@ package rn_sched_part_tb_pkg;
         expected.br_mask  = mask[pick];
         expected.shadow   = shadow_now[pick][0] | shadow_now[pick][1];
         expected.fix      = has_fix(pick);
+        expected.src_fix  = {fix[pick][1], fix[pick][0]};
         if (part_class == CLASS_ALU && !expected.fix) begin
           expected.shadow |= shadow_t'(in.epoch) << EPOCH_LSB;
         end
@@ -194,6 +200,7 @@ package rn_sched_part_tb_pkg;
         for (int i = 0; i < num_entries; i++) begin
           if (eligible[i] && i != pick) events.waits_behind_older++;
         end
+        if ((mask[pick] & in.kill) != '0) events.killed_grants++;
         if (expected.fix) begin
           events.fix_grants++;
           if (closed) events.fix_back_to_back++;
@@ -245,7 +252,9 @@ package rn_sched_part_tb_pkg;
         end else if (slot >= 0) begin
           ent_init_t e;
           e              = in.write[slot].ent;
-          valid[i]       = 1;
+          // an op killed in its write cycle leaves its data and a free entry
+          valid[i]       = (e.br_mask & in.kill) == '0;
+          if (!valid[i]) events.writes_killed++;
           issued[i]      = 0;
           own[i]         = '0;
           fix_granted[i] = 0;
@@ -266,6 +275,7 @@ package rn_sched_part_tb_pkg;
           writes++;
         end else begin
           if (valid[i] && (mask[i] & in.kill) != '0) events.kills++;
+          if (valid[i] && (mask[i] & in.kill) != '0 && hit[i]) events.kill_with_cancel++;
           if (valid[i] && (mask[i] & in.clear) != '0) events.clears_used++;
           if (valid[i] && issued[i] && hit[i]) begin
             events.cancel_issued++;
@@ -308,7 +318,7 @@ package rn_sched_part_tb_pkg;
       if (late.valid) begin
         if (in.flush) begin
           events.late_flushed++;
-        end else if ((late.br_mask & in.kill) != '0) begin
+        end else if ((late.br_mask & in.kill) != '0 || late.kill != '0) begin
           events.late_killed++;
         end else if ((late.shadow & in.cancel) != '0) begin
           events.late_cancelled++;
@@ -331,6 +341,7 @@ package rn_sched_part_tb_pkg;
         late.valid   = 1'b1;
         late.tag     = expected.dest_tag;
         late.br_mask = expected.br_mask & ~in.clear;
+        late.kill    = expected.br_mask & in.kill;
         late.shadow  = expected.shadow;
       end
       closed = expected.valid && expected.fix;

@@ -166,6 +166,8 @@ module rn_sched_part_tb;
              ev.late_launches, ev.late_wakes, ev.late_cancelled, ev.late_killed, ev.late_flushed);
     $display("  %0d corrected multiplies gated, %0d taken with mul_open clear", ev.mul_fix_blocked,
              ev.mul_fix_taken);
+    $display("  %0d grants in their kill cycle, %0d writes killed, %0d kills with a cancel",
+             ev.killed_grants, ev.writes_killed, ev.kill_with_cancel);
   endtask
 
   // Every case the stimulus must reach in a run, checked by name at the end
@@ -197,6 +199,9 @@ module rn_sched_part_tb;
     if (is_alu && ev.late_flushed == 0) missing = {missing, " late_flushed"};
     if (is_mdu && ev.mul_fix_blocked == 0) missing = {missing, " mul_fix_blocked"};
     if (is_mdu && ev.mul_fix_taken == 0) missing = {missing, " mul_fix_taken"};
+    if (ev.killed_grants == 0) missing = {missing, " killed_grants"};
+    if (ev.writes_killed == 0) missing = {missing, " writes_killed"};
+    if (ev.kill_with_cancel == 0) missing = {missing, " kill_with_cancel"};
     return missing == "" ? "" : {name, ":", missing};
   endfunction
 
