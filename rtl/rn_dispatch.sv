@@ -48,11 +48,14 @@ module rn_dispatch
     return result;
   endfunction
 
-  // STAGE REGISTERS
-  dsp_group_t             hold_group_q;  // group taken while DS1 was stuck
-  dsp_group_t             ds1_group_q;
-  dsp_group_t             ds2_group_q;
+  // STAGE REGISTERS AND THEIR VIEWS
+  dsp_group_t             ds1_slot_q;
+  dsp_group_t             ds2_slot_q;
+  logic                   recirc_q;  // the DS2 slot holds the stalled DS1 group
   part_idx_t  [Width-1:0] ds2_part_q;
+  dsp_group_t             hold_group;  // group taken while DS1 was stalled
+  dsp_group_t             ds1_group;
+  dsp_group_t             ds2_group;
 
   logic       [Width-1:0] hold_valid;
   logic       [Width-1:0] ds1_valid;
@@ -60,72 +63,115 @@ module rn_dispatch
   logic                   hold_occupied;
   logic                   ds1_occupied;
   logic                   ds2_occupied;
-  logic                   ds1_move;
   logic                   ds1_credit_ok;
   part_idx_t  [Width-1:0] ds1_part;
   logic                   ren_capture;
 
   always_comb begin
+    ds1_group  = recirc_q ? ds2_slot_q : ds1_slot_q;
+    hold_group = ds1_slot_q;
+    ds2_group  = ds2_slot_q;
     for (int i = 0; i < Width; i++) begin
-      hold_valid[i] = hold_group_q[i].valid;
-      ds1_valid[i]  = ds1_group_q[i].valid;
-      ds2_valid[i]  = ds2_group_q[i].valid;
+      hold_group[i].valid = ds1_slot_q[i].valid && recirc_q;
+      ds2_group[i].valid  = ds2_slot_q[i].valid && !recirc_q;
+      hold_valid[i]       = hold_group[i].valid;
+      ds1_valid[i]        = ds1_group[i].valid;
+      ds2_valid[i]        = ds2_group[i].valid;
     end
   end
 
   assign hold_occupied = |hold_valid;
-  assign ds1_occupied = |ds1_valid;
-  assign ds2_occupied = |ds2_valid;
+  assign ds1_occupied  = |ds1_valid;
+  assign ds2_occupied  = |ds2_valid;
 
   // HANDSHAKE
   // The credit check only looks at the start-of-cycle state, so the DS2 group
   // always drains and DS1 moves whenever its credit holds. Ready does not wait
-  // for the credit check. A group taken while DS1 is stuck goes to the holding
-  // register instead, and ready stays low until that register has emptied.
-  assign ds1_move = ds1_occupied && ds1_credit_ok;
+  // for the credit check. A group taken while DS1 is stalled waits in the
+  // holding register, and ready stays low until that register has emptied.
   assign dsp_ren_ready = prf_dsp_init_done && !rob_all_flush && !hold_occupied;
-  assign ren_capture = ren_dsp_valid && dsp_ren_ready;
+  assign ren_capture   = ren_dsp_valid && dsp_ren_ready;
 
   // CREDITS
+  // The entries promised to the DS2 group are counted per partition as the group
+  // leaves DS1, so that the credits start from flops. The count leaves out ops
+  // killed on the way and is used only while the DS2 group holds a valid op.
+  count_t  [NUM_PARTS-1:0] ds2_promised_q;
+  count_t  [NUM_PARTS-1:0] ds2_promised_d;
   credit_t [NUM_PARTS-1:0] part_credit;
 
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      count_t promised;
-      promised = '0;
-      for (int i = 0; i < Width; i++) begin
-        promised = promised + count_t'(ds2_valid[i] && (ds2_part_q[i] == part_idx_t'(p)));
+      part_credit[p] = prt_dsp_free_count[p];
+      if (ds2_occupied) begin
+        part_credit[p] = prt_dsp_free_count[p] - credit_t'(ds2_promised_q[p]);
       end
-      part_credit[p] = prt_dsp_free_count[p] - credit_t'(promised);
     end
   end
 
   // REGISTER STATUS READS
+  // The producer partitions are read for the group that enters DS1 next and
+  // registered, which keeps the register status read off the steering path.
+  // That group comes from the holding register when it is full, else from rename.
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      dsp_rgs_ds1_tag[2*i]   = ds1_group_q[i].src1_tag;
-      dsp_rgs_ds1_tag[2*i+1] = ds1_group_q[i].src2_tag;
-      dsp_rgs_ds2_tag[2*i]   = ds2_group_q[i].src1_tag;
-      dsp_rgs_ds2_tag[2*i+1] = ds2_group_q[i].src2_tag;
+      if (hold_occupied) begin
+        dsp_rgs_ds1_tag[2*i]   = hold_group[i].src1_tag;
+        dsp_rgs_ds1_tag[2*i+1] = hold_group[i].src2_tag;
+      end else begin
+        dsp_rgs_ds1_tag[2*i]   = ren_dsp_group[i].src1_tag;
+        dsp_rgs_ds1_tag[2*i+1] = ren_dsp_group[i].src2_tag;
+      end
+      dsp_rgs_ds2_tag[2*i]   = ds2_group[i].src1_tag;
+      dsp_rgs_ds2_tag[2*i+1] = ds2_group[i].src2_tag;
+    end
+  end
+
+  // DS1 PRODUCER PARTITIONS
+  // A registered read misses the allocations made at the end of its cycle by the
+  // group then in DS2. A copy of those allocations (DS3) is compared here, and the
+  // group now in DS2 is compared in steering, as with a read in DS1 itself. A
+  // stalled group keeps its partitions with the DS3 allocations folded in.
+  logic      [Width-1:0]      ds3_valid_q;
+  preg_t     [Width-1:0]      ds3_dest_q;
+  part_idx_t [Width-1:0]      ds3_part_q;
+  part_idx_t [Width-1:0][1:0] ds1_read_part_q;
+  part_idx_t [Width-1:0][1:0] ds1_read_part_d;
+  part_idx_t [Width-1:0][1:0] ds1_src_part;
+
+  always_comb begin
+    for (int i = 0; i < Width; i++) begin
+      for (int s = 0; s < 2; s++) begin
+        preg_t     tag;
+        logic      in_ds3;
+        part_idx_t ds3_part;
+        tag = (s == 0) ? ds1_group[i].src1_tag : ds1_group[i].src2_tag;
+        in_ds3 = 1'b0;
+        ds3_part = '0;
+        for (int j = 0; j < Width; j++) begin
+          if (ds3_valid_q[j] && (ds3_dest_q[j] == tag)) begin
+            in_ds3   = 1'b1;
+            ds3_part = ds3_part | ds3_part_q[j];
+          end
+        end
+        ds1_src_part[i][s] = in_ds3 ? ds3_part : ds1_read_part_q[i][s];
+      end
     end
   end
 
   // DS1 STEERING
-  uop_e      [Width-1:0]      ds1_uop;
-  preg_t     [Width-1:0][1:0] ds1_src_tag;
-  preg_t     [Width-1:0]      ds1_dest_tag;
-  part_idx_t [Width-1:0][1:0] ds1_src_part;
-  preg_t     [Width-1:0]      ds2_dest_tag;
+  uop_e  [Width-1:0]      ds1_uop;
+  preg_t [Width-1:0][1:0] ds1_src_tag;
+  preg_t [Width-1:0]      ds1_dest_tag;
+  preg_t [Width-1:0]      ds2_dest_tag;
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      ds1_uop[i]         = ds1_group_q[i].uop;
-      ds1_src_tag[i][0]  = ds1_group_q[i].src1_tag;
-      ds1_src_tag[i][1]  = ds1_group_q[i].src2_tag;
-      ds1_dest_tag[i]    = ds1_group_q[i].dest_tag;
-      ds1_src_part[i][0] = rgs_dsp_ds1_part[2*i];
-      ds1_src_part[i][1] = rgs_dsp_ds1_part[2*i+1];
-      ds2_dest_tag[i]    = ds2_group_q[i].dest_tag;
+      ds1_uop[i]        = ds1_group[i].uop;
+      ds1_src_tag[i][0] = ds1_group[i].src1_tag;
+      ds1_src_tag[i][1] = ds1_group[i].src2_tag;
+      ds1_dest_tag[i]   = ds1_group[i].dest_tag;
+      ds2_dest_tag[i]   = ds2_group[i].dest_tag;
     end
   end
 
@@ -143,67 +189,76 @@ module rn_dispatch
       .ds1_credit_ok(ds1_credit_ok)
   );
 
-  // HOLDING REGISTER
+  // STAGE SLOTS
+  // The move decision settles late and would fan out to every DS1 flop, so no
+  // data flop waits on it. The DS2 slot takes the DS1 group in every cycle. A
+  // group that does not move stays there, marked by the recirculation bit, and
+  // is read back as the DS1 group in the next cycle. The DS1 slot then acts as
+  // the holding register. It loads whenever it does not hold a waiting group,
+  // which depends on flops only.
   logic       ds1_stuck;
-  dsp_group_t hold_group_d;
-  logic       hold_enable;
+  logic       ds1_slot_load;
+  dsp_group_t ds1_slot_d;
+  dsp_group_t ds2_slot_d;
 
-  assign ds1_stuck = ds1_occupied && !ds1_move;
+  assign ds1_stuck = ds1_occupied && !ds1_credit_ok;
+  assign ds1_slot_load = !hold_occupied;
 
   always_comb begin
-    if (hold_occupied) begin
-      hold_group_d = group_masked(hold_group_q, rcv_all_kill_mask, rcv_all_clear_mask);
-    end else begin
-      hold_group_d = group_masked(ren_dsp_group, rcv_all_kill_mask, rcv_all_clear_mask);
-    end
-    if (rob_all_flush || !ds1_stuck || (!hold_occupied && !ren_capture)) begin
+    if (ds1_slot_load) begin
+      ds1_slot_d = group_masked(ren_dsp_group, rcv_all_kill_mask, rcv_all_clear_mask);
       for (int i = 0; i < Width; i++) begin
-        hold_group_d[i].valid = 1'b0;
+        ds1_slot_d[i].valid = ds1_slot_d[i].valid && ren_capture;
       end
-    end
-  end
-
-  assign hold_enable = rob_all_flush || ren_capture || hold_occupied;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_group_q <= '0;
-    end else if (hold_enable) begin
-      hold_group_q <= hold_group_d;
-    end
-  end
-
-  // DS1 REGISTER
-  dsp_group_t ds1_group_d;
-  logic       ds1_enable;
-
-  always_comb begin
-    if (ds1_stuck) begin
-      ds1_group_d = group_masked(ds1_group_q, rcv_all_kill_mask, rcv_all_clear_mask);
-    end else if (hold_occupied) begin
-      ds1_group_d = group_masked(hold_group_q, rcv_all_kill_mask, rcv_all_clear_mask);
     end else begin
-      ds1_group_d = group_masked(ren_dsp_group, rcv_all_kill_mask, rcv_all_clear_mask);
-      if (!ren_capture) begin
-        for (int i = 0; i < Width; i++) begin
-          ds1_group_d[i].valid = 1'b0;
-        end
-      end
+      ds1_slot_d = group_masked(ds1_slot_q, rcv_all_kill_mask, rcv_all_clear_mask);
     end
+    ds2_slot_d = group_masked(ds1_group, rcv_all_kill_mask, rcv_all_clear_mask);
     if (rob_all_flush) begin
       for (int i = 0; i < Width; i++) begin
-        ds1_group_d[i].valid = 1'b0;
+        ds1_slot_d[i].valid = 1'b0;
+        ds2_slot_d[i].valid = 1'b0;
       end
     end
   end
 
-  assign ds1_enable = rob_all_flush || ren_capture || ds1_occupied || hold_occupied;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ds1_group_q <= '0;
-    end else if (ds1_enable) begin
-      ds1_group_q <= ds1_group_d;
+      ds1_slot_q <= '0;
+      ds2_slot_q <= '0;
+      recirc_q   <= 1'b0;
+    end else begin
+      ds1_slot_q <= ds1_slot_d;
+      ds2_slot_q <= ds2_slot_d;
+      recirc_q   <= ds1_stuck && !rob_all_flush;
+    end
+  end
+
+  // DS1 PARTITION AND DS3 REGISTERS
+  always_comb begin
+    for (int i = 0; i < Width; i++) begin
+      for (int s = 0; s < 2; s++) begin
+        ds1_read_part_d[i][s] = ds1_stuck ? ds1_src_part[i][s] : rgs_dsp_ds1_part[2*i+s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    ds1_read_part_q <= ds1_read_part_d;
+    for (int i = 0; i < Width; i++) begin
+      ds3_dest_q[i] <= ds2_group[i].dest_tag;
+    end
+    ds3_part_q <= ds2_part_q;
+  end
+
+  // Register 0 and tags past the last register are never allocated.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ds3_valid_q <= '0;
+    end else begin
+      for (int i = 0; i < Width; i++) begin
+        ds3_valid_q[i] <= dsp_rgs_alloc[i].valid && (int'(ds2_group[i].dest_tag) < NUM_PREGS);
+      end
     end
   end
 
@@ -217,23 +272,16 @@ module rn_dispatch
   logic     [NUM_PARTS-1:0][      Width-1:0][MAX_ENTRIES-1:0] part_pick_onehot;
   logic     [NUM_PARTS-1:0][      Width-1:0]                  ds2_pick_valid_q;
   ent_idx_t [NUM_PARTS-1:0][      Width-1:0]                  ds2_pick_idx_q;
-  logic     [NUM_PARTS-1:0][      Width-1:0]                  ds2_rank_used;
   logic     [NUM_PARTS-1:0][MAX_ENTRIES-1:0]                  ds2_taken;
 
+  // The DS2 group takes the first picks of each partition, as many as it was
+  // promised there.
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      ds2_rank_used[p] = '0;
-      for (int i = 0; i < Width; i++) begin
-        if (ds2_valid[i] && (ds2_part_q[i] == part_idx_t'(p))) begin
-          ds2_rank_used[p] = {ds2_rank_used[p][Width-2:0], 1'b1};
-        end
-      end
       ds2_taken[p] = '0;
       for (int k = 0; k < Width; k++) begin
-        for (int e = 0; e < MAX_ENTRIES; e++) begin
-          if (ds2_rank_used[p][k] && (ds2_pick_idx_q[p][k] == ent_idx_t'(e))) begin
-            ds2_taken[p][e] = 1'b1;
-          end
+        if (ds2_occupied && (count_t'(k) < ds2_promised_q[p])) begin
+          ds2_taken[p][ds2_pick_idx_q[p][k]] = 1'b1;
         end
       end
     end
@@ -267,56 +315,63 @@ module rn_dispatch
     end
   end
 
-  // DS2 REGISTER
-  dsp_group_t ds2_group_d;
-  logic       ds2_enable;
+  // DS2 RANKS AND PROMISES
+  // These are counted over the ops that survive this cycle's kill, as the group
+  // leaves DS1, so that the DS2 entry index and the next pick start from flops.
+  // Each op takes the pick of its rank among the group's ops of its partition.
+  logic   [Width-1:0] ds1_live;
+  count_t [Width-1:0] ds1_rank;
+  count_t [Width-1:0] ds2_rank_q;
 
   always_comb begin
-    ds2_group_d = group_masked(ds1_group_q, rcv_all_kill_mask, rcv_all_clear_mask);
-    if (!ds1_move || rob_all_flush) begin
+    for (int i = 0; i < Width; i++) begin
+      ds1_live[i] = ds1_valid[i] && !br_killed(ds1_group[i].br_mask, rcv_all_kill_mask);
+    end
+    for (int i = 0; i < Width; i++) begin
+      ds1_rank[i] = '0;
+      for (int j = 0; j < i; j++) begin
+        ds1_rank[i] = ds1_rank[i] + count_t'(ds1_live[j] && (ds1_part[j] == ds1_part[i]));
+      end
+    end
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      ds2_promised_d[p] = '0;
       for (int i = 0; i < Width; i++) begin
-        ds2_group_d[i].valid = 1'b0;
+        ds2_promised_d[p] = ds2_promised_d[p] +
+            count_t'(ds1_live[i] && (ds1_part[i] == part_idx_t'(p)));
       end
     end
   end
 
-  assign ds2_enable = rob_all_flush || ds1_move || ds2_occupied;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ds2_group_q <= '0;
-      ds2_part_q  <= '0;
-    end else if (ds2_enable) begin
-      ds2_group_q <= ds2_group_d;
-      ds2_part_q  <= ds1_part;
+      ds2_part_q     <= '0;
+      ds2_promised_q <= '0;
+    end else begin
+      ds2_part_q     <= ds1_part;
+      ds2_promised_q <= ds2_promised_d;
     end
   end
 
-  // Picks are data qualified by the DS2 valid bits, so they need no reset.
   always_ff @(posedge clk) begin
-    if (ds2_enable) begin
-      ds2_pick_valid_q <= part_pick_valid;
-      ds2_pick_idx_q   <= part_pick_idx;
-    end
+    ds2_rank_q <= ds1_rank;
+  end
+
+  always_ff @(posedge clk) begin
+    ds2_pick_valid_q <= part_pick_valid;
+    ds2_pick_idx_q   <= part_pick_idx;
   end
 
   // DS2 ENTRY INDEX
-  // Each op takes the pick of its rank among the group's ops of its partition.
-  count_t   [    Width-1:0]            ds2_rank;
   ent_idx_t [NUM_PARTS-1:0][Width-1:0] ds2_entry_idx;
   logic     [    Width-1:0]            ds2_pick_ok;
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      ds2_rank[i] = '0;
-      for (int j = 0; j < i; j++) begin
-        ds2_rank[i] = ds2_rank[i] + count_t'(ds2_valid[j] && (ds2_part_q[j] == ds2_part_q[i]));
-      end
       ds2_pick_ok[i] = 1'b0;
       for (int p = 0; p < NUM_PARTS; p++) begin
         ds2_entry_idx[p][i] = '0;
         for (int k = 0; k < Width; k++) begin
-          if (ds2_rank[i] == count_t'(k)) begin
+          if (ds2_rank_q[i] == count_t'(k)) begin
             ds2_entry_idx[p][i] = ds2_pick_idx_q[p][k];
             if (ds2_part_q[i] == part_idx_t'(p)) begin
               ds2_pick_ok[i] = ds2_pick_valid_q[p][k];
@@ -354,8 +409,8 @@ module rn_dispatch
         in_group = 1'b0;
         for (int j = 0; j < i; j++) begin
           in_group = in_group
-                     || (ds2_valid[j] && (ds2_group_q[j].dest_tag != '0)
-                         && (ds2_group_q[j].dest_tag == tag));
+                     || (ds2_valid[j] && (ds2_group[j].dest_tag != '0)
+                         && (ds2_group[j].dest_tag == tag));
         end
 
         bus_hit = 1'b0;
@@ -389,34 +444,37 @@ module rn_dispatch
   end
 
   // DS2 WRITES
+  // The kill of this cycle is formed too late for the write enables. An op killed
+  // now is written as data, its register is marked, and the partition leaves its
+  // valid bit clear. Its consumers are younger and killed with it, and rename
+  // cannot hand out its registers again before the next cycle.
   logic      [Width-1:0] ds2_write;
   ent_init_t [Width-1:0] ds2_entry;
   payload_t  [Width-1:0] ds2_payload;
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      ds2_write[i] = ds2_valid[i] && !br_killed(ds2_group_q[i].br_mask, rcv_all_kill_mask) &&
-          !rob_all_flush;
+      ds2_write[i] = ds2_valid[i] && !rob_all_flush;
 
       ds2_entry[i].src1 = ds2_src[i][0];
       ds2_entry[i].src2 = ds2_src[i][1];
-      ds2_entry[i].dest_tag = ds2_group_q[i].dest_tag;
-      ds2_entry[i].rob_idx = ds2_group_q[i].rob_idx;
-      ds2_entry[i].part = ds2_group_q[i].part;
-      ds2_entry[i].br_mask = br_cleared(ds2_group_q[i].br_mask, rcv_all_clear_mask);
-      ds2_entry[i].kind.is_load = uop_is_load(ds2_group_q[i].uop);
-      ds2_entry[i].kind.is_mul = uop_is_mul(ds2_group_q[i].uop);
-      ds2_entry[i].kind.is_div = uop_is_div(ds2_group_q[i].uop);
-      ds2_entry[i].kind.is_pc = uop_is_pc(ds2_group_q[i].uop);
+      ds2_entry[i].dest_tag = ds2_group[i].dest_tag;
+      ds2_entry[i].rob_idx = ds2_group[i].rob_idx;
+      ds2_entry[i].part = ds2_group[i].part;
+      ds2_entry[i].br_mask = br_cleared(ds2_group[i].br_mask, rcv_all_clear_mask);
+      ds2_entry[i].kind.is_load = uop_is_load(ds2_group[i].uop);
+      ds2_entry[i].kind.is_mul = uop_is_mul(ds2_group[i].uop);
+      ds2_entry[i].kind.is_div = uop_is_div(ds2_group[i].uop);
+      ds2_entry[i].kind.is_pc = uop_is_pc(ds2_group[i].uop);
 
-      ds2_payload[i].uop = ds2_group_q[i].uop;
-      ds2_payload[i].use_imm = ds2_group_q[i].use_imm;
-      ds2_payload[i].imm = ds2_group_q[i].imm;
-      ds2_payload[i].br_owner = ds2_group_q[i].br_owner;
-      ds2_payload[i].br_tag = ds2_group_q[i].br_tag;
+      ds2_payload[i].uop = ds2_group[i].uop;
+      ds2_payload[i].use_imm = ds2_group[i].use_imm;
+      ds2_payload[i].imm = ds2_group[i].imm;
+      ds2_payload[i].br_owner = ds2_group[i].br_owner;
+      ds2_payload[i].br_tag = ds2_group[i].br_tag;
 
-      dsp_rgs_alloc[i].valid = ds2_write[i] && (ds2_group_q[i].dest_tag != '0);
-      dsp_rgs_alloc[i].tag = ds2_group_q[i].dest_tag;
+      dsp_rgs_alloc[i].valid = ds2_write[i] && (ds2_group[i].dest_tag != '0);
+      dsp_rgs_alloc[i].tag = ds2_group[i].dest_tag;
       dsp_rgs_alloc[i].part = ds2_part_q[i];
     end
 

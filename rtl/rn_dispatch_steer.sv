@@ -44,11 +44,13 @@ module rn_dispatch_steer
   end
 
   // ALU RANKING
-  // The lightest partition has the most credit. Ties go to the lower index.
+  // The lightest partition has the most credit. Ties go to the lower index. A
+  // partition is near the lightest when it is within the margin of every other,
+  // which compares the pairs in parallel with the ranking instead of after it.
   logic      [NUM_ALU-1:0][NUM_ALU-1:0] alu_beats;
+  logic      [NUM_ALU-1:0][NUM_ALU-1:0] alu_within;
   count_t    [NUM_ALU-1:0]              alu_rank;
   part_idx_t [NUM_ALU-1:0]              alu_ranked;
-  credit_t                              alu_best;
   logic      [NUM_ALU-1:0]              alu_near;
 
   always_comb begin
@@ -56,6 +58,8 @@ module rn_dispatch_steer
       for (int b = 0; b < NUM_ALU; b++) begin
         alu_beats[a][b] = (a != b) && ((part_credit[a] > part_credit[b])
                                        || ((part_credit[a] == part_credit[b]) && (a < b)));
+        alu_within[a][b] = ({1'b0, part_credit[a]} + (CreditW + 1)'(AffinityMargin))
+                           >= {1'b0, part_credit[b]};
       end
     end
 
@@ -66,7 +70,6 @@ module rn_dispatch_steer
       end
     end
 
-    alu_best = '0;
     for (int r = 0; r < NUM_ALU; r++) begin
       alu_ranked[r] = '0;
     end
@@ -76,28 +79,22 @@ module rn_dispatch_steer
           alu_ranked[r] = alu_ranked[r] | part_idx_t'(a);
         end
       end
-      if (alu_rank[a] == '0) begin
-        alu_best = alu_best | part_credit[a];
-      end
-    end
-
-    for (int a = 0; a < NUM_ALU; a++) begin
-      alu_near[a] = ({1'b0, part_credit[a]} + (CreditW + 1)'(AffinityMargin)) >= {1'b0, alu_best};
+      alu_near[a] = &alu_within[a];
     end
   end
 
   // BRANCH AND AGU PAIRS
-  logic                     branch_second_first;
-  credit_t                  branch_best;
-  logic    [NUM_BR_ALU-1:0] branch_near;
-  logic                     agu_second_first;
+  logic                  branch_second_first;
+  logic [NUM_BR_ALU-1:0] branch_near;
+  logic                  agu_second_first;
 
   always_comb begin
     branch_second_first = part_credit[1] > part_credit[0];
-    branch_best = branch_second_first ? part_credit[1] : part_credit[0];
     for (int a = 0; a < NUM_BR_ALU; a++) begin
-      branch_near[a] = ({1'b0, part_credit[a]} + (CreditW + 1)'(AffinityMargin))
-                       >= {1'b0, branch_best};
+      branch_near[a] = 1'b1;
+      for (int b = 0; b < NUM_BR_ALU; b++) begin
+        branch_near[a] = branch_near[a] && alu_within[a][b];
+      end
     end
     agu_second_first = part_credit[PART_AGU1] > part_credit[PART_AGU0];
   end
@@ -183,16 +180,43 @@ module rn_dispatch_steer
   end
 
   // STEERING
-  // Only the partition of a followed writer is serial, as a chain of small
-  // muxes through the group.
-  part_idx_t [Width-1:0] steer_part;
+  // An op that follows a writer in the group takes the partition of the first op
+  // up its chain of writers that does not follow. The chains are resolved by
+  // doubling, three steps for six ops, beside the rotation instead of after it.
+  logic      [Width-1:0][Width-1:0] follow_link;  // one-hot writer, or the op itself
+  logic      [Width-1:0][Width-1:0] follow_root;
+  part_idx_t [Width-1:0]            own_part;
+  part_idx_t [Width-1:0]            steer_part;
 
   always_comb begin
-    part_idx_t [Width-1:0] chain;
-    chain = '0;
+    for (int j = 0; j < Width; j++) begin
+      int src;
+      src = op_use_src2[j] ? 1 : 0;
+      if (op_affinity[j] && src_follow[j][src]) begin
+        follow_link[j] = src_writer[j][src];
+      end else begin
+        follow_link[j] = Width'(1) << j;
+      end
+    end
+
+    follow_root = follow_link;
+    for (int step = 0; step < $clog2(Width); step++) begin
+      logic [Width-1:0][Width-1:0] next_root;
+      for (int j = 0; j < Width; j++) begin
+        next_root[j] = '0;
+        for (int i = 0; i < Width; i++) begin
+          if (follow_root[j][i]) begin
+            next_root[j] = next_root[j] | follow_root[i];
+          end
+        end
+      end
+      follow_root = next_root;
+    end
+  end
+
+  always_comb begin
     for (int j = 0; j < Width; j++) begin
       part_idx_t rotation;
-      part_idx_t affinity;
       int        src;
 
       rotation = '0;
@@ -207,31 +231,29 @@ module rn_dispatch_steer
       end
 
       src = op_use_src2[j] ? 1 : 0;
-      affinity = src_outside_part[j][src];
-      if (src_follow[j][src]) begin
-        affinity = '0;
-        for (int i = 0; i < j; i++) begin
-          if (src_writer[j][src][i]) begin
-            affinity = affinity | chain[i];
-          end
+      if (op_affinity[j]) begin
+        own_part[j] = src_outside_part[j][src];
+      end else if (op_general[j] || op_branch[j]) begin
+        own_part[j] = rotation;
+      end else if (op_agu[j]) begin
+        own_part[j] = (agu_pos[j][0] ^ agu_second_first) ? part_idx_t'(PART_AGU1)
+                                                         : part_idx_t'(PART_AGU0);
+      end else if (op_mdu[j]) begin
+        own_part[j] = part_idx_t'(PART_MDU);
+      end else if (op_std[j]) begin
+        own_part[j] = part_idx_t'(PART_STD);
+      end else begin
+        own_part[j] = '0;
+      end
+    end
+
+    for (int j = 0; j < Width; j++) begin
+      steer_part[j] = '0;
+      for (int i = 0; i < Width; i++) begin
+        if (follow_root[j][i]) begin
+          steer_part[j] = steer_part[j] | own_part[i];
         end
       end
-
-      if (op_affinity[j]) begin
-        steer_part[j] = affinity;
-      end else if (op_general[j] || op_branch[j]) begin
-        steer_part[j] = rotation;
-      end else if (op_agu[j]) begin
-        steer_part[j] = (agu_pos[j][0] ^ agu_second_first) ? part_idx_t'(PART_AGU1)
-                                                           : part_idx_t'(PART_AGU0);
-      end else if (op_mdu[j]) begin
-        steer_part[j] = part_idx_t'(PART_MDU);
-      end else if (op_std[j]) begin
-        steer_part[j] = part_idx_t'(PART_STD);
-      end else begin
-        steer_part[j] = '0;
-      end
-      chain[j] = steer_part[j];
     end
   end
 

@@ -19,9 +19,9 @@ module rn_dispatch_chk
     input ent_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_prt_write,
     input pld_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_pld_write,
 
-    input dsp_group_t                                                           hold_group_q,
-    input dsp_group_t                                                           ds1_group_q,
-    input dsp_group_t                                                           ds2_group_q,
+    input dsp_group_t                                                           hold_group,
+    input dsp_group_t                                                           ds1_group,
+    input dsp_group_t                                                           ds2_group,
     input part_idx_t  [DISPATCH_WIDTH-1:0]                                      ds2_part_q,
     input logic       [DISPATCH_WIDTH-1:0]                                      ds2_write,
     input logic       [DISPATCH_WIDTH-1:0]                                      ds2_pick_ok,
@@ -38,11 +38,10 @@ module rn_dispatch_chk
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      hold_valid[i] = hold_group_q[i].valid;
-      ds1_valid[i] = ds1_group_q[i].valid;
-      ds1_survivor[i] = ds1_group_q[i].valid &&
-          !br_killed(ds1_group_q[i].br_mask, rcv_all_kill_mask);
-      ds2_valid[i] = ds2_group_q[i].valid;
+      hold_valid[i] = hold_group[i].valid;
+      ds1_valid[i] = ds1_group[i].valid;
+      ds1_survivor[i] = ds1_group[i].valid && !br_killed(ds1_group[i].br_mask, rcv_all_kill_mask);
+      ds2_valid[i] = ds2_group[i].valid;
     end
   end
 
@@ -144,6 +143,20 @@ module rn_dispatch_chk
       end
     end
 
+    // The entries kept from the next pick are exactly those the DS2 group writes.
+    logic [MAX_ENTRIES-1:0] written_entries;
+
+    always_comb begin
+      written_entries = '0;
+      for (int i = 0; i < Width; i++) begin
+        if (dsp_prt_write[p][i].valid) written_entries[dsp_prt_write[p][i].idx] = 1'b1;
+      end
+    end
+
+    a_taken_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !rob_all_flush |-> ds2_taken[p] == written_entries);
+
     // The picks of one partition are free entries and distinct.
     for (genvar k = 0; k < Width; k++) begin : g_pick
       a_pick_free :
@@ -181,9 +194,9 @@ bind rn_dispatch rn_dispatch_chk u_dispatch_chk (
     .prt_dsp_free_count(prt_dsp_free_count),
     .dsp_prt_write     (dsp_prt_write),
     .dsp_pld_write     (dsp_pld_write),
-    .hold_group_q      (hold_group_q),
-    .ds1_group_q       (ds1_group_q),
-    .ds2_group_q       (ds2_group_q),
+    .hold_group        (hold_group),
+    .ds1_group         (ds1_group),
+    .ds2_group         (ds2_group),
     .ds2_part_q        (ds2_part_q),
     .ds2_write         (ds2_write),
     .ds2_pick_ok       (ds2_pick_ok),

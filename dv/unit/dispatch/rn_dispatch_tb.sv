@@ -583,9 +583,13 @@ module rn_dispatch_tb;
              ));
       end
     end
+    // The DS1 read ports serve the group that enters DS1 next: the holding
+    // register when it is full, else the group offered by rename.
     for (int i = 0; i < Width; i++) begin
-      if (ref_ds1[i].valid && (dsp_rgs_ds1_tag[2*i] !== ref_ds1[i].src1_tag
-                               || dsp_rgs_ds1_tag[2*i+1] !== ref_ds1[i].src2_tag)) begin
+      dsp_uop_t next_op;
+      next_op = group_busy(ref_hold) ? ref_hold[i] : ren_dsp_group[i];
+      if (next_op.valid && (dsp_rgs_ds1_tag[2*i] !== next_op.src1_tag
+                            || dsp_rgs_ds1_tag[2*i+1] !== next_op.src2_tag)) begin
         fail($sformatf("DS1 slot %0d reads the wrong source tags", i));
       end
     end
@@ -624,8 +628,10 @@ module rn_dispatch_tb;
         for (int j = 0; j < i; j++) if (ref_ds2[j].valid && ref_ds2_part[j] == p) rank++;
         found = ref_ds2_pick[p][rank];
         if (found >= 0) reserved[p][found] = 1'b1;
+        // An op killed in its DS2 cycle is still written: the entry, its payload
+        // and its register allocation. Only the partition leaves the entry free.
+        if (rob_all_flush) continue;
         if ((ref_ds2[i].br_mask & rcv_all_kill_mask) != '0) cover_count[COV_KILL_DS2]++;
-        if ((ref_ds2[i].br_mask & rcv_all_kill_mask) != '0 || rob_all_flush) continue;
         if (found < 0) begin
           fail($sformatf("model: no free entry in partition %0d for DS2 slot %0d", p, i));
           continue;
@@ -816,8 +822,9 @@ module rn_dispatch_tb;
       end
       for (int i = 0; i < Width; i++) begin
         if (expect_write[p][i].valid) begin
-          part_valid[p][expect_write[p][i].idx] = 1'b1;
-          part_mask[p][expect_write[p][i].idx]  = expect_write[p][i].ent.br_mask;
+          part_valid[p][expect_write[p][i].idx] =
+              (expect_write[p][i].ent.br_mask & rcv_all_kill_mask) == '0;
+          part_mask[p][expect_write[p][i].idx] = expect_write[p][i].ent.br_mask;
         end
       end
       part_free[p] = part_entries(p) - $countones(part_valid[p]);
