@@ -10,17 +10,24 @@ module rn_prefix_pick #(
     output logic [  NUM_PICKS-1:0][      IDX_W-1:0] pick_idx
 );
 
-  // Counts saturate one above the last pick, which is all a pick needs to see.
-  localparam int CountW = $clog2(NUM_PICKS + 2);
+  // Counts are thermometer codes that saturate one above the last pick, which
+  // is all a pick needs to see. Bit j of a count is set when the count exceeds
+  // j. Adding two of them is one AND-OR level per bit, so each prefix level
+  // costs two gates where a binary count would need a carry chain.
+  localparam int CountW = NUM_PICKS + 1;
   localparam int Levels = $clog2(NUM_ENTRIES);
-  localparam logic [CountW-1:0] CountMax = CountW'(NUM_PICKS + 1);
 
   typedef logic [CountW-1:0] count_t;
 
   function automatic count_t count_add(count_t left, count_t right);
-    logic [CountW:0] sum;
-    sum = {1'b0, left} + {1'b0, right};
-    return (sum > {1'b0, CountMax}) ? CountMax : sum[CountW-1:0];
+    count_t sum;
+    for (int j = 0; j < CountW; j++) begin
+      sum[j] = left[j] | right[j];
+      for (int i = 0; i < j; i++) begin
+        sum[j] = sum[j] | (left[i] & right[j-1-i]);
+      end
+    end
+    return sum;
   endfunction
 
   // INCLUSIVE PREFIX COUNT
@@ -46,11 +53,12 @@ module rn_prefix_pick #(
   end
 
   // PICKS
+  // Pick k is the free entry whose inclusive count is exactly k + 1.
   always_comb begin
     for (int k = 0; k < NUM_PICKS; k++) begin
       pick_idx[k] = '0;
       for (int i = 0; i < NUM_ENTRIES; i++) begin
-        pick_onehot[k][i] = free_vec[i] && (free_prefix[i] == count_t'(k + 1));
+        pick_onehot[k][i] = free_vec[i] && free_prefix[i][k] && !free_prefix[i][k+1];
         if (pick_onehot[k][i]) begin
           pick_idx[k] = pick_idx[k] | IDX_W'(i);
         end
