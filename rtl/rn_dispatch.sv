@@ -49,40 +49,50 @@ module rn_dispatch
   endfunction
 
   // STAGE REGISTERS AND THEIR VIEWS
-  dsp_group_t             ds1_slot_q;
-  dsp_group_t             ds2_slot_q;
-  logic                   recirc_q;  // the DS2 slot holds the stalled DS1 group
-  part_idx_t  [Width-1:0] ds2_part_q;
-  dsp_group_t             hold_group;  // group taken while DS1 was stalled
-  dsp_group_t             ds1_group;
-  dsp_group_t             ds2_group;
+  dsp_group_t                 ds1_slot_q;
+  dsp_group_t                 ds2_slot_q;
+  logic                       recirc_q;  // the DS2 slot holds the stalled DS1 group
+  logic       [    Width-1:0] recirc_op_q;  // the same for each valid op, to select its data
+  part_idx_t  [    Width-1:0] ds2_part_q;
+  dsp_group_t                 hold_group;  // group taken while DS1 was stalled
+  dsp_group_t                 ds1_group;
+  dsp_group_t                 ds2_group;
 
-  logic       [Width-1:0] hold_valid;
-  logic       [Width-1:0] ds1_valid;
-  logic       [Width-1:0] ds2_valid;
-  logic                   hold_occupied;
-  logic                   ds1_occupied;
-  logic                   ds2_occupied;
-  logic                   ds1_credit_ok;
-  part_idx_t  [Width-1:0] ds1_part;
-  logic                   ren_capture;
+  // Copies of the recirculation bit keep the fan-out of each small, one per
+  // partition for its picks and one per op for the fields that steering does
+  // not read. The keep attribute stops synthesis from merging the equal copies.
+  (* keep *)logic       [NUM_PARTS-1:0] recirc_part_q;
+  (* keep *)logic       [    Width-1:0] recirc_data_q;
+
+  logic       [    Width-1:0] hold_valid;
+  logic       [    Width-1:0] ds1_valid;
+  logic       [    Width-1:0] ds2_valid;
+  logic                       hold_occupied;
+  logic                       ds1_occupied;
+  logic                       ds1_credit_ok;
+  part_idx_t  [    Width-1:0] ds1_part;
+  logic                       ren_capture;
 
   always_comb begin
-    ds1_group  = recirc_q ? ds2_slot_q : ds1_slot_q;
     hold_group = ds1_slot_q;
     ds2_group  = ds2_slot_q;
     for (int i = 0; i < Width; i++) begin
-      hold_group[i].valid = ds1_slot_q[i].valid && recirc_q;
-      ds2_group[i].valid  = ds2_slot_q[i].valid && !recirc_q;
-      hold_valid[i]       = hold_group[i].valid;
-      ds1_valid[i]        = ds1_group[i].valid;
-      ds2_valid[i]        = ds2_group[i].valid;
+      ds1_group[i]          = recirc_data_q[i] ? ds2_slot_q[i] : ds1_slot_q[i];
+      ds1_group[i].uop      = recirc_op_q[i] ? ds2_slot_q[i].uop : ds1_slot_q[i].uop;
+      ds1_group[i].src1_tag = recirc_op_q[i] ? ds2_slot_q[i].src1_tag : ds1_slot_q[i].src1_tag;
+      ds1_group[i].src2_tag = recirc_op_q[i] ? ds2_slot_q[i].src2_tag : ds1_slot_q[i].src2_tag;
+      ds1_group[i].dest_tag = recirc_op_q[i] ? ds2_slot_q[i].dest_tag : ds1_slot_q[i].dest_tag;
+      ds1_group[i].valid    = recirc_q ? ds2_slot_q[i].valid : ds1_slot_q[i].valid;
+      hold_group[i].valid   = ds1_slot_q[i].valid && recirc_q;
+      ds2_group[i].valid    = ds2_slot_q[i].valid && !recirc_q;
+      hold_valid[i]         = hold_group[i].valid;
+      ds1_valid[i]          = ds1_group[i].valid;
+      ds2_valid[i]          = ds2_group[i].valid;
     end
   end
 
   assign hold_occupied = |hold_valid;
   assign ds1_occupied  = |ds1_valid;
-  assign ds2_occupied  = |ds2_valid;
 
   // HANDSHAKE
   // The credit check only looks at the start-of-cycle state, so the DS2 group
@@ -95,7 +105,7 @@ module rn_dispatch
   // CREDITS
   // The entries promised to the DS2 group are counted per partition as the group
   // leaves DS1, so that the credits start from flops. The count leaves out ops
-  // killed on the way and is used only while the DS2 group holds a valid op.
+  // killed on the way or flushed, and is void when the group did not move.
   count_t  [NUM_PARTS-1:0] ds2_promised_q;
   count_t  [NUM_PARTS-1:0] ds2_promised_d;
   credit_t [NUM_PARTS-1:0] part_credit;
@@ -103,7 +113,7 @@ module rn_dispatch
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       part_credit[p] = prt_dsp_free_count[p];
-      if (ds2_occupied) begin
+      if (!recirc_part_q[p]) begin
         part_credit[p] = prt_dsp_free_count[p] - credit_t'(ds2_promised_q[p]);
       end
     end
@@ -136,7 +146,7 @@ module rn_dispatch
   preg_t     [Width-1:0]      ds3_dest_q;
   part_idx_t [Width-1:0]      ds3_part_q;
   part_idx_t [Width-1:0][1:0] ds1_read_part_q;
-  part_idx_t [Width-1:0][1:0] ds1_read_part_d;
+  part_idx_t [Width-1:0][1:0] ds1_kept_part_q;  // partitions of the group in the DS2 slot
   part_idx_t [Width-1:0][1:0] ds1_src_part;
 
   always_comb begin
@@ -154,7 +164,13 @@ module rn_dispatch
             ds3_part = ds3_part | ds3_part_q[j];
           end
         end
-        ds1_src_part[i][s] = in_ds3 ? ds3_part : ds1_read_part_q[i][s];
+        if (in_ds3) begin
+          ds1_src_part[i][s] = ds3_part;
+        end else if (recirc_op_q[i]) begin
+          ds1_src_part[i][s] = ds1_kept_part_q[i][s];
+        end else begin
+          ds1_src_part[i][s] = ds1_read_part_q[i][s];
+        end
       end
     end
   end
@@ -226,25 +242,40 @@ module rn_dispatch
     if (!rst_n) begin
       ds1_slot_q <= '0;
       ds2_slot_q <= '0;
-      recirc_q   <= 1'b0;
+      recirc_q <= 1'b0;
+      recirc_op_q <= '0;
     end else begin
       ds1_slot_q <= ds1_slot_d;
       ds2_slot_q <= ds2_slot_d;
       recirc_q   <= ds1_stuck && !rob_all_flush;
-    end
-  end
-
-  // DS1 PARTITION AND DS3 REGISTERS
-  always_comb begin
-    for (int i = 0; i < Width; i++) begin
-      for (int s = 0; s < 2; s++) begin
-        ds1_read_part_d[i][s] = ds1_stuck ? ds1_src_part[i][s] : rgs_dsp_ds1_part[2*i+s];
+      for (int i = 0; i < Width; i++) begin
+        recirc_op_q[i] <= ds1_stuck && ds2_slot_d[i].valid;
       end
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recirc_part_q <= '0;
+      recirc_data_q <= '0;
+    end else begin
+      recirc_part_q <= {NUM_PARTS{ds1_stuck && !rob_all_flush}};
+      for (int i = 0; i < Width; i++) begin
+        recirc_data_q[i] <= ds1_stuck && ds2_slot_d[i].valid;
+      end
+    end
+  end
+
+  // DS1 PARTITION AND DS3 REGISTERS
+  // Like the group itself, its partitions are kept beside the new read in every
+  // cycle, with the DS3 allocations folded in, and chosen by the recirculation bit.
   always_ff @(posedge clk) begin
-    ds1_read_part_q <= ds1_read_part_d;
+    for (int i = 0; i < Width; i++) begin
+      for (int s = 0; s < 2; s++) begin
+        ds1_read_part_q[i][s] <= rgs_dsp_ds1_part[2*i+s];
+      end
+    end
+    ds1_kept_part_q <= ds1_src_part;
     for (int i = 0; i < Width; i++) begin
       ds3_dest_q[i] <= ds2_group[i].dest_tag;
     end
@@ -266,22 +297,24 @@ module rn_dispatch
   // The picks are made one stage early, from the valid vectors at the start of
   // the cycle less the entries that the DS2 group writes at its end. Entries
   // freed at the end of this cycle are left to the next group, which the credit
-  // check already assumes.
+  // check already assumes. A recirculating group writes nothing, so each
+  // partition also picks from the valid vector alone, and the recirculation bit
+  // chooses between the two at the end instead of gating every free bit.
   logic     [NUM_PARTS-1:0][      Width-1:0]                  part_pick_valid;
   ent_idx_t [NUM_PARTS-1:0][      Width-1:0]                  part_pick_idx;
   logic     [NUM_PARTS-1:0][      Width-1:0][MAX_ENTRIES-1:0] part_pick_onehot;
   logic     [NUM_PARTS-1:0][      Width-1:0]                  ds2_pick_valid_q;
   ent_idx_t [NUM_PARTS-1:0][      Width-1:0]                  ds2_pick_idx_q;
-  logic     [NUM_PARTS-1:0][MAX_ENTRIES-1:0]                  ds2_taken;
+  logic     [NUM_PARTS-1:0][MAX_ENTRIES-1:0]                  ds2_taken_moved;
 
-  // The DS2 group takes the first picks of each partition, as many as it was
-  // promised there.
+  // A DS2 group that moved takes the first picks of each partition, as many as
+  // it was promised there.
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      ds2_taken[p] = '0;
+      ds2_taken_moved[p] = '0;
       for (int k = 0; k < Width; k++) begin
-        if (ds2_occupied && (count_t'(k) < ds2_promised_q[p])) begin
-          ds2_taken[p][ds2_pick_idx_q[p][k]] = 1'b1;
+        if (count_t'(k) < ds2_promised_q[p]) begin
+          ds2_taken_moved[p][ds2_pick_idx_q[p][k]] = 1'b1;
         end
       end
     end
@@ -290,54 +323,68 @@ module rn_dispatch
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_pick
     localparam int Entries = part_entries(p);
 
-    logic [Entries-1:0] part_free;
-    logic [Width-1:0][Entries-1:0] pick_onehot;
+    logic [Entries-1:0] free_moved;
+    logic [Entries-1:0] free_recirc;
+    logic [Width-1:0] valid_moved;
+    logic [Width-1:0] valid_recirc;
+    ent_idx_t [Width-1:0] idx_moved;
+    ent_idx_t [Width-1:0] idx_recirc;
+    logic [Width-1:0][Entries-1:0] onehot_moved;
+    logic [Width-1:0][Entries-1:0] onehot_recirc;
 
-    assign part_free = ~prt_dsp_valid_vec[p][Entries-1:0] & ~ds2_taken[p][Entries-1:0];
+    assign free_moved  = ~prt_dsp_valid_vec[p][Entries-1:0] & ~ds2_taken_moved[p][Entries-1:0];
+    assign free_recirc = ~prt_dsp_valid_vec[p][Entries-1:0];
 
     rn_prefix_pick #(
         .NUM_ENTRIES(Entries),
         .NUM_PICKS  (Width),
         .IDX_W      (ENT_IDX_W)
     ) u_pick (
-        .free_vec   (part_free),
-        .pick_valid (part_pick_valid[p]),
-        .pick_onehot(pick_onehot),
-        .pick_idx   (part_pick_idx[p])
+        .free_vec   (free_moved),
+        .pick_valid (valid_moved),
+        .pick_onehot(onehot_moved),
+        .pick_idx   (idx_moved)
     );
 
+    rn_prefix_pick #(
+        .NUM_ENTRIES(Entries),
+        .NUM_PICKS  (Width),
+        .IDX_W      (ENT_IDX_W)
+    ) u_pick_recirc (
+        .free_vec   (free_recirc),
+        .pick_valid (valid_recirc),
+        .pick_onehot(onehot_recirc),
+        .pick_idx   (idx_recirc)
+    );
+
+    assign part_pick_valid[p] = recirc_part_q[p] ? valid_recirc : valid_moved;
+    assign part_pick_idx[p]   = recirc_part_q[p] ? idx_recirc : idx_moved;
+
     for (genvar k = 0; k < Width; k++) begin : g_onehot
+      logic [Entries-1:0] onehot;
+      assign onehot = recirc_part_q[p] ? onehot_recirc[k] : onehot_moved[k];
       if (Entries < MAX_ENTRIES) begin : g_pad
-        assign part_pick_onehot[p][k] = {{(MAX_ENTRIES - Entries) {1'b0}}, pick_onehot[k]};
+        assign part_pick_onehot[p][k] = {{(MAX_ENTRIES - Entries) {1'b0}}, onehot};
       end else begin : g_full
-        assign part_pick_onehot[p][k] = pick_onehot[k];
+        assign part_pick_onehot[p][k] = onehot;
       end
     end
   end
 
-  // DS2 RANKS AND PROMISES
+  // DS2 PROMISES
   // These are counted over the ops that survive this cycle's kill, as the group
-  // leaves DS1, so that the DS2 entry index and the next pick start from flops.
-  // Each op takes the pick of its rank among the group's ops of its partition.
-  logic   [Width-1:0] ds1_live;
-  count_t [Width-1:0] ds1_rank;
-  count_t [Width-1:0] ds2_rank_q;
+  // leaves DS1, so that the credits and the next pick start from flops.
+  logic [Width-1:0] ds1_live;
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
       ds1_live[i] = ds1_valid[i] && !br_killed(ds1_group[i].br_mask, rcv_all_kill_mask);
     end
-    for (int i = 0; i < Width; i++) begin
-      ds1_rank[i] = '0;
-      for (int j = 0; j < i; j++) begin
-        ds1_rank[i] = ds1_rank[i] + count_t'(ds1_live[j] && (ds1_part[j] == ds1_part[i]));
-      end
-    end
     for (int p = 0; p < NUM_PARTS; p++) begin
       ds2_promised_d[p] = '0;
       for (int i = 0; i < Width; i++) begin
         ds2_promised_d[p] = ds2_promised_d[p] +
-            count_t'(ds1_live[i] && (ds1_part[i] == part_idx_t'(p)));
+            count_t'(ds1_live[i] && !rob_all_flush && (ds1_part[i] == part_idx_t'(p)));
       end
     end
   end
@@ -353,25 +400,27 @@ module rn_dispatch
   end
 
   always_ff @(posedge clk) begin
-    ds2_rank_q <= ds1_rank;
-  end
-
-  always_ff @(posedge clk) begin
     ds2_pick_valid_q <= part_pick_valid;
     ds2_pick_idx_q   <= part_pick_idx;
   end
 
   // DS2 ENTRY INDEX
+  // Each op takes the pick of its rank among the group's ops of its partition.
+  count_t   [    Width-1:0]            ds2_rank;
   ent_idx_t [NUM_PARTS-1:0][Width-1:0] ds2_entry_idx;
   logic     [    Width-1:0]            ds2_pick_ok;
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
+      ds2_rank[i] = '0;
+      for (int j = 0; j < i; j++) begin
+        ds2_rank[i] = ds2_rank[i] + count_t'(ds2_valid[j] && (ds2_part_q[j] == ds2_part_q[i]));
+      end
       ds2_pick_ok[i] = 1'b0;
       for (int p = 0; p < NUM_PARTS; p++) begin
         ds2_entry_idx[p][i] = '0;
         for (int k = 0; k < Width; k++) begin
-          if (ds2_rank_q[i] == count_t'(k)) begin
+          if (ds2_rank[i] == count_t'(k)) begin
             ds2_entry_idx[p][i] = ds2_pick_idx_q[p][k];
             if (ds2_part_q[i] == part_idx_t'(p)) begin
               ds2_pick_ok[i] = ds2_pick_valid_q[p][k];

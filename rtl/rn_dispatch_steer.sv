@@ -260,15 +260,46 @@ module rn_dispatch_steer
   assign ds1_part = steer_part;
 
   // CREDIT CHECK
+  // The need of each partition is counted as a thermometer code (bit n set when
+  // more than n ops go there) by a tree of two-gate adds, and tested against
+  // credit thresholds that are ready long before the steering.
+  typedef logic [Width-1:0] therm_t;
+
+  function automatic therm_t therm_add(therm_t left, therm_t right);
+    therm_t sum;
+    for (int n = 0; n < Width; n++) begin
+      sum[n] = left[n] | right[n];
+      for (int i = 0; i < n; i++) begin
+        sum[n] = sum[n] | (left[i] & right[n-1-i]);
+      end
+    end
+    return sum;
+  endfunction
+
+  logic [NUM_PARTS-1:0][Width-1:0] credit_covers;  // bit n: credit of more than n
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int n = 0; n < Width; n++) begin
+        credit_covers[p][n] = part_credit[p] > credit_t'(n);
+      end
+    end
+  end
+
   always_comb begin
     ds1_credit_ok = 1'b1;
     for (int p = 0; p < NUM_PARTS; p++) begin
-      count_t need;
-      need = '0;
+      therm_t [Width-1:0] one;
+      therm_t [2:0] pair;
+      therm_t need;
       for (int j = 0; j < Width; j++) begin
-        need = need + count_t'(ds1_valid[j] && (steer_part[j] == part_idx_t'(p)));
+        one[j] = therm_t'(ds1_valid[j] && (steer_part[j] == part_idx_t'(p)));
       end
-      if (credit_t'(need) > part_credit[p]) begin
+      for (int m = 0; m < 3; m++) begin
+        pair[m] = therm_add(one[2*m], one[2*m+1]);
+      end
+      need = therm_add(therm_add(pair[0], pair[1]), pair[2]);
+      if ((need & ~credit_covers[p]) != '0) begin
         ds1_credit_ok = 1'b0;
       end
     end

@@ -26,10 +26,16 @@ module rn_dispatch_chk
     input logic       [DISPATCH_WIDTH-1:0]                                      ds2_write,
     input logic       [DISPATCH_WIDTH-1:0]                                      ds2_pick_ok,
     input logic       [     NUM_PARTS-1:0][DISPATCH_WIDTH-1:0][MAX_ENTRIES-1:0] part_pick_onehot,
-    input logic       [     NUM_PARTS-1:0][   MAX_ENTRIES-1:0]                  ds2_taken
+    input logic       [     NUM_PARTS-1:0][   MAX_ENTRIES-1:0]                  ds2_taken_moved,
+    input logic                                                                 recirc_q
 );
 
   localparam int Width = DISPATCH_WIDTH;
+
+  // Entries that the DS2 group writes, as the pick sees them
+  logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] ds2_taken;
+
+  assign ds2_taken = recirc_q ? '0 : ds2_taken_moved;
 
   logic [Width-1:0] hold_valid;
   logic [Width-1:0] ds1_valid;
@@ -201,5 +207,6 @@ bind rn_dispatch rn_dispatch_chk u_dispatch_chk (
     .ds2_write         (ds2_write),
     .ds2_pick_ok       (ds2_pick_ok),
     .part_pick_onehot  (part_pick_onehot),
-    .ds2_taken         (ds2_taken)
+    .ds2_taken_moved   (ds2_taken_moved),
+    .recirc_q          (recirc_q)
 );
