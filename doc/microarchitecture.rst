@@ -146,9 +146,10 @@ has its own compare adder and target adder beside the result path.
 Dispatch
 --------
 
-DS1 steers the whole group in parallel from the free counts at the start of
-the cycle. A serial chain of six count updates would not fit the cycle. The ALU
-partitions are ranked once by occupancy, and ops without affinity take them in
+DS1 steers the whole group in parallel from the credits at the start of the
+cycle, that is the free entries of each partition less those promised to the
+group in DS2. A serial chain of six count updates would not fit the cycle. The
+ALU partitions are ranked once by credit, and ops without affinity take them in
 turn. An op whose source's producer sits in a partition within two entries of
 the lightest goes to that partition instead. The producer partition comes from
 ``rn_regstat``, from the group in DS2, or from an older op in the group. PC ops
@@ -157,14 +158,44 @@ ports read the PC. Loads and store addresses alternate between the AGU
 partitions.
 
 DS1 moves the group to DS2 only when every partition it needs has enough
-credit (free entries less those the group in DS2 is about to write). Otherwise
-all six wait.
+credit. Otherwise all six wait.
+
+The steering, the credit check and the move decision fill the DS1 cycle, so we
+keep everything else off that path:
+
+* The near test compares each partition with every other beside the ranking,
+  instead of comparing with the lightest after it.
+* An op that follows an older writer in its group takes the partition of the
+  first op up its chain that does not follow. The chains are resolved by
+  doubling, in three steps for six ops.
+* The entries promised to each partition are counted as the group leaves DS1,
+  over the ops that survive the kill of that cycle, so the credits and the
+  entries kept from the next pick start from flops.
+* The need of each partition is counted as a thermometer code and tested
+  against credit thresholds that are ready before the steering is.
+* The move decision enables no data flop. The DS2 slot takes the DS1 group in
+  every cycle. A group that does not move stays there with the recirculation
+  bit set and is the DS1 group again in the next cycle, while the DS1 slot
+  serves as the holding register. The DS1 slot loads in every cycle in which
+  it does not hold a waiting group, which depends on flops only. Copies of the
+  recirculation bit (per op for the steering fields and for the rest, per
+  partition for the picks and credits) keep each fan-out small.
+* ``rn_regstat`` is read for the group that enters DS1 next (the holding
+  register when it is full, else the group offered by rename) and the
+  partitions are registered. That read misses the allocations made at the end
+  of its cycle by the group then in DS2, so those allocations are kept one more
+  cycle (DS3) and compared in DS1. A stalled group keeps its partitions with
+  them folded in. The result is the same as a read in DS1.
 
 The free entries are picked in DS1 by a parallel-prefix picker per
 partition, from the valid vector at the start of the cycle less the entries
 that the group in DS2 writes in that cycle, and the picks are registered. An
 entry freed at the end of the DS1 cycle is left for the next group, which the
-credit check already assumes. Picking in DS2 put the prefix count, the index
+credit check already assumes. A recirculating group writes nothing, so each
+partition has a second picker on the valid vector alone, and the
+recirculation bit chooses between the two after the pick. The prefix counts
+are thermometer codes that saturate above six, which makes each prefix level
+two gates deep. Picking in DS2 put the prefix count, the index
 encode and the entry decode of every partition in series with the entry write,
 which missed the clock by a fifth. DS2 reads ``rn_regstat`` for all twelve
 sources and writes CAM entries, age-matrix rows and payload words at the end of
@@ -173,14 +204,24 @@ each source is compared with the seven buses of this cycle and with the
 destinations of older ops in the group, and this cycle's cancel and confirm
 are applied to the shadows it copies.
 
-``dsp_ren_ready`` comes from a flop. A holding register in front of DS1 takes
-a group from rename while DS1 is stalled, and ready falls only while it is
+The kill of the current cycle reaches none of the DS2 write enables. An op
+killed in its DS2 cycle writes its CAM entry, age-matrix row and payload word
+and marks its destination in ``rn_regstat``, and the partition leaves the
+valid bit of its entry clear, so occupancy and credits stay exact. The stale
+register status is never read, because every consumer of that destination is
+younger and killed with it, and rename cannot hand the destination out again
+before the next cycle. The flush copy from ``rn_flush`` is a flop and still
+gates the writes.
+
+``dsp_ren_ready`` comes from a flop. A group taken from rename while DS1 is
+stalled waits in the holding register, and ready falls only while it is
 full, so the credit check and the steering stay off the path to the rename
 port. A group that does not wait there still reaches DS1 in the cycle after it
 is taken.
 
 Kill and clear are applied to a group as it is taken from rename and in every
-cycle it spends in the holding register, DS1 or DS2.
+cycle it spends in the holding register or DS1. In DS2 they reach only the
+valid bits and branch masks that the partitions store.
 
 Scheduler partition
 -------------------
@@ -192,15 +233,36 @@ ROB index stay on the CAM side because the broadcast needs the tag in SC and
 because a payload parity error must not redirect a write or a completion.
 
 An entry is eligible when both sources are ready, it is not issued, its
-shadow is not hit by this cycle's cancel, it is not killed or
-flushed, and its port condition is open. The port conditions are a free write
-slot for a multiply, an idle divider for a divide, and tracker budget with no
-pending fill for a load. The age matrix picks the oldest eligible entry.
-Select sets issued, and the entry is freed only at completion, on a kill or on
-a flush. An entry with a fix bit is granted on the corrected path, and in the
-cycle after such a grant the partition grants only entries with fix bits.
-That restriction is a registered bit in the eligibility term, so the
-wakeup-select loop keeps its length.
+shadow is not hit by this cycle's cancel, it is not flushed, and its port
+condition is open. The port conditions are a free write slot for a multiply,
+an idle divider for a divide, and tracker budget with no pending fill for a
+load. The age matrix picks the oldest eligible entry. Select sets issued, and
+the entry is freed only at completion, on a kill or on a flush. An entry with a
+fix bit is granted on the corrected path, and in the cycle after such a grant
+the partition grants only entries with fix bits. That restriction is a
+registered bit in the eligibility term, so the wakeup-select loop keeps its
+length. The grant carries the fix bit of each source (``src_fix``) to the port.
+
+The kill of the current cycle is not part of eligibility, because the branch
+result, the mask compare on every entry and the pick do not fit in one cycle
+together. The flush copy from ``rn_flush`` is a flop and still gates
+eligibility. No kill or flush formed in a cycle reaches the pick or a RAM write
+enable in that cycle.
+
+* A killed entry can be granted in its kill cycle. The grant is seen at the
+  port with its branch mask, the port drops the record in RR with a
+  registered copy of the kill, and the entry is freed at the end of the kill
+  cycle like every killed entry. The killed count is part of the free count,
+  so the entries are free to the group in DS1 in the next cycle.
+* An ALU op granted so still launches its tag. Every consumer of the tag is
+  younger and killed in the same cycle, and the tag cannot be reused before
+  rename's output of the next cycle.
+* The late launch of a corrected ALU op is dropped by the kill of its launch
+  cycle and, from a registered copy, by the kill of its grant cycle.
+* A dispatch write killed in its own cycle writes its data and leaves the
+  entry free.
+* A kill and a cancel that meet on one entry free it. The kill wins over the
+  revert to waiting.
 
 Speculation, cancel and confirm
 -------------------------------
