@@ -7,7 +7,13 @@ second reading of the architecture and the requirements added three cases
 (S1 to S3). The change from scrub-wait replay to in-line correction, together
 with the registered flush and the write-slot give-back, was reviewed again
 before its RTL (rows 18 to 22). The registered flush and the give-back held up
-in every case that review worked through. Each row gives the failing case, its
+in every case that review worked through. The change that takes the kill off
+the select path, keeps the scrub queue across a flush, counts new errors seen
+on the corrected path and registers error events before the counters was
+reviewed together with the plan for two hardware threads (rows 23 to 27). The
+kill change held up in every case worked through, because a launch of a killed
+op reaches the CAMs and the register status by the next cycle, and a reused tag
+cannot reach the second dispatch stage before the cycle after that. Each row gives the failing case, its
 severity, the fix now in the microarchitecture, and the test or run that
 covers it. Test names are runs of ``make test``.
 
@@ -118,8 +124,8 @@ covers it. Test names are runs of ``make test``.
      - A scrub writes an old value over a reused register.
      - Serious
      - One queue entry per register, writes only on a single-bit syndrome,
-       dropped on a normal write in its read or write cycle, queue cleared on
-       flush.
+       dropped on a normal write in any cycle from its read to its write. The
+       queue was first cleared on a flush, and is now kept (row 26).
      - ``ecc_single`` (wrong-path readers), unit ``prf``
    * - 16
      - One hold bit per entry breaks the delay bound when both sources have

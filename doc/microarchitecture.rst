@@ -510,7 +510,19 @@ and registered in EX, because the path from resolution to the credit update
 has no slack. In ``S + 3`` ``rn_recover`` sends the masks to every partition,
 stage, dispatch stage, the divider, rename and the LSU. Killed entries are free
 at the end of ``S + 3``, and the killed count is part of the free count, so a
-group taken in ``S + 3`` sees them in DS1 in ``S + 4``. A resolution is dropped
+group taken in ``S + 3`` sees them in DS1 in ``S + 4``.
+
+Inside its own cycle the kill clears valid bits and suppresses what leaves the
+cluster (completions, resolutions, LSU requests, store data), and nothing else.
+Select does not wait for it, because the branch result, a 16-bit mask compare
+on every entry and the pick do not fit one cycle together. An entry killed in
+``K`` can therefore be granted in ``K``. Every port registers the kill of the
+select cycle and drops such a grant in RR, before it reads, reserves or sends
+anything, and a dropped multiply gives its write slot back. Its ALU tag launch
+in ``K`` is harmless, because every consumer of the tag is younger and killed
+in the same cycle, and rename cannot hand the tag out again before ``K + 1``.
+For the same reason register-file writes, payload and CAM data writes in ``K``
+are not gated by the kill, which keeps it off every write enable. A resolution is dropped
 when its read epoch is cancelled in ``S + 3``, because the branch will reissue.
 When both branch ALUs resolve, both kills apply, and the younger one is not
 reported when it is on the older one's wrong path.
