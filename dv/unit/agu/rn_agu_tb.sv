@@ -409,10 +409,11 @@ module rn_agu_tb;
   wb_t exp_r2[2];
 
   int scrub_set[int];
-  bit scrub_pending[int];  // model of the scrub queue
-  bit scrub_waiting;  // model of the request register
-  int scrub_waiting_tag;
-  int scrub_last;  // last register taken from the queue, -1 for none
+  int scrub_pending[int];  // queued registers, by the cycle each was found
+  bit scrub_held;  // last cycle's request was not taken
+  int scrub_held_tag;
+  int scrub_last;  // last register requested, -1 after reset
+  int order_sends[$];
   int errors;
   int seed;
   int max_starve_wait[2];
@@ -519,13 +520,14 @@ module rn_agu_tb;
     return ERR_NONE;
   endfunction
 
-  // The store-data port reports a parity error ahead of a double-bit error.
+  // The store-data port reports a parity error ahead of a double-bit error. Its source is
+  // named like the base of an address op.
   function automatic err_kind_e std_error(int id);
     bit from_rf;
     from_rf = ops[id].src == SRC_RF;
     if (ops[id].perr) return ERR_PARITY;
     if (from_rf && ops[id].ecc == ECC_DOUBLE) return ERR_ECC_DOUBLE;
-    if (from_rf && ops[id].ecc == ECC_SINGLE && !ops[id].fix) return ERR_ECC_SINGLE;
+    if (agu_single_named(id)) return ERR_ECC_SINGLE;
     return ERR_NONE;
   endfunction
 
@@ -681,16 +683,26 @@ module rn_agu_tb;
       for (int p = 0; p < NUM_PARTS; p++) begin
         if (p == PART_AGU0 || p == PART_AGU1 || p == PART_STD) continue;
         if ($urandom_range(0, 29) == 0) begin
+          int roll;
+          roll = $urandom_range(0, 7);
           tb_port_err[p].valid = 1'b1;
-          tb_port_err[p].kind  = ($urandom_range(0, 3) == 0) ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE;
-          tb_port_err[p].part  = part_idx_t'(p);
+          tb_port_err[p].kind = (roll < 2) ? ERR_ECC_DOUBLE : (roll == 2) ? ERR_PARITY :
+              ERR_ECC_SINGLE;
+          tb_port_err[p].part = part_idx_t'(p);
           // A few registers only, so that repeats meet a queued or waiting scrub
-          tb_port_err[p].tag   = preg_t'($urandom_range(0, 6));
+          tb_port_err[p].tag = preg_t'($urandom_range(0, 6));
           if (tb_port_err[p].kind == ERR_ECC_SINGLE) begin
             tb_port_err[p].single_valid[0] = 1'b1;
             tb_port_err[p].single_tag[0] = tb_port_err[p].tag;
             // A corrected op names a new error without a replay
             tb_port_err[p].replay = $urandom_range(0, 3) != 0;
+          end
+
+          // A parity error logs no register but still names its flipped sources
+          if (tb_port_err[p].kind == ERR_PARITY) begin
+            tb_port_err[p].single_valid[0] = $urandom_range(0, 1);
+            tb_port_err[p].single_tag[0] = tb_port_err[p].tag;
+            tb_port_err[p].tag = '0;
           end
           // Ports with two sources may name the other source with a single-bit error
           if ((p < NUM_ALU || p == PART_MDU) && $urandom_range(0, 1) == 0) begin
@@ -704,10 +716,10 @@ module rn_agu_tb;
 
     scrub_ready = (phase == "drain") ? 1'b1 : ($urandom_range(0, 2) == 0);
 
-    // Drain: new errors on a register whose scrub waits in the request register, and on the
-    // same register in the cycle its scrub is read. Neither queues the register again.
+    // Drain: new errors on a register while it is queued, while its request waits at the
+    // port, and in the cycle its request is taken. None of them queues it again.
     if (phase == "drain" && !in_reset) begin
-      if (cycle >= DrainStart + 10 && cycle <= DrainStart + 12) begin
+      if (cycle >= DrainStart + 10 && cycle <= DrainStart + 13) begin
         tb_port_err[PART_MDU] = '0;
         tb_port_err[PART_MDU].valid = 1'b1;
         tb_port_err[PART_MDU].kind = ERR_ECC_SINGLE;
@@ -716,26 +728,27 @@ module rn_agu_tb;
         tb_port_err[PART_MDU].tag = RequeueTag;
         tb_port_err[PART_MDU].single_valid[0] = 1'b1;
         tb_port_err[PART_MDU].single_tag[0] = RequeueTag;
-        scrub_ready = cycle == DrainStart + 12;
+        scrub_ready = cycle == DrainStart + 13;
         requeue_step = requeue_step + 1;
-        if (cycle == DrainStart + 12) hit_cover("scrub_requeue_directed");
+        if (cycle == DrainStart + 13) hit_cover("scrub_requeue_directed");
       end
 
-      // Other goes straight to the port and waits. Mid is then taken from the queue while
-      // High is found, and Low is found while Mid waits, so High must follow Mid.
-      if (cycle >= OrderStart && cycle <= OrderStart + 3) begin
+      // Other and Mid are found together and served in that order, and Mid is held at the
+      // port. High and then Low are found while Mid waits, so High must follow Mid.
+      if (cycle >= OrderStart && cycle <= OrderStart + 5) begin
         tb_port_err[PART_MDU] = '0;
-        tb_port_err[PART_MDU].valid = cycle != OrderStart + 3;
+        tb_port_err[PART_MDU].valid = cycle == OrderStart || cycle == OrderStart + 3 ||
+            cycle == OrderStart + 4;
         tb_port_err[PART_MDU].kind = ERR_ECC_SINGLE;
         tb_port_err[PART_MDU].replay = 1'b1;
         tb_port_err[PART_MDU].part = part_idx_t'(PART_MDU);
         tb_port_err[PART_MDU].tag = (cycle == OrderStart) ? OrderOther :
-            (cycle == OrderStart + 1) ? OrderHigh : OrderLow;
+            (cycle == OrderStart + 3) ? OrderHigh : OrderLow;
         tb_port_err[PART_MDU].single_valid[0] = 1'b1;
         tb_port_err[PART_MDU].single_tag[0] = tb_port_err[PART_MDU].tag;
         tb_port_err[PART_MDU].single_valid[1] = cycle == OrderStart;
         tb_port_err[PART_MDU].single_tag[1] = OrderMid;
-        scrub_ready = cycle == OrderStart + 1 || cycle == OrderStart + 3;
+        scrub_ready = cycle == OrderStart + 2;
       end
     end
     prf_init_done = cycles_since_reset >= 12;
@@ -1058,13 +1071,8 @@ module rn_agu_tb;
     event_exp.tag = (kind == ERR_PARITY) ? '0 : ops[id].base_tag;
     event_exp.syndrome = (kind == ERR_PARITY) ? '0 : ops[id].syndrome;
     event_exp.rob_idx = ops[id].rob_idx;
-    if (std_port) begin
-      event_exp.replay = kind == ERR_ECC_SINGLE;
-      event_exp.single_valid[0] = kind == ERR_ECC_SINGLE;
-    end else begin
-      event_exp.replay = agu_replay(id);
-      event_exp.single_valid[0] = agu_single_named(id);
-    end
+    event_exp.replay = agu_replay(id);
+    event_exp.single_valid[0] = agu_single_named(id);
     event_exp.single_tag[0] = ops[id].base_tag;
     event_exp.single_syndrome[0] = ops[id].syndrome;
     return event_exp;
@@ -1092,75 +1100,82 @@ module rn_agu_tb;
   endfunction
 
   // SCRUB ORDER
-  function automatic int next_pending();
-    int lowest;
-    int above;
-    lowest = -1;
-    above  = -1;
-    for (int r = 0; r < NUM_PREGS; r++) begin
-      if (!scrub_pending.exists(r)) continue;
-      if (lowest < 0) lowest = r;
-      if (above < 0 && r > scrub_last) above = r;
-    end
-    return (above >= 0) ? above : lowest;
+  // Place of a register in the rotation, which starts just above the last register requested
+  function automatic int rotation_rank(int tag);
+    return (tag - scrub_last - 1 + 2 * NUM_PREGS) % NUM_PREGS;
   endfunction
 
-  // The request register is loaded with the next pending register whenever it is empty or
-  // its request is taken. While it and the queue are empty, the first register found in port
-  // order goes to the port in its own cycle and waits there if it is not taken. A register
-  // that is requested now is not queued again.
+  // A register found in cycle t enters the queue in t+1, and the pick loads it into the
+  // request register for t+2 when the port is free. A shorter start may serve a register
+  // found later, so only registers found by t-2 bind the order and the idle check.
   function automatic void scrub_order_step();
-    int found_order  [$];
-    bit expect_valid;
-    int expect_tag;
-    bit refill;
-    int next;
+    int tag;
+    int due;
+    bit loaded;
 
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      for (int s = 0; s < 2; s++) begin
-        if (port_err[p].valid && port_err[p].single_valid[s] && port_err[p].single_tag[s] != '0)
-          found_order.push_back(int'(port_err[p].single_tag[s]));
+    tag = int'(scrub_req.tag);
+    loaded = scrub_req.valid === 1'b1 && !scrub_held;
+
+    // Held request
+    if (scrub_held && (scrub_req.valid !== 1'b1 || tag != scrub_held_tag)) begin
+      fail($sformatf(
+           "scrub request of register %0d changed to valid %b register %0d before it was taken",
+           scrub_held_tag,
+           scrub_req.valid,
+           tag
+           ));
+    end
+
+    // First register due in the rotation
+    due = -1;
+    foreach (scrub_pending[r]) begin
+      if (scrub_pending[r] > cycle - 2) continue;
+      if (due < 0 || rotation_rank(r) < rotation_rank(due)) due = r;
+    end
+    if (scrub_req.valid !== 1'b1 && due >= 0) begin
+      fail($sformatf(
+           "scrub request valid %b, expected 1 for register %0d found in cycle %0d",
+           scrub_req.valid,
+           due,
+           scrub_pending[due]
+           ));
+    end
+
+    // New request
+    if (loaded) begin
+      if (!scrub_pending.exists(tag) && !found_now.exists(tag)) begin
+        fail($sformatf("scrub request of register %0d, which is not queued", tag));
+      end else if (due >= 0 && rotation_rank(due) < rotation_rank(tag)) begin
+        fail($sformatf("scrub of register %0d, expected %0d", tag, due));
       end
-    end
-
-    expect_valid = scrub_waiting || (scrub_pending.num() == 0 && found_order.size() != 0);
-    expect_tag = scrub_waiting ? scrub_waiting_tag : (found_order.size() != 0) ? found_order[0] : 0;
-    if (scrub_req.valid !== expect_valid) begin
-      fail($sformatf("scrub request valid %b, expected %b", scrub_req.valid, expect_valid));
-    end else if (expect_valid && int'(scrub_req.tag) != expect_tag) begin
-      fail($sformatf("scrub of register %0d, expected %0d", scrub_req.tag, expect_tag));
-    end
-    if (expect_valid && !scrub_waiting) hit_cover("scrub_direct");
-
-    if (rob_all_flush) begin
-      scrub_pending.delete();
-      scrub_waiting = 1'b0;
-      scrub_last = -1;
-      return;
-    end
-
-    refill = !scrub_waiting || scrub_ready;
-    next   = refill ? next_pending() : -1;
-    if (next > scrub_last && scrub_last >= 0 && next / ScrubGroup == scrub_last / ScrubGroup) begin
-      for (int r = (scrub_last / ScrubGroup) * ScrubGroup; r < scrub_last; r++) begin
-        if (scrub_pending.exists(r)) begin
-          hit_cover("scrub_order_past_lower");
-          break;
+      if (tag > scrub_last && scrub_last >= 0 && tag / ScrubGroup == scrub_last / ScrubGroup) begin
+        for (int r = (scrub_last / ScrubGroup) * ScrubGroup; r < scrub_last; r++) begin
+          if (scrub_pending.exists(r)) begin
+            hit_cover("scrub_order_past_lower");
+            break;
+          end
         end
       end
+      if (cycle >= OrderStart && cycle <= OrderStart + 20) order_sends.push_back(tag);
+      scrub_pending.delete(tag);
+      scrub_last = tag;
+    end
+    if (scrub_req.valid === 1'b1 && scrub_held) hit_cover("scrub_request_held");
+    if (rob_all_flush && (scrub_pending.num() != 0 || scrub_req.valid === 1'b1)) begin
+      hit_cover("scrub_queue_in_flush");
     end
 
-    foreach (found_order[i]) scrub_pending[found_order[i]] = 1'b1;
-    if (expect_valid) scrub_pending.delete(expect_tag);
-    if (next >= 0) begin
-      scrub_pending.delete(next);
-      scrub_waiting = 1'b1;
-      scrub_waiting_tag = next;
-      scrub_last = next;
-    end else if (refill) begin
-      scrub_waiting = expect_valid && !scrub_ready;
-      scrub_waiting_tag = expect_tag;
+    // A register found while its own request is at the port is not queued again.
+    foreach (found_now[r]) begin
+      if (scrub_req.valid === 1'b1 && tag == r) begin
+        if (!scrub_ready) hit_cover("scrub_found_while_requested");
+        continue;
+      end
+      if (!scrub_pending.exists(r)) scrub_pending[r] = cycle;
     end
+
+    scrub_held = scrub_req.valid === 1'b1 && !scrub_ready;
+    scrub_held_tag = tag;
   endfunction
 
   task automatic check_and_update();
@@ -1403,19 +1418,20 @@ module rn_agu_tb;
         if (shadow_confirmed(ops[id].shadow, m_confirm) != '0) begin
           fail($sformatf("op %0d keeps shadow %h past EX", id, ops[id].shadow));
         end
-        if (err == ERR_NONE) begin
+        if (!is_mcheck(err) && !agu_replay(id)) begin
           sexp.data = '{valid: 1'b1, rob_idx: ops[id].rob_idx, data: ops[id].base};
           ops[id].data_sends++;
           hit_cover($sformatf("%ssrc_%s_data", path_prefix(id), src_name(ops[id].src)));
           if (ops[id].fix) hit_cover("fix_data_sent");
           if (ops[id].fix && ops[id].src == SRC_RF && ops[id].ecc == ECC_SINGLE) begin
-            hit_cover("fix_single_ignored_data");
+            if (ops[id].base_fix) hit_cover("fix_single_ignored_data");
+            else hit_cover("fix_single_named_data");
           end
         end
       end
       if (age == ex + 1 && !killed && !rob_all_flush) begin
         if (err != ERR_NONE) sexp.err = error_event(id, err, 1'b1);
-        if (err == ERR_ECC_SINGLE) begin
+        if (agu_replay(id)) begin
           sexp.rev = '{valid: 1'b1, idx: ops[id].idx, fix: 2'b01};
           hit_cover("data_single_replay");
         end else begin
@@ -1585,6 +1601,7 @@ module rn_agu_tb;
         if (port_err[p].valid && port_err[p].single_valid[s] && port_err[p].single_tag[s] != '0) begin
           found_now[int'(port_err[p].single_tag[s])] = 1;
           if (s == 1) hit_cover("scrub_second_register");
+          if (port_err[p].kind != ERR_ECC_SINGLE) hit_cover("scrub_beside_uncorrectable");
         end
       end
     end
@@ -1630,9 +1647,7 @@ module rn_agu_tb;
                       ));
             requeue(id, $urandom_range(0, 3));
           end else if (age == ex + 1) begin
-            bit replay;
-            replay = (ops[id].kind == KIND_DATA) ? std_error(id) == ERR_ECC_SINGLE : agu_replay(id);
-            if (replay) begin
+            if (agu_replay(id)) begin
               // Eligible again in the next cycle, on the corrected path
               ops[id].fix = 1'b1;
               ops[id].base_fix = 1'b1;
@@ -1750,7 +1765,6 @@ module rn_agu_tb;
     if (rob_all_flush) begin
       charge_hist = '{default: 0};
       fix_loads_last = 0;
-      scrub_set.delete();
       for (int p = 0; p < 2; p++) begin
         for (int c = 0; c < HistWindow; c++) begin
           load_a1[p][c] = 1'b0;
@@ -1837,8 +1851,8 @@ module rn_agu_tb;
     epoch_hist = {};
     scrub_set.delete();
     scrub_pending.delete();
-    scrub_waiting = 1'b0;
-    scrub_waiting_tag = 0;
+    scrub_held = 1'b0;
+    scrub_held_tag = 0;
     scrub_last = -1;
     cycles_since_reset = 0;
   endtask
@@ -2009,12 +2023,22 @@ module rn_agu_tb;
     end
     if (scrub_set.num() != 0) fail($sformatf("%0d registers never scrubbed", scrub_set.num()));
     if (scrub_req.valid) fail("scrub request left valid");
-    if (requeue_step != 3 || requeue_sends != 1)
+    if (requeue_step != 4 || requeue_sends != 1)
       fail($sformatf(
            "register found again while its scrub waits or is read: %0d scrubs, step %0d",
            requeue_sends,
            requeue_step
            ));
+    if (order_sends != '{int'(OrderOther), int'(OrderMid), int'(OrderHigh), int'(OrderLow)}) begin
+      fail($sformatf(
+           "scrub order %p, expected %0d %0d %0d %0d",
+           order_sends,
+           OrderOther,
+           OrderMid,
+           OrderHigh,
+           OrderLow
+           ));
+    end
     for (int p = 0; p < 2; p++) begin
       if (max_starve_wait[p] > 6) begin
         fail($sformatf("port %0d waited %0d cycles beside a load stream", p, max_starve_wait[p]));
@@ -2046,7 +2070,10 @@ module rn_agu_tb;
       "fill_result_in_flush_request",
       "reset_in_traffic",
       "scrub_requeue_directed",
-      "scrub_direct",
+      "scrub_request_held",
+      "scrub_found_while_requested",
+      "scrub_queue_in_flush",
+      "scrub_beside_uncorrectable",
       "scrub_order_past_lower",
       "fill_kill_age1",
       "fill_kill_age2",
@@ -2116,7 +2143,8 @@ module rn_agu_tb;
       "error_event_when_removed",
       "parity_names_single",
       "fix_single_named_load",
-      "fix_single_named_store"
+      "fix_single_named_store",
+      "fix_single_named_data"
     };
     for (int a = 1; a <= 6; a++) begin
       string stage;
