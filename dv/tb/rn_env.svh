@@ -58,6 +58,7 @@ class rn_env;
   logic [APB_DATA_W-1:0] sample_prdata;
   bit sample_pslverr;
   bit sample_irq;
+  sel_t [NUM_PARTS-1:0] probe_grant;  // partition grants in mid-cycle, set by the top module
 
   // APB master
   rn_apb_access apb_queue[$];

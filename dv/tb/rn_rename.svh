@@ -22,6 +22,7 @@ class rn_rename;
   int take_history[$];  // cycles of the last two takes, newest first
   int takes;
   int kill_takes;
+  preg_t prefer_dest[$];  // free registers a test wants handed out first
 
   function new(rn_book book, rn_ref_model ref_model, rn_generator generator);
     this.book = book;
@@ -46,6 +47,7 @@ class rn_rename;
     rob_head  = $urandom_range(ROB_ENTRIES_TB - 1);
     rob_count = 0;
     held.delete();
+    prefer_dest.delete();
     group = '0;
     offering = 1'b0;
     wait_until = 0;
@@ -57,6 +59,18 @@ class rn_rename;
     if (tag == '0) return;
     if (book.knobs.preg_lifo) free_list.push_front(tag);
     else free_list.push_back(tag);
+  endfunction
+
+  function preg_t take_dest();
+    while (prefer_dest.size() > 0) begin
+      preg_t tag = prefer_dest.pop_front();
+      foreach (free_list[i])
+      if (free_list[i] == tag) begin
+        free_list.delete(i);
+        return tag;
+      end
+    end
+    return free_list.pop_front();
   endfunction
 
   function int alloc_tag();
@@ -151,7 +165,7 @@ class rn_rename;
       if (uop.arch_dest != 0) begin
         uop.old_preg = map[uop.arch_dest];
         uop.old_producer = producer[uop.arch_dest];
-        uop.fields.dest_tag = free_list.pop_front();
+        uop.fields.dest_tag = take_dest();
         map[uop.arch_dest] = uop.fields.dest_tag;
         producer[uop.arch_dest] = uop;
       end

@@ -64,6 +64,12 @@ module rn_tb;
     probe_slot_free = u_dut.u_mdu.mdu_wbs_slot_free;
   end
 
+  // PARTITION GRANT PROBE
+  // The grant of every partition to its port, read from u_dut.prt_port_sel
+  rn_env probe_env;
+
+  always @(negedge clk) if (probe_env != null) probe_env.probe_grant = u_dut.prt_port_sel;
+
   // REGISTER-FILE ERRORS
   // Bits 63 to 0 of a word are data and the bits above are check bits
   class rn_tb_backdoor extends rn_backdoor;
@@ -123,7 +129,9 @@ module rn_tb;
     env = new(cluster_if, name);
     backdoor = new();
     env.backdoor = backdoor;
+    probe_env = env;
     test = create_test(name, env);
+    if (test == null) test = create_kill_test(name, env);
     if (test == null) begin
       $display("RN_TEST FAIL %s no test of that name", name);
       $error("unknown test %s", name);

@@ -18,4 +18,5 @@ package rn_tb_pkg;
   `include "rn_tests_flush.svh"
   `include "rn_tests_corr.svh"
   `include "rn_tests_stress.svh"
+  `include "rn_tests_kill.svh"
 endpackage
