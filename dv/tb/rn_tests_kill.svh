@@ -73,6 +73,7 @@ class rn_test_kill extends rn_test_ecc_base;
   bit grant_fixed[int][$];
   rn_kill_watch watches[$];
   int watched;
+  int slot_checks;
   rn_kill_round current;
   int reached[string];
   string wanted[$];
@@ -269,6 +270,23 @@ class rn_test_kill extends rn_test_ecc_base;
       end
     end
     check_watches(cycle);
+    check_slot(cycle);
+  endfunction
+
+  // No multiply selected after K can want the killed multiply's slot K + 6,
+  // and no divide runs in that round, so the slot stays free once given back.
+  // The table is read through u_dut.u_wbsched.wbs_mdu_slot_busy.
+  function void check_slot(int cycle);
+    logic [WBS_SLOTS-1:0] busy;
+    int kill;
+    if (current == null || current.kind != KILL_MUL || current.kill_cycle < 0) return;
+    kill = current.kill_cycle;
+    if (cycle < kill + 2 || cycle > kill + 5) return;
+    busy = env.backdoor.mdu_slot_busy();
+    slot_checks++;
+    if (busy[kill+6-cycle] !== 1'b0)
+      book.error($sformatf("the killed multiply's slot K + 6 is still reserved in K + %0d",
+                           cycle - kill));
   endfunction
 
   // PROGRAM
@@ -564,6 +582,8 @@ class rn_test_kill extends rn_test_ecc_base;
 
   virtual function void final_check();
     require(watched > 0, "a killed register watched to the end");
+    if (reached.exists("killed in its select cycle, KILL_MUL"))
+      require(slot_checks == 4, "the killed multiply's slot probed from K + 2 to K + 5");
     require_wanted();
   endfunction
 endclass
