@@ -137,18 +137,35 @@ class rn_test_kill extends rn_test_ecc_base;
 
   function int first_grant(rn_instr item, int index = 0, bit fixed = 1'b0);
     rn_uop uop = uop_at(item, index);
+    int cycles[$];
+    bit fixes[$];
     if (uop == null || !grant_cycles.exists(uop.seq)) return -1;
-    foreach (grant_cycles[uop.seq][i])
-    if (!fixed || grant_fixed[uop.seq][i]) return grant_cycles[uop.seq][i];
+    cycles = grant_cycles[uop.seq];
+    fixes = grant_fixed[uop.seq];
+    foreach (cycles[i]) if (!fixed || fixes[i]) return cycles[i];
     return -1;
   endfunction
 
   function int grant_port(rn_instr item, int index, int cycle);
     rn_uop uop = uop_at(item, index);
+    int cycles[$];
+    int ports[$];
     if (uop == null || !grant_cycles.exists(uop.seq)) return -1;
-    foreach (grant_cycles[uop.seq][i])
-    if (grant_cycles[uop.seq][i] == cycle) return grant_ports[uop.seq][i];
+    cycles = grant_cycles[uop.seq];
+    ports = grant_ports[uop.seq];
+    foreach (cycles[i]) if (cycles[i] == cycle) return ports[i];
     return -1;
+  endfunction
+
+  function bit fixed_at(rn_instr item, int cycle);
+    rn_uop uop = uop_at(item);
+    int cycles[$];
+    bit fixes[$];
+    if (uop == null || !grant_cycles.exists(uop.seq)) return 1'b0;
+    cycles = grant_cycles[uop.seq];
+    fixes = grant_fixed[uop.seq];
+    foreach (cycles[i]) if (cycles[i] == cycle) return fixes[i];
+    return 1'b0;
   endfunction
 
   function bit granted_at(rn_instr item, int index, int cycle);
@@ -157,8 +174,10 @@ class rn_test_kill extends rn_test_ecc_base;
 
   function bit granted_after(rn_instr item, int cycle);
     rn_uop uop = uop_at(item);
+    int cycles[$];
     if (uop == null || !grant_cycles.exists(uop.seq)) return 1'b0;
-    foreach (grant_cycles[uop.seq][i]) if (grant_cycles[uop.seq][i] > cycle) return 1'b1;
+    cycles = grant_cycles[uop.seq];
+    foreach (cycles[i]) if (cycles[i] > cycle) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -439,12 +458,8 @@ class rn_test_kill extends rn_test_ecc_base;
     kill = owner.resolve_cycle;
     grant = round.mispredict ? (granted_at(round.victim, victim_index(round), kill) ? kill : -1)
                              : first_grant(round.victim, victim_index(round), round.kind == KILL_CORR);
-    if (round.kind == KILL_CORR && round.mispredict && grant == kill) begin
-      rn_uop uop = uop_at(round.victim);
-      foreach (grant_cycles[uop.seq][i])
-      if (grant_cycles[uop.seq][i] == kill && !grant_fixed[uop.seq][i])
-        return "the victim's grant in K is not on the corrected path";
-    end
+    if (round.kind == KILL_CORR && round.mispredict && grant == kill && !fixed_at(round.victim, kill))
+      return "the victim's grant in K is not on the corrected path";
     if (grant != kill)
       return $sformatf("victim granted in %0d, kill in %0d", grant, kill);
     case (round.kind)
