@@ -462,6 +462,11 @@ class rn_test_kill extends rn_test_ecc_base;
       return "the victim's grant in K is not on the corrected path";
     if (grant != kill)
       return $sformatf("victim granted in %0d, kill in %0d", grant, kill);
+    // The dependent shares the victim's partition, seen in the twin run
+    if (round.kind == KILL_ALU && !round.mispredict
+        && grant_port(round.consumers[0], 0, first_grant(round.consumers[0]))
+           != grant_port(round.victim, 0, grant))
+      return "the dependent is in another partition";
     case (round.kind)
       KILL_CORR: ;
       KILL_LOAD_MISS: begin
