@@ -198,7 +198,10 @@ class rn_test_kill extends rn_test_ecc_base;
   endfunction
 
   function void require_wanted();
-    foreach (wanted[i]) require(reached[wanted[i]] > 0, wanted[i]);
+    foreach (wanted[i]) begin
+      $display("RN_INFO %0d times: %s", reached[wanted[i]], wanted[i]);
+      require(reached[wanted[i]] > 0, wanted[i]);
+    end
   endfunction
 
   // PORT WATCH
@@ -639,7 +642,7 @@ endclass
 // whose consumers must wait for its own value.
 class rn_test_kill_reuse extends rn_test_kill;
   localparam int PRODUCERS = 4;
-  localparam string PRODUCER_NAMES[PRODUCERS] = '{"ALU op", "multiply", "load hit", "load miss"};
+  localparam string PRODUCER_NAMES[PRODUCERS] = '{"an ALU op", "a multiply", "a load hit", "a load miss"};
   int producer_kind;
   int reuses;
 
@@ -647,7 +650,7 @@ class rn_test_kill_reuse extends rn_test_kill;
     super.new(env);
     reuse_after_kill = 1'b1;
     for (int kind = 0; kind < PRODUCERS; kind++)
-      want({"killed tag reused in K + 1 by a ", PRODUCER_NAMES[kind]});
+      want({"killed tag reused in K + 1 by ", PRODUCER_NAMES[kind]});
   endfunction
 
   virtual function void follow_group(rn_kill_round round);
@@ -665,7 +668,7 @@ class rn_test_kill_reuse extends rn_test_kill;
 
   virtual function void check_round(rn_kill_round round, bit reached);
     rn_uop follow = uop_at(round.follow);
-    string what = {"reuse by a ", PRODUCER_NAMES[producer_kind]};
+    string what = {"reuse by ", PRODUCER_NAMES[producer_kind]};
     if (follow == null || round.kill_cycle < 0) return;
     if (follow.fields.dest_tag != round.reuse_tag || follow.dispatch_cycle != round.kill_cycle + 1) begin
       book.error($sformatf("%s: case not reached, tag %0d taken in K + %0d, the killed tag is %0d",
@@ -681,7 +684,7 @@ class rn_test_kill_reuse extends rn_test_kill;
                              user.complete_cycle, follow.complete_cycle));
     end
     reuses++;
-    if (reached) hit({"killed tag reused in K + 1 by a ", PRODUCER_NAMES[producer_kind]});
+    if (reached) hit({"killed tag reused in K + 1 by ", PRODUCER_NAMES[producer_kind]});
   endfunction
 
   virtual task body();
