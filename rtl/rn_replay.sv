@@ -357,9 +357,38 @@ module rn_replay
   assign above_next = pick_upper.valid ? pick_upper.later : pick_lower.later;
   assign pick_tag   = pick_upper.valid ? pick_upper.tag : pick_lower.tag;
 
+  // DIRECT REQUEST
+  // A register found while nothing else waits goes straight into the request register, one
+  // cycle ahead of the queue. A reader held back behind the corrected issue in its partition
+  // then reads the register after the scrub has written it. Only a lone register takes this
+  // path, so the rotating order of a batch stays as it is, and the event reaches no pick.
+  logic      lone_valid;  // every candidate names the same register
+  preg_t     lone_tag;
+  logic      lone_held;
+  logic      direct;
+  preg_vec_t above_lone;
+
+  always_comb begin
+    lone_tag = '0;
+    for (int k = NUM_CAND - 1; k >= 0; k--) begin
+      if (cand_valid[k]) lone_tag = cand_tag[k];
+    end
+    lone_valid = |cand_valid;
+    for (int k = 0; k < NUM_CAND; k++) begin
+      if (cand_valid[k] && (cand_tag[k] != lone_tag)) lone_valid = 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_PREGS; r++) above_lone[r] = PREG_W'(r) > lone_tag;
+  end
+
+  assign lone_held = scrub_q.valid && (scrub_q.tag == lone_tag);
+
   // SCRUB REQUEST
   // A register found again while it waits in the queue or the request register is not
   // queued twice. The queue names array words, not speculative state, so a flush leaves it.
+  // A direct register also enters the queue and leaves it a cycle later, like a picked one.
   logic      scrub_free;
   logic      scrub_load;
   preg_vec_t pending_next;
@@ -367,21 +396,29 @@ module rn_replay
   assign rpl_prf_scrub_req = scrub_q;
   assign scrub_free        = !scrub_q.valid || prf_rpl_scrub_ready;
   assign scrub_load        = scrub_free && pick_valid;
+  assign direct            = scrub_free && !pick_valid && lone_valid && !lone_held;
   assign pending_next      = (pending_q | found_bits) & ~request_bit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_q <= '0;
-      above_q   <= '0;
-      request_bit_q    <= '0;
-      scrub_q   <= '0;
+      pending_q     <= '0;
+      above_q       <= '0;
+      request_bit_q <= '0;
+      scrub_q       <= '0;
     end else begin
       pending_q <= pending_next;
       if (scrub_load) above_q <= above_next;
+      else if (direct) above_q <= above_lone;
       if (scrub_free) begin
-        request_bit_q <= pick_valid ? pick_bit : '0;
-        scrub_q.valid <= pick_valid;
-        scrub_q.tag   <= pick_tag;
+        if (pick_valid) begin
+          request_bit_q <= pick_bit;
+          scrub_q.valid <= 1'b1;
+          scrub_q.tag   <= pick_tag;
+        end else begin
+          request_bit_q <= direct ? found_bits : '0;
+          scrub_q.valid <= direct;
+          scrub_q.tag   <= lone_tag;
+        end
       end
     end
   end

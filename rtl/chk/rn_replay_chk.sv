@@ -193,8 +193,8 @@ module rn_replay_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       rpl_prf_scrub_req.valid |-> rpl_prf_scrub_req.tag != '0);
 
-  // A new request takes a register that was waiting in the queue and not already held, so no
-  // register is sent twice for one finding.
+  // A new request takes a register that was waiting in the queue or was found in the cycle
+  // before, and not already held, so no register is sent twice for one finding.
   logic [NUM_PREGS-1:0] avail_q;
   logic                 request_new;
 
@@ -203,7 +203,7 @@ module rn_replay_chk
       avail_q     <= '0;
       request_new <= 1'b1;
     end else begin
-      avail_q     <= pending & ~held;
+      avail_q     <= (pending | found) & ~held;
       request_new <= !rpl_prf_scrub_req.valid || prf_rpl_scrub_ready;
     end
   end
