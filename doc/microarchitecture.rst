@@ -481,6 +481,15 @@ cycles, because the engine has one port.
   a one-hot copy of it. That copy masks the register out of the next pick and
   clears its pending bit one cycle later, so the pick never feeds the pending
   vector in its own cycle, which is what kept it from closing at full size.
+* When nothing waits in the queue and every register named in the cycle's
+  events is the same one, that register goes straight into the request
+  register, so its scrub reads at ``S + 4`` for an op selected in ``S`` and
+  writes at ``S + 6``. A reader held back in the partition of the corrected
+  op is selected at ``S + 6`` at the earliest and reads the clean word at
+  ``S + 7``. Through the queue the write would land in that read cycle. The
+  direct register also enters the pending vector and leaves it a cycle later,
+  like a picked one. Registers found together take the rotating pick, so the
+  events never reach the pick.
 * Only an ALU event with ``replay`` set (a normal-path single-bit error, whose
   op reverts) cancels its read epoch. A single-bit error found on the
   corrected path is counted and queued but cancels nothing.
