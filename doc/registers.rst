@@ -192,6 +192,12 @@ whose access cycle is ``E + 3`` is the first to see it, and ``cls_irq`` rises
 in ``E + 3``. A scrub result updates them at the end of the cycle after the
 scrub's write.
 
+A micro-op reports the errors of its operand reads when it is still in the
+cluster at the end of its execute cycle, that is, not killed, flushed or
+cancelled by then. A kill or flush in ``E + 1`` does not take the report back.
+A micro-op removed earlier reports nothing, and its registers are scrubbed
+only if another micro-op finds them.
+
 An event has one kind and names every source register in which it found a
 single-bit error, whatever its kind. The counters add:
 
