@@ -19,7 +19,8 @@ module rn_cover_points
     input br_mask_t                            rcv_all_kill_mask,
     input br_mask_t                            rcv_all_clear_mask,
     input lsu_req_t    [          1:0]         int_lsu_req,
-    input std_data_t                           int_lsu_std
+    input std_data_t                           int_lsu_std,
+    input sel_t        [NUM_PARTS-1:0]         prt_port_sel
 );
 
   localparam int Width = DISPATCH_WIDTH;
@@ -59,7 +60,7 @@ module rn_cover_points
   logic                     dispatch_meets_broadcast;
 
   assign ds2_write = u_dispatch.ds2_write;
-  assign ds2_group = u_dispatch.ds2_group_q;
+  assign ds2_group = u_dispatch.ds2_group;
   assign ds2_tag   = dsp_rgs_ds2_tag;
   assign ds2_state = rgs_dsp_ds2_state;
   assign ds2_entry = u_dispatch.ds2_entry;
@@ -236,10 +237,11 @@ module rn_cover_points
   always_comb begin
     single_error_on_replayed = 1'b0;
     for (int p = 0; p < NUM_PARTS; p++) begin
-      if (port_error[p].valid && (port_error[p].kind == ERR_ECC_SINGLE)) begin
-        single_error_on_replayed = single_error_on_replayed ||
-            replayed_value_q[port_error[p].tag] ||
-            (port_error[p].second_valid && replayed_value_q[port_error[p].second_tag]);
+      for (int s = 0; s < 2; s++) begin
+        if (port_error[p].valid && port_error[p].single_valid[s]) begin
+          single_error_on_replayed = single_error_on_replayed ||
+              replayed_value_q[port_error[p].single_tag[s]];
+        end
       end
     end
   end
@@ -389,6 +391,35 @@ module rn_cover_points
     end
   end
 
+  // GRANTS KILLED IN THEIR SELECT CYCLE
+  logic [NUM_PARTS-1:0] grant_killed;
+  logic                 killed_alu;
+  logic                 killed_branch;
+  logic                 killed_load;
+  logic                 killed_store;
+  logic                 killed_fix;
+
+  always_comb begin
+    killed_alu    = 1'b0;
+    killed_branch = 1'b0;
+    killed_load   = 1'b0;
+    killed_store  = 1'b0;
+    killed_fix    = 1'b0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      grant_killed[p] = prt_port_sel[p].valid &&
+          br_killed(prt_port_sel[p].br_mask, rcv_all_kill_mask);
+      killed_fix = killed_fix || (grant_killed[p] && prt_port_sel[p].fix);
+      if (p < NUM_ALU) begin
+        killed_branch = killed_branch || (grant_killed[p] && prt_port_sel[p].kind.is_pc);
+        killed_alu    = killed_alu || (grant_killed[p] && !prt_port_sel[p].kind.is_pc);
+      end
+      if ((p == PART_AGU0) || (p == PART_AGU1)) begin
+        killed_load  = killed_load || (grant_killed[p] && prt_port_sel[p].kind.is_load);
+        killed_store = killed_store || (grant_killed[p] && !prt_port_sel[p].kind.is_load);
+      end
+    end
+  end
+
   // COVER POINTS
   c_dispatch_meets_broadcast :
   cover property (@(posedge clk) disable iff (!rst_n) dispatch_meets_broadcast);
@@ -434,6 +465,32 @@ module rn_cover_points
 
   c_single_error_every_read_port :
   cover property (@(posedge clk) disable iff (!rst_n) every_port_single);
+
+  c_killed_grant_alu :
+  cover property (@(posedge clk) disable iff (!rst_n) killed_alu);
+
+  c_killed_grant_branch :
+  cover property (@(posedge clk) disable iff (!rst_n) killed_branch);
+
+  c_killed_grant_multiply :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant_killed[PART_MDU] && prt_port_sel[PART_MDU].kind.is_mul);
+
+  c_killed_grant_divide :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant_killed[PART_MDU] && prt_port_sel[PART_MDU].kind.is_div);
+
+  c_killed_grant_load :
+  cover property (@(posedge clk) disable iff (!rst_n) killed_load);
+
+  c_killed_grant_store_address :
+  cover property (@(posedge clk) disable iff (!rst_n) killed_store);
+
+  c_killed_grant_store_data :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_killed[PART_STD]);
+
+  c_killed_grant_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) killed_fix);
 
 endmodule
 
