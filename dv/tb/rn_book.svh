@@ -7,6 +7,24 @@ virtual class rn_backdoor;
   pure virtual function logic [WBS_SLOTS-1:0] mdu_slot_busy();
   pure virtual function slot_claim_t mdu_div_claim();
   pure virtual function logic [WBS_SLOTS-1:0] mdu_slot_free();
+
+  // Scrub port and register-file writes, seen on the wiring of the top. A
+  // testbench without them answers no to has_scrub_probes.
+  virtual function bit has_scrub_probes();
+    return 1'b0;
+  endfunction
+
+  virtual function scrub_req_t scrub_taken();
+    return '0;
+  endfunction
+
+  virtual function scrub_done_t scrub_done();
+    return '0;
+  endfunction
+
+  virtual function wb_t prf_write(int port);
+    return '0;
+  endfunction
 endclass
 
 // SHARED BOOKKEEPING

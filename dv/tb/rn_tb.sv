@@ -70,6 +70,19 @@ module rn_tb;
 
   always @(negedge clk) if (probe_env != null) probe_env.probe_grant = u_dut.prt_port_sel;
 
+  // SCRUB AND WRITE-PORT PROBES
+  // A scrub request is taken when valid meets ready
+  scrub_req_t probe_scrub_taken;
+  scrub_done_t probe_scrub_done;
+  wb_t [NUM_WR-1:0] probe_prf_write;
+
+  always @(negedge clk) begin
+    probe_scrub_taken = u_dut.rpl_prf_scrub_req;
+    probe_scrub_taken.valid = u_dut.rpl_prf_scrub_req.valid && u_dut.prf_rpl_scrub_ready;
+    probe_scrub_done = u_dut.prf_all_scrub_done;
+    probe_prf_write = u_dut.wb_r1;
+  end
+
   // REGISTER-FILE ERRORS
   // Bits 63 to 0 of a word are data and the bits above are check bits
   class rn_tb_backdoor extends rn_backdoor;
@@ -96,6 +109,22 @@ module rn_tb;
 
     virtual function logic [WBS_SLOTS-1:0] mdu_slot_free();
       return probe_slot_free;
+    endfunction
+
+    virtual function bit has_scrub_probes();
+      return 1'b1;
+    endfunction
+
+    virtual function scrub_req_t scrub_taken();
+      return probe_scrub_taken;
+    endfunction
+
+    virtual function scrub_done_t scrub_done();
+      return probe_scrub_done;
+    endfunction
+
+    virtual function wb_t prf_write(int port);
+      return probe_prf_write[port];
     endfunction
   endclass
 

@@ -1084,11 +1084,12 @@ endclass
 
 // SCRUB QUEUE
 // A single-bit and a double-bit error on one op, steady errors on low
-// registers beside one high register, and a flush with the queue full.
+// registers beside one high register, and a flush with the queue full,
+// which every waiting register outlives.
 class rn_test_ecc_scrub extends rn_test_corr_base;
   localparam string MIXED = "single-bit and double-bit error on one op";
   localparam string ROTATION = "high register scrubbed while low ones keep failing";
-  localparam string FLUSHED = "registers left flipped by a flush of the scrub queue";
+  localparam string FLUSHED = "registers waiting for the scrub port at a flush";
   localparam int LOWS = 6;
   localparam int STREAM = 240;
   // Cycles from the high register's error to its scrub. In rotating order at
@@ -1108,6 +1109,8 @@ class rn_test_ecc_scrub extends rn_test_corr_base;
   // Flush round
   rn_instr flush_item;
   int flush_offset = -1;
+  rn_flip flush_flips[$];
+  int waiting_at_flush = -1;
 
   function new(rn_env env);
     super.new(env);
@@ -1137,6 +1140,13 @@ class rn_test_ecc_scrub extends rn_test_corr_base;
     uop = uop_of(flush_item);
     if (uop != null && uop.dispatch_cycle == cycle && flush_offset >= 0)
       env.rob.flush_at.push_back(cycle + flush_offset);
+    if (env.rob.flush_driven && flush_flips.size() > 0 && waiting_at_flush < 0) begin
+      waiting_at_flush = 0;
+      foreach (flush_flips[i])
+      if (flush_flips[i].done
+          && env.backdoor.read_prf(flush_flips[i].tag) === (flush_flips[i].old_word ^ flush_flips[i].mask))
+        waiting_at_flush++;
+    end
   endfunction
 
   // MIXED ERRORS
@@ -1265,14 +1275,13 @@ class rn_test_ecc_scrub extends rn_test_corr_base;
       flips_made.push_back(flip_on(item, 2, single_mask()));
     end
     group_end();
-    foreach (flips_made[i]) flips_made[i].restore_check = !flush;
+    foreach (flips_made[i]) flips_made[i].restore_check = 1'b0;
   endfunction
 
   task run_flush(int round);
     rn_instr first;
     rn_flip made[$];
     int select;
-    int left = 0;
     load_values(1, 10);
     flush_round(1'b0, first, made);
     settle();
@@ -1282,17 +1291,19 @@ class rn_test_ecc_scrub extends rn_test_corr_base;
     flush_round(1'b1, first, made);
     flush_item = first;
     flush_offset = select + 3 + round % 2;
+    flush_flips = made;
+    waiting_at_flush = -1;
     env.run_until_idle();
     env.run_cycles(SCRUB_DRAIN + 64);
     flush_item = null;
+    flush_flips.delete();
     foreach (made[i]) begin
       logic [WORD_W-1:0] word = env.backdoor.read_prf(made[i].tag);
-      if (word === (made[i].old_word ^ made[i].mask)) left++;
-      else if (word !== made[i].old_word)
-        book.error($sformatf("flush round %0d: register %0d reads %h, not %h or its flipped word",
+      if (word !== made[i].old_word)
+        book.error($sformatf("flush round %0d: register %0d reads %h after the flush, expected %h",
                              round, made[i].tag, word, made[i].old_word));
     end
-    note_reached(FLUSHED, left > 0);
+    note_reached(FLUSHED, waiting_at_flush > 0);
     apb_write(CNT_CORR, '0);
     apb_write(CNT_UNCORR, '0);
     corrected = 0;

@@ -20,6 +20,7 @@ class rn_payload_flip;
   int delay;
   int parts[$];
   bit done;
+  int cycle = -1;
 endclass
 
 class rn_test_ecc_base extends rn_test;
@@ -32,6 +33,17 @@ class rn_test_ecc_base extends rn_test;
   rn_instr replay_once[$];  // replayed on the first request, hit afterwards
   int worst_delay = -1;
   int mcheck_seen[NUM_CMP];
+
+  // Reads whose access cycle is fixed, and the PC op whose first request
+  // places those given as offsets
+  rn_apb_access timed_reads[$];
+  int timed_cycles[$];
+  rn_instr anchor_item;
+  logic [APB_ADDR_W-1:0] anchor_addrs[$];
+  int anchor_offsets[$];
+  rn_apb_access anchor_reads[$];
+  int anchor_cycle = -1;
+  rn_payload_flip anchor_flip;  // only a request after this flip places the reads
 
   function new(rn_env env);
     super.new(env);
@@ -127,6 +139,7 @@ class rn_test_ecc_base extends rn_test;
         continue;
       foreach (flip.parts[j]) env.backdoor.flip_payload_bit(flip.parts[j], $urandom_range(PAYLOAD_W - 1));
       flip.done = 1'b1;
+      flip.cycle = cycle;
     end
     foreach (replay_once[i]) begin
       rn_uop uop = replay_once[i].first();
@@ -134,6 +147,50 @@ class rn_test_ecc_base extends rn_test;
     end
     for (int channel = 0; channel < NUM_CMP; channel++)
     if (env.sample_cmp[channel].valid && env.sample_cmp[channel].mcheck) mcheck_seen[channel]++;
+    start_timed_reads(cycle);
+  endfunction
+
+  // TIMED READS
+  // A read started in the hook of cycle c has its access cycle in c + 2
+  function rn_apb_access read_at(logic [APB_ADDR_W-1:0] addr, int access_cycle);
+    rn_apb_access access = new();
+    access.addr = addr;
+    timed_reads.push_back(access);
+    timed_cycles.push_back(access_cycle);
+    return access;
+  endfunction
+
+  // Reads at offsets from the first PC request of a PC op, which is its
+  // select cycle S, so that its execute cycle is S + 2
+  function void anchor_on(rn_instr item, logic [APB_ADDR_W-1:0] addrs[$], int offsets[$]);
+    anchor_item = item;
+    anchor_addrs = addrs;
+    anchor_offsets = offsets;
+    anchor_reads.delete();
+    anchor_cycle = -1;
+    anchor_flip = null;
+  endfunction
+
+  function void start_timed_reads(int cycle);
+    rn_uop uop = anchor_item != null ? anchor_item.first() : null;
+    if (uop != null && anchor_cycle < 0 && uop.pc_requests > 0 && uop.last_pc_request == cycle
+        && (anchor_flip == null || anchor_flip.done && cycle > anchor_flip.cycle)) begin
+      anchor_cycle = uop.last_pc_request;
+      foreach (anchor_addrs[i])
+        anchor_reads.push_back(read_at(anchor_addrs[i], anchor_cycle + anchor_offsets[i]));
+    end
+    for (int i = timed_reads.size() - 1; i >= 0; i--) begin
+      if (timed_cycles[i] - 2 > cycle) continue;
+      if (timed_cycles[i] - 2 < cycle)
+        book.error($sformatf("testbench: read of %h for cycle %0d placed too late",
+                             timed_reads[i].addr, timed_cycles[i]));
+      else if (env.apb_current != null || env.apb_queue.size() > 0)
+        book.error($sformatf("testbench: APB busy for the read of %h in cycle %0d",
+                             timed_reads[i].addr, timed_cycles[i]));
+      else env.apb_start_now(timed_reads[i]);
+      timed_reads.delete(i);
+      timed_cycles.delete(i);
+    end
   endfunction
 
   function bit restore_pending();
@@ -162,6 +219,41 @@ class rn_test_ecc_base extends rn_test;
                    ));
     end
   endfunction
+
+  // A branch that finds an error of one kind in its first execute cycle: a
+  // single-bit (1) or double-bit (2) flip of source 1, or a payload parity
+  // error (3) made while it waits on a missed load
+  task timed_branch_error(int kind, logic [APB_ADDR_W-1:0] addrs[$], int offsets[$],
+                          output rn_uop uop, output rn_flip flip);
+    rn_instr item;
+    rn_instr blocker;
+    flip = null;
+    set_register(1, 64'h0000_0000_6000_0000);
+    set_register(5, random_value());
+    wait_idle();
+    settle();
+    if (kind == 3) begin
+      blocker = op_imm(UOP_LD, 5, 1, 32'd0);
+      blocker.outcome = OUTCOME_MISS;
+      blocker.fill_latency = 24;
+      group_end();
+    end
+    item = branch(UOP_BNE, 5, 1, 1'b0);
+    group_end();
+    if (kind != 3) flip = flip_on(item, 1, kind == 1 ? single_mask() : double_mask());
+    anchor_on(item, addrs, offsets);
+    if (kind == 3) anchor_flip = payload_flip_on(item, 12, 0, NUM_ALU - 1);
+    settle();
+    wait_timed_reads();
+    anchor_item = null;
+    uop = item.first();
+  endtask
+
+  task wait_timed_reads();
+    for (int i = 0; i < APB_LIMIT && (timed_reads.size() > 0 || env.apb_current != null)
+         && !env.stopped(); i++)
+      env.step();
+  endtask
 
   function void require_flips_done();
     foreach (flips[i]) if (!flips[i].done) book.error("a directed flip was never made");
@@ -1245,7 +1337,7 @@ class rn_test_apb_regs extends rn_test_ecc_base;
     // the scrub read and the reissued read as uncorrectable. The log is
     // cleared at a swept distance from dispatch so that the scrub event
     // can be the first one after the clear.
-    for (int delay = 3; delay <= 8; delay++) begin
+    for (int delay = 3; delay <= 10; delay++) begin
       rn_instr item;
       logic [WORD_W-1:0] second;
       logic [APB_DATA_W-1:0] status;
@@ -1370,7 +1462,36 @@ class rn_test_apb_regs extends rn_test_ecc_base;
     endcase
     $display("RN_INFO %s saturated in %0d cycles", name, env.cycle - start);
     check_counters("after saturation");
+    saturated_timing(seed % 3 == 0 ? KIND_DOUBLE : (seed % 3 == 1 ? KIND_PARITY : KIND_SINGLE),
+                     name);
     apb_write(STATUS, 32'h10F);
+  endtask
+
+  // One more error of the saturated kind, with the counter read in the
+  // cycle before the error shows and in the cycle it shows
+  task saturated_timing(int kind, string name);
+    logic [APB_ADDR_W-1:0] counter = kind == KIND_SINGLE ? CNT_CORR
+                                   : (kind == KIND_DOUBLE ? CNT_UNCORR : CNT_PARITY);
+    for (int offset = 4; offset <= 5; offset++) begin
+      rn_uop uop;
+      rn_flip flip;
+      timed_branch_error(kind, '{counter}, '{offset}, uop, flip);
+      case (kind)
+        KIND_SINGLE: corrected++;
+        KIND_DOUBLE: uncorrected++;
+        default: parity++;
+      endcase
+      if (uop == null || !uop.completed || uop.mcheck != (kind != KIND_SINGLE))
+        book.error($sformatf("%s timing at saturation: the erring branch did not complete as expected",
+                             name));
+      if (anchor_reads.size() != 1 || !anchor_reads[0].done
+          || anchor_reads[0].done_cycle != anchor_cycle + offset)
+        book.error($sformatf("%s timing at saturation: the read at S + %0d was not made", name,
+                             offset));
+      else if (anchor_reads[0].rdata != COUNT_MAX)
+        book.error($sformatf("%s reads %h in the cycle %s the error shows, expected ffff", name,
+                             anchor_reads[0].rdata, offset == 4 ? "before" : "in which"));
+    end
   endtask
 
   task settle_or_stop();

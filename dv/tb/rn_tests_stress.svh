@@ -72,6 +72,9 @@ endclass
 //   the first run and may count on the others.
 // - A reader removed after dispatch may have counted or not, so the model
 //   takes a range, and the log may hold it or not.
+// - An error of execute cycle E is counted at the end of E + 2, which is
+//   no later than one cycle after the reader's completion and three after
+//   it is removed. Every check reads after that.
 // - Payload flips hit every entry of a partition. They are made only while
 //   that partition holds nothing but the targets, which wait on a missed load.
 // - The log holds one of the events since its clear, and none that certainly
@@ -294,13 +297,13 @@ class rn_test_stress extends rn_test;
                      reader.what
                      ));
         if (!reader.mcheck()) check_delay(reader, uop);
-        record(reader, uop, 1'b1, uop.complete_cycle);
+        record(reader, uop, 1'b1, uop.complete_cycle + 1);
         count_case(reader, uop);
       end else if (uop.dead()) begin
         reader.settled = 1'b1;
         if (!reader.armed) continue;
         cases["reader removed by a kill or flush"]++;
-        if (uop.dispatched) record(reader, uop, 1'b0, cycle + 2);
+        if (uop.dispatched) record(reader, uop, 1'b0, cycle + 3);
       end
     end
   endfunction
@@ -1166,6 +1169,6 @@ function automatic rn_test create_stress_test(string name, rn_env env);
       rn_test_stress test = new(env);
       return test;
     end
-    default: return null;
+    default: return create_scrub_test(name, env);
   endcase
 endfunction
