@@ -187,7 +187,6 @@ class rn_test_ecc_count_timing extends rn_test_scrub_base;
   rn_instr second_item;  // the second flip of the scrub case
   rn_flip second_flip;
   logic [WORD_W-1:0] second_mask;
-  int scrub_reads[logic [APB_ADDR_W-1:0]][int];  // reads seen, by offset from the scrub end
 
   function new(rn_env env);
     super.new(env);
@@ -291,7 +290,7 @@ class rn_test_ecc_count_timing extends rn_test_scrub_base;
   // A branch finds one flipped bit of source 1, a second bit flips in its
   // execute cycle, and the scrub read finds two. The corrected reissue
   // then finds two as well and counts one more uncorrectable error in its
-  // own execute cycle E + 5. Reads at -1 offsets are made by no test.
+  // own execute cycle E + 5. A first run with no reads finds the scrub end.
   task scrub_run(logic [APB_ADDR_W-1:0] addr, int first, output int scrub_offset);
     rn_instr item;
     rn_flip flip;
