@@ -14,6 +14,7 @@ class rn_test_scrub_base extends rn_test_corr_base;
   scrub_result_e done_result[int][$];
   int written_at[int][$];
   int parity;
+  int restored_at[rn_flip];  // first cycle a flipped word is back to its clean value
 
   function new(rn_env env);
     super.new(env);
@@ -49,6 +50,25 @@ class rn_test_scrub_base extends rn_test_corr_base;
     for (int port = 0; port < NUM_WR; port++) begin
       wb_t write = env.backdoor.prf_write(port);
       if (write.valid === 1'b1) written_at[int'(write.tag)].push_back(cycle);
+    end
+    foreach (flips[i])
+    if (flips[i].done && !flips[i].checked && !restored_at.exists(flips[i])
+        && env.backdoor.read_prf(flips[i].tag) === flips[i].old_word)
+      restored_at[flips[i]] = cycle;
+  endfunction
+
+  // The word read in the hook of a cycle holds the writes of that cycle, so
+  // a scrub that corrects a word ends in the cycle the word comes back
+  function void check_scrub_ends(rn_flip watched[$], string what);
+    foreach (watched[i]) begin
+      rn_flip flip = watched[i];
+      scrub_result_e result;
+      int scrub_done;
+      if (!restored_at.exists(flip)) continue;
+      scrub_done = scrub_end(flip.tag, restored_at[flip] - 64, result);
+      if (scrub_done != restored_at[flip] || result != SCRUB_CORRECTED)
+        book.error($sformatf("%s: register %0d is written back in cycle %0d, the scrub ends in %0d (%s)",
+                             what, flip.tag, restored_at[flip], scrub_done, result.name()));
     end
   endfunction
 
@@ -380,6 +400,16 @@ class rn_test_ecc_count_timing extends rn_test_scrub_base;
       foreach (addrs[i]) for (int first = 3; first <= 4; first++) kind_run(kind, addrs[i], first);
     end
 
+    // The scrub end on the wiring must be the cycle of the scrub's write
+    for (int round = 0; round < 3; round++) begin
+      rn_uop uop;
+      rn_flip flip;
+      clear_errors(4'h0);
+      timed_branch_error(1, '{}, '{}, uop, flip);
+      require(restored_at.exists(flip), "a plain scrub written back");
+      check_scrub_ends('{flip}, "plain scrub");
+    end
+
     // The first run finds the scrub end, the others read around it
     scrub_run(STATUS, 0, scrub_offset);
     $display("RN_INFO uncorrectable scrub end %0d cycles after the first PC request",
@@ -513,6 +543,7 @@ class rn_test_scrub_flush extends rn_test_scrub_base;
       book.error($sformatf("flush round %0d: register %0d reads %h after the flush, expected %h",
                            round, watched[i].tag, env.backdoor.read_prf(watched[i].tag),
                            watched[i].old_word));
+    check_scrub_ends(watched, $sformatf("flush round %0d", round));
     foreach (watched[i]) watched[i].checked = 1'b1;
     later_readers(1, 2 * NUM_ALU + 2, $sformatf("flush round %0d", round));
     watched.delete();
