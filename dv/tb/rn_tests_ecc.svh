@@ -1091,6 +1091,10 @@ class rn_test_apb_regs extends rn_test_ecc_base;
       book.error($sformatf("%s: LOG_INFO %h, expected valid and kind %0d", what, info, kind));
       return;
     end
+    if (kind != KIND_SCRUB && uop == null) begin
+      book.error({what, ": the erring micro-op was never renamed"});
+      return;
+    end
     if (kind == KIND_SCRUB) begin
       if (info[30:3] != '0)
         book.error($sformatf("%s: scrub LOG_INFO %h has port, entry or ROB index", what, info));
@@ -1303,7 +1307,7 @@ class rn_test_apb_regs extends rn_test_ecc_base;
     // Uncorrectable error
     for (int port_kind = 0; port_kind < 3; port_kind++) begin
       error_case(KIND_DOUBLE, port_kind, uop, tag, mask);
-      if (!uop.mcheck) book.error("double-bit error without machine check");
+      if (uop == null || !uop.mcheck) book.error("double-bit error without machine check");
       apb_expect(STATUS, 32'h102, "STATUS after an uncorrectable error");
       check_counters("after an uncorrectable error");
       check_log(KIND_DOUBLE, uop, tag, mask, $sformatf(
@@ -1322,7 +1326,7 @@ class rn_test_apb_regs extends rn_test_ecc_base;
     // Payload parity
     for (int port_kind = 0; port_kind < 3; port_kind++) begin
       error_case(KIND_PARITY, port_kind, uop, tag, mask);
-      if (!uop.mcheck) book.error("parity error without machine check");
+      if (uop == null || !uop.mcheck) book.error("parity error without machine check");
       apb_expect(STATUS, 32'h104, "STATUS after a parity error");
       check_counters("after a parity error");
       check_log(KIND_PARITY, uop, tag, mask, $sformatf("parity error on port kind %0d", port_kind));

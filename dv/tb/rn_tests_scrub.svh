@@ -402,10 +402,12 @@ class rn_test_ecc_count_timing extends rn_test_scrub_base;
 
     // The scrub end on the wiring must be the cycle of the scrub's write
     for (int round = 0; round < 3; round++) begin
+      logic [APB_ADDR_W-1:0] no_reads[$];
+      int no_offsets[$];
       rn_uop uop;
       rn_flip flip;
       clear_errors(4'h0);
-      timed_branch_error(1, '{}, '{}, uop, flip);
+      timed_branch_error(1, no_reads, no_offsets, uop, flip);
       require(restored_at.exists(flip), "a plain scrub written back");
       check_scrub_ends('{flip}, "plain scrub");
     end
@@ -982,7 +984,8 @@ class rn_test_scrub_rewrite extends rn_test_scrub_base;
     super.final_check();
     foreach (reached_offsets[offset]) begin
       string names = "";
-      foreach (results[offset][i]) names = {names, " ", results[offset][i].name()};
+      scrub_result_e ends[$] = results[offset];
+      foreach (ends[i]) names = {names, " ", ends[i].name()};
       seen = {seen, $sformatf(" [%0d: %0d,%s]", offset, reached_offsets[offset], names)};
     end
     $display("RN_INFO %0d rounds placed, scrub from start to end %0d cycles, writes by offset from the start:%s",
