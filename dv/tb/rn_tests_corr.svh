@@ -993,9 +993,10 @@ class rn_test_ecc_corr_recover extends rn_test_corr_base;
     int stage = kill_offset - select_offset;
     string what = case_name("kill", kind, stage);
     recover_round(kind, chain, gap, 1'b1, 1'b1, owner, victim);
+    // A victim selected in the kill cycle may still write in it
     if (kind < 3) begin
       watch_item = victim;
-      watch_from_offset = kill_offset - 1;
+      watch_from_offset = kill_offset;
       watch_until_offset = kill_offset + 6;
     end
     settle();

@@ -131,6 +131,7 @@ class rn_test_stress extends rn_test;
   int parity_deadline;
 
   rn_apb_access accesses[$];
+  rn_uop in_flight[$];  // taken and not completed, as of the cycle before
   int cases[string];
   int worst_scrub = -1;
   int double_turn = $urandom_range(7);
@@ -206,6 +207,7 @@ class rn_test_stress extends rn_test;
     if (env.in_reset || env.first_ready_cycle < 0) return;
     observe_completions(cycle);
     settle_readers(cycle);
+    killed_writes(cycle);
     watch_flips(cycle);
     run_accesses(cycle);
     advance(cycle);
@@ -438,6 +440,24 @@ class rn_test_stress extends rn_test;
     if (!flip.in_flight) hot[flip.tag] = 1'b0;
     if (scrubbed) return;
     if (!flip.in_flight && flip.read) scrub_quiet[flip.tag] = cycle + STALE_SCRUB_CYCLES;
+  endfunction
+
+  // A micro-op killed in the cycle it is selected may still write its
+  // destination in that cycle, which may be a flipped register freed and
+  // handed out again
+  function void killed_writes(int cycle);
+    if (env.sample_kill != '0 && !env.rob.flush_driven && !env.flush_prev)
+      foreach (in_flight[i])
+      if (in_flight[i].killed && in_flight[i].fields.dest_tag != '0)
+        foreach (flips[j])
+        if (!flips[j].released && !flips[j].in_flight && flips[j].tag == in_flight[i].fields.dest_tag)
+        begin
+          cases["flipped register reused by a micro-op killed in the kill cycle"]++;
+          release_flip(flips[j], cycle, 1'b0);
+        end
+    in_flight.delete();
+    foreach (book.window[i])
+    if (book.window[i].dispatched && !book.window[i].completed) in_flight.push_back(book.window[i]);
   endfunction
 
   function void watch_flips(int cycle);
