@@ -913,7 +913,7 @@ class rn_test_scrub_rewrite extends rn_test_scrub_base;
       return;
     end
 
-    // What the spec asks
+    // Outcome
     tag = uop_of(rewrite).fields.dest_tag;
     word = env.backdoor.read_prf(tag);
     if (word[XLEN-1:0] !== uop_of(rewrite).result)
@@ -948,7 +948,7 @@ class rn_test_scrub_rewrite extends rn_test_scrub_base;
       reached_offsets[write_cycle - scrub_start_cycle] = 0;
     reached_offsets[write_cycle - scrub_start_cycle]++;
     results[write_cycle - scrub_start_cycle].push_back(result);
-    // W cannot come sooner, so the kill must
+    // W cannot come sooner, so the kill comes later
     if (delay == 0 && write_cycle - scrub_start_cycle > target && chain > 4) chain--;
     book.note($sformatf("round %0d: scrub of %0d from %0d to %0d, write in %0d, delay %0d, chain %0d, %s",
                         round, tag, scrub_start_cycle, scrub_end_cycle, write_cycle, delay, chain,
