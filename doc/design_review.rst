@@ -13,7 +13,9 @@ on the corrected path and registers error events before the counters was
 reviewed together with the plan for two hardware threads (rows 23 to 27). The
 kill change held up in every case worked through, because a launch of a killed
 op reaches the CAMs and the register status by the next cycle, and a reused tag
-cannot reach the second dispatch stage before the cycle after that. Each row gives the failing case, its
+cannot reach the second dispatch stage before the cycle after that. The
+cases that review worked through for the kill are run by ``kill_select``,
+``kill_reuse`` and ``kill_cancel``. Each row gives the failing case, its
 severity, the fix now in the microarchitecture, and the test or run that
 covers it. Test names are runs of ``make test``.
 
@@ -201,6 +203,43 @@ covers it. Test names are runs of ``make test``.
      - RC is a full stage record with shadow and branch mask.
      - Units ``alu``, ``mdu`` and ``agu`` (cancel in RC), ``ecc_corr_shadow``
        (case not reachable at the ports, listed)
+   * - 23
+     - With two threads, a thread priority in select holds back a corrected
+       op of one thread behind younger eligible ops of the other, so it
+       executes six cycles late, and breaks the issue bound.
+     - Serious
+     - Select stays oldest-first over both threads from the shared age
+       matrix. Fairness against one thread filling a partition is a
+       per-thread reserve of entries at dispatch.
+     - Not built yet. Two hardware threads come with the next feature, whose
+       tests cover this row.
+   * - 24
+     - With two threads, a thread priority starves a divide of one thread
+       behind the other thread's divides and multiplies.
+     - Serious
+     - The same oldest-first select.
+     - Not built yet, as row 23.
+   * - 25
+     - A flush of one thread swallows the other thread's kill, clear and
+       cancel of the same cycles, so a consumer completes with undefined data
+       and branch tags leak.
+     - Serious
+     - Every precedence of a flush holds for the flushed thread only.
+       Resolutions carry their thread.
+     - Not built yet, as row 23.
+   * - 26
+     - A scrub that takes a third cycle writes an old value into a register
+       that a new producer wrote in the middle cycle.
+     - Serious
+     - The drop guard covers every cycle from the scrub's read to its write.
+     - ``scrub_rewrite`` (writes at each offset of the scrub), unit ``prf``
+   * - 27
+     - The corrected reissue finds the flip that sent it there again and
+       counts it a second time.
+     - Minor
+     - On the corrected path only sources without a fix bit are counted and
+       queued.
+     - ``ecc_corr_new_flip``, units ``alu``, ``mdu`` and ``agu``
 
 The failing cases of rows 18 and 22 cannot be built at the ports of the
 cluster as it stands. An entry gets its fix bits in R1 of an op that
