@@ -74,13 +74,17 @@ SYNTH_CHECK = test -s $(1)/$(TOP).v || { echo "synth: no netlist in $(1)" >&2; e
               grep '^RN_FIGURE' $(1)/synth.log; \
               echo "synth: report in $(1)/report.txt"
 
+# A synthesis folder taken from an earlier run must hold the build asked for.
+SYNTH_BUILD_CHECK = grep -Eqx 'build +$(2)' $(1)/report.txt || { echo "synth: $(1) is not a synthesis of build $(2)" >&2; exit 1; }
+
 # LAYOUT
 # The stock OpenROAD-flow-scripts flow runs with the router in place of
-# openroad and takes the netlist above as it stands.
+# openroad and takes the netlist in the synth folder of the layout run as it
+# stands. Every build shares one config and one SDC.
 PNR_RUN = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
             DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk WORK_HOME=$(CURDIR)/$(1) \
             OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(JOBS) \
-            RN_NETLIST=$(CURDIR)/$(1)/synth/$(TOP).v RN_SYN_DIR=$(CURDIR)/syn
+            RN_BUILD=$(2) RN_NETLIST=$(CURDIR)/$(1)/synth/$(TOP).v RN_SYN_DIR=$(CURDIR)/syn
 
 PNR_CHECK = $(PYTHON) syn/pnr/signoff.py $(1)
 
@@ -95,7 +99,7 @@ EQ_RUN = $(PYTHON) tools/equivalence.py --synthesis $(SYNTHESIS) --checker $(EQU
            --top $(TOP) --file-list rtl/build_$(1).f --netlist $(2) --stages $(3) --work $(4) --budget $(EQ_BUDGET_S) --threads $(JOBS) \
            $(addprefix --lib ,$(SYNTH_LIBS))
 
-PNR_FINAL_NETLIST = $(1)/results/asap7/rn_cluster_pnr/base/6_final.v
+PNR_FINAL_NETLIST = $(1)/results/asap7/$(TOP)_$(2)/base/6_final.v
 
 # NETLIST SIMULATION
 # The synthesized netlist runs with the platform's RVT cell models, timing
