@@ -15,7 +15,7 @@ SIM_TEMPLATES = --top-run '$(SIM_TOP_RUN)' --unit-run '$(SIM_UNIT_RUN)' \
                 --top-build '$(SIM_TOP_BUILD)' --unit-build '$(SIM_UNIT_BUILD)' \
                 --top-start '$(SIM_TOP_START)' --unit-start '$(SIM_UNIT_START)'
 
-.PHONY: all check-tools lint test elab model mutants coverage formal synth pnr clean
+.PHONY: all check-tools lint test elab model mutants coverage formal synth pnr pnr-flow clean
 
 all: lint elab test
 
@@ -61,18 +61,41 @@ synth:
 	$(call SYNTH_RUN,default,$(OUT)/syn) > $(OUT)/syn/synth.log 2>&1 || { tail -n 20 $(OUT)/syn/synth.log; exit 1; }
 	$(call SYNTH_CHECK,$(OUT)/syn)
 
+# The layout takes PNR_BUILD, and PNR_SYNTH names an earlier synthesis folder
+# of that build to place instead of synthesizing again.
+PNR_BUILD ?= pnr
+PNR_SYNTH ?=
+PNR_DIR   := $(OUT)/pnr$(if $(filter-out pnr,$(PNR_BUILD)),-$(PNR_BUILD))
+
+define PNR_SYNTHESIS
+	@rm -rf $(PNR_DIR)
+	@mkdir -p $(PNR_DIR)/synth
+	$(if $(PNR_SYNTH),cp -a $(PNR_SYNTH)/. $(PNR_DIR)/synth,$(call SYNTH_RUN,$(PNR_BUILD),$(PNR_DIR)/synth) > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -n 20 $(PNR_DIR)/synth/synth.log; exit 1; })
+	$(call SYNTH_CHECK,$(PNR_DIR)/synth)
+	$(call SYNTH_BUILD_CHECK,$(PNR_DIR)/synth,$(PNR_BUILD))
+endef
+
+define PNR_FLOW
+	$(call PNR_RUN,$(PNR_DIR),$(PNR_BUILD)) > $(PNR_DIR)/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/flow.log; exit 1; }
+	$(call PNR_CHECK,$(PNR_DIR))
+endef
+
+# The netlist testbench is built for the layout build alone, so make pnr
+# refuses any other. Larger builds take pnr-flow, which runs synthesis and the
+# flow without the netlist simulations and equivalence proofs.
 pnr:
-	@rm -rf $(OUT)/pnr
-	@mkdir -p $(OUT)/pnr/synth
-	$(call SYNTH_RUN,pnr,$(OUT)/pnr/synth) > $(OUT)/pnr/synth/synth.log 2>&1 || { tail -n 20 $(OUT)/pnr/synth/synth.log; exit 1; }
-	$(call SYNTH_CHECK,$(OUT)/pnr/synth)
-	@mkdir -p $(OUT)/pnr/gls
-	$(call GLS_XSTART,$(OUT)/pnr/synth/$(TOP).v,$(OUT)/pnr/gls)
-	$(call GLS_TOP,$(OUT)/pnr/synth/$(TOP).v,$(OUT)/pnr/gls)
-	$(call EQ_RUN,pnr,$(OUT)/pnr/synth/$(TOP).v,$(OUT)/pnr/synth/stages,$(OUT)/pnr/eq/synth)
-	$(call PNR_RUN,$(OUT)/pnr) > $(OUT)/pnr/flow.log 2>&1 || { tail -n 40 $(OUT)/pnr/flow.log; exit 1; }
-	$(call PNR_CHECK,$(OUT)/pnr)
-	$(call EQ_RUN,pnr,$(call PNR_FINAL_NETLIST,$(OUT)/pnr),$(OUT)/pnr/synth/stages,$(OUT)/pnr/eq/route)
+	@test "$(PNR_BUILD)" = pnr || { echo "pnr: build $(PNR_BUILD) takes make pnr-flow" >&2; exit 1; }
+	$(PNR_SYNTHESIS)
+	@mkdir -p $(PNR_DIR)/gls
+	$(call GLS_XSTART,$(PNR_DIR)/synth/$(TOP).v,$(PNR_DIR)/gls)
+	$(call GLS_TOP,$(PNR_DIR)/synth/$(TOP).v,$(PNR_DIR)/gls)
+	$(call EQ_RUN,$(PNR_BUILD),$(PNR_DIR)/synth/$(TOP).v,$(PNR_DIR)/synth/stages,$(PNR_DIR)/eq/synth)
+	$(PNR_FLOW)
+	$(call EQ_RUN,$(PNR_BUILD),$(call PNR_FINAL_NETLIST,$(PNR_DIR),$(PNR_BUILD)),$(PNR_DIR)/synth/stages,$(PNR_DIR)/eq/route)
+
+pnr-flow:
+	$(PNR_SYNTHESIS)
+	$(PNR_FLOW)
 
 # COVERAGE
 COV_TEMPLATES = --top-build '$(COV_TOP_BUILD)' --unit-build '$(COV_UNIT_BUILD)' \

@@ -1,9 +1,10 @@
 export PLATFORM     = asap7
 export DESIGN_NAME  = rn_cluster
-export DESIGN_NICKNAME = rn_cluster_pnr
+export DESIGN_NICKNAME = rn_cluster_$(RN_BUILD)
 
 # NETLIST AND CONSTRAINTS
-# The make pnr target synthesizes rtl/build_pnr.f and passes the netlist in.
+# The make targets synthesize rtl/build_$(RN_BUILD).f and pass the netlist in.
+# Every build shares this config and the SDC of synthesis.
 export SYNTH_NETLIST_FILES = $(RN_NETLIST)
 export VERILOG_FILES       = $(RN_NETLIST)
 export SDC_FILE            = $(RN_SYN_DIR)/constraints.sdc
