@@ -399,6 +399,15 @@ as ripple chains. The word and sign variants of a divide and a multiply are
 decoded from the payload in RR, so the operand negation in EX starts from
 flops.
 
+The divider's fix-up cycle holds only the quotient or remainder select, the
+final negate and the forced values. Which of the two is taken, whether it is
+negated, a divide by zero and a machine check are registered in the
+preparation cycle. A word result has a magnitude below 2^32, so a negated one
+is already sign-extended and an unnegated one copies its bit 31. A launch
+in the same cycle as its claim needs the earliest slot three cycles ahead and
+that slot free, so the launch tests exactly that and does not wait for the
+claim's choice of slot.
+
 MDU error events
 ~~~~~~~~~~~~~~~~
 

@@ -10,7 +10,7 @@ module rn_div
     input br_mask_t rcv_all_clear_mask,
 
     input logic     mdu_div_start_ex,
-    input logic     mdu_div_kill_ex,  // the start clears no data enable
+    input logic     mdu_div_kill_ex,      // the start clears no data enable
     input uop_e     mdu_div_uop_ex,
     input logic     mdu_div_word_ex,
     input logic     mdu_div_signed_ex,
@@ -32,7 +32,7 @@ module rn_div
     output logic     div_mdu_busy,
     output logic     div_mdu_launch,
     output logic     div_mdu_last,
-    output logic     div_mdu_dead,  // launch and last stand only while this is low
+    output logic     div_mdu_dead,      // launch and last stand only while this is low
     output preg_t    div_mdu_dest_tag,
     output rob_idx_t div_mdu_rob_idx,
     output ent_idx_t div_mdu_idx,
@@ -101,6 +101,11 @@ module rn_div
   xdata_t                       remainder_q;
   logic       [DigitCountW-1:0] count_q;
   xdata_t                       result_q;
+  logic                         take_rem_q;  // fix-up flags, set in PREP
+  logic                         negate_q;
+  logic                         sign_word_q;
+  logic                         force_ones_q;
+  logic                         force_zero_q;
 
   logic       [DigitCountW-1:0] lead_digits;
   logic       [DigitCountW-1:0] digits_prep;
@@ -128,6 +133,7 @@ module rn_div
   logic       [     ReadyW-1:0] want_ofs;
   logic                         claim_ok;
   logic       [  WBS_OFS_W-1:0] claim_ofs;
+  logic                         launch_near;
 
   // OPERANDS IN EX
   assign is_word_ex   = mdu_div_word_ex;
@@ -273,14 +279,27 @@ module rn_div
   // FIX: SIGNS, DIVIDE BY ZERO, WORD RESULTS
   // Overflow needs no case of its own: the magnitudes give a quotient of
   // 2^63 (2^31 for W forms), which reads back as the dividend.
+  // Every choice that the op and divisor fix is made in PREP, so FIX holds
+  // only the select, the negate and the final force. A W form has a
+  // magnitude below 2^32, so a negated one is already sign-extended, and
+  // an unnegated one copies its bit 31 straight from the register.
+  always_ff @(posedge clk) begin
+    if (state_q == DIV_PREP) begin
+      take_rem_q <= info_q.is_rem;
+      negate_q <= info_q.is_rem ? info_q.remainder_neg : info_q.quotient_neg;
+      sign_word_q  <= info_q.is_word && !(info_q.is_rem ? info_q.remainder_neg : info_q.quotient_neg);
+      force_ones_q <= !info_q.is_rem && (divisor_q == '0) && !info_q.mcheck;
+      force_zero_q <= info_q.mcheck;
+    end
+  end
+
   always_comb begin
-    result_magnitude = info_q.is_rem ? remainder_q : shift_q;
-    result_neg = info_q.is_rem ? info_q.remainder_neg : info_q.quotient_neg;
+    result_magnitude = take_rem_q ? remainder_q : shift_q;
+    result_neg = negate_q;
     result_fix = negate_if(result_magnitude, result_neg);
-    if (!info_q.is_rem && (divisor_q == '0)) result_fix = '1;
-    if (info_q.is_word)
-      result_fix = {{(XLEN - WordW) {result_fix[WordW-1]}}, result_fix[WordW-1:0]};
-    if (info_q.mcheck) result_fix = '0;
+    if (sign_word_q) result_fix[XLEN-1:WordW] = {(XLEN - WordW) {result_magnitude[WordW-1]}};
+    if (force_ones_q) result_fix = '1;
+    if (force_zero_q) result_fix = '0;
   end
 
   // DATAPATH REGISTERS
@@ -365,10 +384,14 @@ module rn_div
 
   // LAUNCH AND LAST CYCLE
   // The launch is three cycles before the R1 slot, so a claim three cycles
-  // ahead launches in its own cycle. Both leave the kill to the port, which
-  // keeps it off the data enables.
-  assign div_mdu_launch = (div_wbs_claim.valid && claim_ofs == WBS_OFS_W'(MinClaimOfs)) ||
-      (claimed_q && slot_in_q == WBS_OFS_W'(MinClaimOfs));
+  // ahead launches in its own cycle. That claim is made exactly when the
+  // earliest slot is three cycles ahead and free, which the launch tests
+  // directly rather than waiting for the claim's choice of slot. Both leave
+  // the kill to the port, which keeps it off the data enables.
+  assign launch_near = (state_q == DIV_PREP) ? (lead_digits == DigitCountW'(DigitCount)) :
+      (ready_in_q <= ReadyW'(MinClaimOfs));
+  assign div_mdu_launch = ((state_q != DIV_IDLE) && !claimed_q && !dead && launch_near &&
+      !wbs_div_slot_busy[MinClaimOfs]) || (claimed_q && slot_in_q == WBS_OFS_W'(MinClaimOfs));
   assign div_mdu_last = claimed_q && (slot_in_q == WBS_OFS_W'(1));
   assign div_mdu_dead = dead;
 
