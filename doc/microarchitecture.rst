@@ -135,7 +135,9 @@ flop drives a whole word.
 After the operand mux, an ALU's EX holds one 64-bit prefix adder for add,
 subtract and the set-less-than compares, one right shifter and an AND-OR
 result select. We decode every select from the payload on the way into EX and
-keep one copy per 16-bit slice. A left shift enters the shifter and leaves it
+keep one copy per 8-bit slice. The immediate is sign-extended on the way in as
+well, so its sign bit is a flop per bit and does not load both adders of a
+branch ALU. A left shift enters the shifter and leaves it
 bit-reversed, and a word shift enters with its word extended. The shift amount
 is decoded per slice, or taken decoded from the select flops when it is an
 immediate, so the low bits of the second operand, which also feed the adder,

@@ -127,6 +127,10 @@ module rn_alu
   pc_rsp_t          ex_pc_next;
   xdata_t           ex_link_next;
   xdata_t           ex_imm;
+  // The immediate is extended ahead of the EX flops, so that its sign bit
+  // does not drive the upper half of both adders from one flop. keep stops
+  // synthesis from joining the copies.
+  (* keep *)xdata_t           ex_imm_q;
   xdata_t           ex_alu_result;
 
   r1_ctl_t          r1_d;
@@ -288,6 +292,7 @@ module rn_alu
       ex_q.single_bit <= rc_src_rf & {prf_alu_ecc[1].single_bit, prf_alu_ecc[0].single_bit};
       ex_q.double_bit <= rc_src_rf & {prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit};
       ex_q.syndrome   <= prf_alu_syndrome;
+      ex_imm_q        <= XLEN'($signed(ex_from_rc ? rc_q.payload.imm : pld_alu_rd_data.imm));
     end
   end
 
@@ -295,7 +300,7 @@ module rn_alu
   // The R1 stage register loads exactly the live EX record.
   assign ex_live = r1_load;
 
-  assign ex_imm  = XLEN'($signed(ex_q.payload.imm));
+  assign ex_imm  = ex_imm_q;
 
   rn_alu_exec u_exec (
       .clk           (clk),

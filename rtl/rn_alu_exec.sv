@@ -18,7 +18,7 @@ module rn_alu_exec
   localparam int WordW = 32;
   localparam int ShamtW = $clog2(XLEN);
   localparam int ShamtWordW = $clog2(WordW);
-  localparam int Slices = 4;
+  localparam int Slices = 8;
   localparam int SliceW = XLEN / Slices;
   localparam int ShiftRadix = 4;
   localparam int ShiftLevels = ShamtW / 2;
@@ -87,7 +87,7 @@ module rn_alu_exec
     return sel;
   endfunction
 
-  // Each 16-bit slice of the result has its own copy of the select, so that no
+  // Each 8-bit slice of the result has its own copy of the select, so that no
   // select flop drives the whole word. keep stops synthesis from joining the copies.
   (* keep *)op_sel_t [   Slices-1:0]                                  sel_q;
 
