@@ -162,9 +162,13 @@ module rn_agu
   end
 
   // Select does not wait for the kill of its own cycle, so RR drops a grant killed in SC.
+  // The cancel of the select cycle needs no test here, because the partition grants
+  // no entry whose shadow meets it and wakes no source from a bus whose shadow does.
+  // Leaving it out keeps the cancel off the end of the wakeup-select loop.
   rn_port_stage #(
-      .REC_W    ($bits(issue_rec_t)),
-      .LATE_KILL(1'b1)
+      .REC_W       ($bits(issue_rec_t)),
+      .LATE_KILL   (1'b1),
+      .ENTRY_CANCEL(1'b0)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -2,8 +2,10 @@
 module rn_port_stage
   import rn_pkg::*;
 #(
-    parameter int REC_W     = BR_MASK_W + SHADOW_W + 1,
-    parameter bit LATE_KILL = 1'b0  // grant stage: kill of the load cycle applied from a flop copy
+    parameter int REC_W = BR_MASK_W + SHADOW_W + 1,
+    parameter bit LATE_KILL = 1'b0,  // grant stage: kill of the load cycle applied from a flop copy
+    parameter bit ENTRY_CANCEL = 1'b1,  // drop a record whose shadow meets the cancel of its load cycle
+    parameter bit LOAD_ALWAYS = 1'b0  // record flops load every cycle, valid or not
 ) (
     input logic clk,
     input logic rst_n,
@@ -42,9 +44,9 @@ module rn_port_stage
 
   assign prev = prev_rec;
   assign entry_killed = !LATE_KILL && br_killed(prev.br_mask, rcv_all_kill_mask);
-  assign stage_load = prev_valid && !rob_all_flush && !entry_killed && !shadow_hit(
+  assign stage_load = prev_valid && !rob_all_flush && !entry_killed && !(ENTRY_CANCEL && shadow_hit(
       prev.shadow, rpl_all_cancel
-  );
+  ));
 
   // CLEAR AND CONFIRM
   always_comb begin
@@ -63,8 +65,10 @@ module rn_port_stage
 
   // The record loads on every valid entry, squashed or not, so that the late cancel
   // and kill reach only the valid flop and not every enable of the record.
+  // A stage behind a partition pick may load every cycle instead, so that the
+  // grant does not drive the enable of the whole record.
   always_ff @(posedge clk) begin
-    if (prev_valid) stage_q <= next;
+    if (prev_valid || LOAD_ALWAYS) stage_q <= next;
   end
 
   assign stage_rec_q = stage_q;

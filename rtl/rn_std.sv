@@ -114,10 +114,13 @@ module rn_std
     prt_std_sel.src2_tag, prt_std_sel.dest_tag, prt_std_sel.kind, prt_std_sel.src_fix[1]
   };
 
-  // A grant killed in its own select cycle is dropped here one cycle later.
+  // A grant killed in its own select cycle is dropped here one cycle later. The
+  // record loads every cycle, which keeps the grant off its enables, and is read
+  // only while the stage is valid.
   rn_port_stage #(
-      .REC_W    ($bits(std_rec_t)),
-      .LATE_KILL(1'b1)
+      .REC_W      ($bits(std_rec_t)),
+      .LATE_KILL  (1'b1),
+      .LOAD_ALWAYS(1'b1)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),

@@ -101,6 +101,12 @@ module rn_agu_chk
       prt_agu_sel.br_mask, rcv_all_kill_mask
   ) |=> !rr_valid);
 
+  // RR takes no cancel of the select cycle
+  a_grant_clear_of_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n) prt_agu_sel.valid |-> !shadow_hit(
+      prt_agu_sel.shadow, rpl_all_cancel
+  ));
+
   // CORRECTED PATH
   a_grant_after_fix :
   assert property (@(posedge clk) disable iff (!rst_n)
