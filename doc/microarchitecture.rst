@@ -197,14 +197,24 @@ credit check already assumes. A recirculating group writes nothing, so each
 partition has a second picker on the valid vector alone, and the
 recirculation bit chooses between the two after the pick. The prefix counts
 are thermometer codes that saturate above six, which makes each prefix level
-two gates deep. Picking in DS2 put the prefix count, the index
-encode and the entry decode of every partition in series with the entry write,
+two gates deep. The picks are registered one-hot as well as encoded, and the
+count promised to each partition as a thermometer code, so the entries kept
+from the next pick are one AND-OR level after flops. Picking in DS2 put the
+prefix count, the index encode and the entry decode of every partition in series with the entry write,
 which missed the clock by a fifth. DS2 reads ``rn_regstat`` for all twelve
 sources and writes CAM entries, age-matrix rows and payload words at the end of
 the cycle. It also closes the same-cycle races:
 each source is compared with the seven buses of this cycle and with the
 destinations of older ops in the group, and this cycle's cancel and confirm
 are applied to the shadows it copies.
+
+Each partition's write valid and entry index come from flops of its own. As
+the group leaves DS1, the rank of each op among the group's ops in its
+partition is found and registered one-hot per partition, beside a copy of the
+recirculation bit per partition. In DS2 the index is then a six-way AND-OR of
+that partition's picks. Decoding the shared partition field in DS2 instead
+fanned out to every write decoder and source-state mux and set the worst
+netlist slack of ``make synth`` at -437 ps.
 
 The kill of the current cycle reaches none of the DS2 write enables. An op
 killed in its DS2 cycle writes its CAM entry, age-matrix row and payload word

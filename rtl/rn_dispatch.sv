@@ -305,17 +305,19 @@ module rn_dispatch
   logic     [NUM_PARTS-1:0][      Width-1:0][MAX_ENTRIES-1:0] part_pick_onehot;
   logic     [NUM_PARTS-1:0][      Width-1:0]                  ds2_pick_valid_q;
   ent_idx_t [NUM_PARTS-1:0][      Width-1:0]                  ds2_pick_idx_q;
+  logic     [NUM_PARTS-1:0][      Width-1:0][MAX_ENTRIES-1:0] ds2_pick_onehot_q;
+  logic     [NUM_PARTS-1:0][      Width-1:0]                  ds2_pick_used_q;
   logic     [NUM_PARTS-1:0][MAX_ENTRIES-1:0]                  ds2_taken_moved;
 
   // A DS2 group that moved takes the first picks of each partition, as many as
-  // it was promised there.
+  // it was promised there. The picks are kept one-hot and the promise as a
+  // thermometer, so that the taken vector is one AND-OR level after flops.
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       ds2_taken_moved[p] = '0;
       for (int k = 0; k < Width; k++) begin
-        if (count_t'(k) < ds2_promised_q[p]) begin
-          ds2_taken_moved[p][ds2_pick_idx_q[p][k]] = 1'b1;
-        end
+        ds2_taken_moved[p] = ds2_taken_moved[p] |
+            (ds2_pick_onehot_q[p][k] & {MAX_ENTRIES{ds2_pick_used_q[p][k]}});
       end
     end
   end
@@ -400,31 +402,76 @@ module rn_dispatch
   end
 
   always_ff @(posedge clk) begin
-    ds2_pick_valid_q <= part_pick_valid;
-    ds2_pick_idx_q   <= part_pick_idx;
+    ds2_pick_valid_q  <= part_pick_valid;
+    ds2_pick_idx_q    <= part_pick_idx;
+    ds2_pick_onehot_q <= part_pick_onehot;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ds2_pick_used_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        for (int k = 0; k < Width; k++) begin
+          ds2_pick_used_q[p][k] <= count_t'(k) < ds2_promised_d[p];
+        end
+      end
+    end
+  end
+
+  // DS2 WRITE SELECTS
+  // The rank of each op among the ops of its partition is found as the group
+  // leaves DS1 and registered one-hot, one set of flops per partition. Each
+  // partition's write valid and index then come from its own flops and not
+  // from the shared partition field, whose fan-out to every write decoder was
+  // too slow. The recirculation bit is copied per partition for the same reason.
+  count_t [Width-1:0] ds1_rank;
+  logic [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds2_rank_sel_d;
+  logic [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds2_rank_sel_q;  // partition, op, pick
+  (* keep *)logic [NUM_PARTS-1:0] recirc_write_q;
+
+  always_comb begin
+    for (int i = 0; i < Width; i++) begin
+      ds1_rank[i] = '0;
+      for (int j = 0; j < i; j++) begin
+        ds1_rank[i] = ds1_rank[i] + count_t'(ds1_live[j] && (ds1_part[j] == ds1_part[i]));
+      end
+    end
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int i = 0; i < Width; i++) begin
+        for (int k = 0; k < Width; k++) begin
+          ds2_rank_sel_d[p][i][k] = ds1_live[i] && !rob_all_flush &&
+              (ds1_part[i] == part_idx_t'(p)) && (ds1_rank[i] == count_t'(k));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ds2_rank_sel_q <= '0;
+      recirc_write_q <= '0;
+    end else begin
+      ds2_rank_sel_q <= ds2_rank_sel_d;
+      recirc_write_q <= {NUM_PARTS{ds1_stuck && !rob_all_flush}};
+    end
   end
 
   // DS2 ENTRY INDEX
-  // Each op takes the pick of its rank among the group's ops of its partition.
-  count_t   [    Width-1:0]            ds2_rank;
+  logic     [NUM_PARTS-1:0][Width-1:0] ds2_part_write;
   ent_idx_t [NUM_PARTS-1:0][Width-1:0] ds2_entry_idx;
   logic     [    Width-1:0]            ds2_pick_ok;
 
   always_comb begin
-    for (int i = 0; i < Width; i++) begin
-      ds2_rank[i] = '0;
-      for (int j = 0; j < i; j++) begin
-        ds2_rank[i] = ds2_rank[i] + count_t'(ds2_valid[j] && (ds2_part_q[j] == ds2_part_q[i]));
-      end
-      ds2_pick_ok[i] = 1'b0;
-      for (int p = 0; p < NUM_PARTS; p++) begin
+    ds2_pick_ok = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int i = 0; i < Width; i++) begin
+        ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !recirc_write_q[p] && !rob_all_flush;
         ds2_entry_idx[p][i] = '0;
         for (int k = 0; k < Width; k++) begin
-          if (ds2_rank[i] == count_t'(k)) begin
-            ds2_entry_idx[p][i] = ds2_pick_idx_q[p][k];
-            if (ds2_part_q[i] == part_idx_t'(p)) begin
-              ds2_pick_ok[i] = ds2_pick_valid_q[p][k];
-            end
+          if (ds2_rank_sel_q[p][i][k]) begin
+            ds2_entry_idx[p][i] = ds2_entry_idx[p][i] | ds2_pick_idx_q[p][k];
+            ds2_pick_ok[i] = ds2_pick_ok[i] | ds2_pick_valid_q[p][k];
           end
         end
       end
@@ -529,7 +576,7 @@ module rn_dispatch
 
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
-        dsp_prt_write[p][i].valid = ds2_write[i] && (ds2_part_q[i] == part_idx_t'(p));
+        dsp_prt_write[p][i].valid = ds2_part_write[p][i];
         dsp_prt_write[p][i].idx   = ds2_entry_idx[p][i];
         dsp_prt_write[p][i].ent   = ds2_entry[i];
         dsp_pld_write[p][i].valid = dsp_prt_write[p][i].valid;
