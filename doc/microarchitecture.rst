@@ -276,6 +276,11 @@ enable in that cycle.
 * A kill and a cancel that meet on one entry free it. The kill wins over the
   revert to waiting.
 
+No two dispatch slots name one entry, so the write slots are merged by AND-OR
+and not by a mux chain in slot order. Dispatch writes free entries only, so
+the free count is formed from the entries that stay valid and the live
+writes, counted apart, which keeps the count off the write decode.
+
 Speculation, cancel and confirm
 -------------------------------
 

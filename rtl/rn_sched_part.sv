@@ -71,6 +71,10 @@ module rn_sched_part
 
   // Dispatch writes the data of an op killed in its write cycle, and only the
   // valid bit takes the kill, so that no write enable waits on the kill mask.
+  // No two slots name one entry, so the slots are merged by AND-OR rather than
+  // by a chain of muxes in slot order.
+  logic [DISPATCH_WIDTH-1:0][NUM_ENTRIES-1:0] dsp_write_hit;
+
   always_comb begin
     dsp_write_en   = '0;
     dsp_write_live = '0;
@@ -80,11 +84,11 @@ module rn_sched_part
       dsp_write_idx[k]    = dsp_prt_write[k].idx;
       dsp_write_killed[k] = br_killed(dsp_prt_write[k].ent.br_mask, rcv_all_kill_mask);
       for (int i = 0; i < NUM_ENTRIES; i++) begin
-        if (dsp_prt_write[k].valid && (int'(dsp_prt_write[k].idx) == i)) begin
-          dsp_write_en[i]   = 1'b1;
-          dsp_write_live[i] = !dsp_write_killed[k];
-          dsp_write_data[i] = dsp_prt_write[k].ent;
-        end
+        dsp_write_hit[k][i] = dsp_prt_write[k].valid && (int'(dsp_prt_write[k].idx) == i);
+        dsp_write_en[i]     = dsp_write_en[i] | dsp_write_hit[k][i];
+        dsp_write_live[i]   = dsp_write_live[i] | (dsp_write_hit[k][i] & ~dsp_write_killed[k]);
+        dsp_write_data[i]   = dsp_write_data[i] |
+            (dsp_prt_write[k].ent & {$bits(ent_init_t){dsp_write_hit[k][i]}});
       end
     end
   end
@@ -453,10 +457,23 @@ module rn_sched_part
   logic [ENT_IDX_W:0] free_count_d;
   logic [ENT_IDX_W:0] free_count_q;
 
+  // Dispatch writes free entries only, so the entries that stay valid and the
+  // live writes are counted apart. This keeps the count off the write decode.
+  logic [NUM_ENTRIES-1:0] ent_stay;
+
   always_comb begin
-    free_count_d = (ENT_IDX_W + 1)'(NUM_ENTRIES);
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      free_count_d = free_count_d - (ENT_IDX_W + 1)'(ent_valid_d[i]);
+      ent_stay[i] = ent_valid_q[i] & ~ent_killed[i] & ~release_hit[i];
+    end
+    free_count_d = (ENT_IDX_W + 1)'(NUM_ENTRIES);
+    if (!rob_all_flush) begin
+      for (int i = 0; i < NUM_ENTRIES; i++) begin
+        free_count_d = free_count_d - (ENT_IDX_W + 1)'(ent_stay[i]);
+      end
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        free_count_d = free_count_d -
+            (ENT_IDX_W + 1)'(dsp_write_valid[k] && !dsp_write_killed[k]);
+      end
     end
   end
 
