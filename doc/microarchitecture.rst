@@ -181,7 +181,10 @@ keep everything else off that path:
   serves as the holding register. The DS1 slot loads in every cycle in which
   it does not hold a waiting group, which depends on flops only. Copies of the
   recirculation bit (per op for the steering fields and for the rest, per
-  partition for the picks and credits) keep each fan-out small.
+  partition for the picks and credits) keep each fan-out small. Steering
+  reads a recirculating group from a copy of the slot fields it needs (valid,
+  op, source and destination tags), because the slot itself drives the writes
+  into every partition and payload.
 * ``rn_regstat`` is read for the group that enters DS1 next (the holding
   register when it is full, else the group offered by rename) and the
   partitions are registered. That read misses the allocations made at the end

@@ -64,6 +64,19 @@ module rn_dispatch
   (* keep *)logic       [NUM_PARTS-1:0] recirc_part_q;
   (* keep *)logic       [    Width-1:0] recirc_data_q;
 
+  // Steering reads a recirculating group from a copy of the fields it needs.
+  // The DS2 slot itself drives the writes into every partition and payload,
+  // and that load would sit on the steering path.
+  typedef struct packed {
+    logic  valid;
+    uop_e  uop;
+    preg_t src1_tag;
+    preg_t src2_tag;
+    preg_t dest_tag;
+  } steer_fields_t;
+
+  (* keep *)steer_fields_t [Width-1:0] ds2_steer_q;
+
   logic       [    Width-1:0] hold_valid;
   logic       [    Width-1:0] ds1_valid;
   logic       [    Width-1:0] ds2_valid;
@@ -78,11 +91,11 @@ module rn_dispatch
     ds2_group  = ds2_slot_q;
     for (int i = 0; i < Width; i++) begin
       ds1_group[i]          = recirc_data_q[i] ? ds2_slot_q[i] : ds1_slot_q[i];
-      ds1_group[i].uop      = recirc_op_q[i] ? ds2_slot_q[i].uop : ds1_slot_q[i].uop;
-      ds1_group[i].src1_tag = recirc_op_q[i] ? ds2_slot_q[i].src1_tag : ds1_slot_q[i].src1_tag;
-      ds1_group[i].src2_tag = recirc_op_q[i] ? ds2_slot_q[i].src2_tag : ds1_slot_q[i].src2_tag;
-      ds1_group[i].dest_tag = recirc_op_q[i] ? ds2_slot_q[i].dest_tag : ds1_slot_q[i].dest_tag;
-      ds1_group[i].valid    = recirc_q ? ds2_slot_q[i].valid : ds1_slot_q[i].valid;
+      ds1_group[i].uop      = recirc_op_q[i] ? ds2_steer_q[i].uop : ds1_slot_q[i].uop;
+      ds1_group[i].src1_tag = recirc_op_q[i] ? ds2_steer_q[i].src1_tag : ds1_slot_q[i].src1_tag;
+      ds1_group[i].src2_tag = recirc_op_q[i] ? ds2_steer_q[i].src2_tag : ds1_slot_q[i].src2_tag;
+      ds1_group[i].dest_tag = recirc_op_q[i] ? ds2_steer_q[i].dest_tag : ds1_slot_q[i].dest_tag;
+      ds1_group[i].valid    = recirc_q ? ds2_steer_q[i].valid : ds1_slot_q[i].valid;
       hold_group[i].valid   = ds1_slot_q[i].valid && recirc_q;
       ds2_group[i].valid    = ds2_slot_q[i].valid && !recirc_q;
       hold_valid[i]         = hold_group[i].valid;
@@ -258,7 +271,15 @@ module rn_dispatch
     if (!rst_n) begin
       recirc_part_q <= '0;
       recirc_data_q <= '0;
+      ds2_steer_q   <= '0;
     end else begin
+      for (int i = 0; i < Width; i++) begin
+        ds2_steer_q[i].valid    <= ds2_slot_d[i].valid;
+        ds2_steer_q[i].uop      <= ds2_slot_d[i].uop;
+        ds2_steer_q[i].src1_tag <= ds2_slot_d[i].src1_tag;
+        ds2_steer_q[i].src2_tag <= ds2_slot_d[i].src2_tag;
+        ds2_steer_q[i].dest_tag <= ds2_slot_d[i].dest_tag;
+      end
       recirc_part_q <= {NUM_PARTS{ds1_stuck && !rob_all_flush}};
       for (int i = 0; i < Width; i++) begin
         recirc_data_q[i] <= ds1_stuck && ds2_slot_d[i].valid;
@@ -425,23 +446,24 @@ module rn_dispatch
   // partition's write valid and index then come from its own flops and not
   // from the shared partition field, whose fan-out to every write decoder was
   // too slow. The recirculation bit is copied per partition for the same reason.
-  count_t [Width-1:0] ds1_rank;
+  logic [NUM_PARTS-1:0][Width-1:0] ds1_part_live;
   logic [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds2_rank_sel_d;
   logic [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds2_rank_sel_q;  // partition, op, pick
   (* keep *)logic [NUM_PARTS-1:0] recirc_write_q;
 
   always_comb begin
-    for (int i = 0; i < Width; i++) begin
-      ds1_rank[i] = '0;
-      for (int j = 0; j < i; j++) begin
-        ds1_rank[i] = ds1_rank[i] + count_t'(ds1_live[j] && (ds1_part[j] == ds1_part[i]));
-      end
-    end
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
+        ds1_part_live[p][i] = ds1_live[i] && !rob_all_flush && (ds1_part[i] == part_idx_t'(p));
+      end
+      for (int i = 0; i < Width; i++) begin
+        count_t rank;
+        rank = '0;
+        for (int j = 0; j < i; j++) begin
+          rank = rank + count_t'(ds1_part_live[p][j]);
+        end
         for (int k = 0; k < Width; k++) begin
-          ds2_rank_sel_d[p][i][k] = ds1_live[i] && !rob_all_flush &&
-              (ds1_part[i] == part_idx_t'(p)) && (ds1_rank[i] == count_t'(k));
+          ds2_rank_sel_d[p][i][k] = ds1_part_live[p][i] && (rank == count_t'(k));
         end
       end
     end
