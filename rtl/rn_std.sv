@@ -312,9 +312,9 @@ module rn_std
   // ERROR EVENT
   always_comb begin
     std_all_err                    = '0;
-    std_all_err.valid              = live_r1 && (mcheck_r1 || replay_r1 || res_r1_q.ecc_named);
+    std_all_err.valid              = valid_r1_q && (mcheck_r1 || replay_r1 || res_r1_q.ecc_named);
     std_all_err.kind               = err_kind_r1;
-    std_all_err.replay             = replay_r1;
+    std_all_err.replay             = replay_r1 && live_r1;
     std_all_err.part               = part_idx_t'(PART_STD);
     std_all_err.idx                = rec_r1_q.idx;
     std_all_err.tag                = res_r1_q.perr ? '0 : rec_r1_q.src_tag;
