@@ -27,19 +27,24 @@ module rn_prf
   localparam int SCRUB_PORT_WR = NUM_WR;
   localparam int SCRUB_PORT_RD = NUM_RD;
   localparam int INIT_BASE_W = PREG_W + 1;
+  localparam int WR_SLICES = 3;
+  localparam int WR_GROUP = 16;
+  localparam int MEMBER_W = $clog2(WR_GROUP);
+  localparam int WR_GROUPS = (NUM_PREGS + WR_GROUP - 1) / WR_GROUP;
 
   typedef logic [WORD_W-1:0] word_t;
 
-  logic  [NUM_ARRAY_WR-1:0] array_wr_en;
+  logic [NUM_ARRAY_WR-1:0] array_wr_live;  // late valid of each write
   preg_t [NUM_ARRAY_WR-1:0] array_wr_addr;
   word_t [NUM_ARRAY_WR-1:0] array_wr_data;
+  logic [NUM_ARRAY_WR-1:0][NUM_PREGS-1:0][WR_SLICES-1:0] array_wr_sel;
   preg_t [NUM_ARRAY_RD-1:0] array_rd_addr;
   word_t [NUM_ARRAY_RD-1:0] array_rd_data;
 
   // INITIALIZATION
-  logic                     init_done_q;
-  logic  [ INIT_BASE_W-1:0] init_base_q;  // first word cleared this cycle
-  logic                     init_last;
+  logic init_done_q;
+  logic [INIT_BASE_W-1:0] init_base_q;  // first word cleared this cycle
+  logic init_last;
 
   assign init_last = (init_base_q + INIT_BASE_W'(NUM_WR)) >= INIT_BASE_W'(NUM_PREGS);
 
@@ -72,10 +77,10 @@ module rn_prf
 
     always_comb begin
       if (init_done_q) begin
-        array_wr_en[w]   = port_prf_wr[w].valid && (port_prf_wr[w].tag != '0);
+        array_wr_live[w] = port_prf_wr[w].valid && (port_prf_wr[w].tag != '0);
         array_wr_addr[w] = port_prf_wr[w].tag;
       end else begin
-        array_wr_en[w]   = init_addr < INIT_BASE_W'(NUM_PREGS);
+        array_wr_live[w] = init_addr < INIT_BASE_W'(NUM_PREGS);
         array_wr_addr[w] = init_addr[PREG_W-1:0];
       end
       array_wr_data[w] = {enc_check[w], enc_data[w]};
@@ -207,7 +212,7 @@ module rn_prf
   assign scrub_dropped = scrub_hit_wr || normal_write_hit(port_prf_wr, scrub_tag_wr);
   assign scrub_write = scrub_valid_wr && !scrub_dropped && scrub_single_wr;
 
-  assign array_wr_en[SCRUB_PORT_WR] = scrub_write;
+  assign array_wr_live[SCRUB_PORT_WR] = scrub_write;
   assign array_wr_addr[SCRUB_PORT_WR] = scrub_tag_wr;
   assign array_wr_data[SCRUB_PORT_WR] = scrub_word_wr;
 
@@ -222,16 +227,43 @@ module rn_prf
     else prf_all_scrub_done.result = SCRUB_CLEAN;
   end
 
+  // WORD SELECT
+  // The valid of a write arrives late and drives every word of the array. It is ANDed with
+  // the group decode of the early tag first, once per group and slice, and the copies are
+  // kept so that each valid drives a few dozen gates and each copy sixteen words.
+  for (genvar p = 0; p < NUM_ARRAY_WR; p++) begin : g_sel
+    logic [WR_GROUPS-1:0] group_hit;
+    logic [WR_GROUP-1:0] member_hit;
+    (* keep *) logic [WR_GROUPS-1:0][WR_SLICES-1:0] group_sel;
+
+    always_comb begin
+      for (int g = 0; g < WR_GROUPS; g++) begin
+        group_hit[g] = array_wr_addr[p][PREG_W-1:MEMBER_W] == (PREG_W - MEMBER_W)'(g);
+      end
+      for (int m = 0; m < WR_GROUP; m++) begin
+        member_hit[m] = array_wr_addr[p][MEMBER_W-1:0] == MEMBER_W'(m);
+      end
+      for (int g = 0; g < WR_GROUPS; g++) begin
+        for (int s = 0; s < WR_SLICES; s++) group_sel[g][s] = array_wr_live[p] && group_hit[g];
+      end
+      for (int r = 0; r < NUM_PREGS; r++) begin
+        for (int s = 0; s < WR_SLICES; s++) begin
+          array_wr_sel[p][r][s] = group_sel[r/WR_GROUP][s] && member_hit[r%WR_GROUP];
+        end
+      end
+    end
+  end
+
   // STORAGE
   rn_prf_array #(
-      .NUM_WORDS(NUM_PREGS),
-      .WIDTH    (WORD_W),
-      .NUM_WRITE(NUM_ARRAY_WR),
-      .NUM_READ (NUM_ARRAY_RD)
+      .NUM_WORDS (NUM_PREGS),
+      .WIDTH     (WORD_W),
+      .NUM_WRITE (NUM_ARRAY_WR),
+      .NUM_READ  (NUM_ARRAY_RD),
+      .NUM_SLICES(WR_SLICES)
   ) u_array (
       .clk    (clk),
-      .wr_en  (array_wr_en),
-      .wr_addr(array_wr_addr),
+      .wr_sel (array_wr_sel),
       .wr_data(array_wr_data),
       .rd_addr(array_rd_addr),
       .rd_data(array_rd_data)
