@@ -460,7 +460,16 @@ ECC and parity
 --------------
 
 Every word holds 64 data bits and 8 Hsiao check bits, made at every write
-port. The syndrome of every register-file operand is checked in EX beside the
+port.
+
+A write in R1 lands at the end of R1, so its valid, which arrives late from
+the port's cancel and kill logic, cannot be registered first. We decode each
+port's tag into groups of sixteen words from the early tag, AND the valid with
+the group decode once per group and per 24-bit slice of the word, and keep
+those gates from being merged. A valid then drives a few dozen gates, each
+copy drives sixteen word selects, and each word select drives one slice of the
+data mux. The array ORs the selected data, because no two ports write one word
+in the same cycle. The syndrome of every register-file operand is checked in EX beside the
 execution, from the operand flops, while the unchecked data is used. Bypassed
 operands are not checked.
 
