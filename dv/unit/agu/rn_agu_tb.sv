@@ -1429,8 +1429,12 @@ module rn_agu_tb;
           end
         end
       end
+      // The error is reported even when the op is removed in this cycle
+      if (age == ex + 1 && err != ERR_NONE) begin
+        sexp.err = error_event(id, err, 1'b1);
+        sexp.err.replay = sexp.err.replay && !killed && !rob_all_flush;
+      end
       if (age == ex + 1 && !killed && !rob_all_flush) begin
-        if (err != ERR_NONE) sexp.err = error_event(id, err, 1'b1);
         if (agu_replay(id)) begin
           sexp.rev = '{valid: 1'b1, idx: ops[id].idx, fix: 2'b01};
           hit_cover("data_single_replay");
