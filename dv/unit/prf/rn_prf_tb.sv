@@ -800,6 +800,19 @@ module rn_prf_tb;
     if (queue_cancel[SHADOW_W-1:EPOCH_LSB] != '0) fail("queue: cancel without replay");
     queue_drain('{7}, '{}, "queue, corrected-path ALU flip");
 
+    // A batch that wraps: two registers below the last one sent and two above it
+    tags = '{55, 60};
+    foreach (tags[k]) flip_bit(tags[k], $urandom_range(WORD_W - 1));
+    @(negedge clk);
+    queue_err[0] = single_event(0, 55, 60, ERR_ECC_SINGLE, 1'b0);
+    queue_drain(tags, '{}, "queue, pointer set");
+    tags = '{20, 40, 70, 90};
+    foreach (tags[k]) flip_bit(tags[k], $urandom_range(WORD_W - 1));
+    @(negedge clk);
+    queue_err[0] = single_event(0, 20, 40, ERR_ECC_SINGLE, 1'b0);
+    queue_err[1] = single_event(1, 70, 90, ERR_ECC_SINGLE, 1'b0);
+    queue_drain(tags, '{}, "queue, wrap below the last register sent");
+
     // Flushes while registers wait: every one is still scrubbed afterwards
     tags = '{};
     for (int k = 0; k < 2 * NUM_PARTS; k++) tags.push_back(100 + 3 * k - (k % 2) * 90);
