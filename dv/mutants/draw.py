@@ -47,7 +47,20 @@ OPERAND = r"!?~?[A-Za-z_][\w.]*(?:\[[^\]]*\])*"
 
 def drop_and_term(code):
     match = re.search(r"\s*&&\s*" + OPERAND, code)
-    return code[:match.start()] + code[match.end():] if match else None
+    if not match:
+        return None
+    end = match.end()
+    # A call drops with its arguments
+    if code[end:end + 1] == "(":
+        depth = 0
+        for position in range(end, len(code)):
+            depth += {"(": 1, ")": -1}.get(code[position], 0)
+            if depth == 0:
+                end = position + 1
+                break
+        else:
+            return None
+    return code[:match.start()] + code[end:]
 
 
 def plus_one_to_zero(code):
@@ -246,7 +259,10 @@ def main():
             sys.exit(f"error: only {len(pools[kind])} {kind} lines to draw {share} from")
         picks += [(kind, entry) for entry in shuffle(pools[kind], share, source, work, kind)]
 
-    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    # Rows that left keep their ids, so an id is never given twice
+    left = re.findall(r"^# m(\d+) left", args.table.read_text(), re.M) if args.table.exists() else []
+    next_id = max([int(row["id"][1:]) for row in rows] + [int(number) for number in left],
+                  default=0) + 1
     added = []
     for kind, entry in picks:
         name, _, number = entry.rpartition(":")
