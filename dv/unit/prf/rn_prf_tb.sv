@@ -526,7 +526,8 @@ module rn_prf_tb;
   // the read leaves a clean word, and one after the write lands over the corrected word.
   task automatic scrub_guard_case(int tag, int position, int write_at, int port);
     xdata_t fresh = random_data();
-    string  what = $sformatf("guard, write in r%+0d", write_at);
+    string  what = $sformatf("guard, write in r%s%0d", (write_at < 0) ? "-" : "+",
+                             (write_at < 0) ? -write_at : write_at);
     word_t  good = model_word(model_mem[tag]);
     flip_bit(tag, position);
     if (write_at < 0) begin

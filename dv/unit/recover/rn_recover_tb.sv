@@ -746,9 +746,9 @@ module rn_recover_tb;
     @(negedge clk);
     for (int n = 0; n < 3 * COUNT_MAX / NUM_PARTS + 400; n++) begin
       for (int e = 0; e < NUM_PARTS; e++) begin
-        err[e] = events[e];
-        err_kind_e kind = (n % 3 == 0) ? ERR_ECC_SINGLE : (n % 3 == 1) ? ERR_PARITY : ERR_ECC_DOUBLE;
-        err[e] = with_kind(err[e], kind);
+        err_kind_e kind;
+        kind = (n % 3 == 0) ? ERR_ECC_SINGLE : (n % 3 == 1) ? ERR_PARITY : ERR_ECC_DOUBLE;
+        err[e] = with_kind(events[e], kind);
         err[e].single_valid[0] = 1'b1;
       end
       scrub_done = scrub;

@@ -50,15 +50,19 @@ register-file errors, mispredicts and flushes.
   and a scrub port. A single-bit error is corrected in line: the micro-op
   reissues from its own entry through a correction stage (RC) and completes
   five cycles late, however many errors are found at once. The scrub engine
-  cleans the array behind it. Double-bit and payload parity errors complete
-  with the machine-check flag.
-- Branch-mask kill and clear from two branch ALUs. A full flush is registered
-  at the boundary into one copy per partition, port and unit, and takes two
-  cycles.
+  cleans the array behind it, from a queue that keeps one entry per register
+  across flushes. Double-bit and payload parity errors complete with the
+  machine-check flag.
+- Branch-mask kill and clear from two branch ALUs. Select does not wait for
+  the kill of its own cycle: the port drops such a grant in register read,
+  which keeps the kill off the pick and off every RAM and register-file write
+  enable. A full flush is registered at the boundary into one copy per
+  partition, port and unit, and takes two cycles.
 - Write slots of killed and cancelled multiplies and killed divides are given
   back at once.
-- APB error registers with counters, a first-error log and an interrupt. The
-  C header is `sw/rn_cluster_regs.h`.
+- APB error registers with counters, a first-error log and an interrupt, fed
+  by error events registered once on their way. The C header is
+  `sw/rn_cluster_regs.h`.
 - Configurable at compile time: default, `PARAMS=min`, `PARAMS=max`, and the
   layout build (2 ALU partitions, 8 entries in every partition, 96 registers).
 
@@ -88,7 +92,8 @@ and `PARAMS=min` or `PARAMS=max` selects a configuration. Other targets:
 | `make coverage` | Line and branch coverage and the test plan's cover points |
 | `make formal` | Proofs of the scheduler partition at four entries |
 | `make synth` | Synthesis and timing of the full default build (outside CI) |
-| `make pnr` | Synthesis, place and route of the layout build (outside CI) |
+| `make pnr` | Synthesis, place and route of the layout build, equivalence checks and netlist simulations (outside CI) |
+| `make pnr-flow PNR_BUILD=default` | Synthesis, place and route of another build from the same config and SDC, without equivalence checks or netlist simulations (outside CI) |
 
 `.ci/run` runs `make lint`, `make elab`, `make test`, `make formal`,
 `make mutants` and `make coverage`. The tools behind each target, their versions and notes on them are in
