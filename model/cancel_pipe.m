@@ -40,6 +40,7 @@ type
     slot: 0..TRACK-1;
     oc: outcome_t;
     fix: boolean;          -- on the corrected path
+    late: boolean;         -- killed in its select cycle, dropped in RR
   end;
 
   bus_t: record
@@ -126,6 +127,12 @@ end;
 function producer(o: op_t; s: 0..1): boolean;
 begin
   return src[o][s] < NOPS;
+end;
+
+-- A killed grant's launch stays on the bus for the compares of K + 1.
+function deadbus(q: op_t): boolean;
+begin
+  return exists i: 0..3 do bus[i].v & bus[i].tag = q & phase[q] = KILLED endexists;
 end;
 
 function entryshadow(o: op_t): 0..SHMAX;
@@ -392,6 +399,9 @@ begin
       nent[o] := ent[o];
       for s := 0 to nsrc(o) - 1 do
         if producer(o, s) then
+          if !kill[o] then
+            assert !deadbus(src[o][s]) "live op takes the tag of a killed grant";
+          endif;
           wake := false;
           for i := 0 to 3 do
             if obus[i].v then
@@ -444,12 +454,14 @@ begin
 
   -- SELECT
   -- The budget holds every load charged in the last three cycles. A corrected
-  -- load is charged in its select cycle and again in the next.
+  -- load is charged in its select cycle and again in the next. Select does not
+  -- see the kill of its own cycle, so a killed entry can still be granted and
+  -- a killed load is charged like a squashed one.
   budget := TRACK - selh[0] - selh[1] - selh[2];
   for i := 0 to 3 do sel[i] := NONE; endfor;
   for o: op_t do
     closed[o] := false;
-    if phase[o] = ENTRY & !kill[o] then
+    if phase[o] = ENTRY then
       ok := !issued[o] & !meets(entryshadow(o), cancel);
       for s := 0 to nsrc(o) - 1 do
         if producer(o, s) then
@@ -488,6 +500,9 @@ begin
       if ok & sel[part[o]] = NONE then
         sel[part[o]] := o;
         cover "corrected grant right after a corrected grant" fixonly[part[o]] & fixentry(o);
+        cover "entry granted in its kill cycle" kill[o];
+        cover "load granted in its kill cycle" kill[o] & isload(o);
+        cover "corrected entry granted in its kill cycle" kill[o] & fixentry(o);
       endif;
     endif;
   endfor;
@@ -528,12 +543,19 @@ begin
         slot[orec[o].slot] := NONE;
       endif;
       squash(o);
+
+    -- The port's registered kill of the select cycle drops a killed grant
+    -- before it reads, launches late or reserves anything.
+    elsif orec[o].pos = RR & orec[o].late then
+      squash(o);
+
     elsif orec[o].pos != IDLE then
       switch orec[o].pos
 
       case RR:
         cover "load cancel squashes a selected grandchild" o = 3 & meets(orec[o].sh, cancel & (EPOCH0 - 1));
         for s := 0 to nsrc(o) - 1 do rec[o].rd[s] := arrayread(src[o][s]); endfor;
+        undefine rec[o].late;
 
         -- LATE LAUNCH
         if orec[o].fix & !isload(o) & !meets(orec[o].sh, cancel) then
@@ -751,6 +773,7 @@ begin
       issued[p] := true;
       undefine rec[p];
       rec[p].fix := fixentry(p);
+      rec[p].late := kill[p];
       fixonly[i] := rec[p].fix;
       rec[p].sh := 0;
       for s := 0 to nsrc(p) - 1 do
@@ -805,6 +828,7 @@ begin
           ent[o][s].rdy := false;
         else
           p := src[o][s];
+          assert !deadbus(p) "live op takes the tag of a killed grant";
           cover "dispatch in its producer's broadcast cycle"
             exists i: 0..3 do nbus[i].v & nbus[i].tag = p endexists;
           cover "dispatch woken by this cycle's bus" nrs[p].rdy & !ors[p].rdy;
@@ -1013,7 +1037,7 @@ invariant "every shadow bit names an unresolved load or epoch"
          (s < nsrc(o) & producer(o, s)) -> (ent[o][s].rdy -> liveshadow(ent[o][s].sh))
        endforall)
     & ((phase[o] = ENTRY | phase[o] = OWNED) -> (rs[o].rdy -> liveshadow(rs[o].sh)))
-    & (rec[o].pos != IDLE -> liveshadow(rec[o].sh))
+    & (rec[o].pos != IDLE -> (phase[o] = KILLED | liveshadow(rec[o].sh)))
   endforall
   & forall i: 0..3 do
       bus[i].v -> (phase[bus[i].tag] = KILLED | liveshadow(bus[i].sh))
@@ -1025,4 +1049,12 @@ invariant "a corrected op carries no inherited bit before its address cycle"
   forall o: op_t do
     (rec[o].pos = RR | rec[o].pos = RC | rec[o].pos = EX | rec[o].pos = AG)
       -> (rec[o].fix -> rec[o].sh = 0)
+  endforall;
+
+-- A killed grant is dropped in RR, so it never reaches EX, the LSU or a
+-- completion, and a record of a killed op is always such a grant.
+invariant "a killed op holds no record past RR"
+  forall o: op_t do
+    (phase[o] = KILLED -> (rec[o].pos = IDLE | (rec[o].pos = RR & rec[o].late)))
+    & (rec[o].pos = RR -> (rec[o].late -> phase[o] = KILLED))
   endforall;
