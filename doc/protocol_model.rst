@@ -127,6 +127,12 @@ model assumes the pipeline's timing contract that a woken consumer never
 executes before its producer's value reaches the bypass. The pipeline model
 checks that contract.
 
+The message model has no cycles, so issue and kill are separate steps taken
+in either order. An issue taken just before the kill stands for a grant in
+the kill cycle, with its launch reaching every holder before the kill frees
+them, and nothing done by a killed op after the kill step. Rule 17 therefore
+needed no change to this model.
+
 Pipeline model
 --------------
 
@@ -152,7 +158,8 @@ step. Every update in a cycle reads the state at the start of the cycle.
    * - Stage records
      - ALU ``RR``, ``RC``, ``EX``, ``R1``, ``R2``; load ``RR``, ``RC``,
        ``A`` to ``A + 5``; fill ``Y + 1`` to ``Y + 4``, each with its shadow,
-       value and corrected-path flag
+       value and corrected-path flag, and in ``RR`` the port's registered
+       kill of the select cycle
    * - Replay unit
      - One tracker slot, the loads charged in the last three cycles, the
        corrected loads selected in the last cycle, the threshold swap bit,
@@ -168,9 +175,10 @@ shape 4 with ``L1`` on AGU1. The environment chooses, before each cycle, the
 LSU outcome of a load reaching ``A + 4``, when and on which load port a fill
 notice is offered, one bit flip in a register that a waiting micro-op reads,
 the number of micro-ops rename hands over, and one branch kill or one full
-flush. Each load may miss or replay once. A shadow is eight bits, one
-tracker slot bit and four read-epoch bits, and every holder applies the
-cycle's confirm and cancel.
+flush. A kill at a program point kills that op and every younger one, and
+select does not see it in its own cycle (rule 17). Each load may miss or
+replay once. A shadow is eight bits, one tracker slot bit and four
+read-epoch bits, and every holder applies the cycle's confirm and cancel.
 
 Operand values are abstract. A value is good when the op computed it from
 good operands. An operand in ``EX`` (in ``RC`` on the corrected path) comes
@@ -230,6 +238,13 @@ Properties
    * - No corrected op raises a single-bit replay
      - By the issue rule
      - Assertion where a replay is raised (``R1``, ``A + 1``)
+   * - A killed grant never reaches ``EX``, the LSU or a completion
+     - Completion assertion, no step of a killed op after the kill
+     - Invariant: a killed op holds no record except a killed grant in
+       ``RR``, which is dropped there
+   * - No op that is not killed takes the tag launched by a killed grant
+     - Not applicable (consumers are killed in the same step)
+     - Assertion on every CAM compare and DS2 copy of a live op
    * - Unexpected message
      - Explicit error in every receiver
      - Not applicable
@@ -241,19 +256,18 @@ kill), so every run drains into such a quiet state and a hang there fires
 the watchdog. A livelock that keeps records in flight without end is caught
 only by the liveness pass, which ``make model`` leaves out (see Results).
 
-The pipeline model has 25 cover points and the message model seven, on the
+The pipeline model has 28 cover points and the message model seven, on the
 collision corners that the test cases list. A cover point that is never
 reached fails the run.
 
 Results
 -------
 
-Measured with ``model/run.sh``, the script behind ``make model``, on an
-8-core machine shared with other jobs (load average 23 to 38), with the
-verifiers using every core. The whole run took 3 minutes 37 seconds
-including generation and compilation. A run of the revision before the
-last change to slot allocation, with the same state counts, took 87 s and
-279 s under a load of 44 to 47.
+Measured with ``make model`` on an 8-core machine shared with other jobs
+(load average 18 to 22), with the verifiers using every core. The whole run
+took 7 minutes 7 seconds including generation and compilation. Letting select
+grant killed entries (rule 17) added 183,360 states to the pipeline model,
+which the revision before it explored in 144 s under a load of 23 to 38.
 
 .. list-table::
    :header-rows: 1
@@ -266,20 +280,26 @@ last change to slot allocation, with the same state counts, took 87 s and
    * - ``cancel_msg``
      - 714,458
      - 3,594,175
-     - 45 s
+     - 71 s
      - pass
    * - ``cancel_pipe``
-     - 1,493,960
-     - 8,680,506
-     - 144 s
+     - 1,677,320
+     - 9,111,420
+     - 328 s
      - pass
 
+The pipeline model ran past the five-minute limit of the specification in
+this run. A run of the same model just before took 336 s and got 406 s of
+CPU time, so the machine gave it little more than one of its eight cores.
+The model has not been cut down. It stays a known issue until a run on a quieter machine comes in
+under five minutes or the model is reduced.
+
 A copy of the pipeline model with the message model's liveness property
-appended was run by hand on this revision. It passed with the same state
-count in 663 s (144 s of search, the rest in the liveness pass, which runs on
-one thread), next to the fault run below under a load of 30 to 37. A run of
-an earlier revision with the property took 381 s. That is past five minutes,
-so ``make model`` runs the pipeline model without it.
+appended was run by hand on the revision before rule 17, and not again since.
+It passed with that revision's state count in 663 s (144 s of search, the
+rest in the liveness pass, which runs on one thread) under a load of 30 to
+37. That is past five minutes, so ``make model`` runs the pipeline model
+without it.
 
 Rules
 -----
@@ -348,6 +368,14 @@ silent or open. Each is a rule of the specification.
    applies to that reissue.
 #. Fix bits stay until the entry is freed. A corrected load reverted by a
    forwarding replay reissues on the corrected path.
+#. Select does not see the kill of its own cycle ``K``, so a killed entry may
+   be granted in ``K``. The entry is freed at the end of ``K``. An ALU grant
+   launches its tag in ``K`` as usual, and only killed consumers compare it
+   in ``K + 1``. The port drops the record in ``RR`` in ``K + 1`` from its
+   registered copy of the kill, before it reads, launches late, takes a slot
+   or sends anything. The budget charges a killed load as it charges a
+   squashed one, twice for a corrected load. A killed corrected grant closes
+   the next cycle of its partition like any corrected grant.
 
 Findings
 --------
@@ -376,6 +404,15 @@ found and are now checked.
   late, and the bug that closes that cycle to entries with fix bits too
   (the design as first written) is caught by the five-cycle assertion.
 
+Letting select grant a killed entry (rule 17) broke no property. The shadow
+of a killed grant can name the slot of an older load killed in the same
+cycle, which the kill frees, so the shadow invariant exempts the ``RR``
+record and bus entry of a killed op. Neither is used: the record is dropped
+before ``RR`` reads its shadow, and the bus is compared in ``K + 1`` only by
+entries that the kill freed, even when that slot is taken again in
+``K + 1``. The cover points show killed grants of ALU ops, loads and
+corrected entries.
+
 The model of the previous revision found that a scrub whose read found the
 word clean left its holds set. Nothing waits for the scrub any more, so that
 case is gone, and its test cases now describe the corrected path.
@@ -400,9 +437,12 @@ Deliberate test bugs
 These are deliberate test bugs, applied one at a time to a copy of a model by
 ``model/run.sh --faults``. Each must make the copy fail with the listed
 message, or, where the table says equivalent, pass with exactly the states
-of the model, which shows that the changed line is never reached. All 18
-were caught, and both equivalent copies reached the model's 1,493,960
-states. The fault run took 19 minutes 47 seconds on the shared machine.
+of the model, which shows that the changed line is never reached. On this
+revision the script was run on a copy of the table without the two
+equivalent rows, because each of them needs a full search. All 20 other
+faults were caught, in 16 minutes 31 seconds under a load of 18 to 25. The
+equivalent rows last reached the 1,493,960 states of the revision before
+rule 17 and have not been run since.
 
 .. list-table::
    :header-rows: 1
@@ -455,6 +495,12 @@ states. The fault run took 19 minutes 47 seconds on the shared machine.
    * - ``RC`` uses the word read in ``RR`` uncorrected
      - Data
      - Completion or load with a wrong operand or address
+   * - ``RR`` keeps a grant killed in its select cycle
+     - Kill
+     - A killed op holds no record past ``RR``
+   * - A kill at ``C`` or ``G`` spares ``K``, the youngest op
+     - Kill
+     - Live op takes the tag of a killed grant
    * - The LSU keeps offering the fill of a killed load (message model)
      - Unexpected message
      - Fill notice for a killed load
@@ -490,7 +536,14 @@ What the models leave out
 * More than one bit flip per run, errors on two registers in one cycle, and
   more than two readers of one flipped register in one partition.
 * Register and branch-tag reuse after a kill or flush, and the scrub dropped
-  by a normal write to its register, which needs reuse.
+  by a normal write to its register, which needs reuse. The model checks
+  that no live op takes the tag launched by a killed grant, but not that
+  rename holds the tag back until ``K + 1``.
+* The register-file write of an op killed in its ``R1`` cycle, which the
+  design lets go ahead. The model squashes the record instead, and without
+  register reuse the write would have no reader.
+* The PC request of a branch granted in its kill cycle, whose answer is
+  ignored.
 * DS1 steering and credits, partition sizes, and select contention beyond
   the entries of the five ops.
 * The message model has no cycle timing. It takes the timing contract of
@@ -499,6 +552,8 @@ What the models leave out
   two never selects. The two-slot copy below covers that port.
 * ``make model`` leaves the liveness pass out of the pipeline model (see
   Results).
+* The two-slot copy, the liveness copy and the two equivalent faults have
+  not been run since rule 17.
 
 Two-slot run
 ------------
@@ -508,7 +563,7 @@ point (two loads selected in one cycle) was run by hand with the same
 options. The cover point of a load held off in a corrected load's ``A + 1``
 was taken out of the copy, because with two slots and two loads the budget
 never holds one load off for the other's second charge. It is not part of
-``make model``.
+``make model``, and it was run on the revision before rule 17 and not since.
 
 .. list-table::
    :header-rows: 1
