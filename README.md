@@ -130,7 +130,7 @@ a store-forwarding replay completes six cycles late (see the known issues).
 | Line and branch coverage of `rtl/` | 99.8% of lines (1,716 of 1,720), 99.4% of branches (697 of 701), all 15 cover points of the test plan hit | `make coverage` |
 | One-line RTL faults (deliberate test bugs) | 32 rows, 31 killed, `m028` waived as equivalent (proved by eqy in all four builds) | `make mutants` |
 | Partition proofs (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped | proved (unbounded), ALU, MDU and AGU partitions | `make formal` |
-| Protocol models: message model, pipeline model with a corrected-path op | pass, 714,458 and 1,493,960 states; 18 of 20 planted model faults caught, two on a path that cannot be reached | `make model` |
+| Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle | pass, 714,458 and 1,677,320 states; 20 planted model faults caught, two more shown unreachable on the revision before the kill rule and not run since | `make model` |
 | Full-size default build, synthesis at 2.5 ns | 619,040 cells, netlist worst slack −599.8 ps (30,157 of 54,726 endpoints failing), layout estimate slack +24.5 ps | `make synth` |
 | Layout build (2 ALU partitions, 8 entries, 96 registers), run whole | 317,307 cells, every net routed, 0 router DRC violations, setup slack +144.7 ps (slow) and +891.7 ps (fast), hold slack +59.7 ps (slow) and +19.9 ps (fast) | `make pnr` |
 | Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both | `make pnr` |
@@ -151,20 +151,34 @@ one combined case misses the five-cycle bound, both listed below.
 Each item that has a test or check is also listed where it lives
 (`dv/tests/known_issues`, `dv/mutants/waived`).
 
-- The full-size default build misses 2.5 ns. After two attempts in the RTL
-  (prefix adders and a pre-decoded ALU op, late cancel and kill kept off the
-  data enables of the port stages), the synthesized netlist of this tree has a
-  worst slack of −599.8 ps. The best figure of the attempts was −355.2 ps, on
-  the tree before the partition and replay changes landed, and the figure moves
-  by 150 to 250 ps between runs because wide nets are left unbuffered. The worst
-  path runs from the branch result register of ALU1 through the kill mask to
-  the age matrix of every partition (−599.8 ps). Others are the error counters
-  in `rn_recover` (−474.5 ps), the payload and register-file writes behind the
-  kill (−440.6 and −362.0 ps), dispatch from `ds2_part_q` to `ds1_group_q`
-  (−352.6 ps), ALU EX (−262.4 ps), the divider's radix-4 step (−225.7 ps) and
-  the scrub pick in `rn_replay` (−175.4 ps). The synthesis layout estimate,
-  which counts the buffers that layout builds, meets the clock with 24.5 ps.
-  The full-size build has not been placed and routed.
+- The synthesized netlist of the full-size default build misses 2.5 ns
+  (`make synth`). Two attempts were made in the RTL for this release. The
+  first took the kill off the pick and the write enables, registered the error
+  events, kept the scrub pick off the event path, shortened ALU EX and the
+  divider step, and gave dispatch recirculating slots: worst slack −437.3 ps,
+  6,097 of 56,269 endpoints failing, layout estimate +4.9 ps. The second drove
+  each partition's writes from its own flops, decoded the register-file write
+  select per group of words, and shortened the divider fix-up and ALU EX:
+  worst slack −443.2 ps, 1,859 of 58,256 endpoints failing, layout estimate
+  +49.1 ps. The worst paths of the second run are the wakeup-select loop from
+  the load broadcast register of AGU0 into the grant stages, tracker budget
+  and slot tables of the ports (−431.6 ps at AGU1, −411.5 ps in `rn_replay`,
+  −405.7 ps in `rn_wbsched`, −388.3 ps at ALU0, −383.9 ps at the MDU) and the
+  steering and pick of `rn_dispatch` (−443.2 ps from `recirc_op_q`, −410.6 ps
+  into `ds2_pick_idx_q`). The load bus drives the tag compare of every entry
+  and is left unbuffered in the netlist, which the layout estimate models.
+  The best netlist figure is −437.3 ps. The same script gave −839.8 ps for the
+  tree before this release on this machine, and the figure moves by 150 to
+  250 ps between runs.
+- The full-size default build has not been placed and routed. One run of the
+  stock flow on the netlist of the first attempt (`make pnr-flow
+  PNR_BUILD=default PNR_SYNTH=build/syn`, the layout build's config and SDC)
+  took floorplan, tap cells, power grid and pin placement (624,838 instances
+  on a 388.9 µm square die at 45% utilization) and stopped in global
+  placement after 34 minutes. The kernel stopped it for lack of memory at a
+  peak of 6.4 GB of its own, while coverage builds and the layout build shared
+  the machine's 23 GB. It had reached iteration 420 with an overflow of 0.18
+  and a timing-driven worst slack of −391 ps in placement. It was not run again.
 - A load on the corrected path that also gets a store-forwarding replay
   reissues on the corrected path again, because fix bits stay until the entry
   is freed, and completes six cycles late in all (`ecc_corr_ports` prints
@@ -179,22 +193,31 @@ Each item that has a test or check is also listed where it lives
   those cycles as closed.
 - A run of corrected multiplies takes back every far divider claim, so the
   divider waits for the length of the run, at most the MDU partition's size.
-- The scrub of a single-bit register named beside a double-bit error is lost
-  when other registers wait for the scrub port as the machine-check flush
-  clears the queue. The word stays flipped and later readers correct it again.
-- An op on the corrected path neither counts nor queues a new single-bit error
-  on another register it reads, and an op with a payload parity error and two
-  single-bit sources names only source 1.
+- A reader held back by another effect of the same error can find the
+  register still flipped and pay its own five cycles on top, over the bound.
+  The scrub of a lone register writes in `S + 6` for an error found by a
+  micro-op selected in `S`. Two cases were found by reasoning and have no
+  test: a dependent of a clean epoch sibling that also reads the flipped
+  register (reissued in `S + 5`, read in `S + 6`, nine cycles late), and a
+  held-back reader of one of several registers found in one cycle, which go
+  through the queue one a cycle.
+- A multiply killed in its select cycle gives back write slot `S + 6`, which
+  no later multiply can take, because a multiply reserves the slot six cycles
+  after its own select. `kill_select` checks the give-back through the slot
+  table, and the MDU unit testbench has the divider take the slot.
 - The equivalence checks of `make pnr` leave registers free and take an
   unknown value in the RTL as any value. The netlist simulations run without
   timing, on the synthesized netlist only. `reset_traffic` has no flush, and
   the tests that use the register-file backdoor cannot run on a netlist.
-- The hold slack of the layout build at the fast corner is +19.9 ps, on the
-  path from the RR to the RC stage register of AGU1.
-- `make model` runs the pipeline model without its liveness property, which
-  took 663 s when run by hand (pass). The models leave out the multiplier and
-  divider, the scrub queue, the error counters, the registered flush, double-bit
-  and parity errors and register reuse (`doc/protocol_model.rst`).
+@@HOLD@@
+- The pipeline model of `make model` ran 328 s in its last run, past the
+  five-minute limit, on a machine that gave it about one of its eight cores.
+  It has not been cut down. `make model` runs it without its liveness
+  property, which was last run by hand on the revision before the kill rule
+  (663 s, pass). The models leave out the multiplier and divider, the scrub
+  queue, the error counters, the registered flush, double-bit and parity
+  errors, register reuse, the register write and the PC request of a grant
+  killed in its select cycle (`doc/protocol_model.rst`).
 - Every simulator run but the `_xinit` tests starts the design from a random
   two-state value, so checks for unknown values fire only in those tests.
 - Not built yet: two-way SMT, a floating-point partition, fused macro-op
