@@ -434,6 +434,11 @@ only groups renamed after the flush from ``F + 1`` on. The front end must answer
 every PC request as usual, and the cluster ignores the answers that belong to
 removed micro-ops.
 
+A removed micro-op may still write its destination register in ``F`` and
+``F + 1``. Rename hands that register out again only to groups taken from
+``F + 2`` on, whose producers write it later, so no later micro-op reads the
+stale value.
+
 The LSU must drop every outstanding load at a flush. Fill data for a notice
 taken before ``F`` arrives as usual and has no visible effect. Outcomes of
 loads requested before the flush are ignored, so the LSU may give them or not.
