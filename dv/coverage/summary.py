@@ -22,6 +22,14 @@ COVER_POINTS = (
     "c_corrected_store_address_agu1",
     "c_corrected_store_data",
     "c_single_error_every_read_port",
+    "c_killed_grant_alu",
+    "c_killed_grant_branch",
+    "c_killed_grant_multiply",
+    "c_killed_grant_divide",
+    "c_killed_grant_load",
+    "c_killed_grant_store_address",
+    "c_killed_grant_store_data",
+    "c_killed_grant_corrected",
 )
 
 # Verilator puts if and else outcomes and the arms of ?: in branch points. Case
