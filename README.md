@@ -134,19 +134,29 @@ a store-forwarding replay completes six cycles late (see the known issues).
 | Partition proofs (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded), ALU, MDU and AGU partitions | `make formal` |
 | Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle | pass, 714,458 and 1,677,320 states; 20 planted model faults caught, two more shown unreachable on the revision before the kill rule and not run since | `make model` |
 | Full-size default build, synthesis at 2.5 ns | 624,002 cells, netlist worst slack −443.2 ps (1,859 of 58,256 endpoints failing), layout estimate slack +49.1 ps | `make synth` |
-| Layout build (2 ALU partitions, 8 entries, 96 registers), run whole | 317,307 cells, every net routed, 0 router DRC violations, setup slack +144.7 ps (slow) and +891.7 ps (fast), hold slack +59.7 ps (slow) and +19.9 ps (fast) | `make pnr` |
+| Layout build (2 ALU partitions, 8 entries, 96 registers), run whole | 308,005 cells, every net routed, 0 router DRC violations, setup slack +323.6 ps (slow) and +975.8 ps (fast), hold slack +50.9 ps (slow) and +19.0 ps (fast) | `make pnr` |
 | Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both | `make pnr` |
 | Layout build, synthesized netlist in the simulator | `reset_traffic` from X passes with every control output known, `alu_chain` passes | `make pnr` |
 
 Lint, elaboration, the unit testbenches, every top-level test, the proofs,
 the mutants and coverage run in CI. `make pnr` ran the layout build whole,
-without the unit-by-unit fallback, on a machine shared with other jobs, and
-its synthesized-netlist proof and `alu_chain` run had to be started a second
-time after the first try ran out of memory or of its time budget (see
-`tools/README.rst`). `make synth`, `make pnr` and `make model` run outside CI.
+without the unit-by-unit fallback, on the final RTL of this tree, in 53
+minutes on a machine shared with other jobs. `make synth`, `make pnr`,
+`make pnr-flow` and `make model` run outside CI.
 
-This tree is not release 1.0. The clock target is not met at full size, and
-one combined case misses the five-cycle bound, both listed below.
+This tree is release 1.0, and the ID register reads 1.0 (`0x524E0100`). It
+misses these requirement figures, each listed under the known issues with
+its best figure:
+
+- The 2.5 ns clock of the full-size default build: best netlist worst slack
+  −437.3 ps, layout estimate +49.1 ps (`make synth`). The full-size build has
+  not been placed and routed (`make pnr-flow PNR_BUILD=default`).
+- The five-cycle bound of a corrected error, for a corrected load that also
+  gets a store-forwarding replay: 6 cycles (`make test`, `ecc_corr_ports`).
+  Two held-back readers found by reasoning may exceed it too and have no
+  figure.
+- The five-minute limit of a protocol model: the pipeline model ran 328 s
+  (`make model`).
 
 ## Known issues
 
@@ -211,7 +221,8 @@ Each item that has a test or check is also listed where it lives
   unknown value in the RTL as any value. The netlist simulations run without
   timing, on the synthesized netlist only. `reset_traffic` has no flush, and
   the tests that use the register-file backdoor cannot run on a netlist.
-@@HOLD@@
+- The hold slack of the layout build at the fast corner is +19.0 ps, on the
+  path from the RC to the EX stage register of the store-data port.
 - The pipeline model of `make model` ran 328 s in its last run, past the
   five-minute limit, on a machine that gave it about one of its eight cores.
   It has not been cut down. `make model` runs it without its liveness
