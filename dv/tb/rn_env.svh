@@ -93,6 +93,9 @@ class rn_env;
   // edge even when the simulator starts it low.
   task start(int hold_cycles = 4);
     #1 vif.rst_n = 1'b0;
+    // The coverage simulator drops a first clocking-block drive of 1 on
+    // apb_pwrite unless a drive of 0 came before it, so drive the idle value once.
+    vif.cb.apb_pwrite <= 1'b0;
     hold_reset(hold_cycles);
     vif.rst_n <= 1'b1;
   endtask

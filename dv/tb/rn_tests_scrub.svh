@@ -372,10 +372,17 @@ class rn_test_ecc_count_timing extends rn_test_scrub_base;
         book.error({what, ": not made in that cycle"});
         continue;
       end
-      if (cycle - scrub_done == 1 || cycle - scrub_done == 2)
-        note_reached($sformatf("%s read %s after the uncorrectable scrub end",
-                               addr == STATUS ? "STATUS" : "CNT_UNCORR",
-                               cycle - scrub_done == 1 ? "one cycle" : "two cycles"));
+      // Names are built by if and else, because the coverage simulator pads
+      // string literals of a conditional to one width
+      if (cycle - scrub_done == 1 || cycle - scrub_done == 2) begin
+        string register_name;
+        string gap;
+        if (addr == STATUS) register_name = "STATUS";
+        else register_name = "CNT_UNCORR";
+        if (cycle - scrub_done == 1) gap = "one cycle";
+        else gap = "two cycles";
+        note_reached($sformatf("%s read %s after the uncorrectable scrub end", register_name, gap));
+      end
       if (addr == STATUS) begin
         logic [APB_DATA_W-1:0] expected = cycle >= execute + EVENT_LAG + 1 ? 32'h101 : 32'h0;
         if (scrub_shown) expected |= 32'h8;

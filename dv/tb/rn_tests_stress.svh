@@ -125,6 +125,8 @@ class rn_test_stress extends rn_test;
   int scrub_quiet[NUM_PREGS];
 
   op_class_e parity_class;
+  int parity_turn = $urandom_range(3);  // payload flips take the partition classes in turn
+  int address_turn;  // and the address partitions take a load and a store address in turn
   rn_instr parity_head;
   rn_instr parity_blocker;
   rn_instr parity_marker;
@@ -684,7 +686,8 @@ class rn_test_stress extends rn_test;
           int total = knobs.single_weight + knobs.double_weight + knobs.parity_weight;
           int pick = $urandom_range(total - 1);
           if (pick < int'(knobs.parity_weight)) begin
-            parity_class = op_class_e'($urandom_range(3));
+            parity_class = op_class_e'(parity_turn % 4);
+            parity_turn++;
             env.generator.hold_class[parity_class] = 1'b1;
             goto_state(STRESS_HOLD, cycle);
           end else if (start_ecc(pick < int'(knobs.parity_weight + knobs.double_weight), cycle))
@@ -976,7 +979,14 @@ class rn_test_stress extends rn_test;
       case (parity_class)
         CLASS_ALU: kind = read_kind_e'($urandom_range(READ_JALR, READ_ALU_REG));
         CLASS_MDU: kind = $urandom_range(3) == 0 ? READ_DIV : READ_MUL;
-        CLASS_AGU: kind = $urandom_range(1) ? READ_LOAD : READ_STORE;
+        CLASS_AGU: begin
+          if (i == 0) begin
+            kind = (address_turn % 2 == 0) ? READ_LOAD : READ_STORE;
+            address_turn++;
+          end else begin
+            kind = $urandom_range(1) ? READ_LOAD : READ_STORE;
+          end
+        end
         default: begin
           kind = READ_STORE;
           uop_index = 1;
