@@ -127,7 +127,7 @@ covers it. Test names are runs of ``make test``.
      - Serious
      - One queue entry per register, writes only on a single-bit syndrome,
        dropped on a normal write in any cycle from its read to its write. The
-       queue was first cleared on a flush, and is now kept (row 26).
+       queue was first cleared on a flush, and is now kept across it.
      - ``ecc_single`` (wrong-path readers), unit ``prf``
    * - 16
      - One hold bit per entry breaks the delay bound when both sources have
