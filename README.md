@@ -129,7 +129,7 @@ a store-forwarding replay completes six cycles late (see the known issues).
 | Micro-ops killed in their select cycle on every port type (ALU with a dependent, branch on ALU0 and ALU1, multiply, divide, load hit and miss, store address and data, corrected op), the killed tag handed out again at once, a kill meeting a cancel or a fill notice | pass in default, min and max, every case reached | `make test` (`kill_select`, `kill_reuse`, `kill_cancel`) |
 | Error registers one cycle after the event for every kind, saturation, the scrub queue across a flush, a new flip on the corrected path counted once, parity beside two single-bit sources, a scrub whose register is rewritten in each of its cycles | pass in default, min and max | `make test` (`ecc_count_timing`, `apb_regs`, `scrub_flush`, `ecc_corr_new_flip`, `parity_two_single`, `scrub_rewrite`) |
 | Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | pass, 30 of 30 | `make test` (`stress`) |
-| Line and branch coverage of `rtl/` | 99.8% of lines (1,716 of 1,720), 99.4% of branches (697 of 701), all 15 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 99.8% of lines (1,942 of 1,946), 99.4% of branches (706 of 710), all 23 cover points of the test plan hit | `make coverage` |
 | One-line RTL faults (deliberate test bugs) | 32 rows, 31 killed, `m028` waived as equivalent (proved by eqy in all four builds) | `make mutants` |
 | Partition proofs (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded), ALU, MDU and AGU partitions | `make formal` |
 | Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle | pass, 714,458 and 1,677,320 states; 20 planted model faults caught, two more shown unreachable on the revision before the kill rule and not run since | `make model` |
