@@ -11,7 +11,7 @@ module rn_cluster
     output logic       dsp_ren_ready,
 
     // ROB
-    input  logic                       rob_cls_flush,
+    input  thread_vec_t                rob_cls_flush,  // one bit per thread
     output cmp_t     [NUM_CMP-1:0]     cls_rob_cmp,
 
     // Branch outcome, to rename, front end and LSU
@@ -44,9 +44,12 @@ module rn_cluster
 );
 
   // GLOBAL CONTROL
-  logic [NUM_FLUSH_COPIES-1:0] fls_all_flush;
+  thread_vec_t [NUM_FLUSH_COPIES-1:0] fls_all_flush;
   br_mask_t rcv_all_kill_mask;
   br_mask_t rcv_all_clear_mask;
+  br_mask_t [NUM_THREADS-1:0] rcv_fls_kill_mask;
+  br_mask_t [NUM_THREADS-1:0] rcv_fls_clear_mask;
+  reserve_t rcv_dsp_reserve;
   shadow_t  rpl_all_cancel;
   shadow_t  rpl_all_confirm;
   epoch_t   rpl_prt_epoch;
@@ -63,6 +66,7 @@ module rn_cluster
   pld_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_pld_write;
   logic       [NUM_PARTS-1:0][   MAX_ENTRIES-1:0] prt_dsp_valid_vec;
   logic       [NUM_PARTS-1:0][     ENT_IDX_W:0]   prt_dsp_free_count;
+  ent_count_t [NUM_PARTS-1:0][   NUM_THREADS-1:0] prt_dsp_thread_count;
 
   reg_alloc_t [  DISPATCH_WIDTH-1:0] dsp_rgs_alloc;
   preg_t      [2*DISPATCH_WIDTH-1:0] dsp_rgs_ds1_tag;
@@ -121,8 +125,8 @@ module rn_cluster
       .rob_fls_flush      (rob_cls_flush),
       .fls_all_flush      (fls_all_flush),
       .int_rob_cmp        (int_rob_cmp),
-      .int_all_kill_mask  (rcv_all_kill_mask),
-      .int_all_clear_mask (rcv_all_clear_mask),
+      .rcv_fls_kill_mask  (rcv_fls_kill_mask),
+      .rcv_fls_clear_mask (rcv_fls_clear_mask),
       .int_fe_resolve     (int_fe_resolve),
       .int_lsu_req        (int_lsu_req),
       .int_lsu_std        (int_lsu_std),
@@ -150,6 +154,8 @@ module rn_cluster
       .wkup_bus           (wkup_bus),
       .prt_dsp_valid_vec  (prt_dsp_valid_vec),
       .prt_dsp_free_count (prt_dsp_free_count),
+      .prt_dsp_thread_count (prt_dsp_thread_count),
+      .rcv_dsp_reserve    (rcv_dsp_reserve),
       .dsp_rgs_ds1_tag    (dsp_rgs_ds1_tag),
       .rgs_dsp_ds1_part   (rgs_dsp_ds1_part),
       .dsp_rgs_ds2_tag    (dsp_rgs_ds2_tag),
@@ -196,7 +202,8 @@ module rn_cluster
         .prt_port_sel       (prt_port_sel[p]),
         .prt_bus_launch     (prt_bus_launch[p]),
         .prt_dsp_valid_vec  (prt_dsp_valid_vec[p]),
-        .prt_dsp_free_count (prt_dsp_free_count[p])
+        .prt_dsp_free_count (prt_dsp_free_count[p]),
+        .prt_dsp_thread_count (prt_dsp_thread_count[p])
     );
 
     rn_payload #(
@@ -473,7 +480,10 @@ module rn_cluster
       .prf_rcv_scrub_done (prf_all_scrub_done),
       .rcv_all_kill_mask  (rcv_all_kill_mask),
       .rcv_all_clear_mask (rcv_all_clear_mask),
+      .rcv_fls_kill_mask  (rcv_fls_kill_mask),
+      .rcv_fls_clear_mask (rcv_fls_clear_mask),
       .rcv_fe_resolve     (int_fe_resolve),
+      .rcv_dsp_reserve    (rcv_dsp_reserve),
       .apb_psel           (apb_psel),
       .apb_penable        (apb_penable),
       .apb_pwrite         (apb_pwrite),

@@ -1,16 +1,16 @@
-// Registered flush copies, and output suppression in both flush cycles.
+// Registered flush copies per thread, and output suppression in both flush cycles.
 module rn_flush
   import rn_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input  logic                        rob_fls_flush,
-    output logic [NUM_FLUSH_COPIES-1:0] fls_all_flush,
+    input  thread_vec_t                        rob_fls_flush,
+    output thread_vec_t [NUM_FLUSH_COPIES-1:0] fls_all_flush,
 
     input cmp_t        [   NUM_CMP-1:0] int_rob_cmp,
-    input br_mask_t                     int_all_kill_mask,
-    input br_mask_t                     int_all_clear_mask,
+    input br_mask_t    [NUM_THREADS-1:0] rcv_fls_kill_mask,
+    input br_mask_t    [NUM_THREADS-1:0] rcv_fls_clear_mask,
     input br_resolve_t [NUM_BR_ALU-1:0] int_fe_resolve,
     input lsu_req_t    [           1:0] int_lsu_req,
     input std_data_t                    int_lsu_std,
@@ -27,7 +27,7 @@ module rn_flush
   // Each copy drives the state of one unit only. The keep attribute stops
   // synthesis from merging the copies back into one flop that reaches every
   // entry and stage.
-  (* keep *) logic [NUM_FLUSH_COPIES-1:0] flush_q;
+  (* keep *) thread_vec_t [NUM_FLUSH_COPIES-1:0] flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) flush_q <= '0;
@@ -38,25 +38,39 @@ module rn_flush
 
   // OUTPUT SUPPRESSION
   // The request cycle uses the raw input, the next cycle a registered copy.
-  logic mute;
+  // Only records of a flushed thread are muted.
+  thread_vec_t mute;
 
-  assign mute = rob_fls_flush || flush_q[FLUSH_RCV];
+  assign mute = rob_fls_flush | flush_q[FLUSH_RCV];
 
   always_comb begin
     cls_rob_cmp = int_rob_cmp;
-    for (int c = 0; c < NUM_CMP; c++) cls_rob_cmp[c].valid = int_rob_cmp[c].valid && !mute;
+    for (int c = 0; c < NUM_CMP; c++) begin
+      cls_rob_cmp[c].valid = int_rob_cmp[c].valid && !thread_flushed(mute, int_rob_cmp[c].thread);
+    end
 
-    cls_all_kill_mask = mute ? '0 : int_all_kill_mask;
-    cls_all_clear_mask = mute ? '0 : int_all_clear_mask;
+    cls_all_kill_mask  = '0;
+    cls_all_clear_mask = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (!mute[t]) begin
+        cls_all_kill_mask  = cls_all_kill_mask | rcv_fls_kill_mask[t];
+        cls_all_clear_mask = cls_all_clear_mask | rcv_fls_clear_mask[t];
+      end
+    end
 
     cls_fe_resolve = int_fe_resolve;
-    for (int b = 0; b < NUM_BR_ALU; b++) cls_fe_resolve[b].valid = int_fe_resolve[b].valid && !mute;
+    for (int b = 0; b < NUM_BR_ALU; b++) begin
+      cls_fe_resolve[b].valid = int_fe_resolve[b].valid &&
+          !thread_flushed(mute, int_fe_resolve[b].thread);
+    end
 
     cls_lsu_req = int_lsu_req;
-    for (int g = 0; g < 2; g++) cls_lsu_req[g].valid = int_lsu_req[g].valid && !mute;
+    for (int g = 0; g < 2; g++) begin
+      cls_lsu_req[g].valid = int_lsu_req[g].valid && !thread_flushed(mute, int_lsu_req[g].thread);
+    end
 
     cls_lsu_std       = int_lsu_std;
-    cls_lsu_std.valid = int_lsu_std.valid && !mute;
+    cls_lsu_std.valid = int_lsu_std.valid && !thread_flushed(mute, int_lsu_std.thread);
   end
 
 endmodule

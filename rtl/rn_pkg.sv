@@ -23,6 +23,7 @@ package rn_pkg;
   localparam int STD_ENTRIES = 8;
   localparam int NUM_PREGS = 128;
   localparam int NUM_LD_TRACK = 4;
+  localparam int NUM_THREADS = 1;
 `elsif RN_CFG_MAX
   localparam int NUM_ALU = 4;
   localparam int ALU_ENTRIES = 32;
@@ -31,6 +32,7 @@ package rn_pkg;
   localparam int STD_ENTRIES = 32;
   localparam int NUM_PREGS = 256;
   localparam int NUM_LD_TRACK = 8;
+  localparam int NUM_THREADS = 2;
 `elsif RN_CFG_PNR
   localparam int NUM_ALU = 2;
   localparam int ALU_ENTRIES = 8;
@@ -39,6 +41,7 @@ package rn_pkg;
   localparam int STD_ENTRIES = 8;
   localparam int NUM_PREGS = 96;
   localparam int NUM_LD_TRACK = 8;
+  localparam int NUM_THREADS = 2;
 `elsif RN_CFG_FORMAL
   // Proofs only: the min build with 4-bit register tags
   localparam int NUM_ALU = 2;
@@ -48,6 +51,7 @@ package rn_pkg;
   localparam int STD_ENTRIES = 8;
   localparam int NUM_PREGS = 16;
   localparam int NUM_LD_TRACK = 4;
+  localparam int NUM_THREADS = 1;
 `elsif RN_CFG_DEFAULT
   localparam int NUM_ALU = 4;
   localparam int ALU_ENTRIES = 24;
@@ -56,6 +60,7 @@ package rn_pkg;
   localparam int STD_ENTRIES = 16;
   localparam int NUM_PREGS = 192;
   localparam int NUM_LD_TRACK = 8;
+  localparam int NUM_THREADS = 2;
 `endif
 
   localparam int DISPATCH_WIDTH = 6;
@@ -121,6 +126,10 @@ package rn_pkg;
   // Register-file initialization after reset, one word per write port per cycle
   localparam int PRF_INIT_CYCLES = (NUM_PREGS + NUM_WR - 1) / NUM_WR;
 
+  // Dispatch reserve per thread and partition, from the APB control register.
+  // A partition never reserves more than it can spare beside one whole group.
+  localparam int RESERVE_W = 5;
+
   // APB
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
@@ -136,6 +145,13 @@ package rn_pkg;
   typedef logic [ECC_W-1:0] ecc_t;
   typedef logic [LD_SLOT_W-1:0] ld_slot_t;
   typedef logic [NUM_EPOCHS-1:0] epoch_t;
+  typedef logic [RESERVE_W-1:0] reserve_t;
+
+  // The thread bit is one wide in every build. With one thread it is zero on
+  // every record, and inputs take it through thread_of().
+  typedef logic thread_t;
+  typedef logic [NUM_THREADS-1:0] thread_vec_t;
+  typedef logic [ENT_IDX_W:0] ent_count_t;
 
   // MICRO-OPS
   typedef enum logic [5:0] {
@@ -228,6 +244,7 @@ package rn_pkg;
     br_mask_t br_mask;  // older unresolved branches
     logic br_owner;  // resolves a branch tag
     br_tag_t br_tag;
+    thread_t thread;  // the same on every valid slot of a group
   } dsp_uop_t;
 
   typedef dsp_uop_t [DISPATCH_WIDTH-1:0] dsp_group_t;
@@ -248,6 +265,7 @@ package rn_pkg;
     logic part;
     br_mask_t br_mask;
     op_kind_t kind;
+    thread_t thread;
   } ent_init_t;
 
   typedef struct packed {
@@ -287,6 +305,7 @@ package rn_pkg;
     op_kind_t kind;
     logic fix;  // corrected path, RC stage between RR and EX
     logic [1:0] src_fix;  // per source, the flip that sent it there, already counted
+    thread_t thread;
   } sel_t;
 
   // Port conditions that gate select
@@ -362,6 +381,7 @@ package rn_pkg;
     logic mcheck;  // uncorrectable error, precise machine-check flush at the head
     preg_t dest_tag;
     xdata_t data;  // result, store address or store data
+    thread_t thread;  // selects the ROB
   } cmp_t;
 
   // BRANCHES
@@ -372,6 +392,7 @@ package rn_pkg;
     logic mispredict;
     logic taken;
     xdata_t next_pc;  // resolved next PC
+    thread_t thread;
   } br_resolve_t;
 
   // Branch outcome registered at the end of EX, reported in the next cycle
@@ -384,12 +405,14 @@ package rn_pkg;
     logic mispredict;
     logic taken;
     xdata_t next_pc;
+    thread_t thread;
   } br_result_t;
 
   // Front-end PC read: request at the end of SC, response in RR
   typedef struct packed {
     logic valid;
     rob_idx_t rob_idx;
+    thread_t thread;
   } pc_req_t;
 
   typedef struct packed {
@@ -413,6 +436,7 @@ package rn_pkg;
     mem_size_e size;
     logic is_unsigned;
     xdata_t addr;
+    thread_t thread;
   } lsu_req_t;
 
   // Outcome of a load, exactly three cycles after its request
@@ -420,6 +444,7 @@ package rn_pkg;
     logic valid;
     ld_outcome_e outcome;
     xdata_t data;  // hit data, already extended
+    thread_t thread;  // thread of the request three cycles earlier
   } lsu_rsp_t;
 
   // Fill notice of a missed load, with valid/ready
@@ -428,6 +453,7 @@ package rn_pkg;
     preg_t dest_tag;
     rob_idx_t rob_idx;
     br_mask_t br_mask;
+    thread_t thread;
   } fill_notice_t;
 
   // Fill data, two cycles after the notice transfer
@@ -440,6 +466,7 @@ package rn_pkg;
     logic valid;
     rob_idx_t rob_idx;
     xdata_t data;
+    thread_t thread;
   } std_data_t;
 
   // ERRORS
@@ -465,6 +492,7 @@ package rn_pkg;
     logic [1:0] single_valid;  // per source, a single-bit error to count and scrub
     preg_t [1:0] single_tag;
     ecc_t [1:0] single_syndrome;
+    thread_t thread;  // zero for a scrub
   } err_event_t;
 
   // Scrub request and its end
@@ -550,6 +578,21 @@ package rn_pkg;
     return mask & ~clear;
   endfunction
 
+  // THREADS
+  function automatic thread_t thread_of(thread_t thread);
+    return (NUM_THREADS > 1) ? thread : 1'b0;
+  endfunction
+
+  // A record dies in a flush of its own thread
+  function automatic logic thread_flushed(thread_vec_t flush, thread_t thread);
+    return |(flush & (thread_vec_t'(1) << thread_of(thread)));
+  endfunction
+
+  // Every thread flushed at once: the full flush
+  function automatic logic all_flushed(thread_vec_t flush);
+    return &flush;
+  endfunction
+
   // A record is squashed when its shadow meets the cancel vector
   function automatic logic shadow_hit(shadow_t shadow, shadow_t cancel);
     return |(shadow & cancel);
@@ -576,6 +619,12 @@ package rn_pkg;
     if (part == PART_MDU) return MDU_ENTRIES;
     if (part == PART_STD) return STD_ENTRIES;
     return AGU_ENTRIES;
+  endfunction
+
+  // Largest reserve a partition grants, so that one thread alone can still
+  // take a whole group into it
+  function automatic int part_reserve_max(int part);
+    return part_entries(part) - DISPATCH_WIDTH;
   endfunction
 
 endpackage
