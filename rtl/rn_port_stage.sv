@@ -10,13 +10,14 @@ module rn_port_stage
     input logic clk,
     input logic rst_n,
 
-    input logic     rob_all_flush,
+    input thread_vec_t rob_all_flush,
     input br_mask_t rcv_all_kill_mask,
     input br_mask_t rcv_all_clear_mask,
     input shadow_t  rpl_all_cancel,
     input shadow_t  rpl_all_confirm,
 
     input logic             prev_valid,
+    input thread_t          prev_thread,  // flush of this thread drops the record
     input logic [REC_W-1:0] prev_rec,    // ends with the branch mask, then the shadow
 
     output logic             stage_load,     // enable of the port's own fields of this stage
@@ -44,7 +45,7 @@ module rn_port_stage
 
   assign prev = prev_rec;
   assign entry_killed = !LATE_KILL && br_killed(prev.br_mask, rcv_all_kill_mask);
-  assign stage_load = prev_valid && !rob_all_flush && !entry_killed && !(ENTRY_CANCEL && shadow_hit(
+  assign stage_load = prev_valid && !thread_flushed(rob_all_flush, prev_thread) && !entry_killed && !(ENTRY_CANCEL && shadow_hit(
       prev.shadow, rpl_all_cancel
   ));
 
