@@ -47,6 +47,11 @@ The configuration is chosen at compile time by one define.
      - 4
      - 8
      - 8
+   * - Hardware threads (``NUM_THREADS``)
+     - 2
+     - 1
+     - 2
+     - 2
 
 Fixed in every configuration: dispatch width 6, branch mask 16 bits, ROB index
 8 bits, four read epochs, one MDU port, two AGU ports with their load write
@@ -102,8 +107,8 @@ Ports
      - The group is taken at the end of this cycle when valid
    * - ``rob_cls_flush``
      - in
-     - logic
-     - Full flush, one cycle
+     - ``thread_vec_t``
+     - Flush of one thread per bit, one cycle
    * - ``cls_rob_cmp[NUM_CMP]``
      - out
      - ``cmp_t``
@@ -161,6 +166,27 @@ Ports
      - logic
      - Error interrupt, level
 
+Threads
+-------
+
+The cluster runs ``NUM_THREADS`` hardware threads. Each thread has its own
+ROB, so its micro-ops are named by thread and ROB index. Every record that
+crosses the ports carries the thread in a field named ``thread``: the
+micro-op slots, completions, resolutions, PC requests, LSU requests and
+outcomes, fill notices and store data. The threads share every partition,
+port, physical register, write slot, tracked load and read epoch. In the
+one-thread build the field is ignored on inputs and driven zero on outputs.
+
+* Every valid slot of one group must carry the same thread. Rename chooses
+  which thread to offer in each cycle.
+* Rename must keep the 16 branch tags unique across both threads, and
+  physical registers come from one free list. A register or branch tag
+  released by one thread may be handed to the other under the usual rules.
+* ROB indices of the two threads are independent.
+* Select is oldest first over both threads in each partition, so no
+  micro-op is passed by a younger micro-op of either thread and every issue
+  bound of the one-thread cluster holds with two.
+
 Micro-ops
 ---------
 
@@ -201,6 +227,16 @@ entries waits whole. ``dsp_ren_ready`` is low during reset, during
 register-file initialization, in the cycle after a flush request, and while a group waits in a
 holding register in front of a stalled first dispatch stage. The cluster can
 therefore take one more group while the first dispatch stage is stalled.
+
+Each thread has a reserve of entries in every partition, set by the
+``RESERVE`` field of the control register (see the register map). A group of
+thread ``t`` that needs ``n`` entries of partition ``p`` waits while the
+free entries of ``p`` not yet promised, less ``n``, would fall below the other
+thread's reserve less the entries that thread already holds in ``p``. The
+reserve of a partition is the smaller of the field and its size less six, so
+one thread alone can always take a whole group into an empty partition.
+Reserve zero turns the rule off. The occupancy counts behind the rule are
+registered, so they lag the entries by one cycle.
 
 Rename must apply the kill and clear masks it sees in cycle ``c`` to every group
 it offers from cycle ``c + 1``. The cluster applies the masks of the cycle in
@@ -304,6 +340,7 @@ exactly once, on the channel of its port.
      - Store data
      - Store data
 
+``thread`` and ``rob_idx`` name the micro-op in its thread's ROB.
 ``dest_tag`` is the destination of the micro-op, and ``data`` is exactly what
 was written to it. ``mcheck`` marks a micro-op that saw an uncorrectable
 register-file error or a payload parity error. Such a micro-op writes 0,
@@ -337,7 +374,10 @@ predicted one.
   (the second cycle after the branch executes), never waits for them.
 * When both branch ALUs resolve in one cycle, both kills apply. A resolution
   whose branch mask holds the tag of the other, mispredicted, branch is on the
-  wrong path and is not reported.
+  wrong path and is not reported. Branches of different threads never order
+  each other, so both are reported.
+* A resolution carries the thread of its branch. The kill and clear masks
+  need no thread, because the tags are unique across both threads.
 * A resolution is not reported when the branch is to be reissued (its read
   epoch was cancelled by a register-file error on another ALU op selected in
   the same cycle). The branch then resolves again later.
@@ -348,8 +388,8 @@ The LSU must drop every load whose branch mask meets the kill mask of cycle
 Front-end PC read
 -----------------
 
-A PC op selected on ALU0 or ALU1 in ``S`` drives ``cls_fe_pc_req`` (valid and
-ROB index) in ``S``. In ``S + 1`` the front end must drive ``fe_cls_pc_rsp``
+A PC op selected on ALU0 or ALU1 in ``S`` drives ``cls_fe_pc_req`` (valid,
+thread and ROB index) in ``S``. In ``S + 1`` the front end must drive ``fe_cls_pc_rsp``
 with the PC of that micro-op and the next PC it predicted. The response is
 not checked for validity. A request is made again when the micro-op reissues.
 A request can also come from a micro-op killed in the cycle of its request,
@@ -360,8 +400,8 @@ Load-store unit
 ---------------
 
 Requests
-  In the address cycle ``A`` an AGU port drives ``cls_lsu_req`` with the ROB
-  index, destination, branch mask, size, signedness and address. The LSU takes
+  In the address cycle ``A`` an AGU port drives ``cls_lsu_req`` with the
+  thread, ROB index, destination, branch mask, size, signedness and address. The LSU takes
   every request. A request is not made when the micro-op was cancelled or
   killed, when its base showed an uncorrectable error or its payload a parity
   error, or when its base showed a correctable error that was not yet
@@ -370,14 +410,14 @@ Requests
 
 Outcomes
   For every load request the LSU must drive ``lsu_cls_rsp`` exactly three
-  cycles later (``A + 3``) with ``LD_HIT`` and the extended data,
+  cycles later (``A + 3``), with the request's thread, ``LD_HIT`` and the extended data,
   ``LD_MISS``, or ``LD_REPLAY`` (store-forwarding replay). It does so even
   for a load killed in between, and the cluster ignores it then. No outcome is
   given for a store-address request.
 
 Miss and fill
   After a miss the LSU owns the load. It later offers a fill notice
-  (destination, ROB index, branch mask) with valid/ready on either load port,
+  (thread, destination, ROB index, branch mask) with valid/ready on either load port,
   no earlier than ``A + 4``. Exactly two cycles after a notice is taken the
   LSU must drive ``lsu_cls_fill_data`` on the same port with valid set. The
   cluster applies the kill of the cycle in which a notice is taken, so a
@@ -388,7 +428,7 @@ Replay
   request when it is selected again.
 
 Store data
-  ``cls_lsu_std`` carries the ROB index and data of a store-data micro-op in
+  ``cls_lsu_std`` carries the thread, ROB index and data of a store-data micro-op in
   ``S + 2``. Every store-data micro-op that is not killed or flushed sends its
   data exactly once, and never sends data read with an uncorrected
   register-file error.
@@ -398,13 +438,15 @@ Fill ready
   (a load in ``A + 1`` on that port), and a pending notice holds new loads off
   that port, so a notice waits a few cycles at most.
 
-Full flush
-----------
+Flush
+-----
 
-A flush is requested by holding ``rob_cls_flush`` high for one cycle ``F``.
-The request is registered at the boundary, and the cluster removes every
-micro-op and makes every register ready with an empty shadow at the end of
-``F + 1``. The two cycles look as follows at the ports.
+A flush is requested by holding bit ``t`` of ``rob_cls_flush`` high for one
+cycle ``F``. It removes every micro-op of thread ``t``. Both bits together
+are the full flush. The request is registered at the boundary, and the
+cluster removes the thread's micro-ops at the end of ``F + 1``. A full flush
+also makes every register ready with an empty shadow. The two cycles look as
+follows at the ports.
 
 .. list-table::
    :header-rows: 1
@@ -413,40 +455,47 @@ micro-op and makes every register ready with an empty shadow at the end of
      - ``F``
      - ``F + 1``
    * - ``cls_rob_cmp``, ``cls_fe_resolve``, ``cls_lsu_req``, ``cls_lsu_std``
-     - Suppressed (valid low)
-     - Suppressed
+     - Suppressed (valid low) for the flushed thread
+     - Suppressed for the flushed thread
    * - ``cls_all_kill_mask``, ``cls_all_clear_mask``
-     - Zero
-     - Zero
+     - Bits of the flushed thread's branches zero
+     - Bits of the flushed thread's branches zero
    * - ``cls_lsu_fill_ready``
-     - Low
-     - Low
+     - Low for a notice of the flushed thread
+     - Low for a notice of the flushed thread
    * - ``dsp_ren_ready``
-     - As usual. A group taken in ``F`` is discarded.
+     - As usual. A group of the flushed thread taken in ``F`` is discarded.
      - Low
    * - ``cls_fe_pc_req``
      - Not suppressed
      - Not suppressed
 
-From ``F + 2`` nothing that was in the cluster, or was taken in ``F``, appears
-on any port, and ``dsp_ren_ready`` follows its usual rules. Rename must offer
-only groups renamed after the flush from ``F + 1`` on. The front end must answer
-every PC request as usual, and the cluster ignores the answers that belong to
-removed micro-ops.
+Records of the other thread pass in both cycles as usual, and its micro-ops
+are not reverted, squashed or delayed, except that ``dsp_ren_ready`` is low
+in ``F + 1``. Its kills, clears, cancels and fills in ``F`` and ``F + 1`` act
+in full.
+
+From ``F + 2`` nothing of the flushed thread that was in the cluster, or was
+taken in ``F``, appears on any port, and ``dsp_ren_ready`` follows its usual
+rules. Rename must offer only groups of the flushed thread renamed after the
+flush from ``F + 1`` on. The front end must answer every PC request as usual,
+and the cluster ignores the answers that belong to removed micro-ops.
 
 A removed micro-op may still write its destination register in ``F`` and
-``F + 1``. Rename hands that register out again only to groups taken from
-``F + 2`` on, whose producers write it later, so no later micro-op reads the
-stale value.
+``F + 1``. Rename hands that register out again, to either thread, only to
+groups taken from ``F + 2`` on, whose producers write it later, so no later
+micro-op reads the stale value. A one-thread flush leaves the ready state of
+the registers as it is. A register the flushed thread's micro-ops would have
+written is marked not ready again when it is handed out.
 
-The LSU must drop every outstanding load at a flush. Fill data for a notice
-taken before ``F`` arrives as usual and has no visible effect. Outcomes of
-loads requested before the flush are ignored, so the LSU may give them or not.
+The LSU must drop every outstanding load of the flushed thread at a flush.
+Fill data for a notice taken before ``F`` arrives as usual and has no visible
+effect. Outcomes of that thread's loads requested before the flush are
+ignored, but the LSU must still give every outcome by pipeline position.
 
-A flush wins over a kill or a cancel in ``F`` and in ``F + 1``, because the
-masks are suppressed in both cycles. A second request in ``F + 1`` starts two
-cycles of its own, so its ``F + 2`` again has every output suppressed and
-dispatch ready low.
+For the flushed thread a flush wins over a kill or a cancel in ``F`` and in
+``F + 1``. A second request in ``F + 1`` starts two cycles of its own, so its
+``F + 2`` again has that thread's outputs suppressed and dispatch ready low.
 
 Register-file errors
 --------------------
@@ -509,9 +558,21 @@ Where requests meet
        slot and holds its result, never starving. A killed or cancelled
        multiply and a killed divide give their slot back.
    * - Kill, cancel and flush in one cycle
-     - Flush wins. Kill and cancel both apply.
+     - Flush wins for the flushed thread. Kill and cancel both apply to
+       the other thread.
    * - Kill or cancel in the cycle after a flush request
-     - Flush wins. Nothing of it is seen at the ports.
+     - Flush wins for the flushed thread. Nothing of that thread is seen at
+       the ports. The other thread is served as usual.
+   * - Eligible micro-ops of both threads in one partition
+     - The oldest is selected, whichever its thread.
+   * - Groups of both threads waiting for one partition
+     - A group waits while it would take the other thread's reserve. A
+       thread that holds all it may still drains, because its waiting
+       micro-ops depend only on its own older micro-ops.
+   * - A one-thread flush while the other thread's load misses, resolves a
+       branch or reports an error
+     - The other thread's cancel, kill, clear and error act in full. Only
+       the flushed thread's kill and clear bits are suppressed.
    * - Correctable errors in several registers, or several readers of one
        flipped register, in one cycle
      - Each micro-op completes five cycles late, independently of the others.
