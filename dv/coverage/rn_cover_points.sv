@@ -5,7 +5,7 @@ module rn_cover_points
     input logic clk,
     input logic rst_n,
 
-    input logic                                rob_cls_flush,
+    input thread_vec_t                         rob_cls_flush,
     input bus_t        [  NUM_BUS-1:0]         wkup_bus,
     input shadow_t                             rpl_all_cancel,
     input wb_t         [   NUM_WR-1:0]         wb_r1,
@@ -36,7 +36,7 @@ module rn_cover_points
 
   assign bus          = wkup_bus;
   assign cancel       = rpl_all_cancel;
-  assign flush        = rob_cls_flush;
+  assign flush        = |rob_cls_flush;
   assign write_port   = wb_r1;
   assign port_error   = port_all_err;
   assign load_resolve = agu_rpl_resolve;

@@ -5,8 +5,8 @@ module rn_cluster_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                        rob_cls_flush,
-    input logic [NUM_FLUSH_COPIES-1:0] fls_all_flush,
+    input thread_vec_t                        rob_cls_flush,
+    input thread_vec_t [NUM_FLUSH_COPIES-1:0] fls_all_flush,
 
     input logic                          dsp_ren_ready,
     input cmp_t         [   NUM_CMP-1:0] cls_rob_cmp,
@@ -21,6 +21,7 @@ module rn_cluster_chk
     input bus_t [  NUM_BUS-1:0]                  wkup_bus,
     input logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec,
     input logic [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count,
+    input ent_count_t [NUM_PARTS-1:0][NUM_THREADS-1:0] prt_dsp_thread_count,
 
     input logic           [1:0] agu_rpl_slot_req,
     input ld_slot_grant_t [1:0] rpl_agu_slot_grant
@@ -28,53 +29,94 @@ module rn_cluster_chk
 
   // FLUSH CYCLES
   // F is the request cycle, F+1 the cycle of the registered copies, and F+2 the first
-  // cycle after the state was cleared.
-  logic flush_next;
-  logic flush_after;
-  logic ports_quiet;
+  // cycle after the state was cleared. Each thread has its own three cycles.
+  thread_vec_t flush_next;
+  thread_vec_t flush_after;
+  thread_vec_t mute;
+  thread_vec_t ports_quiet;  // per thread, no record of it on any port
 
   assign flush_next = fls_all_flush[FLUSH_RCV];
+  assign mute = rob_cls_flush | flush_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) flush_after <= 1'b0;
+    if (!rst_n) flush_after <= '0;
     else flush_after <= flush_next;
   end
 
   always_comb begin
-    ports_quiet = (cls_all_kill_mask == '0) && (cls_all_clear_mask == '0) && !cls_lsu_std.valid;
-    for (int c = 0; c < NUM_CMP; c++) ports_quiet &= !cls_rob_cmp[c].valid;
-    for (int b = 0; b < NUM_BR_ALU; b++) ports_quiet &= !cls_fe_resolve[b].valid;
-    for (int g = 0; g < 2; g++) ports_quiet &= !cls_lsu_req[g].valid;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      ports_quiet[t] = !(cls_lsu_std.valid && (thread_of(cls_lsu_std.thread) == t));
+      for (int c = 0; c < NUM_CMP; c++) begin
+        ports_quiet[t] &= !(cls_rob_cmp[c].valid && (thread_of(cls_rob_cmp[c].thread) == t));
+      end
+      for (int b = 0; b < NUM_BR_ALU; b++) begin
+        ports_quiet[t] &= !(cls_fe_resolve[b].valid && (thread_of(cls_fe_resolve[b].thread) == t));
+      end
+      for (int g = 0; g < 2; g++) begin
+        ports_quiet[t] &= !(cls_lsu_req[g].valid && (thread_of(cls_lsu_req[g].thread) == t));
+      end
+    end
   end
 
-  a_flush_copies_equal :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (fls_all_flush == '0) || (fls_all_flush == '1));
+  for (genvar k = 1; k < NUM_FLUSH_COPIES; k++) begin : g_copy
+    a_flush_copies_equal :
+    assert property (@(posedge clk) disable iff (!rst_n) fls_all_flush[k] == fls_all_flush[0]);
+  end
 
-  a_quiet_in_flush :
+  // Outputs carry no thread but their own field, so a one-thread build drives zero.
+  if (NUM_THREADS == 1) begin : g_one_thread
+    a_thread_zero :
+    assert property (@(posedge clk) disable iff (!rst_n) ports_quiet[0] || (
+        (cls_lsu_std.thread == 1'b0) && (cls_rob_cmp[0].thread == 1'b0) &&
+        (cls_fe_resolve[0].thread == 1'b0) && (cls_lsu_req[0].thread == 1'b0)));
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    a_quiet_in_flush :
+    assert property (@(posedge clk) disable iff (!rst_n) mute[t] |-> ports_quiet[t]);
+
+    // Nothing of the thread that was in flight before the flush reaches a port once its
+    // state is cleared, and its entries are gone.
+    a_quiet_after_flush :
+    assert property (@(posedge clk) disable iff (!rst_n) flush_after[t] |-> ports_quiet[t]);
+
+    for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
+      a_thread_empty_after_flush :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          flush_after[t] |-> (prt_dsp_thread_count[p][t] == '0));
+    end
+  end
+
+  for (genvar g = 0; g < 2; g++) begin : g_fill
+    a_fill_refused_in_flush :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lsu_cls_fill_notice[g].valid && thread_flushed(mute, lsu_cls_fill_notice[g].thread)
+        |-> !cls_lsu_fill_ready[g]);
+  end
+
+  // Kill and clear masks carry no thread, so only a flush of every thread clears them.
+  a_masks_quiet_in_full_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rob_cls_flush || flush_next |-> ports_quiet && (cls_lsu_fill_ready == '0));
+      all_flushed(mute) |-> (cls_all_kill_mask == '0) && (cls_all_clear_mask == '0));
 
   a_ready_low_after_request :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_next |-> !dsp_ren_ready);
-
-  // Nothing that was in flight before the flush reaches a port once the state is cleared.
-  a_quiet_after_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) flush_after |-> ports_quiet);
+  assert property (@(posedge clk) disable iff (!rst_n) (flush_next != '0) |-> !dsp_ren_ready);
 
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
-    a_part_empty_after_flush :
+    a_part_empty_after_full_flush :
     assert property (@(posedge clk) disable iff (!rst_n)
-        flush_after |-> (prt_dsp_valid_vec[p] == '0)
-                        && (32'(prt_dsp_free_count[p]) == part_entries(
+        all_flushed(flush_after) |-> (prt_dsp_valid_vec[p] == '0)
+                                     && (32'(prt_dsp_free_count[p]) == part_entries(
         p
     )));
   end
 
-  // A bus shows the launch of the cycle before, and nothing is launched in F+1.
+  // A bus shows the launch of the cycle before, and nothing is launched in F+1 of a full
+  // flush. Buses carry no thread, so a one-thread flush is checked at the ports only.
   for (genvar b = 0; b < NUM_BUS; b++) begin : g_bus
     a_bus_quiet_after_flush :
-    assert property (@(posedge clk) disable iff (!rst_n) flush_after |-> !wkup_bus[b].valid);
+    assert property (@(posedge clk) disable iff (!rst_n)
+        all_flushed(flush_after) |-> !wkup_bus[b].valid);
   end
 
   // LOAD BROADCASTS
@@ -118,6 +160,7 @@ bind rn_cluster rn_cluster_chk u_cluster_chk (
     .wkup_bus           (wkup_bus),
     .prt_dsp_valid_vec  (prt_dsp_valid_vec),
     .prt_dsp_free_count (prt_dsp_free_count),
+    .prt_dsp_thread_count (prt_dsp_thread_count),
     .agu_rpl_slot_req   (agu_rpl_slot_req),
     .rpl_agu_slot_grant (rpl_agu_slot_grant)
 );
