@@ -9,7 +9,7 @@ module rn_sched_part
     input logic clk,
     input logic rst_n,
 
-    input logic                   rob_all_flush,
+    input thread_vec_t            rob_all_flush,
     input br_mask_t               rcv_all_kill_mask,
     input br_mask_t               rcv_all_clear_mask,
     input shadow_t                rpl_all_cancel,
@@ -25,8 +25,9 @@ module rn_sched_part
 
     output sel_t                   prt_port_sel,
     output bus_t                   prt_bus_launch,
-    output logic [MAX_ENTRIES-1:0] prt_dsp_valid_vec,
-    output logic [    ENT_IDX_W:0] prt_dsp_free_count
+    output logic       [MAX_ENTRIES-1:0] prt_dsp_valid_vec,
+    output logic       [  ENT_IDX_W:0]   prt_dsp_free_count,
+    output ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count
 );
 
   localparam int NUM_SRC = 2;
@@ -43,6 +44,7 @@ module rn_sched_part
   // ENTRY STATE
   logic       [   NUM_ENTRIES-1:0]              ent_valid_q;
   logic       [   NUM_ENTRIES-1:0]              ent_issued_q;
+  thread_t    [   NUM_ENTRIES-1:0]              ent_thread_q;
   epoch_t     [   NUM_ENTRIES-1:0]              ent_own_epoch_q;  // epoch of an issued ALU op
   br_mask_t   [   NUM_ENTRIES-1:0]              ent_br_mask_q;
   ent_fixed_t [   NUM_ENTRIES-1:0]              ent_fixed_q;
@@ -60,6 +62,7 @@ module rn_sched_part
   logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_d;
   shadow_t    [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_d;
   logic       [   NUM_ENTRIES-1:0]              ent_state_en;
+  logic       [   NUM_ENTRIES-1:0]              ent_flush;  // valid and its thread flushed
 
   // DISPATCH WRITE DECODE
   logic       [   NUM_ENTRIES-1:0]              dsp_write_en;
@@ -67,10 +70,13 @@ module rn_sched_part
   logic       [   NUM_ENTRIES-1:0]              dsp_write_live;
   logic       [DISPATCH_WIDTH-1:0]              dsp_write_valid;
   logic       [DISPATCH_WIDTH-1:0]              dsp_write_killed;
+  logic       [DISPATCH_WIDTH-1:0]              dsp_write_flushed;
+  logic       [DISPATCH_WIDTH-1:0]              dsp_write_kept;
+  thread_t    [DISPATCH_WIDTH-1:0]              dsp_write_thread;
   ent_idx_t   [DISPATCH_WIDTH-1:0]              dsp_write_idx;
 
-  // Dispatch writes the data of an op killed in its write cycle, and only the
-  // valid bit takes the kill, so that no write enable waits on the kill mask.
+  // Dispatch writes the data of an op killed or flushed in its write cycle, and
+  // only the valid bit takes the kill or flush, so that no write enable waits on them.
   // No two slots name one entry, so the slots are merged by AND-OR rather than
   // by a chain of muxes in slot order.
   logic [DISPATCH_WIDTH-1:0][NUM_ENTRIES-1:0] dsp_write_hit;
@@ -83,10 +89,13 @@ module rn_sched_part
       dsp_write_valid[k]  = dsp_prt_write[k].valid;
       dsp_write_idx[k]    = dsp_prt_write[k].idx;
       dsp_write_killed[k] = br_killed(dsp_prt_write[k].ent.br_mask, rcv_all_kill_mask);
+      dsp_write_thread[k] = thread_of(dsp_prt_write[k].ent.thread);
+      dsp_write_flushed[k] = thread_flushed(rob_all_flush, dsp_write_thread[k]);
+      dsp_write_kept[k] = dsp_write_valid[k] & ~dsp_write_killed[k] & ~dsp_write_flushed[k];
       for (int i = 0; i < NUM_ENTRIES; i++) begin
         dsp_write_hit[k][i] = dsp_prt_write[k].valid && (int'(dsp_prt_write[k].idx) == i);
         dsp_write_en[i]     = dsp_write_en[i] | dsp_write_hit[k][i];
-        dsp_write_live[i]   = dsp_write_live[i] | (dsp_write_hit[k][i] & ~dsp_write_killed[k]);
+        dsp_write_live[i]   = dsp_write_live[i] | (dsp_write_hit[k][i] & dsp_write_kept[k]);
         dsp_write_data[i]   = dsp_write_data[i] |
             (dsp_prt_write[k].ent & {$bits(ent_init_t){dsp_write_hit[k][i]}});
       end
@@ -181,6 +190,7 @@ module rn_sched_part
           ent_shadow_start[i][EPOCH_LSB+:NUM_EPOCHS] | ent_own_epoch_q[i];
       ent_cancel[i] = shadow_hit(ent_shadow_start[i], rpl_all_cancel);
       ent_killed[i] = br_killed(ent_br_mask_q[i], rcv_all_kill_mask);
+      ent_flush[i] = ent_valid_q[i] & thread_flushed(rob_all_flush, ent_thread_q[i]);
 
       unique case (PART_CLASS)
         CLASS_MDU: begin
@@ -203,7 +213,7 @@ module rn_sched_part
       endcase
 
       ent_eligible_sc[i] = ent_valid_q[i] & ~ent_issued_q[i] & (&src_ready_sc[i]) &
-          ent_path_open[i] & ~ent_cancel[i] & ~rob_all_flush & ent_port_open[i];
+          ent_path_open[i] & ~ent_cancel[i] & ~ent_flush[i] & ent_port_open[i];
 
       // A plain ALU op adds this cycle's read epoch, a corrected one adds none
       ent_shadow_sc[i] = src_shadow_sc[i][0] | src_shadow_sc[i][1];
@@ -259,6 +269,7 @@ module rn_sched_part
         sel_sc.kind      = sel_sc.kind | ent_fixed_q[i].kind;
         sel_sc.fix       = sel_sc.fix | ent_fix[i];
         sel_sc.src_fix   = sel_sc.src_fix | src_fix_q[i];
+        sel_sc.thread    = sel_sc.thread | ent_thread_q[i];
         sel_launch_plain = sel_launch_plain | (ent_has_dest[i] & ~ent_fix[i]);
         sel_launch_late  = sel_launch_late | (ent_has_dest[i] & ent_fix[i]);
       end
@@ -279,14 +290,16 @@ module rn_sched_part
   end
 
   // NEXT ENTRY STATE
-  // Flush beats everything, then a dispatch write, then the grant. A killed entry
-  // granted in its kill cycle is freed at the end of it like any killed entry.
+  // A flush of its own thread beats everything on a valid entry, then comes a
+  // dispatch write, then the grant. Dispatch writes free entries only, so the
+  // write takes the flush from its own thread field. A killed entry granted in
+  // its kill cycle is freed at the end of it like any killed entry.
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      ent_state_en[i] = ent_valid_q[i] | dsp_write_en[i] | rob_all_flush;
+      ent_state_en[i] = ent_valid_q[i] | dsp_write_en[i];
 
       // valid
-      if (rob_all_flush) begin
+      if (ent_flush[i]) begin
         ent_valid_d[i] = 1'b0;
       end else if (dsp_write_en[i]) begin
         ent_valid_d[i] = dsp_write_live[i];
@@ -295,7 +308,7 @@ module rn_sched_part
       end
 
       // issued and own epoch
-      if (rob_all_flush || dsp_write_en[i]) begin
+      if (ent_flush[i] || dsp_write_en[i]) begin
         ent_issued_d[i]    = 1'b0;
         ent_own_epoch_d[i] = '0;
       end else if (ent_grant_sc[i]) begin
@@ -324,7 +337,7 @@ module rn_sched_part
       end
 
       // sources
-      if (rob_all_flush) begin
+      if (ent_flush[i]) begin
         src_ready_d[i]  = '0;
         src_shadow_d[i] = '0;
       end else if (dsp_write_en[i]) begin
@@ -371,10 +384,12 @@ module rn_sched_part
     end
   end
 
-  // Tags and fixed fields are data, written only by dispatch
+  // Tags, thread and fixed fields are data, written only by dispatch. The
+  // thread needs no reset because every use is gated by valid.
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       if (dsp_write_en[i]) begin
+        ent_thread_q[i]         <= thread_of(dsp_write_data[i].thread);
         src_tag_q[i][0]         <= dsp_write_data[i].src1.tag;
         src_tag_q[i][1]         <= dsp_write_data[i].src2.tag;
         ent_fixed_q[i].dest_tag <= dsp_write_data[i].dest_tag;
@@ -387,12 +402,13 @@ module rn_sched_part
 
   // BUS LAUNCH
   // A corrected op launches one cycle late, as if selected then. Its held record
-  // takes that cycle's flush, kill, cancel and confirm like a grant would. The
+  // takes that cycle's flush of its thread, kill, cancel and confirm like a grant would. The
   // record is loaded every cycle and the clear of its select cycle applied late,
   // to keep enables and gates off the select path.
   if (IS_ALU) begin : g_launch
     logic     late_valid_q;
     preg_t    late_tag_q;
+    thread_t  late_thread_q;
     br_mask_t late_br_mask_q;
     br_mask_t late_clear_q;
     br_mask_t late_kill_q;
@@ -411,6 +427,7 @@ module rn_sched_part
 
     always_ff @(posedge clk) begin
       late_tag_q     <= sel_sc.dest_tag;
+      late_thread_q  <= sel_sc.thread;
       late_br_mask_q <= sel_sc.br_mask;
       late_clear_q   <= rcv_all_clear_mask;
       late_kill_q    <= rcv_all_kill_mask;
@@ -419,7 +436,7 @@ module rn_sched_part
 
     // The op may have been granted in its own kill cycle, so the kill of the
     // grant cycle is applied here from its flop copy as well.
-    assign late_live = late_valid_q & ~rob_all_flush & ~br_killed(
+    assign late_live = late_valid_q & ~thread_flushed(rob_all_flush, late_thread_q) & ~br_killed(
         late_br_mask_q, late_kill_q
     ) & ~br_killed(
         br_cleared(late_br_mask_q, late_clear_q), rcv_all_kill_mask
@@ -454,38 +471,52 @@ module rn_sched_part
   end
 
   // OCCUPANCY TO DISPATCH
-  logic [ENT_IDX_W:0] free_count_d;
-  logic [ENT_IDX_W:0] free_count_q;
-
   // Dispatch writes free entries only, so the entries that stay valid and the
-  // live writes are counted apart. This keeps the count off the write decode.
-  logic [NUM_ENTRIES-1:0] ent_stay;
+  // live writes are counted apart. This keeps the counts off the write decode.
+  logic       [ NUM_ENTRIES-1:0] ent_stay;
+  ent_count_t                    free_count_d;
+  ent_count_t                    free_count_q;
+  ent_count_t [NUM_THREADS-1:0]  thread_count_d;
+  ent_count_t [NUM_THREADS-1:0]  thread_count_q;
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      ent_stay[i] = ent_valid_q[i] & ~ent_killed[i] & ~release_hit[i];
+      ent_stay[i] = ent_valid_q[i] & ~ent_killed[i] & ~release_hit[i] & ~ent_flush[i];
     end
-    free_count_d = (ENT_IDX_W + 1)'(NUM_ENTRIES);
-    if (!rob_all_flush) begin
+
+    free_count_d = ent_count_t'(NUM_ENTRIES);
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      free_count_d = free_count_d - ent_count_t'(ent_stay[i]);
+    end
+    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+      free_count_d = free_count_d - ent_count_t'(dsp_write_kept[k]);
+    end
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      thread_count_d[t] = '0;
       for (int i = 0; i < NUM_ENTRIES; i++) begin
-        free_count_d = free_count_d - (ENT_IDX_W + 1)'(ent_stay[i]);
+        thread_count_d[t] = thread_count_d[t] +
+            ent_count_t'(ent_stay[i] && (int'(ent_thread_q[i]) == t));
       end
       for (int k = 0; k < DISPATCH_WIDTH; k++) begin
-        free_count_d = free_count_d -
-            (ENT_IDX_W + 1)'(dsp_write_valid[k] && !dsp_write_killed[k]);
+        thread_count_d[t] = thread_count_d[t] +
+            ent_count_t'(dsp_write_kept[k] && (int'(dsp_write_thread[k]) == t));
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_count_q <= (ENT_IDX_W + 1)'(NUM_ENTRIES);
+      free_count_q   <= ent_count_t'(NUM_ENTRIES);
+      thread_count_q <= '0;
     end else begin
-      free_count_q <= free_count_d;
+      free_count_q   <= free_count_d;
+      thread_count_q <= thread_count_d;
     end
   end
 
-  assign prt_dsp_free_count = free_count_q;
-  assign prt_dsp_valid_vec  = MAX_ENTRIES'(ent_valid_q);
+  assign prt_dsp_free_count   = free_count_q;
+  assign prt_dsp_thread_count = thread_count_q;
+  assign prt_dsp_valid_vec    = MAX_ENTRIES'(ent_valid_q);
 
 endmodule

@@ -5,7 +5,7 @@ module rn_sched_part_fv
 ) (
     input logic clk,
 
-    input logic                              rob_all_flush,
+    input thread_vec_t                       rob_all_flush,
     input br_mask_t                          rcv_all_kill_mask,
     input br_mask_t                          rcv_all_clear_mask,
     input shadow_t                           rpl_all_cancel,
@@ -32,6 +32,12 @@ module rn_sched_part_fv
   bus_t                   prt_bus_launch;
   logic [MAX_ENTRIES-1:0] prt_dsp_valid_vec;
   logic [    ENT_IDX_W:0] prt_dsp_free_count;
+  ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count;
+
+  // The proofs cover one thread, where a flush request is the full flush.
+  if (NUM_THREADS != 1) begin : g_one_thread
+    $error("partition proofs need the one-thread formal configuration");
+  end
 
   rn_sched_part #(
       .PART_ID    (0),
@@ -54,7 +60,8 @@ module rn_sched_part_fv
       .prt_port_sel      (prt_port_sel),
       .prt_bus_launch    (prt_bus_launch),
       .prt_dsp_valid_vec (prt_dsp_valid_vec),
-      .prt_dsp_free_count(prt_dsp_free_count)
+      .prt_dsp_free_count(prt_dsp_free_count),
+      .prt_dsp_thread_count(prt_dsp_thread_count)
   );
 
   // ENVIRONMENT
@@ -96,6 +103,11 @@ module rn_sched_part_fv
       prt_dsp_valid_vec
   ) == NUM_ENTRIES);
 
+  a_thread_count :
+  assert property (@(posedge clk) !rst_n || int'(prt_dsp_thread_count[0]) == valid_count(
+      prt_dsp_valid_vec
+  ));
+
 endmodule
 
 // Exactly-once, corrected-path and issue-bound properties, bound into the
@@ -109,7 +121,7 @@ module rn_sched_part_fv_props
     input logic clk,
     input logic rst_n,
 
-    input logic                              rob_all_flush,
+    input thread_vec_t                       rob_all_flush,
     input br_mask_t                          rcv_all_kill_mask,
     input br_mask_t                          rcv_all_clear_mask,
     input shadow_t                           rpl_all_cancel,
@@ -136,8 +148,10 @@ module rn_sched_part_fv_props
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
 
   logic [NUM_ENTRIES-1:0] valid;
+  logic                   flush;
 
   assign valid = prt_dsp_valid_vec[NUM_ENTRIES-1:0];
+  assign flush = all_flushed(rob_all_flush);
 
   // EVENTS OF THIS CYCLE
   logic [NUM_ENTRIES-1:0]      written;
@@ -223,7 +237,7 @@ module rn_sched_part_fv_props
         end
       end
       for (int i = 0; i < NUM_ENTRIES; i++) begin
-        if (written[i] || rob_all_flush || (valid[i] && (killed[i] || released[i]))) begin
+        if (written[i] || flush || (valid[i] && (killed[i] || released[i]))) begin
           fix_q[i]         <= 1'b0;
           outstanding_q[i] <= 1'b0;
         end else begin
@@ -234,10 +248,10 @@ module rn_sched_part_fv_props
         if (written[i]) released_q[i] <= 1'b0;
         else if (released[i]) released_q[i] <= 1'b1;
       end
-      keep_q <= valid & ~released & ~killed & ~{NUM_ENTRIES{rob_all_flush}};
+      keep_q <= valid & ~released & ~killed & ~{NUM_ENTRIES{flush}};
       absent_q <= ~valid & ~written;
-      taken_q <= written & ~write_killed & ~{NUM_ENTRIES{rob_all_flush}};
-      dropped_q <= written & (write_killed | {NUM_ENTRIES{rob_all_flush}});
+      taken_q <= written & ~write_killed & ~{NUM_ENTRIES{flush}};
+      dropped_q <= written & (write_killed | {NUM_ENTRIES{flush}});
       corrected_q <= grant & {NUM_ENTRIES{prt_port_sel.fix}};
       closed_q <= prt_port_sel.valid && prt_port_sel.fix;
       late_q <= prt_port_sel.valid && prt_port_sel.fix && prt_port_sel.dest_tag != '0;
@@ -285,7 +299,7 @@ module rn_sched_part_fv_props
       candidate[i] = valid[i] && !outstanding_q[i];
       // The kill of the cycle does not gate select.
       eligible[i] = candidate[i] && ready_now[0] && ready_now[1] && ((|fix_q[i]) || !closed_q) &&
-          !cancel_hit[i] && !rob_all_flush && port_open;
+          !cancel_hit[i] && !flush && port_open;
     end
   end
 
@@ -351,7 +365,7 @@ module rn_sched_part_fv_props
     bus_t     launch_d;
     bus_t     launch_q;
 
-    assign late_live = late_q && !rob_all_flush &&
+    assign late_live = late_q && !flush &&
         ((late_br_mask_q & rcv_all_kill_mask) == '0) && ((late_grant_mask_q & late_kill_q) == '0) &&
         ((late_shadow_q & rpl_all_cancel) == '0);
 

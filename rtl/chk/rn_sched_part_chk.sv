@@ -9,7 +9,7 @@ module rn_sched_part_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                              rob_all_flush,
+    input thread_vec_t                       rob_all_flush,
     input br_mask_t                          rcv_all_kill_mask,
     input br_mask_t                          rcv_all_clear_mask,
     input shadow_t                           rpl_all_cancel,
@@ -25,6 +25,7 @@ module rn_sched_part_chk
     input bus_t                   prt_bus_launch,
     input logic [MAX_ENTRIES-1:0] prt_dsp_valid_vec,
     input logic [    ENT_IDX_W:0] prt_dsp_free_count,
+    input ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count,
 
     // start-of-cycle entry state
     input logic     [NUM_ENTRIES-1:0]      ent_valid_q,
@@ -38,21 +39,24 @@ module rn_sched_part_chk
 
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
 
-  // KIND AND AGE, TRACKED FROM THE WRITES
+  // KIND, THREAD AND AGE, TRACKED FROM THE WRITES
   // Age is a dispatch sequence number here, independent of the age matrix.
   op_kind_t        [NUM_ENTRIES-1:0] kind_q;
+  thread_t         [NUM_ENTRIES-1:0] thread_q;
   longint unsigned                   age_seq_q     [NUM_ENTRIES];
   longint unsigned                   write_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kind_q        <= '0;
+      thread_q      <= '0;
       write_count_q <= 0;
       for (int i = 0; i < NUM_ENTRIES; i++) age_seq_q[i] <= 0;
     end else begin
       for (int k = 0; k < DISPATCH_WIDTH; k++) begin
         if (dsp_prt_write[k].valid && int'(dsp_prt_write[k].idx) < NUM_ENTRIES) begin
           kind_q[dsp_prt_write[k].idx]    <= dsp_prt_write[k].ent.kind;
+          thread_q[dsp_prt_write[k].idx]  <= thread_of(dsp_prt_write[k].ent.thread);
           age_seq_q[dsp_prt_write[k].idx] <= write_count_q + longint'(unsigned'(k));
         end
       end
@@ -67,6 +71,8 @@ module rn_sched_part_chk
   // PER-ENTRY EVENTS OF THIS CYCLE
   logic [NUM_ENTRIES-1:0]      written;
   logic [NUM_ENTRIES-1:0]      write_killed;  // written and killed in the same cycle
+  logic [NUM_ENTRIES-1:0]      write_flushed;  // written in a flush of its thread
+  logic [NUM_ENTRIES-1:0]      flushed;  // its thread flushed this cycle
   logic [NUM_ENTRIES-1:0]      released;
   logic [NUM_ENTRIES-1:0]      double_release;
   logic [NUM_ENTRIES-1:0]      reverted;
@@ -79,6 +85,8 @@ module rn_sched_part_chk
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       written[i]      = 1'b0;
       write_killed[i] = 1'b0;
+      write_flushed[i] = 1'b0;
+      flushed[i] = thread_flushed(rob_all_flush, thread_q[i]);
       released[i]     = 1'b0;
       reverted[i]     = 1'b0;
       revert_fix[i]   = '0;
@@ -86,6 +94,7 @@ module rn_sched_part_chk
         if (dsp_prt_write[k].valid && int'(dsp_prt_write[k].idx) == i) begin
           written[i]      = 1'b1;
           write_killed[i] = br_killed(dsp_prt_write[k].ent.br_mask, rcv_all_kill_mask);
+          write_flushed[i] = thread_flushed(rob_all_flush, dsp_prt_write[k].ent.thread);
         end
       end
       for (int c = 0; c < 2; c++) begin
@@ -123,7 +132,7 @@ module rn_sched_part_chk
     end else begin
       closed_q <= prt_port_sel.valid && prt_port_sel.fix;
       for (int i = 0; i < NUM_ENTRIES; i++) begin
-        if (written[i] || rob_all_flush || (ent_valid_q[i] && (killed[i] || released[i]))) begin
+        if (written[i] || (ent_valid_q[i] && (flushed[i] || killed[i] || released[i]))) begin
           fix_q[i]         <= '0;
           outstanding_q[i] <= 1'b0;
         end else begin
@@ -180,7 +189,7 @@ module rn_sched_part_chk
         port_open = port_prt_open.any_open;
       end
       eligible[i] = ent_valid_q[i] && !outstanding_q[i] && ready_now[0] && ready_now[1] &&
-          (has_fix || !closed_q) && !cancel_hit[i] && !rob_all_flush && port_open;
+          (has_fix || !closed_q) && !cancel_hit[i] && !flushed[i] && port_open;
     end
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       older_eligible_count[i] = 0;
@@ -300,7 +309,7 @@ module rn_sched_part_chk
 
     a_never_dropped :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ent_valid_q[i] && !released[i] && !killed[i] && !rob_all_flush |=> ent_valid_q[i])
+        ent_valid_q[i] && !released[i] && !killed[i] && !flushed[i] |=> ent_valid_q[i])
     else $error("partition %0d: entry %0d dropped without release, kill or flush", PART_ID, i);
 
     a_valid_by_write :
@@ -310,7 +319,7 @@ module rn_sched_part_chk
 
     a_write_takes :
     assert property (@(posedge clk) disable iff (!rst_n)
-        written[i] && !write_killed[i] && !rob_all_flush |=> ent_valid_q[i] && !ent_issued_q[i])
+        written[i] && !write_killed[i] && !write_flushed[i] |=> ent_valid_q[i] && !ent_issued_q[i])
     else $error("partition %0d: write of entry %0d not taken", PART_ID, i);
 
     a_write_killed_free :
@@ -382,6 +391,7 @@ module rn_sched_part_chk
   if (IS_ALU) begin : g_launch
     logic     late_valid_q;
     preg_t    late_tag_q;
+    thread_t  late_thread_q;
     br_mask_t late_br_mask_q;
     br_mask_t late_grant_mask_q;  // before the clear of the grant cycle
     br_mask_t late_kill_q;  // kill of the grant cycle
@@ -390,7 +400,7 @@ module rn_sched_part_chk
     bus_t     launch_expected_d;
     bus_t     launch_expected_q;
 
-    assign late_live = late_valid_q && !rob_all_flush && !br_killed(
+    assign late_live = late_valid_q && !thread_flushed(rob_all_flush, late_thread_q) && !br_killed(
         late_br_mask_q, rcv_all_kill_mask
     ) && !br_killed(
         late_grant_mask_q, late_kill_q
@@ -415,6 +425,7 @@ module rn_sched_part_chk
       if (!rst_n) begin
         late_valid_q      <= 1'b0;
         late_tag_q        <= '0;
+        late_thread_q     <= '0;
         late_br_mask_q    <= '0;
         late_grant_mask_q <= '0;
         late_kill_q       <= '0;
@@ -423,6 +434,7 @@ module rn_sched_part_chk
       end else begin
         late_valid_q      <= prt_port_sel.valid && prt_port_sel.fix && prt_port_sel.dest_tag != '0;
         late_tag_q        <= prt_port_sel.dest_tag;
+        late_thread_q     <= thread_q[prt_port_sel.idx];
         late_br_mask_q    <= br_cleared(prt_port_sel.br_mask, rcv_all_clear_mask);
         late_grant_mask_q <= prt_port_sel.br_mask;
         late_kill_q       <= rcv_all_kill_mask;
@@ -549,6 +561,7 @@ bind rn_sched_part rn_sched_part_chk #(
     .prt_bus_launch    (prt_bus_launch),
     .prt_dsp_valid_vec (prt_dsp_valid_vec),
     .prt_dsp_free_count(prt_dsp_free_count),
+    .prt_dsp_thread_count(prt_dsp_thread_count),
     .ent_valid_q       (ent_valid_q),
     .ent_issued_q      (ent_issued_q),
     .ent_own_epoch_q   (ent_own_epoch_q),

@@ -26,6 +26,7 @@ module rn_sched_part_env
   bus_t                       prt_bus_launch;
   logic     [MAX_ENTRIES-1:0] prt_dsp_valid_vec;
   logic     [    ENT_IDX_W:0] prt_dsp_free_count;
+  ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count;
 
   always_comb begin
     dut_in = stim;
@@ -39,7 +40,7 @@ module rn_sched_part_env
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
-      .rob_all_flush     (dut_in.flush),
+      .rob_all_flush     ({NUM_THREADS{dut_in.flush}}),
       .rcv_all_kill_mask (dut_in.kill),
       .rcv_all_clear_mask(dut_in.clear),
       .rpl_all_cancel    (dut_in.cancel),
@@ -53,7 +54,8 @@ module rn_sched_part_env
       .prt_port_sel      (prt_port_sel),
       .prt_bus_launch    (prt_bus_launch),
       .prt_dsp_valid_vec (prt_dsp_valid_vec),
-      .prt_dsp_free_count(prt_dsp_free_count)
+      .prt_dsp_free_count(prt_dsp_free_count),
+      .prt_dsp_thread_count(prt_dsp_thread_count)
   );
 
   // MODEL AND COMPARISON
