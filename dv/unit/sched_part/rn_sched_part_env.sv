@@ -40,7 +40,7 @@ module rn_sched_part_env
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
-      .rob_all_flush     ({NUM_THREADS{dut_in.flush}}),
+      .rob_all_flush     (dut_in.flush),
       .rcv_all_kill_mask (dut_in.kill),
       .rcv_all_clear_mask(dut_in.clear),
       .rpl_all_cancel    (dut_in.cancel),
@@ -86,6 +86,12 @@ module rn_sched_part_env
       end
       if (int'(prt_dsp_free_count) != model.free_count()) begin
         fail($sformatf("free count %0d, model %0d", prt_dsp_free_count, model.free_count()));
+      end
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (int'(prt_dsp_thread_count[t]) != model.thread_count(t)) begin
+          fail($sformatf("thread %0d count %0d, model %0d", t, prt_dsp_thread_count[t],
+                         model.thread_count(t)));
+        end
       end
       // tag and shadow of an idle bus are free
       if (prt_bus_launch.valid !== model.launch.valid ||
@@ -174,6 +180,7 @@ module rn_sched_part_env
     e.part = 1'($urandom);
     e.br_mask = random_mask();
     e.kind = random_kind();
+    e.thread = thread_of(thread_t'($urandom));
     return e;
   endfunction
 
@@ -219,7 +226,11 @@ module rn_sched_part_env
     // branches and flush
     if (chance(3)) in.kill = br_mask_t'(1) << ($urandom % 4);
     if (chance(6)) in.clear = (br_mask_t'(1) << ($urandom % 4)) & ~in.kill;
-    in.flush = 1'(chance(1) && chance(30));
+    // a flush of one thread is more frequent than a flush of both
+    if (chance(2) && chance(70)) begin
+      in.flush = (NUM_THREADS > 1 && chance(85)) ? thread_vec_t'(1 << ($urandom % NUM_THREADS)) :
+          '1;
+    end
 
     // port conditions
     in.open.any_open = 1'(chance(90));
@@ -316,7 +327,7 @@ module rn_sched_part_env
   task automatic empty_partition();
     part_in_t in;
     in       = idle_in();
-    in.flush = 1'b1;
+    in.flush = '1;
     step(in);
     step(idle_in());
   endtask
@@ -529,8 +540,9 @@ module rn_sched_part_env
                   shadow_t'(epoch_t'(1 << ((cycle_count - 1) % NUM_EPOCHS))) << EPOCH_LSB);
 
     // cancel, kill and flush in the held cycle, a kill of a bit that the select
-    // cycle cleared, and a kill in the select cycle itself
-    for (int mode = 0; mode < 5; mode++) begin
+    // cycle cleared, a kill in the select cycle itself, and with two threads a
+    // flush of the other thread and of its own thread alone in the held cycle
+    for (int mode = 0; mode < (NUM_THREADS > 1 ? 7 : 5); mode++) begin
       empty_partition();
       in = idle_in();
       in.write[0].valid = 1'b1;
@@ -539,6 +551,7 @@ module rn_sched_part_env
       in.write[0].ent.src1.tag = DIRECTED_TAG + 54;
       in.write[0].ent.src1.shadow = shadow_t'(1) << 1;
       in.write[0].ent.br_mask = 16'h0004;
+      in.write[0].ent.thread = thread_of(1'(mode == 6));
       step(in);
       cycle_expect(idle_in(), "plain", 1'b1, 2);
       in = idle_in();
@@ -552,12 +565,17 @@ module rn_sched_part_env
       unique case (mode)
         0: in.cancel = shadow_t'(1) << 1;
         1, 3: in.kill = 16'h0004;
-        2: in.flush = 1'b1;
+        2: in.flush = '1;
+        5: in.flush = thread_vec_t'(2);
+        6: in.flush = thread_vec_t'(2);
         default: ;
       endcase
       cycle_expect(in, "held cycle", 1'b0, 0);
       if (mode == 3)
         expect_launch("late launch after a clear", 1'b1, DIRECTED_TAG + 53, shadow_t'(1) << 1);
+      else if (mode == 5)
+        expect_launch("late launch beside a flush of the other thread", 1'b1, DIRECTED_TAG + 53,
+                      shadow_t'(1) << 1);
       else expect_launch("late launch dropped", 1'b0, '0, '0);
     end
   endtask
@@ -691,6 +709,83 @@ module rn_sched_part_env
     cycle_expect(in, "survivor woken again", 1'b1, 2);
   endtask
 
+  // A flush of one thread frees its entries only. In the same cycle the other
+  // thread's entries take a kill, a clear, a cancel, a wakeup, a release and a
+  // revert, and the grant goes to the oldest eligible entry of the other thread.
+  task automatic directed_thread_flush(int flushed);
+    part_in_t in;
+    thread_t  gone;
+    thread_t  kept;
+    gone = thread_t'(flushed);
+    kept = ~gone;
+    empty_partition();
+
+    // E F B A C D, oldest first, and G H in the next cycle
+    in = idle_in();
+    in.open.any_open = 1'b0;
+    for (int k = 0; k < 6; k++) begin
+      in.write[k].valid = 1'b1;
+      in.write[k].idx   = ent_idx_t'(k);
+      in.write[k].ent   = ready_entry('0);
+      in.write[k].ent.thread = kept;
+    end
+    in.write[2].ent.thread = gone;
+    in.write[3].ent.br_mask = 16'h0020;
+    in.write[4].ent.src1.tag = DIRECTED_TAG + 80;
+    in.write[4].ent.src1.shadow = shadow_t'(1) << 1;
+    in.write[5].ent.src1.tag = DIRECTED_TAG + 81;
+    in.write[5].ent.src1.ready = 1'b0;
+    step(in);
+    in = idle_in();
+    in.open.any_open = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      in.write[k].valid = 1'b1;
+      in.write[k].idx   = ent_idx_t'(6 + k);
+      in.write[k].ent   = ready_entry('0);
+    end
+    in.write[0].ent.thread = gone;
+    in.write[1].ent.thread = kept;
+    in.write[1].ent.br_mask = 16'h0040;
+    step(in);
+    cycle_expect(idle_in(), "E", 1'b1, 0);
+    cycle_expect(idle_in(), "F", 1'b1, 1);
+    if (prt_dsp_thread_count[gone] != 2 || prt_dsp_thread_count[kept] != 6) begin
+      fail($sformatf("thread counts %0d/%0d before the flush, expected 2/6",
+                     prt_dsp_thread_count[gone], prt_dsp_thread_count[kept]));
+    end
+
+    in = idle_in();
+    in.flush = thread_vec_t'(1 << flushed);
+    in.kill = 16'h0020;
+    in.clear = 16'h0040;
+    in.cancel = shadow_t'(1) << 1;
+    in.confirm = shadow_t'(1) << 2;
+    in.bus[BUS_LD0] = '{valid: 1'b1, tag: DIRECTED_TAG + 81, shadow: '0};
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(0)};
+    in.revert[1] = '{valid: 1'b1, idx: ent_idx_t'(1), fix: 2'b00};
+    cycle_expect(in, "flush cycle grants the killed entry A of the other thread", 1'b1, 3);
+    if (last_sel.thread !== kept) fail("grant in the flush cycle has the flushed thread");
+    if (prt_dsp_valid_vec[7:0] !== 8'b1011_0010) begin
+      fail($sformatf("valid %b after a one-thread flush, expected 10110010",
+                     prt_dsp_valid_vec[7:0]));
+    end
+    if (prt_dsp_thread_count[gone] != 0 || prt_dsp_thread_count[kept] != 4 ||
+        int'(prt_dsp_free_count) != NUM_ENTRIES - 4) begin
+      fail($sformatf("counts %0d/%0d free %0d after a one-thread flush, expected 0/4/%0d",
+                     prt_dsp_thread_count[gone], prt_dsp_thread_count[kept], prt_dsp_free_count,
+                     NUM_ENTRIES - 4));
+    end
+
+    cycle_expect(idle_in(), "reverted F", 1'b1, 1);
+    cycle_expect(idle_in(), "woken D", 1'b1, 5);
+    cycle_expect(idle_in(), "cleared H", 1'b1, 7);
+    if (last_sel.br_mask != '0) fail("clear in the flush cycle was lost");
+    cycle_expect(idle_in(), "cancelled C waits", 1'b0, 0);
+    in = idle_in();
+    in.bus[BUS_LD1] = '{valid: 1'b1, tag: DIRECTED_TAG + 80, shadow: '0};
+    cycle_expect(in, "C woken again", 1'b1, 4);
+  endtask
+
   // MAIN SEQUENCE
   initial begin
     done        = 1'b0;
@@ -710,6 +805,10 @@ module rn_sched_part_env
     directed_kill_grant();
     if (PART_CLASS == CLASS_MDU) directed_mul_fix();
     directed_fix();
+    if (NUM_THREADS > 1) begin
+      directed_thread_flush(0);
+      directed_thread_flush(1);
+    end
     empty_partition();
 
     // random traffic in three moods: busy, cancel-heavy, and sparse

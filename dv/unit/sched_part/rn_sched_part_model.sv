@@ -3,7 +3,7 @@ package rn_sched_part_tb_pkg;
 
   // Inputs of one cycle, as the partition sees them
   typedef struct packed {
-    logic                            flush;
+    thread_vec_t                     flush;
     br_mask_t                        kill;
     br_mask_t                        clear;
     shadow_t                         cancel;
@@ -20,6 +20,7 @@ package rn_sched_part_tb_pkg;
   typedef struct packed {
     logic     valid;
     preg_t    tag;
+    thread_t  thread;
     br_mask_t br_mask;
     br_mask_t kill;  // bits of the grant mask killed in the grant cycle
     shadow_t  shadow;
@@ -56,6 +57,21 @@ package rn_sched_part_tb_pkg;
     int killed_grants;       // entry granted in its own kill cycle
     int writes_killed;       // dispatch write killed in its write cycle
     int kill_with_cancel;    // entry killed and hit by a cancel in one cycle
+    int thread_writes[2];    // dispatch writes per thread
+    int flushes_one;         // flush of one thread alone
+    int flushed_entries;     // entries freed by a flush of their thread
+    int flush_write_dropped; // write of a flushed thread in its flush cycle
+    int flush_write_kept;    // write of the other thread in a one-thread flush cycle
+    int flush_other_kill;    // in a one-thread flush cycle, an entry of the other thread ...
+    int flush_other_clear;
+    int flush_other_cancel;
+    int flush_other_confirm;
+    int flush_other_wake;
+    int flush_other_grant;
+    int flush_other_release;
+    int flush_other_revert;
+    int flush_other_late;    // late launch of the other thread in a one-thread flush cycle
+    int grant_over_other[2]; // grant of a thread with an eligible entry of the other one waiting
   } part_events_t;
 
   class rn_sched_part_model;
@@ -74,6 +90,7 @@ package rn_sched_part_tb_pkg;
     bit fix_granted[MAX_ENTRIES];  // granted on the corrected path since written
     shadow_t shadow[MAX_ENTRIES][2];
     preg_t dest[MAX_ENTRIES];
+    thread_t thread[MAX_ENTRIES];
     rob_idx_t rob[MAX_ENTRIES];
     bit part[MAX_ENTRIES];
     op_kind_t kind[MAX_ENTRIES];
@@ -89,6 +106,7 @@ package rn_sched_part_tb_pkg;
     bit ready_now[MAX_ENTRIES][2];
     shadow_t shadow_now[MAX_ENTRIES][2];
     bit hit[MAX_ENTRIES];
+    bit woken_any[MAX_ENTRIES];
     sel_t expected;
 
     part_events_t events;
@@ -107,6 +125,7 @@ package rn_sched_part_tb_pkg;
         issued[i]      = 0;
         own[i]         = '0;
         fix_granted[i] = 0;
+        thread[i]      = '0;
         for (int s = 0; s < 2; s++) begin
           ready[i][s]  = 0;
           fix[i][s]    = 0;
@@ -118,6 +137,15 @@ package rn_sched_part_tb_pkg;
       late        = '0;
       closed      = 0;
       next_age    = 0;
+    endfunction
+
+    function bit flushed(int i, part_in_t in);
+      return valid[i] && in.flush[thread[i]];
+    endfunction
+
+    // A flush of some threads but not of every thread
+    function bit one_thread_flush(part_in_t in);
+      return in.flush != '0 && in.flush != '1;
     endfunction
 
     function bit has_fix(int i);
@@ -140,6 +168,7 @@ package rn_sched_part_tb_pkg;
       for (int i = 0; i < num_entries; i++) begin
         shadow_t start;
         bit      waiting_ready;
+        woken_any[i] = 0;
         for (int s = 0; s < 2; s++) begin
           bit      woken;
           shadow_t bus_shadow;
@@ -165,12 +194,13 @@ package rn_sched_part_tb_pkg;
           else if (src_hit) shadow_now[i][s] = '0;
           else shadow_now[i][s] = shadow[i][s] & ~in.confirm;
           if (valid[i] && woken && src_hit) events.wake_under_cancel++;
+          woken_any[i] |= woken;
         end
         start = shadow[i][0] | shadow[i][1] | (shadow_t'(own[i]) << EPOCH_LSB);
         hit[i] = (start & in.cancel) != '0;
         // the kill of this cycle does not gate select
         waiting_ready = valid[i] && !issued[i] && ready_now[i][0] && ready_now[i][1] && !hit[i] &&
-            !in.flush;
+            !flushed(i, in);
         eligible[i] = waiting_ready && port_ok(i, in.open) && (has_fix(i) || !closed);
         if (waiting_ready && !port_ok(i, in.open)) events.port_blocked++;
         if (waiting_ready && port_ok(i, in.open) && !has_fix(i) && closed) events.closed_blocked++;
@@ -197,9 +227,14 @@ package rn_sched_part_tb_pkg;
           expected.shadow |= shadow_t'(in.epoch) << EPOCH_LSB;
         end
         expected.kind = kind[pick];
+        expected.thread = thread[pick];
         for (int i = 0; i < num_entries; i++) begin
           if (eligible[i] && i != pick) events.waits_behind_older++;
+          if (eligible[i] && i != pick && thread[i] != thread[pick]) begin
+            events.grant_over_other[thread[pick]]++;
+          end
         end
+        if (one_thread_flush(in)) events.flush_other_grant++;
         if ((mask[pick] & in.kill) != '0) events.killed_grants++;
         if (expected.fix) begin
           events.fix_grants++;
@@ -216,7 +251,8 @@ package rn_sched_part_tb_pkg;
     function void advance(part_in_t in);
       int writes;
       writes = 0;
-      if (in.flush) events.flushes++;
+      if (in.flush != '0) events.flushes++;
+      if (one_thread_flush(in)) events.flushes_one++;
       for (int i = 0; i < num_entries; i++) begin
         bit granted;
         bit reverted;
@@ -239,7 +275,8 @@ package rn_sched_part_tb_pkg;
           if (in.write[k].valid && int'(in.write[k].idx) == i) slot = k;
         end
 
-        if (in.flush) begin
+        if (flushed(i, in)) begin
+          events.flushed_entries++;
           valid[i]       = 0;
           issued[i]      = 0;
           own[i]         = '0;
@@ -252,9 +289,13 @@ package rn_sched_part_tb_pkg;
         end else if (slot >= 0) begin
           ent_init_t e;
           e              = in.write[slot].ent;
-          // an op killed in its write cycle leaves its data and a free entry
-          valid[i]       = (e.br_mask & in.kill) == '0;
-          if (!valid[i]) events.writes_killed++;
+          thread[i]      = thread_of(e.thread);
+          // an op killed or flushed in its write cycle leaves its data and a free entry
+          valid[i]       = (e.br_mask & in.kill) == '0 && !in.flush[thread[i]];
+          if ((e.br_mask & in.kill) != '0) events.writes_killed++;
+          if (in.flush[thread[i]]) events.flush_write_dropped++;
+          else if (one_thread_flush(in)) events.flush_write_kept++;
+          events.thread_writes[thread[i]]++;
           issued[i]      = 0;
           own[i]         = '0;
           fix_granted[i] = 0;
@@ -286,6 +327,15 @@ package rn_sched_part_tb_pkg;
           end
           if (valid[i] && reverted) events.reverts++;
           if (valid[i] && reverted && fix_set == '0 && has_fix(i)) events.fix_kept++;
+          if (valid[i] && one_thread_flush(in)) begin
+            if ((mask[i] & in.kill) != '0) events.flush_other_kill++;
+            if ((mask[i] & in.clear) != '0) events.flush_other_clear++;
+            if (hit[i]) events.flush_other_cancel++;
+            if (((shadow[i][0] | shadow[i][1]) & in.confirm) != '0) events.flush_other_confirm++;
+            if (woken_any[i]) events.flush_other_wake++;
+            if (released) events.flush_other_release++;
+            if (reverted) events.flush_other_revert++;
+          end
 
           valid[i] = valid[i] && (mask[i] & in.kill) == '0 && !released;
           if (granted) begin
@@ -316,7 +366,7 @@ package rn_sched_part_tb_pkg;
       launch      = '0;
       launch_late = 0;
       if (late.valid) begin
-        if (in.flush) begin
+        if (in.flush[late.thread]) begin
           events.late_flushed++;
         end else if ((late.br_mask & in.kill) != '0 || late.kill != '0) begin
           events.late_killed++;
@@ -324,6 +374,7 @@ package rn_sched_part_tb_pkg;
           events.late_cancelled++;
         end else begin
           events.late_launches++;
+          if (one_thread_flush(in)) events.flush_other_late++;
           launch.valid  = 1'b1;
           launch.tag    = late.tag;
           launch.shadow = late.shadow & ~in.confirm;
@@ -340,6 +391,7 @@ package rn_sched_part_tb_pkg;
       if (part_class == CLASS_ALU && expected.valid && expected.fix && expected.dest_tag != '0) begin
         late.valid   = 1'b1;
         late.tag     = expected.dest_tag;
+        late.thread  = expected.thread;
         late.br_mask = expected.br_mask & ~in.clear;
         late.kill    = expected.br_mask & in.kill;
         late.shadow  = expected.shadow;
@@ -351,6 +403,13 @@ package rn_sched_part_tb_pkg;
       int count;
       count = 0;
       for (int i = 0; i < num_entries; i++) count += int'(!valid[i]);
+      return count;
+    endfunction
+
+    function int thread_count(int t);
+      int count;
+      count = 0;
+      for (int i = 0; i < num_entries; i++) count += int'(valid[i] && int'(thread[i]) == t);
       return count;
     endfunction
 

@@ -168,6 +168,17 @@ module rn_sched_part_tb;
              ev.mul_fix_taken);
     $display("  %0d grants in their kill cycle, %0d writes killed, %0d kills with a cancel",
              ev.killed_grants, ev.writes_killed, ev.kill_with_cancel);
+    $display("  %0d/%0d writes of thread 0/1, %0d one-thread flushes freeing %0d entries in all,",
+             ev.thread_writes[0], ev.thread_writes[1], ev.flushes_one, ev.flushed_entries);
+    $display("  %0d writes dropped and %0d kept by a flush, grants over the other thread %0d/%0d,",
+             ev.flush_write_dropped, ev.flush_write_kept, ev.grant_over_other[0],
+             ev.grant_over_other[1]);
+    $display(
+        "  other thread in a one-thread flush: %0d kills, %0d clears, %0d cancels, %0d confirms,",
+        ev.flush_other_kill, ev.flush_other_clear, ev.flush_other_cancel, ev.flush_other_confirm);
+    $display("  %0d wakeups, %0d grants, %0d releases, %0d reverts, %0d late launches",
+             ev.flush_other_wake, ev.flush_other_grant, ev.flush_other_release,
+             ev.flush_other_revert, ev.flush_other_late);
   endtask
 
   // Every case the stimulus must reach in a run, checked by name at the end
@@ -202,6 +213,24 @@ module rn_sched_part_tb;
     if (ev.killed_grants == 0) missing = {missing, " killed_grants"};
     if (ev.writes_killed == 0) missing = {missing, " writes_killed"};
     if (ev.kill_with_cancel == 0) missing = {missing, " kill_with_cancel"};
+    if (NUM_THREADS > 1) begin
+      if (ev.thread_writes[0] == 0 || ev.thread_writes[1] == 0) missing = {missing, " thread_writes"};
+      if (ev.flushes_one == 0) missing = {missing, " flushes_one"};
+      if (ev.flushed_entries == 0) missing = {missing, " flushed_entries"};
+      if (ev.flush_write_dropped == 0) missing = {missing, " flush_write_dropped"};
+      if (ev.flush_write_kept == 0) missing = {missing, " flush_write_kept"};
+      if (ev.grant_over_other[0] == 0) missing = {missing, " grant_over_other_0"};
+      if (ev.grant_over_other[1] == 0) missing = {missing, " grant_over_other_1"};
+      if (ev.flush_other_kill == 0) missing = {missing, " flush_other_kill"};
+      if (ev.flush_other_clear == 0) missing = {missing, " flush_other_clear"};
+      if (ev.flush_other_cancel == 0) missing = {missing, " flush_other_cancel"};
+      if (ev.flush_other_confirm == 0) missing = {missing, " flush_other_confirm"};
+      if (ev.flush_other_wake == 0) missing = {missing, " flush_other_wake"};
+      if (ev.flush_other_grant == 0) missing = {missing, " flush_other_grant"};
+      if (ev.flush_other_release == 0) missing = {missing, " flush_other_release"};
+      if (ev.flush_other_revert == 0) missing = {missing, " flush_other_revert"};
+      if (is_alu && ev.flush_other_late == 0) missing = {missing, " flush_other_late"};
+    end
     return missing == "" ? "" : {name, ":", missing};
   endfunction
 
