@@ -25,7 +25,6 @@ module rn_sched_part_chk
     input bus_t                   prt_bus_launch,
     input logic [MAX_ENTRIES-1:0] prt_dsp_valid_vec,
     input logic [    ENT_IDX_W:0] prt_dsp_free_count,
-    input ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count,
 
     // start-of-cycle entry state
     input logic     [NUM_ENTRIES-1:0]      ent_valid_q,
@@ -258,6 +257,28 @@ module rn_sched_part_chk
     $error(
         "partition %0d: entry %0d granted over an older eligible entry", PART_ID, prt_port_sel.idx
     );
+
+  // Age alone orders the threads, so a grant may pass a younger entry of the
+  // other thread and never an older one.
+  logic [NUM_ENTRIES-1:0] younger_other_eligible;
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      younger_other_eligible[i] = 1'b0;
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        if (j != i && ent_valid_q[j] && eligible[j] && thread_q[j] != thread_q[i] && older(i, j)) begin
+          younger_other_eligible[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread_grant
+    c_grant_over_other_thread :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        prt_port_sel.valid && int'(thread_q[prt_port_sel.idx]) == t &&
+        younger_other_eligible[prt_port_sel.idx]);
+  end
 
   // CORRECTED PATH
   a_fix_flag :
@@ -561,7 +582,6 @@ bind rn_sched_part rn_sched_part_chk #(
     .prt_bus_launch    (prt_bus_launch),
     .prt_dsp_valid_vec (prt_dsp_valid_vec),
     .prt_dsp_free_count(prt_dsp_free_count),
-    .prt_dsp_thread_count(prt_dsp_thread_count),
     .ent_valid_q       (ent_valid_q),
     .ent_issued_q      (ent_issued_q),
     .ent_own_epoch_q   (ent_own_epoch_q),

@@ -5,6 +5,7 @@ rtl/rn_age_matrix.sv
 rtl/rn_sched_part.sv
 rtl/chk/rn_age_matrix_chk.sv
 rtl/chk/rn_sched_part_chk.sv
+rtl/chk/rn_sched_part_thread_chk.sv
 dv/unit/sched_part/rn_sched_part_model.sv
 dv/unit/sched_part/rn_sched_part_env.sv
 dv/unit/sched_part/rn_payload_env.sv

@@ -677,8 +677,8 @@ module rn_sched_part_env
       fail($sformatf("killed write took its entry: valid %b, free count %0d", prt_dsp_valid_vec[7],
                      prt_dsp_free_count));
     end
-    if (u_dut.ent_fixed_q[7].dest_tag !== DIRECTED_TAG + 70 ||
-        u_dut.src_tag_q[7][0] !== DIRECTED_TAG + 71) begin
+    if (u_dut.ent_fixed_q[7].dest_tag !== preg_t'(DIRECTED_TAG + 70) ||
+        u_dut.src_tag_q[7][0] !== preg_t'(DIRECTED_TAG + 71)) begin
       fail("killed write did not write its data");
     end
     cycle_expect(idle_in(), "no grant of a killed write", 1'b0, 0);
