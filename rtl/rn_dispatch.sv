@@ -10,7 +10,7 @@ module rn_dispatch
     output logic       dsp_ren_ready,
 
     input logic                   prf_dsp_init_done,
-    input logic                   rob_all_flush,
+    input thread_vec_t            rob_all_flush,
     input br_mask_t               rcv_all_kill_mask,
     input br_mask_t               rcv_all_clear_mask,
     input shadow_t                rpl_all_cancel,
@@ -18,7 +18,9 @@ module rn_dispatch
     input bus_t     [NUM_BUS-1:0] wkup_bus,
 
     input logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec,
-    input logic [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count,
+    input logic       [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count,
+    input ent_count_t [NUM_PARTS-1:0][NUM_THREADS-1:0] prt_dsp_thread_count,
+    input reserve_t                                    rcv_dsp_reserve,
 
     output preg_t      [2*DISPATCH_WIDTH-1:0] dsp_rgs_ds1_tag,
     input  part_idx_t  [2*DISPATCH_WIDTH-1:0] rgs_dsp_ds1_part,
@@ -85,6 +87,9 @@ module rn_dispatch
   logic                       ds1_credit_ok;
   part_idx_t  [    Width-1:0] ds1_part;
   logic                       ren_capture;
+  logic                       any_flush;
+
+  assign any_flush = |rob_all_flush;
 
   always_comb begin
     hold_group = ds1_slot_q;
@@ -112,7 +117,7 @@ module rn_dispatch
   // always drains and DS1 moves whenever its credit holds. Ready does not wait
   // for the credit check. A group taken while DS1 is stalled waits in the
   // holding register, and ready stays low until that register has emptied.
-  assign dsp_ren_ready = prf_dsp_init_done && !rob_all_flush && !hold_occupied;
+  assign dsp_ren_ready = prf_dsp_init_done && !any_flush && !hold_occupied;
   assign ren_capture   = ren_dsp_valid && dsp_ren_ready;
 
   // CREDITS
@@ -243,7 +248,7 @@ module rn_dispatch
       ds1_slot_d = group_masked(ds1_slot_q, rcv_all_kill_mask, rcv_all_clear_mask);
     end
     ds2_slot_d = group_masked(ds1_group, rcv_all_kill_mask, rcv_all_clear_mask);
-    if (rob_all_flush) begin
+    if (any_flush) begin
       for (int i = 0; i < Width; i++) begin
         ds1_slot_d[i].valid = 1'b0;
         ds2_slot_d[i].valid = 1'b0;
@@ -260,7 +265,7 @@ module rn_dispatch
     end else begin
       ds1_slot_q <= ds1_slot_d;
       ds2_slot_q <= ds2_slot_d;
-      recirc_q   <= ds1_stuck && !rob_all_flush;
+      recirc_q   <= ds1_stuck && !any_flush;
       for (int i = 0; i < Width; i++) begin
         recirc_op_q[i] <= ds1_stuck && ds2_slot_d[i].valid;
       end
@@ -280,7 +285,7 @@ module rn_dispatch
         ds2_steer_q[i].src2_tag <= ds2_slot_d[i].src2_tag;
         ds2_steer_q[i].dest_tag <= ds2_slot_d[i].dest_tag;
       end
-      recirc_part_q <= {NUM_PARTS{ds1_stuck && !rob_all_flush}};
+      recirc_part_q <= {NUM_PARTS{ds1_stuck && !any_flush}};
       for (int i = 0; i < Width; i++) begin
         recirc_data_q[i] <= ds1_stuck && ds2_slot_d[i].valid;
       end
@@ -407,7 +412,7 @@ module rn_dispatch
       ds2_promised_d[p] = '0;
       for (int i = 0; i < Width; i++) begin
         ds2_promised_d[p] = ds2_promised_d[p] +
-            count_t'(ds1_live[i] && !rob_all_flush && (ds1_part[i] == part_idx_t'(p)));
+            count_t'(ds1_live[i] && !any_flush && (ds1_part[i] == part_idx_t'(p)));
       end
     end
   end
@@ -454,7 +459,7 @@ module rn_dispatch
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
-        ds1_part_live[p][i] = ds1_live[i] && !rob_all_flush && (ds1_part[i] == part_idx_t'(p));
+        ds1_part_live[p][i] = ds1_live[i] && !any_flush && (ds1_part[i] == part_idx_t'(p));
       end
       for (int i = 0; i < Width; i++) begin
         count_t rank;
@@ -475,7 +480,7 @@ module rn_dispatch
       recirc_write_q <= '0;
     end else begin
       ds2_rank_sel_q <= ds2_rank_sel_d;
-      recirc_write_q <= {NUM_PARTS{ds1_stuck && !rob_all_flush}};
+      recirc_write_q <= {NUM_PARTS{ds1_stuck && !any_flush}};
     end
   end
 
@@ -488,7 +493,7 @@ module rn_dispatch
     ds2_pick_ok = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
-        ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !recirc_write_q[p] && !rob_all_flush;
+        ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !recirc_write_q[p] && !any_flush;
         ds2_entry_idx[p][i] = '0;
         for (int k = 0; k < Width; k++) begin
           if (ds2_rank_sel_q[p][i][k]) begin
@@ -572,7 +577,7 @@ module rn_dispatch
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      ds2_write[i] = ds2_valid[i] && !rob_all_flush;
+      ds2_write[i] = ds2_valid[i] && !any_flush;
 
       ds2_entry[i].src1 = ds2_src[i][0];
       ds2_entry[i].src2 = ds2_src[i][1];
@@ -584,6 +589,7 @@ module rn_dispatch
       ds2_entry[i].kind.is_mul = uop_is_mul(ds2_group[i].uop);
       ds2_entry[i].kind.is_div = uop_is_div(ds2_group[i].uop);
       ds2_entry[i].kind.is_pc = uop_is_pc(ds2_group[i].uop);
+      ds2_entry[i].thread = thread_of(ds2_group[i].thread);
 
       ds2_payload[i].uop = ds2_group[i].uop;
       ds2_payload[i].use_imm = ds2_group[i].use_imm;

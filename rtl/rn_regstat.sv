@@ -5,7 +5,7 @@ module rn_regstat
     input logic clk,
     input logic rst_n,
 
-    input logic    rob_all_flush,
+    input thread_vec_t rob_all_flush,
     input shadow_t rpl_all_cancel,
     input shadow_t rpl_all_confirm,
     input bus_t [NUM_BUS-1:0] wkup_bus,
@@ -79,6 +79,11 @@ module rn_regstat
     end
   end
 
+  // A flush of one thread leaves the register status alone.
+  logic full_flush;
+
+  assign full_flush = all_flushed(rob_all_flush);
+
   // NEXT STATE
   // An allocation beats a wakeup of the same tag, and a wakeup that misses the
   // cancel beats the cancel.
@@ -93,7 +98,7 @@ module rn_regstat
       reg_shadow_d[r] = shadow_confirmed(reg_shadow_q[r], rpl_all_confirm);
       reg_part_d[r]   = reg_part_q[r];
 
-      if (rob_all_flush) begin
+      if (full_flush) begin
         reg_ready_d[r]  = 1'b1;
         reg_shadow_d[r] = '0;
         reg_part_d[r]   = PartNone;
@@ -109,7 +114,7 @@ module rn_regstat
         reg_shadow_d[r] = '0;
       end
 
-      reg_update[r] = rob_all_flush || alloc_hit[r] || bus_wake[r] ||
+      reg_update[r] = full_flush || alloc_hit[r] || bus_wake[r] ||
           shadow_hit(reg_shadow_q[r], rpl_all_cancel | rpl_all_confirm);
     end
   end

@@ -9,7 +9,7 @@ module rn_dispatch_chk
     input dsp_group_t ren_dsp_group,
     input logic       dsp_ren_ready,
     input logic       prf_dsp_init_done,
-    input logic       rob_all_flush,
+    input thread_vec_t rob_all_flush,
     input br_mask_t   rcv_all_kill_mask,
     input br_mask_t   rcv_all_clear_mask,
 

@@ -5,7 +5,7 @@ module rn_regstat_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                              rob_all_flush,
+    input thread_vec_t                       rob_all_flush,
     input reg_alloc_t [  DISPATCH_WIDTH-1:0] dsp_rgs_alloc,
     input preg_t      [2*DISPATCH_WIDTH-1:0] dsp_rgs_ds2_tag,
     input reg_state_t [2*DISPATCH_WIDTH-1:0] rgs_dsp_ds2_state,
@@ -27,12 +27,12 @@ module rn_regstat_chk
   // FLUSH AND ALLOCATION
   a_flush_all_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rob_all_flush |=> (&reg_ready) && (reg_shadow == '0));
+    all_flushed(rob_all_flush) |=> (&reg_ready) && (reg_shadow == '0));
 
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_alloc
     a_alloc_not_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
-      dsp_rgs_alloc[k].valid && (dsp_rgs_alloc[k].tag != '0) && !rob_all_flush
+      dsp_rgs_alloc[k].valid && (dsp_rgs_alloc[k].tag != '0) && !all_flushed(rob_all_flush)
       |=> !reg_ready[$past(
         dsp_rgs_alloc[k].tag
     )]);

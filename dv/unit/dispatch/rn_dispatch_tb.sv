@@ -24,7 +24,7 @@ module rn_dispatch_tb;
   dsp_group_t                                  ren_dsp_group;
   logic                                        dsp_ren_ready;
   logic                                        prf_dsp_init_done;
-  logic                                        rob_all_flush;  // registered copy, high in F+1
+  thread_vec_t                                 rob_all_flush;  // registered copy, high in F+1
   br_mask_t                                    rcv_all_kill_mask;
   br_mask_t                                    rcv_all_clear_mask;
   shadow_t                                     rpl_all_cancel;
@@ -32,6 +32,8 @@ module rn_dispatch_tb;
   bus_t       [  NUM_BUS-1:0]                  wkup_bus;
   logic       [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec;
   logic       [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count;
+  ent_count_t [NUM_PARTS-1:0][  NUM_THREADS-1:0] prt_dsp_thread_count;
+  reserve_t                                    rcv_dsp_reserve;
   preg_t      [  2*Width-1:0]                  dsp_rgs_ds1_tag;
   part_idx_t  [  2*Width-1:0]                  rgs_dsp_ds1_part;
   preg_t      [  2*Width-1:0]                  dsp_rgs_ds2_tag;
@@ -55,6 +57,8 @@ module rn_dispatch_tb;
       .wkup_bus          (wkup_bus),
       .prt_dsp_valid_vec (prt_dsp_valid_vec),
       .prt_dsp_free_count(prt_dsp_free_count),
+      .prt_dsp_thread_count(prt_dsp_thread_count),
+      .rcv_dsp_reserve   (rcv_dsp_reserve),
       .dsp_rgs_ds1_tag   (dsp_rgs_ds1_tag),
       .rgs_dsp_ds1_part  (rgs_dsp_ds1_part),
       .dsp_rgs_ds2_tag   (dsp_rgs_ds2_tag),
@@ -493,7 +497,7 @@ module rn_dispatch_tb;
       rcv_all_clear_mask[$urandom_range(BR_MASK_W-1)] = 1'b1;
       rcv_all_clear_mask &= ~rcv_all_kill_mask;
     end
-    rob_all_flush = rst_n && flush_request;
+    rob_all_flush = (rst_n && flush_request) ? '1 : '0;
     flush_request = rst_n && ($urandom_range(299) == 0);
 
     // buses, some aimed at the sources in DS2
@@ -530,7 +534,9 @@ module rn_dispatch_tb;
     for (int p = 0; p < NUM_PARTS; p++) begin
       prt_dsp_valid_vec[p]  = part_valid[p];
       prt_dsp_free_count[p] = (ENT_IDX_W + 1)'(part_free[p]);
+      prt_dsp_thread_count[p] = '0;
     end
+    rcv_dsp_reserve = '0;
   endtask
 
   // CHECK AND PREDICT
