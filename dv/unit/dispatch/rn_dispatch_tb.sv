@@ -652,6 +652,7 @@ module rn_dispatch_tb;
         entry.kind.is_mul = uop_is_mul(ref_ds2[i].uop);
         entry.kind.is_div = uop_is_div(ref_ds2[i].uop);
         entry.kind.is_pc = uop_is_pc(ref_ds2[i].uop);
+        entry.thread = ref_ds2[i].thread;
         payload.uop = ref_ds2[i].uop;
         payload.use_imm = ref_ds2[i].use_imm;
         payload.imm = ref_ds2[i].imm;
