@@ -39,6 +39,11 @@ module rn_dispatch
   typedef logic [CountW-1:0] count_t;
   typedef logic [CreditW-1:0] credit_t;
 
+  // Index of a thread in the per-thread vectors, zero in a one-thread build
+  function automatic int thread_index(thread_t thread);
+    return (NUM_THREADS > 1) ? int'(thread) : 0;
+  endfunction
+
   // Kill drops slots and clear drops mask bits, in every cycle a group is seen.
   function automatic dsp_group_t group_masked(dsp_group_t group, br_mask_t kill, br_mask_t clear);
     dsp_group_t result;
@@ -91,6 +96,29 @@ module rn_dispatch
 
   assign any_flush = |rob_all_flush;
 
+  // GROUP THREADS
+  // Each slot register keeps the thread of its group. The DS1 group is the
+  // recirculating one when the recirculation bit is set.
+  thread_t ren_thread;
+  thread_t ds1_slot_thread_q;  // group in the DS1 slot or holding register
+  thread_t ds2_slot_thread_q;
+  thread_t ds1_thread;
+  logic    hold_flushed;
+  logic    ds1_flushed;
+  logic    ds2_flushed;
+
+  always_comb begin
+    ren_thread = 1'b0;
+    for (int i = 0; i < Width; i++) begin
+      ren_thread = ren_thread | (ren_dsp_group[i].valid && thread_of(ren_dsp_group[i].thread));
+    end
+  end
+
+  assign ds1_thread   = recirc_q ? ds2_slot_thread_q : ds1_slot_thread_q;
+  assign hold_flushed = thread_flushed(rob_all_flush, ds1_slot_thread_q);
+  assign ds1_flushed  = thread_flushed(rob_all_flush, ds1_thread);
+  assign ds2_flushed  = thread_flushed(rob_all_flush, ds2_slot_thread_q);
+
   always_comb begin
     hold_group = ds1_slot_q;
     ds2_group  = ds2_slot_q;
@@ -133,6 +161,28 @@ module rn_dispatch
       part_credit[p] = prt_dsp_free_count[p];
       if (!recirc_part_q[p]) begin
         part_credit[p] = prt_dsp_free_count[p] - credit_t'(ds2_promised_q[p]);
+      end
+    end
+  end
+
+  // RESERVE
+  // A group may not take the entries that the other thread still has coming
+  // under its reserve. Bit n of the covers is set when the group may take more
+  // than n entries of the partition. Every term is a flop, so the covers are
+  // ready long before the steering.
+  logic [NUM_PARTS-1:0][Width-1:0] reserve_covers;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      int reserve;
+      int held;
+      int shortfall;
+      reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve)
+                                                               : part_reserve_max(p);
+      held = int'(prt_dsp_thread_count[p][thread_index(!ds1_thread)]);
+      shortfall = (NUM_THREADS > 1) ? reserve - held : 0;
+      for (int n = 0; n < Width; n++) begin
+        reserve_covers[p][n] = int'(part_credit[p]) - n - 1 >= shortfall;
       end
     end
   end
@@ -219,6 +269,7 @@ module rn_dispatch
       .ds2_dest_tag (ds2_dest_tag),
       .ds2_part     (ds2_part_q),
       .part_credit  (part_credit),
+      .reserve_covers(reserve_covers),
       .ds1_part     (ds1_part),
       .ds1_credit_ok(ds1_credit_ok)
   );
@@ -248,11 +299,9 @@ module rn_dispatch
       ds1_slot_d = group_masked(ds1_slot_q, rcv_all_kill_mask, rcv_all_clear_mask);
     end
     ds2_slot_d = group_masked(ds1_group, rcv_all_kill_mask, rcv_all_clear_mask);
-    if (any_flush) begin
-      for (int i = 0; i < Width; i++) begin
-        ds1_slot_d[i].valid = 1'b0;
-        ds2_slot_d[i].valid = 1'b0;
-      end
+    for (int i = 0; i < Width; i++) begin
+      if (!ds1_slot_load && hold_flushed) ds1_slot_d[i].valid = 1'b0;
+      if (ds1_flushed) ds2_slot_d[i].valid = 1'b0;
     end
   end
 
@@ -262,10 +311,14 @@ module rn_dispatch
       ds2_slot_q <= '0;
       recirc_q <= 1'b0;
       recirc_op_q <= '0;
+      ds1_slot_thread_q <= 1'b0;
+      ds2_slot_thread_q <= 1'b0;
     end else begin
       ds1_slot_q <= ds1_slot_d;
       ds2_slot_q <= ds2_slot_d;
-      recirc_q   <= ds1_stuck && !any_flush;
+      recirc_q   <= ds1_stuck && !ds1_flushed;
+      ds1_slot_thread_q <= ds1_slot_load ? ren_thread : ds1_slot_thread_q;
+      ds2_slot_thread_q <= ds1_thread;
       for (int i = 0; i < Width; i++) begin
         recirc_op_q[i] <= ds1_stuck && ds2_slot_d[i].valid;
       end
@@ -285,7 +338,7 @@ module rn_dispatch
         ds2_steer_q[i].src2_tag <= ds2_slot_d[i].src2_tag;
         ds2_steer_q[i].dest_tag <= ds2_slot_d[i].dest_tag;
       end
-      recirc_part_q <= {NUM_PARTS{ds1_stuck && !any_flush}};
+      recirc_part_q <= {NUM_PARTS{ds1_stuck && !ds1_flushed}};
       for (int i = 0; i < Width; i++) begin
         recirc_data_q[i] <= ds1_stuck && ds2_slot_d[i].valid;
       end
@@ -412,7 +465,7 @@ module rn_dispatch
       ds2_promised_d[p] = '0;
       for (int i = 0; i < Width; i++) begin
         ds2_promised_d[p] = ds2_promised_d[p] +
-            count_t'(ds1_live[i] && !any_flush && (ds1_part[i] == part_idx_t'(p)));
+            count_t'(ds1_live[i] && !ds1_flushed && (ds1_part[i] == part_idx_t'(p)));
       end
     end
   end
@@ -459,7 +512,7 @@ module rn_dispatch
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
-        ds1_part_live[p][i] = ds1_live[i] && !any_flush && (ds1_part[i] == part_idx_t'(p));
+        ds1_part_live[p][i] = ds1_live[i] && !ds1_flushed && (ds1_part[i] == part_idx_t'(p));
       end
       for (int i = 0; i < Width; i++) begin
         count_t rank;
@@ -480,7 +533,7 @@ module rn_dispatch
       recirc_write_q <= '0;
     end else begin
       ds2_rank_sel_q <= ds2_rank_sel_d;
-      recirc_write_q <= {NUM_PARTS{ds1_stuck && !any_flush}};
+      recirc_write_q <= {NUM_PARTS{ds1_stuck && !ds1_flushed}};
     end
   end
 
@@ -493,7 +546,7 @@ module rn_dispatch
     ds2_pick_ok = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
-        ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !recirc_write_q[p] && !any_flush;
+        ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !recirc_write_q[p] && !ds2_flushed;
         ds2_entry_idx[p][i] = '0;
         for (int k = 0; k < Width; k++) begin
           if (ds2_rank_sel_q[p][i][k]) begin
@@ -577,7 +630,7 @@ module rn_dispatch
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      ds2_write[i] = ds2_valid[i] && !any_flush;
+      ds2_write[i] = ds2_valid[i] && !ds2_flushed;
 
       ds2_entry[i].src1 = ds2_src[i][0];
       ds2_entry[i].src2 = ds2_src[i][1];
@@ -589,7 +642,7 @@ module rn_dispatch
       ds2_entry[i].kind.is_mul = uop_is_mul(ds2_group[i].uop);
       ds2_entry[i].kind.is_div = uop_is_div(ds2_group[i].uop);
       ds2_entry[i].kind.is_pc = uop_is_pc(ds2_group[i].uop);
-      ds2_entry[i].thread = thread_of(ds2_group[i].thread);
+      ds2_entry[i].thread = ds2_slot_thread_q;
 
       ds2_payload[i].uop = ds2_group[i].uop;
       ds2_payload[i].use_imm = ds2_group[i].use_imm;

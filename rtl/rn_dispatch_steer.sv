@@ -12,7 +12,8 @@ module rn_dispatch_steer
     input preg_t     [DISPATCH_WIDTH-1:0] ds2_dest_tag,
     input part_idx_t [DISPATCH_WIDTH-1:0] ds2_part,
 
-    input logic [NUM_PARTS-1:0][ENT_IDX_W:0] part_credit,
+    input logic [NUM_PARTS-1:0][     ENT_IDX_W:0] part_credit,
+    input logic [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] reserve_covers,
 
     output part_idx_t [DISPATCH_WIDTH-1:0] ds1_part,
     output logic                           ds1_credit_ok
@@ -262,7 +263,7 @@ module rn_dispatch_steer
   // CREDIT CHECK
   // The need of each partition is counted as a thermometer code (bit n set when
   // more than n ops go there) by a tree of two-gate adds, and tested against
-  // credit thresholds that are ready long before the steering.
+  // credit and reserve thresholds that are ready long before the steering.
   typedef logic [Width-1:0] therm_t;
 
   function automatic therm_t therm_add(therm_t left, therm_t right);
@@ -299,7 +300,7 @@ module rn_dispatch_steer
         pair[m] = therm_add(one[2*m], one[2*m+1]);
       end
       need = therm_add(therm_add(pair[0], pair[1]), pair[2]);
-      if ((need & ~credit_covers[p]) != '0) begin
+      if ((need & ~(credit_covers[p] & reserve_covers[p])) != '0) begin
         ds1_credit_ok = 1'b0;
       end
     end

@@ -1,4 +1,4 @@
-// Bound checker of dispatch: handshake, whole-group moves and entry writes.
+// Bound checker of dispatch: handshake, whole-group moves, threads, reserve and entry writes.
 module rn_dispatch_chk
   import rn_pkg::*;
 (
@@ -13,8 +13,10 @@ module rn_dispatch_chk
     input br_mask_t   rcv_all_kill_mask,
     input br_mask_t   rcv_all_clear_mask,
 
-    input logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec,
-    input logic [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count,
+    input logic       [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec,
+    input logic       [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count,
+    input ent_count_t [NUM_PARTS-1:0][NUM_THREADS-1:0] prt_dsp_thread_count,
+    input reserve_t                                    rcv_dsp_reserve,
 
     input ent_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_prt_write,
     input pld_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_pld_write,
@@ -27,10 +29,33 @@ module rn_dispatch_chk
     input logic       [DISPATCH_WIDTH-1:0]                                      ds2_pick_ok,
     input logic       [     NUM_PARTS-1:0][DISPATCH_WIDTH-1:0][MAX_ENTRIES-1:0] part_pick_onehot,
     input logic       [     NUM_PARTS-1:0][   MAX_ENTRIES-1:0]                  ds2_taken_moved,
-    input logic                                                                 recirc_q
+    input logic                                                                 recirc_q,
+    input part_idx_t  [DISPATCH_WIDTH-1:0]                                      ds1_part,
+    input logic       [     NUM_PARTS-1:0][$clog2(DISPATCH_WIDTH+1)-1:0]        ds2_promised_q,
+    input logic       [     NUM_PARTS-1:0][DISPATCH_WIDTH-1:0]                  ds2_pick_used_q,
+    input thread_t                                                              ds1_slot_thread_q,
+    input thread_t                                                              ds2_slot_thread_q
 );
 
   localparam int Width = DISPATCH_WIDTH;
+
+  // Thread of a group, from the thread bits of its valid slots
+  function automatic thread_t group_thread(dsp_group_t group);
+    thread_t thread;
+    thread = 1'b0;
+    for (int i = 0; i < Width; i++) begin
+      thread = thread | (group[i].valid && thread_of(group[i].thread));
+    end
+    return thread;
+  endfunction
+
+  // Every valid slot of a group carries the given thread
+  function automatic logic group_of_thread(dsp_group_t group, thread_t thread);
+    for (int i = 0; i < Width; i++) begin
+      if (group[i].valid && (thread_of(group[i].thread) != thread)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   // Entries that the DS2 group writes, as the pick sees them
   logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] ds2_taken;
@@ -51,45 +76,134 @@ module rn_dispatch_chk
     end
   end
 
+  thread_t ds1_thread;
+  logic    ds1_flushed;
+
+  assign ds1_thread  = group_thread(ds1_group);
+  assign ds1_flushed = thread_flushed(rob_all_flush, ds1_thread);
+
+  // THREADS
+  // Rename sends one thread per group, and every stage keeps that thread.
+  a_input_one_thread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ren_dsp_valid |-> group_of_thread(ren_dsp_group, group_thread(ren_dsp_group)));
+
+  a_hold_one_thread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_of_thread(hold_group, ds1_slot_thread_q));
+
+  a_ds1_one_thread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_of_thread(ds1_group, recirc_q ? ds2_slot_thread_q : ds1_slot_thread_q));
+
+  a_ds2_one_thread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    group_of_thread(ds2_group, ds2_slot_thread_q));
+
   // HANDSHAKE
   // Rename may only change a waiting group by a kill or clear it saw, or drop
   // it after a flush request. Dispatch sees the request one cycle later, as
   // the registered copy.
   a_group_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ren_dsp_valid && !dsp_ren_ready && !rob_all_flush
+    ren_dsp_valid && !dsp_ren_ready && (rob_all_flush == '0)
     && (rcv_all_kill_mask == '0) && (rcv_all_clear_mask == '0)
-    |=> rob_all_flush || (ren_dsp_valid && $stable(
+    |=> (rob_all_flush != '0) || (ren_dsp_valid && $stable(
       ren_dsp_group
   )));
 
   a_ready_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !prf_dsp_init_done || rob_all_flush |-> !dsp_ren_ready);
+    !prf_dsp_init_done || (rob_all_flush != '0) |-> !dsp_ren_ready);
 
-  // The holding register closes ready and is emptied by a flush.
   a_hold_closes_ready :
   assert property (@(posedge clk) disable iff (!rst_n) (hold_valid != '0) |-> !dsp_ren_ready);
 
-  a_hold_flush_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) rob_all_flush |=> (hold_valid == '0));
-
   // WHOLE-GROUP MOVE
+  // A flush of the other thread does not stop the group.
   a_all_or_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ds1_valid != '0) && !rob_all_flush
+    (ds1_valid != '0) && !ds1_flushed
     |=> (ds2_valid == $past(
       ds1_survivor
   )) || ((ds2_valid == '0) && (ds1_valid == $past(
       ds1_survivor
   ))));
 
-  a_flush_empties :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rob_all_flush |=> (ds1_valid == '0) && (ds2_valid == '0));
+  // FLUSH OF ONE THREAD
+  // Every group of a flushed thread is gone after the registered flush cycle.
+  // A group taken later cannot reach DS2 within two cycles, so no write of that
+  // thread may appear in the flush cycle or the two after it.
+  logic [NUM_THREADS-1:0] thread_written;
 
-  a_flush_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n) rob_all_flush |-> (ds2_write == '0));
+  always_comb begin
+    thread_written = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int i = 0; i < Width; i++) begin
+        if (dsp_prt_write[p][i].valid) begin
+          thread_written[thread_of(dsp_prt_write[p][i].ent.thread)] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    a_flush_empties :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      thread_flushed(rob_all_flush, thread_t'(t))
+      |=> !(hold_valid != '0 && group_thread(hold_group) == thread_t'(t))
+          && !(ds1_valid != '0 && group_thread(ds1_group) == thread_t'(t))
+          && !(ds2_valid != '0 && group_thread(ds2_group) == thread_t'(t)));
+
+    a_flush_no_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      thread_flushed(rob_all_flush, thread_t'(t))
+      |-> !thread_written[t] ##1 !thread_written[t] ##1 !thread_written[t]);
+  end
+
+  a_flush_no_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    thread_flushed(rob_all_flush, ds2_slot_thread_q) |-> (ds2_write == '0));
+
+  // Every entry written carries the thread of the DS2 group.
+  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_write_thread
+    for (genvar i = 0; i < Width; i++) begin : g_slot
+      a_write_thread :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        dsp_prt_write[p][i].valid |-> dsp_prt_write[p][i].ent.thread == group_thread(ds2_group));
+    end
+  end
+
+  // RESERVE
+  // Recomputed from the ports, the steering result and the DS2 group: a group
+  // that breaks the reserve rule in any partition it needs stays in DS1.
+  logic reserve_ok;
+
+  always_comb begin
+    reserve_ok = 1'b1;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      int need;
+      int credit;
+      int reserve;
+      int held;
+      int shortfall;
+      need   = 0;
+      credit = int'(prt_dsp_free_count[p]);
+      for (int i = 0; i < Width; i++) begin
+        need += int'(ds1_valid[i] && (ds1_part[i] == part_idx_t'(p)));
+        credit -= int'(ds2_valid[i] && (ds2_part_q[i] == part_idx_t'(p)));
+      end
+      reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve)
+                                                               : part_reserve_max(p);
+      held = int'(prt_dsp_thread_count[p][NUM_THREADS-1-int'(ds1_thread)]);
+      shortfall = (NUM_THREADS > 1) ? reserve - held : 0;
+      if ((need > 0) && (credit - need < shortfall)) reserve_ok = 1'b0;
+    end
+  end
+
+  a_reserve_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ds1_valid != '0) && !ds1_flushed && !reserve_ok |=> recirc_q);
 
   // Every op that DS2 writes found a free entry, because credit was checked.
   for (genvar i = 0; i < Width; i++) begin : g_slot
@@ -111,6 +225,31 @@ module rn_dispatch_chk
     // The free count never falls below what the group in DS2 was promised.
     a_promise_kept :
     assert property (@(posedge clk) disable iff (!rst_n) promised <= int'(prt_dsp_free_count[p]));
+
+    // PROMISE BOOKKEEPING
+    // The promise counts the ops of the DS2 group that survived to DS2, and
+    // the picks it takes are its first picks.
+    a_promise_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !recirc_q |-> int'(ds2_promised_q[p]) == promised);
+
+    a_promise_picks :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ds2_pick_used_q[p] == Width'((1 << int'(ds2_promised_q[p])) - 1));
+
+    // Valid entries of both threads and free entries make up the partition.
+    int held_total;
+
+    always_comb begin
+      held_total = 0;
+      for (int t = 0; t < NUM_THREADS; t++) held_total += int'(prt_dsp_thread_count[p][t]);
+    end
+
+    a_counts_add_up :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      held_total + int'(prt_dsp_free_count[p]) == part_entries(
+        p
+    ));
 
     for (genvar i = 0; i < Width; i++) begin : g_write
       a_entry_free :
@@ -161,7 +300,7 @@ module rn_dispatch_chk
 
     a_taken_written :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !rob_all_flush |-> ds2_taken[p] == written_entries);
+      !thread_flushed(rob_all_flush, ds2_slot_thread_q) |-> ds2_taken[p] == written_entries);
 
     // The picks of one partition are free entries and distinct.
     for (genvar k = 0; k < Width; k++) begin : g_pick
@@ -198,6 +337,8 @@ bind rn_dispatch rn_dispatch_chk u_dispatch_chk (
     .rcv_all_clear_mask(rcv_all_clear_mask),
     .prt_dsp_valid_vec (prt_dsp_valid_vec),
     .prt_dsp_free_count(prt_dsp_free_count),
+    .prt_dsp_thread_count(prt_dsp_thread_count),
+    .rcv_dsp_reserve   (rcv_dsp_reserve),
     .dsp_prt_write     (dsp_prt_write),
     .dsp_pld_write     (dsp_pld_write),
     .hold_group        (hold_group),
@@ -208,5 +349,10 @@ bind rn_dispatch rn_dispatch_chk u_dispatch_chk (
     .ds2_pick_ok       (ds2_pick_ok),
     .part_pick_onehot  (part_pick_onehot),
     .ds2_taken_moved   (ds2_taken_moved),
-    .recirc_q          (recirc_q)
+    .recirc_q          (recirc_q),
+    .ds1_part          (ds1_part),
+    .ds2_promised_q    (ds2_promised_q),
+    .ds2_pick_used_q   (ds2_pick_used_q),
+    .ds1_slot_thread_q (ds1_slot_thread_q),
+    .ds2_slot_thread_q (ds2_slot_thread_q)
 );

@@ -1,4 +1,4 @@
-// Unit testbench of dispatch with the register status and the free-entry pickers.
+// Unit testbench of dispatch with the register status and the free-entry pickers, on two threads.
 module rn_dispatch_tb;
   import rn_pkg::*;
 
@@ -120,6 +120,22 @@ module rn_dispatch_tb;
     COV_HOLD_KILL,
     COV_HOLD_FLUSH,
     COV_TAKE_IN_REQUEST,
+    COV_THREAD1_WRITE,
+    COV_THREAD_SWITCH,
+    COV_FLUSH_ONE,
+    COV_FLUSH_BOTH,
+    COV_FLUSH_OTHER_WRITES,
+    COV_FLUSH_OTHER_MOVES,
+    COV_FLUSH_OTHER_STUCK,
+    COV_FLUSH_HOLD_KEPT,
+    COV_FLUSH_HOLD_PROMOTED,
+    COV_FLUSH_ONE_KILL,
+    COV_FLUSH_ONE_CANCEL,
+    COV_FLUSH_REN_KEPT,
+    COV_RESERVE_STALL,
+    COV_RESERVE_CLAMPED,
+    COV_RESERVE_HELD_OFFSET,
+    COV_RESERVE_ZERO_FULL,
     COV_LAST
   } cover_e;
 
@@ -129,15 +145,27 @@ module rn_dispatch_tb;
   // Valid vectors and free counts of the partitions, as their registers would
   // hold them. Entries are released at random.
   bit       [MAX_ENTRIES-1:0] part_valid      [NUM_PARTS];
+  thread_t                    part_thread     [NUM_PARTS] [MAX_ENTRIES];
   br_mask_t                   part_mask       [NUM_PARTS] [MAX_ENTRIES];
   int                         part_free       [NUM_PARTS];
   int                         release_percent;
+
+  function automatic int part_held(int p, int thread);
+    int count = 0;
+    for (int e = 0; e < part_entries(p); e++) begin
+      if (part_valid[p][e] && int'(part_thread[p][e]) == thread) count++;
+    end
+    return count;
+  endfunction
 
   function automatic void partitions_reset();
     for (int p = 0; p < NUM_PARTS; p++) begin
       part_valid[p] = '0;
       part_free[p]  = part_entries(p);
-      for (int e = 0; e < MAX_ENTRIES; e++) part_mask[p][e] = '0;
+      for (int e = 0; e < MAX_ENTRIES; e++) begin
+        part_mask[p][e]   = '0;
+        part_thread[p][e] = 1'b0;
+      end
     end
   endfunction
 
@@ -148,6 +176,9 @@ module rn_dispatch_tb;
   dsp_group_t ref_hold;
   dsp_group_t ref_ds1;
   dsp_group_t ref_ds2;
+  int         ref_hold_thread;
+  int         ref_ds1_thread;
+  int         ref_ds2_thread;
   int         ref_ds2_part[    Width];
   int         ref_ds2_pick[NUM_PARTS] [Width];  // entry picked in DS1 for each rank, or -1
 
@@ -160,6 +191,9 @@ module rn_dispatch_tb;
     ref_hold = '0;
     ref_ds1  = '0;
     ref_ds2  = '0;
+    ref_hold_thread = 0;
+    ref_ds1_thread = 0;
+    ref_ds2_thread = 0;
     for (int i = 0; i < Width; i++) ref_ds2_part[i] = 0;
     for (int p = 0; p < NUM_PARTS; p++) for (int k = 0; k < Width; k++) ref_ds2_pick[p][k] = -1;
   endfunction
@@ -167,6 +201,11 @@ module rn_dispatch_tb;
   function automatic bit group_busy(dsp_group_t group);
     for (int i = 0; i < Width; i++) if (group[i].valid) return 1'b1;
     return 1'b0;
+  endfunction
+
+  // A flush bit per thread, as the ROB gives it
+  function automatic bit flushed(thread_vec_t flush, int thread);
+    return flush[thread] == 1'b1;
   endfunction
 
   function automatic dsp_group_t apply_masks(dsp_group_t group, br_mask_t kill, br_mask_t clear);
@@ -182,6 +221,7 @@ module rn_dispatch_tb;
   // Written as the rules read: rank once, then walk the group in order.
   int steer_part[Width];
   bit steer_ok;
+  int reserve_value;  // the APB field, as rn_recover drives it
 
   function automatic void steer_model();
     int credit[NUM_PARTS];
@@ -296,6 +336,25 @@ module rn_dispatch_tb;
         if (credit[p] == 0) cover_count[COV_STALL_FULL_PART]++;
       end
     end
+
+    // The other thread keeps what its reserve still owes it, less what it holds.
+    begin
+      bit credit_ok = steer_ok;
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        int limit = part_entries(p) - Width;
+        int reserve = (reserve_value < limit) ? reserve_value : limit;
+        int held = part_held(p, 1 - ref_ds1_thread);
+        if (need[p] > 0 && credit[p] - need[p] < reserve - held) begin
+          steer_ok = 1'b0;
+          if (credit_ok) cover_count[COV_RESERVE_STALL]++;
+          if (credit_ok && reserve_value > limit) cover_count[COV_RESERVE_CLAMPED]++;
+          if (credit_ok && held > 0) cover_count[COV_RESERVE_HELD_OFFSET]++;
+        end
+        if (need[p] > 0 && reserve_value == 0 && credit[p] == need[p]) begin
+          cover_count[COV_RESERVE_ZERO_FULL]++;
+        end
+      end
+    end
   endfunction
 
   // SOURCE READINESS MODEL
@@ -348,6 +407,8 @@ module rn_dispatch_tb;
 
   // RENAME MODEL
   dsp_group_t ren_group;
+  int         ren_group_thread;
+  int         thread_bias;  // percent of groups from thread 1
   bit         ren_offer;
   bit         ren_taken;
   int         next_tag = 1;
@@ -379,8 +440,11 @@ module rn_dispatch_tb;
     return mask;
   endfunction
 
-  function automatic dsp_group_t random_group();
+  // The thread bits of empty slots are random, because only valid slots name
+  // the thread of a group.
+  function automatic dsp_group_t random_group(int thread);
     dsp_group_t group = '0;
+    for (int i = 0; i < Width; i++) group[i].thread = 1'($urandom_range(1));
     for (int i = 0; i < Width; i++) begin
       int roll;
       if (i > 0 && group[i-1].valid && uop_class(
@@ -398,6 +462,7 @@ module rn_dispatch_tb;
       end
       if ($urandom_range(99) < 10) continue;
       group[i].valid = 1'b1;
+      group[i].thread = thread_t'(thread);
       group[i].imm = $urandom();
       group[i].br_mask = random_mask();
       group[i].rob_idx = rob_idx_t'(next_rob);
@@ -437,7 +502,7 @@ module rn_dispatch_tb;
   int cycles_since_reset;
   int reset_hold;
   int stall_run;
-  bit flush_request;  // the ROB's request in F, which dispatch sees in F+1
+  thread_vec_t flush_request;  // the ROB's request in F, which dispatch sees in F+1
 
   function automatic shadow_t random_shadow();
     shadow_t shadow = '0;
@@ -468,13 +533,21 @@ module rn_dispatch_tb;
     if (cycle % 500 == 0) begin
       int choice = $urandom_range(3);
       release_percent = (choice == 0) ? 1 : (choice == 1) ? 4 : (choice == 2) ? 12 : 35;
+      choice = $urandom_range(7);
+      reserve_value = (choice < 2) ? 0 : (choice < 4) ? $urandom_range(4, 1)
+                    : (choice == 4) ? part_entries(0) - Width
+                    : (choice == 5) ? $urandom_range(part_entries(0) - Width, 5)
+                    : (1 << RESERVE_W) - 1;
+      choice = $urandom_range(3);
+      thread_bias = (choice == 0) ? 50 : (choice == 1) ? 10 : (choice == 2) ? 90 : 0;
     end
 
     // rename holds a waiting group and applies last cycle's masks to it
     if (ren_offer && !ren_taken) begin
-      if (flush_request) begin
+      if (flushed(flush_request, ren_group_thread)) begin
         ren_offer = 1'b0;
       end else begin
+        if (flush_request != '0) cover_count[COV_FLUSH_REN_KEPT]++;
         ren_group = apply_masks(ren_group, rcv_all_kill_mask, rcv_all_clear_mask);
       end
     end else begin
@@ -482,7 +555,8 @@ module rn_dispatch_tb;
     end
     if (!ren_offer && $urandom_range(99) < 85) begin
       ren_offer = 1'b1;
-      ren_group = random_group();
+      ren_group_thread = ($urandom_range(99) < thread_bias) ? 1 : 0;
+      ren_group = random_group(ren_group_thread);
     end
     ren_dsp_valid = ren_offer;
     ren_dsp_group = ren_offer ? ren_group : '0;
@@ -497,8 +571,12 @@ module rn_dispatch_tb;
       rcv_all_clear_mask[$urandom_range(BR_MASK_W-1)] = 1'b1;
       rcv_all_clear_mask &= ~rcv_all_kill_mask;
     end
-    rob_all_flush = (rst_n && flush_request) ? '1 : '0;
-    flush_request = rst_n && ($urandom_range(299) == 0);
+    rob_all_flush = rst_n ? flush_request : '0;
+    flush_request = '0;
+    if (rst_n && $urandom_range(199) == 0) begin
+      int choice = $urandom_range(3);
+      flush_request = (choice == 0) ? 2'b11 : (choice == 1) ? 2'b10 : 2'b01;
+    end
 
     // buses, some aimed at the sources in DS2
     for (int b = 0; b < NUM_BUS; b++) begin
@@ -534,9 +612,9 @@ module rn_dispatch_tb;
     for (int p = 0; p < NUM_PARTS; p++) begin
       prt_dsp_valid_vec[p]  = part_valid[p];
       prt_dsp_free_count[p] = (ENT_IDX_W + 1)'(part_free[p]);
-      prt_dsp_thread_count[p] = '0;
+      for (int t = 0; t < NUM_THREADS; t++) prt_dsp_thread_count[p][t] = ent_count_t'(part_held(p, t));
     end
-    rcv_dsp_reserve = '0;
+    rcv_dsp_reserve = reserve_t'(reserve_value);
   endtask
 
   // CHECK AND PREDICT
@@ -554,6 +632,9 @@ module rn_dispatch_tb;
     dsp_group_t next_hold;
     dsp_group_t next_ds1;
     dsp_group_t next_ds2;
+    int next_hold_thread;
+    int next_ds1_thread;
+    int next_ds2_thread;
     bit [MAX_ENTRIES-1:0] reserved[NUM_PARTS];
     int writes = 0;
 
@@ -604,7 +685,7 @@ module rn_dispatch_tb;
     busy1 = group_busy(ref_ds1);
     busy_hold = group_busy(ref_hold);
     steer_model();
-    expect_ready = prf_dsp_init_done && !rob_all_flush && !busy_hold;
+    expect_ready = prf_dsp_init_done && (rob_all_flush == '0) && !busy_hold;
     if (dsp_ren_ready !== expect_ready) begin
       fail($sformatf("dsp_ren_ready %b, expected %b", dsp_ren_ready, expect_ready));
     end
@@ -612,7 +693,18 @@ module rn_dispatch_tb;
     if (busy1) cover_count[steer_ok?COV_MOVE : COV_STALL]++;
     if (taken && busy1 && !steer_ok) cover_count[COV_HOLD_TAKE]++;
     if (taken && cycles_since_reset == 0) cover_count[COV_FIRST_CYCLE_TAKE]++;
-    if (taken && flush_request) cover_count[COV_TAKE_IN_REQUEST]++;
+    if (taken && flush_request != '0) cover_count[COV_TAKE_IN_REQUEST]++;
+    if (rob_all_flush == '1) cover_count[COV_FLUSH_BOTH]++;
+    if (rob_all_flush != '0 && rob_all_flush != '1) begin
+      cover_count[COV_FLUSH_ONE]++;
+      if (rcv_all_kill_mask != '0 && (busy1 && !flushed(rob_all_flush, ref_ds1_thread)
+                                      || group_busy(ref_ds2) && !flushed(rob_all_flush, ref_ds2_thread)))
+        cover_count[COV_FLUSH_ONE_KILL]++;
+      if (rpl_all_cancel != '0 && group_busy(ref_ds2) && !flushed(rob_all_flush, ref_ds2_thread))
+        cover_count[COV_FLUSH_ONE_CANCEL]++;
+      if (busy1 && !flushed(rob_all_flush, ref_ds1_thread))
+        cover_count[steer_ok ? COV_FLUSH_OTHER_MOVES : COV_FLUSH_OTHER_STUCK]++;
+    end
 
     // DS2 writes
     for (int p = 0; p < NUM_PARTS; p++) begin
@@ -636,7 +728,7 @@ module rn_dispatch_tb;
         if (found >= 0) reserved[p][found] = 1'b1;
         // An op killed in its DS2 cycle is still written: the entry, its payload
         // and its register allocation. Only the partition leaves the entry free.
-        if (rob_all_flush) continue;
+        if (flushed(rob_all_flush, ref_ds2_thread)) continue;
         if ((ref_ds2[i].br_mask & rcv_all_kill_mask) != '0) cover_count[COV_KILL_DS2]++;
         if (found < 0) begin
           fail($sformatf("model: no free entry in partition %0d for DS2 slot %0d", p, i));
@@ -652,7 +744,7 @@ module rn_dispatch_tb;
         entry.kind.is_mul = uop_is_mul(ref_ds2[i].uop);
         entry.kind.is_div = uop_is_div(ref_ds2[i].uop);
         entry.kind.is_pc = uop_is_pc(ref_ds2[i].uop);
-        entry.thread = ref_ds2[i].thread;
+        entry.thread = thread_t'(ref_ds2_thread);
         payload.uop = ref_ds2[i].uop;
         payload.use_imm = ref_ds2[i].use_imm;
         payload.imm = ref_ds2[i].imm;
@@ -669,6 +761,8 @@ module rn_dispatch_tb;
       end
     end
     if (writes == Width) cover_count[COV_SIX_WRITES]++;
+    if (writes > 0 && ref_ds2_thread == 1) cover_count[COV_THREAD1_WRITE]++;
+    if (writes > 0 && rob_all_flush != '0) cover_count[COV_FLUSH_OTHER_WRITES]++;
 
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
@@ -732,7 +826,7 @@ module rn_dispatch_tb;
           claim_part = int'(expect_alloc[i].part);
         end
       end
-      if (rob_all_flush) begin
+      if (rob_all_flush == '1) begin
         ref_ready[r]  = 1'b1;
         ref_shadow[r] = '0;
         ref_part[r]   = PartNone;
@@ -757,8 +851,12 @@ module rn_dispatch_tb;
     // The DS1 group picks the lowest free entries of each partition, leaving
     // out those that the DS2 group writes or was given in this cycle.
     next_ds2 = '0;
+    next_ds2_thread = ref_ds1_thread;
+    next_ds1_thread = ref_ds1_thread;
+    next_hold_thread = ref_hold_thread;
     if (busy1 && steer_ok) begin
       next_ds2 = apply_masks(ref_ds1, rcv_all_kill_mask, rcv_all_clear_mask);
+      if (group_busy(ref_ds2) && ref_ds2_thread != ref_ds1_thread) cover_count[COV_THREAD_SWITCH]++;
       for (int i = 0; i < Width; i++) ref_ds2_part[i] = steer_part[i];
       for (int i = 0; i < Width; i++) begin
         if (ref_ds1[i].valid && !next_ds2[i].valid) cover_count[COV_KILL_DS1]++;
@@ -787,36 +885,53 @@ module rn_dispatch_tb;
         end
       end else if (taken) begin
         next_hold = apply_masks(ren_dsp_group, rcv_all_kill_mask, rcv_all_clear_mask);
+        next_hold_thread = ren_group_thread;
       end
     end else if (busy_hold) begin
       next_ds1 = apply_masks(ref_hold, rcv_all_kill_mask, rcv_all_clear_mask);
+      next_ds1_thread = ref_hold_thread;
       for (int i = 0; i < Width; i++) begin
         if (ref_hold[i].valid && !next_ds1[i].valid) cover_count[COV_HOLD_KILL]++;
       end
     end else if (taken) begin
       next_ds1 = apply_masks(ren_dsp_group, rcv_all_kill_mask, rcv_all_clear_mask);
+      next_ds1_thread = ren_group_thread;
       for (int i = 0; i < Width; i++) begin
         if (ren_dsp_group[i].valid && !next_ds1[i].valid) cover_count[COV_KILL_CAPTURE]++;
       end
     end else begin
       next_ds1 = '0;
     end
-    if (rob_all_flush) begin
+    // A flush drops the groups of its threads. When the group stuck in DS1 is
+    // dropped, the holding register moves up at once.
+    if (rob_all_flush != '0) begin
       if (busy1 || group_busy(ref_ds2)) cover_count[COV_FLUSH_BUSY]++;
-      if (busy_hold) cover_count[COV_HOLD_FLUSH]++;
-      next_hold = '0;
-      next_ds1  = '0;
-      next_ds2  = '0;
+      if (busy_hold && flushed(rob_all_flush, ref_hold_thread)) cover_count[COV_HOLD_FLUSH]++;
+      if (busy_hold && !flushed(rob_all_flush, ref_hold_thread)) cover_count[COV_FLUSH_HOLD_KEPT]++;
+      if (flushed(rob_all_flush, next_ds2_thread)) next_ds2 = '0;
+      if (flushed(rob_all_flush, next_hold_thread)) next_hold = '0;
+      if (flushed(rob_all_flush, next_ds1_thread)) begin
+        next_ds1 = '0;
+        if (busy1 && !steer_ok) begin
+          if (group_busy(next_hold)) cover_count[COV_FLUSH_HOLD_PROMOTED]++;
+          next_ds1 = next_hold;
+          next_ds1_thread = next_hold_thread;
+          next_hold = '0;
+        end
+      end
     end
     ref_hold  = next_hold;
     ref_ds1   = next_ds1;
     ref_ds2   = next_ds2;
+    ref_hold_thread = next_hold_thread;
+    ref_ds1_thread = next_ds1_thread;
+    ref_ds2_thread = next_ds2_thread;
     ren_taken = taken;
 
     // next state of the partitions
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int e = 0; e < part_entries(p); e++) begin
-        if (rob_all_flush) begin
+        if (flushed(rob_all_flush, int'(part_thread[p][e]))) begin
           part_valid[p][e] = 1'b0;
         end else if (part_valid[p][e]) begin
           if ((part_mask[p][e] & rcv_all_kill_mask) != '0 || $urandom_range(
@@ -832,6 +947,7 @@ module rn_dispatch_tb;
           part_valid[p][expect_write[p][i].idx] =
               (expect_write[p][i].ent.br_mask & rcv_all_kill_mask) == '0;
           part_mask[p][expect_write[p][i].idx] = expect_write[p][i].ent.br_mask;
+          part_thread[p][expect_write[p][i].idx] = thread_t'(ref_ds2_thread);
         end
       end
       part_free[p] = part_entries(p) - $countones(part_valid[p]);
@@ -866,12 +982,21 @@ module rn_dispatch_tb;
 
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
 
+    // The model and stimulus are written for two threads.
+    if (NUM_THREADS != 2) begin
+      $display("RN_TEST FAIL dispatch built with %0d threads, expected 2", NUM_THREADS);
+      $fatal(1, "thread count");
+    end
+
     ren_offer = 1'b0;
     ren_taken = 1'b0;
     reset_hold = 0;
     stall_run = 0;
-    flush_request = 1'b0;
+    flush_request = '0;
     release_percent = 12;
+    reserve_value = 0;
+    thread_bias = 50;
+    ren_group_thread = 0;
     init_count = 0;
     init_delay = 0;
     cycles_since_reset = 0;
