@@ -8,7 +8,7 @@ module rn_alu
     input logic clk,
     input logic rst_n,
 
-    input logic     rob_all_flush,
+    input thread_vec_t rob_all_flush,
     input br_mask_t rcv_all_kill_mask,
     input br_mask_t rcv_all_clear_mask,
     input shadow_t  rpl_all_cancel,
@@ -52,6 +52,7 @@ module rn_alu
     logic       part;
     logic       fix;       // corrected path, through RC
     logic [1:0] src_fix;   // sources whose flip sent the op to the corrected path
+    thread_t    thread;
     br_mask_t   br_mask;
     shadow_t    shadow;
   } op_rec_t;
@@ -79,6 +80,7 @@ module rn_alu
     preg_t    dest_tag;
     rob_idx_t rob_idx;
     logic     part;
+    thread_t  thread;
     br_mask_t br_mask;
     shadow_t  shadow;
   } r1_ctl_t;
@@ -139,6 +141,7 @@ module rn_alu
   r1_rec_t          r1_q;
   logic             r1_load;
   logic             ex_load;
+  logic             r1_flushed;
   logic             r1_squash;
   logic             r1_complete;
   logic             r1_revert;
@@ -160,6 +163,7 @@ module rn_alu
           part: prt_alu_sel.part,
           fix: prt_alu_sel.fix,
           src_fix: prt_alu_sel.fix ? prt_alu_sel.src_fix : 2'b00,
+          thread: thread_of(prt_alu_sel.thread),
           br_mask: prt_alu_sel.br_mask,
           shadow: prt_alu_sel.shadow
       };
@@ -178,6 +182,7 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_alu_sel.valid),
+      .prev_thread       (rr_d.thread),
       .prev_rec          (rr_d),
       .stage_load        (rr_load),
       .stage_valid_q     (rr_valid_q),
@@ -188,6 +193,7 @@ module rn_alu
   // A grant killed in its select cycle still asks, and its answer is not used.
   assign alu_fe_pc_req.valid = HAS_BRANCH && prt_alu_sel.valid && prt_alu_sel.kind.is_pc;
   assign alu_fe_pc_req.rob_idx = prt_alu_sel.rob_idx;
+  assign alu_fe_pc_req.thread = rr_d.thread;
 
   // RR READS
   assign alu_pld_rd_idx = rr_q.idx;
@@ -209,6 +215,7 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (rr_valid_q && rr_q.fix),
+      .prev_thread       (rr_q.thread),
       .prev_rec          (rr_q),
       .stage_load        (rc_load),
       .stage_valid_q     (rc_valid_q),
@@ -248,6 +255,7 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_in_valid),
+      .prev_thread       (ex_in_rec.thread),
       .prev_rec          (ex_in_rec),
       .stage_load        (ex_load),
       .stage_valid_q     (ex_valid_q),
@@ -360,6 +368,7 @@ module rn_alu
           dest_tag: ex_ctl_q.dest_tag,
           rob_idx: ex_ctl_q.rob_idx,
           part: ex_ctl_q.part,
+          thread: ex_ctl_q.thread,
           br_mask: ex_ctl_q.br_mask,
           shadow: ex_ctl_q.shadow
       };
@@ -375,6 +384,7 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_valid_q),
+      .prev_thread       (r1_d.thread),
       .prev_rec          (r1_d),
       .stage_load        (r1_load),
       .stage_valid_q     (r1_valid_q),
@@ -427,6 +437,7 @@ module rn_alu
       result_d.mispredict = mispredict_ex;
       result_d.taken      = taken_ex;
       result_d.next_pc    = next_pc_ex;
+      result_d.thread     = ex_ctl_q.thread;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -462,6 +473,7 @@ module rn_alu
     err_d.single_valid    = ex_single_named;
     err_d.single_tag      = {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
     err_d.single_syndrome = ex_src_syndrome;
+    err_d.thread          = ex_ctl_q.thread;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -479,7 +491,8 @@ module rn_alu
   end
 
   // R1 WRITE, COMPLETION AND RELEASE
-  assign r1_squash = rob_all_flush || br_killed(
+  assign r1_flushed = thread_flushed(rob_all_flush, r1_ctl_q.thread);
+  assign r1_squash = r1_flushed || br_killed(
       r1_ctl_q.br_mask, rcv_all_kill_mask
   ) || shadow_hit(
       r1_ctl_q.shadow, rpl_all_cancel
@@ -488,7 +501,7 @@ module rn_alu
 
   // The replayed op sees the cancel of its own epoch in this cycle, so the
   // revert is gated only by kill and flush.
-  assign r1_revert = r1_valid_q && r1_q.replay && !rob_all_flush && !br_killed(
+  assign r1_revert = r1_valid_q && r1_q.replay && !r1_flushed && !br_killed(
       r1_ctl_q.br_mask, rcv_all_kill_mask
   );
 
@@ -508,6 +521,7 @@ module rn_alu
   assign alu_rob_cmp.mcheck = r1_q.mcheck;
   assign alu_rob_cmp.dest_tag = r1_ctl_q.dest_tag;
   assign alu_rob_cmp.data = r1_q.result;
+  assign alu_rob_cmp.thread = r1_ctl_q.thread;
 
   assign alu_prt_release[0].valid = r1_complete;
   assign alu_prt_release[0].idx = r1_ctl_q.idx;

@@ -7,7 +7,7 @@ module rn_alu_chk
     input logic clk,
     input logic rst_n,
 
-    input logic     rob_all_flush,
+    input thread_vec_t rob_all_flush,
     input br_mask_t rcv_all_kill_mask,
     input br_mask_t rcv_all_clear_mask,
     input shadow_t  rpl_all_cancel,
@@ -41,6 +41,7 @@ module rn_alu_chk
     logic       valid;
     logic       fix;
     logic [1:0] src_fix;
+    thread_t    thread;
     br_mask_t   mask;
     shadow_t    shadow;
   } track_t;
@@ -55,7 +56,7 @@ module rn_alu_chk
   logic   r1_live;
 
   function automatic logic track_dies(track_t rec);
-    return rob_all_flush || (|(rec.mask & rcv_all_kill_mask)) || (|(rec.shadow & rpl_all_cancel));
+    return thread_flushed(rob_all_flush, rec.thread) || (|(rec.mask & rcv_all_kill_mask)) || (|(rec.shadow & rpl_all_cancel));
   endfunction
 
   function automatic track_t track_next(track_t rec);
@@ -72,6 +73,7 @@ module rn_alu_chk
         valid: prt_alu_sel.valid,
         fix: prt_alu_sel.fix,
         src_fix: prt_alu_sel.fix ? prt_alu_sel.src_fix : 2'b00,
+        thread: thread_of(prt_alu_sel.thread),
         mask: prt_alu_sel.br_mask,
         shadow: prt_alu_sel.shadow
     };
@@ -127,7 +129,7 @@ module rn_alu_chk
 
   a_replay_reverts :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alu_all_err.valid && alu_all_err.replay && !rob_all_flush &&
+    alu_all_err.valid && alu_all_err.replay && !thread_flushed(rob_all_flush, track_r1_q.thread) &&
       !(|(track_r1_q.mask & rcv_all_kill_mask)) |-> alu_prt_revert[0].valid);
 
   a_single_kind_names :

@@ -80,7 +80,7 @@ module rn_alu_tb;
   int                        errors = 0;
 
   // DUT SIGNALS
-  logic                      rob_all_flush;
+  thread_vec_t               rob_all_flush;
   br_mask_t                  rcv_all_kill_mask;
   br_mask_t                  rcv_all_clear_mask;
   shadow_t                   rpl_all_cancel;
@@ -557,7 +557,7 @@ module rn_alu_tb;
   };
 
   function automatic bit dies(op_t op);
-    return rob_all_flush || |(op.br_mask & rcv_all_kill_mask) || |(op.shadow & rpl_all_cancel);
+    return (|rob_all_flush) || |(op.br_mask & rcv_all_kill_mask) || |(op.shadow & rpl_all_cancel);
   endfunction
 
   // A write is stopped only by the cancel of its own read epoch
@@ -567,7 +567,7 @@ module rn_alu_tb;
   endfunction
 
   function automatic string death_cause(op_t op);
-    if (rob_all_flush) return "flush";
+    if (|rob_all_flush) return "flush";
     if (|(op.br_mask & rcv_all_kill_mask)) return "kill";
     return "cancel";
   endfunction
@@ -587,7 +587,7 @@ module rn_alu_tb;
     if ($urandom_range(0, 5) == 0) clear = br_mask_t'($urandom) & ~kill;
     if ($urandom_range(0, 9) == 0) cancel[$urandom_range(0, SHADOW_W-1)] = 1'b1;
     if ($urandom_range(0, 3) == 0) confirm = shadow_t'($urandom) & ~cancel;
-    rob_all_flush      = ($urandom_range(0, 79) == 0);
+    rob_all_flush      = {NUM_THREADS{$urandom_range(0, 79) == 0}};
     rcv_all_kill_mask  = kill;
     rcv_all_clear_mask = clear;
     rpl_all_cancel     = cancel;
@@ -595,7 +595,7 @@ module rn_alu_tb;
   endtask
 
   task automatic quiet_controls();
-    rob_all_flush      = 1'b0;
+    rob_all_flush      = '0;
     rcv_all_kill_mask  = '0;
     rcv_all_clear_mask = '0;
     rpl_all_cancel     = '0;
@@ -732,7 +732,7 @@ module rn_alu_tb;
       bit r1_done = r1_in && !dies(r1) && !op_replay(r1);
       bit r1_revert = r1_in && op_replay(
           r1
-      ) && !rob_all_flush && !(|(r1.br_mask & rcv_all_kill_mask));
+      ) && !(|rob_all_flush) && !(|(r1.br_mask & rcv_all_kill_mask));
       bit exp_br;
       bit exp_err;
       err_event_t exp_event;
@@ -913,7 +913,7 @@ module rn_alu_tb;
 
       // Squashes seen in the earlier stages
       if (sc.valid && dies(sc)) seen[{"SC ", death_cause(sc)}]++;
-      if (sc.valid && !rob_all_flush && |(sc.br_mask & rcv_all_kill_mask)) begin
+      if (sc.valid && !(|rob_all_flush) && |(sc.br_mask & rcv_all_kill_mask)) begin
         if (sc.br_owner) seen["SC kill of a branch owner"]++;
         if (sc.fix) seen["SC kill of a corrected op"]++;
       end
