@@ -53,6 +53,8 @@ module rn_alu_tb;
     ent_idx_t      idx;
     rob_idx_t      rob_idx;
     bit            part;
+    thread_t       thread;
+    int            sel_cycle;
     br_mask_t      br_mask;
     shadow_t       shadow;
     bit            br_owner;
@@ -423,6 +425,7 @@ module rn_alu_tb;
 
   // MODEL STATE
   op_t   pipe        [NumDut]                                                      [Stages];
+  int    flush_cycle [NUM_THREADS];  // last flush of each thread
   op_t   last_rd     [NumDut];  // op whose registers were read in the cycle before
   bit    sel_fix_q   [NumDut];  // the last select took the corrected path
   slot_t slot_pending[NUM_WR];  // enters the EX slot in the next cycle
@@ -492,6 +495,8 @@ module rn_alu_tb;
     op.idx      = ent_idx_t'($urandom_range(0, ALU_ENTRIES - 1));
     op.rob_idx  = rob_idx_t'($urandom);
     op.part     = $urandom_range(0, 1);
+    op.thread   = thread_t'($urandom_range(0, NUM_THREADS - 1));
+    op.sel_cycle = cycle;
     op.br_mask  = br_mask_t'($urandom) & br_mask_t'($urandom);
     op.shadow   = shadow_t'($urandom) & shadow_t'($urandom) & shadow_t'($urandom);
     op.br_owner = pc_op && (is_branch(op.uop) || $urandom_range(0, 1) == 0);
@@ -556,8 +561,25 @@ module rn_alu_tb;
       "reset"
   };
 
+  string stage_names[5] = '{"SC", "RR", "RC", "EX", "R1"};
+  string other_cases[$] = '{
+      "completes",
+      "writes",
+      "resolves",
+      "error event",
+      "reverts",
+      "killed",
+      "cancelled",
+      "cleared",
+      "confirmed"
+  };
+
+  function automatic bit flushed(op_t op);
+    return rob_all_flush[op.thread];
+  endfunction
+
   function automatic bit dies(op_t op);
-    return (|rob_all_flush) || |(op.br_mask & rcv_all_kill_mask) || |(op.shadow & rpl_all_cancel);
+    return flushed(op) || |(op.br_mask & rcv_all_kill_mask) || |(op.shadow & rpl_all_cancel);
   endfunction
 
   // A write is stopped only by the cancel of its own read epoch
@@ -567,7 +589,7 @@ module rn_alu_tb;
   endfunction
 
   function automatic string death_cause(op_t op);
-    if (|rob_all_flush) return "flush";
+    if (flushed(op)) return "flush";
     if (|(op.br_mask & rcv_all_kill_mask)) return "kill";
     return "cancel";
   endfunction
@@ -587,7 +609,11 @@ module rn_alu_tb;
     if ($urandom_range(0, 5) == 0) clear = br_mask_t'($urandom) & ~kill;
     if ($urandom_range(0, 9) == 0) cancel[$urandom_range(0, SHADOW_W-1)] = 1'b1;
     if ($urandom_range(0, 3) == 0) confirm = shadow_t'($urandom) & ~cancel;
-    rob_all_flush      = {NUM_THREADS{$urandom_range(0, 79) == 0}};
+    rob_all_flush      = '0;
+    if ($urandom_range(0, 79) == 0) rob_all_flush = '1;
+    else if (NUM_THREADS > 1 && $urandom_range(0, 29) == 0)
+      rob_all_flush[$urandom_range(0, NUM_THREADS - 1)] = 1'b1;
+    for (int t = 0; t < NUM_THREADS; t++) if (rob_all_flush[t]) flush_cycle[t] = cycle;
     rcv_all_kill_mask  = kill;
     rcv_all_clear_mask = clear;
     rpl_all_cancel     = cancel;
@@ -652,6 +678,7 @@ module rn_alu_tb;
       sel[d].kind.is_pc = uop_is_pc(pipe[d][StSc].uop);
       sel[d].fix        = pipe[d][StSc].fix;
       sel[d].src_fix    = pipe[d][StSc].src_fix;
+      sel[d].thread     = pipe[d][StSc].thread;
 
       // Payload and PC answer in RR, random when RR is empty
       if (rr.valid && rr.alive) begin
@@ -732,7 +759,7 @@ module rn_alu_tb;
       bit r1_done = r1_in && !dies(r1) && !op_replay(r1);
       bit r1_revert = r1_in && op_replay(
           r1
-      ) && !(|rob_all_flush) && !(|(r1.br_mask & rcv_all_kill_mask));
+      ) && !flushed(r1) && !(|(r1.br_mask & rcv_all_kill_mask));
       bit exp_br;
       bit exp_err;
       err_event_t exp_event;
@@ -913,7 +940,7 @@ module rn_alu_tb;
 
       // Squashes seen in the earlier stages
       if (sc.valid && dies(sc)) seen[{"SC ", death_cause(sc)}]++;
-      if (sc.valid && !(|rob_all_flush) && |(sc.br_mask & rcv_all_kill_mask)) begin
+      if (sc.valid && !flushed(sc) && |(sc.br_mask & rcv_all_kill_mask)) begin
         if (sc.br_owner) seen["SC kill of a branch owner"]++;
         if (sc.fix) seen["SC kill of a corrected op"]++;
       end
@@ -923,6 +950,86 @@ module rn_alu_tb;
         if (rc.br_owner && death_cause(rc) == "kill") seen["fix branch killed in RC"]++;
       end
       if (ex.valid && ex.alive && dies(ex)) seen[{"EX ", death_cause(ex)}]++;
+    end
+  endtask
+
+  // THREADS
+  // An op selected no later than a flush of its own thread must never be seen
+  // after that cycle, except as the R2 copy of a write made in the flush cycle.
+  function automatic bit gone(op_t op);
+    return op.valid && flush_cycle[op.thread] >= op.sel_cycle && flush_cycle[op.thread] < cycle;
+  endfunction
+
+  function automatic bit one_thread_flush();
+    return NUM_THREADS > 1 && rob_all_flush != '0 && rob_all_flush != '1;
+  endfunction
+
+  task automatic check_threads();
+    string stage_name[Stages] = '{"SC", "RR", "RC", "EX", "R1", "R2"};
+    bit flushed_in[Stages];
+    bit other_in[Stages];
+
+    for (int d = 0; d < NumDut; d++) begin
+      op_t sc = pipe[d][StSc];
+      op_t rr = pipe[d][StRr];
+      op_t ex = pipe[d][StEx];
+      op_t r1 = pipe[d][StR1];
+
+      // Thread of every record that leaves
+      if (pc_req[d].valid && pc_req[d].thread !== sc.thread)
+        fail($sformatf("alu%0d pc request thread", d));
+      if (cmp[d].valid && cmp[d].thread !== r1.thread) fail($sformatf("alu%0d completion thread", d));
+      if (br_result[d].valid && br_result[d].thread !== r1.thread)
+        fail($sformatf("alu%0d branch result thread", d));
+      if (err[d].valid && err[d].thread !== r1.thread)
+        fail($sformatf("alu%0d error event thread", d));
+
+      // Nothing of a flushed thread after its flush
+      if ((cmp[d].valid || wb_r1[d].valid || br_result[d].valid || err[d].valid ||
+           release_ch[d][0].valid || revert_ch[d][0].valid) && gone(r1))
+        fail($sformatf("alu%0d R1 output of thread %0d after its flush", d, r1.thread));
+      if (wb_ex[d].valid && gone(ex))
+        fail($sformatf("alu%0d early tag of thread %0d after its flush", d, ex.thread));
+      if ((rd_req[d][0].valid || rd_req[d][1].valid) && gone(rr))
+        fail($sformatf("alu%0d register read of thread %0d after its flush", d, rr.thread));
+      if (gone(r1) && r1.alive) fail($sformatf("alu%0d model kept a flushed op", d));
+    end
+
+    if (!one_thread_flush()) return;
+
+    // The other thread beside a one-thread flush
+    for (int stage = StSc; stage <= StR1; stage++) begin
+      flushed_in[stage] = 1'b0;
+      other_in[stage]   = 1'b0;
+      for (int d = 0; d < NumDut; d++) begin
+        op_t op = pipe[d][stage];
+        if (op.valid && op.alive) begin
+          if (flushed(op)) flushed_in[stage] = 1'b1;
+          else other_in[stage] = 1'b1;
+        end
+      end
+      if (flushed_in[stage] && other_in[stage])
+        seen[{stage_name[stage], " one-thread flush beside the other thread"}]++;
+    end
+
+    for (int d = 0; d < NumDut; d++) begin
+      op_t r1 = pipe[d][StR1];
+      if (!r1.valid || !r1.alive || flushed(r1)) continue;
+      if (cmp[d].valid) seen["other thread completes in a flush cycle"]++;
+      if (wb_r1[d].valid) seen["other thread writes in a flush cycle"]++;
+      if (br_result[d].valid) seen["other thread resolves in a flush cycle"]++;
+      if (err[d].valid) seen["other thread error event in a flush cycle"]++;
+      if (revert_ch[d][0].valid) seen["other thread reverts in a flush cycle"]++;
+    end
+    for (int d = 0; d < NumDut; d++) begin
+      for (int stage = StSc; stage <= StR1; stage++) begin
+        op_t op = pipe[d][stage];
+        if (!op.valid || !op.alive || flushed(op)) continue;
+        if (|(op.br_mask & rcv_all_kill_mask)) seen["other thread killed in a flush cycle"]++;
+        else if (|(op.shadow & rpl_all_cancel)) seen["other thread cancelled in a flush cycle"]++;
+        if (|(op.br_mask & rcv_all_clear_mask)) seen["other thread cleared in a flush cycle"]++;
+        if (|(op.shadow & rpl_all_confirm)) seen["other thread confirmed in a flush cycle"]++;
+      end
     end
   endtask
 
@@ -967,6 +1074,7 @@ module rn_alu_tb;
       last_rd[d]   = empty_op();
       sel_fix_q[d] = 1'b0;
     end
+    for (int t = 0; t < NUM_THREADS; t++) flush_cycle[t] = -1;
     for (int w = 0; w < NUM_WR; w++) begin
       slot_pending[w] = '0;
       slot_ex[w]      = '0;
@@ -1020,6 +1128,7 @@ module rn_alu_tb;
       drive_ports(1'b1);
       @(negedge clk);
       check_outputs();
+      check_threads();
       advance();
     end
 
@@ -1030,6 +1139,10 @@ module rn_alu_tb;
     foreach (pc_uops[i]) begin
       if (uop_done[pc_uops[i]] == 0) fail({"never completed: ", pc_uops[i].name()});
       if (fix_uop_done[pc_uops[i]] == 0) fail({"never completed corrected: ", pc_uops[i].name()});
+    end
+    if (NUM_THREADS > 1) begin
+      foreach (stage_names[i]) required_cases.push_back({stage_names[i], " one-thread flush beside the other thread"});
+      foreach (other_cases[i]) required_cases.push_back({"other thread ", other_cases[i], " in a flush cycle"});
     end
     foreach (seen[name]) $display("  %s: %0d", name, seen[name]);
     foreach (required_cases[i]) begin
