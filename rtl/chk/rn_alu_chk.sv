@@ -16,6 +16,8 @@ module rn_alu_chk
     input sel_t               prt_alu_sel,
     input rd_req_t      [1:0] alu_prf_rd_req,
     input logic         [1:0] alu_byp_fix,
+    input pc_req_t            alu_fe_pc_req,
+    input tag_valid_t         alu_all_wb_ex,
     input wb_t                alu_all_wb_r1,
     input cmp_t               alu_rob_cmp,
     input br_result_t         alu_rcv_result,
@@ -30,15 +32,35 @@ module rn_alu_chk
     input logic ex_fix,
     input logic ex_br_owner,
     input logic ex_perr,
-    input logic [1:0] ex_double
+    input logic [1:0] ex_double,
+
+    // Stage records, each as valid, thread, branch mask and shadow
+    input logic     rr_valid_q,
+    input thread_t  rr_thread,
+    input br_mask_t rr_br_mask,
+    input shadow_t  rr_shadow,
+    input thread_t  rc_thread,
+    input br_mask_t rc_br_mask,
+    input shadow_t  rc_shadow,
+    input logic     ex_valid_q,
+    input thread_t  ex_thread,
+    input br_mask_t ex_br_mask,
+    input shadow_t  ex_shadow,
+    input logic     r1_valid_q,
+    input thread_t  r1_thread,
+    input br_mask_t r1_br_mask,
+    input shadow_t  r1_shadow
 );
 
   // GRANT TRACKING
   // Each grant is followed on its own, RR, RC for a corrected grant, EX and
   // R1, with every kill, clear, cancel, confirm and flush applied, to know
-  // whether it must reach R1.
+  // whether it must reach R1. A grant moves on after it dies, with valid low,
+  // so that a flush of its thread is still known in the later stages.
   typedef struct packed {
+    logic       present;  // granted, live or not
     logic       valid;
+    logic       gone;     // its thread was flushed while it was in flight
     logic       fix;
     logic [1:0] src_fix;
     thread_t    thread;
@@ -55,14 +77,21 @@ module rn_alu_chk
   track_t track_ex_in;
   logic   r1_live;
 
+  // Written apart from the package function, so that the checker does not
+  // share a slip of the design.
+  function automatic logic own_flush(thread_t thread);
+    return (rob_all_flush & (thread_vec_t'(1) << ((NUM_THREADS > 1) ? thread : 1'b0))) != '0;
+  endfunction
+
   function automatic logic track_dies(track_t rec);
-    return thread_flushed(rob_all_flush, rec.thread) || (|(rec.mask & rcv_all_kill_mask)) || (|(rec.shadow & rpl_all_cancel));
+    return own_flush(rec.thread) || (|(rec.mask & rcv_all_kill_mask)) || (|(rec.shadow & rpl_all_cancel));
   endfunction
 
   function automatic track_t track_next(track_t rec);
     track_t next;
     next        = rec;
     next.valid  = rec.valid && !track_dies(rec);
+    next.gone   = rec.gone || (rec.present && own_flush(rec.thread));
     next.mask   = rec.mask & ~rcv_all_clear_mask;
     next.shadow = rec.shadow & ~rpl_all_confirm;
     return next;
@@ -70,7 +99,9 @@ module rn_alu_chk
 
   always_comb begin
     track_rr_in = '{
+        present: prt_alu_sel.valid,
         valid: prt_alu_sel.valid,
+        gone: 1'b0,
         fix: prt_alu_sel.fix,
         src_fix: prt_alu_sel.fix ? prt_alu_sel.src_fix : 2'b00,
         thread: thread_of(prt_alu_sel.thread),
@@ -78,9 +109,11 @@ module rn_alu_chk
         shadow: prt_alu_sel.shadow
     };
     track_rc_in = track_rr_q;
+    track_rc_in.present = track_rr_q.present && track_rr_q.fix;
     track_rc_in.valid = track_rr_q.valid && track_rr_q.fix;
-    track_ex_in = track_rc_q.valid ? track_rc_q : track_rr_q;
-    track_ex_in.valid = track_rc_q.valid || (track_rr_q.valid && !track_rr_q.fix);
+    track_ex_in = track_rc_q.present ? track_rc_q : track_rr_q;
+    track_ex_in.present = track_rc_q.present || (track_rr_q.present && !track_rr_q.fix);
+    track_ex_in.valid = track_ex_in.present && track_ex_in.valid;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -216,6 +249,75 @@ module rn_alu_chk
     alu_rcv_result.valid |-> track_r1_q.valid &&
       (!alu_all_err.valid || alu_all_err.kind == ERR_ECC_SINGLE && !alu_all_err.replay));
 
+  // THREAD OF EVERY RECORD THAT LEAVES
+  a_thread_of_pc_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_fe_pc_req.valid |-> alu_fe_pc_req.thread == track_rr_in.thread);
+
+  a_thread_of_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_rob_cmp.valid |-> alu_rob_cmp.thread == track_r1_q.thread);
+
+  a_thread_of_resolution :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_rcv_result.valid |-> alu_rcv_result.thread == track_r1_q.thread);
+
+  a_thread_of_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_all_err.valid |-> alu_all_err.thread == track_r1_q.thread);
+
+  // NOTHING OF A FLUSHED THREAD AFTER ITS FLUSH
+  // The flush is the registered copy, so gone covers every cycle after f+1.
+  // An op in R1 in the flush cycle itself still writes, and its R2 copy is
+  // not checked because the register file already holds that value.
+  a_flushed_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_all_wb_r1.valid |-> !track_r1_q.gone);
+
+  a_flushed_no_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_rob_cmp.valid || alu_prt_release[0].valid || alu_prt_revert[0].valid |-> !track_r1_q.gone);
+
+  a_flushed_no_resolution :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_rcv_result.valid |-> !track_r1_q.gone);
+
+  a_flushed_no_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_all_err.valid |-> !track_r1_q.gone);
+
+  a_flushed_no_early_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_all_wb_ex.valid |-> !track_ex_q.gone);
+
+  a_flushed_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_prf_rd_req[0].valid || alu_prf_rd_req[1].valid |-> !track_rr_q.gone);
+
+  // THE OTHER THREAD KEEPS ITS RECORDS
+  // After a flush every stage holds exactly the live grants of the tracker,
+  // which drops only the flushed thread's, with the same kill, clear, cancel
+  // and confirm as any other cycle.
+  a_flush_keeps_other_rr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(|rob_all_flush) |-> rr_valid_q == track_rr_q.valid && (!rr_valid_q ||
+      {rr_thread, rr_br_mask, rr_shadow} == {track_rr_q.thread, track_rr_q.mask, track_rr_q.shadow}));
+
+  a_flush_keeps_other_rc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(|rob_all_flush) |-> rc_valid_q == track_rc_q.valid && (!rc_valid_q ||
+      {rc_thread, rc_br_mask, rc_shadow} == {track_rc_q.thread, track_rc_q.mask, track_rc_q.shadow}));
+
+  a_flush_keeps_other_ex :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(|rob_all_flush) |-> ex_valid_q == track_ex_q.valid && (!ex_valid_q ||
+      {ex_thread, ex_br_mask, ex_shadow} == {track_ex_q.thread, track_ex_q.mask, track_ex_q.shadow}));
+
+  a_flush_keeps_other_r1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(|rob_all_flush) |-> r1_valid_q == track_r1_q.valid && (!r1_valid_q ||
+      {r1_thread, r1_br_mask, r1_shadow} == {track_r1_q.thread, track_r1_q.mask, track_r1_q.shadow}));
+
   // KNOWN CONTROL
   a_known_control :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -239,5 +341,17 @@ bind rn_alu rn_alu_chk #(
     .ex_fix     (ex_ctl_q.fix),
     .ex_br_owner(ex_q.payload.br_owner),
     .ex_perr    (ex_q.perr),
-    .ex_double  (ex_q.double_bit)
+    .ex_double  (ex_q.double_bit),
+    .rr_thread  (rr_q.thread),
+    .rr_br_mask (rr_q.br_mask),
+    .rr_shadow  (rr_q.shadow),
+    .rc_thread  (rc_ctl_q.thread),
+    .rc_br_mask (rc_ctl_q.br_mask),
+    .rc_shadow  (rc_ctl_q.shadow),
+    .ex_thread  (ex_ctl_q.thread),
+    .ex_br_mask (ex_ctl_q.br_mask),
+    .ex_shadow  (ex_ctl_q.shadow),
+    .r1_thread  (r1_ctl_q.thread),
+    .r1_br_mask (r1_ctl_q.br_mask),
+    .r1_shadow  (r1_ctl_q.shadow)
 );
