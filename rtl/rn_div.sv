@@ -5,12 +5,14 @@ module rn_div
     input logic clk,
     input logic rst_n,
 
-    input logic     rob_all_flush,
-    input br_mask_t rcv_all_kill_mask,
+    input thread_vec_t rob_all_flush,
+    input br_mask_t    rcv_all_kill_mask,
     input br_mask_t rcv_all_clear_mask,
 
+    input logic     mdu_div_valid_ex,     // a divide in EX, live or not, loads the data flops
     input logic     mdu_div_start_ex,
     input logic     mdu_div_kill_ex,      // the start clears no data enable
+    input thread_t  mdu_div_thread_ex,
     input uop_e     mdu_div_uop_ex,
     input logic     mdu_div_word_ex,
     input logic     mdu_div_signed_ex,
@@ -37,6 +39,7 @@ module rn_div
     output rob_idx_t div_mdu_rob_idx,
     output ent_idx_t div_mdu_idx,
     output logic     div_mdu_part,
+    output thread_t  div_mdu_thread,
     output br_mask_t div_mdu_br_mask,
     output logic     div_mdu_mcheck,
     output xdata_t   div_mdu_result
@@ -75,6 +78,7 @@ module rn_div
     rob_idx_t rob_idx;
     ent_idx_t idx;
     logic     part;
+    thread_t  thread;
     logic     mcheck;
     logic     is_rem;
     logic     is_word;
@@ -156,7 +160,8 @@ module rn_div
   assign divisor_neg_ex = is_signed_ex && divisor_ex[XLEN-1];
 
   // KILL AND FLUSH
-  assign dead = rob_all_flush || br_killed(br_mask_q, rcv_all_kill_mask);
+  assign dead = thread_flushed(rob_all_flush, info_q.thread) ||
+      br_killed(br_mask_q, rcv_all_kill_mask);
 
   // STATE
   always_comb begin
@@ -179,11 +184,12 @@ module rn_div
 
   // OP RECORD
   always_ff @(posedge clk) begin
-    if (mdu_div_start_ex && state_q == DIV_IDLE) begin
+    if (mdu_div_valid_ex && state_q == DIV_IDLE) begin
       info_q.dest_tag      <= mdu_div_dest_tag_ex;
       info_q.rob_idx       <= mdu_div_rob_idx_ex;
       info_q.idx           <= mdu_div_idx_ex;
       info_q.part          <= mdu_div_part_ex;
+      info_q.thread        <= mdu_div_thread_ex;
       info_q.mcheck        <= mdu_div_mcheck_ex;
       info_q.is_rem        <= mdu_div_uop_ex inside {UOP_REM, UOP_REMU, UOP_REMW, UOP_REMUW};
       info_q.is_word       <= is_word_ex;
@@ -193,7 +199,7 @@ module rn_div
   end
 
   always_ff @(posedge clk) begin
-    if (mdu_div_start_ex && state_q == DIV_IDLE) begin
+    if (mdu_div_valid_ex && state_q == DIV_IDLE) begin
       br_mask_q <= br_cleared(mdu_div_br_mask_ex, rcv_all_clear_mask);
     end else if (state_q != DIV_IDLE) begin
       br_mask_q <= br_cleared(br_mask_q, rcv_all_clear_mask);
@@ -306,7 +312,7 @@ module rn_div
   always_ff @(posedge clk) begin
     unique case (state_q)
       DIV_IDLE: begin
-        if (mdu_div_start_ex) begin
+        if (mdu_div_valid_ex) begin
           shift_q   <= negate_if(dividend_ex, dividend_neg_ex);
           divisor_q <= negate_if(divisor_ex, divisor_neg_ex);
         end
@@ -387,10 +393,10 @@ module rn_div
   // ahead launches in its own cycle. That claim is made exactly when the
   // earliest slot is three cycles ahead and free, which the launch tests
   // directly rather than waiting for the claim's choice of slot. Both leave
-  // the kill to the port, which keeps it off the data enables.
+  // the kill and flush to the port, which keeps them off the data enables.
   assign launch_near = (state_q == DIV_PREP) ? (lead_digits == DigitCountW'(DigitCount)) :
       (ready_in_q <= ReadyW'(MinClaimOfs));
-  assign div_mdu_launch = ((state_q != DIV_IDLE) && !claimed_q && !dead && launch_near &&
+  assign div_mdu_launch = ((state_q != DIV_IDLE) && !claimed_q && launch_near &&
       !wbs_div_slot_busy[MinClaimOfs]) || (claimed_q && slot_in_q == WBS_OFS_W'(MinClaimOfs));
   assign div_mdu_last = claimed_q && (slot_in_q == WBS_OFS_W'(1));
   assign div_mdu_dead = dead;
@@ -408,6 +414,7 @@ module rn_div
   assign div_mdu_rob_idx = info_q.rob_idx;
   assign div_mdu_idx = info_q.idx;
   assign div_mdu_part = info_q.part;
+  assign div_mdu_thread = info_q.thread;
   assign div_mdu_br_mask = br_cleared(br_mask_q, rcv_all_clear_mask);
   assign div_mdu_mcheck = info_q.mcheck;
   assign div_mdu_result = result_q;

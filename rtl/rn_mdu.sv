@@ -5,8 +5,8 @@ module rn_mdu
     input logic clk,
     input logic rst_n,
 
-    input logic     rob_all_flush,
-    input br_mask_t rcv_all_kill_mask,
+    input thread_vec_t rob_all_flush,
+    input br_mask_t    rcv_all_kill_mask,
     input br_mask_t rcv_all_clear_mask,
     input shadow_t  rpl_all_cancel,
     input shadow_t  rpl_all_confirm,
@@ -54,6 +54,7 @@ module rn_mdu
     logic     is_div;
     logic       fix;      // corrected path
     logic [1:0] src_fix;  // flipped sources already counted
+    thread_t    thread;
     br_mask_t   br_mask;
     shadow_t  shadow;
   } op_rec_t;
@@ -84,6 +85,7 @@ module rn_mdu
     preg_t    dest_tag;
     rob_idx_t rob_idx;
     logic     part;
+    thread_t  thread;
     br_mask_t br_mask;
     logic     mcheck;
     logic     high;      // upper product half
@@ -95,6 +97,7 @@ module rn_mdu
     preg_t    dest_tag;
     rob_idx_t rob_idx;
     logic     part;
+    thread_t  thread;
     br_mask_t br_mask;
     logic     mcheck;
     xdata_t   result;
@@ -102,6 +105,7 @@ module rn_mdu
 
   typedef struct packed {
     ent_idx_t   idx;
+    thread_t    thread;
     br_mask_t   br_mask;
     logic [1:0] hold;
   } revert_rec_t;
@@ -135,6 +139,7 @@ module rn_mdu
   logic                        rr_plain;
   logic                        rr_mul;
   logic                        rr_dead;
+  logic                        rr_flushed;
   logic                        rr_taken_q;
   logic                        rr_dropped;
   logic                        rr_dropped_mul;
@@ -145,6 +150,7 @@ module rn_mdu
   ex_rec_t                     rc_pld_q;
   logic                        rc_mul;
   logic                        rc_dead;
+  logic                        rc_flushed;
   logic        [          1:0] rc_src_rf;
   ex_rec_t                     rr_pld;
   fix_rec_t                    rc_fix_d;
@@ -156,6 +162,7 @@ module rn_mdu
   ex_rec_t                     ex_q;
   fix_rec_t                    ex_fix_q;
   logic                        unused_ex_load;
+  logic                        ex_flushed;
   logic                        ex_run;
   logic                        ex_killed;
   logic                        ex_live;
@@ -170,11 +177,13 @@ module rn_mdu
   logic                        ex_replay;
   logic        [          1:0] ex_single_named;
   logic                        ex_err_src;
+  logic                        ex_err_found;
   logic                        ex_err_load;
   logic                        ex_is_mul;
   logic                        ex_is_div;
   logic                        mul_take;
   logic                        mul_start;
+  logic                        div_take;
   logic                        div_start;
 
   logic        [MulStages-1:0] mul_valid_q;
@@ -198,6 +207,8 @@ module rn_mdu
   rob_idx_t                    div_rob_idx;
   ent_idx_t                    div_idx;
   logic                        div_part;
+  thread_t                     div_thread;
+  logic                        div_flushed;
   br_mask_t                    div_br_mask;
   logic                        div_mcheck;
   xdata_t                      div_result;
@@ -214,6 +225,7 @@ module rn_mdu
   logic                        r1_take;
   logic                        r1_write;
   logic                        r1_killed;
+  logic                        r1_flushed;
   r1_rec_t                     r1_d;
   logic                        r1_complete;
 
@@ -242,6 +254,7 @@ module rn_mdu
           is_div: prt_mdu_sel.kind.is_div,
           fix: prt_mdu_sel.fix,
           src_fix: prt_mdu_sel.src_fix,
+          thread: thread_of(prt_mdu_sel.thread),
           br_mask: prt_mdu_sel.br_mask,
           shadow: prt_mdu_sel.shadow
       };
@@ -260,6 +273,7 @@ module rn_mdu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_mdu_sel.valid),
+      .prev_thread       (rr_d.thread),
       .prev_rec          (rr_d),
       .stage_load        (rr_load),
       .stage_valid_q     (rr_valid_q),
@@ -299,6 +313,7 @@ module rn_mdu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (rr_valid_q && rr_fix),
+      .prev_thread       (rr_q.thread),
       .prev_rec          (rr_q),
       .stage_load        (unused_rc_load),
       .stage_valid_q     (rc_valid_q),
@@ -346,6 +361,7 @@ module rn_mdu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_in_valid),
+      .prev_thread       (ex_in_rec.thread),
       .prev_rec          (ex_in_rec),
       .stage_load        (unused_ex_load),
       .stage_valid_q     (ex_valid_q),
@@ -364,7 +380,8 @@ module rn_mdu
   // A plain op checks its register-file operands here. A corrected op uses
   // the operands registered in RC and only their uncorrectable flags, so a
   // single-bit error never replays it.
-  assign ex_run = ex_valid_q && !rob_all_flush && !shadow_hit(ex_ctl_q.shadow, rpl_all_cancel);
+  assign ex_flushed = thread_flushed(rob_all_flush, ex_ctl_q.thread);
+  assign ex_run = ex_valid_q && !ex_flushed && !shadow_hit(ex_ctl_q.shadow, rpl_all_cancel);
   assign ex_killed = br_killed(ex_ctl_q.br_mask, rcv_all_kill_mask);
   assign ex_live = ex_run && !ex_killed;
 
@@ -392,7 +409,8 @@ module rn_mdu
   end
 
   assign ex_err_src = ex_mcheck ? !ex_src_double[0] : !ex_single_named[0];
-  assign ex_err_load = ex_run && (ex_mcheck || (|ex_single_named));
+  assign ex_err_found = ex_mcheck || (|ex_single_named);
+  assign ex_err_load = ex_valid_q && ex_err_found;
 
   // The payload may be corrupt under a parity error, so the op kind comes
   // from the CAM-side kind bit and the payload only picks the variant.
@@ -401,6 +419,7 @@ module rn_mdu
 
   assign mul_take  = ex_valid_q && ex_is_mul;
   assign mul_start = ex_live && ex_is_mul && !ex_replay;
+  assign div_take  = ex_valid_q && ex_is_div;
   assign div_start = ex_run && ex_is_div && !ex_replay;
 
   // MULTIPLIER
@@ -421,6 +440,7 @@ module rn_mdu
     mul_ex1.dest_tag = ex_ctl_q.dest_tag;
     mul_ex1.rob_idx  = ex_ctl_q.rob_idx;
     mul_ex1.part     = ex_ctl_q.part;
+    mul_ex1.thread   = ex_ctl_q.thread;
     mul_ex1.br_mask  = br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
     mul_ex1.mcheck   = ex_mcheck;
     mul_ex1.high     = ex_q.mul_high;
@@ -430,7 +450,9 @@ module rn_mdu
   // The kill clears the valid bits only. Every data enable takes the valid
   // of the stage before, so the kill of this cycle reaches no enable.
   for (genvar stage = 0; stage < MulStages; stage++) begin : g_mul_stage
-    assign mul_run[stage] = mul_valid_q[stage] && !rob_all_flush;
+    assign mul_run[stage] = mul_valid_q[stage] && !thread_flushed(
+        rob_all_flush, mul_q[stage].thread
+    );
     assign mul_live[stage] = mul_run[stage] && !br_killed(mul_q[stage].br_mask, rcv_all_kill_mask);
 
     if (stage == 0) begin : g_first
@@ -472,8 +494,10 @@ module rn_mdu
       .rob_all_flush      (rob_all_flush),
       .rcv_all_kill_mask  (rcv_all_kill_mask),
       .rcv_all_clear_mask (rcv_all_clear_mask),
+      .mdu_div_valid_ex   (div_take),
       .mdu_div_start_ex   (div_start),
       .mdu_div_kill_ex    (ex_killed),
+      .mdu_div_thread_ex  (ex_ctl_q.thread),
       .mdu_div_uop_ex     (ex_q.uop),
       .mdu_div_word_ex    (ex_q.div_word),
       .mdu_div_signed_ex  (ex_q.div_signed),
@@ -498,6 +522,7 @@ module rn_mdu
       .div_mdu_rob_idx    (div_rob_idx),
       .div_mdu_idx        (div_idx),
       .div_mdu_part       (div_part),
+      .div_mdu_thread     (div_thread),
       .div_mdu_br_mask    (div_br_mask),
       .div_mdu_mcheck     (div_mcheck),
       .div_mdu_result     (div_result)
@@ -506,6 +531,7 @@ module rn_mdu
   // BROADCAST
   // A multiply launches in EX2 and the divider three cycles before its slot.
   // Both are three cycles before R1, so distinct slots never share the bus.
+  assign div_flushed = thread_flushed(rob_all_flush, div_thread);
   assign div_launch_live = div_launch && !div_dead;
   assign div_last_live = div_last && !div_dead;
 
@@ -529,7 +555,7 @@ module rn_mdu
 
   // EARLY TAG FOR THE BYPASS
   assign mdu_all_wb_ex.valid = (mul_run[MulStages-1] && (mul_q[MulStages-1].dest_tag != '0)) ||
-      (div_last && !rob_all_flush && (div_dest_tag != '0));
+      (div_last && !div_flushed && (div_dest_tag != '0));
   assign mdu_all_wb_ex.tag = mul_valid_q[MulStages-1] ? mul_q[MulStages-1].dest_tag : div_dest_tag;
 
   // INTO R1
@@ -542,6 +568,7 @@ module rn_mdu
       r1_d.dest_tag = mul_q[MulStages-1].dest_tag;
       r1_d.rob_idx  = mul_q[MulStages-1].rob_idx;
       r1_d.part     = mul_q[MulStages-1].part;
+      r1_d.thread   = mul_q[MulStages-1].thread;
       r1_d.br_mask  = br_cleared(mul_q[MulStages-1].br_mask, rcv_all_clear_mask);
       r1_d.mcheck   = mul_q[MulStages-1].mcheck;
       r1_d.result   = mul_q[MulStages-1].mcheck ? '0 : mul_result;
@@ -550,6 +577,7 @@ module rn_mdu
       r1_d.dest_tag = div_dest_tag;
       r1_d.rob_idx  = div_rob_idx;
       r1_d.part     = div_part;
+      r1_d.thread   = div_thread;
       r1_d.br_mask  = div_br_mask;
       r1_d.mcheck   = div_mcheck;
       r1_d.result   = div_result;
@@ -566,12 +594,13 @@ module rn_mdu
   end
 
   // R1 WRITE, COMPLETION AND RELEASE
-  // A record killed in its R1 cycle still writes its register, because the
-  // kill must not reach the write enable in its own cycle. Rename cannot
-  // hand the register out again before the next cycle.
+  // A record killed or flushed in its R1 cycle still writes its register,
+  // because neither may reach the write enable in its own cycle. Rename
+  // cannot hand the register out again before the next cycle.
   assign r1_killed = br_killed(r1_q.br_mask, rcv_all_kill_mask);
-  assign r1_write = r1_valid_q && !rob_all_flush && (r1_q.dest_tag != '0);
-  assign r1_complete = r1_valid_q && !rob_all_flush && !r1_killed;
+  assign r1_flushed = thread_flushed(rob_all_flush, r1_q.thread);
+  assign r1_write = r1_valid_q && (r1_q.dest_tag != '0);
+  assign r1_complete = r1_valid_q && !r1_flushed && !r1_killed;
 
   assign mdu_all_wb_r1.valid = r1_write;
   assign mdu_all_wb_r1.tag = r1_q.dest_tag;
@@ -583,6 +612,7 @@ module rn_mdu
   assign mdu_rob_cmp.mcheck = r1_q.mcheck;
   assign mdu_rob_cmp.dest_tag = r1_q.dest_tag;
   assign mdu_rob_cmp.data = r1_q.result;
+  assign mdu_rob_cmp.thread = r1_q.thread;
 
   assign mdu_prt_release[0].valid = r1_complete;
   assign mdu_prt_release[0].idx = r1_q.idx;
@@ -591,7 +621,7 @@ module rn_mdu
   // R2 BYPASS STAGE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) r2_valid_q <= 1'b0;
-    else r2_valid_q <= r1_write && !r1_killed;
+    else r2_valid_q <= r1_write && !r1_killed && !r1_flushed;
   end
 
   always_ff @(posedge clk) begin
@@ -615,12 +645,15 @@ module rn_mdu
   always_ff @(posedge clk) begin
     if (ex_valid_q) begin
       revert_q.idx     <= ex_ctl_q.idx;
+      revert_q.thread  <= ex_ctl_q.thread;
       revert_q.br_mask <= br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
       revert_q.hold    <= ex_src_single;
     end
   end
 
-  assign mdu_prt_revert[0].valid = revert_valid_q && !rob_all_flush && !br_killed(
+  assign mdu_prt_revert[0].valid = revert_valid_q && !thread_flushed(
+      rob_all_flush, revert_q.thread
+  ) && !br_killed(
       revert_q.br_mask, rcv_all_kill_mask
   );
   assign mdu_prt_revert[0].idx = revert_q.idx;
@@ -632,7 +665,7 @@ module rn_mdu
   // source named. A parity error logs no register.
   always_comb begin
     err_d                    = '0;
-    err_d.valid              = ex_err_load && !ex_killed;
+    err_d.valid              = ex_run && ex_err_found && !ex_killed;
     err_d.kind               = ex_q.perr ? ERR_PARITY :
         (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
     err_d.replay             = ex_replay;
@@ -646,6 +679,7 @@ module rn_mdu
     err_d.single_tag[1]      = ex_ctl_q.src2_tag;
     err_d.single_syndrome[0] = ex_syndrome[0];
     err_d.single_syndrome[1] = ex_syndrome[1];
+    err_d.thread             = ex_ctl_q.thread;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -673,12 +707,15 @@ module rn_mdu
   assign rr_mul = rr_valid_q && !rr_q.is_div;
   assign rc_mul = rc_valid_q && !rc_q.is_div;
 
-  assign rr_dead = rob_all_flush || br_killed(
+  assign rr_flushed = thread_flushed(rob_all_flush, rr_q.thread);
+  assign rc_flushed = thread_flushed(rob_all_flush, rc_q.thread);
+
+  assign rr_dead = rr_flushed || br_killed(
       rr_q.br_mask, rcv_all_kill_mask
   ) || shadow_hit(
       rr_q.shadow, rpl_all_cancel
   );
-  assign rc_dead = rob_all_flush || br_killed(
+  assign rc_dead = rc_flushed || br_killed(
       rc_q.br_mask, rcv_all_kill_mask
   ) || shadow_hit(
       rc_q.shadow, rpl_all_cancel

@@ -5,8 +5,8 @@ module rn_std
     input logic clk,
     input logic rst_n,
 
-    input logic     rob_all_flush,
-    input br_mask_t rcv_all_kill_mask,
+    input thread_vec_t rob_all_flush,
+    input br_mask_t    rcv_all_kill_mask,
     input br_mask_t rcv_all_clear_mask,
     input shadow_t  rpl_all_cancel,
     input shadow_t  rpl_all_confirm,
@@ -40,6 +40,7 @@ module rn_std
     logic     part;
     logic     fix;      // corrected path, through RC
     logic     src_fix;  // the flip that sent it there, already counted
+    thread_t  thread;
     br_mask_t br_mask;
     shadow_t  shadow;
   } std_rec_t;
@@ -50,6 +51,7 @@ module rn_std
     preg_t    src_tag;
     rob_idx_t rob_idx;
     logic     part;
+    thread_t  thread;
     br_mask_t br_mask;
     shadow_t  shadow;
   } std_r1_rec_t;
@@ -104,6 +106,7 @@ module rn_std
           part: prt_std_sel.part,
           fix: prt_std_sel.fix,
           src_fix: prt_std_sel.fix && prt_std_sel.src_fix[0],
+          thread: thread_of(prt_std_sel.thread),
           br_mask: prt_std_sel.br_mask,
           shadow: prt_std_sel.shadow
       };
@@ -130,6 +133,7 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_std_sel.valid),
+      .prev_thread       (rec_sc.thread),
       .prev_rec          (rec_sc),
       .stage_load        (load_rr),
       .stage_valid_q     (valid_rr_q),
@@ -157,6 +161,7 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (valid_rr_q && rec_rr_q.fix),
+      .prev_thread       (rec_rr_q.thread),
       .prev_rec          (rec_rr_q),
       .stage_load        (load_rc),
       .stage_valid_q     (valid_rc_q),
@@ -184,6 +189,7 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (valid_to_ex),
+      .prev_thread       (rec_to_ex.thread),
       .prev_rec          (rec_to_ex),
       .stage_load        (load_ex),
       .stage_valid_q     (valid_ex_q),
@@ -211,6 +217,7 @@ module rn_std
           src_tag: rec_ex_q.src_tag,
           rob_idx: rec_ex_q.rob_idx,
           part: rec_ex_q.part,
+          thread: rec_ex_q.thread,
           br_mask: rec_ex_q.br_mask,
           shadow: rec_ex_q.shadow
       };
@@ -226,6 +233,7 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (valid_ex_q),
+      .prev_thread       (rec_to_r1.thread),
       .prev_rec          (rec_to_r1),
       .stage_load        (load_r1),
       .stage_valid_q     (valid_r1_q),
@@ -254,6 +262,7 @@ module rn_std
     std_lsu_data.valid   = load_r1 && !perr_ex_q && !single_ex && !double_ex;
     std_lsu_data.rob_idx = rec_ex_q.rob_idx;
     std_lsu_data.data    = data_ex;
+    std_lsu_data.thread  = rec_ex_q.thread;
   end
 
   always_comb begin
@@ -275,7 +284,7 @@ module rn_std
   logic      replay_r1;
   err_kind_e err_kind_r1;
 
-  assign live_r1 = valid_r1_q && !rob_all_flush && !br_killed(
+  assign live_r1 = valid_r1_q && !thread_flushed(rob_all_flush, rec_r1_q.thread) && !br_killed(
       rec_r1_q.br_mask, rcv_all_kill_mask
   ) && !shadow_hit(
       rec_r1_q.shadow, rpl_all_cancel
@@ -296,6 +305,7 @@ module rn_std
     std_rob_cmp.mcheck   = mcheck_r1;
     std_rob_cmp.dest_tag = '0;
     std_rob_cmp.data     = mcheck_r1 ? '0 : res_r1_q.data;
+    std_rob_cmp.thread   = rec_r1_q.thread;
   end
 
   always_comb begin
@@ -323,6 +333,7 @@ module rn_std
     std_all_err.single_valid[0]    = res_r1_q.ecc_named;
     std_all_err.single_tag[0]      = rec_r1_q.src_tag;
     std_all_err.single_syndrome[0] = res_r1_q.syndrome;
+    std_all_err.thread             = rec_r1_q.thread;
   end
 
   // PORT CONDITIONS

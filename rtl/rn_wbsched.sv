@@ -5,7 +5,7 @@ module rn_wbsched
     input logic clk,
     input logic rst_n,
 
-    input logic rob_all_flush,
+    input thread_vec_t rob_all_flush,
 
     input  sel_t                        prt_wbs_mdu_sel,
     input  slot_claim_t                 mdu_wbs_div_claim,
@@ -23,6 +23,7 @@ module rn_wbsched
   logic                                   mul_reserve;
   logic                                   mul_fix_reserve;
   logic [          1:0][LoadBusDelay-1:0] load_age_q;
+  thread_t [        1:0][LoadBusDelay-1:0] load_thread_q;
 
   // MDU TABLE
   // Bit k stands for the R1 slot k cycles ahead, so the table moves down by
@@ -33,6 +34,8 @@ module rn_wbsched
 
   // The give-back is applied after the new reservations. The only slot it can
   // name that is reserved in this cycle is that of a grant which did not enter RR.
+  // A flush of one thread leaves the table to the give-backs of the port,
+  // which frees exactly the slots of that thread's multiplies and divide.
   always_comb begin
     slot_busy_d = {1'b0, slot_busy_q[WBS_SLOTS-1:1]};
     if (mul_reserve) slot_busy_d[MUL_SLOT_OFS-1] = 1'b1;
@@ -45,7 +48,7 @@ module rn_wbsched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) slot_busy_q <= '0;
-    else if (rob_all_flush) slot_busy_q <= '0;
+    else if (all_flushed(rob_all_flush)) slot_busy_q <= '0;
     else slot_busy_q <= slot_busy_d;
   end
 
@@ -57,24 +60,40 @@ module rn_wbsched
   // fill notice taken now would use. A plain load enters the age chain one
   // step further on. The partition selects no plain load in the cycle after
   // a corrected grant, so the two never meet in one step.
+  // Each step of the chain keeps the thread of its load, so that a flush of
+  // one thread opens the fill slots of that thread's loads only.
   for (genvar port = 0; port < 2; port++) begin : g_load
-    logic plain_load;
-    logic fix_load;
+    logic                       plain_load;
+    logic                       fix_load;
+    thread_t                    sel_thread;
+    logic    [LoadBusDelay-1:0] age_d;
+    thread_t [LoadBusDelay-1:0] thread_d;
 
     assign plain_load = prt_wbs_agu_sel[port].valid && prt_wbs_agu_sel[port].kind.is_load &&
         !prt_wbs_agu_sel[port].fix;
     assign fix_load = prt_wbs_agu_sel[port].valid && prt_wbs_agu_sel[port].kind.is_load &&
         prt_wbs_agu_sel[port].fix;
+    assign sel_thread = thread_of(prt_wbs_agu_sel[port].thread);
+
+    always_comb begin
+      age_d = {load_age_q[port][LoadBusDelay-2:1], load_age_q[port][0] || plain_load, fix_load};
+      thread_d = {
+        load_thread_q[port][LoadBusDelay-2:1],
+        plain_load ? sel_thread : load_thread_q[port][0],
+        sel_thread
+      };
+      for (int step = 0; step < LoadBusDelay; step++) begin
+        if (thread_flushed(rob_all_flush, thread_d[step])) age_d[step] = 1'b0;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        load_age_q[port] <= '0;
-      end else if (rob_all_flush) begin
-        load_age_q[port] <= '0;
+        load_age_q[port]    <= '0;
+        load_thread_q[port] <= '0;
       end else begin
-        load_age_q[port] <= {
-          load_age_q[port][LoadBusDelay-2:1], load_age_q[port][0] || plain_load, fix_load
-        };
+        load_age_q[port]    <= age_d;
+        load_thread_q[port] <= thread_d;
       end
     end
 

@@ -5,8 +5,8 @@ module rn_mdu_chk
     input logic clk,
     input logic rst_n,
 
-    input logic     rob_all_flush,
-    input br_mask_t rcv_all_kill_mask,
+    input thread_vec_t rob_all_flush,
+    input br_mask_t    rcv_all_kill_mask,
 
     input sel_t                        prt_mdu_sel,
     input logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy,
@@ -52,7 +52,7 @@ module rn_mdu_chk
   logic [WBS_SLOTS-1:0] slot_owned;
   logic slot_shared;
 
-  assign quiet = !rob_all_flush && (rcv_all_kill_mask == '0);
+  assign quiet = (rob_all_flush == '0) && (rcv_all_kill_mask == '0);
 
   // WRITE-SLOT OWNERS
   // Every busy bit of the table belongs to exactly one multiply in flight,
@@ -131,11 +131,11 @@ module rn_mdu_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     err_d.valid && err_d.replay |-> err_d.kind == ERR_ECC_SINGLE);
 
-  // KILL INSIDE ITS CYCLE
-  // The kill clears valid bits and completions and leaves the register-file write alone.
+  // KILL AND FLUSH INSIDE THEIR CYCLE
+  // Both clear valid bits and completions and leave the register-file write alone.
   a_killed_r1_still_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    r1_valid_q && !rob_all_flush && (mdu_all_wb_r1.tag != '0) |-> mdu_all_wb_r1.valid);
+    r1_valid_q && (mdu_all_wb_r1.tag != '0) |-> mdu_all_wb_r1.valid);
 
   a_killed_r1_no_completion :
   assert property (@(posedge clk) disable iff (!rst_n) r1_killed |-> !mdu_rob_cmp.valid);

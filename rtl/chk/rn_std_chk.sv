@@ -5,7 +5,7 @@ module rn_std_chk
     input logic clk,
     input logic rst_n,
 
-    input logic               rob_all_flush,
+    input thread_vec_t        rob_all_flush,
     input br_mask_t           rcv_all_kill_mask,
     input sel_t               prt_std_sel,
     input logic               pld_std_rd_perr,
@@ -25,7 +25,8 @@ module rn_std_chk
     input logic     fix_rc,
     input logic     fix_ex,
     input logic     load_r1,
-    input br_mask_t br_mask_r1
+    input br_mask_t br_mask_r1,
+    input thread_t  thread_r1
 );
 
   // Data from a register with an error never leaves. A plain op reads its flags in EX and
@@ -66,7 +67,8 @@ module rn_std_chk
   // Data is sent once, because the op completes in the next cycle unless killed or flushed
   a_send_completes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    std_lsu_data.valid |=> std_rob_cmp.valid && !std_rob_cmp.mcheck || rob_all_flush ||
+    std_lsu_data.valid |=> std_rob_cmp.valid && !std_rob_cmp.mcheck ||
+      thread_flushed(rob_all_flush, thread_r1) ||
       br_killed(
       br_mask_r1, rcv_all_kill_mask
   ));
@@ -116,7 +118,7 @@ module rn_std_chk
   // Flush wins over a completion, release or revert in its cycle
   a_nothing_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rob_all_flush |-> !std_rob_cmp.valid && !std_prt_release[0].valid && !std_prt_revert[0].valid);
+    thread_flushed(rob_all_flush, thread_r1) |-> !std_rob_cmp.valid && !std_prt_release[0].valid && !std_prt_revert[0].valid);
 
   // Channel 1 is never used
   a_channel_one_idle :
@@ -147,5 +149,6 @@ bind rn_std rn_std_chk u_std_chk (
     .fix_rc            (rec_rc_q.fix),
     .fix_ex            (rec_ex_q.fix),
     .load_r1           (load_r1),
-    .br_mask_r1        (rec_r1_q.br_mask)
+    .br_mask_r1        (rec_r1_q.br_mask),
+    .thread_r1         (rec_r1_q.thread)
 );

@@ -5,7 +5,7 @@ module rn_wbsched_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                        rob_all_flush,
+    input thread_vec_t                 rob_all_flush,
     input sel_t                        prt_wbs_mdu_sel,
     input slot_claim_t                 mdu_wbs_div_claim,
     input logic        [WBS_SLOTS-1:0] mdu_wbs_slot_free,
@@ -44,7 +44,7 @@ module rn_wbsched_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) div_held_q <= '0;
-    else if (rob_all_flush) div_held_q <= '0;
+    else if (all_flushed(rob_all_flush)) div_held_q <= '0;
     else div_held_q <= div_held_d;
   end
 

@@ -102,7 +102,7 @@ module rn_mdu_tb;
   rn_mdu u_mdu (
       .clk               (clk),
       .rst_n             (rst_n),
-      .rob_all_flush     (rob_all_flush),
+      .rob_all_flush     ({NUM_THREADS{rob_all_flush}}),
       .rcv_all_kill_mask (rcv_all_kill_mask),
       .rcv_all_clear_mask(rcv_all_clear_mask),
       .rpl_all_cancel    (rpl_all_cancel),
@@ -134,7 +134,7 @@ module rn_mdu_tb;
   rn_wbsched u_wbsched (
       .clk              (clk),
       .rst_n            (rst_n),
-      .rob_all_flush    (rob_all_flush),
+      .rob_all_flush    ({NUM_THREADS{rob_all_flush}}),
       .prt_wbs_mdu_sel  (sel),
       .mdu_wbs_div_claim(div_claim),
       .mdu_wbs_slot_free(slot_free),
@@ -736,7 +736,7 @@ module rn_mdu_tb;
         wb_ex_expected = 1'b1;
         if (!wb_ex.valid || wb_ex.tag !== op.dest_tag) fail("multiply wb_ex");
       end
-      if (age == r1_age && !rob_all_flush && op.dest_tag != 0) begin
+      if (age == r1_age && op.dest_tag != 0) begin
         write_expected = 1'b1;
         write_tag = op.dest_tag;
         write_data = expected_data(op);
@@ -780,7 +780,7 @@ module rn_mdu_tb;
         wb_ex_expected = 1'b1;
         if (!wb_ex.valid || wb_ex.tag !== div_op.dest_tag) fail("divide wb_ex");
       end
-      if (div_slot >= 0 && now == div_slot && !rob_all_flush && div_op.dest_tag != 0) begin
+      if (div_slot >= 0 && now == div_slot && div_op.dest_tag != 0) begin
         write_expected = 1'b1;
         write_tag = div_op.dest_tag;
         write_data = expected_data(div_op);
