@@ -234,6 +234,8 @@ module rn_mdu
   xdata_t                      r2_data_q;
 
   logic                        mul_fix_sel;
+  logic                        sel_flushed;
+  logic                        div_fix_slot;
   logic                        mul_sel_dead;
   logic        [WBS_SLOTS-1:0] slot_free;
 
@@ -703,6 +705,7 @@ module rn_mdu
   // of its select cycle frees it one cycle later.
   assign mul_fix_sel = prt_mdu_sel.valid && !prt_mdu_sel.kind.is_div && prt_mdu_sel.fix;
   assign mul_sel_dead = prt_mdu_sel.valid && !prt_mdu_sel.kind.is_div && !rr_load;
+  assign sel_flushed = thread_flushed(rob_all_flush, rr_d.thread);
 
   assign rr_mul = rr_valid_q && !rr_q.is_div;
   assign rc_mul = rc_valid_q && !rc_q.is_div;
@@ -724,7 +727,8 @@ module rn_mdu
   always_comb begin
     slot_free = '0;
     slot_free[MUL_SLOT_OFS] |= mul_sel_dead && !prt_mdu_sel.fix;
-    slot_free[MUL_FIX_SLOT_OFS] |= mul_sel_dead && prt_mdu_sel.fix;
+    slot_free[MUL_FIX_SLOT_OFS] |= mul_sel_dead && prt_mdu_sel.fix &&
+        !(sel_flushed && div_fix_slot);
     slot_free[RrSlotOfs] |= rr_mul && !rr_fix && rr_dead;
     slot_free[RrFixSlotOfs] |= rr_mul && rr_fix && rr_dead;
     slot_free[RrSlotOfs] |= rr_dropped_mul && !rr_fix;
@@ -741,13 +745,15 @@ module rn_mdu
 
   // PORT CONDITIONS
   // A corrected multiply may take the slot seven cycles ahead from the
-  // divider, which holds it only through a far claim.
-  assign div_slot_taken = mul_fix_sel && div_slot_held.valid &&
+  // divider, which holds it only through a far claim. A grant of a thread
+  // flushed in this cycle leaves the claim alone, so that it cannot move the
+  // other thread's divide to a later slot.
+  assign div_fix_slot = div_slot_held.valid &&
       (div_slot_held.offset == WBS_OFS_W'(MUL_FIX_SLOT_OFS));
+  assign div_slot_taken = mul_fix_sel && !sel_flushed && div_fix_slot;
 
   assign mdu_prt_open.mul_open = !wbs_mdu_slot_busy[MUL_SLOT_OFS];
-  assign mdu_prt_open.mul_fix_open = !wbs_mdu_slot_busy[MUL_FIX_SLOT_OFS] ||
-      (div_slot_held.valid && (div_slot_held.offset == WBS_OFS_W'(MUL_FIX_SLOT_OFS)));
+  assign mdu_prt_open.mul_fix_open = !wbs_mdu_slot_busy[MUL_FIX_SLOT_OFS] || div_fix_slot;
   assign mdu_prt_open.div_open = !div_busy && !(rr_valid_q && rr_q.is_div) &&
       !(rc_valid_q && rc_q.is_div) && !(ex_valid_q && ex_is_div);
   assign mdu_prt_open.load_open = 1'b0;

@@ -102,7 +102,8 @@ module rn_mdu_chk
   a_fix_multiply_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
     prt_mdu_sel.valid && prt_mdu_sel.fix && prt_mdu_sel.kind.is_mul |->
-        !wbs_mdu_slot_busy[MUL_FIX_SLOT_OFS] || div_slot_taken);
+        !wbs_mdu_slot_busy[MUL_FIX_SLOT_OFS] ||
+        (div_slot_held.valid && (div_slot_held.offset == WBS_OFS_W'(MUL_FIX_SLOT_OFS))));
 
   a_grant_kind :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -16,12 +16,14 @@ module rn_wbsched_chk
 
   logic                 mul_grant;
   logic                 mul_fix_grant;
+  logic                 grant_flushed;
   logic [WBS_SLOTS-1:0] grant_slot;
   logic [WBS_SLOTS-1:0] div_held_q;
   logic [WBS_SLOTS-1:0] div_held_d;
 
   assign mul_grant = prt_wbs_mdu_sel.valid && prt_wbs_mdu_sel.kind.is_mul;
   assign mul_fix_grant = mul_grant && prt_wbs_mdu_sel.fix;
+  assign grant_flushed = thread_flushed(rob_all_flush, thread_of(prt_wbs_mdu_sel.thread));
 
   always_comb begin
     grant_slot = '0;
@@ -34,7 +36,7 @@ module rn_wbsched_chk
   // given back, taken by a corrected multiply or reaches R1.
   always_comb begin
     div_held_d = {1'b0, div_held_q[WBS_SLOTS-1:1]};
-    if (mul_fix_grant) div_held_d[MUL_FIX_SLOT_OFS-1] = 1'b0;
+    if (mul_fix_grant && !grant_flushed) div_held_d[MUL_FIX_SLOT_OFS-1] = 1'b0;
     div_held_d = div_held_d & ~{1'b0, mdu_wbs_slot_free[WBS_SLOTS-1:1]};
     if (mdu_wbs_div_claim.valid && mdu_wbs_div_claim.offset != '0) begin
       div_held_d[mdu_wbs_div_claim.offset-WBS_OFS_W'(1)] = 1'b1;
