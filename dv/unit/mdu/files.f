@@ -6,6 +6,8 @@ rtl/rn_mul.sv
 rtl/rn_div.sv
 rtl/rn_mdu.sv
 rtl/rn_wbsched.sv
+rtl/rn_std.sv
 rtl/chk/rn_mdu_chk.sv
 rtl/chk/rn_wbsched_chk.sv
+rtl/chk/rn_std_chk.sv
 dv/unit/mdu/rn_mdu_tb.sv

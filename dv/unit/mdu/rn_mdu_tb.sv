@@ -19,7 +19,8 @@ module rn_mdu_tb;
     PH_DIV_KILL,
     PH_DIV_FLUSH,
     PH_SELECT_KILL,
-    PH_ERROR_MIX
+    PH_ERROR_MIX,
+    PH_THREAD_FLUSH
   } phase_e;
 
   // Where a source operand comes from
@@ -58,6 +59,7 @@ module rn_mdu_tb;
     ecc_t          syndrome[2];
     int            sel_cycle;
     int            claim_slot;   // absolute R1 cycle claimed by a divide
+    thread_t       thread;
   } op_t;
 
   logic                         clk = 1'b0;
@@ -67,7 +69,7 @@ module rn_mdu_tb;
   phase_e                       phase = PH_RANDOM;
 
   // DUT SIGNALS
-  logic                         rob_all_flush;
+  thread_vec_t                  rob_all_flush;
   br_mask_t                     rcv_all_kill_mask;
   br_mask_t                     rcv_all_clear_mask;
   shadow_t                      rpl_all_cancel;
@@ -102,7 +104,7 @@ module rn_mdu_tb;
   rn_mdu u_mdu (
       .clk               (clk),
       .rst_n             (rst_n),
-      .rob_all_flush     ({NUM_THREADS{rob_all_flush}}),
+      .rob_all_flush     (rob_all_flush),
       .rcv_all_kill_mask (rcv_all_kill_mask),
       .rcv_all_clear_mask(rcv_all_clear_mask),
       .rpl_all_cancel    (rpl_all_cancel),
@@ -134,13 +136,57 @@ module rn_mdu_tb;
   rn_wbsched u_wbsched (
       .clk              (clk),
       .rst_n            (rst_n),
-      .rob_all_flush    ({NUM_THREADS{rob_all_flush}}),
+      .rob_all_flush    (rob_all_flush),
       .prt_wbs_mdu_sel  (sel),
       .mdu_wbs_div_claim(div_claim),
       .mdu_wbs_slot_free(slot_free),
       .wbs_mdu_slot_busy(slot_busy),
       .prt_wbs_agu_sel  (agu_sel),
       .wbs_agu_fill_open(fill_open)
+  );
+
+  // STORE-DATA PORT
+  sel_t                         std_sel;
+  ent_idx_t                     std_pld_idx;
+  payload_t                     std_pld_data;
+  logic                         std_pld_perr;
+  rd_req_t                      std_rd_req;
+  xdata_t                       std_operand;
+  logic                         std_use_rf;
+  ecc_flag_t                    std_ecc;
+  ecc_t                         std_syndrome;
+  xdata_t                       std_fixed_data;
+  std_data_t                    std_data;
+  cmp_t                         std_cmp;
+  port_open_t                   std_open;
+  ent_release_t [          1:0] std_release;
+  ent_revert_t  [          1:0] std_revert;
+  err_event_t                   std_err;
+
+  rn_std u_std (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (rob_all_flush),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .rpl_all_confirm   (rpl_all_confirm),
+      .prt_std_sel       (std_sel),
+      .std_pld_rd_idx    (std_pld_idx),
+      .pld_std_rd_data   (std_pld_data),
+      .pld_std_rd_perr   (std_pld_perr),
+      .std_prf_rd_req    (std_rd_req),
+      .byp_std_operand   (std_operand),
+      .byp_std_use_rf    (std_use_rf),
+      .prf_std_ecc       (std_ecc),
+      .prf_std_syndrome  (std_syndrome),
+      .prf_std_fixed_data(std_fixed_data),
+      .std_lsu_data      (std_data),
+      .std_rob_cmp       (std_cmp),
+      .std_prt_open      (std_open),
+      .std_prt_release   (std_release),
+      .std_prt_revert    (std_revert),
+      .std_all_err       (std_err)
   );
 
   // REFERENCE SEMANTICS
@@ -305,6 +351,7 @@ module rn_mdu_tb;
   int kill_rate = 25;  // one kill in this many cycles
   int cancel_rate = 10;  // one cancel in this many cycles
   int flush_rate = 200;  // one flush in this many cycles
+  int thread_flush_rate = 0;  // one flush of a single thread in this many cycles, 0 for none
   int next_id = 1;
 
   function automatic xdata_t pick_value();
@@ -357,6 +404,7 @@ module rn_mdu_tb;
     op.shadow = shadow_t'($urandom) & shadow_t'($urandom) & shadow_t'($urandom);
     op.sel_cycle = now;
     op.claim_slot = -1;
+    op.thread = thread_t'((NUM_THREADS > 1) ? $urandom_range(0, 1) : 0);
 
     // Source kinds and register-file errors; a register read twice looks the same both times
     for (int src = 0; src < 2; src++) begin
@@ -426,7 +474,8 @@ module rn_mdu_tb;
   bit agu_fix_last[2];
   bit last_grant_fix;
   int fix_run;  // corrected grants in a row
-  int flush_cycle = -100;
+  int last_flush[NUM_THREADS] = '{default: -100};  // last cycle each thread was flushed
+  bit load_thread_hist[2][int];
   op_t r2_expect;
   bit div_pending;  // a divide selected and not yet finished or dead
   int seen[string];
@@ -445,8 +494,12 @@ module rn_mdu_tb;
     end
   endtask
 
+  function automatic bit op_flushed(thread_t thread);
+    return thread_flushed(rob_all_flush, thread);
+  endfunction
+
   function automatic bit killed_now(op_t op);
-    return rob_all_flush || |(op.br_mask & rcv_all_kill_mask);
+    return op_flushed(op.thread) || |(op.br_mask & rcv_all_kill_mask);
   endfunction
 
   // Records up to EX carry a shadow, the multiplier and the divider do not
@@ -460,29 +513,205 @@ module rn_mdu_tb;
     if (age == 1) return "RR";
     if (op.fix && age == 2) return "RC";
     if (age == ex_age(op)) return "EX";
-    return op.is_div ? "divider" : "multiplier";
+    if (!op.is_div) return (age == mul_r1_age(op)) ? "R1" : $sformatf("EX%0d", age - ex_age(op) + 1);
+    if (op.claim_slot == now_cycle()) return "R1";
+    return (u_mdu.u_div.state_q == u_mdu.u_div.DIV_HOLD) ? "the divider holding" :
+        "the divider busy";
+  endfunction
+
+  function automatic int now_cycle();
+    return cycle;
+  endfunction
+
+  // A flush request names one thread, sometimes both
+  function automatic thread_vec_t pick_flush();
+    if (NUM_THREADS == 1 || $urandom_range(0, 2) == 0) return '1;
+    return thread_vec_t'(1) << $urandom_range(0, NUM_THREADS - 1);
   endfunction
 
   function automatic bit owned_by_divide(int slot);
     return reserved.exists(slot) && div_ids.exists(reserved[slot]);
   endfunction
 
+  // STORE-DATA MODEL
+  // Store data without register errors: a plain op sends in EX (S+2) and a
+  // corrected op in S+3, and each completes one cycle later unless a kill,
+  // a cancel or a flush of its own thread met it on the way.
+  typedef struct {
+    bit       fix;
+    thread_t  thread;
+    ent_idx_t idx;
+    rob_idx_t rob_idx;
+    bit       part;
+    preg_t    src_tag;
+    br_mask_t br_mask;
+    shadow_t  shadow;
+    xdata_t   data;
+    bit       from_rf;
+    int       sel_cycle;
+  } std_op_t;
+
+  std_op_t std_flight[$];
+  bit std_last_fix;
+  int std_rate = 60;  // percent of cycles with a store-data grant
+
+  function automatic int std_ex_age(std_op_t op);
+    return op.fix ? 3 : 2;
+  endfunction
+
+  function automatic string std_stage(std_op_t op, int age);
+    if (age == 0) return "SC";
+    if (age == 1) return "RR";
+    if (op.fix && age == 2) return "RC";
+    if (age == std_ex_age(op)) return "EX";
+    return "R1";
+  endfunction
+
+  task automatic std_drive(int now);
+    std_op_t op;
+    bit      grant = $urandom_range(0, 99) < std_rate;
+    bit      fix = $urandom_range(0, 99) < fix_rate;
+    std_op_t reader;
+    bit      reading = 1'b0;
+
+    // After a corrected grant the partition grants only another corrected op
+    if (std_last_fix && !fix) grant = 1'b0;
+    std_sel = '0;
+    if (grant) begin
+      op.fix = fix;
+      op.thread = thread_t'((NUM_THREADS > 1) ? $urandom_range(0, 1) : 0);
+      op.idx = ent_idx_t'($urandom_range(0, STD_ENTRIES - 1));
+      op.rob_idx = rob_idx_t'($urandom);
+      op.part = $urandom_range(0, 1);
+      op.src_tag = preg_t'($urandom_range(1, NUM_PREGS - 1));
+      op.br_mask = br_mask_t'($urandom) & br_mask_t'($urandom) & br_mask_t'($urandom);
+      op.shadow = shadow_t'($urandom) & shadow_t'($urandom) & shadow_t'($urandom);
+      op.data = pick_value();
+      op.from_rf = $urandom_range(0, 1);
+      op.sel_cycle = now;
+      std_flight.push_back(op);
+      std_sel.valid = 1'b1;
+      std_sel.idx = op.idx;
+      std_sel.src1_tag = op.src_tag;
+      std_sel.rob_idx = op.rob_idx;
+      std_sel.part = op.part;
+      std_sel.br_mask = op.br_mask;
+      std_sel.shadow = op.shadow;
+      std_sel.fix = op.fix;
+      std_sel.src_fix = op.fix ? 2'b01 : 2'b00;
+      std_sel.thread = op.thread;
+    end
+    std_last_fix = grant && fix;
+
+    // The read results of RR arrive in the next cycle, EX for a plain op and RC for a
+    // corrected one.
+    foreach (std_flight[i]) if (now - std_flight[i].sel_cycle == 2) begin
+      reader  = std_flight[i];
+      reading = 1'b1;
+    end
+    std_pld_data = '0;
+    std_pld_data.imm = $urandom;
+    std_pld_perr = 1'b0;
+    std_ecc = '0;
+    std_syndrome = ecc_t'($urandom);
+    std_use_rf = $urandom_range(0, 1);
+    std_operand = random_word();
+    std_fixed_data = random_word();
+    if (reading) begin
+      std_use_rf = reader.from_rf;
+      if (reader.from_rf && !reader.fix) std_operand = reader.data;
+      else if (reader.from_rf) std_fixed_data = reader.data;
+      else std_operand = reader.data;
+    end
+  endtask
+
+  task automatic std_check(int now);
+    bit      send_expected = 1'b0;
+    bit      cmp_expected = 1'b0;
+    std_op_t sender;
+    std_op_t completer;
+    foreach (std_flight[i]) begin
+      int age = now - std_flight[i].sel_cycle;
+      if (age == 1 && (std_pld_idx !== std_flight[i].idx || !std_rd_req.valid ||
+                       std_rd_req.tag !== std_flight[i].src_tag))
+        fail("store-data read request");
+      if (std_dies(std_flight[i])) continue;
+      if (age == std_ex_age(std_flight[i])) begin
+        send_expected = 1'b1;
+        sender = std_flight[i];
+      end
+      if (age == std_ex_age(std_flight[i]) + 1) begin
+        cmp_expected = 1'b1;
+        completer = std_flight[i];
+      end
+    end
+    if (std_data.valid !== send_expected) fail("store data valid");
+    else if (send_expected && (std_data.rob_idx !== sender.rob_idx ||
+                               std_data.data !== sender.data || std_data.thread !== sender.thread))
+      fail("store data");
+    if (std_cmp.valid !== cmp_expected) fail("store-data completion valid");
+    else if (cmp_expected && (std_cmp.rob_idx !== completer.rob_idx || std_cmp.mcheck ||
+                              std_cmp.part !== completer.part ||
+                              std_cmp.thread !== completer.thread ||
+                              std_cmp.data !== completer.data))
+      fail("store-data completion");
+    if (std_release[0].valid !== cmp_expected ||
+        (cmp_expected && std_release[0].idx !== completer.idx))
+      fail("store-data release");
+    if (std_revert[0].valid || std_err.valid) fail("store-data revert or error event");
+    if (rob_all_flush != '0 && !all_flushed(rob_all_flush)) begin
+      if (send_expected) seen["store data of the other thread sent in a flush cycle"]++;
+      if (cmp_expected) seen["store data of the other thread completes in a flush cycle"]++;
+    end
+  endtask
+
+  function automatic bit std_dies(std_op_t op);
+    return op_flushed(op.thread) || |(op.br_mask & rcv_all_kill_mask) ||
+        |(op.shadow & rpl_all_cancel);
+  endfunction
+
+  task automatic std_advance(int now);
+    std_op_t kept[$];
+    foreach (std_flight[i]) begin
+      std_op_t op = std_flight[i];
+      int age = now - op.sel_cycle;
+      if (std_dies(op)) begin
+        if (op_flushed(op.thread) && !all_flushed(rob_all_flush))
+          seen[{"store data thread flushed in ", std_stage(op, age)}]++;
+        continue;
+      end
+      if (age == std_ex_age(op) + 1) continue;
+      op.br_mask &= ~rcv_all_clear_mask;
+      op.shadow &= ~rpl_all_confirm;
+      kept.push_back(op);
+    end
+    std_flight = kept;
+  endtask
+
+
   // CONTROLS
   br_mask_t kill_next = '0;
-  bit flush_next = 1'b0;
+  thread_vec_t flush_next = '0;
 
   task automatic drive_controls(int now);
     br_mask_t kill = kill_next;
     br_mask_t clear = '0;
     shadow_t  cancel = '0;
     shadow_t  confirm = '0;
-    bit       random_kills = phase inside {PH_RANDOM, PH_FIX, PH_GIVE_BACK, PH_ERROR_MIX};
+    bit       random_kills = phase inside {
+        PH_RANDOM, PH_FIX, PH_GIVE_BACK, PH_ERROR_MIX, PH_THREAD_FLUSH
+    };
     if (random_kills && $urandom_range(1, kill_rate) == 1)
       kill[$urandom_range(0, BR_MASK_W-1)] = 1'b1;
     if (phase == PH_SELECT_KILL && $urandom_range(0, 1) == 0)
       kill[$urandom_range(0, BR_MASK_W-1)] = 1'b1;
     if ($urandom_range(0, 5) == 0) clear = br_mask_t'($urandom) & ~kill;
     if ($urandom_range(1, cancel_rate) == 1) cancel[$urandom_range(0, SHADOW_W-1)] = 1'b1;
+    // Every inherited bit resolves by EX, so no cancel meets store data in R1
+    foreach (std_flight[i]) begin
+      if (now - std_flight[i].sel_cycle == std_ex_age(std_flight[i]) + 1)
+        cancel &= ~std_flight[i].shadow;
+    end
     if ($urandom_range(0, 3) == 0) confirm = shadow_t'($urandom) & ~cancel;
     // Sometimes kill a divide in the cycle a corrected multiply takes its slot
     if (phase == PH_TAKE_BACK && owned_by_divide(
@@ -498,18 +727,21 @@ module rn_mdu_tb;
         end
       end
     end
-    rob_all_flush = flush_next ||
-        (phase inside {PH_RANDOM, PH_FIX} && $urandom_range(1, flush_rate) == 1);
+    rob_all_flush = flush_next;
+    if (phase inside {PH_RANDOM, PH_FIX} && $urandom_range(1, flush_rate) == 1)
+      rob_all_flush |= pick_flush();
+    if (thread_flush_rate != 0 && $urandom_range(1, thread_flush_rate) == 1)
+      rob_all_flush |= thread_vec_t'(1) << $urandom_range(0, NUM_THREADS - 1);
     rcv_all_kill_mask = kill;
     rcv_all_clear_mask = clear;
     rpl_all_cancel = cancel;
     rpl_all_confirm = confirm;
     kill_next = '0;
-    flush_next = 1'b0;
+    flush_next = '0;
   endtask
 
   task automatic quiet_controls();
-    rob_all_flush      = 1'b0;
+    rob_all_flush      = '0;
     rcv_all_kill_mask  = '0;
     rcv_all_clear_mask = '0;
     rpl_all_cancel     = '0;
@@ -566,6 +798,7 @@ module rn_mdu_tb;
     sel.kind.is_div = op.valid && op.is_div;
     sel.fix         = op.valid && op.fix;
     sel.src_fix     = op.valid ? op.src_fix : 2'b00;
+    sel.thread      = op.thread;
 
     // Payload of the op in RR, anything otherwise
     foreach (flight[i]) begin
@@ -616,6 +849,8 @@ module rn_mdu_tb;
       agu_sel[port].valid = $urandom_range(0, 1);
       agu_sel[port].kind.is_load = $urandom_range(0, 1);
       agu_sel[port].fix = agu_fix_last[port] || $urandom_range(0, 3) == 0;
+      agu_sel[port].thread = thread_t'((NUM_THREADS > 1) ? $urandom_range(0, 1) : 0);
+      load_thread_hist[port][now] = agu_sel[port].thread;
       agu_fix_last[port] = agu_sel[port].valid && agu_sel[port].fix;
       load_sel_hist[port][now]   = agu_sel[port].valid && agu_sel[port].kind.is_load &&
           !agu_sel[port].fix;
@@ -623,6 +858,7 @@ module rn_mdu_tb;
           agu_sel[port].fix;
     end
   endtask
+
 
   // CHECKS
   task automatic check_event(op_t op);
@@ -635,7 +871,8 @@ module rn_mdu_tb;
     preg_t tags[2] = '{op.src1_tag, op.src2_tag};
 
     if (!err.valid || err.kind !== kind || err.idx !== op.idx || err.rob_idx !== op.rob_idx ||
-        err.part !== part_idx_t'(PART_MDU) || err.replay !== op_replay(op))
+        err.part !== part_idx_t'(PART_MDU) || err.replay !== op_replay(op) ||
+        err.thread !== op.thread)
       fail($sformatf("error event of %s", op.uop.name()));
     else if (op.perr && (err.tag !== '0 || err.syndrome !== '0))
       fail("parity event names a register");
@@ -689,14 +926,21 @@ module rn_mdu_tb;
 
     // A load is in A+1 three cycles after a plain select and four after a corrected one
     for (int port = 0; port < 2; port++) begin
-      bit plain_a1 = load_sel_hist[port].exists(
-          now - 3
-      ) && load_sel_hist[port][now-3] && flush_cycle < now - 3;
-      bit fix_a1 = fix_load_hist[port].exists(
-          now - 4
-      ) && fix_load_hist[port][now-4] && flush_cycle < now - 4;
+      bit plain_a1 = load_sel_hist[port].exists(now - 3) && load_sel_hist[port][now-3] &&
+          last_flush[load_thread_hist[port][now-3]] < now - 3;
+      bit fix_a1 = fix_load_hist[port].exists(now - 4) && fix_load_hist[port][now-4] &&
+          last_flush[load_thread_hist[port][now-4]] < now - 4;
+      bit opened = (load_sel_hist[port].exists(now - 3) && load_sel_hist[port][now-3] &&
+                    !plain_a1) || (fix_load_hist[port].exists(now - 4) &&
+                                   fix_load_hist[port][now-4] && !fix_a1);
+      bit kept = NUM_THREADS > 1 &&
+          ((plain_a1 && last_flush[!load_thread_hist[port][now-3]] >= now - 3) ||
+           (fix_a1 && last_flush[!load_thread_hist[port][now-4]] >= now - 4));
       if (fill_open[port] !== !(plain_a1 || fix_a1)) fail($sformatf("fill open %0d", port));
       if (fix_a1) seen["corrected load blocks a fill"]++;
+      if (kept) seen["load keeps its fill block across the other thread's flush"]++;
+      if (opened && NUM_THREADS > 1 && last_flush[0] != last_flush[1])
+        seen["fill opened by a one-thread flush"]++;
     end
 
     foreach (flight[i]) begin
@@ -732,7 +976,7 @@ module rn_mdu_tb;
         bus_expected = 1'b1;
         if (!bus.valid || bus.tag !== op.dest_tag || bus.shadow !== '0) fail("multiply broadcast");
       end
-      if (age == r1_age - 1 && !rob_all_flush && op.dest_tag != 0) begin
+      if (age == r1_age - 1 && !op_flushed(op.thread) && op.dest_tag != 0) begin
         wb_ex_expected = 1'b1;
         if (!wb_ex.valid || wb_ex.tag !== op.dest_tag) fail("multiply wb_ex");
       end
@@ -741,12 +985,14 @@ module rn_mdu_tb;
         write_tag = op.dest_tag;
         write_data = expected_data(op);
         if (killed_now(op)) seen["killed R1 record writes"]++;
+        if (op_flushed(op.thread)) seen["flushed R1 multiply writes"]++;
       end
       if (age == r1_age && !killed_now(op)) begin
         cmp_expected = 1'b1;
         release_idx  = op.idx;
+        if (rob_all_flush != '0) seen["multiply of the other thread completes in a flush cycle"]++;
         if (!cmp.valid || cmp.rob_idx !== op.rob_idx || cmp.dest_tag !== op.dest_tag ||
-            cmp.part !== op.part || cmp.mcheck !== op_mcheck(
+            cmp.part !== op.part || cmp.thread !== op.thread || cmp.mcheck !== op_mcheck(
                 op
             ))
           fail($sformatf("multiply completion of %s", op.uop.name()));
@@ -776,7 +1022,8 @@ module rn_mdu_tb;
         bus_expected = 1'b1;
         if (!bus.valid || bus.tag !== div_op.dest_tag) fail("divide broadcast");
       end
-      if (div_slot >= 0 && now == div_slot - 1 && div_op.dest_tag != 0 && !rob_all_flush) begin
+      if (div_slot >= 0 && now == div_slot - 1 && div_op.dest_tag != 0 &&
+          !op_flushed(div_op.thread)) begin
         wb_ex_expected = 1'b1;
         if (!wb_ex.valid || wb_ex.tag !== div_op.dest_tag) fail("divide wb_ex");
       end
@@ -789,8 +1036,10 @@ module rn_mdu_tb;
       if (div_slot >= 0 && now == div_slot && !killed_now(div_op)) begin
         cmp_expected = 1'b1;
         release_idx  = div_op.idx;
+        if (rob_all_flush != '0) seen["divide of the other thread completes in a flush cycle"]++;
+        if (now - div_op.sel_cycle > DivLimit) fail("divide completed past its bound");
         if (!cmp.valid || cmp.rob_idx !== div_op.rob_idx || cmp.dest_tag !== div_op.dest_tag ||
-            cmp.mcheck !== op_mcheck(
+            cmp.thread !== div_op.thread || cmp.mcheck !== op_mcheck(
                 div_op
             ))
           fail($sformatf("divide completion of %s", div_op.uop.name()));
@@ -901,7 +1150,9 @@ module rn_mdu_tb;
         end
       end
     end
-    if (sel.valid && sel.kind.is_mul) begin
+    // A grant of a flushed thread reserves and gives back in the same cycle,
+    // and leaves a divider claim where it is.
+    if (sel.valid && sel.kind.is_mul && !op_flushed(sel.thread)) begin
       int slot = now + (sel.fix ? MUL_FIX_SLOT_OFS : MUL_SLOT_OFS);
       int id = flight[$].id;
       if (sel.fix && owned_by_divide(slot)) begin
@@ -918,10 +1169,11 @@ module rn_mdu_tb;
       reserved[slot] = id;
     end
     if (sel.valid && sel.kind.is_div) div_ids[flight[$].id] = 1'b1;
-    if (rob_all_flush) begin
-      reserved.delete();
-      flush_cycle = now;
-    end
+    if (sel.valid && sel.kind.is_mul && sel.fix && op_flushed(sel.thread) &&
+        owned_by_divide(now + MUL_FIX_SLOT_OFS) && !all_flushed(rob_all_flush))
+      seen["flushed corrected grant leaves the divider slot"]++;
+    if (all_flushed(rob_all_flush)) reserved.delete();
+    for (int t = 0; t < NUM_THREADS; t++) if (rob_all_flush[t]) last_flush[t] = now;
 
     foreach (flight[i]) begin
       op_t op = flight[i];
@@ -931,12 +1183,14 @@ module rn_mdu_tb;
       if (op.is_div) finished = op_replay(op) ? age == ex_age(op) + 1 : (op.claim_slot == now);
       else finished = op_replay(op) ? age == ex_age(op) + 1 : age == mul_r1_age(op);
       if (dies_now(op, now)) begin
-        string cause = rob_all_flush ? "flushed" : (killed_now(op) ? "killed" : "cancelled");
+        string cause = !op_flushed(op.thread) ? (killed_now(op) ? "killed" : "cancelled") :
+            (all_flushed(rob_all_flush) ? "flushed" : "thread flushed");
         string path = op.fix ? "corrected" : "plain";
         op.alive = 1'b0;
         // The grant stage drops a grant killed in its select cycle one cycle
         // later, and only then gives its slot back.
-        if (age == 0 && !rob_all_flush && killed_now(op) && !(|(op.shadow & rpl_all_cancel))) begin
+        if (age == 0 && !op_flushed(op.thread) && killed_now(op) &&
+            !(|(op.shadow & rpl_all_cancel))) begin
           late_give_back.push_back(op);
           seen[op.is_div ? "divide killed in its select cycle" :
               "multiply killed in its select cycle"]++;
@@ -944,7 +1198,7 @@ module rn_mdu_tb;
         end else begin
           give_back(op, now);
         end
-        if (age <= ex_age(op))
+        if (age <= ex_age(op) || cause == "thread flushed")
           seen[$sformatf(
               "%s %s in %s", path, cause, stage_name(op, age)
           )]++;
@@ -1026,6 +1280,32 @@ module rn_mdu_tb;
       "corrected flushed in RR",
       "corrected flushed in RC",
       "corrected flushed in EX",
+      "plain thread flushed in SC",
+      "plain thread flushed in RR",
+      "plain thread flushed in EX",
+      "plain thread flushed in EX2",
+      "plain thread flushed in EX3",
+      "plain thread flushed in EX4",
+      "plain thread flushed in R1",
+      "plain thread flushed in the divider busy",
+      "plain thread flushed in the divider holding",
+      "corrected thread flushed in RR",
+      "corrected thread flushed in RC",
+      "corrected thread flushed in EX",
+      "corrected thread flushed in EX2",
+      "flushed R1 multiply writes",
+      "multiply of the other thread completes in a flush cycle",
+      "divide of the other thread completes in a flush cycle",
+      "flushed corrected grant leaves the divider slot",
+      "load keeps its fill block across the other thread's flush",
+      "fill opened by a one-thread flush",
+      "store data thread flushed in SC",
+      "store data thread flushed in RR",
+      "store data thread flushed in RC",
+      "store data thread flushed in EX",
+      "store data thread flushed in R1",
+      "store data of the other thread sent in a flush cycle",
+      "store data of the other thread completes in a flush cycle",
       "reset"
   };
 
@@ -1041,9 +1321,12 @@ module rn_mdu_tb;
     #1;
     drive_controls(cycle);
     drive_ports(cycle, want_mul, want_div);
+    std_drive(cycle);
     @(negedge clk);
     check_outputs(cycle);
+    std_check(cycle);
     advance(cycle);
+    std_advance(cycle);
     cycle++;
   endtask
 
@@ -1052,6 +1335,10 @@ module rn_mdu_tb;
     quiet_controls();
     sel = '0;
     agu_sel = '0;
+    std_sel = '0;
+    std_flight.delete();
+    std_last_fix = 1'b0;
+    last_flush = '{default: -100};
     flight.delete();
     reserved.delete();
     late_give_back.delete();
@@ -1066,7 +1353,7 @@ module rn_mdu_tb;
     div_pending = 1'b0;
     #1;
     if (cmp.valid || wb_r1.valid || wb_r2.valid || bus.valid || wb_ex.valid || err.valid ||
-        revert_ch[0].valid || div_claim.valid || slot_busy != '0)
+        revert_ch[0].valid || div_claim.valid || slot_busy != '0 || std_data.valid || std_cmp.valid)
       fail("output valid during reset");
     repeat (2) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -1090,6 +1377,7 @@ module rn_mdu_tb;
     quiet_controls();
     sel = '0;
     agu_sel = '0;
+    std_sel = '0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
@@ -1171,12 +1459,24 @@ module rn_mdu_tb;
               end
             end
           end else if (phase == PH_DIV_FLUSH) begin
-            flush_next = 1'b1;
+            // The divide's own thread, the other thread or both
+            unique case (trial % 3)
+              0: flush_next = thread_vec_t'(1) << flight[i].thread;
+              1: flush_next = (NUM_THREADS > 1) ? thread_vec_t'(1) << !flight[i].thread : '1;
+              default: flush_next = '1;
+            endcase
           end
         end
       end
       repeat (DivLimit) run_cycle(30, 0);
     end
+
+    // Both threads stream multiplies and divides while single threads are flushed
+    phase = PH_THREAD_FLUSH;
+    thread_flush_rate = 6;
+    for (int step = 0; step < 6000; step++) run_cycle(60, 40);
+    thread_flush_rate = 0;
+    drain();
 
     foreach (mul_uops[i])
     if (!seen.exists(mul_uops[i].name())) fail({"never completed: ", mul_uops[i].name()});
