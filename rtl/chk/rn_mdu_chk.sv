@@ -34,6 +34,13 @@ module rn_mdu_chk
     input logic                        div_slot_taken,
 
     input logic         [2:0] mul_live,
+    input thread_t            div_thread,
+    input thread_t            rr_thread,
+    input thread_t            rc_thread,
+    input thread_t            ex_thread,
+    input thread_t      [2:0] mul_thread,
+    input thread_t            r1_thread,
+    input thread_t            revert_thread,
     input logic               div_last,
     input logic               div_launch,
     input logic               div_busy,
@@ -45,7 +52,8 @@ module rn_mdu_chk
     input cmp_t               mdu_rob_cmp,
     input ent_release_t [1:0] mdu_prt_release,
     input ent_revert_t  [1:0] mdu_prt_revert,
-    input port_open_t         mdu_prt_open
+    input port_open_t         mdu_prt_open,
+    input err_event_t         mdu_all_err
 );
 
   logic quiet;
@@ -91,6 +99,71 @@ module rn_mdu_chk
       slot_shared   = slot_shared || slot_owned[0];
       slot_owned[0] = 1'b1;
     end
+  end
+
+  // THREAD OF EVERY SLOT OWNER
+  // A one-thread flush gives back only its own thread's slots, so every slot
+  // of the other thread that is not given back for another reason moves on.
+  logic [NUM_THREADS-1:0][WBS_SLOTS-1:0] thread_owned;
+
+  always_comb begin
+    thread_owned = '0;
+    if ((rr_mul || rr_dropped_mul) && !rr_fix) thread_owned[rr_thread][MUL_SLOT_OFS-1] = 1'b1;
+    if ((rr_mul || rr_dropped_mul) && rr_fix) thread_owned[rr_thread][MUL_FIX_SLOT_OFS-1] = 1'b1;
+    if (rc_mul) thread_owned[rc_thread][MUL_FIX_SLOT_OFS-2] = 1'b1;
+    if (ex_valid_q && ex_is_mul) thread_owned[ex_thread][MUL_SLOT_OFS-2] = 1'b1;
+    for (int stage = 0; stage < 3; stage++) begin
+      if (mul_valid_q[stage]) thread_owned[mul_thread[stage]][MUL_SLOT_OFS-3-stage] = 1'b1;
+    end
+    if (div_slot_held.valid) thread_owned[div_thread][div_slot_held.offset] = 1'b1;
+  end
+
+  // Thread of the tag on the bus, launched in the cycle before
+  thread_t bus_thread_q;
+  thread_t wb_ex_thread;
+
+  always_ff @(posedge clk) begin
+    bus_thread_q <= mul_valid_q[0] ? mul_thread[0] : div_thread;
+  end
+
+  assign wb_ex_thread = mul_valid_q[2] ? mul_thread[2] : div_thread;
+
+  for (genvar thread = 0; thread < NUM_THREADS; thread++) begin : g_thread
+    logic gone_q;  // flushed, and no grant of this thread since
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) gone_q <= 1'b0;
+      else if (rob_all_flush[thread]) gone_q <= 1'b1;
+      else if (prt_mdu_sel.valid && thread_of(prt_mdu_sel.thread) == thread_t'(thread))
+        gone_q <= 1'b0;
+    end
+
+    a_other_thread_keeps_slots :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (rob_all_flush != '0) && !rob_all_flush[thread] |=>
+          (($past(thread_owned[thread] & ~mdu_wbs_slot_free) >> 1) & ~wbs_mdu_slot_busy) == '0);
+
+    // Nothing of a flushed thread is left after the cycle of the flush
+    a_flushed_no_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gone_q |-> thread_owned[thread] == '0 &&
+          !(rr_valid_q && rr_thread == thread_t'(thread)) &&
+          !(rc_valid_q && rc_thread == thread_t'(thread)) &&
+          !(ex_valid_q && ex_thread == thread_t'(thread)) &&
+          !(div_busy && div_thread == thread_t'(thread)) &&
+          !(r1_valid_q && r1_thread == thread_t'(thread)));
+
+    a_flushed_no_output :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gone_q |-> !(mdu_rob_cmp.valid && mdu_rob_cmp.thread == thread_t'(thread)) &&
+          !(mdu_all_wb_r1.valid && r1_thread == thread_t'(thread)) &&
+          !(mdu_prt_revert[0].valid && revert_thread == thread_t'(thread)) &&
+          !(mdu_all_err.valid && mdu_all_err.thread == thread_t'(thread)));
+
+    a_flushed_no_broadcast :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gone_q |-> !(mdu_all_bus.valid && bus_thread_q == thread_t'(thread)) &&
+          !(mdu_all_wb_ex.valid && wb_ex_thread == thread_t'(thread)));
   end
 
   a_slot_owned :
@@ -219,4 +292,12 @@ module rn_mdu_chk
 
 endmodule
 
-bind rn_mdu rn_mdu_chk u_mdu_chk (.*);
+bind rn_mdu rn_mdu_chk u_mdu_chk (
+    .*,
+    .rr_thread    (rr_q.thread),
+    .rc_thread    (rc_q.thread),
+    .ex_thread    (ex_ctl_q.thread),
+    .mul_thread   ({mul_q[2].thread, mul_q[1].thread, mul_q[0].thread}),
+    .r1_thread    (r1_q.thread),
+    .revert_thread(revert_q.thread)
+);

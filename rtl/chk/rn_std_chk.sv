@@ -26,7 +26,11 @@ module rn_std_chk
     input logic     fix_ex,
     input logic     load_r1,
     input br_mask_t br_mask_r1,
-    input thread_t  thread_r1
+    input thread_t  thread_r1,
+    input thread_t  thread_rr,
+    input thread_t  thread_rc,
+    input logic     valid_ex,
+    input thread_t  thread_ex
 );
 
   // Data from a register with an error never leaves. A plain op reads its flags in EX and
@@ -120,6 +124,31 @@ module rn_std_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     thread_flushed(rob_all_flush, thread_r1) |-> !std_rob_cmp.valid && !std_prt_release[0].valid && !std_prt_revert[0].valid);
 
+  // A flushed thread sends and completes nothing after the cycle of its
+  // flush, until the partition grants that thread again.
+  for (genvar thread = 0; thread < NUM_THREADS; thread++) begin : g_thread
+    logic gone_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) gone_q <= 1'b0;
+      else if (rob_all_flush[thread]) gone_q <= 1'b1;
+      else if (prt_std_sel.valid && thread_of(prt_std_sel.thread) == thread_t'(thread))
+        gone_q <= 1'b0;
+    end
+
+    a_flushed_no_send :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gone_q |-> !(std_lsu_data.valid && std_lsu_data.thread == thread_t'(thread)) &&
+          !(std_rob_cmp.valid && std_rob_cmp.thread == thread_t'(thread)) &&
+          !(std_prt_revert[0].valid && thread_r1 == thread_t'(thread)));
+
+    a_flushed_no_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gone_q |-> !(valid_rr && thread_rr == thread_t'(thread)) &&
+          !(valid_rc && thread_rc == thread_t'(thread)) &&
+          !(valid_ex && thread_ex == thread_t'(thread)));
+  end
+
   // Channel 1 is never used
   a_channel_one_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -150,5 +179,9 @@ bind rn_std rn_std_chk u_std_chk (
     .fix_ex            (rec_ex_q.fix),
     .load_r1           (load_r1),
     .br_mask_r1        (rec_r1_q.br_mask),
-    .thread_r1         (rec_r1_q.thread)
+    .thread_r1         (rec_r1_q.thread),
+    .thread_rr         (rec_rr_q.thread),
+    .thread_rc         (rec_rc_q.thread),
+    .valid_ex          (valid_ex_q),
+    .thread_ex         (rec_ex_q.thread)
 );

@@ -1,7 +1,9 @@
 // Assertions on the write-slot reservation tables.
 module rn_wbsched_chk
   import rn_pkg::*;
-(
+#(
+    parameter int LoadBusDelay = 4
+) (
     input logic clk,
     input logic rst_n,
 
@@ -9,7 +11,11 @@ module rn_wbsched_chk
     input sel_t                        prt_wbs_mdu_sel,
     input slot_claim_t                 mdu_wbs_div_claim,
     input logic        [WBS_SLOTS-1:0] mdu_wbs_slot_free,
-    input logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy
+    input logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy,
+
+    input sel_t    [1:0]                  prt_wbs_agu_sel,
+    input logic    [1:0][LoadBusDelay-1:0] load_age_q,
+    input thread_t [1:0][LoadBusDelay-1:0] load_thread_q
 );
 
   localparam int MinClaimOfs = 3;
@@ -87,6 +93,37 @@ module rn_wbsched_chk
 
   a_give_back_ahead :
   assert property (@(posedge clk) disable iff (!rst_n) !mdu_wbs_slot_free[0]);
+
+  // FLUSH
+  a_full_flush_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    all_flushed(rob_all_flush) |=> wbs_mdu_slot_busy == '0);
+
+  // A load keeps its fill block through a flush of the other thread and
+  // loses it in a flush of its own.
+  for (genvar port = 0; port < 2; port++) begin : g_load
+    for (genvar step = 1; step < LoadBusDelay - 1; step++) begin : g_step
+      a_load_block_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        load_age_q[port][step] && !thread_flushed(rob_all_flush, load_thread_q[port][step]) |=>
+            load_age_q[port][step+1] && load_thread_q[port][step+1] == $past(
+          load_thread_q[port][step]
+      ));
+
+      a_load_block_flushed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        thread_flushed(rob_all_flush, load_thread_q[port][step]) |=> !load_age_q[port][step+1]);
+    end
+
+    a_new_load_flushed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      prt_wbs_agu_sel[port].valid && prt_wbs_agu_sel[port].kind.is_load &&
+          thread_flushed(rob_all_flush, thread_of(prt_wbs_agu_sel[port].thread)) |=>
+          !load_age_q[port][prt_wbs_agu_sel[port].fix ? 0 : 1] || $past(
+          !prt_wbs_agu_sel[port].fix && load_age_q[port][0] &&
+              !thread_flushed(rob_all_flush, load_thread_q[port][0])
+      ));
+  end
 
   a_claim_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
