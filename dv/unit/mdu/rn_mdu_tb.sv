@@ -456,6 +456,14 @@ module rn_mdu_tb;
         op.single_bit[src] = !fix || src != fixed_src || $urandom_range(0, 1) == 0;
         op.raw[src] = op.single_bit[src] ? flip_bits(value, 1) : value;
       end
+      // Some plain ones read one flipped register twice beside the parity error
+      if (!fix && $urandom_range(0, 3) == 0) begin
+        op.src2_tag = op.src1_tag;
+        op.src2 = op.src1;
+        op.raw[1] = op.raw[0];
+        op.single_bit[1] = op.single_bit[0];
+        op.syndrome[1] = op.syndrome[0];
+      end
     end
     return op;
   endfunction
