@@ -160,8 +160,11 @@ module rn_div
   assign divisor_neg_ex = is_signed_ex && divisor_ex[XLEN-1];
 
   // KILL AND FLUSH
-  assign dead = thread_flushed(rob_all_flush, info_q.thread) ||
-      br_killed(br_mask_q, rcv_all_kill_mask);
+  assign dead = thread_flushed(
+      rob_all_flush, info_q.thread
+  ) || br_killed(
+      br_mask_q, rcv_all_kill_mask
+  );
 
   // STATE
   always_comb begin

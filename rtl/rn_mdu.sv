@@ -45,18 +45,18 @@ module rn_mdu
   // STAGE RECORDS
   // Branch mask and shadow close the RR, RC and EX records, where rn_port_stage finds them.
   typedef struct packed {
-    ent_idx_t idx;
-    preg_t    src1_tag;
-    preg_t    src2_tag;
-    preg_t    dest_tag;
-    rob_idx_t rob_idx;
-    logic     part;
-    logic     is_div;
-    logic       fix;      // corrected path
-    logic [1:0] src_fix;  // flipped sources already counted
+    ent_idx_t   idx;
+    preg_t      src1_tag;
+    preg_t      src2_tag;
+    preg_t      dest_tag;
+    rob_idx_t   rob_idx;
+    logic       part;
+    logic       is_div;
+    logic       fix;       // corrected path
+    logic [1:0] src_fix;   // flipped sources already counted
     thread_t    thread;
     br_mask_t   br_mask;
-    shadow_t  shadow;
+    shadow_t    shadow;
   } op_rec_t;
 
   // Payload fields, decoded in RR so that EX starts from flops
@@ -419,9 +419,9 @@ module rn_mdu
   assign ex_is_div = ex_ctl_q.is_div;
   assign ex_is_mul = !ex_is_div;
 
-  assign mul_take  = ex_valid_q && ex_is_mul;
+  assign mul_take = ex_valid_q && ex_is_mul;
   assign mul_start = ex_live && ex_is_mul && !ex_replay;
-  assign div_take  = ex_valid_q && ex_is_div;
+  assign div_take = ex_valid_q && ex_is_div;
   assign div_start = ex_run && ex_is_div && !ex_replay;
 
   // MULTIPLIER
@@ -666,22 +666,21 @@ module rn_mdu
   // The logged register is the uncorrectable one, or else the first single-bit
   // source named. A parity error logs no register.
   always_comb begin
-    err_d                    = '0;
-    err_d.valid              = ex_run && ex_err_found && !ex_killed;
-    err_d.kind               = ex_q.perr ? ERR_PARITY :
-        (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
-    err_d.replay             = ex_replay;
-    err_d.part               = PortIdx;
-    err_d.idx                = ex_ctl_q.idx;
-    err_d.rob_idx            = ex_ctl_q.rob_idx;
-    err_d.tag                = ex_q.perr ? '0 : (ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag);
-    err_d.syndrome           = ex_q.perr ? '0 : ex_syndrome[ex_err_src];
-    err_d.single_valid       = ex_single_named;
-    err_d.single_tag[0]      = ex_ctl_q.src1_tag;
-    err_d.single_tag[1]      = ex_ctl_q.src2_tag;
+    err_d = '0;
+    err_d.valid = ex_run && ex_err_found && !ex_killed;
+    err_d.kind = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
+    err_d.replay = ex_replay;
+    err_d.part = PortIdx;
+    err_d.idx = ex_ctl_q.idx;
+    err_d.rob_idx = ex_ctl_q.rob_idx;
+    err_d.tag = ex_q.perr ? '0 : (ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag);
+    err_d.syndrome = ex_q.perr ? '0 : ex_syndrome[ex_err_src];
+    err_d.single_valid = ex_single_named;
+    err_d.single_tag[0] = ex_ctl_q.src1_tag;
+    err_d.single_tag[1] = ex_ctl_q.src2_tag;
     err_d.single_syndrome[0] = ex_syndrome[0];
     err_d.single_syndrome[1] = ex_syndrome[1];
-    err_d.thread             = ex_ctl_q.thread;
+    err_d.thread = ex_ctl_q.thread;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

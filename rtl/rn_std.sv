@@ -284,7 +284,9 @@ module rn_std
   logic      replay_r1;
   err_kind_e err_kind_r1;
 
-  assign live_r1 = valid_r1_q && !thread_flushed(rob_all_flush, rec_r1_q.thread) && !br_killed(
+  assign live_r1 = valid_r1_q && !thread_flushed(
+      rob_all_flush, rec_r1_q.thread
+  ) && !br_killed(
       rec_r1_q.br_mask, rcv_all_kill_mask
   ) && !shadow_hit(
       rec_r1_q.shadow, rpl_all_cancel

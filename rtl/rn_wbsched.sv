@@ -18,12 +18,12 @@ module rn_wbsched
 
   localparam int LoadBusDelay = 4;  // corrected select to A+1, one more than a plain select
 
-  logic [WBS_SLOTS-1:0]                   slot_busy_q;
-  logic [WBS_SLOTS-1:0]                   slot_busy_d;
-  logic                                   mul_reserve;
-  logic                                   mul_fix_reserve;
-  logic [          1:0][LoadBusDelay-1:0] load_age_q;
-  thread_t [        1:0][LoadBusDelay-1:0] load_thread_q;
+  logic    [WBS_SLOTS-1:0]                   slot_busy_q;
+  logic    [WBS_SLOTS-1:0]                   slot_busy_d;
+  logic                                      mul_reserve;
+  logic                                      mul_fix_reserve;
+  logic    [          1:0][LoadBusDelay-1:0] load_age_q;
+  thread_t [          1:0][LoadBusDelay-1:0] load_thread_q;
 
   // MDU TABLE
   // Bit k stands for the R1 slot k cycles ahead, so the table moves down by

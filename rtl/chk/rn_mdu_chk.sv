@@ -141,7 +141,9 @@ module rn_mdu_chk
     a_other_thread_keeps_slots :
     assert property (@(posedge clk) disable iff (!rst_n)
       (rob_all_flush != '0) && !rob_all_flush[thread] |=>
-          (($past(thread_owned[thread] & ~mdu_wbs_slot_free) >> 1) & ~wbs_mdu_slot_busy) == '0);
+          (($past(
+        thread_owned[thread] & ~mdu_wbs_slot_free
+    ) >> 1) & ~wbs_mdu_slot_busy) == '0);
 
     // Nothing of a flushed thread is left after the cycle of the flush
     a_flushed_no_record :

@@ -72,8 +72,9 @@ module rn_std_chk
   a_send_completes :
   assert property (@(posedge clk) disable iff (!rst_n)
     std_lsu_data.valid |=> std_rob_cmp.valid && !std_rob_cmp.mcheck ||
-      thread_flushed(rob_all_flush, thread_r1) ||
-      br_killed(
+      thread_flushed(
+      rob_all_flush, thread_r1
+  ) || br_killed(
       br_mask_r1, rcv_all_kill_mask
   ));
 
@@ -121,8 +122,9 @@ module rn_std_chk
 
   // Flush wins over a completion, release or revert in its cycle
   a_nothing_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    thread_flushed(rob_all_flush, thread_r1) |-> !std_rob_cmp.valid && !std_prt_release[0].valid && !std_prt_revert[0].valid);
+  assert property (@(posedge clk) disable iff (!rst_n) thread_flushed(
+      rob_all_flush, thread_r1
+  ) |-> !std_rob_cmp.valid && !std_prt_release[0].valid && !std_prt_revert[0].valid);
 
   // A flushed thread sends and completes nothing after the cycle of its
   // flush, until the partition grants that thread again.

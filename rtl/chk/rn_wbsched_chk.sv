@@ -13,7 +13,7 @@ module rn_wbsched_chk
     input logic        [WBS_SLOTS-1:0] mdu_wbs_slot_free,
     input logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy,
 
-    input sel_t    [1:0]                  prt_wbs_agu_sel,
+    input sel_t    [1:0]                   prt_wbs_agu_sel,
     input logic    [1:0][LoadBusDelay-1:0] load_age_q,
     input thread_t [1:0][LoadBusDelay-1:0] load_thread_q
 );
@@ -96,8 +96,9 @@ module rn_wbsched_chk
 
   // FLUSH
   a_full_flush_clears :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    all_flushed(rob_all_flush) |=> wbs_mdu_slot_busy == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) all_flushed(
+      rob_all_flush
+  ) |=> wbs_mdu_slot_busy == '0);
 
   // A load keeps its fill block through a flush of the other thread and
   // loses it in a flush of its own.
@@ -105,24 +106,28 @@ module rn_wbsched_chk
     for (genvar step = 1; step < LoadBusDelay - 1; step++) begin : g_step
       a_load_block_kept :
       assert property (@(posedge clk) disable iff (!rst_n)
-        load_age_q[port][step] && !thread_flushed(rob_all_flush, load_thread_q[port][step]) |=>
-            load_age_q[port][step+1] && load_thread_q[port][step+1] == $past(
+        load_age_q[port][step] && !thread_flushed(
+          rob_all_flush, load_thread_q[port][step]
+      ) |=> load_age_q[port][step+1] && load_thread_q[port][step+1] == $past(
           load_thread_q[port][step]
       ));
 
       a_load_block_flushed :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        thread_flushed(rob_all_flush, load_thread_q[port][step]) |=> !load_age_q[port][step+1]);
+      assert property (@(posedge clk) disable iff (!rst_n) thread_flushed(
+          rob_all_flush, load_thread_q[port][step]
+      ) |=> !load_age_q[port][step+1]);
     end
 
     a_new_load_flushed :
     assert property (@(posedge clk) disable iff (!rst_n)
       prt_wbs_agu_sel[port].valid && prt_wbs_agu_sel[port].kind.is_load &&
-          thread_flushed(rob_all_flush, thread_of(prt_wbs_agu_sel[port].thread)) |=>
-          !load_age_q[port][prt_wbs_agu_sel[port].fix ? 0 : 1] || $past(
-          !prt_wbs_agu_sel[port].fix && load_age_q[port][0] &&
-              !thread_flushed(rob_all_flush, load_thread_q[port][0])
-      ));
+          thread_flushed(
+        rob_all_flush, thread_of(prt_wbs_agu_sel[port].thread)
+    ) |=> !load_age_q[port][prt_wbs_agu_sel[port].fix?0 : 1] || $past(
+        !prt_wbs_agu_sel[port].fix && load_age_q[port][0] && !thread_flushed(
+            rob_all_flush, load_thread_q[port][0]
+        )
+    ));
   end
 
   a_claim_known :
