@@ -7,8 +7,8 @@ module rn_agu
     input logic clk,
     input logic rst_n,
 
-    input logic     rob_all_flush,
-    input logic     rob_agu_flush_now,
+    input thread_vec_t rob_all_flush,
+    input thread_vec_t rob_agu_flush_now,
     input br_mask_t rcv_all_kill_mask,
     input br_mask_t rcv_all_clear_mask,
     input shadow_t  rpl_all_cancel,
@@ -66,6 +66,7 @@ module rn_agu
     logic     is_load;
     logic     fix;       // corrected path, through RC
     logic     base_fix;  // the base flip that sent it there, already counted
+    thread_t  thread;
     br_mask_t br_mask;
     shadow_t  shadow;
   } issue_rec_t;
@@ -98,6 +99,7 @@ module rn_agu
     logic      single;    // base named as a single-bit error
     ecc_t      syndrome;
     xdata_t    addr;
+    thread_t   thread;
   } addr_rec_t;
 
   typedef struct packed {
@@ -108,12 +110,14 @@ module rn_agu
     br_mask_t br_mask;
     logic     mcheck;    // answered here, never sent
     ld_slot_t slot;
+    thread_t  thread;
   } load_rec_t;
 
   typedef struct packed {
     preg_t    dest_tag;
     rob_idx_t rob_idx;
     br_mask_t br_mask;
+    thread_t  thread;
   } fill_rec_t;
 
   typedef struct packed {
@@ -127,6 +131,7 @@ module rn_agu
     br_mask_t    br_mask;
     shadow_t     shadow;     // own slot bit of a load
     xdata_t      data;
+    thread_t     thread;
   } result_rec_t;
 
   function automatic mem_size_e uop_size(uop_e uop);
@@ -157,6 +162,7 @@ module rn_agu
     sel_rec.is_load  = prt_agu_sel.kind.is_load;
     sel_rec.fix      = prt_agu_sel.fix;
     sel_rec.base_fix = prt_agu_sel.src_fix[0];
+    sel_rec.thread   = thread_of(prt_agu_sel.thread);
     sel_rec.br_mask  = prt_agu_sel.br_mask;
     sel_rec.shadow   = prt_agu_sel.shadow;
   end
@@ -178,6 +184,7 @@ module rn_agu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_agu_sel.valid),
+      .prev_thread       (sel_rec.thread),
       .prev_rec          (sel_rec),
       .stage_load        (sel_live),
       .stage_valid_q     (rr_valid_q),
@@ -215,6 +222,7 @@ module rn_agu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (rr_valid_q && rr_q.fix),
+      .prev_thread       (rr_q.thread),
       .prev_rec          (rr_q),
       .stage_load        (rc_load),
       .stage_valid_q     (rc_valid_q),
@@ -263,6 +271,7 @@ module rn_agu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_prev_valid),
+      .prev_thread       (ex_prev_rec.thread),
       .prev_rec          (ex_prev_rec),
       .stage_load        (ex_load),
       .stage_valid_q     (ex_valid_q),
@@ -295,7 +304,8 @@ module rn_agu
 
   assign ex_killed = br_killed(ex_issue_q.br_mask, rcv_all_kill_mask);
   assign ex_cancelled = shadow_hit(ex_issue_q.shadow, rpl_all_cancel);
-  assign ex_live = ex_valid_q && !ex_killed && !ex_cancelled && !rob_all_flush;
+  assign ex_live = ex_valid_q && !ex_killed && !ex_cancelled &&
+      !thread_flushed(rob_all_flush, ex_issue_q.thread);
 
   // A corrected op takes its base and flags from RC.
   assign ex_base = ex_issue_q.fix ? ex_fixed_q.base : byp_agu_operand;
@@ -347,6 +357,7 @@ module rn_agu
     agu_lsu_req.size        = ex_q.size;
     agu_lsu_req.is_unsigned = ex_q.is_unsigned;
     agu_lsu_req.addr        = ex_addr;
+    agu_lsu_req.thread      = ex_issue_q.thread;
   end
 
   // Inherited shadow bits are all resolved by the end of EX, so the record drops its shadow here.
@@ -364,6 +375,7 @@ module rn_agu
     ex_next.single   = ex_named;
     ex_next.syndrome = ex_syndrome;
     ex_next.addr     = ex_addr;
+    ex_next.thread   = ex_issue_q.thread;
   end
 
   logic      addr_valid_q;
@@ -385,13 +397,15 @@ module rn_agu
 
   // A+1: STORE COMPLETION, ECC REPLAY, SLOT
   logic      addr_killed;
+  logic      addr_flushed;
   logic      addr_live;
   logic      addr_mcheck;
   logic      sta_done;
   load_rec_t load_next;
 
   assign addr_killed = br_killed(addr_q.br_mask, rcv_all_kill_mask);
-  assign addr_live = addr_valid_q && !addr_killed && !rob_all_flush;
+  assign addr_flushed = thread_flushed(rob_all_flush, addr_q.thread);
+  assign addr_live = addr_valid_q && !addr_killed && !addr_flushed;
   assign addr_mcheck = addr_q.err inside {ERR_ECC_DOUBLE, ERR_PARITY};
   assign sta_done = addr_live && !addr_q.is_load && !addr_q.replay;
 
@@ -403,6 +417,7 @@ module rn_agu
     agu_rob_sta_cmp.mcheck   = addr_mcheck;
     agu_rob_sta_cmp.dest_tag = addr_q.dest_tag;
     agu_rob_sta_cmp.data     = addr_mcheck ? '0 : addr_q.addr;
+    agu_rob_sta_cmp.thread   = addr_q.thread;
   end
 
   // ERROR EVENT
@@ -421,12 +436,13 @@ module rn_agu
     agu_all_err.single_valid[0]    = addr_q.single;
     agu_all_err.single_tag[0]      = addr_q.base_tag;
     agu_all_err.single_syndrome[0] = addr_q.syndrome;
+    agu_all_err.thread             = addr_q.thread;
   end
 
   // A load with a plain single-bit base error was never sent and takes no slot. A load killed
   // in this cycle still takes one and launches its tag, so that the kill stays off the slot
   // pick. Rename cannot give the tag out again before the next cycle.
-  assign agu_rpl_slot_req = addr_valid_q && addr_q.is_load && !addr_q.replay && !rob_all_flush;
+  assign agu_rpl_slot_req = addr_valid_q && addr_q.is_load && !addr_q.replay && !addr_flushed;
 
   always_comb begin
     load_next          = '0;
@@ -437,6 +453,7 @@ module rn_agu
     load_next.br_mask  = br_cleared(addr_q.br_mask, rcv_all_clear_mask);
     load_next.mcheck   = addr_mcheck;
     load_next.slot     = rpl_agu_slot_grant.slot;
+    load_next.thread   = addr_q.thread;
   end
 
   // A+2 AND A+3 LOAD RECORDS
@@ -445,6 +462,7 @@ module rn_agu
   logic      load2_slot_q;
   load_rec_t load2_q;
   logic      load2_killed;
+  logic      load2_flushed;
   logic      load2_live;
   logic      load3_valid_q;
   logic      load3_slot_q;
@@ -468,7 +486,8 @@ module rn_agu
   end
 
   assign load2_killed = br_killed(load2_q.br_mask, rcv_all_kill_mask);
-  assign load2_live   = load2_valid_q && !load2_killed && !rob_all_flush;
+  assign load2_flushed = thread_flushed(rob_all_flush, load2_q.thread);
+  assign load2_live    = load2_valid_q && !load2_killed && !load2_flushed;
 
   always_comb begin
     load3_next         = load2_q;
@@ -481,7 +500,7 @@ module rn_agu
       load3_slot_q  <= 1'b0;
     end else begin
       load3_valid_q <= load2_live;
-      load3_slot_q  <= load2_slot_q && !rob_all_flush;
+      load3_slot_q  <= load2_slot_q && !load2_flushed;
     end
   end
 
@@ -493,17 +512,19 @@ module rn_agu
 
   // A+3: OUTCOME
   logic        load3_killed;
+  logic        load3_flushed;
   logic        load3_live;
   ld_outcome_e load3_outcome;
   logic        load3_hit;
 
   assign load3_killed = br_killed(load3_q.br_mask, rcv_all_kill_mask);
-  assign load3_live = load3_valid_q && !load3_killed && !rob_all_flush;
+  assign load3_flushed = thread_flushed(rob_all_flush, load3_q.thread);
+  assign load3_live = load3_valid_q && !load3_killed && !load3_flushed;
 
   // A load removed before this cycle, or one answered here, reports a hit so that its slot is
   // confirmed. The kill of this cycle stays off the outcome. The LSU answers a load killed now,
   // and a miss cancels only the slot bit of killed work.
-  assign load3_outcome = (load3_valid_q && !rob_all_flush && !load3_q.mcheck) ?
+  assign load3_outcome = (load3_valid_q && !load3_flushed && !load3_q.mcheck) ?
       lsu_agu_rsp.outcome : LD_HIT;
   assign load3_hit = load3_outcome == LD_HIT;
 
@@ -512,6 +533,7 @@ module rn_agu
   assign agu_rpl_resolve.outcome = load3_outcome;
 
   // FILL NOTICE
+  thread_t   notice_thread;
   logic      fill_take;
   logic      fill_live;
   logic      fill1_valid_q;
@@ -525,8 +547,12 @@ module rn_agu
   fill_rec_t fill_next;
   fill_rec_t fill2_next;
 
-  assign agu_lsu_fill_ready = prf_agu_init_done && wbs_agu_fill_open && !rob_all_flush &&
-      !rob_agu_flush_now;
+  // Ready looks at the notice's own thread, so a notice of the other thread goes on through
+  // both flush cycles.
+  assign notice_thread = thread_of(lsu_agu_fill_notice.thread);
+  assign agu_lsu_fill_ready = prf_agu_init_done && wbs_agu_fill_open &&
+      !thread_flushed(rob_all_flush, notice_thread) &&
+      !thread_flushed(rob_agu_flush_now, notice_thread);
   assign fill_take = lsu_agu_fill_notice.valid && agu_lsu_fill_ready;
   assign fill_live = fill_take && !br_killed(lsu_agu_fill_notice.br_mask, rcv_all_kill_mask);
 
@@ -534,6 +560,7 @@ module rn_agu
     fill_next.dest_tag = lsu_agu_fill_notice.dest_tag;
     fill_next.rob_idx  = lsu_agu_fill_notice.rob_idx;
     fill_next.br_mask  = br_cleared(lsu_agu_fill_notice.br_mask, rcv_all_clear_mask);
+    fill_next.thread   = notice_thread;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -547,9 +574,11 @@ module rn_agu
   end
 
   assign fill1_killed = br_killed(fill1_q.br_mask, rcv_all_kill_mask);
-  assign fill1_live   = fill1_valid_q && !fill1_killed && !rob_all_flush;
+  assign fill1_live   = fill1_valid_q && !fill1_killed &&
+      !thread_flushed(rob_all_flush, fill1_q.thread);
   assign fill2_killed = br_killed(fill2_q.br_mask, rcv_all_kill_mask);
-  assign fill2_live   = fill2_valid_q && !fill2_killed && !rob_all_flush;
+  assign fill2_live   = fill2_valid_q && !fill2_killed &&
+      !thread_flushed(rob_all_flush, fill2_q.thread);
 
   always_comb begin
     fill2_next         = fill1_q;
@@ -626,6 +655,7 @@ module rn_agu
       result_next.br_mask  = br_cleared(load3_q.br_mask, rcv_all_clear_mask);
       result_next.shadow   = load3_slot_q ? slot_bit(load3_q.slot) : '0;
       result_next.data     = load3_q.mcheck ? '0 : lsu_agu_rsp.data;
+      result_next.thread   = load3_q.thread;
     end else begin
       result_next.from_fill = 1'b1;
       result_next.outcome   = LD_HIT;
@@ -633,6 +663,7 @@ module rn_agu
       result_next.rob_idx   = fill2_q.rob_idx;
       result_next.br_mask   = br_cleared(fill2_q.br_mask, rcv_all_clear_mask);
       result_next.data      = lsu_agu_fill_data.data;
+      result_next.thread    = fill2_q.thread;
     end
   end
 
@@ -655,6 +686,7 @@ module rn_agu
 
   // A+4 / Y+3: WRITE, COMPLETION, RELEASE
   logic result_killed;
+  logic result_flushed;
   logic result_cancelled;
   logic result_live;
   logic result_write;
@@ -662,7 +694,8 @@ module rn_agu
   logic result_load;
 
   assign result_killed = br_killed(result_q.br_mask, rcv_all_kill_mask);
-  assign result_live = result_valid_q && !result_killed && !rob_all_flush;
+  assign result_flushed = thread_flushed(rob_all_flush, result_q.thread);
+  assign result_live = result_valid_q && !result_killed && !result_flushed;
   assign result_cancelled = shadow_hit(result_q.shadow, rpl_all_cancel);
   assign result_done = result_live && (result_q.outcome == LD_HIT) && !result_cancelled;
   assign result_load = result_live && !result_q.from_fill;
@@ -686,6 +719,7 @@ module rn_agu
     agu_rob_ld_cmp.mcheck   = result_q.mcheck;
     agu_rob_ld_cmp.dest_tag = result_q.dest_tag;
     agu_rob_ld_cmp.data     = result_q.data;
+    agu_rob_ld_cmp.thread   = result_q.thread;
   end
 
   // Release follows the registered outcome, never the cancel.
@@ -713,7 +747,7 @@ module rn_agu
     if (!rst_n) begin
       r2_valid_q <= 1'b0;
     end else begin
-      r2_valid_q <= result_write && !result_killed && !rob_all_flush;
+      r2_valid_q <= result_write && !result_killed && !result_flushed;
     end
   end
 
@@ -749,6 +783,7 @@ module rn_agu
     pld_agu_rd_data.br_owner,
     pld_agu_rd_data.br_tag,
     lsu_agu_rsp.valid,
+    lsu_agu_rsp.thread,
     lsu_agu_fill_data.valid
   };
 

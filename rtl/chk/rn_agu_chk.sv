@@ -5,8 +5,8 @@ module rn_agu_chk
     input logic clk,
     input logic rst_n,
 
-    input logic     rob_all_flush,
-    input logic     rob_agu_flush_now,
+    input thread_vec_t rob_all_flush,
+    input thread_vec_t rob_agu_flush_now,
     input br_mask_t rcv_all_kill_mask,
     input shadow_t  rpl_all_cancel,
     input shadow_t  rpl_all_confirm,
@@ -41,21 +41,36 @@ module rn_agu_chk
     input logic     ex_base_fix,
     input logic     ex_is_load,
     input shadow_t  ex_shadow,
+    input thread_t  ex_thread,
     input logic     addr_valid,
     input logic     addr_is_load,
     input logic     addr_live,
     input br_mask_t addr_br_mask,
+    input thread_t  addr_thread,
     input logic     load3_valid,
     input logic     load3_mcheck,
+    input thread_t  load3_thread,
     input logic     fill_take,
     input logic     fill2_valid,
     input logic     fill2_live,
+    input thread_t  fill2_thread,
     input logic     result_valid,
     input logic     result_from_fill,
     input br_mask_t result_br_mask,
     input shadow_t  result_shadow,
-    input logic     result_hit
+    input logic     result_hit,
+    input thread_t  result_thread
 );
+
+  function automatic logic flushed(thread_t thread);
+    return thread_flushed(rob_all_flush, thread);
+  endfunction
+
+  thread_t notice_thread;
+  logic    notice_flushed;
+
+  assign notice_thread  = thread_of(lsu_agu_fill_notice.thread);
+  assign notice_flushed = thread_flushed(rob_all_flush | rob_agu_flush_now, notice_thread);
 
   // LSU OUTCOMES
   a_outcome_has_request :
@@ -66,7 +81,7 @@ module rn_agu_chk
   // The LSU answers a load killed after its request, and the port uses that answer.
   a_outcome_consumed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load3_valid && !rob_all_flush && !load3_mcheck |-> lsu_agu_rsp.valid);
+      load3_valid && !flushed(load3_thread) && !load3_mcheck |-> lsu_agu_rsp.valid);
 
   a_outcome_known :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -84,7 +99,7 @@ module rn_agu_chk
 
   a_own_cancel_matches_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && !result_from_fill && !rob_all_flush && (result_shadow != '0) |->
+      result_valid && !result_from_fill && !flushed(result_thread) && (result_shadow != '0) |->
       shadow_hit(
       result_shadow, rpl_all_cancel
   ) == !result_hit);
@@ -179,7 +194,7 @@ module rn_agu_chk
   // A load killed in A+1 still takes its slot.
   a_fix_load_takes_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ex_live && ex_fix && ex_is_load |=> agu_rpl_slot_req || rob_all_flush);
+      ex_live && ex_fix && ex_is_load |=> agu_rpl_slot_req || flushed(addr_thread));
 
   // ERROR GATES
   // Checked from the port inputs: a plain op reads its flags in EX and its parity in RR,
@@ -209,27 +224,30 @@ module rn_agu_chk
   // FILL NOTICE
   a_fill_taken_when_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_take |-> wbs_agu_fill_open && prf_agu_init_done && !rob_all_flush);
+      fill_take |-> wbs_agu_fill_open && prf_agu_init_done && !notice_flushed);
 
   // A load in A+1 owns the bus, plain or corrected, live or not.
   a_fill_not_with_load :
   assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> !(addr_valid && addr_is_load));
 
   a_fill_ready_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) notice_flushed |-> !agu_lsu_fill_ready);
+
+  // Ready of a notice whose thread is not flushed does not see the flush.
+  a_fill_ready_other_thread :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rob_agu_flush_now || rob_all_flush |-> !agu_lsu_fill_ready);
+      !notice_flushed |-> agu_lsu_fill_ready == (wbs_agu_fill_open && prf_agu_init_done));
 
   a_port_results_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(load3_valid && fill2_valid));
 
   a_fill_data_present :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill2_valid && !rob_all_flush |-> lsu_agu_fill_data.valid);
+      fill2_valid && !flushed(fill2_thread) |-> lsu_agu_fill_data.valid);
 
   a_notice_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_agu_fill_notice.valid && !agu_lsu_fill_ready && !rob_all_flush && !rob_agu_flush_now &&
-      !br_killed(
+      lsu_agu_fill_notice.valid && !agu_lsu_fill_ready && !notice_flushed && !br_killed(
       lsu_agu_fill_notice.br_mask, rcv_all_kill_mask
   ) |=> lsu_agu_fill_notice.valid && $stable(
       lsu_agu_fill_notice.dest_tag
@@ -240,7 +258,7 @@ module rn_agu_chk
   // COMPLETIONS
   a_no_squashed_load_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rob_ld_cmp.valid |-> result_valid && !rob_all_flush &&
+      agu_rob_ld_cmp.valid |-> result_valid && !flushed(result_thread) &&
       !br_killed(
       result_br_mask, rcv_all_kill_mask
   ) && !shadow_hit(
@@ -249,7 +267,7 @@ module rn_agu_chk
 
   a_no_squashed_store_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rob_sta_cmp.valid |-> addr_live && !rob_all_flush &&
+      agu_rob_sta_cmp.valid |-> addr_live && !flushed(addr_thread) &&
       !br_killed(
       addr_br_mask, rcv_all_kill_mask
   ));
@@ -262,7 +280,7 @@ module rn_agu_chk
 
   a_write_completes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agu_all_wb_r1.valid && !rob_all_flush && !br_killed(
+      agu_all_wb_r1.valid && !flushed(result_thread) && !br_killed(
       result_br_mask, rcv_all_kill_mask
   ) |-> agu_rob_ld_cmp.valid);
 
@@ -308,18 +326,23 @@ bind rn_agu rn_agu_chk u_chk (
     .ex_base_fix        (ex_issue_q.base_fix),
     .ex_is_load         (ex_issue_q.is_load),
     .ex_shadow          (ex_issue_q.shadow),
+    .ex_thread          (ex_issue_q.thread),
     .addr_valid         (addr_valid_q),
     .addr_is_load       (addr_q.is_load),
     .addr_live          (addr_live),
     .addr_br_mask       (addr_q.br_mask),
+    .addr_thread        (addr_q.thread),
     .load3_valid        (load3_valid_q),
     .load3_mcheck       (load3_q.mcheck),
+    .load3_thread       (load3_q.thread),
     .fill_take          (fill_take),
     .fill2_valid        (fill2_valid_q),
     .fill2_live         (fill2_live),
+    .fill2_thread       (fill2_q.thread),
     .result_valid       (result_valid_q),
     .result_from_fill   (result_q.from_fill),
     .result_br_mask     (result_q.br_mask),
     .result_shadow      (result_q.shadow),
-    .result_hit         (result_q.outcome == LD_HIT)
+    .result_hit         (result_q.outcome == LD_HIT),
+    .result_thread      (result_q.thread)
 );

@@ -113,6 +113,7 @@ module rn_agu_tb;
     int          miss_cycle;
     lsu_state_e  lsu_state;
     int          create_cycle;
+    thread_t     thread;
   } op_t;
 
   typedef struct {
@@ -156,8 +157,8 @@ module rn_agu_tb;
   int cycle;
 
   // DUT SIGNALS
-  logic flush_req;  // raw request, cycle F
-  logic rob_all_flush;  // registered copy, F+1
+  thread_vec_t flush_req;  // raw request, cycle F
+  thread_vec_t rob_all_flush;  // registered copy, F+1
   br_mask_t rcv_all_kill_mask;
   br_mask_t rcv_all_clear_mask;
   shadow_t rpl_all_cancel;
@@ -631,6 +632,7 @@ module rn_agu_tb;
     op.want_shadow = shadows_on && ($urandom_range(0, 3) == 0);
     op.ready_cycle = cycle + 1;
     op.create_cycle = cycle;
+    op.thread = 1'b0;
     op.live = 1'b0;
     op.data_sends = 0;
     op.has_slot = 1'b0;
@@ -656,12 +658,12 @@ module rn_agu_tb;
     random_phase = phase == "random";
 
     // The flush request of the last cycle reaches the units through their registered copy.
-    rob_all_flush = flush_copy_next;
-    flush_req = 1'b0;
+    rob_all_flush = {NUM_THREADS{flush_copy_next}};
+    flush_req = '0;
     kill_now = '0;
     clear_now = '0;
     if (random_phase && !in_reset) begin
-      if ($urandom_range(0, 79) == 0) flush_req = 1'b1;
+      if ($urandom_range(0, 79) == 0) flush_req = '1;
       if ($urandom_range(0, 7) == 0) begin
         int b;
         b = $urandom_range(0, BR_MASK_W - 1);
@@ -671,7 +673,7 @@ module rn_agu_tb;
         end
       end
     end
-    flush_hist[cycle%HistWindow] = flush_req;
+    flush_hist[cycle%HistWindow] = |flush_req;
     if (flush_req) lsu_late_drop = $urandom_range(0, 1);
     rcv_all_kill_mask = kill_now;
     rcv_all_clear_mask = clear_now;
@@ -1075,6 +1077,7 @@ module rn_agu_tb;
     event_exp.single_valid[0] = agu_single_named(id);
     event_exp.single_tag[0] = ops[id].base_tag;
     event_exp.single_syndrome[0] = ops[id].syndrome;
+    event_exp.thread = ops[id].thread;
     return event_exp;
   endfunction
 
@@ -1273,7 +1276,8 @@ module rn_agu_tb;
                   br_mask: br_cleared(ops[id].mask, clear_now),
                   size: expected_size(ops[id].uop),
                   is_unsigned: expected_unsigned(ops[id].uop),
-                  addr: address_of(id)
+                  addr: address_of(id),
+                  thread: ops[id].thread
               };
               ops[id].sent = 1'b1;
               hit_cover($sformatf("%ssrc_%s_%s", path_prefix(id), src_name(ops[id].src), op_kind(id)
@@ -1308,7 +1312,8 @@ module rn_agu_tb;
                     part: 1'b0,
                     mcheck: is_mcheck(err),
                     dest_tag: '0,
-                    data: is_mcheck(err) ? '0 : address_of(id)
+                    data: is_mcheck(err) ? '0 : address_of(id),
+                    thread: ops[id].thread
                 };
                 exp[p].rel1 = '{valid: 1'b1, idx: ops[id].idx};
                 if (ops[id].fix && !is_mcheck(err)) hit_cover("fix_store_complete");
@@ -1366,7 +1371,8 @@ module rn_agu_tb;
                   part: 1'b0,
                   mcheck: is_mcheck(err),
                   dest_tag: ops[id].dest_tag,
-                  data: is_mcheck(err) ? '0 : ops[id].data
+                  data: is_mcheck(err) ? '0 : ops[id].data,
+                  thread: ops[id].thread
               };
               exp[p].rel0 = '{valid: 1'b1, idx: ops[id].idx};
               if (ops[id].fix) hit_cover(is_mcheck(err) ? "fix_load_mcheck" : "fix_load_hit");
@@ -1419,7 +1425,12 @@ module rn_agu_tb;
           fail($sformatf("op %0d keeps shadow %h past EX", id, ops[id].shadow));
         end
         if (!is_mcheck(err) && !agu_replay(id)) begin
-          sexp.data = '{valid: 1'b1, rob_idx: ops[id].rob_idx, data: ops[id].base};
+          sexp.data = '{
+              valid: 1'b1,
+              rob_idx: ops[id].rob_idx,
+              data: ops[id].base,
+              thread: ops[id].thread
+          };
           ops[id].data_sends++;
           hit_cover($sformatf("%ssrc_%s_data", path_prefix(id), src_name(ops[id].src)));
           if (ops[id].fix) hit_cover("fix_data_sent");
@@ -1445,7 +1456,8 @@ module rn_agu_tb;
               part: 1'b1,
               mcheck: is_mcheck(err),
               dest_tag: '0,
-              data: is_mcheck(err) ? '0 : ops[id].base
+              data: is_mcheck(err) ? '0 : ops[id].base,
+              thread: ops[id].thread
           };
           sexp.rel = '{valid: 1'b1, idx: ops[id].idx};
           if (ops[id].data_sends != (is_mcheck(err) ? 0 : 1)) begin
@@ -1484,7 +1496,8 @@ module rn_agu_tb;
               part: 1'b0,
               mcheck: 1'b0,
               dest_tag: ops[id].dest_tag,
-              data: ops[id].data
+              data: ops[id].data,
+              thread: ops[id].thread
           };
           if (flush_req) hit_cover("fill_result_in_flush_request");
           if (ops[id].fix) hit_cover("fix_miss_filled");
@@ -1792,7 +1805,7 @@ module rn_agu_tb;
         producers[w][(cycle-2)%ProducerWindow].valid = 1'b0;
       end
     end
-    flush_copy_next = flush_req;
+    flush_copy_next = |flush_req;
     m_swap = !m_swap;
     if (epoch_hist.size() > 0) begin
       epoch_t last;
@@ -1946,8 +1959,8 @@ module rn_agu_tb;
     end
     model_reset();
     rst_n = 1'b0;
-    flush_req = 1'b0;
-    rob_all_flush = 1'b0;
+    flush_req = '0;
+    rob_all_flush = '0;
     rcv_all_kill_mask = '0;
     rcv_all_clear_mask = '0;
     prt_sel = '0;
@@ -1988,8 +2001,8 @@ module rn_agu_tb;
         fill_notice = '0;
         lsu_rsp = '0;
         fill_data = '0;
-        flush_req = 1'b0;
-        rob_all_flush = 1'b0;
+        flush_req = '0;
+        rob_all_flush = '0;
         rcv_all_kill_mask = '0;
         rcv_all_clear_mask = '0;
         tb_port_err = '0;
