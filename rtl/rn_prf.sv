@@ -5,7 +5,7 @@ module rn_prf
     input logic clk,
     input logic rst_n,
 
-    input logic rob_all_flush,
+    input thread_vec_t rob_all_flush,
 
     input  rd_req_t   [NUM_RD-1:0] port_prf_rd_req,
     output xdata_t    [NUM_RD-1:0] prf_byp_rd_data,
@@ -142,7 +142,7 @@ module rn_prf
   logic scrub_accept_rd;
   logic scrub_hit_rd;
 
-  assign prf_rpl_scrub_ready = init_done_q && !rob_all_flush;
+  assign prf_rpl_scrub_ready = init_done_q && !all_flushed(rob_all_flush);
   assign scrub_accept_rd = rpl_prf_scrub_req.valid && prf_rpl_scrub_ready;
   assign array_rd_addr[SCRUB_PORT_RD] = rpl_prf_scrub_req.tag;
   assign scrub_hit_rd = normal_write_hit(port_prf_wr, rpl_prf_scrub_req.tag);

@@ -5,7 +5,7 @@ module rn_replay
     input logic clk,
     input logic rst_n,
 
-    input logic rob_all_flush,
+    input thread_vec_t rob_all_flush,
 
     input  sel_t           [1:0] prt_rpl_agu_sel,
     input  logic           [1:0] agu_rpl_slot_req,
@@ -149,7 +149,7 @@ module rn_replay
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
-    end else if (rob_all_flush) begin
+    end else if (all_flushed(rob_all_flush)) begin
       held_q <= '0;
     end else begin
       held_q <= {held_q[1], held_q[0], grant_vec0 | grant_vec1};
@@ -180,7 +180,7 @@ module rn_replay
     if (!rst_n) begin
       slot_cancel_q  <= '0;
       slot_confirm_q <= '0;
-    end else if (rob_all_flush) begin
+    end else if (all_flushed(rob_all_flush)) begin
       slot_cancel_q  <= '0;
       slot_confirm_q <= '0;
     end else begin
@@ -230,7 +230,7 @@ module rn_replay
       swap_q       <= 1'b0;
     end else begin
       swap_q <= !swap_q;
-      if (rob_all_flush) begin
+      if (all_flushed(rob_all_flush)) begin
         load_sel_q   <= '{default: '0};
         fix_sel_q    <= '{default: '0};
         budget_one_q <= 1'b1;

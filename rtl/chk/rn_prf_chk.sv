@@ -5,7 +5,7 @@ module rn_prf_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                     rob_all_flush,
+    input thread_vec_t              rob_all_flush,
     input wb_t         [NUM_WR-1:0] port_prf_wr,
     input scrub_req_t               rpl_prf_scrub_req,
     input logic                     prf_rpl_scrub_ready,
@@ -75,7 +75,7 @@ module rn_prf_chk
 
   // The port pauses in the flush cycle
   a_pause_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) rob_all_flush |-> !prf_rpl_scrub_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) all_flushed(rob_all_flush) |-> !prf_rpl_scrub_ready);
 
   // Register 0 is never a write target
   for (genvar w = 0; w < NUM_WR; w++) begin : g_wr

@@ -5,7 +5,7 @@ module rn_replay_chk
     input logic clk,
     input logic rst_n,
 
-    input logic rob_all_flush,
+    input thread_vec_t rob_all_flush,
 
     input sel_t           [          1:0] prt_rpl_agu_sel,
     input logic           [          1:0] agu_rpl_slot_req,
@@ -64,16 +64,16 @@ module rn_replay_chk
       if (age_q != 2'd3) begin
         age_q <= age_q + 2'd1;
       end
-      fix_q      <= rob_all_flush ? '0 : fix_now;
-      loads_q[0] <= rob_all_flush ? '0 : loads_now;
-      loads_q[1] <= rob_all_flush ? '0 : loads_q[0];
-      loads_q[2] <= rob_all_flush ? '0 : loads_q[1];
-      req_q[0]   <= rob_all_flush ? '0 : req_now;
-      req_q[1]   <= rob_all_flush ? '0 : req_q[0];
-      req_q[2]   <= rob_all_flush ? '0 : req_q[1];
-      alloc_q[0] <= rob_all_flush ? '0 : slot_granted;
-      alloc_q[1] <= rob_all_flush ? '0 : alloc_q[0];
-      alloc_q[2] <= rob_all_flush ? '0 : alloc_q[1];
+      fix_q      <= all_flushed(rob_all_flush) ? '0 : fix_now;
+      loads_q[0] <= all_flushed(rob_all_flush) ? '0 : loads_now;
+      loads_q[1] <= all_flushed(rob_all_flush) ? '0 : loads_q[0];
+      loads_q[2] <= all_flushed(rob_all_flush) ? '0 : loads_q[1];
+      req_q[0]   <= all_flushed(rob_all_flush) ? '0 : req_now;
+      req_q[1]   <= all_flushed(rob_all_flush) ? '0 : req_q[0];
+      req_q[2]   <= all_flushed(rob_all_flush) ? '0 : req_q[1];
+      alloc_q[0] <= all_flushed(rob_all_flush) ? '0 : slot_granted;
+      alloc_q[1] <= all_flushed(rob_all_flush) ? '0 : alloc_q[0];
+      alloc_q[2] <= all_flushed(rob_all_flush) ? '0 : alloc_q[1];
     end
   end
 
@@ -102,11 +102,11 @@ module rn_replay_chk
 
   a_resolve_when_owed_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rpl_resolve[0].valid && !rob_all_flush |-> slot_held_two[agu_rpl_resolve[0].slot]);
+      agu_rpl_resolve[0].valid && !all_flushed(rob_all_flush) |-> slot_held_two[agu_rpl_resolve[0].slot]);
 
   a_resolve_when_owed_1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rpl_resolve[1].valid && !rob_all_flush |-> slot_held_two[agu_rpl_resolve[1].slot]);
+      agu_rpl_resolve[1].valid && !all_flushed(rob_all_flush) |-> slot_held_two[agu_rpl_resolve[1].slot]);
 
   // A slot granted in A+1 is confirmed or cancelled in A+4, and no other is.
   a_slot_resolved :

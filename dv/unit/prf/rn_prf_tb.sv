@@ -17,7 +17,7 @@ module rn_prf_tb;
   string                          first_failure;
 
   // DUT SIGNALS
-  logic                           rob_all_flush;
+  thread_vec_t                    rob_all_flush;
   rd_req_t        [   NUM_RD-1:0] rd_req;
   xdata_t         [   NUM_RD-1:0] rd_data;
   ecc_flag_t      [   NUM_RD-1:0] rd_ecc;
@@ -289,7 +289,7 @@ module rn_prf_tb;
   xdata_t model_mem[NUM_PREGS];
 
   task automatic idle_inputs();
-    rob_all_flush = 1'b0;
+    rob_all_flush = '0;
     rd_req        = '0;
     wr            = '0;
     scrub_req     = '0;
@@ -649,12 +649,12 @@ module rn_prf_tb;
       for (int k = 1; k <= SCRUB_END_CYCLES; k++) begin
         @(negedge clk);
         scrub_req = '0;
-        rob_all_flush = (k == flush_at);
+        rob_all_flush = {NUM_THREADS{k == flush_at}};
       end
       #1;
       scrub_expect(tag, SCRUB_CORRECTED, model_column[20], "flush while in flight");
       @(negedge clk);
-      rob_all_flush = 1'b0;
+      rob_all_flush = '0;
       expect_word(tag, good, "flush while in flight");
     end
 
@@ -664,11 +664,11 @@ module rn_prf_tb;
     flip_bit(tag, 30);
     @(negedge clk);
     scrub_req = '{valid: 1'b1, tag: preg_t'(tag)};
-    rob_all_flush = 1'b1;
+    rob_all_flush = '1;
     #1;
     if (scrub_ready !== 1'b0) fail("scrub ready in a flush cycle");
     @(negedge clk);
-    rob_all_flush = 1'b0;
+    rob_all_flush = '0;
     #1;
     if (scrub_ready !== 1'b1) fail("scrub not ready after a flush cycle");
     expect_no_scrub_end("scrub offered in a flush cycle");
@@ -753,7 +753,7 @@ module rn_prf_tb;
     while (served.size() < order.size() && waited < 4 * NUM_PREGS) begin
       @(negedge clk);
       queue_err = '0;
-      rob_all_flush = (waited inside {flush_cycles});
+      rob_all_flush = {NUM_THREADS{waited inside {flush_cycles}}};
       #1;
       if (queue_req.valid && scrub_ready) served.push_back(int'(queue_req.tag));
       if (scrub_done.valid && scrub_done.result !== SCRUB_CORRECTED) begin
@@ -765,7 +765,7 @@ module rn_prf_tb;
     // A register sent twice would show up here
     repeat (SCRUB_END_CYCLES + 4) begin
       @(negedge clk);
-      rob_all_flush = 1'b0;
+      rob_all_flush = '0;
       #1;
       if (queue_req.valid && scrub_ready) served.push_back(int'(queue_req.tag));
     end
