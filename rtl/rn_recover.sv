@@ -5,7 +5,7 @@ module rn_recover
     input logic clk,
     input logic rst_n,
 
-    input logic                         rob_all_flush,
+    input thread_vec_t                  rob_all_flush,
     input br_result_t  [NUM_BR_ALU-1:0] alu_rcv_result,
     input shadow_t                      rpl_all_cancel,
     input err_event_t  [ NUM_PARTS-1:0] port_rcv_err,
@@ -13,7 +13,10 @@ module rn_recover
 
     output br_mask_t                     rcv_all_kill_mask,
     output br_mask_t                     rcv_all_clear_mask,
+    output br_mask_t    [NUM_THREADS-1:0] rcv_fls_kill_mask,
+    output br_mask_t    [NUM_THREADS-1:0] rcv_fls_clear_mask,
     output br_resolve_t [NUM_BR_ALU-1:0] rcv_fe_resolve,
+    output reserve_t                     rcv_dsp_reserve,
 
     input  logic                  apb_psel,
     input  logic                  apb_penable,
@@ -71,7 +74,7 @@ module rn_recover
   for (genvar b = 0; b < NUM_BR_ALU; b++) begin : g_branch
     localparam int Other = NUM_BR_ALU - 1 - b;
 
-    assign br_live[b] = alu_rcv_result[b].valid && !rob_all_flush && !shadow_hit(
+    assign br_live[b] = alu_rcv_result[b].valid && !(|rob_all_flush) && !shadow_hit(
         alu_rcv_result[b].shadow, rpl_all_cancel
     );
 
@@ -88,6 +91,7 @@ module rn_recover
       rcv_fe_resolve[b].mispredict = alu_rcv_result[b].mispredict;
       rcv_fe_resolve[b].taken      = alu_rcv_result[b].taken;
       rcv_fe_resolve[b].next_pc    = alu_rcv_result[b].next_pc;
+      rcv_fe_resolve[b].thread     = thread_of(alu_rcv_result[b].thread);
     end
   end
 
@@ -104,6 +108,15 @@ module rn_recover
       end
     end
   end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      rcv_fls_kill_mask[t]  = (t == 0) ? rcv_all_kill_mask : '0;
+      rcv_fls_clear_mask[t] = (t == 0) ? rcv_all_clear_mask : '0;
+    end
+  end
+
+  assign rcv_dsp_reserve = '0;
 
   // ERROR EVENTS
   // Every event is registered once before it is counted or logged, because the events come

@@ -5,7 +5,7 @@ module rn_recover_chk
     input logic clk,
     input logic rst_n,
 
-    input logic                         rob_all_flush,
+    input thread_vec_t                  rob_all_flush,
     input br_mask_t                     rcv_all_kill_mask,
     input br_mask_t                     rcv_all_clear_mask,
     input br_resolve_t [NUM_BR_ALU-1:0] rcv_fe_resolve,
@@ -24,12 +24,12 @@ module rn_recover_chk
 
   a_flush_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rob_all_flush |-> rcv_all_kill_mask == '0 && rcv_all_clear_mask == '0);
+    |rob_all_flush |-> rcv_all_kill_mask == '0 && rcv_all_clear_mask == '0);
 
   for (genvar b = 0; b < NUM_BR_ALU; b++) begin : g_branch
     a_flush_no_resolve :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rob_all_flush |-> !rcv_fe_resolve[b].valid);
+      |rob_all_flush |-> !rcv_fe_resolve[b].valid);
 
     // A reported resolution shows up in exactly one mask
     a_resolve_masked :
