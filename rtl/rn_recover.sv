@@ -11,12 +11,12 @@ module rn_recover
     input err_event_t  [ NUM_PARTS-1:0] port_rcv_err,
     input scrub_done_t                  prf_rcv_scrub_done,
 
-    output br_mask_t                     rcv_all_kill_mask,
-    output br_mask_t                     rcv_all_clear_mask,
+    output br_mask_t                      rcv_all_kill_mask,
+    output br_mask_t                      rcv_all_clear_mask,
     output br_mask_t    [NUM_THREADS-1:0] rcv_fls_kill_mask,
     output br_mask_t    [NUM_THREADS-1:0] rcv_fls_clear_mask,
-    output br_resolve_t [NUM_BR_ALU-1:0] rcv_fe_resolve,
-    output reserve_t                     rcv_dsp_reserve,
+    output br_resolve_t [ NUM_BR_ALU-1:0] rcv_fe_resolve,
+    output reserve_t                      rcv_dsp_reserve,
 
     input  logic                  apb_psel,
     input  logic                  apb_penable,
@@ -42,7 +42,7 @@ module rn_recover
 
   localparam logic [15:0] ID_BLOCK = 16'h524e;
   localparam logic [7:0] ID_MAJOR = 8'd1;
-  localparam logic [7:0] ID_MINOR = 8'd0;
+  localparam logic [7:0] ID_MINOR = 8'd1;
 
   localparam int NUM_KINDS = 4;  // ECC single, ECC double, parity, scrub double
   localparam int KIND_SINGLE = 0;
@@ -50,6 +50,7 @@ module rn_recover
   localparam int KIND_PARITY = 2;
   localparam int KIND_SCRUB = 3;
   localparam int STATUS_LOG_BIT = 8;
+  localparam int CTRL_RESERVE_LSB = 8;
 
   localparam int CNT_W = 16;
   localparam int NUM_EVENTS = NUM_PARTS + 1;  // every port, then the scrub engine
@@ -64,22 +65,30 @@ module rn_recover
     preg_t     tag;
     ecc_t      syndrome;
     rob_idx_t  rob_idx;
+    thread_t   thread;
   } log_t;
 
   // BRANCH RESOLUTION
-  logic [NUM_BR_ALU-1:0] br_live;
-  logic [NUM_BR_ALU-1:0] br_wrong_path;
-  logic [NUM_BR_ALU-1:0] br_report;
+  logic    [NUM_BR_ALU-1:0] br_live;
+  logic    [NUM_BR_ALU-1:0] br_wrong_path;
+  logic    [NUM_BR_ALU-1:0] br_report;
+  thread_t [NUM_BR_ALU-1:0] br_thread;
 
   for (genvar b = 0; b < NUM_BR_ALU; b++) begin : g_branch
     localparam int Other = NUM_BR_ALU - 1 - b;
 
-    assign br_live[b] = alu_rcv_result[b].valid && !(|rob_all_flush) && !shadow_hit(
+    assign br_thread[b] = thread_of(alu_rcv_result[b].thread);
+
+    assign br_live[b] = alu_rcv_result[b].valid && !thread_flushed(
+        rob_all_flush, br_thread[b]
+    ) && !shadow_hit(
         alu_rcv_result[b].shadow, rpl_all_cancel
     );
 
-    // A branch under the other branch's mispredicted tag is on its wrong path.
+    // A branch of the same thread under the other branch's mispredicted tag is on its wrong
+    // path. Two threads' mispredicts are both reported.
     assign br_wrong_path[b] = br_live[Other] && alu_rcv_result[Other].mispredict &&
+        (br_thread[Other] == br_thread[b]) &&
         alu_rcv_result[b].br_mask[alu_rcv_result[Other].br_tag];
 
     assign br_report[b] = br_live[b] && !br_wrong_path[b];
@@ -91,32 +100,35 @@ module rn_recover
       rcv_fe_resolve[b].mispredict = alu_rcv_result[b].mispredict;
       rcv_fe_resolve[b].taken      = alu_rcv_result[b].taken;
       rcv_fe_resolve[b].next_pc    = alu_rcv_result[b].next_pc;
-      rcv_fe_resolve[b].thread     = thread_of(alu_rcv_result[b].thread);
+      rcv_fe_resolve[b].thread     = br_thread[b];
     end
   end
 
+  // Kill and clear by thread, so that a flush of one thread mutes only its own bits
   always_comb begin
-    rcv_all_kill_mask  = '0;
-    rcv_all_clear_mask = '0;
-    for (int b = 0; b < NUM_BR_ALU; b++) begin
-      if (br_report[b]) begin
-        if (alu_rcv_result[b].mispredict) begin
-          rcv_all_kill_mask[alu_rcv_result[b].br_tag] = 1'b1;
-        end else begin
-          rcv_all_clear_mask[alu_rcv_result[b].br_tag] = 1'b1;
+    rcv_fls_kill_mask  = '0;
+    rcv_fls_clear_mask = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int b = 0; b < NUM_BR_ALU; b++) begin
+        if (br_report[b] && (int'(br_thread[b]) == t)) begin
+          if (alu_rcv_result[b].mispredict) begin
+            rcv_fls_kill_mask[t][alu_rcv_result[b].br_tag] = 1'b1;
+          end else begin
+            rcv_fls_clear_mask[t][alu_rcv_result[b].br_tag] = 1'b1;
+          end
         end
       end
     end
   end
 
   always_comb begin
+    rcv_all_kill_mask  = '0;
+    rcv_all_clear_mask = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      rcv_fls_kill_mask[t]  = (t == 0) ? rcv_all_kill_mask : '0;
-      rcv_fls_clear_mask[t] = (t == 0) ? rcv_all_clear_mask : '0;
+      rcv_all_kill_mask  = rcv_all_kill_mask | rcv_fls_kill_mask[t];
+      rcv_all_clear_mask = rcv_all_clear_mask | rcv_fls_clear_mask[t];
     end
   end
-
-  assign rcv_dsp_reserve = '0;
 
   // ERROR EVENTS
   // Every event is registered once before it is counted or logged, because the events come
@@ -130,6 +142,7 @@ module rn_recover
     preg_t tag;
     ecc_t syndrome;
     rob_idx_t rob_idx;
+    thread_t thread;
   } event_t;
 
   event_t [NUM_EVENTS-1:0] event_in;
@@ -147,6 +160,7 @@ module rn_recover
       event_in[p].tag          = port_rcv_err[p].tag;
       event_in[p].syndrome     = port_rcv_err[p].syndrome;
       event_in[p].rob_idx      = port_rcv_err[p].rob_idx;
+      event_in[p].thread       = thread_of(port_rcv_err[p].thread);
     end
     event_in_valid[NUM_PARTS] = prf_rcv_scrub_done.valid &&
         (prf_rcv_scrub_done.result == SCRUB_DOUBLE);
@@ -209,7 +223,8 @@ module rn_recover
             idx: event_q[e].idx,
             tag: event_q[e].tag,
             syndrome: event_q[e].syndrome,
-            rob_idx: event_q[e].rob_idx
+            rob_idx: event_q[e].rob_idx,
+            thread: event_q[e].thread
         };
       end
     end
@@ -256,12 +271,25 @@ module rn_recover
   assign wr_log_clear  = apb_write && (apb_paddr == ADDR_LOG_CLEAR);
 
   // CONTROL
-  logic [NUM_KINDS-1:0] ctrl_irq_en_q;
+  logic     [NUM_KINDS-1:0] ctrl_irq_en_q;
+  reserve_t                 ctrl_reserve_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) ctrl_irq_en_q <= '0;
     else if (wr_ctrl) ctrl_irq_en_q <= apb_pwdata[NUM_KINDS-1:0];
   end
+
+  // With one thread there is nothing to reserve against, so the field reads as zero.
+  if (NUM_THREADS > 1) begin : g_reserve
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) ctrl_reserve_q <= '0;
+      else if (wr_ctrl) ctrl_reserve_q <= apb_pwdata[CTRL_RESERVE_LSB+:RESERVE_W];
+    end
+  end else begin : g_no_reserve
+    assign ctrl_reserve_q = '0;
+  end
+
+  assign rcv_dsp_reserve = ctrl_reserve_q;
 
   // STATUS
   // An error in the cycle of a clearing write sets its bit again, so none is missed.
@@ -340,7 +368,10 @@ module rn_recover
     read_data = '0;
     unique case (apb_paddr)
       ADDR_ID:         read_data = {ID_BLOCK, ID_MAJOR, ID_MINOR};
-      ADDR_CTRL:       read_data[NUM_KINDS-1:0] = ctrl_irq_en_q;
+      ADDR_CTRL: begin
+        read_data[NUM_KINDS-1:0]               = ctrl_irq_en_q;
+        read_data[CTRL_RESERVE_LSB+:RESERVE_W] = ctrl_reserve_q;
+      end
       ADDR_STATUS: begin
         read_data[NUM_KINDS-1:0]  = status_q;
         read_data[STATUS_LOG_BIT] = log_valid_q;
@@ -354,6 +385,7 @@ module rn_recover
           read_data[6:4]   = log_q.part;
           read_data[12:8]  = log_q.idx;
           read_data[23:16] = log_q.rob_idx;
+          read_data[24]    = log_q.thread;
           read_data[31]    = 1'b1;
         end
       end
