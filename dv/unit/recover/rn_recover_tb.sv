@@ -16,33 +16,38 @@ module rn_recover_tb;
   localparam logic [11:0] REG_LOG_CLEAR = 12'h018;
   localparam logic [11:0] REG_LOG_INFO = 12'h01c;
   localparam logic [11:0] REG_LOG_DATA = 12'h020;
-  localparam logic [31:0] ID_VALUE = 32'h524e_0100;
+  localparam logic [31:0] ID_VALUE = 32'h524e_0101;
   localparam int STATUS_LOGGED = 8;
+  localparam int CTRL_RESERVE = 8;  // reserve field, RESERVE_W bits from here
+  localparam int LOG_THREAD = 24;
 
-  logic                         clk;
-  logic                         rst_n;
-  int                           cycle;
-  int                           errors;
-  string                        first_failure;
+  logic                          clk;
+  logic                          rst_n;
+  int                            cycle;
+  int                            errors;
+  string                         first_failure;
 
   // DUT SIGNALS
-  logic                         rob_all_flush;
-  br_result_t  [NUM_BR_ALU-1:0] result;
-  shadow_t                      cancel;
-  err_event_t  [ NUM_PARTS-1:0] err;
-  scrub_done_t                  scrub_done;
-  br_mask_t                     kill_mask;
-  br_mask_t                     clear_mask;
-  br_resolve_t [NUM_BR_ALU-1:0] resolve;
-  logic                         psel;
-  logic                         penable;
-  logic                         pwrite;
-  logic        [APB_ADDR_W-1:0] paddr;
-  logic        [APB_DATA_W-1:0] pwdata;
-  logic        [APB_DATA_W-1:0] prdata;
-  logic                         pready;
-  logic                         pslverr;
-  logic                         irq;
+  thread_vec_t                   rob_all_flush;
+  br_result_t  [ NUM_BR_ALU-1:0] result;
+  shadow_t                       cancel;
+  err_event_t  [  NUM_PARTS-1:0] err;
+  scrub_done_t                   scrub_done;
+  br_mask_t                      kill_mask;
+  br_mask_t                      clear_mask;
+  br_mask_t    [NUM_THREADS-1:0] thread_kill_mask;
+  br_mask_t    [NUM_THREADS-1:0] thread_clear_mask;
+  br_resolve_t [ NUM_BR_ALU-1:0] resolve;
+  reserve_t                      reserve;
+  logic                          psel;
+  logic                          penable;
+  logic                          pwrite;
+  logic        [ APB_ADDR_W-1:0] paddr;
+  logic        [ APB_DATA_W-1:0] pwdata;
+  logic        [ APB_DATA_W-1:0] prdata;
+  logic                          pready;
+  logic                          pslverr;
+  logic                          irq;
 
   rn_recover u_recover (
       .clk               (clk),
@@ -54,7 +59,10 @@ module rn_recover_tb;
       .prf_rcv_scrub_done(scrub_done),
       .rcv_all_kill_mask (kill_mask),
       .rcv_all_clear_mask(clear_mask),
+      .rcv_fls_kill_mask (thread_kill_mask),
+      .rcv_fls_clear_mask(thread_clear_mask),
       .rcv_fe_resolve    (resolve),
+      .rcv_dsp_reserve   (reserve),
       .apb_psel          (psel),
       .apb_penable       (penable),
       .apb_pwrite        (pwrite),
@@ -88,7 +96,7 @@ module rn_recover_tb;
   endfunction
 
   task automatic idle_inputs();
-    rob_all_flush = 1'b0;
+    rob_all_flush = '0;
     result        = '0;
     cancel        = '0;
     err           = '0;
@@ -101,29 +109,66 @@ module rn_recover_tb;
   endtask
 
   // BRANCH MODEL
-  // A resolution is dropped when flushed or cancelled, or when the other
-  // surviving resolution mispredicted and this one's mask holds its tag.
+  // With one thread every record belongs to thread 0, whatever its thread bit says.
+  function automatic int model_thread(logic thread);
+    return (NUM_THREADS > 1) ? int'(thread) : 0;
+  endfunction
+
+  // A resolution is dropped when its own thread is flushed or it is cancelled, or when the
+  // other surviving resolution of the same thread mispredicted and this one's mask holds its
+  // tag. Kill and clear bits go to the thread of the branch.
   task automatic branch_expect(string what);
-    br_mask_t exp_kill = '0;
-    br_mask_t exp_clear = '0;
-    logic     survives       [NUM_BR_ALU];
-    logic     reported       [NUM_BR_ALU];
+    br_mask_t exp_kill           [NUM_THREADS];
+    br_mask_t exp_clear          [NUM_THREADS];
+    br_mask_t exp_all_kill = '0;
+    br_mask_t exp_all_clear = '0;
+    int       thread             [ NUM_BR_ALU];
+    logic     survives           [ NUM_BR_ALU];
+    logic     reported           [ NUM_BR_ALU];
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      exp_kill[t]  = '0;
+      exp_clear[t] = '0;
+    end
     for (int b = 0; b < NUM_BR_ALU; b++) begin
-      survives[b] = result[b].valid && !rob_all_flush && ((result[b].shadow & cancel) == '0);
+      thread[b] = model_thread(result[b].thread);
+      survives[b] = result[b].valid && !rob_all_flush[thread[b]] &&
+          ((result[b].shadow & cancel) == '0);
     end
     for (int b = 0; b < NUM_BR_ALU; b++) begin
       int other = 1 - b;
       logic wrong_path = survives[other] && result[other].mispredict &&
-          result[b].br_mask[result[other].br_tag];
+          thread[other] == thread[b] && result[b].br_mask[result[other].br_tag];
       reported[b] = survives[b] && !wrong_path;
-      if (reported[b] && result[b].mispredict) exp_kill[result[b].br_tag] = 1'b1;
-      if (reported[b] && !result[b].mispredict) exp_clear[result[b].br_tag] = 1'b1;
+      if (reported[b] && result[b].mispredict) exp_kill[thread[b]][result[b].br_tag] = 1'b1;
+      if (reported[b] && !result[b].mispredict) exp_clear[thread[b]][result[b].br_tag] = 1'b1;
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      exp_all_kill  = exp_all_kill | exp_kill[t];
+      exp_all_clear = exp_all_clear | exp_clear[t];
     end
     #1;
-    if (kill_mask !== exp_kill || clear_mask !== exp_clear) begin
+    if (kill_mask !== exp_all_kill || clear_mask !== exp_all_clear) begin
       fail($sformatf(
-           "%s: kill %h clear %h, expected %h %h", what, kill_mask, clear_mask, exp_kill, exp_clear
+           "%s: kill %h clear %h, expected %h %h",
+           what,
+           kill_mask,
+           clear_mask,
+           exp_all_kill,
+           exp_all_clear
            ));
+    end
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (thread_kill_mask[t] !== exp_kill[t] || thread_clear_mask[t] !== exp_clear[t]) begin
+        fail($sformatf(
+             "%s: thread %0d kill %h clear %h, expected %h %h",
+             what,
+             t,
+             thread_kill_mask[t],
+             thread_clear_mask[t],
+             exp_kill[t],
+             exp_clear[t]
+             ));
+      end
     end
     for (int b = 0; b < NUM_BR_ALU; b++) begin
       if (resolve[b].valid !== reported[b]) fail($sformatf("%s: resolve %0d valid", what, b));
@@ -131,7 +176,8 @@ module rn_recover_tb;
                           resolve[b].br_tag !== result[b].br_tag ||
                           resolve[b].mispredict !== result[b].mispredict ||
                           resolve[b].taken !== result[b].taken ||
-                          resolve[b].next_pc !== result[b].next_pc)) begin
+                          resolve[b].next_pc !== result[b].next_pc ||
+                          resolve[b].thread !== 1'(thread[b]))) begin
         fail($sformatf("%s: resolve %0d fields", what, b));
       end
     end
@@ -147,8 +193,126 @@ module rn_recover_tb;
     value.mispredict = mispredict;
     value.taken      = 1'(($urandom()));
     value.next_pc    = {$urandom(), $urandom()};
+    value.thread     = 1'b0;
     return value;
   endfunction
+
+  thread_vec_t last_flush;
+
+  function automatic br_result_t thread_result(int thread, int tag, logic mispredict,
+                                               br_mask_t mask);
+    br_result_t value = make_result(tag, mispredict, mask);
+    value.thread = 1'(thread);
+    return value;
+  endfunction
+
+  function automatic void mask_expect(int thread, br_mask_t kill, br_mask_t clear, string what);
+    if (NUM_THREADS < 2) return;
+    if (thread_kill_mask[thread] !== kill || thread_clear_mask[thread] !== clear) begin
+      fail($sformatf(
+           "%s: thread %0d masks %h %h",
+           what,
+           thread,
+           thread_kill_mask[thread],
+           thread_clear_mask[thread]
+           ));
+    end
+  endfunction
+
+  // Two threads in one cycle, and a flush of one thread beside the other's kill and clear.
+  // The explicit values below stand beside the model for the two-thread build.
+  task automatic test_threads();
+    @(negedge clk);
+    idle_inputs();
+    result[0] = thread_result(0, 2, 1'b1, 16'h0000);
+    result[1] = thread_result(1, 5, 1'b1, 16'h0000);
+    branch_expect("two threads mispredict");
+    mask_expect(0, 16'h0004, 16'h0000, "two threads mispredict");
+    mask_expect(1, 16'h0020, 16'h0000, "two threads mispredict");
+
+    // The ordering rule never crosses threads, even where a mask names the other's tag
+    @(negedge clk);
+    idle_inputs();
+    result[0] = thread_result(0, 2, 1'b1, 16'h0000);
+    result[1] = thread_result(1, 5, 1'b1, 16'h0004);
+    branch_expect("two threads mispredict, one mask names the other tag");
+    if (NUM_THREADS > 1 && (resolve[0].valid !== 1'b1 || resolve[1].valid !== 1'b1)) begin
+      fail("two threads' mispredicts not both reported");
+    end
+
+    @(negedge clk);
+    idle_inputs();
+    result[0] = thread_result(1, 12, 1'b1, 16'h0000);
+    result[1] = thread_result(0, 13, 1'b0, 16'h1000);
+    branch_expect("one mispredict each");
+    mask_expect(0, 16'h0000, 16'h2000, "one mispredict each");
+    mask_expect(1, 16'h1000, 16'h0000, "one mispredict each");
+
+    @(negedge clk);
+    idle_inputs();
+    result[0] = thread_result(1, 3, 1'b1, 16'h0000);
+    result[1] = thread_result(1, 8, 1'b1, 16'h0008);
+    branch_expect("same thread, younger on the older's wrong path");
+    mask_expect(1, 16'h0008, 16'h0000, "same thread, younger on the older's wrong path");
+
+    // With one thread there is no other thread to keep
+    for (int flushed = 0; flushed < NUM_THREADS && NUM_THREADS > 1; flushed++) begin
+      int other = 1 - flushed;
+
+      // Request cycle f: the flush is not yet registered here, so both threads' bits stand.
+      // The cluster mutes the flushed thread's own bits in f.
+      @(negedge clk);
+      idle_inputs();
+      result[0] = thread_result(other, 6, 1'b1, 16'h0000);
+      result[1] = thread_result(flushed, 1, 1'b0, 16'h0000);
+      branch_expect($sformatf("thread %0d flush, cycle f", flushed));
+      mask_expect(other, 16'h0040, 16'h0000, "flush, cycle f");
+      mask_expect(flushed, 16'h0000, 16'h0002, "flush, cycle f");
+
+      // f+1: the flushed thread's branch is dropped, the other's kill and clear stand
+      @(negedge clk);
+      idle_inputs();
+      rob_all_flush[flushed] = 1'b1;
+      result[0] = thread_result(flushed, 4, 1'b1, 16'h0000);
+      result[1] = thread_result(other, 7, 1'b0, 16'h0000);
+      branch_expect($sformatf("thread %0d flush, cycle f+1, one each", flushed));
+      mask_expect(flushed, 16'h0000, 16'h0000, "flush, cycle f+1");
+      mask_expect(other, 16'h0000, 16'h0080, "flush, cycle f+1");
+
+      // f+2: only the other thread resolves
+      @(negedge clk);
+      idle_inputs();
+      result[0] = thread_result(other, 10, 1'b1, 16'h0000);
+      result[1] = thread_result(other, 11, 1'b0, 16'h0000);
+      branch_expect($sformatf("thread %0d flush, cycle f+2", flushed));
+      mask_expect(other, 16'h0400, 16'h0800, "flush, cycle f+2");
+      mask_expect(flushed, 16'h0000, 16'h0000, "flush, cycle f+2");
+
+      // A second flush of the same thread, with the other thread's kill and clear in f+1
+      @(negedge clk);
+      idle_inputs();
+      rob_all_flush[flushed] = 1'b1;
+      result[0] = thread_result(other, 14, 1'b1, 16'h0000);
+      result[1] = thread_result(other, 15, 1'b0, 16'h0000);
+      branch_expect($sformatf("thread %0d flush, other thread kills and clears", flushed));
+      mask_expect(other, 16'h4000, 16'h8000, "flush, other thread kills and clears");
+
+      @(negedge clk);
+      idle_inputs();
+      branch_expect("idle after a flush");
+    end
+
+    // A flush of both threads drops everything
+    @(negedge clk);
+    idle_inputs();
+    rob_all_flush = '1;
+    result[0] = thread_result(0, 9, 1'b1, 16'h0000);
+    result[1] = thread_result(NUM_THREADS - 1, 2, 1'b0, 16'h0000);
+    branch_expect("both threads flushed");
+    if (kill_mask !== '0 || clear_mask !== '0) fail("full flush did not win");
+    @(negedge clk);
+    idle_inputs();
+  endtask
 
   task automatic test_branches();
     // Directed cases
@@ -195,9 +359,10 @@ module rn_recover_tb;
     idle_inputs();
     result[0] = make_result(1, 1'b1, 16'h0000);
     result[1] = make_result(8, 1'b0, 16'h0000);
-    rob_all_flush = 1'b1;
+    rob_all_flush = '1;
     branch_expect("flush");
     if (kill_mask !== '0 || clear_mask !== '0) fail("flush did not win");
+    last_flush = rob_all_flush;
 
     // Random cases
     for (int n = 0; n < RANDOM_BRANCH_CASES; n++) begin
@@ -217,8 +382,14 @@ module rn_recover_tb;
       // Both branches cannot sit on each other's path
       if (result[0].br_mask[tags[1]] && result[1].br_mask[tags[0]])
         result[1].br_mask[tags[0]] = 1'b0;
+      // A flushed thread has no branch left in EX in the cycle after its flush
+      for (int b = 0; b < NUM_BR_ALU; b++) begin
+        result[b].thread = 1'($urandom());
+        if (last_flush[model_thread(result[b].thread)]) result[b].valid = 1'b0;
+      end
       cancel = ($urandom_range(3) == 0) ? shadow_t'($urandom()) : '0;
-      rob_all_flush = ($urandom_range(9) == 0);
+      for (int t = 0; t < NUM_THREADS; t++) rob_all_flush[t] = ($urandom_range(9) == 0);
+      last_flush = rob_all_flush;
       branch_expect($sformatf("random case %0d", n));
     end
     @(negedge clk);
@@ -276,6 +447,7 @@ module rn_recover_tb;
   int                exp_parity;
   logic       [ 3:0] exp_status;
   logic       [ 3:0] exp_ctrl;
+  reserve_t          exp_reserve;
   logic              exp_logged;
   logic       [31:0] exp_log_info;
   logic       [31:0] exp_log_data;
@@ -302,6 +474,7 @@ module rn_recover_tb;
     exp_parity   = 0;
     exp_status   = '0;
     exp_ctrl     = '0;
+    exp_reserve  = '0;
     exp_logged   = 1'b0;
     exp_log_info = '0;
     exp_log_data = '0;
@@ -312,7 +485,10 @@ module rn_recover_tb;
   function automatic void model_write();
     if (!(psel && penable && pwrite && pready)) return;
     case (paddr)
-      REG_CTRL: exp_ctrl = pwdata[3:0];
+      REG_CTRL: begin
+        exp_ctrl = pwdata[3:0];
+        if (NUM_THREADS > 1) exp_reserve = pwdata[CTRL_RESERVE+:RESERVE_W];
+      end
       REG_STATUS: begin
         exp_status = exp_status & ~pwdata[3:0];
         if (pwdata[STATUS_LOGGED]) exp_logged = 1'b0;
@@ -348,7 +524,8 @@ module rn_recover_tb;
         logged_now = 1'b1;
         exp_log_info = {
           1'b1,
-          7'd0,
+          6'd0,
+          1'(model_thread(event_now.thread)),
           8'(event_now.rob_idx),
           3'd0,
           5'(event_now.idx),
@@ -382,16 +559,19 @@ module rn_recover_tb;
     end
   end
 
-  // The interrupt follows the registers in every cycle
+  // The interrupt and the reserve follow the registers in every cycle
   always @(negedge clk) begin
     if (rst_n && irq_checking && irq !== |(exp_status & exp_ctrl)) begin
       fail($sformatf("irq %b, expected %b", irq, |(exp_status & exp_ctrl)));
+    end
+    if (rst_n && reserve !== exp_reserve) begin
+      fail($sformatf("reserve %h, expected %h", reserve, exp_reserve));
     end
   end
 
   task automatic check_registers(string what);
     read_expect(REG_ID, ID_VALUE, what);
-    read_expect(REG_CTRL, 32'(exp_ctrl), what);
+    read_expect(REG_CTRL, 32'(exp_ctrl) | (32'(exp_reserve) << CTRL_RESERVE), what);
     read_expect(REG_STATUS, 32'(exp_status) | (32'(exp_logged) << STATUS_LOGGED), what);
     read_expect(REG_CNT_CORR, 32'(exp_corr), what);
     read_expect(REG_CNT_UNCORR, 32'(exp_uncorr), what);
@@ -421,6 +601,7 @@ module rn_recover_tb;
     value.tag = (value.kind == ERR_PARITY) ? '0 : preg_t'($urandom_range(1, NUM_PREGS - 1));
     value.syndrome = (value.kind == ERR_PARITY) ? '0 : ecc_t'($urandom());
     value.rob_idx = rob_idx_t'($urandom());
+    value.thread = 1'($urandom());
     value.single_valid = 2'($urandom());
     if (!two_sources(port)) value.single_valid[1] = 1'b0;
     if (value.kind == ERR_ECC_SINGLE && value.single_valid == '0) value.single_valid[0] = 1'b1;
@@ -568,6 +749,67 @@ module rn_recover_tb;
     lag_case(event_now, -1, scrub, REG_STATUS, 3, "scrub double, status");
   endtask
 
+  // Reserve field of CTRL beside the interrupt enables
+  task automatic test_reserve();
+    logic [31:0] data;
+    check_registers("reserve after reset");
+    if (reserve !== '0) fail("reserve not zero after reset");
+
+    apb_write(REG_CTRL, 32'h0000_1f05);
+    check_registers("reserve all ones");
+    if (NUM_THREADS > 1 && reserve !== reserve_t'(5'h1f)) fail("reserve port after write");
+
+    apb_write(REG_CTRL, 32'hffff_e0ff);
+    check_registers("reserve zero beside set neighbours");
+
+    for (int value = 1; value < (1 << RESERVE_W); value = value * 2 + 1) begin
+      apb_write(REG_CTRL, 32'(value) << CTRL_RESERVE);
+      apb_read(REG_CTRL, data);
+      if (data !== ((NUM_THREADS > 1) ? 32'(value) << CTRL_RESERVE : 32'h0)) begin
+        fail($sformatf("reserve %0d reads back %h", value, data));
+      end
+    end
+    apb_write(REG_CTRL, 32'h0);
+    check_registers("reserve off");
+  endtask
+
+  // The log keeps the thread of the first error, and a scrub logs thread 0
+  task automatic test_log_thread();
+    err_event_t events[NUM_PARTS];
+    scrub_done_t scrub;
+    logic [31:0] data;
+
+    for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
+    scrub = '0;
+    apb_write(REG_LOG_CLEAR, 32'h1);
+    events[3] = random_event(3);
+    events[3].thread = 1'b1;
+    inject(events, scrub);
+    check_registers("thread 1 logged");
+    apb_read(REG_LOG_INFO, data);
+    if (data[LOG_THREAD] !== ((NUM_THREADS > 1) ? 1'b1 : 1'b0)) fail("logged thread of port 3");
+
+    apb_write(REG_LOG_CLEAR, 32'h1);
+    events[3] = '0;
+    events[1] = random_event(1);
+    events[1].thread = 1'b0;
+    events[4] = random_event(4);
+    events[4].thread = 1'b1;
+    inject(events, scrub);
+    check_registers("thread of the lower port logged");
+    apb_read(REG_LOG_INFO, data);
+    if (data[LOG_THREAD] !== 1'b0) fail("logged thread of port 1");
+
+    apb_write(REG_LOG_CLEAR, 32'h1);
+    for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
+    scrub = '{valid: 1'b1, tag: preg_t'(40), result: SCRUB_DOUBLE, syndrome: 8'h66};
+    inject(events, scrub);
+    check_registers("scrub logs thread 0");
+    apb_read(REG_LOG_INFO, data);
+    if (data[LOG_THREAD] !== 1'b0) fail("logged thread of a scrub");
+    apb_write(REG_LOG_CLEAR, 32'h1);
+  endtask
+
   task automatic test_registers();
     err_event_t events[NUM_PARTS];
     scrub_done_t scrub;
@@ -596,10 +838,10 @@ module rn_recover_tb;
     events[2] = with_kind(events[2], ERR_ECC_DOUBLE);
     inject(events, scrub);
     events[2] = '0;
-    events[7] = random_event(7);
-    events[7] = with_kind(events[7], ERR_PARITY);
+    events[PART_STD] = random_event(PART_STD);
+    events[PART_STD] = with_kind(events[PART_STD], ERR_PARITY);
     inject(events, scrub);
-    events[7] = '0;
+    events[PART_STD] = '0;
     scrub = '{valid: 1'b1, tag: preg_t'(77), result: SCRUB_DOUBLE, syndrome: 8'h3c};
     inject(events, scrub);
     scrub = '{valid: 1'b1, tag: preg_t'(78), result: SCRUB_CORRECTED, syndrome: 8'h07};
@@ -691,13 +933,13 @@ module rn_recover_tb;
     apb_write(REG_LOG_CLEAR, 32'h0);
     check_registers("log clear with bit 0 low");
     for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
-    events[6] = random_event(6);
-    events[6] = with_kind(events[6], ERR_ECC_SINGLE);
+    events[PART_AGU1] = random_event(PART_AGU1);
+    events[PART_AGU1] = with_kind(events[PART_AGU1], ERR_ECC_SINGLE);
     write_meets_events(REG_STATUS, 32'h0000_010f, events);
     check_registers("status clear meets a new error");
     if (!exp_status[0] || !exp_logged) fail("status clear meets a new error: model");
 
-    events[6] = '0;
+    events[PART_AGU1] = '0;
     events[1] = random_event(1);
     events[1] = with_kind(events[1], ERR_ECC_SINGLE);
     events[1].single_valid = 2'b11;
@@ -825,6 +1067,9 @@ module rn_recover_tb;
     apply_reset(3);
 
     test_branches();
+    test_threads();
+    test_reserve();
+    test_log_thread();
     test_registers();
     test_timing();
     test_reset_mid_traffic();
