@@ -20,13 +20,13 @@ Register map
    * - ``0x000``
      - ``ID``
      - RO
-     - ``0x524E0100``
+     - ``0x524E0101``
      - Block identifier
    * - ``0x004``
      - ``CTRL``
      - RW
      - ``0x0``
-     - Interrupt enable per error kind
+     - Interrupt enable per error kind and the dispatch reserve
    * - ``0x008``
      - ``STATUS``
      - W1C
@@ -56,7 +56,7 @@ Register map
      - ``LOG_INFO``
      - RO
      - ``0x0``
-     - First error: kind, port, entry and ROB index
+     - First error: kind, port, entry, ROB index and thread
    * - ``0x020``
      - ``LOG_DATA``
      - RO
@@ -88,7 +88,7 @@ Fields
      - 7:0
      - ``MINOR``
      - RO
-     - Minor release, 0
+     - Minor release, 1
    * - ``CTRL``
      - 0
      - ``IE_ECC_SINGLE``
@@ -109,6 +109,12 @@ Fields
      - ``IE_SCRUB_DOUBLE``
      - RW
      - Interrupt on ``STATUS.SCRUB_DOUBLE``
+   * - ``CTRL``
+     - 12:8
+     - ``RESERVE``
+     - RW
+     - Entries per partition kept for each thread at dispatch, 0 turns the
+       reserve off (see below)
    * - ``STATUS``
      - 0
      - ``ECC_SINGLE``
@@ -165,6 +171,11 @@ Fields
      - RO
      - ROB index of the micro-op, 0 for a scrub
    * - ``LOG_INFO``
+     - 24
+     - ``THREAD``
+     - RO
+     - Thread of the micro-op, 0 for a scrub
+   * - ``LOG_INFO``
      - 31
      - ``VALID``
      - RO
@@ -180,7 +191,30 @@ Fields
      - RO
      - Syndrome of an ECC error, 0 for parity
 
-``LOG_INFO`` and ``LOG_DATA`` read as zero while the log is empty.
+``LOG_INFO`` and ``LOG_DATA`` read as zero while the log is empty. In a
+one-thread build (``PARAMS=min``) ``CTRL.RESERVE`` and ``LOG_INFO.THREAD``
+read as zero and ignore writes.
+
+Dispatch reserve
+~~~~~~~~~~~~~~~~
+
+The two threads share every scheduler partition, and ``CTRL.RESERVE`` keeps
+some entries of each partition for each thread, so that a thread stalled on a
+long miss cannot fill a partition and lock the other thread out of it. The
+effective reserve of partition ``p`` is
+
+``R_p = min(CTRL.RESERVE, entries_p - 6)``
+
+where ``entries_p`` is the size of the partition and 6 is the dispatch width,
+so a thread alone can always place a whole group. With the default sizes the
+limit is 18 for an ALU partition, 14 for an AGU partition and 10 for the MDU
+and store-data partitions. A value of zero turns the reserve off, and dispatch
+then behaves as with one thread.
+
+Dispatch does not give a thread an entry of partition ``p`` that would leave
+fewer free entries than ``R_p`` minus the entries the other thread already
+holds there. The reserve leaves ``CTRL`` on a flop, so dispatch uses a
+new value from the cycle after the access cycle of the write.
 
 Counting and logging
 ~~~~~~~~~~~~~~~~~~~~

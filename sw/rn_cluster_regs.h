@@ -13,7 +13,7 @@
 #define RN_LOG_DATA_OFFSET    0x020u
 
 /* ID */
-#define RN_ID_VALUE           0x524E0100u
+#define RN_ID_VALUE           0x524E0101u
 #define RN_ID_BLOCK_SHIFT              16u
 #define RN_ID_BLOCK_MASK               0xFFFF0000u
 #define RN_ID_MAJOR_SHIFT              8u
@@ -22,7 +22,7 @@
 #define RN_ID_MINOR_MASK               0x000000FFu
 #define RN_ID_BLOCK_VALUE              0x524Eu
 #define RN_ID_MAJOR_VALUE              1u
-#define RN_ID_MINOR_VALUE              0u
+#define RN_ID_MINOR_VALUE              1u
 
 /* CTRL */
 #define RN_CTRL_IE_ECC_SINGLE_SHIFT    0u
@@ -33,6 +33,8 @@
 #define RN_CTRL_IE_PARITY_MASK         0x00000004u
 #define RN_CTRL_IE_SCRUB_DOUBLE_SHIFT  3u
 #define RN_CTRL_IE_SCRUB_DOUBLE_MASK   0x00000008u
+#define RN_CTRL_RESERVE_SHIFT          8u
+#define RN_CTRL_RESERVE_MASK           0x00001F00u
 
 /* STATUS, write 1 to clear */
 #define RN_STATUS_ECC_SINGLE_SHIFT     0u
@@ -63,6 +65,8 @@
 #define RN_LOG_INFO_ENTRY_MASK         0x00001F00u
 #define RN_LOG_INFO_ROB_IDX_SHIFT      16u
 #define RN_LOG_INFO_ROB_IDX_MASK       0x00FF0000u
+#define RN_LOG_INFO_THREAD_SHIFT       24u
+#define RN_LOG_INFO_THREAD_MASK        0x01000000u
 #define RN_LOG_INFO_VALID_SHIFT        31u
 #define RN_LOG_INFO_VALID_MASK         0x80000000u
 
