@@ -82,17 +82,17 @@ module rn_sched_part_chk
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      written[i]      = 1'b0;
-      write_killed[i] = 1'b0;
+      written[i]       = 1'b0;
+      write_killed[i]  = 1'b0;
       write_flushed[i] = 1'b0;
-      flushed[i] = thread_flushed(rob_all_flush, thread_q[i]);
-      released[i]     = 1'b0;
-      reverted[i]     = 1'b0;
-      revert_fix[i]   = '0;
+      flushed[i]       = thread_flushed(rob_all_flush, thread_q[i]);
+      released[i]      = 1'b0;
+      reverted[i]      = 1'b0;
+      revert_fix[i]    = '0;
       for (int k = 0; k < DISPATCH_WIDTH; k++) begin
         if (dsp_prt_write[k].valid && int'(dsp_prt_write[k].idx) == i) begin
-          written[i]      = 1'b1;
-          write_killed[i] = br_killed(dsp_prt_write[k].ent.br_mask, rcv_all_kill_mask);
+          written[i]       = 1'b1;
+          write_killed[i]  = br_killed(dsp_prt_write[k].ent.br_mask, rcv_all_kill_mask);
           write_flushed[i] = thread_flushed(rob_all_flush, dsp_prt_write[k].ent.thread);
         end
       end
@@ -266,7 +266,9 @@ module rn_sched_part_chk
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       younger_other_eligible[i] = 1'b0;
       for (int j = 0; j < NUM_ENTRIES; j++) begin
-        if (j != i && ent_valid_q[j] && eligible[j] && thread_q[j] != thread_q[i] && older(i, j)) begin
+        if (j != i && ent_valid_q[j] && eligible[j] && thread_q[j] != thread_q[i] && older(
+                i, j
+            )) begin
           younger_other_eligible[i] = 1'b1;
         end
       end
@@ -421,7 +423,9 @@ module rn_sched_part_chk
     bus_t     launch_expected_d;
     bus_t     launch_expected_q;
 
-    assign late_live = late_valid_q && !thread_flushed(rob_all_flush, late_thread_q) && !br_killed(
+    assign late_live = late_valid_q && !thread_flushed(
+        rob_all_flush, late_thread_q
+    ) && !br_killed(
         late_br_mask_q, rcv_all_kill_mask
     ) && !br_killed(
         late_grant_mask_q, late_kill_q

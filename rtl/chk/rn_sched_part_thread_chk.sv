@@ -13,10 +13,10 @@ module rn_sched_part_thread_chk
     input ent_write_t   [DISPATCH_WIDTH-1:0] dsp_prt_write,
     input ent_release_t [               1:0] port_prt_release,
 
-    input sel_t                             prt_port_sel,
-    input logic       [  MAX_ENTRIES-1:0]   prt_dsp_valid_vec,
-    input logic       [    ENT_IDX_W:0]     prt_dsp_free_count,
-    input ent_count_t [  NUM_THREADS-1:0]   prt_dsp_thread_count,
+    input sel_t                         prt_port_sel,
+    input logic       [MAX_ENTRIES-1:0] prt_dsp_valid_vec,
+    input logic       [    ENT_IDX_W:0] prt_dsp_free_count,
+    input ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count,
 
     input logic [NUM_ENTRIES-1:0] ent_valid_q,
     input br_mask_t [NUM_ENTRIES-1:0] ent_br_mask_q
@@ -43,7 +43,7 @@ module rn_sched_part_thread_chk
   logic [NUM_ENTRIES-1:0] flushed;
   logic [NUM_ENTRIES-1:0] write_flushed;
   logic [NUM_ENTRIES-1:0] valid_without_flush;
-  int                     valid_count                [NUM_THREADS];
+  int                     valid_count         [NUM_THREADS];
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
@@ -94,12 +94,12 @@ module rn_sched_part_thread_chk
     a_flush_spares_other :
     assert property (@(posedge clk) disable iff (!rst_n)
         (|rob_all_flush) && !flushed[i] && !write_flushed[i] |=>
-        ent_valid_q[i] == $past(valid_without_flush[i]))
+        ent_valid_q[i] == $past(
+        valid_without_flush[i]
+    ))
     else
       $error(
-          "partition %0d: entry %0d of a thread not flushed changed valid in a flush",
-          PART_ID,
-          i
+          "partition %0d: entry %0d of a thread not flushed changed valid in a flush", PART_ID, i
       );
   end
 
@@ -125,7 +125,9 @@ module rn_sched_part_thread_chk
     c_flush_alone :
     cover property (@(posedge clk) disable iff (!rst_n)
         rob_all_flush == thread_vec_t'(1 << t) && valid_count[t] > 0 &&
-        $countones(prt_dsp_valid_vec) > valid_count[t]);
+        $countones(
+        prt_dsp_valid_vec
+    ) > valid_count[t]);
   end
 
   // SELECT
@@ -136,8 +138,9 @@ module rn_sched_part_thread_chk
   else $error("partition %0d: grant of entry %0d has the wrong thread", PART_ID, prt_port_sel.idx);
 
   a_grant_not_flushed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prt_port_sel.valid |-> !thread_flushed(rob_all_flush, thread_q[prt_port_sel.idx]))
+  assert property (@(posedge clk) disable iff (!rst_n) prt_port_sel.valid |-> !thread_flushed(
+      rob_all_flush, thread_q[prt_port_sel.idx]
+  ))
   else $error("partition %0d: grant of entry %0d of a flushed thread", PART_ID, prt_port_sel.idx);
 
 endmodule

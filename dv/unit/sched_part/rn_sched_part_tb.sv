@@ -214,7 +214,9 @@ module rn_sched_part_tb;
     if (ev.writes_killed == 0) missing = {missing, " writes_killed"};
     if (ev.kill_with_cancel == 0) missing = {missing, " kill_with_cancel"};
     if (NUM_THREADS > 1) begin
-      if (ev.thread_writes[0] == 0 || ev.thread_writes[1] == 0) missing = {missing, " thread_writes"};
+      if (ev.thread_writes[0] == 0 || ev.thread_writes[1] == 0) begin
+        missing = {missing, " thread_writes"};
+      end
       if (ev.flushes_one == 0) missing = {missing, " flushes_one"};
       if (ev.flushed_entries == 0) missing = {missing, " flushed_entries"};
       if (ev.flush_write_dropped == 0) missing = {missing, " flush_write_dropped"};
