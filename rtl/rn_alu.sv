@@ -11,8 +11,8 @@ module rn_alu
     input thread_vec_t rob_all_flush,
     input br_mask_t rcv_all_kill_mask,
     input br_mask_t rcv_all_clear_mask,
-    input shadow_t  rpl_all_cancel,
-    input shadow_t  rpl_all_confirm,
+    input shadow_t rpl_all_cancel,
+    input shadow_t rpl_all_confirm,
 
     input  sel_t     prt_alu_sel,
     output ent_idx_t alu_pld_rd_idx,

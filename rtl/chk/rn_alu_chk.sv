@@ -10,8 +10,8 @@ module rn_alu_chk
     input thread_vec_t rob_all_flush,
     input br_mask_t rcv_all_kill_mask,
     input br_mask_t rcv_all_clear_mask,
-    input shadow_t  rpl_all_cancel,
-    input shadow_t  rpl_all_confirm,
+    input shadow_t rpl_all_cancel,
+    input shadow_t rpl_all_confirm,
 
     input sel_t               prt_alu_sel,
     input rd_req_t      [1:0] alu_prf_rd_req,
@@ -84,7 +84,8 @@ module rn_alu_chk
   endfunction
 
   function automatic logic track_dies(track_t rec);
-    return own_flush(rec.thread) || (|(rec.mask & rcv_all_kill_mask)) || (|(rec.shadow & rpl_all_cancel));
+    return own_flush(rec.thread) || (|(rec.mask & rcv_all_kill_mask)) ||
+        (|(rec.shadow & rpl_all_cancel));
   endfunction
 
   function automatic track_t track_next(track_t rec);
@@ -160,10 +161,14 @@ module rn_alu_chk
     alu_all_err.valid && alu_all_err.replay |->
       alu_all_err.kind == ERR_ECC_SINGLE && alu_all_err.single_valid != 2'b00);
 
+  logic replay_due;
+
+  assign replay_due = alu_all_err.valid && alu_all_err.replay && !own_flush(
+      track_r1_q.thread
+  ) && !(|(track_r1_q.mask & rcv_all_kill_mask));
+
   a_replay_reverts :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alu_all_err.valid && alu_all_err.replay && !thread_flushed(rob_all_flush, track_r1_q.thread) &&
-      !(|(track_r1_q.mask & rcv_all_kill_mask)) |-> alu_prt_revert[0].valid);
+  assert property (@(posedge clk) disable iff (!rst_n) replay_due |-> alu_prt_revert[0].valid);
 
   a_single_kind_names :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -271,24 +276,20 @@ module rn_alu_chk
   // An op in R1 in the flush cycle itself still writes, and its R2 copy is
   // not checked because the register file already holds that value.
   a_flushed_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alu_all_wb_r1.valid |-> !track_r1_q.gone);
+  assert property (@(posedge clk) disable iff (!rst_n) alu_all_wb_r1.valid |-> !track_r1_q.gone);
 
   a_flushed_no_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
     alu_rob_cmp.valid || alu_prt_release[0].valid || alu_prt_revert[0].valid |-> !track_r1_q.gone);
 
   a_flushed_no_resolution :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alu_rcv_result.valid |-> !track_r1_q.gone);
+  assert property (@(posedge clk) disable iff (!rst_n) alu_rcv_result.valid |-> !track_r1_q.gone);
 
   a_flushed_no_error :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alu_all_err.valid |-> !track_r1_q.gone);
+  assert property (@(posedge clk) disable iff (!rst_n) alu_all_err.valid |-> !track_r1_q.gone);
 
   a_flushed_no_early_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    alu_all_wb_ex.valid |-> !track_ex_q.gone);
+  assert property (@(posedge clk) disable iff (!rst_n) alu_all_wb_ex.valid |-> !track_ex_q.gone);
 
   a_flushed_no_read :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -298,25 +299,39 @@ module rn_alu_chk
   // After a flush every stage holds exactly the live grants of the tracker,
   // which drops only the flushed thread's, with the same kill, clear, cancel
   // and confirm as any other cycle.
+  function automatic logic stage_matches(logic valid, thread_t thread, br_mask_t mask,
+                                         shadow_t shadow, track_t rec);
+    return valid == rec.valid &&
+        (!valid || (thread == rec.thread && mask == rec.mask && shadow == rec.shadow));
+  endfunction
+
+  logic rr_matches;
+  logic rc_matches;
+  logic ex_matches;
+  logic r1_matches;
+  logic flush_q;
+
+  assign rr_matches = stage_matches(rr_valid_q, rr_thread, rr_br_mask, rr_shadow, track_rr_q);
+  assign rc_matches = stage_matches(rc_valid_q, rc_thread, rc_br_mask, rc_shadow, track_rc_q);
+  assign ex_matches = stage_matches(ex_valid_q, ex_thread, ex_br_mask, ex_shadow, track_ex_q);
+  assign r1_matches = stage_matches(r1_valid_q, r1_thread, r1_br_mask, r1_shadow, track_r1_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) flush_q <= 1'b0;
+    else flush_q <= |rob_all_flush;
+  end
+
   a_flush_keeps_other_rr :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(|rob_all_flush) |-> rr_valid_q == track_rr_q.valid && (!rr_valid_q ||
-      {rr_thread, rr_br_mask, rr_shadow} == {track_rr_q.thread, track_rr_q.mask, track_rr_q.shadow}));
+  assert property (@(posedge clk) disable iff (!rst_n) flush_q |-> rr_matches);
 
   a_flush_keeps_other_rc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(|rob_all_flush) |-> rc_valid_q == track_rc_q.valid && (!rc_valid_q ||
-      {rc_thread, rc_br_mask, rc_shadow} == {track_rc_q.thread, track_rc_q.mask, track_rc_q.shadow}));
+  assert property (@(posedge clk) disable iff (!rst_n) flush_q |-> rc_matches);
 
   a_flush_keeps_other_ex :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(|rob_all_flush) |-> ex_valid_q == track_ex_q.valid && (!ex_valid_q ||
-      {ex_thread, ex_br_mask, ex_shadow} == {track_ex_q.thread, track_ex_q.mask, track_ex_q.shadow}));
+  assert property (@(posedge clk) disable iff (!rst_n) flush_q |-> ex_matches);
 
   a_flush_keeps_other_r1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(|rob_all_flush) |-> r1_valid_q == track_r1_q.valid && (!r1_valid_q ||
-      {r1_thread, r1_br_mask, r1_shadow} == {track_r1_q.thread, track_r1_q.mask, track_r1_q.shadow}));
+  assert property (@(posedge clk) disable iff (!rst_n) flush_q |-> r1_matches);
 
   // KNOWN CONTROL
   a_known_control :

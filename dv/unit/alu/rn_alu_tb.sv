@@ -424,14 +424,14 @@ module rn_alu_tb;
   endfunction
 
   // MODEL STATE
-  op_t   pipe        [NumDut]                                                      [Stages];
+  op_t   pipe        [     NumDut]                                                      [Stages];
   int    flush_cycle [NUM_THREADS];  // last flush of each thread
-  op_t   last_rd     [NumDut];  // op whose registers were read in the cycle before
-  bit    sel_fix_q   [NumDut];  // the last select took the corrected path
-  slot_t slot_pending[NUM_WR];  // enters the EX slot in the next cycle
-  slot_t slot_ex     [NUM_WR];
-  slot_t slot_r1     [NUM_WR];
-  slot_t slot_r2     [NUM_WR];
+  op_t   last_rd     [     NumDut];  // op whose registers were read in the cycle before
+  bit    sel_fix_q   [     NumDut];  // the last select took the corrected path
+  slot_t slot_pending[     NUM_WR];  // enters the EX slot in the next cycle
+  slot_t slot_ex     [     NUM_WR];
+  slot_t slot_r1     [     NUM_WR];
+  slot_t slot_r2     [     NUM_WR];
 
   function automatic op_t new_op(int d, bit fix);
     op_t op;
@@ -491,18 +491,18 @@ module rn_alu_tb;
       op.syndrome[1]   = op.syndrome[0];
     end
 
-    op.dest_tag = is_branch(op.uop) ? '0 : preg_t'($urandom_range(0, NUM_PREGS - 1));
-    op.idx      = ent_idx_t'($urandom_range(0, ALU_ENTRIES - 1));
-    op.rob_idx  = rob_idx_t'($urandom);
-    op.part     = $urandom_range(0, 1);
-    op.thread   = thread_t'($urandom_range(0, NUM_THREADS - 1));
+    op.dest_tag  = is_branch(op.uop) ? '0 : preg_t'($urandom_range(0, NUM_PREGS - 1));
+    op.idx       = ent_idx_t'($urandom_range(0, ALU_ENTRIES - 1));
+    op.rob_idx   = rob_idx_t'($urandom);
+    op.part      = $urandom_range(0, 1);
+    op.thread    = thread_t'($urandom_range(0, NUM_THREADS - 1));
     op.sel_cycle = cycle;
-    op.br_mask  = br_mask_t'($urandom) & br_mask_t'($urandom);
-    op.shadow   = shadow_t'($urandom) & shadow_t'($urandom) & shadow_t'($urandom);
-    op.br_owner = pc_op && (is_branch(op.uop) || $urandom_range(0, 1) == 0);
-    op.br_tag   = br_tag_t'($urandom);
-    op.pc       = {$urandom, $urandom} & ~64'd1;
-    op.pred     = ($urandom_range(0, 1) == 0) ? ref_next_pc(op) : {$urandom, $urandom};
+    op.br_mask   = br_mask_t'($urandom) & br_mask_t'($urandom);
+    op.shadow    = shadow_t'($urandom) & shadow_t'($urandom) & shadow_t'($urandom);
+    op.br_owner  = pc_op && (is_branch(op.uop) || $urandom_range(0, 1) == 0);
+    op.br_tag    = br_tag_t'($urandom);
+    op.pc        = {$urandom, $urandom} & ~64'd1;
+    op.pred      = ($urandom_range(0, 1) == 0) ? ref_next_pc(op) : {$urandom, $urandom};
     if ($urandom_range(0, 5) == 0) op.pred = op.pc + 64'd4;
     op.perr = ($urandom_range(0, two_singles ? 1 : 39) == 0);
     return op;
@@ -609,10 +609,10 @@ module rn_alu_tb;
     if ($urandom_range(0, 5) == 0) clear = br_mask_t'($urandom) & ~kill;
     if ($urandom_range(0, 9) == 0) cancel[$urandom_range(0, SHADOW_W-1)] = 1'b1;
     if ($urandom_range(0, 3) == 0) confirm = shadow_t'($urandom) & ~cancel;
-    rob_all_flush      = '0;
+    rob_all_flush = '0;
     if ($urandom_range(0, 79) == 0) rob_all_flush = '1;
     else if (NUM_THREADS > 1 && $urandom_range(0, 29) == 0)
-      rob_all_flush[$urandom_range(0, NUM_THREADS - 1)] = 1'b1;
+      rob_all_flush[$urandom_range(0, NUM_THREADS-1)] = 1'b1;
     for (int t = 0; t < NUM_THREADS; t++) if (rob_all_flush[t]) flush_cycle[t] = cycle;
     rcv_all_kill_mask  = kill;
     rcv_all_clear_mask = clear;
@@ -759,7 +759,9 @@ module rn_alu_tb;
       bit r1_done = r1_in && !dies(r1) && !op_replay(r1);
       bit r1_revert = r1_in && op_replay(
           r1
-      ) && !flushed(r1) && !(|(r1.br_mask & rcv_all_kill_mask));
+      ) && !flushed(
+          r1
+      ) && !(|(r1.br_mask & rcv_all_kill_mask));
       bit exp_br;
       bit exp_err;
       err_event_t exp_event;
@@ -978,7 +980,8 @@ module rn_alu_tb;
       // Thread of every record that leaves
       if (pc_req[d].valid && pc_req[d].thread !== sc.thread)
         fail($sformatf("alu%0d pc request thread", d));
-      if (cmp[d].valid && cmp[d].thread !== r1.thread) fail($sformatf("alu%0d completion thread", d));
+      if (cmp[d].valid && cmp[d].thread !== r1.thread)
+        fail($sformatf("alu%0d completion thread", d));
       if (br_result[d].valid && br_result[d].thread !== r1.thread)
         fail($sformatf("alu%0d branch result thread", d));
       if (err[d].valid && err[d].thread !== r1.thread)
@@ -986,7 +989,9 @@ module rn_alu_tb;
 
       // Nothing of a flushed thread after its flush
       if ((cmp[d].valid || wb_r1[d].valid || br_result[d].valid || err[d].valid ||
-           release_ch[d][0].valid || revert_ch[d][0].valid) && gone(r1))
+           release_ch[d][0].valid || revert_ch[d][0].valid) && gone(
+              r1
+          ))
         fail($sformatf("alu%0d R1 output of thread %0d after its flush", d, r1.thread));
       if (wb_ex[d].valid && gone(ex))
         fail($sformatf("alu%0d early tag of thread %0d after its flush", d, ex.thread));
@@ -1141,8 +1146,10 @@ module rn_alu_tb;
       if (fix_uop_done[pc_uops[i]] == 0) fail({"never completed corrected: ", pc_uops[i].name()});
     end
     if (NUM_THREADS > 1) begin
-      foreach (stage_names[i]) required_cases.push_back({stage_names[i], " one-thread flush beside the other thread"});
-      foreach (other_cases[i]) required_cases.push_back({"other thread ", other_cases[i], " in a flush cycle"});
+      foreach (stage_names[i])
+      required_cases.push_back({stage_names[i], " one-thread flush beside the other thread"});
+      foreach (other_cases[i])
+      required_cases.push_back({"other thread ", other_cases[i], " in a flush cycle"});
     end
     foreach (seen[name]) $display("  %s: %0d", name, seen[name]);
     foreach (required_cases[i]) begin
