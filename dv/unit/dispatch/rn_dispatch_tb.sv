@@ -3,7 +3,7 @@ module rn_dispatch_tb;
   import rn_pkg::*;
 
   localparam int Width = DISPATCH_WIDTH;
-  localparam int Cycles = 12000;
+  localparam int Cycles = 20000;
   localparam int WatchdogCycles = Cycles + 2000;
   localparam int StallLimit = 3000;
   localparam int MaxErrors = 20;
@@ -512,6 +512,7 @@ module rn_dispatch_tb;
   endfunction
 
   task automatic drive_inputs(int cycle);
+    int kill_percent;
     // reset in the middle of traffic
     if (reset_hold > 0) begin
       reset_hold--;
@@ -534,7 +535,7 @@ module rn_dispatch_tb;
       int choice = $urandom_range(3);
       release_percent = (choice == 0) ? 1 : (choice == 1) ? 4 : (choice == 2) ? 12 : 35;
       choice = $urandom_range(7);
-      reserve_value = (choice < 2) ? 0 : (choice < 4) ? $urandom_range(4, 1)
+      reserve_value = (choice < 3) ? 0 : (choice < 4) ? $urandom_range(4, 1)
                     : (choice == 4) ? part_entries(0) - Width
                     : (choice == 5) ? $urandom_range(part_entries(0) - Width, 5)
                     : (1 << RESERVE_W) - 1;
@@ -566,16 +567,24 @@ module rn_dispatch_tb;
     // kill, clear and flush
     rcv_all_kill_mask = '0;
     rcv_all_clear_mask = '0;
-    if ($urandom_range(99) < 4) rcv_all_kill_mask[$urandom_range(BR_MASK_W-1)] = 1'b1;
+    // Kills and cancels are drawn more often beside a flush of one thread.
+    kill_percent = (flush_request != '0 && flush_request != '1) ? 40 : 4;
+    if ($urandom_range(99) < kill_percent) rcv_all_kill_mask[$urandom_range(BR_MASK_W-1)] = 1'b1;
     if ($urandom_range(99) < 6) begin
       rcv_all_clear_mask[$urandom_range(BR_MASK_W-1)] = 1'b1;
       rcv_all_clear_mask &= ~rcv_all_kill_mask;
     end
     rob_all_flush = rst_n ? flush_request : '0;
     flush_request = '0;
-    if (rst_n && $urandom_range(199) == 0) begin
+    if (rst_n && $urandom_range(149) == 0) begin
       int choice = $urandom_range(3);
       flush_request = (choice == 0) ? 2'b11 : (choice == 1) ? 2'b10 : 2'b01;
+    end
+
+    // Aim some flushes at a DS1 group with the other thread's group held behind it.
+    if (rst_n && group_busy(ref_ds1) && group_busy(ref_hold) && ref_ds1_thread != ref_hold_thread
+        && $urandom_range(39) == 0) begin
+      flush_request[ref_ds1_thread] = 1'b1;
     end
 
     // buses, some aimed at the sources in DS2
@@ -599,7 +608,7 @@ module rn_dispatch_tb;
     // cancel and confirm, sometimes aimed at a bus of this cycle
     rpl_all_cancel  = '0;
     rpl_all_confirm = '0;
-    if ($urandom_range(99) < 10) begin
+    if ($urandom_range(99) < kill_percent + 6) begin
       int b = $urandom_range(NUM_BUS - 1);
       if (wkup_bus[b].valid && wkup_bus[b].shadow != '0 && $urandom_range(1) != 0) begin
         rpl_all_cancel = wkup_bus[b].shadow;
