@@ -9,15 +9,15 @@ module rn_dispatch
     input  dsp_group_t ren_dsp_group,
     output logic       dsp_ren_ready,
 
-    input logic                   prf_dsp_init_done,
-    input thread_vec_t            rob_all_flush,
-    input br_mask_t               rcv_all_kill_mask,
-    input br_mask_t               rcv_all_clear_mask,
-    input shadow_t                rpl_all_cancel,
-    input shadow_t                rpl_all_confirm,
-    input bus_t     [NUM_BUS-1:0] wkup_bus,
+    input logic                      prf_dsp_init_done,
+    input thread_vec_t               rob_all_flush,
+    input br_mask_t                  rcv_all_kill_mask,
+    input br_mask_t                  rcv_all_clear_mask,
+    input shadow_t                   rpl_all_cancel,
+    input shadow_t                   rpl_all_confirm,
+    input bus_t        [NUM_BUS-1:0] wkup_bus,
 
-    input logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec,
+    input logic       [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec,
     input logic       [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count,
     input ent_count_t [NUM_PARTS-1:0][NUM_THREADS-1:0] prt_dsp_thread_count,
     input reserve_t                                    rcv_dsp_reserve,
@@ -84,15 +84,15 @@ module rn_dispatch
 
   (* keep *)steer_fields_t [Width-1:0] ds2_steer_q;
 
-  logic       [    Width-1:0] hold_valid;
-  logic       [    Width-1:0] ds1_valid;
-  logic       [    Width-1:0] ds2_valid;
-  logic                       hold_occupied;
-  logic                       ds1_occupied;
-  logic                       ds1_credit_ok;
-  part_idx_t  [    Width-1:0] ds1_part;
-  logic                       ren_capture;
-  logic                       any_flush;
+  logic          [Width-1:0] hold_valid;
+  logic          [Width-1:0] ds1_valid;
+  logic          [Width-1:0] ds2_valid;
+  logic                      hold_occupied;
+  logic                      ds1_occupied;
+  logic                      ds1_credit_ok;
+  part_idx_t     [Width-1:0] ds1_part;
+  logic                      ren_capture;
+  logic                      any_flush;
 
   assign any_flush = |rob_all_flush;
 
@@ -152,6 +152,9 @@ module rn_dispatch
   // The entries promised to the DS2 group are counted per partition as the group
   // leaves DS1, so that the credits start from flops. The count leaves out ops
   // killed on the way or flushed, and is void when the group did not move.
+  // A DS2 group dropped by a flush of its thread keeps its promise and its picks
+  // for that one cycle. This costs the other thread's DS1 group some credit but
+  // keeps the flush off the pickers.
   count_t  [NUM_PARTS-1:0] ds2_promised_q;
   count_t  [NUM_PARTS-1:0] ds2_promised_d;
   credit_t [NUM_PARTS-1:0] part_credit;
@@ -177,8 +180,8 @@ module rn_dispatch
       int reserve;
       int held;
       int shortfall;
-      reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve)
-                                                               : part_reserve_max(p);
+      reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve) :
+          part_reserve_max(p);
       held = int'(prt_dsp_thread_count[p][thread_index(!ds1_thread)]);
       shortfall = (NUM_THREADS > 1) ? reserve - held : 0;
       for (int n = 0; n < Width; n++) begin
@@ -260,18 +263,18 @@ module rn_dispatch
   end
 
   rn_dispatch_steer u_steer (
-      .ds1_valid    (ds1_valid),
-      .ds1_uop      (ds1_uop),
-      .ds1_src_tag  (ds1_src_tag),
-      .ds1_dest_tag (ds1_dest_tag),
-      .rgs_ds1_part (ds1_src_part),
-      .ds2_valid    (ds2_valid),
-      .ds2_dest_tag (ds2_dest_tag),
-      .ds2_part     (ds2_part_q),
-      .part_credit  (part_credit),
+      .ds1_valid     (ds1_valid),
+      .ds1_uop       (ds1_uop),
+      .ds1_src_tag   (ds1_src_tag),
+      .ds1_dest_tag  (ds1_dest_tag),
+      .rgs_ds1_part  (ds1_src_part),
+      .ds2_valid     (ds2_valid),
+      .ds2_dest_tag  (ds2_dest_tag),
+      .ds2_part      (ds2_part_q),
+      .part_credit   (part_credit),
       .reserve_covers(reserve_covers),
-      .ds1_part     (ds1_part),
-      .ds1_credit_ok(ds1_credit_ok)
+      .ds1_part      (ds1_part),
+      .ds1_credit_ok (ds1_credit_ok)
   );
 
   // STAGE SLOTS
@@ -316,7 +319,7 @@ module rn_dispatch
     end else begin
       ds1_slot_q <= ds1_slot_d;
       ds2_slot_q <= ds2_slot_d;
-      recirc_q   <= ds1_stuck && !ds1_flushed;
+      recirc_q <= ds1_stuck && !ds1_flushed;
       ds1_slot_thread_q <= ds1_slot_load ? ren_thread : ds1_slot_thread_q;
       ds2_slot_thread_q <= ds1_thread;
       for (int i = 0; i < Width; i++) begin
@@ -507,7 +510,7 @@ module rn_dispatch
   logic [NUM_PARTS-1:0][Width-1:0] ds1_part_live;
   logic [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds2_rank_sel_d;
   logic [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds2_rank_sel_q;  // partition, op, pick
-  (* keep *)logic [NUM_PARTS-1:0] recirc_write_q;
+  (* keep *) logic [NUM_PARTS-1:0] recirc_write_q;
 
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
@@ -547,7 +550,7 @@ module rn_dispatch
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
         ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !recirc_write_q[p] && !ds2_flushed;
-        ds2_entry_idx[p][i] = '0;
+        ds2_entry_idx[p][i]  = '0;
         for (int k = 0; k < Width; k++) begin
           if (ds2_rank_sel_q[p][i][k]) begin
             ds2_entry_idx[p][i] = ds2_entry_idx[p][i] | ds2_pick_idx_q[p][k];

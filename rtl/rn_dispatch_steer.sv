@@ -12,7 +12,7 @@ module rn_dispatch_steer
     input preg_t     [DISPATCH_WIDTH-1:0] ds2_dest_tag,
     input part_idx_t [DISPATCH_WIDTH-1:0] ds2_part,
 
-    input logic [NUM_PARTS-1:0][     ENT_IDX_W:0] part_credit,
+    input logic [NUM_PARTS-1:0][       ENT_IDX_W:0] part_credit,
     input logic [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] reserve_covers,
 
     output part_idx_t [DISPATCH_WIDTH-1:0] ds1_part,

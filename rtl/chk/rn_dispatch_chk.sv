@@ -5,13 +5,13 @@ module rn_dispatch_chk
     input logic clk,
     input logic rst_n,
 
-    input logic       ren_dsp_valid,
-    input dsp_group_t ren_dsp_group,
-    input logic       dsp_ren_ready,
-    input logic       prf_dsp_init_done,
+    input logic        ren_dsp_valid,
+    input dsp_group_t  ren_dsp_group,
+    input logic        dsp_ren_ready,
+    input logic        prf_dsp_init_done,
     input thread_vec_t rob_all_flush,
-    input br_mask_t   rcv_all_kill_mask,
-    input br_mask_t   rcv_all_clear_mask,
+    input br_mask_t    rcv_all_kill_mask,
+    input br_mask_t    rcv_all_clear_mask,
 
     input logic       [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec,
     input logic       [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count,
@@ -21,20 +21,20 @@ module rn_dispatch_chk
     input ent_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_prt_write,
     input pld_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_pld_write,
 
-    input dsp_group_t                                                           hold_group,
-    input dsp_group_t                                                           ds1_group,
-    input dsp_group_t                                                           ds2_group,
-    input part_idx_t  [DISPATCH_WIDTH-1:0]                                      ds2_part_q,
-    input logic       [DISPATCH_WIDTH-1:0]                                      ds2_write,
-    input logic       [DISPATCH_WIDTH-1:0]                                      ds2_pick_ok,
-    input logic       [     NUM_PARTS-1:0][DISPATCH_WIDTH-1:0][MAX_ENTRIES-1:0] part_pick_onehot,
-    input logic       [     NUM_PARTS-1:0][   MAX_ENTRIES-1:0]                  ds2_taken_moved,
-    input logic                                                                 recirc_q,
-    input part_idx_t  [DISPATCH_WIDTH-1:0]                                      ds1_part,
-    input logic       [     NUM_PARTS-1:0][$clog2(DISPATCH_WIDTH+1)-1:0]        ds2_promised_q,
-    input logic       [     NUM_PARTS-1:0][DISPATCH_WIDTH-1:0]                  ds2_pick_used_q,
-    input thread_t                                                              ds1_slot_thread_q,
-    input thread_t                                                              ds2_slot_thread_q
+    input dsp_group_t hold_group,
+    input dsp_group_t ds1_group,
+    input dsp_group_t ds2_group,
+    input part_idx_t [DISPATCH_WIDTH-1:0] ds2_part_q,
+    input logic [DISPATCH_WIDTH-1:0] ds2_write,
+    input logic [DISPATCH_WIDTH-1:0] ds2_pick_ok,
+    input logic [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0][MAX_ENTRIES-1:0] part_pick_onehot,
+    input logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] ds2_taken_moved,
+    input logic recirc_q,
+    input part_idx_t [DISPATCH_WIDTH-1:0] ds1_part,
+    input logic [NUM_PARTS-1:0][$clog2(DISPATCH_WIDTH+1)-1:0] ds2_promised_q,
+    input logic [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] ds2_pick_used_q,
+    input thread_t ds1_slot_thread_q,
+    input thread_t ds2_slot_thread_q
 );
 
   localparam int Width = DISPATCH_WIDTH;
@@ -85,20 +85,24 @@ module rn_dispatch_chk
   // THREADS
   // Rename sends one thread per group, and every stage keeps that thread.
   a_input_one_thread :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ren_dsp_valid |-> group_of_thread(ren_dsp_group, group_thread(ren_dsp_group)));
+  assert property (@(posedge clk) disable iff (!rst_n) ren_dsp_valid |-> group_of_thread(
+      ren_dsp_group, group_thread(ren_dsp_group)
+  ));
 
   a_hold_one_thread :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    group_of_thread(hold_group, ds1_slot_thread_q));
+  assert property (@(posedge clk) disable iff (!rst_n) group_of_thread(
+      hold_group, ds1_slot_thread_q
+  ));
 
   a_ds1_one_thread :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    group_of_thread(ds1_group, recirc_q ? ds2_slot_thread_q : ds1_slot_thread_q));
+  assert property (@(posedge clk) disable iff (!rst_n) group_of_thread(
+      ds1_group, recirc_q ? ds2_slot_thread_q : ds1_slot_thread_q
+  ));
 
   a_ds2_one_thread :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    group_of_thread(ds2_group, ds2_slot_thread_q));
+  assert property (@(posedge clk) disable iff (!rst_n) group_of_thread(
+      ds2_group, ds2_slot_thread_q
+  ));
 
   // HANDSHAKE
   // Rename may only change a waiting group by a kill or clear it saw, or drop
@@ -149,28 +153,35 @@ module rn_dispatch_chk
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
     a_flush_empties :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      thread_flushed(rob_all_flush, thread_t'(t))
-      |=> !(hold_valid != '0 && group_thread(hold_group) == thread_t'(t))
-          && !(ds1_valid != '0 && group_thread(ds1_group) == thread_t'(t))
-          && !(ds2_valid != '0 && group_thread(ds2_group) == thread_t'(t)));
+    assert property (@(posedge clk) disable iff (!rst_n) thread_flushed(
+        rob_all_flush, thread_t'(t)
+    ) |=> !(hold_valid != '0 && group_thread(
+        hold_group
+    ) == thread_t'(t)) && !(ds1_valid != '0 && group_thread(
+        ds1_group
+    ) == thread_t'(t)) && !(ds2_valid != '0 && group_thread(
+        ds2_group
+    ) == thread_t'(t)));
 
     a_flush_no_write :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      thread_flushed(rob_all_flush, thread_t'(t))
-      |-> !thread_written[t] ##1 !thread_written[t] ##1 !thread_written[t]);
+    assert property (@(posedge clk) disable iff (!rst_n) thread_flushed(
+        rob_all_flush, thread_t'(t)
+    ) |-> !thread_written[t] ##1 !thread_written[t] ##1 !thread_written[t]);
   end
 
   a_flush_no_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    thread_flushed(rob_all_flush, ds2_slot_thread_q) |-> (ds2_write == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) thread_flushed(
+      rob_all_flush, ds2_slot_thread_q
+  ) |-> (ds2_write == '0));
 
   // Every entry written carries the thread of the DS2 group.
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_write_thread
     for (genvar i = 0; i < Width; i++) begin : g_slot
       a_write_thread :
       assert property (@(posedge clk) disable iff (!rst_n)
-        dsp_prt_write[p][i].valid |-> dsp_prt_write[p][i].ent.thread == group_thread(ds2_group));
+        dsp_prt_write[p][i].valid |-> dsp_prt_write[p][i].ent.thread == group_thread(
+          ds2_group
+      ));
     end
   end
 
@@ -193,8 +204,8 @@ module rn_dispatch_chk
         need += int'(ds1_valid[i] && (ds1_part[i] == part_idx_t'(p)));
         credit -= int'(ds2_valid[i] && (ds2_part_q[i] == part_idx_t'(p)));
       end
-      reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve)
-                                                               : part_reserve_max(p);
+      reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve) :
+          part_reserve_max(p);
       held = int'(prt_dsp_thread_count[p][NUM_THREADS-1-int'(ds1_thread)]);
       shortfall = (NUM_THREADS > 1) ? reserve - held : 0;
       if ((need > 0) && (credit - need < shortfall)) reserve_ok = 1'b0;
@@ -299,8 +310,9 @@ module rn_dispatch_chk
     end
 
     a_taken_written :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !thread_flushed(rob_all_flush, ds2_slot_thread_q) |-> ds2_taken[p] == written_entries);
+    assert property (@(posedge clk) disable iff (!rst_n) !thread_flushed(
+        rob_all_flush, ds2_slot_thread_q
+    ) |-> ds2_taken[p] == written_entries);
 
     // The picks of one partition are free entries and distinct.
     for (genvar k = 0; k < Width; k++) begin : g_pick
@@ -326,33 +338,33 @@ module rn_dispatch_chk
 endmodule
 
 bind rn_dispatch rn_dispatch_chk u_dispatch_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .ren_dsp_valid     (ren_dsp_valid),
-    .ren_dsp_group     (ren_dsp_group),
-    .dsp_ren_ready     (dsp_ren_ready),
-    .prf_dsp_init_done (prf_dsp_init_done),
-    .rob_all_flush     (rob_all_flush),
-    .rcv_all_kill_mask (rcv_all_kill_mask),
-    .rcv_all_clear_mask(rcv_all_clear_mask),
-    .prt_dsp_valid_vec (prt_dsp_valid_vec),
-    .prt_dsp_free_count(prt_dsp_free_count),
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .ren_dsp_valid       (ren_dsp_valid),
+    .ren_dsp_group       (ren_dsp_group),
+    .dsp_ren_ready       (dsp_ren_ready),
+    .prf_dsp_init_done   (prf_dsp_init_done),
+    .rob_all_flush       (rob_all_flush),
+    .rcv_all_kill_mask   (rcv_all_kill_mask),
+    .rcv_all_clear_mask  (rcv_all_clear_mask),
+    .prt_dsp_valid_vec   (prt_dsp_valid_vec),
+    .prt_dsp_free_count  (prt_dsp_free_count),
     .prt_dsp_thread_count(prt_dsp_thread_count),
-    .rcv_dsp_reserve   (rcv_dsp_reserve),
-    .dsp_prt_write     (dsp_prt_write),
-    .dsp_pld_write     (dsp_pld_write),
-    .hold_group        (hold_group),
-    .ds1_group         (ds1_group),
-    .ds2_group         (ds2_group),
-    .ds2_part_q        (ds2_part_q),
-    .ds2_write         (ds2_write),
-    .ds2_pick_ok       (ds2_pick_ok),
-    .part_pick_onehot  (part_pick_onehot),
-    .ds2_taken_moved   (ds2_taken_moved),
-    .recirc_q          (recirc_q),
-    .ds1_part          (ds1_part),
-    .ds2_promised_q    (ds2_promised_q),
-    .ds2_pick_used_q   (ds2_pick_used_q),
-    .ds1_slot_thread_q (ds1_slot_thread_q),
-    .ds2_slot_thread_q (ds2_slot_thread_q)
+    .rcv_dsp_reserve     (rcv_dsp_reserve),
+    .dsp_prt_write       (dsp_prt_write),
+    .dsp_pld_write       (dsp_pld_write),
+    .hold_group          (hold_group),
+    .ds1_group           (ds1_group),
+    .ds2_group           (ds2_group),
+    .ds2_part_q          (ds2_part_q),
+    .ds2_write           (ds2_write),
+    .ds2_pick_ok         (ds2_pick_ok),
+    .part_pick_onehot    (part_pick_onehot),
+    .ds2_taken_moved     (ds2_taken_moved),
+    .recirc_q            (recirc_q),
+    .ds1_part            (ds1_part),
+    .ds2_promised_q      (ds2_promised_q),
+    .ds2_pick_used_q     (ds2_pick_used_q),
+    .ds1_slot_thread_q   (ds1_slot_thread_q),
+    .ds2_slot_thread_q   (ds2_slot_thread_q)
 );

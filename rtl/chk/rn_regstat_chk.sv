@@ -5,16 +5,16 @@ module rn_regstat_chk
     input logic clk,
     input logic rst_n,
 
-    input thread_vec_t                       rob_all_flush,
-    input shadow_t                           rpl_all_cancel,
-    input shadow_t                           rpl_all_confirm,
-    input bus_t       [         NUM_BUS-1:0] wkup_bus,
-    input reg_alloc_t [  DISPATCH_WIDTH-1:0] dsp_rgs_alloc,
-    input preg_t      [2*DISPATCH_WIDTH-1:0] dsp_rgs_ds2_tag,
-    input reg_state_t [2*DISPATCH_WIDTH-1:0] rgs_dsp_ds2_state,
-    input logic       [     (1<<PREG_W)-1:0] reg_ready,
-    input shadow_t    [     (1<<PREG_W)-1:0] reg_shadow,
-    input part_idx_t  [     (1<<PREG_W)-1:0] reg_part
+    input thread_vec_t                        rob_all_flush,
+    input shadow_t                            rpl_all_cancel,
+    input shadow_t                            rpl_all_confirm,
+    input bus_t        [         NUM_BUS-1:0] wkup_bus,
+    input reg_alloc_t  [  DISPATCH_WIDTH-1:0] dsp_rgs_alloc,
+    input preg_t       [2*DISPATCH_WIDTH-1:0] dsp_rgs_ds2_tag,
+    input reg_state_t  [2*DISPATCH_WIDTH-1:0] rgs_dsp_ds2_state,
+    input logic        [     (1<<PREG_W)-1:0] reg_ready,
+    input shadow_t     [     (1<<PREG_W)-1:0] reg_shadow,
+    input part_idx_t   [     (1<<PREG_W)-1:0] reg_part
 );
 
   localparam int TagSpace = 1 << PREG_W;
@@ -32,14 +32,16 @@ module rn_regstat_chk
 
   // FLUSH AND ALLOCATION
   a_flush_all_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    all_flushed(rob_all_flush) |=> (&reg_ready) && (reg_shadow == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) all_flushed(
+      rob_all_flush
+  ) |=> (&reg_ready) && (reg_shadow == '0));
 
   for (genvar k = 0; k < DISPATCH_WIDTH; k++) begin : g_alloc
     a_alloc_not_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
-      dsp_rgs_alloc[k].valid && (dsp_rgs_alloc[k].tag != '0) && !all_flushed(rob_all_flush)
-      |=> !reg_ready[$past(
+      dsp_rgs_alloc[k].valid && (dsp_rgs_alloc[k].tag != '0) && !all_flushed(
+        rob_all_flush
+    ) |=> !reg_ready[$past(
         dsp_rgs_alloc[k].tag
     )]);
   end
@@ -47,12 +49,12 @@ module rn_regstat_chk
   // ONE-THREAD FLUSH
   // Short of a full flush, a register that no allocation, bus, cancel or
   // confirm touched keeps its state, whatever thread was flushed.
-  logic [TagSpace-1:0] touched;
-  logic [TagSpace-1:0] untouched_q;
-  logic [TagSpace-1:0] changed;
-  logic                ready_q      [TagSpace];
-  shadow_t             shadow_q     [TagSpace];
-  part_idx_t           part_q       [TagSpace];
+  logic      [TagSpace-1:0] touched;
+  logic      [TagSpace-1:0] untouched_q;
+  logic      [TagSpace-1:0] changed;
+  logic                     ready_q     [TagSpace];
+  shadow_t                  shadow_q    [TagSpace];
+  part_idx_t                part_q      [TagSpace];
 
   always_comb begin
     for (int r = 0; r < TagSpace; r++) begin
@@ -78,8 +80,9 @@ module rn_regstat_chk
   end
 
   a_untouched_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rst_n && $past(rst_n) |-> (changed & untouched_q) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && $past(
+      rst_n
+  ) |-> (changed & untouched_q) == '0);
 
 endmodule
 

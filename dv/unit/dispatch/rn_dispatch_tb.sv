@@ -20,52 +20,52 @@ module rn_dispatch_tb;
   end
 
   // DUT SIGNALS
-  logic                                        ren_dsp_valid;
-  dsp_group_t                                  ren_dsp_group;
-  logic                                        dsp_ren_ready;
-  logic                                        prf_dsp_init_done;
-  thread_vec_t                                 rob_all_flush;  // registered copy, high in F+1
-  br_mask_t                                    rcv_all_kill_mask;
-  br_mask_t                                    rcv_all_clear_mask;
-  shadow_t                                     rpl_all_cancel;
-  shadow_t                                     rpl_all_confirm;
-  bus_t       [  NUM_BUS-1:0]                  wkup_bus;
-  logic       [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec;
-  logic       [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count;
-  ent_count_t [NUM_PARTS-1:0][  NUM_THREADS-1:0] prt_dsp_thread_count;
-  reserve_t                                    rcv_dsp_reserve;
-  preg_t      [  2*Width-1:0]                  dsp_rgs_ds1_tag;
-  part_idx_t  [  2*Width-1:0]                  rgs_dsp_ds1_part;
-  preg_t      [  2*Width-1:0]                  dsp_rgs_ds2_tag;
-  reg_state_t [  2*Width-1:0]                  rgs_dsp_ds2_state;
-  reg_alloc_t [    Width-1:0]                  dsp_rgs_alloc;
-  ent_write_t [NUM_PARTS-1:0][      Width-1:0] dsp_prt_write;
-  pld_write_t [NUM_PARTS-1:0][      Width-1:0] dsp_pld_write;
+  logic                                         ren_dsp_valid;
+  dsp_group_t                                   ren_dsp_group;
+  logic                                         dsp_ren_ready;
+  logic                                         prf_dsp_init_done;
+  thread_vec_t                                  rob_all_flush;  // registered copy, high in F+1
+  br_mask_t                                     rcv_all_kill_mask;
+  br_mask_t                                     rcv_all_clear_mask;
+  shadow_t                                      rpl_all_cancel;
+  shadow_t                                      rpl_all_confirm;
+  bus_t        [  NUM_BUS-1:0]                  wkup_bus;
+  logic        [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec;
+  logic        [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count;
+  ent_count_t  [NUM_PARTS-1:0][NUM_THREADS-1:0] prt_dsp_thread_count;
+  reserve_t                                     rcv_dsp_reserve;
+  preg_t       [  2*Width-1:0]                  dsp_rgs_ds1_tag;
+  part_idx_t   [  2*Width-1:0]                  rgs_dsp_ds1_part;
+  preg_t       [  2*Width-1:0]                  dsp_rgs_ds2_tag;
+  reg_state_t  [  2*Width-1:0]                  rgs_dsp_ds2_state;
+  reg_alloc_t  [    Width-1:0]                  dsp_rgs_alloc;
+  ent_write_t  [NUM_PARTS-1:0][      Width-1:0] dsp_prt_write;
+  pld_write_t  [NUM_PARTS-1:0][      Width-1:0] dsp_pld_write;
 
   rn_dispatch u_dispatch (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .ren_dsp_valid     (ren_dsp_valid),
-      .ren_dsp_group     (ren_dsp_group),
-      .dsp_ren_ready     (dsp_ren_ready),
-      .prf_dsp_init_done (prf_dsp_init_done),
-      .rob_all_flush     (rob_all_flush),
-      .rcv_all_kill_mask (rcv_all_kill_mask),
-      .rcv_all_clear_mask(rcv_all_clear_mask),
-      .rpl_all_cancel    (rpl_all_cancel),
-      .rpl_all_confirm   (rpl_all_confirm),
-      .wkup_bus          (wkup_bus),
-      .prt_dsp_valid_vec (prt_dsp_valid_vec),
-      .prt_dsp_free_count(prt_dsp_free_count),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ren_dsp_valid       (ren_dsp_valid),
+      .ren_dsp_group       (ren_dsp_group),
+      .dsp_ren_ready       (dsp_ren_ready),
+      .prf_dsp_init_done   (prf_dsp_init_done),
+      .rob_all_flush       (rob_all_flush),
+      .rcv_all_kill_mask   (rcv_all_kill_mask),
+      .rcv_all_clear_mask  (rcv_all_clear_mask),
+      .rpl_all_cancel      (rpl_all_cancel),
+      .rpl_all_confirm     (rpl_all_confirm),
+      .wkup_bus            (wkup_bus),
+      .prt_dsp_valid_vec   (prt_dsp_valid_vec),
+      .prt_dsp_free_count  (prt_dsp_free_count),
       .prt_dsp_thread_count(prt_dsp_thread_count),
-      .rcv_dsp_reserve   (rcv_dsp_reserve),
-      .dsp_rgs_ds1_tag   (dsp_rgs_ds1_tag),
-      .rgs_dsp_ds1_part  (rgs_dsp_ds1_part),
-      .dsp_rgs_ds2_tag   (dsp_rgs_ds2_tag),
-      .rgs_dsp_ds2_state (rgs_dsp_ds2_state),
-      .dsp_rgs_alloc     (dsp_rgs_alloc),
-      .dsp_prt_write     (dsp_prt_write),
-      .dsp_pld_write     (dsp_pld_write)
+      .rcv_dsp_reserve     (rcv_dsp_reserve),
+      .dsp_rgs_ds1_tag     (dsp_rgs_ds1_tag),
+      .rgs_dsp_ds1_part    (rgs_dsp_ds1_part),
+      .dsp_rgs_ds2_tag     (dsp_rgs_ds2_tag),
+      .rgs_dsp_ds2_state   (rgs_dsp_ds2_state),
+      .dsp_rgs_alloc       (dsp_rgs_alloc),
+      .dsp_prt_write       (dsp_prt_write),
+      .dsp_pld_write       (dsp_pld_write)
   );
 
   rn_regstat u_regstat (
@@ -170,17 +170,17 @@ module rn_dispatch_tb;
   endfunction
 
   // REFERENCE MODEL STATE
-  bit         ref_ready   [NUM_PREGS];
-  shadow_t    ref_shadow  [NUM_PREGS];
-  int         ref_part    [NUM_PREGS];
+  bit         ref_ready       [NUM_PREGS];
+  shadow_t    ref_shadow      [NUM_PREGS];
+  int         ref_part        [NUM_PREGS];
   dsp_group_t ref_hold;
   dsp_group_t ref_ds1;
   dsp_group_t ref_ds2;
   int         ref_hold_thread;
   int         ref_ds1_thread;
   int         ref_ds2_thread;
-  int         ref_ds2_part[    Width];
-  int         ref_ds2_pick[NUM_PARTS] [Width];  // entry picked in DS1 for each rank, or -1
+  int         ref_ds2_part    [    Width];
+  int         ref_ds2_pick    [NUM_PARTS] [Width];  // entry picked in DS1 for each rank, or -1
 
   function automatic void model_reset();
     for (int r = 0; r < NUM_PREGS; r++) begin
@@ -189,8 +189,8 @@ module rn_dispatch_tb;
       ref_part[r]   = PartNone;
     end
     ref_hold = '0;
-    ref_ds1  = '0;
-    ref_ds2  = '0;
+    ref_ds1 = '0;
+    ref_ds2 = '0;
     ref_hold_thread = 0;
     ref_ds1_thread = 0;
     ref_ds2_thread = 0;
@@ -413,7 +413,7 @@ module rn_dispatch_tb;
   bit         ren_taken;
   int         next_tag = 1;
   int         next_rob = 0;
-  preg_t      recent       [$];
+  preg_t      recent                                          [$];
 
   function automatic preg_t fresh_tag();
     preg_t tag = preg_t'(next_tag);
@@ -535,10 +535,9 @@ module rn_dispatch_tb;
       int choice = $urandom_range(3);
       release_percent = (choice == 0) ? 1 : (choice == 1) ? 4 : (choice == 2) ? 12 : 35;
       choice = $urandom_range(7);
-      reserve_value = (choice < 3) ? 0 : (choice < 4) ? $urandom_range(4, 1)
-                    : (choice == 4) ? part_entries(0) - Width
-                    : (choice == 5) ? $urandom_range(part_entries(0) - Width, 5)
-                    : (1 << RESERVE_W) - 1;
+      reserve_value = (choice < 3) ? 0 : (choice < 4) ?
+          $urandom_range(4, 1) : (choice == 4) ? part_entries(0) - Width : (choice == 5) ?
+          $urandom_range(part_entries(0) - Width, 5) : (1 << RESERVE_W) - 1;
       choice = $urandom_range(3);
       thread_bias = (choice == 0) ? 50 : (choice == 1) ? 10 : (choice == 2) ? 90 : 0;
     end
@@ -582,8 +581,13 @@ module rn_dispatch_tb;
     end
 
     // Aim some flushes at a DS1 group with the other thread's group held behind it.
-    if (rst_n && group_busy(ref_ds1) && group_busy(ref_hold) && ref_ds1_thread != ref_hold_thread
-        && $urandom_range(39) == 0) begin
+    if (rst_n && group_busy(
+            ref_ds1
+        ) && group_busy(
+            ref_hold
+        ) && ref_ds1_thread != ref_hold_thread && $urandom_range(
+            39
+        ) == 0) begin
       flush_request[ref_ds1_thread] = 1'b1;
     end
 
@@ -621,7 +625,8 @@ module rn_dispatch_tb;
     for (int p = 0; p < NUM_PARTS; p++) begin
       prt_dsp_valid_vec[p]  = part_valid[p];
       prt_dsp_free_count[p] = (ENT_IDX_W + 1)'(part_free[p]);
-      for (int t = 0; t < NUM_THREADS; t++) prt_dsp_thread_count[p][t] = ent_count_t'(part_held(p, t));
+      for (int t = 0; t < NUM_THREADS; t++)
+      prt_dsp_thread_count[p][t] = ent_count_t'(part_held(p, t));
     end
     rcv_dsp_reserve = reserve_t'(reserve_value);
   endtask
@@ -706,13 +711,18 @@ module rn_dispatch_tb;
     if (rob_all_flush == '1) cover_count[COV_FLUSH_BOTH]++;
     if (rob_all_flush != '0 && rob_all_flush != '1) begin
       cover_count[COV_FLUSH_ONE]++;
-      if (rcv_all_kill_mask != '0 && (busy1 && !flushed(rob_all_flush, ref_ds1_thread)
-                                      || group_busy(ref_ds2) && !flushed(rob_all_flush, ref_ds2_thread)))
+      if (rcv_all_kill_mask != '0 && (busy1 && !flushed(
+              rob_all_flush, ref_ds1_thread
+          ) || group_busy(
+              ref_ds2
+          ) && !flushed(
+              rob_all_flush, ref_ds2_thread
+          )))
         cover_count[COV_FLUSH_ONE_KILL]++;
       if (rpl_all_cancel != '0 && group_busy(ref_ds2) && !flushed(rob_all_flush, ref_ds2_thread))
         cover_count[COV_FLUSH_ONE_CANCEL]++;
       if (busy1 && !flushed(rob_all_flush, ref_ds1_thread))
-        cover_count[steer_ok ? COV_FLUSH_OTHER_MOVES : COV_FLUSH_OTHER_STUCK]++;
+        cover_count[steer_ok?COV_FLUSH_OTHER_MOVES : COV_FLUSH_OTHER_STUCK]++;
     end
 
     // DS2 writes
@@ -929,9 +939,9 @@ module rn_dispatch_tb;
         end
       end
     end
-    ref_hold  = next_hold;
-    ref_ds1   = next_ds1;
-    ref_ds2   = next_ds2;
+    ref_hold = next_hold;
+    ref_ds1 = next_ds1;
+    ref_ds2 = next_ds2;
     ref_hold_thread = next_hold_thread;
     ref_ds1_thread = next_ds1_thread;
     ref_ds2_thread = next_ds2_thread;
