@@ -36,6 +36,7 @@ module rn_agu
     input  logic           wbs_agu_fill_open,
     input  logic           rpl_agu_load_open,
     output logic           agu_rpl_slot_req,
+    output thread_t        agu_rpl_slot_thread,
     input  ld_slot_grant_t rpl_agu_slot_grant,
     output ld_resolve_t    agu_rpl_resolve,
 
@@ -443,6 +444,7 @@ module rn_agu
   // in this cycle still takes one and launches its tag, so that the kill stays off the slot
   // pick. Rename cannot give the tag out again before the next cycle.
   assign agu_rpl_slot_req = addr_valid_q && addr_q.is_load && !addr_q.replay && !addr_flushed;
+  assign agu_rpl_slot_thread = addr_q.thread;
 
   always_comb begin
     load_next          = '0;

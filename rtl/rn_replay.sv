@@ -9,6 +9,7 @@ module rn_replay
 
     input  sel_t           [1:0] prt_rpl_agu_sel,
     input  logic           [1:0] agu_rpl_slot_req,
+    input  thread_t        [1:0] agu_rpl_slot_thread,
     output ld_slot_grant_t [1:0] rpl_agu_slot_grant,
     input  ld_resolve_t    [1:0] agu_rpl_resolve,
     output logic           [1:0] rpl_agu_load_open,
@@ -146,13 +147,34 @@ module rn_replay
   assign rpl_agu_slot_grant[1].valid = |grant_vec1;
   assign rpl_agu_slot_grant[1].slot  = slot_index(grant_vec1);
 
+  // SLOT THREADS
+  // A flush of one thread frees that thread's slots at the end of its cycle, as if their
+  // loads had been resolved. No load of a flushed thread asks for a slot in that cycle.
+  thread_t   [NUM_LD_TRACK-1:0] slot_thread_q;
+  slot_vec_t                    slot_flushed;
+
+  always_comb begin
+    for (int s = 0; s < NUM_LD_TRACK; s++) begin
+      slot_flushed[s] = thread_flushed(rob_all_flush, slot_thread_q[s]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_thread_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_LD_TRACK; s++) begin
+        if (grant_vec0[s]) slot_thread_q[s] <= thread_of(agu_rpl_slot_thread[0]);
+        else if (grant_vec1[s]) slot_thread_q[s] <= thread_of(agu_rpl_slot_thread[1]);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
-    end else if (all_flushed(rob_all_flush)) begin
-      held_q <= '0;
     end else begin
-      held_q <= {held_q[1], held_q[0], grant_vec0 | grant_vec1};
+      held_q <= {held_q[1] & ~slot_flushed, held_q[0] & ~slot_flushed, grant_vec0 | grant_vec1};
     end
   end
 
@@ -176,16 +198,14 @@ module rn_replay
     end
   end
 
+  // The outcome of a flushed thread's load is dropped, because its slot is free again.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_cancel_q  <= '0;
       slot_confirm_q <= '0;
-    end else if (all_flushed(rob_all_flush)) begin
-      slot_cancel_q  <= '0;
-      slot_confirm_q <= '0;
     end else begin
-      slot_cancel_q  <= slot_cancel_next;
-      slot_confirm_q <= slot_confirm_next;
+      slot_cancel_q  <= slot_cancel_next & ~slot_flushed;
+      slot_confirm_q <= slot_confirm_next & ~slot_flushed;
     end
   end
 
@@ -194,10 +214,17 @@ module rn_replay
   // later. A corrected load takes its slot one cycle late and is charged in its select cycle
   // and again in the next. This cycle's selects arrive late, so both thresholds are formed
   // for every count of them and the selects choose one pair.
+  //
+  // A flushed thread's loads never take a slot, so their charges are dropped in the flush
+  // cycle, together with its selects of that cycle, which the ports drop in RR.
   logic [1:0] load_sel;  // loads selected now, corrected ones included
   logic [1:0] fix_sel;
+  thread_t [1:0] sel_thread;
   logic [1:0] load_sel_q[2];  // one and two cycles ago
   logic [1:0] fix_sel_q[3];  // one to three cycles ago
+  thread_t [1:0] sel_thread_q[3];
+  logic [1:0] load_kept[2];
+  logic [1:0] fix_kept[3];
   logic [2:0] one_left;
   logic [2:0] two_left;
   logic budget_one_q;
@@ -206,15 +233,28 @@ module rn_replay
 
   always_comb begin
     for (int g = 0; g < 2; g++) begin
-      load_sel[g] = prt_rpl_agu_sel[g].valid && prt_rpl_agu_sel[g].kind.is_load;
-      fix_sel[g]  = load_sel[g] && prt_rpl_agu_sel[g].fix;
+      sel_thread[g] = thread_of(prt_rpl_agu_sel[g].thread);
+      load_sel[g] = prt_rpl_agu_sel[g].valid && prt_rpl_agu_sel[g].kind.is_load &&
+          !thread_flushed(rob_all_flush, sel_thread[g]);
+      fix_sel[g] = load_sel[g] && prt_rpl_agu_sel[g].fix;
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      for (int k = 0; k < 2; k++) begin
+        load_kept[k][g] = load_sel_q[k][g] && !thread_flushed(rob_all_flush, sel_thread_q[k][g]);
+      end
+      for (int k = 0; k < 3; k++) begin
+        fix_kept[k][g] = fix_sel_q[k][g] && !thread_flushed(rob_all_flush, sel_thread_q[k][g]);
+      end
     end
   end
 
   always_comb begin
     int left;
-    left = NUM_LD_TRACK - $countones(load_sel_q[0]) - $countones(load_sel_q[1]) -
-        $countones(fix_sel_q[0]) - $countones(fix_sel_q[1]) - $countones(fix_sel_q[2]);
+    left = NUM_LD_TRACK - $countones(load_kept[0]) - $countones(load_kept[1]) -
+        $countones(fix_kept[0]) - $countones(fix_kept[1]) - $countones(fix_kept[2]);
     for (int n = 0; n < 3; n++) begin
       one_left[n] = left - n >= 1;
       two_left[n] = left - n >= 2;
@@ -225,37 +265,34 @@ module rn_replay
     if (!rst_n) begin
       load_sel_q   <= '{default: '0};
       fix_sel_q    <= '{default: '0};
+      sel_thread_q <= '{default: '0};
       budget_one_q <= 1'b1;
       budget_two_q <= 1'b1;
       swap_q       <= 1'b0;
     end else begin
-      swap_q <= !swap_q;
-      if (all_flushed(rob_all_flush)) begin
-        load_sel_q   <= '{default: '0};
-        fix_sel_q    <= '{default: '0};
-        budget_one_q <= 1'b1;
-        budget_two_q <= 1'b1;
-      end else begin
-        load_sel_q[0] <= load_sel;
-        load_sel_q[1] <= load_sel_q[0];
-        fix_sel_q[0]  <= fix_sel;
-        fix_sel_q[1]  <= fix_sel_q[0];
-        fix_sel_q[2]  <= fix_sel_q[1];
-        unique case (load_sel)
-          2'b00: begin
-            budget_one_q <= one_left[0];
-            budget_two_q <= two_left[0];
-          end
-          2'b11: begin
-            budget_one_q <= one_left[2];
-            budget_two_q <= two_left[2];
-          end
-          default: begin
-            budget_one_q <= one_left[1];
-            budget_two_q <= two_left[1];
-          end
-        endcase
-      end
+      swap_q          <= !swap_q;
+      load_sel_q[0]   <= load_sel;
+      load_sel_q[1]   <= load_kept[0];
+      fix_sel_q[0]    <= fix_sel;
+      fix_sel_q[1]    <= fix_kept[0];
+      fix_sel_q[2]    <= fix_kept[1];
+      sel_thread_q[0] <= sel_thread;
+      sel_thread_q[1] <= sel_thread_q[0];
+      sel_thread_q[2] <= sel_thread_q[1];
+      unique case (load_sel)
+        2'b00: begin
+          budget_one_q <= one_left[0];
+          budget_two_q <= two_left[0];
+        end
+        2'b11: begin
+          budget_one_q <= one_left[2];
+          budget_two_q <= two_left[2];
+        end
+        default: begin
+          budget_one_q <= one_left[1];
+          budget_two_q <= two_left[1];
+        end
+      endcase
     end
   end
 
@@ -282,11 +319,19 @@ module rn_replay
   // The epoch of S is the one after the current epoch in S+3.
   assign epoch_due = {epoch_q[NUM_EPOCHS-2:0], epoch_q[NUM_EPOCHS-1]};
 
-  // Only a normal-path replay reverts its op, so only that cancels the epoch.
+  // Only a normal-path replay reverts its op, so only that cancels the epoch. An op of a
+  // thread flushed on its own cancels nothing, because every op that read its result is
+  // flushed with it, and the other thread's ops of that select cycle need not reissue. A
+  // full flush clears every holder of the epoch and leaves the cancel as it was.
+  thread_vec_t thread_only_flush;
+
+  assign thread_only_flush = all_flushed(rob_all_flush) ? '0 : rob_all_flush;
+
   always_comb begin
     alu_replay = 1'b0;
     for (int a = 0; a < NUM_ALU; a++) begin
-      alu_replay |= port_rpl_err[a].valid && port_rpl_err[a].replay;
+      alu_replay |= port_rpl_err[a].valid && port_rpl_err[a].replay &&
+          !thread_flushed(thread_only_flush, port_rpl_err[a].thread);
     end
   end
 
