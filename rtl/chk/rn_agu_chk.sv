@@ -24,6 +24,7 @@ module rn_agu_chk
     input logic                 wbs_agu_fill_open,
     input logic                 prf_agu_init_done,
     input logic                 agu_rpl_slot_req,
+    input thread_t              agu_rpl_slot_thread,
     input ld_slot_grant_t       rpl_agu_slot_grant,
     input bus_t                 agu_all_bus,
     input wb_t                  agu_all_wb_r1,
@@ -54,6 +55,8 @@ module rn_agu_chk
     input logic     fill2_valid,
     input logic     fill2_live,
     input thread_t  fill2_thread,
+    input logic     load_launch,
+    input logic     fill_launch,
     input logic     result_valid,
     input logic     result_from_fill,
     input br_mask_t result_br_mask,
@@ -61,10 +64,6 @@ module rn_agu_chk
     input logic     result_hit,
     input thread_t  result_thread
 );
-
-  function automatic logic flushed(thread_t thread);
-    return thread_flushed(rob_all_flush, thread);
-  endfunction
 
   thread_t notice_thread;
   logic    notice_flushed;
@@ -78,10 +77,107 @@ module rn_agu_chk
       agu_lsu_req.valid && agu_lsu_req.is_load, 3
   ));
 
+  a_outcome_thread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_agu_rsp.valid |-> thread_of(lsu_agu_rsp.thread) == $past(
+      agu_lsu_req.thread, 3
+  ));
+
+  // AFTER A FLUSH
+  // Bit k of a thread's history is its registered flush k+1 cycles ago. The
+  // earliest new work of a thread after its flush cycle f+1 is a select in f+2 and
+  // a notice taken in f+2, so each output below stays quiet for that thread until
+  // such work could reach it. Every later record of the flushed thread would have
+  // been in flight in f+1.
+  logic [NUM_THREADS-1:0][6:0] flush_hist_q;
+  logic [NUM_THREADS-1:0][7:0] flush_recent;  // bit k: flushed within the last k cycles
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_hist_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        flush_hist_q[t] <= {flush_hist_q[t][5:0], rob_all_flush[t]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_recent[t][0] = 1'b0;
+      for (int k = 1; k < 8; k++) flush_recent[t][k] = flush_recent[t][k-1] || flush_hist_q[t][k-1];
+    end
+  end
+
+  // Flushed between one and the given number of cycles ago. The history is an argument,
+  // so that assertions sample it.
+  function automatic logic flushed_within(logic [NUM_THREADS-1:0][7:0] recent, thread_t thread,
+                                          int cycles);
+    return recent[thread_of(thread)][cycles];
+  endfunction
+
+  a_flushed_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_lsu_req.valid |-> !thread_flushed(rob_all_flush, agu_lsu_req.thread) && !flushed_within(
+      flush_recent,       agu_lsu_req.thread, 2
+  ));
+
+  a_flushed_no_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_rpl_slot_req |-> agu_rpl_slot_thread == addr_thread && !thread_flushed(rob_all_flush, addr_thread) &&
+      !flushed_within(
+      flush_recent,       addr_thread, 3
+  ));
+
+  a_flushed_no_store_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_rob_sta_cmp.valid |-> !flushed_within(flush_recent, agu_rob_sta_cmp.thread, 3));
+
+  a_flushed_no_load_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_rob_ld_cmp.valid |-> !flushed_within(
+      flush_recent,       agu_rob_ld_cmp.thread, result_from_fill ? 3 : 6
+  ));
+
+  a_flushed_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_all_wb_r1.valid |-> !flushed_within(
+      flush_recent,       result_thread, result_from_fill ? 3 : 6
+  ));
+
+  // Launch kind and thread of the bus in the next cycle
+  logic    launch_load_q;
+  logic    launch_fill_q;
+  thread_t launch_thread_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_load_q   <= 1'b0;
+      launch_fill_q   <= 1'b0;
+      launch_thread_q <= 1'b0;
+    end else begin
+      launch_load_q   <= load_launch;
+      launch_fill_q   <= fill_launch && !load_launch;
+      launch_thread_q <= load_launch ? addr_thread : notice_thread;
+    end
+  end
+
+  a_bus_launch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_all_bus.valid == (launch_load_q || launch_fill_q));
+
+  a_flushed_no_load_launch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_load_q |-> !flushed_within(flush_recent, launch_thread_q, 4));
+
+  a_flushed_no_fill_launch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      launch_fill_q |-> !flushed_within(flush_recent, launch_thread_q, 1));
+
   // The LSU answers a load killed after its request, and the port uses that answer.
   a_outcome_consumed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      load3_valid && !flushed(load3_thread) && !load3_mcheck |-> lsu_agu_rsp.valid);
+      load3_valid && !thread_flushed(rob_all_flush, load3_thread) && !load3_mcheck |-> lsu_agu_rsp.valid);
 
   a_outcome_known :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -99,7 +195,7 @@ module rn_agu_chk
 
   a_own_cancel_matches_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && !result_from_fill && !flushed(result_thread) && (result_shadow != '0) |->
+      result_valid && !result_from_fill && !thread_flushed(rob_all_flush, result_thread) && (result_shadow != '0) |->
       shadow_hit(
       result_shadow, rpl_all_cancel
   ) == !result_hit);
@@ -194,7 +290,7 @@ module rn_agu_chk
   // A load killed in A+1 still takes its slot.
   a_fix_load_takes_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ex_live && ex_fix && ex_is_load |=> agu_rpl_slot_req || flushed(addr_thread));
+      ex_live && ex_fix && ex_is_load |=> agu_rpl_slot_req || thread_flushed(rob_all_flush, addr_thread));
 
   // ERROR GATES
   // Checked from the port inputs: a plain op reads its flags in EX and its parity in RR,
@@ -243,7 +339,7 @@ module rn_agu_chk
 
   a_fill_data_present :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill2_valid && !flushed(fill2_thread) |-> lsu_agu_fill_data.valid);
+      fill2_valid && !thread_flushed(rob_all_flush, fill2_thread) |-> lsu_agu_fill_data.valid);
 
   a_notice_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -258,7 +354,7 @@ module rn_agu_chk
   // COMPLETIONS
   a_no_squashed_load_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rob_ld_cmp.valid |-> result_valid && !flushed(result_thread) &&
+      agu_rob_ld_cmp.valid |-> result_valid && !thread_flushed(rob_all_flush, result_thread) &&
       !br_killed(
       result_br_mask, rcv_all_kill_mask
   ) && !shadow_hit(
@@ -267,7 +363,7 @@ module rn_agu_chk
 
   a_no_squashed_store_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rob_sta_cmp.valid |-> addr_live && !flushed(addr_thread) &&
+      agu_rob_sta_cmp.valid |-> addr_live && !thread_flushed(rob_all_flush, addr_thread) &&
       !br_killed(
       addr_br_mask, rcv_all_kill_mask
   ));
@@ -280,7 +376,7 @@ module rn_agu_chk
 
   a_write_completes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agu_all_wb_r1.valid && !flushed(result_thread) && !br_killed(
+      agu_all_wb_r1.valid && !thread_flushed(rob_all_flush, result_thread) && !br_killed(
       result_br_mask, rcv_all_kill_mask
   ) |-> agu_rob_ld_cmp.valid);
 
@@ -310,6 +406,7 @@ bind rn_agu rn_agu_chk u_chk (
     .wbs_agu_fill_open  (wbs_agu_fill_open),
     .prf_agu_init_done  (prf_agu_init_done),
     .agu_rpl_slot_req   (agu_rpl_slot_req),
+    .agu_rpl_slot_thread(agu_rpl_slot_thread),
     .rpl_agu_slot_grant (rpl_agu_slot_grant),
     .agu_all_bus        (agu_all_bus),
     .agu_all_wb_r1      (agu_all_wb_r1),
@@ -339,6 +436,8 @@ bind rn_agu rn_agu_chk u_chk (
     .fill2_valid        (fill2_valid_q),
     .fill2_live         (fill2_live),
     .fill2_thread       (fill2_q.thread),
+    .load_launch        (load_launch),
+    .fill_launch        (fill_launch),
     .result_valid       (result_valid_q),
     .result_from_fill   (result_q.from_fill),
     .result_br_mask     (result_q.br_mask),

@@ -9,6 +9,7 @@ module rn_replay_chk
 
     input sel_t           [          1:0] prt_rpl_agu_sel,
     input logic           [          1:0] agu_rpl_slot_req,
+    input thread_t        [          1:0] agu_rpl_slot_thread,
     input ld_slot_grant_t [          1:0] rpl_agu_slot_grant,
     input ld_resolve_t    [          1:0] agu_rpl_resolve,
     input scrub_req_t                     rpl_prf_scrub_req,
@@ -18,8 +19,8 @@ module rn_replay_chk
     input shadow_t                        rpl_all_cancel,
     input shadow_t                        rpl_all_confirm,
 
-    input logic [NUM_LD_TRACK-1:0] slot_granted,
-    input logic [NUM_LD_TRACK-1:0] slot_held_two,
+    input logic [NUM_LD_TRACK-1:0]       slot_granted,
+    input logic [2:0][NUM_LD_TRACK-1:0] slot_held,
     input logic [   NUM_PREGS-1:0] found,
     input logic [   NUM_PREGS-1:0] held,
     input logic [   NUM_PREGS-1:0] pending
@@ -29,29 +30,73 @@ module rn_replay_chk
 
   typedef logic [NUM_LD_TRACK-1:0] slot_vec_t;
 
-  // LOAD WINDOW
-  // A corrected load counts in the cycle after its select, where its slot is placed.
-  logic      [1:0] plain_now;
-  logic      [1:0] fix_now;
-  logic      [1:0] fix_q;
-  logic      [2:0] loads_now;
-  logic      [2:0] loads_q   [3];
-  logic      [1:0] req_now;
-  logic      [1:0] req_q     [3];
-  slot_vec_t       alloc_q   [3];
-  logic      [1:0] age_q;
+  // SLOT THREADS
+  // Kept here from the grants, apart from the tracker's own copy
+  thread_t   [NUM_LD_TRACK-1:0] owner_q;
+  slot_vec_t                    owner_flushed;
 
-  always_comb begin
-    for (int g = 0; g < 2; g++) begin
-      plain_now[g] = prt_rpl_agu_sel[g].valid && prt_rpl_agu_sel[g].kind.is_load &&
-          !prt_rpl_agu_sel[g].fix;
-      fix_now[g] = prt_rpl_agu_sel[g].valid && prt_rpl_agu_sel[g].kind.is_load &&
-          prt_rpl_agu_sel[g].fix;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_LD_TRACK; s++) begin
+        if (rpl_agu_slot_grant[0].valid && agu_rpl_slot_req[0] && rpl_agu_slot_grant[0].slot == s) begin
+          owner_q[s] <= thread_of(agu_rpl_slot_thread[0]);
+        end
+        if (rpl_agu_slot_grant[1].valid && agu_rpl_slot_req[1] && rpl_agu_slot_grant[1].slot == s) begin
+          owner_q[s] <= thread_of(agu_rpl_slot_thread[1]);
+        end
+      end
     end
   end
 
-  assign loads_now = 3'(plain_now[0]) + 3'(plain_now[1]) + 3'(fix_q[0]) + 3'(fix_q[1]);
-  assign req_now   = 2'(agu_rpl_slot_req[0]) + 2'(agu_rpl_slot_req[1]);
+  always_comb begin
+    for (int s = 0; s < NUM_LD_TRACK; s++) owner_flushed[s] = thread_flushed(rob_all_flush, owner_q[s]);
+  end
+
+  // LOAD WINDOW
+  // Counted per thread, and a flush of a thread drops only that thread's loads. A corrected
+  // load counts in the cycle after its select, where its slot is placed. Selects of a
+  // flushed thread in its flush cycle are dropped in RR and count nothing.
+  logic [NUM_THREADS-1:0][1:0] plain_now;
+  logic [NUM_THREADS-1:0][1:0] fix_now;
+  logic [NUM_THREADS-1:0][1:0] fix_q;
+  logic [NUM_THREADS-1:0][2:0] loads_now;
+  logic [NUM_THREADS-1:0][2:0] loads_q   [3];
+  logic [NUM_THREADS-1:0][1:0] req_now;
+  logic [NUM_THREADS-1:0][1:0] req_q     [3];
+  slot_vec_t                   alloc_q   [3];
+  logic                  [1:0] age_q;
+  int                          loads_total;
+  int                          req_total;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      plain_now[t] = '0;
+      fix_now[t]   = '0;
+      req_now[t]   = '0;
+      for (int g = 0; g < 2; g++) begin
+        if (prt_rpl_agu_sel[g].valid && prt_rpl_agu_sel[g].kind.is_load &&
+            thread_of(prt_rpl_agu_sel[g].thread) == thread_t'(t)) begin
+          if (prt_rpl_agu_sel[g].fix) fix_now[t] = fix_now[t] + 2'd1;
+          else plain_now[t] = plain_now[t] + 2'd1;
+        end
+        if (agu_rpl_slot_req[g] && thread_of(agu_rpl_slot_thread[g]) == thread_t'(t)) begin
+          req_now[t] = req_now[t] + 2'd1;
+        end
+      end
+      loads_now[t] = rob_all_flush[t] ? 3'd0 : 3'(plain_now[t]) + 3'(fix_q[t]);
+    end
+  end
+
+  always_comb begin
+    loads_total = 0;
+    req_total   = 0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      loads_total += 32'(loads_now[t]) + 32'(loads_q[0][t]) + 32'(loads_q[1][t]) + 32'(loads_q[2][t]);
+      req_total += 32'(req_now[t]) + 32'(req_q[0][t]) + 32'(req_q[1][t]) + 32'(req_q[2][t]);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -64,28 +109,47 @@ module rn_replay_chk
       if (age_q != 2'd3) begin
         age_q <= age_q + 2'd1;
       end
-      fix_q      <= all_flushed(rob_all_flush) ? '0 : fix_now;
-      loads_q[0] <= all_flushed(rob_all_flush) ? '0 : loads_now;
-      loads_q[1] <= all_flushed(rob_all_flush) ? '0 : loads_q[0];
-      loads_q[2] <= all_flushed(rob_all_flush) ? '0 : loads_q[1];
-      req_q[0]   <= all_flushed(rob_all_flush) ? '0 : req_now;
-      req_q[1]   <= all_flushed(rob_all_flush) ? '0 : req_q[0];
-      req_q[2]   <= all_flushed(rob_all_flush) ? '0 : req_q[1];
-      alloc_q[0] <= all_flushed(rob_all_flush) ? '0 : slot_granted;
-      alloc_q[1] <= all_flushed(rob_all_flush) ? '0 : alloc_q[0];
-      alloc_q[2] <= all_flushed(rob_all_flush) ? '0 : alloc_q[1];
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        fix_q[t]      <= rob_all_flush[t] ? '0 : fix_now[t];
+        loads_q[0][t] <= rob_all_flush[t] ? '0 : loads_now[t];
+        loads_q[1][t] <= rob_all_flush[t] ? '0 : loads_q[0][t];
+        loads_q[2][t] <= rob_all_flush[t] ? '0 : loads_q[1][t];
+        req_q[0][t]   <= rob_all_flush[t] ? '0 : req_now[t];
+        req_q[1][t]   <= rob_all_flush[t] ? '0 : req_q[0][t];
+        req_q[2][t]   <= rob_all_flush[t] ? '0 : req_q[1][t];
+      end
+      alloc_q[0] <= slot_granted;
+      alloc_q[1] <= alloc_q[0] & ~owner_flushed;
+      alloc_q[2] <= alloc_q[1] & ~owner_flushed;
     end
   end
 
   // SLOTS
   a_loads_within_slots :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(loads_now) + 32'(loads_q[0]) + 32'(loads_q[1]) + 32'(loads_q[2]) <= NUM_LD_TRACK);
+  assert property (@(posedge clk) disable iff (!rst_n) loads_total <= NUM_LD_TRACK);
 
   // Loads in A+1 to A+4 hold slots, and no more of them than there are slots.
   a_holders_within_slots :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(req_now) + 32'(req_q[0]) + 32'(req_q[1]) + 32'(req_q[2]) <= NUM_LD_TRACK);
+  assert property (@(posedge clk) disable iff (!rst_n) req_total <= NUM_LD_TRACK);
+
+  for (genvar g = 0; g < 2; g++) begin : g_port
+    a_no_flushed_request :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        agu_rpl_slot_req[g] |-> !thread_flushed(rob_all_flush, agu_rpl_slot_thread[g]));
+  end
+
+  // Slots of a flushed thread are free after the flush cycle, and the other thread keeps its own.
+  a_flushed_slots_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 ($past(
+      (slot_held[0] | slot_held[1] | slot_held[2]) & owner_flushed
+  ) & (slot_held[0] | slot_held[1] | slot_held[2])) == '0);
+
+  a_other_slots_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) ##1 (($past(
+      slot_held[0] & ~owner_flushed
+  ) & ~slot_held[1]) == '0) && (($past(
+      slot_held[1] & ~owner_flushed
+  ) & ~slot_held[2]) == '0));
 
   a_request_granted_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -102,11 +166,11 @@ module rn_replay_chk
 
   a_resolve_when_owed_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rpl_resolve[0].valid && !all_flushed(rob_all_flush) |-> slot_held_two[agu_rpl_resolve[0].slot]);
+      agu_rpl_resolve[0].valid |-> slot_held[1][agu_rpl_resolve[0].slot]);
 
   a_resolve_when_owed_1 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rpl_resolve[1].valid && !all_flushed(rob_all_flush) |-> slot_held_two[agu_rpl_resolve[1].slot]);
+      agu_rpl_resolve[1].valid |-> slot_held[1][agu_rpl_resolve[1].slot]);
 
   // A slot granted in A+1 is confirmed or cancelled in A+4, and no other is.
   a_slot_resolved :
@@ -129,11 +193,15 @@ module rn_replay_chk
   ));
 
   // EPOCH CANCEL
+  // An error seen by an op of a thread flushed on its own cancels no epoch.
   logic alu_replay;
 
   always_comb begin
     alu_replay = 1'b0;
-    for (int a = 0; a < NUM_ALU; a++) alu_replay |= port_rpl_err[a].valid && port_rpl_err[a].replay;
+    for (int a = 0; a < NUM_ALU; a++) begin
+      alu_replay |= port_rpl_err[a].valid && port_rpl_err[a].replay &&
+          !(thread_flushed(rob_all_flush, port_rpl_err[a].thread) && !all_flushed(rob_all_flush));
+    end
   end
 
   a_epoch_cancel_on_replay :
@@ -235,6 +303,7 @@ bind rn_replay rn_replay_chk u_chk (
     .rob_all_flush      (rob_all_flush),
     .prt_rpl_agu_sel    (prt_rpl_agu_sel),
     .agu_rpl_slot_req   (agu_rpl_slot_req),
+    .agu_rpl_slot_thread(agu_rpl_slot_thread),
     .rpl_agu_slot_grant (rpl_agu_slot_grant),
     .agu_rpl_resolve    (agu_rpl_resolve),
     .rpl_prf_scrub_req  (rpl_prf_scrub_req),
@@ -244,7 +313,7 @@ bind rn_replay rn_replay_chk u_chk (
     .rpl_all_cancel     (rpl_all_cancel),
     .rpl_all_confirm    (rpl_all_confirm),
     .slot_granted       (grant_vec0 | grant_vec1),
-    .slot_held_two      (held_q[1]),
+    .slot_held          (held_q),
     .found              (found_bits),
     .held               (request_bit_q),
     .pending            (pending_q)
