@@ -187,6 +187,7 @@ module rn_agu_tb;
   logic [1:0] wbs_fill_open;
   logic [1:0] rpl_agu_load_open;
   logic [1:0] agu_rpl_slot_req;
+  thread_t [1:0] agu_rpl_slot_thread;
   ld_slot_grant_t [1:0] rpl_agu_slot_grant;
   ld_resolve_t [1:0] agu_rpl_resolve;
   bus_t [1:0] agu_bus;
@@ -262,6 +263,7 @@ module rn_agu_tb;
         .wbs_agu_fill_open  (wbs_fill_open[g]),
         .rpl_agu_load_open  (rpl_agu_load_open[g]),
         .agu_rpl_slot_req   (agu_rpl_slot_req[g]),
+        .agu_rpl_slot_thread(agu_rpl_slot_thread[g]),
         .rpl_agu_slot_grant (rpl_agu_slot_grant[g]),
         .agu_rpl_resolve    (agu_rpl_resolve[g]),
         .agu_all_bus        (agu_bus[g]),
@@ -315,6 +317,7 @@ module rn_agu_tb;
       .rob_all_flush      (rob_all_flush),
       .prt_rpl_agu_sel    (prt_sel[1:0]),
       .agu_rpl_slot_req   (agu_rpl_slot_req),
+      .agu_rpl_slot_thread(agu_rpl_slot_thread),
       .rpl_agu_slot_grant (rpl_agu_slot_grant),
       .agu_rpl_resolve    (agu_rpl_resolve),
       .rpl_agu_load_open  (rpl_agu_load_open),
@@ -389,20 +392,23 @@ module rn_agu_tb;
   shadow_t m_slot_confirm_next;
   shadow_t m_cancel;
   shadow_t m_confirm;
-  int charge_hist[3];  // load charges of the last three cycles, newest first
-  int plain_loads_now;
-  int fix_loads_now;
-  int fix_loads_last;
+  thread_t slot_owner[NUM_LD_TRACK];
+  int charge_hist[NUM_THREADS][3];  // load charges of the last three cycles, newest first
+  int plain_loads_now[NUM_THREADS];
+  int fix_loads_now[NUM_THREADS];
+  int fix_loads_last[NUM_THREADS];
   bit m_swap;
   epoch_t epoch_hist[$];
   int cycles_since_reset;
   bit last_grant_fix[NumPorts];
-  bit load_a1[2][HistWindow];  // a load selected earlier is in A+1 in that cycle
-  bit load_a1_fix[2][HistWindow];
-  bit flush_hist[HistWindow];
-  bit flush_copy_next;
+  thread_vec_t load_a1[2][HistWindow];  // a load selected earlier is in A+1 in that cycle
+  thread_vec_t load_a1_fix[2][HistWindow];
+  thread_vec_t flush_hist[HistWindow];
+  thread_vec_t flush_copy_next;
   bit lsu_late_drop;
-  bit lsu_drop_pending;
+  thread_vec_t lsu_drop_pending;
+  int notice_id[2];  // notice offered now
+  int hold_id[2];  // notice offered and not taken, to offer again
 
   int rsp_op[2][4];  // LSU outcomes due, by cycle modulo four
   int fill_data_op[2][4];
@@ -488,12 +494,36 @@ module rn_agu_tb;
     return ops[id].fix ? "fix_" : "";
   endfunction
 
-  // A flush request in any cycle from first to last, within the history window
-  function automatic bit flush_between(int first, int last);
+  // A flush request of the thread in any cycle from first to last, within the history window
+  function automatic bit flush_between(thread_t thread, int first, int last);
     for (int c = first; c <= last; c++) begin
-      if (c > cycle - HistWindow && c <= cycle && flush_hist[c%HistWindow]) return 1'b1;
+      if (c > cycle - HistWindow && c <= cycle && thread_flushed(flush_hist[c%HistWindow], thread))
+        return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // The op's thread is flushed in this cycle, through the registered copy
+  function automatic bit op_flushed(int id);
+    return thread_flushed(rob_all_flush, ops[id].thread);
+  endfunction
+
+  // One thread flushed while the other goes on
+  function automatic bit one_thread_flush();
+    return rob_all_flush != '0 && !all_flushed(rob_all_flush);
+  endfunction
+
+  function automatic thread_t random_thread();
+    return thread_t'($urandom_range(0, NUM_THREADS - 1));
+  endfunction
+
+  // A quarter of the flushes take both threads.
+  function automatic thread_vec_t random_flush();
+    thread_vec_t flush;
+    if (NUM_THREADS == 1 || $urandom_range(0, 3) == 0) return '1;
+    flush = '0;
+    flush[random_thread()] = 1'b1;
+    return flush;
   endfunction
 
   // PIPELINE POSITION
@@ -632,7 +662,7 @@ module rn_agu_tb;
     op.want_shadow = shadows_on && ($urandom_range(0, 3) == 0);
     op.ready_cycle = cycle + 1;
     op.create_cycle = cycle;
-    op.thread = 1'b0;
+    op.thread = random_thread();
     op.live = 1'b0;
     op.data_sends = 0;
     op.has_slot = 1'b0;
@@ -658,12 +688,12 @@ module rn_agu_tb;
     random_phase = phase == "random";
 
     // The flush request of the last cycle reaches the units through their registered copy.
-    rob_all_flush = {NUM_THREADS{flush_copy_next}};
+    rob_all_flush = flush_copy_next;
     flush_req = '0;
     kill_now = '0;
     clear_now = '0;
     if (random_phase && !in_reset) begin
-      if ($urandom_range(0, 79) == 0) flush_req = '1;
+      if ($urandom_range(0, 49) == 0) flush_req = random_flush();
       if ($urandom_range(0, 7) == 0) begin
         int b;
         b = $urandom_range(0, BR_MASK_W - 1);
@@ -673,8 +703,8 @@ module rn_agu_tb;
         end
       end
     end
-    flush_hist[cycle%HistWindow] = |flush_req;
-    if (flush_req) lsu_late_drop = $urandom_range(0, 1);
+    flush_hist[cycle%HistWindow] = flush_req;
+    if (flush_req != '0) lsu_late_drop = $urandom_range(0, 1);
     rcv_all_kill_mask = kill_now;
     rcv_all_clear_mask = clear_now;
 
@@ -684,13 +714,15 @@ module rn_agu_tb;
     if (random_phase && !in_reset) begin
       for (int p = 0; p < NUM_PARTS; p++) begin
         if (p == PART_AGU0 || p == PART_AGU1 || p == PART_STD) continue;
-        if ($urandom_range(0, 29) == 0) begin
+        // More errors in the flush cycle of one thread, to meet both threads' epochs there
+        if ($urandom_range(0, one_thread_flush() ? 2 : 29) == 0) begin
           int roll;
           roll = $urandom_range(0, 7);
           tb_port_err[p].valid = 1'b1;
           tb_port_err[p].kind = (roll < 2) ? ERR_ECC_DOUBLE : (roll == 2) ? ERR_PARITY :
               ERR_ECC_SINGLE;
           tb_port_err[p].part = part_idx_t'(p);
+          tb_port_err[p].thread = random_thread();
           // A few registers only, so that repeats meet a queued or waiting scrub
           tb_port_err[p].tag = preg_t'($urandom_range(0, 6));
           if (tb_port_err[p].kind == ERR_ECC_SINGLE) begin
@@ -711,7 +743,15 @@ module rn_agu_tb;
             tb_port_err[p].single_valid[1] = 1'b1;
             tb_port_err[p].single_tag[1]   = preg_t'($urandom_range(0, 6));
           end
-          if (p < NUM_ALU && tb_port_err[p].replay) alu_single_now = 1'b1;
+          // An error of an op whose thread alone is flushed cancels no epoch.
+          if (p < NUM_ALU && tb_port_err[p].replay) begin
+            if (one_thread_flush() && thread_flushed(rob_all_flush, tb_port_err[p].thread)) begin
+              hit_cover("epoch_cancel_of_flushed_thread");
+            end else begin
+              alu_single_now = 1'b1;
+              if (one_thread_flush()) hit_cover("epoch_cancel_beside_flush");
+            end
+          end
         end
       end
     end
@@ -763,16 +803,20 @@ module rn_agu_tb;
       lsu_rsp[p] = '{
           valid: 1'b0,
           outcome: ld_outcome_e'($urandom_range(0, 2)),
-          data: {$urandom(), $urandom()}
+          data: {$urandom(), $urandom()},
+          thread: thread_t'($urandom_range(0, 1))
       };
       id = rsp_op[p][cycle%4];
-      if (id >= 0 && !(flush_between(cycle - 2, cycle - 1) && $urandom_range(0, 1) == 0)) begin
+      if (id >= 0 && !(flush_between(ops[id].thread, cycle - 2, cycle - 1) &&
+                       $urandom_range(0, 1) == 0)) begin
         lsu_rsp[p].valid = 1'b1;
         lsu_rsp[p].outcome = ops[id].outcome;
         lsu_rsp[p].data = ops[id].data;
+        lsu_rsp[p].thread = ops[id].thread;
+        if (one_thread_flush() && !op_flushed(id)) hit_cover("outcome_beside_flush");
         // The LSU owns a miss from here and may send its notice in the next cycle, A+4.
         if (ops[id].outcome == LD_MISS && ops[id].live && !flush_between(
-                ops[id].req_cycle + 1, cycle
+                ops[id].thread, ops[id].req_cycle + 1, cycle
             )) begin
           ops[id].lsu_state = LSU_OWNED;
           ops[id].miss_cycle = cycle + 1;
@@ -791,29 +835,51 @@ module rn_agu_tb;
         if (rob_all_flush) hit_cover("fill_data_after_flush");
       end
 
-      // Oldest due fill notice
+      // Oldest due fill notice, now and then held back a cycle so that notices queue. A
+      // notice that was not taken is offered again unless its thread was flushed. Past a
+      // notice of a thread being flushed, the LSU may offer the first due notice of the
+      // other thread.
       fill_notice[p] = fill_notice_t'({$urandom(), $urandom()});
       fill_notice[p].valid = 1'b0;
-      if (lsu_owned[p].size() > 0) begin
-        id = lsu_owned[p][0];
-        if (ops[id].notice_cycle <= cycle) begin
-          fill_notice[p].valid = 1'b1;
-          fill_notice[p].dest_tag = ops[id].dest_tag;
-          fill_notice[p].rob_idx = ops[id].rob_idx;
-          fill_notice[p].br_mask = ops[id].mask;
+      notice_id[p] = -1;
+      if (hold_id[p] >= 0 && ops[hold_id[p]].lsu_state == LSU_OWNED) begin
+        notice_id[p] = hold_id[p];
+      end else if (lsu_owned[p].size() > 0 && ops[lsu_owned[p][0]].notice_cycle <= cycle &&
+                   $urandom_range(0, 3) != 0) begin
+        notice_id[p] = lsu_owned[p][0];
+        if (thread_flushed(flush_req | rob_all_flush, ops[notice_id[p]].thread) &&
+            $urandom_range(0, 3) != 0) begin
+          foreach (lsu_owned[p][i]) begin
+            id = lsu_owned[p][i];
+            if (ops[id].notice_cycle <= cycle && !thread_flushed(flush_req | rob_all_flush,
+                                                                 ops[id].thread)) begin
+              notice_id[p] = id;
+              break;
+            end
+          end
         end
+      end
+      if (notice_id[p] >= 0) begin
+        id = notice_id[p];
+        fill_notice[p].valid = 1'b1;
+        fill_notice[p].dest_tag = ops[id].dest_tag;
+        fill_notice[p].rob_idx = ops[id].rob_idx;
+        fill_notice[p].br_mask = ops[id].mask;
+        fill_notice[p].thread = ops[id].thread;
       end
 
       // Write-slot model: a notice waits while a load is in A+1 on its port
-      wbs_fill_open[p] = !load_a1[p][cycle%HistWindow];
+      wbs_fill_open[p] = load_a1[p][cycle%HistWindow] == '0;
     end
   endtask
 
   // SELECT, AS THE PARTITION DOES
-  function automatic shadow_t pick_shadow();
+  // An op inherits load bits only from loads of its own thread.
+  function automatic shadow_t pick_shadow(thread_t thread);
     shadow_t bits;
     bits = '0;
     for (int s = 0; s < NUM_LD_TRACK; s++) begin
+      if (slot_owner[s] != thread) continue;
       if ((slot_hold_until[s] == cycle + 2 || slot_hold_until[s] == cycle + 1) && $urandom_range(
               0, 1
           ) == 0) begin
@@ -884,7 +950,7 @@ module rn_agu_tb;
       last_grant_fix[p] = 1'b0;
       prt_sel[p] = sel_t'({$urandom(), $urandom(), $urandom(), $urandom()});
       prt_sel[p].valid = 1'b0;
-      if (in_reset || rob_all_flush) continue;
+      if (in_reset) continue;
       for (int i = 0; i < waitq[p].size(); i++) begin
         int id;
         bit is_load;
@@ -900,11 +966,13 @@ module rn_agu_tb;
         if (br_killed(ops[id].mask, kill_now)) begin
           hit_cover($sformatf("%s%s_granted_killed", path_prefix(id), op_kind(id)));
         end
-        ops[id].shadow = ops[id].want_shadow ? pick_shadow() : '0;
+        ops[id].shadow = ops[id].want_shadow ? pick_shadow(ops[id].thread) : '0;
         ops[id].want_shadow = 1'b0;
         if (ops[id].shadow != '0) hit_cover($sformatf("%sshadowed_select", path_prefix(id)));
         if (ops[id].fix && ops[id].replayed) hit_cover("fix_reissue_after_forward");
         if (fix_only) hit_cover("fix_back_to_back");
+        // A grant of a thread in its flush cycle is dropped in RR and charges nothing.
+        if (op_flushed(id)) hit_cover($sformatf("%s_granted_in_flush", op_kind(id)));
         ops[id].state = OP_PIPE;
         ops[id].sel_cycle = cycle;
         ops[id].live = 1'b1;
@@ -925,17 +993,20 @@ module rn_agu_tb;
         prt_sel[p].kind = '{is_load: is_load, is_mul: 1'b0, is_div: 1'b0, is_pc: 1'b0};
         prt_sel[p].fix = ops[id].fix;
         prt_sel[p].src_fix = {1'b0, ops[id].fix && ops[id].base_fix};
+        prt_sel[p].thread = ops[id].thread;
         last_grant_fix[p] = ops[id].fix;
-        if (is_load) begin
+        if (is_load && !op_flushed(id)) begin
           int a1;
+          int t;
+          t  = int'(thread_of(ops[id].thread));
           a1 = cycle + (ops[id].fix ? 4 : 3);
-          load_a1[p][a1%HistWindow] = 1'b1;
+          load_a1[p][a1%HistWindow][t] = 1'b1;
           if (ops[id].fix) begin
-            load_a1_fix[p][a1%HistWindow] = 1'b1;
-            fix_loads_now++;
+            load_a1_fix[p][a1%HistWindow][t] = 1'b1;
+            fix_loads_now[t]++;
             if (phase_name() == "fixstream" && p == 1) hit_cover("fixstream_fix_load");
           end else begin
-            plain_loads_now++;
+            plain_loads_now[t]++;
           end
         end
         if (phase_name() == "starve0" && p == 1 && ops[id].create_cycle > PhaseStreamEnd + 8 ||
@@ -1193,7 +1264,8 @@ module rn_agu_tb;
 
     for (int p = 0; p < 2; p++) begin
       exp[p] = '{default: '0};
-      exp[p].fill_ready = prf_init_done && wbs_fill_open[p] && !flush_req && !rob_all_flush;
+      exp[p].fill_ready = prf_init_done && wbs_fill_open[p] &&
+          !thread_flushed(flush_req | rob_all_flush, thread_of(fill_notice[p].thread));
       bus_next[p] = '0;
       keep_r2[p] = 1'b0;
     end
@@ -1219,7 +1291,10 @@ module rn_agu_tb;
     // A corrected load is charged in its select cycle and in the next one.
     begin
       int budget;
-      budget = NUM_LD_TRACK - charge_hist[0] - charge_hist[1] - charge_hist[2];
+      budget = NUM_LD_TRACK;
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        budget = budget - charge_hist[t][0] - charge_hist[t][1] - charge_hist[t][2];
+      end
       if (budget < 0) budget = 0;
       for (int p = 0; p < 2; p++) begin
         int threshold;
@@ -1263,7 +1338,7 @@ module rn_agu_tb;
             exp[p].rd_req  = '{valid: 1'b1, tag: ops[id].base_tag};
             exp[p].pld_idx = ops[id].idx;
           end
-          if (age == ex && !killed && !squashed && !rob_all_flush) begin
+          if (age == ex && !killed && !squashed && !op_flushed(id)) begin
             if (shadow_confirmed(ops[id].shadow, m_confirm) != '0) begin
               fail($sformatf("op %0d keeps shadow %h past EX", id, ops[id].shadow));
             end
@@ -1292,7 +1367,7 @@ module rn_agu_tb;
           // A+1: the error event and the slot do not take the kill of this cycle.
           if (age == ex + 1) begin
             bit removed;
-            removed = killed || rob_all_flush;
+            removed = killed || op_flushed(id);
             if (err != ERR_NONE) begin
               exp[p].err = error_event(id, err, 1'b0);
               if (removed) hit_cover("error_event_when_removed");
@@ -1318,7 +1393,7 @@ module rn_agu_tb;
                 exp[p].rel1 = '{valid: 1'b1, idx: ops[id].idx};
                 if (ops[id].fix && !is_mcheck(err)) hit_cover("fix_store_complete");
               end
-            end else if (!rob_all_flush) begin
+            end else if (!op_flushed(id)) begin
               int slot;
               exp[p].slot_req = 1'b1;
               if (killed) hit_cover("load_killed_takes_slot");
@@ -1330,6 +1405,7 @@ module rn_agu_tb;
                 fail($sformatf("port %0d load without a free slot", p));
               end else begin
                 slot_taken[slot] = 1'b1;
+                slot_owner[slot] = ops[id].thread;
                 ops[id].has_slot = 1'b1;
                 ops[id].slot = slot;
                 if (ops[id].dest_tag != '0) begin
@@ -1342,7 +1418,7 @@ module rn_agu_tb;
               end
             end
           end
-          if (age == ex + 3 && !killed && !rob_all_flush) begin
+          if (age == ex + 3 && !killed && !op_flushed(id)) begin
             if ((is_mcheck(err) || ops[id].outcome == LD_HIT) && ops[id].dest_tag != '0) begin
               exp[p].wb_ex = '{valid: 1'b1, tag: ops[id].dest_tag};
             end
@@ -1351,7 +1427,7 @@ module rn_agu_tb;
           // A+4: the write goes ahead under a kill or flush of this cycle, the rest does not.
           if (age == ex + 4) begin
             bit removed;
-            removed = killed || rob_all_flush;
+            removed = killed || op_flushed(id);
             if ((is_mcheck(err) || ops[id].outcome == LD_HIT) && ops[id].dest_tag != '0) begin
               exp[p].wb_r1 = '{
                   valid: 1'b1,
@@ -1360,7 +1436,7 @@ module rn_agu_tb;
               };
               keep_r2[p] = !removed;
               if (killed) hit_cover("load_write_when_killed");
-              if (rob_all_flush) hit_cover("load_write_when_flushed");
+              if (op_flushed(id)) hit_cover("load_write_when_flushed");
             end
             if (removed) begin
               if (ops[id].outcome == LD_HIT) hit_cover("load_hit_killed_at_write");
@@ -1390,12 +1466,14 @@ module rn_agu_tb;
         // does not reach the outcome.
         if (age == ex + 3 && ops[id].has_slot) begin
           ld_outcome_e outcome;
-          outcome = (ops[id].live && !rob_all_flush && ops[id].sent) ? ops[id].outcome : LD_HIT;
+          outcome = (ops[id].live && !op_flushed(id) && ops[id].sent) ? ops[id].outcome : LD_HIT;
           if (killed && ops[id].live && outcome != LD_HIT) hit_cover("load_killed_at_outcome_miss");
           exp[p].resolve = '{valid: 1'b1, slot: ld_slot_t'(ops[id].slot), outcome: outcome};
-          if (!rob_all_flush) begin
+          // The outcome of a flushed thread's load is dropped with its slot.
+          if (!op_flushed(id)) begin
             if (outcome == LD_HIT) slot_confirm_next[ops[id].slot] = 1'b1;
             else slot_cancel_next[ops[id].slot] = 1'b1;
+            if (one_thread_flush() && outcome != LD_HIT) hit_cover("miss_beside_flush");
           end
         end
       end
@@ -1420,7 +1498,7 @@ module rn_agu_tb;
         sexp.rd_req  = '{valid: 1'b1, tag: ops[id].base_tag};
         sexp.pld_idx = ops[id].idx;
       end
-      if (age == ex && !killed && !squashed && !rob_all_flush) begin
+      if (age == ex && !killed && !squashed && !op_flushed(id)) begin
         if (shadow_confirmed(ops[id].shadow, m_confirm) != '0) begin
           fail($sformatf("op %0d keeps shadow %h past EX", id, ops[id].shadow));
         end
@@ -1443,9 +1521,9 @@ module rn_agu_tb;
       // The error is reported even when the op is removed in this cycle
       if (age == ex + 1 && err != ERR_NONE) begin
         sexp.err = error_event(id, err, 1'b1);
-        sexp.err.replay = sexp.err.replay && !killed && !rob_all_flush;
+        sexp.err.replay = sexp.err.replay && !killed && !op_flushed(id);
       end
-      if (age == ex + 1 && !killed && !rob_all_flush) begin
+      if (age == ex + 1 && !killed && !op_flushed(id)) begin
         if (agu_replay(id)) begin
           sexp.rev = '{valid: 1'b1, idx: ops[id].idx, fix: 2'b01};
           hit_cover("data_single_replay");
@@ -1482,10 +1560,10 @@ module rn_agu_tb;
         // The fill writes in Y+3 under a kill or flush of that cycle.
         if (age == 3 && ops[id].dest_tag != '0) begin
           exp[p].wb_r1 = '{valid: 1'b1, tag: ops[id].dest_tag, data: ops[id].data};
-          keep_r2[p]   = !killed && !rob_all_flush;
+          keep_r2[p]   = !killed && !op_flushed(id);
           if (killed) hit_cover("fill_write_when_killed");
         end
-        if (killed || rob_all_flush) continue;
+        if (killed || op_flushed(id)) continue;
         if (age == 2 && ops[id].dest_tag != '0) begin
           exp[p].wb_ex = '{valid: 1'b1, tag: ops[id].dest_tag};
         end
@@ -1499,7 +1577,8 @@ module rn_agu_tb;
               data: ops[id].data,
               thread: ops[id].thread
           };
-          if (flush_req) hit_cover("fill_result_in_flush_request");
+          if (flush_req != '0) hit_cover("fill_result_in_flush_request");
+          if (one_thread_flush()) hit_cover("fill_result_beside_flush");
           if (ops[id].fix) hit_cover("fix_miss_filled");
         end
       end
@@ -1510,16 +1589,34 @@ module rn_agu_tb;
       if (agu_fill_ready[p] !== exp[p].fill_ready) begin
         fail($sformatf("port %0d fill ready %b want %b", p, agu_fill_ready[p], exp[p].fill_ready));
       end
-      if (fill_notice[p].valid && !wbs_fill_open[p] && prf_init_done && !flush_req &&
-          !rob_all_flush) begin
+      if (fill_notice[p].valid && !wbs_fill_open[p] && prf_init_done &&
+          !thread_flushed(flush_req | rob_all_flush, fill_notice[p].thread)) begin
         hit_cover("fill_blocked_by_load");
-        if (load_a1_fix[p][cycle%HistWindow]) hit_cover("fill_blocked_by_fix_load");
+        if (load_a1_fix[p][cycle%HistWindow] != '0) hit_cover("fill_blocked_by_fix_load");
       end
-      if (fill_notice[p].valid && flush_req) hit_cover("fill_notice_in_flush");
-      if (fill_notice[p].valid && rob_all_flush) hit_cover("fill_notice_after_flush");
+      if (fill_notice[p].valid && thread_flushed(flush_req, fill_notice[p].thread)) begin
+        hit_cover("fill_notice_in_flush");
+      end
+      if (fill_notice[p].valid && thread_flushed(rob_all_flush, fill_notice[p].thread)) begin
+        hit_cover("fill_notice_after_flush");
+      end
+      hold_id[p] = -1;
+      if (fill_notice[p].valid && !exp[p].fill_ready &&
+          !thread_flushed(flush_req | rob_all_flush, fill_notice[p].thread) &&
+          !br_killed(fill_notice[p].br_mask, kill_now)) begin
+        hold_id[p] = notice_id[p];
+      end
       if (fill_notice[p].valid && exp[p].fill_ready) begin
         int id;
-        id = lsu_owned[p].pop_front();
+        id = notice_id[p];
+        if (id != lsu_owned[p][0]) hit_cover("fill_notice_past_flushed");
+        foreach (lsu_owned[p][i]) begin
+          if (lsu_owned[p][i] == id) begin
+            lsu_owned[p].delete(i);
+            break;
+          end
+        end
+        if (flush_req != '0 || rob_all_flush != '0) hit_cover("fill_notice_beside_flush");
         if (br_killed(ops[id].mask, kill_now)) begin
           hit_cover("fill_killed_at_notice");
           ops[id].lsu_state = LSU_DROPPED;
@@ -1589,7 +1686,8 @@ module rn_agu_tb;
     for (int p = 0; p < 2; p++) begin
       rsp_op[p][cycle%4] = -1;
       fill_data_op[p][cycle%4] = -1;
-      if (agu_lsu_req[p].valid && agu_lsu_req[p].is_load && !flush_req) begin
+      if (agu_lsu_req[p].valid && agu_lsu_req[p].is_load &&
+          !thread_flushed(flush_req, agu_lsu_req[p].thread)) begin
         int id;
         id = -1;
         foreach (active[i]) begin
@@ -1652,7 +1750,10 @@ module rn_agu_tb;
         age = cycle - ops[id].sel_cycle;
         ex  = ex_age(id);
         if (ops[id].live) begin
-          if (rob_all_flush) begin
+          if (one_thread_flush() && !op_flushed(id)) begin
+            hit_cover($sformatf("%s%s_keep_%s", path_prefix(id), op_kind(id), stage_name(id, age)));
+          end
+          if (op_flushed(id)) begin
             ops[id].live = 1'b0;
             hit_cover($sformatf("%s%s_flush_%s", path_prefix(id), op_kind(id), stage_name(id, age)
                       ));
@@ -1662,6 +1763,7 @@ module rn_agu_tb;
           end else if (age <= ex && squashed) begin
             hit_cover($sformatf("%s%s_cancel_%s", path_prefix(id), op_kind(id), stage_name(id, age)
                       ));
+            if (one_thread_flush()) hit_cover("cancel_beside_flush");
             requeue(id, $urandom_range(0, 3));
           end else if (age == ex + 1) begin
             if (agu_replay(id)) begin
@@ -1690,7 +1792,7 @@ module rn_agu_tb;
           end
         end
         if (ops[id].state == OP_PIPE) begin
-          if (rob_all_flush) ops[id].has_slot = 1'b0;
+          if (op_flushed(id)) ops[id].has_slot = 1'b0;
           if (!ops[id].live && !(ops[id].has_slot && age < ex + 3)) begin
             // Killed or flushed ops leave once their slot is resolved
             ops[id].state = OP_DEAD;
@@ -1714,9 +1816,13 @@ module rn_agu_tb;
         int age;
         id  = fills[i];
         age = cycle - ops[id].take_cycle;
-        if (rob_all_flush) begin
+        if (op_flushed(id)) begin
           ops[id].lsu_state = LSU_DROPPED;
           hit_cover($sformatf("fill_flush_age%0d", age));
+        end else if (one_thread_flush() && age < 3 && !br_killed(ops[id].mask, kill_now)) begin
+          ops[id].mask = br_cleared(ops[id].mask, clear_now);
+          keep.push_back(id);
+          hit_cover($sformatf("fill_keep_age%0d", age));
         end else if (br_killed(ops[id].mask, kill_now)) begin
           ops[id].lsu_state = LSU_DROPPED;
           hit_cover($sformatf("fill_kill_age%0d", age));
@@ -1733,15 +1839,15 @@ module rn_agu_tb;
     // Partition and LSU apply kill, clear and flush. The LSU drops its loads at the flush
     // request, or one cycle later.
     begin
-      bit lsu_drop;
-      lsu_drop = (flush_req && !lsu_late_drop) || lsu_drop_pending;
-      lsu_drop_pending = flush_req && lsu_late_drop;
+      thread_vec_t lsu_drop;
+      lsu_drop = (lsu_late_drop ? '0 : flush_req) | lsu_drop_pending;
+      lsu_drop_pending = lsu_late_drop ? flush_req : '0;
       for (int p = 0; p < NumPorts; p++) begin
         int keep[$];
         for (int i = 0; i < waitq[p].size(); i++) begin
           int id;
           id = waitq[p][i];
-          if (rob_all_flush || br_killed(ops[id].mask, kill_now)) begin
+          if (op_flushed(id) || br_killed(ops[id].mask, kill_now)) begin
             retire(id, OP_DEAD);
           end else begin
             ops[id].mask   = br_cleared(ops[id].mask, clear_now);
@@ -1755,7 +1861,7 @@ module rn_agu_tb;
         for (int i = 0; i < lsu_owned[p].size(); i++) begin
           int id;
           id = lsu_owned[p][i];
-          if (lsu_drop || br_killed(ops[id].mask, kill_now)) begin
+          if (thread_flushed(lsu_drop, ops[id].thread) || br_killed(ops[id].mask, kill_now)) begin
             ops[id].lsu_state = LSU_DROPPED;
           end else begin
             ops[id].mask = br_cleared(ops[id].mask, clear_now);
@@ -1773,39 +1879,46 @@ module rn_agu_tb;
     end
 
     // Tracker, budget, write-slot table, epochs
+    // A flush of a thread frees its slots and drops its charges and its loads in A+1.
     for (int s = 0; s < NUM_LD_TRACK; s++) begin
-      if (rob_all_flush) slot_hold_until[s] = -1;
-      else if (slot_taken[s]) slot_hold_until[s] = cycle + 3;
-    end
-    m_slot_cancel_next  = rob_all_flush ? '0 : slot_cancel_next;
-    m_slot_confirm_next = rob_all_flush ? '0 : slot_confirm_next;
-    if (rob_all_flush) begin
-      charge_hist = '{default: 0};
-      fix_loads_last = 0;
-      for (int p = 0; p < 2; p++) begin
-        for (int c = 0; c < HistWindow; c++) begin
-          load_a1[p][c] = 1'b0;
-          load_a1_fix[p][c] = 1'b0;
-        end
-      end
-    end else begin
-      charge_hist[2] = charge_hist[1];
-      charge_hist[1] = charge_hist[0];
-      charge_hist[0] = plain_loads_now + fix_loads_now + fix_loads_last;
-      fix_loads_last = fix_loads_now;
-      for (int p = 0; p < 2; p++) begin
-        load_a1[p][cycle%HistWindow] = 1'b0;
-        load_a1_fix[p][cycle%HistWindow] = 1'b0;
+      if (slot_taken[s]) begin
+        slot_hold_until[s] = cycle + 3;
+      end else if (thread_flushed(rob_all_flush, slot_owner[s]) && slot_hold_until[s] > cycle) begin
+        slot_hold_until[s] = -1;
+        if (one_thread_flush()) hit_cover("slot_freed_by_flush");
+      end else if (one_thread_flush() && slot_hold_until[s] > cycle) begin
+        hit_cover("slot_kept_beside_flush");
       end
     end
-    plain_loads_now = 0;
-    fix_loads_now   = 0;
+    m_slot_cancel_next  = slot_cancel_next;
+    m_slot_confirm_next = slot_confirm_next;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (rob_all_flush[t]) begin
+        charge_hist[t] = '{default: 0};
+        fix_loads_last[t] = 0;
+      end else begin
+        charge_hist[t][2] = charge_hist[t][1];
+        charge_hist[t][1] = charge_hist[t][0];
+        charge_hist[t][0] = plain_loads_now[t] + fix_loads_now[t] + fix_loads_last[t];
+        fix_loads_last[t] = fix_loads_now[t];
+      end
+      plain_loads_now[t] = 0;
+      fix_loads_now[t]   = 0;
+    end
+    for (int p = 0; p < 2; p++) begin
+      load_a1[p][cycle%HistWindow] = '0;
+      load_a1_fix[p][cycle%HistWindow] = '0;
+      for (int c = 0; c < HistWindow; c++) begin
+        load_a1[p][c] = load_a1[p][c] & ~rob_all_flush;
+        load_a1_fix[p][c] = load_a1_fix[p][c] & ~rob_all_flush;
+      end
+    end
     for (int w = 0; w < NumProducers; w++) begin
       if (producers[w][(cycle-2)%ProducerWindow].exec_cycle == cycle - 2) begin
         producers[w][(cycle-2)%ProducerWindow].valid = 1'b0;
       end
     end
-    flush_copy_next = |flush_req;
+    flush_copy_next = flush_req;
     m_swap = !m_swap;
     if (epoch_hist.size() > 0) begin
       epoch_t last;
@@ -1842,11 +1955,13 @@ module rn_agu_tb;
         fill_data_op[p][c] = -1;
       end
       for (int c = 0; c < HistWindow; c++) begin
-        load_a1[p][c] = 1'b0;
-        load_a1_fix[p][c] = 1'b0;
+        load_a1[p][c] = '0;
+        load_a1_fix[p][c] = '0;
       end
+      notice_id[p] = -1;
+      hold_id[p] = -1;
     end
-    for (int c = 0; c < HistWindow; c++) flush_hist[c] = 1'b0;
+    for (int c = 0; c < HistWindow; c++) flush_hist[c] = '0;
     for (int w = 0; w < NumProducers; w++) begin
       for (int c = 0; c < ProducerWindow; c++) producers[w][c] = '{default: 0};
     end
@@ -1854,16 +1969,19 @@ module rn_agu_tb;
       tag_busy[t] = 1'b0;
       tag_free_at[t] = 0;
     end
-    for (int s = 0; s < NUM_LD_TRACK; s++) slot_hold_until[s] = -1;
+    for (int s = 0; s < NUM_LD_TRACK; s++) begin
+      slot_hold_until[s] = -1;
+      slot_owner[s] = 1'b0;
+    end
     m_slot_cancel_next = '0;
     m_slot_confirm_next = '0;
-    charge_hist = '{default: 0};
-    plain_loads_now = 0;
-    fix_loads_now = 0;
-    fix_loads_last = 0;
-    flush_copy_next = 1'b0;
+    charge_hist = '{default: '{default: 0}};
+    plain_loads_now = '{default: 0};
+    fix_loads_now = '{default: 0};
+    fix_loads_last = '{default: 0};
+    flush_copy_next = '0;
     lsu_late_drop = 1'b0;
-    lsu_drop_pending = 1'b0;
+    lsu_drop_pending = '0;
     m_swap = 1'b0;
     epoch_hist = {};
     scrub_set.delete();
@@ -2188,6 +2306,27 @@ module rn_agu_tb;
     foreach (hits[name]) $display("cover %s %0d", name, hits[name]);
     $display("starvation wait: port 0 %0d, port 1 %0d cycles", max_starve_wait[0],
              max_starve_wait[1]);
+    // Two threads: a flush of one thread beside the other thread's work in every stage
+    if (NUM_THREADS > 1) begin
+      required.push_back("fill_notice_beside_flush");
+      required.push_back("fill_result_beside_flush");
+      required.push_back("fill_keep_age1");
+      required.push_back("fill_keep_age2");
+      required.push_back("outcome_beside_flush");
+      required.push_back("miss_beside_flush");
+      required.push_back("cancel_beside_flush");
+      required.push_back("slot_freed_by_flush");
+      required.push_back("slot_kept_beside_flush");
+      required.push_back("epoch_cancel_of_flushed_thread");
+      required.push_back("epoch_cancel_beside_flush");
+      required.push_back("load_granted_in_flush");
+      for (int a = 1; a <= 6; a++) begin
+        string stage;
+        stage = (a == 1) ? "rr" : (a == 2) ? "ex" : $sformatf("age%0d", a);
+        required.push_back($sformatf("load_keep_%s", stage));
+        if (a <= 3) required.push_back($sformatf("store_keep_%s", stage));
+      end
+    end
     // With eight slots two ports can never empty the budget.
     if (NUM_LD_TRACK < 8) required.push_back("budget_empty");
     foreach (required[i]) begin

@@ -1,2 +1,2 @@
-+define+RN_CFG_MIN
++define+RN_CFG_DEFAULT
 -f dv/unit/agu/files.f
