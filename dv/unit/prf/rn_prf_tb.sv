@@ -48,6 +48,7 @@ module rn_prf_tb;
       .rob_all_flush      (rob_all_flush),
       .prt_rpl_agu_sel    ('0),
       .agu_rpl_slot_req   ('0),
+      .agu_rpl_slot_thread('0),
       .rpl_agu_slot_grant (queue_slot_grant),
       .agu_rpl_resolve    ('0),
       .rpl_agu_load_open  (queue_load_open),
@@ -680,6 +681,29 @@ module rn_prf_tb;
     @(negedge clk);
     expect_word(tag, good, "scrub held over a flush cycle");
 
+    // A flush of one thread leaves the scrub port open, so a request is taken in its cycle
+    if (NUM_THREADS > 1) begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        tag  = 56 + t;
+        good = model_word(model_mem[tag]);
+        flip_bit(tag, 31);
+        @(negedge clk);
+        scrub_req = '{valid: 1'b1, tag: preg_t'(tag)};
+        rob_all_flush = '0;
+        rob_all_flush[t] = 1'b1;
+        #1;
+        if (scrub_ready !== 1'b1) fail($sformatf("scrub not ready in a flush of thread %0d", t));
+        @(negedge clk);
+        scrub_req = '0;
+        rob_all_flush = '0;
+        expect_no_scrub_end("scrub taken in a flush of one thread");
+        @(negedge clk);
+        scrub_expect(tag, SCRUB_CORRECTED, model_column[31], "scrub taken in a flush of one thread");
+        @(negedge clk);
+        expect_word(tag, good, "scrub taken in a flush of one thread");
+      end
+    end
+
     // Register 0 is clean and never written
     scrub_start(0);
     @(negedge clk);
@@ -745,7 +769,8 @@ module rn_prf_tb;
 
   // Runs until every register of the batch has been scrubbed, with flushes on the cycles
   // given, and checks the order, the results and the words.
-  task automatic queue_drain(int tags[$], int flush_cycles[$], string what);
+  task automatic queue_drain(int tags[$], int flush_cycles[$], string what,
+                             thread_vec_t flush_value = '1);
     int order[$] = tags;
     int served[$];
     int waited = 0;
@@ -753,7 +778,7 @@ module rn_prf_tb;
     while (served.size() < order.size() && waited < 4 * NUM_PREGS) begin
       @(negedge clk);
       queue_err = '0;
-      rob_all_flush = {NUM_THREADS{waited inside {flush_cycles}}};
+      rob_all_flush = (waited inside {flush_cycles}) ? flush_value : '0;
       #1;
       if (queue_req.valid && scrub_ready) served.push_back(int'(queue_req.tag));
       if (scrub_done.valid && scrub_done.result !== SCRUB_CORRECTED) begin
@@ -824,6 +849,18 @@ module rn_prf_tb;
                                   (p % 3 == 0) ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE, 1'b0);
     end
     queue_drain(tags, '{0, 1, 4, 5, 9}, "queue, flushes while waiting");
+
+    // The same with flushes of the last thread alone
+    tags = '{};
+    for (int k = 0; k < 2 * NUM_PARTS; k++) tags.push_back(101 + 3 * k - (k % 2) * 90);
+    foreach (tags[k]) flip_bit(tags[k], $urandom_range(WORD_W - 1));
+    @(negedge clk);
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      queue_err[p] = single_event(p, tags[2*p], tags[2*p+1], ERR_ECC_SINGLE, 1'b0);
+      queue_err[p].thread = thread_t'(NUM_THREADS - 1);
+    end
+    queue_drain(tags, '{0, 1, 4, 5, 9}, "queue, flushes of one thread while waiting",
+                thread_vec_t'(1) << (NUM_THREADS - 1));
 
     @(negedge clk);
     queue_mode = 1'b0;
