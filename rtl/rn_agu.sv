@@ -11,8 +11,8 @@ module rn_agu
     input thread_vec_t rob_agu_flush_now,
     input br_mask_t rcv_all_kill_mask,
     input br_mask_t rcv_all_clear_mask,
-    input shadow_t  rpl_all_cancel,
-    input shadow_t  rpl_all_confirm,
+    input shadow_t rpl_all_cancel,
+    input shadow_t rpl_all_confirm,
 
     input  sel_t     prt_agu_sel,
     output ent_idx_t agu_pld_rd_idx,
@@ -305,8 +305,9 @@ module rn_agu
 
   assign ex_killed = br_killed(ex_issue_q.br_mask, rcv_all_kill_mask);
   assign ex_cancelled = shadow_hit(ex_issue_q.shadow, rpl_all_cancel);
-  assign ex_live = ex_valid_q && !ex_killed && !ex_cancelled &&
-      !thread_flushed(rob_all_flush, ex_issue_q.thread);
+  assign ex_live = ex_valid_q && !ex_killed && !ex_cancelled && !thread_flushed(
+      rob_all_flush, ex_issue_q.thread
+  );
 
   // A corrected op takes its base and flags from RC.
   assign ex_base = ex_issue_q.fix ? ex_fixed_q.base : byp_agu_operand;
@@ -552,9 +553,11 @@ module rn_agu
   // Ready looks at the notice's own thread, so a notice of the other thread goes on through
   // both flush cycles.
   assign notice_thread = thread_of(lsu_agu_fill_notice.thread);
-  assign agu_lsu_fill_ready = prf_agu_init_done && wbs_agu_fill_open &&
-      !thread_flushed(rob_all_flush, notice_thread) &&
-      !thread_flushed(rob_agu_flush_now, notice_thread);
+  assign agu_lsu_fill_ready = prf_agu_init_done && wbs_agu_fill_open && !thread_flushed(
+      rob_all_flush, notice_thread
+  ) && !thread_flushed(
+      rob_agu_flush_now, notice_thread
+  );
   assign fill_take = lsu_agu_fill_notice.valid && agu_lsu_fill_ready;
   assign fill_live = fill_take && !br_killed(lsu_agu_fill_notice.br_mask, rcv_all_kill_mask);
 
@@ -576,11 +579,13 @@ module rn_agu
   end
 
   assign fill1_killed = br_killed(fill1_q.br_mask, rcv_all_kill_mask);
-  assign fill1_live   = fill1_valid_q && !fill1_killed &&
-      !thread_flushed(rob_all_flush, fill1_q.thread);
+  assign fill1_live = fill1_valid_q && !fill1_killed && !thread_flushed(
+      rob_all_flush, fill1_q.thread
+  );
   assign fill2_killed = br_killed(fill2_q.br_mask, rcv_all_kill_mask);
-  assign fill2_live   = fill2_valid_q && !fill2_killed &&
-      !thread_flushed(rob_all_flush, fill2_q.thread);
+  assign fill2_live = fill2_valid_q && !fill2_killed && !thread_flushed(
+      rob_all_flush, fill2_q.thread
+  );
 
   always_comb begin
     fill2_next         = fill1_q;

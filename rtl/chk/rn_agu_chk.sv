@@ -8,8 +8,8 @@ module rn_agu_chk
     input thread_vec_t rob_all_flush,
     input thread_vec_t rob_agu_flush_now,
     input br_mask_t rcv_all_kill_mask,
-    input shadow_t  rpl_all_cancel,
-    input shadow_t  rpl_all_confirm,
+    input shadow_t rpl_all_cancel,
+    input shadow_t rpl_all_confirm,
 
     input sel_t      prt_agu_sel,
     input logic      pld_agu_rd_perr,
@@ -78,8 +78,9 @@ module rn_agu_chk
   ));
 
   a_outcome_thread :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_agu_rsp.valid |-> thread_of(lsu_agu_rsp.thread) == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) lsu_agu_rsp.valid |-> thread_of(
+      lsu_agu_rsp.thread
+  ) == $past(
       agu_lsu_req.thread, 3
   ));
 
@@ -117,32 +118,33 @@ module rn_agu_chk
   endfunction
 
   a_flushed_no_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agu_lsu_req.valid |-> !thread_flushed(rob_all_flush, agu_lsu_req.thread) && !flushed_within(
-      flush_recent,       agu_lsu_req.thread, 2
+  assert property (@(posedge clk) disable iff (!rst_n) agu_lsu_req.valid |-> !thread_flushed(
+      rob_all_flush, agu_lsu_req.thread
+  ) && !flushed_within(
+      flush_recent, agu_lsu_req.thread, 2
   ));
 
   a_flushed_no_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rpl_slot_req |-> agu_rpl_slot_thread == addr_thread && !thread_flushed(rob_all_flush, addr_thread) &&
-      !flushed_within(
-      flush_recent,       addr_thread, 3
+      agu_rpl_slot_req |-> agu_rpl_slot_thread == addr_thread && !thread_flushed(
+      rob_all_flush, addr_thread
+  ) && !flushed_within(
+      flush_recent, addr_thread, 3
   ));
 
   a_flushed_no_store_completion :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rob_sta_cmp.valid |-> !flushed_within(flush_recent, agu_rob_sta_cmp.thread, 3));
+  assert property (@(posedge clk) disable iff (!rst_n) agu_rob_sta_cmp.valid |-> !flushed_within(
+      flush_recent, agu_rob_sta_cmp.thread, 3
+  ));
 
   a_flushed_no_load_completion :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rob_ld_cmp.valid |-> !flushed_within(
-      flush_recent,       agu_rob_ld_cmp.thread, result_from_fill ? 3 : 6
+  assert property (@(posedge clk) disable iff (!rst_n) agu_rob_ld_cmp.valid |-> !flushed_within(
+      flush_recent, agu_rob_ld_cmp.thread, result_from_fill ? 3 : 6
   ));
 
   a_flushed_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agu_all_wb_r1.valid |-> !flushed_within(
-      flush_recent,       result_thread, result_from_fill ? 3 : 6
+  assert property (@(posedge clk) disable iff (!rst_n) agu_all_wb_r1.valid |-> !flushed_within(
+      flush_recent, result_thread, result_from_fill ? 3 : 6
   ));
 
   // Launch kind and thread of the bus in the next cycle
@@ -167,17 +169,20 @@ module rn_agu_chk
       agu_all_bus.valid == (launch_load_q || launch_fill_q));
 
   a_flushed_no_load_launch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      launch_load_q |-> !flushed_within(flush_recent, launch_thread_q, 4));
+  assert property (@(posedge clk) disable iff (!rst_n) launch_load_q |-> !flushed_within(
+      flush_recent, launch_thread_q, 4
+  ));
 
   a_flushed_no_fill_launch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      launch_fill_q |-> !flushed_within(flush_recent, launch_thread_q, 1));
+  assert property (@(posedge clk) disable iff (!rst_n) launch_fill_q |-> !flushed_within(
+      flush_recent, launch_thread_q, 1
+  ));
 
   // The LSU answers a load killed after its request, and the port uses that answer.
   a_outcome_consumed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      load3_valid && !thread_flushed(rob_all_flush, load3_thread) && !load3_mcheck |-> lsu_agu_rsp.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) load3_valid && !thread_flushed(
+      rob_all_flush, load3_thread
+  ) && !load3_mcheck |-> lsu_agu_rsp.valid);
 
   a_outcome_known :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -195,8 +200,9 @@ module rn_agu_chk
 
   a_own_cancel_matches_outcome :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && !result_from_fill && !thread_flushed(rob_all_flush, result_thread) && (result_shadow != '0) |->
-      shadow_hit(
+      result_valid && !result_from_fill && !thread_flushed(
+      rob_all_flush, result_thread
+  ) && (result_shadow != '0) |-> shadow_hit(
       result_shadow, rpl_all_cancel
   ) == !result_hit);
 
@@ -290,7 +296,9 @@ module rn_agu_chk
   // A load killed in A+1 still takes its slot.
   a_fix_load_takes_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ex_live && ex_fix && ex_is_load |=> agu_rpl_slot_req || thread_flushed(rob_all_flush, addr_thread));
+      ex_live && ex_fix && ex_is_load |=> agu_rpl_slot_req || thread_flushed(
+      rob_all_flush, addr_thread
+  ));
 
   // ERROR GATES
   // Checked from the port inputs: a plain op reads its flags in EX and its parity in RR,
@@ -338,8 +346,9 @@ module rn_agu_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(load3_valid && fill2_valid));
 
   a_fill_data_present :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fill2_valid && !thread_flushed(rob_all_flush, fill2_thread) |-> lsu_agu_fill_data.valid);
+  assert property (@(posedge clk) disable iff (!rst_n) fill2_valid && !thread_flushed(
+      rob_all_flush, fill2_thread
+  ) |-> lsu_agu_fill_data.valid);
 
   a_notice_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -354,8 +363,9 @@ module rn_agu_chk
   // COMPLETIONS
   a_no_squashed_load_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rob_ld_cmp.valid |-> result_valid && !thread_flushed(rob_all_flush, result_thread) &&
-      !br_killed(
+      agu_rob_ld_cmp.valid |-> result_valid && !thread_flushed(
+      rob_all_flush, result_thread
+  ) && !br_killed(
       result_br_mask, rcv_all_kill_mask
   ) && !shadow_hit(
       result_shadow, rpl_all_cancel
@@ -363,8 +373,9 @@ module rn_agu_chk
 
   a_no_squashed_store_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rob_sta_cmp.valid |-> addr_live && !thread_flushed(rob_all_flush, addr_thread) &&
-      !br_killed(
+      agu_rob_sta_cmp.valid |-> addr_live && !thread_flushed(
+      rob_all_flush, addr_thread
+  ) && !br_killed(
       addr_br_mask, rcv_all_kill_mask
   ));
 
@@ -375,8 +386,9 @@ module rn_agu_chk
       agu_all_wb_r1.valid |-> result_valid && result_hit && agu_all_wb_r1.tag != '0);
 
   a_write_completes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agu_all_wb_r1.valid && !thread_flushed(rob_all_flush, result_thread) && !br_killed(
+  assert property (@(posedge clk) disable iff (!rst_n) agu_all_wb_r1.valid && !thread_flushed(
+      rob_all_flush, result_thread
+  ) && !br_killed(
       result_br_mask, rcv_all_kill_mask
   ) |-> agu_rob_ld_cmp.valid);
 

@@ -75,11 +75,14 @@ module rn_prf_chk
 
   // The port pauses in the cycle of a full flush, and a flush of one thread leaves it open.
   a_pause_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) all_flushed(rob_all_flush) |-> !prf_rpl_scrub_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) all_flushed(
+      rob_all_flush
+  ) |-> !prf_rpl_scrub_ready);
 
   a_open_beside_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    prf_dsp_init_done && !all_flushed(rob_all_flush) |-> prf_rpl_scrub_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) prf_dsp_init_done && !all_flushed(
+      rob_all_flush
+  ) |-> prf_rpl_scrub_ready);
 
   // Register 0 is never a write target
   for (genvar w = 0; w < NUM_WR; w++) begin : g_wr

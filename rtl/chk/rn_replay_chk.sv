@@ -19,11 +19,11 @@ module rn_replay_chk
     input shadow_t                        rpl_all_cancel,
     input shadow_t                        rpl_all_confirm,
 
-    input logic [NUM_LD_TRACK-1:0]       slot_granted,
-    input logic [2:0][NUM_LD_TRACK-1:0] slot_held,
-    input logic [   NUM_PREGS-1:0] found,
-    input logic [   NUM_PREGS-1:0] held,
-    input logic [   NUM_PREGS-1:0] pending
+    input logic [NUM_LD_TRACK-1:0]                   slot_granted,
+    input logic [             2:0][NUM_LD_TRACK-1:0] slot_held,
+    input logic [   NUM_PREGS-1:0]                   found,
+    input logic [   NUM_PREGS-1:0]                   held,
+    input logic [   NUM_PREGS-1:0]                   pending
 );
 
   localparam int WaitW = $clog2(NUM_PREGS + 2);
@@ -51,24 +51,25 @@ module rn_replay_chk
   end
 
   always_comb begin
-    for (int s = 0; s < NUM_LD_TRACK; s++) owner_flushed[s] = thread_flushed(rob_all_flush, owner_q[s]);
+    for (int s = 0; s < NUM_LD_TRACK; s++)
+    owner_flushed[s] = thread_flushed(rob_all_flush, owner_q[s]);
   end
 
   // LOAD WINDOW
   // Counted per thread, and a flush of a thread drops only that thread's loads. A corrected
   // load counts in the cycle after its select, where its slot is placed. Selects of a
   // flushed thread in its flush cycle are dropped in RR and count nothing.
-  logic [NUM_THREADS-1:0][1:0] plain_now;
-  logic [NUM_THREADS-1:0][1:0] fix_now;
-  logic [NUM_THREADS-1:0][1:0] fix_q;
-  logic [NUM_THREADS-1:0][2:0] loads_now;
-  logic [NUM_THREADS-1:0][2:0] loads_q   [3];
-  logic [NUM_THREADS-1:0][1:0] req_now;
-  logic [NUM_THREADS-1:0][1:0] req_q     [3];
-  slot_vec_t                   alloc_q   [3];
-  logic                  [1:0] age_q;
-  int                          loads_total;
-  int                          req_total;
+  logic      [NUM_THREADS-1:0][1:0] plain_now;
+  logic      [NUM_THREADS-1:0][1:0] fix_now;
+  logic      [NUM_THREADS-1:0][1:0] fix_q;
+  logic      [NUM_THREADS-1:0][2:0] loads_now;
+  logic      [NUM_THREADS-1:0][2:0] loads_q     [3];
+  logic      [NUM_THREADS-1:0][1:0] req_now;
+  logic      [NUM_THREADS-1:0][1:0] req_q       [3];
+  slot_vec_t                        alloc_q     [3];
+  logic      [            1:0]      age_q;
+  int                               loads_total;
+  int                               req_total;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -76,8 +77,9 @@ module rn_replay_chk
       fix_now[t]   = '0;
       req_now[t]   = '0;
       for (int g = 0; g < 2; g++) begin
-        if (prt_rpl_agu_sel[g].valid && prt_rpl_agu_sel[g].kind.is_load &&
-            thread_of(prt_rpl_agu_sel[g].thread) == thread_t'(t)) begin
+        if (prt_rpl_agu_sel[g].valid && prt_rpl_agu_sel[g].kind.is_load && thread_of(
+                prt_rpl_agu_sel[g].thread
+            ) == thread_t'(t)) begin
           if (prt_rpl_agu_sel[g].fix) fix_now[t] = fix_now[t] + 2'd1;
           else plain_now[t] = plain_now[t] + 2'd1;
         end
@@ -134,8 +136,9 @@ module rn_replay_chk
 
   for (genvar g = 0; g < 2; g++) begin : g_port
     a_no_flushed_request :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        agu_rpl_slot_req[g] |-> !thread_flushed(rob_all_flush, agu_rpl_slot_thread[g]));
+    assert property (@(posedge clk) disable iff (!rst_n) agu_rpl_slot_req[g] |-> !thread_flushed(
+        rob_all_flush, agu_rpl_slot_thread[g]
+    ));
   end
 
   // Slots of a flushed thread are free after the flush cycle, and the other thread keeps its own.

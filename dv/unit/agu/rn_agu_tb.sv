@@ -807,8 +807,11 @@ module rn_agu_tb;
           thread: thread_t'($urandom_range(0, 1))
       };
       id = rsp_op[p][cycle%4];
-      if (id >= 0 && !(flush_between(ops[id].thread, cycle - 2, cycle - 1) &&
-                       $urandom_range(0, 1) == 0)) begin
+      if (id >= 0 && !(flush_between(
+              ops[id].thread, cycle - 2, cycle - 1
+          ) && $urandom_range(
+              0, 1
+          ) == 0)) begin
         lsu_rsp[p].valid = 1'b1;
         lsu_rsp[p].outcome = ops[id].outcome;
         lsu_rsp[p].data = ops[id].data;
@@ -845,14 +848,20 @@ module rn_agu_tb;
       if (hold_id[p] >= 0 && ops[hold_id[p]].lsu_state == LSU_OWNED) begin
         notice_id[p] = hold_id[p];
       end else if (lsu_owned[p].size() > 0 && ops[lsu_owned[p][0]].notice_cycle <= cycle &&
-                   $urandom_range(0, 3) != 0) begin
+                   $urandom_range(
+              0, 3
+          ) != 0) begin
         notice_id[p] = lsu_owned[p][0];
-        if (thread_flushed(flush_req | rob_all_flush, ops[notice_id[p]].thread) &&
-            $urandom_range(0, 3) != 0) begin
+        if (thread_flushed(
+                flush_req | rob_all_flush, ops[notice_id[p]].thread
+            ) && $urandom_range(
+                0, 3
+            ) != 0) begin
           foreach (lsu_owned[p][i]) begin
             id = lsu_owned[p][i];
-            if (ops[id].notice_cycle <= cycle && !thread_flushed(flush_req | rob_all_flush,
-                                                                 ops[id].thread)) begin
+            if (ops[id].notice_cycle <= cycle && !thread_flushed(
+                    flush_req | rob_all_flush, ops[id].thread
+                )) begin
               notice_id[p] = id;
               break;
             end
@@ -998,7 +1007,7 @@ module rn_agu_tb;
         if (is_load && !op_flushed(id)) begin
           int a1;
           int t;
-          t  = int'(thread_of(ops[id].thread));
+          t = int'(thread_of(ops[id].thread));
           a1 = cycle + (ops[id].fix ? 4 : 3);
           load_a1[p][a1%HistWindow][t] = 1'b1;
           if (ops[id].fix) begin
@@ -1589,8 +1598,9 @@ module rn_agu_tb;
       if (agu_fill_ready[p] !== exp[p].fill_ready) begin
         fail($sformatf("port %0d fill ready %b want %b", p, agu_fill_ready[p], exp[p].fill_ready));
       end
-      if (fill_notice[p].valid && !wbs_fill_open[p] && prf_init_done &&
-          !thread_flushed(flush_req | rob_all_flush, fill_notice[p].thread)) begin
+      if (fill_notice[p].valid && !wbs_fill_open[p] && prf_init_done && !thread_flushed(
+              flush_req | rob_all_flush, fill_notice[p].thread
+          )) begin
         hit_cover("fill_blocked_by_load");
         if (load_a1_fix[p][cycle%HistWindow] != '0) hit_cover("fill_blocked_by_fix_load");
       end
@@ -1601,9 +1611,11 @@ module rn_agu_tb;
         hit_cover("fill_notice_after_flush");
       end
       hold_id[p] = -1;
-      if (fill_notice[p].valid && !exp[p].fill_ready &&
-          !thread_flushed(flush_req | rob_all_flush, fill_notice[p].thread) &&
-          !br_killed(fill_notice[p].br_mask, kill_now)) begin
+      if (fill_notice[p].valid && !exp[p].fill_ready && !thread_flushed(
+              flush_req | rob_all_flush, fill_notice[p].thread
+          ) && !br_killed(
+              fill_notice[p].br_mask, kill_now
+          )) begin
         hold_id[p] = notice_id[p];
       end
       if (fill_notice[p].valid && exp[p].fill_ready) begin
@@ -1686,8 +1698,9 @@ module rn_agu_tb;
     for (int p = 0; p < 2; p++) begin
       rsp_op[p][cycle%4] = -1;
       fill_data_op[p][cycle%4] = -1;
-      if (agu_lsu_req[p].valid && agu_lsu_req[p].is_load &&
-          !thread_flushed(flush_req, agu_lsu_req[p].thread)) begin
+      if (agu_lsu_req[p].valid && agu_lsu_req[p].is_load && !thread_flushed(
+              flush_req, agu_lsu_req[p].thread
+          )) begin
         int id;
         id = -1;
         foreach (active[i]) begin
@@ -1959,7 +1972,7 @@ module rn_agu_tb;
         load_a1_fix[p][c] = '0;
       end
       notice_id[p] = -1;
-      hold_id[p] = -1;
+      hold_id[p]   = -1;
     end
     for (int c = 0; c < HistWindow; c++) flush_hist[c] = '0;
     for (int w = 0; w < NumProducers; w++) begin
