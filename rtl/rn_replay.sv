@@ -149,9 +149,11 @@ module rn_replay
 
   // SLOT THREADS
   // A flush of one thread frees that thread's slots at the end of its cycle, as if their
-  // loads had been resolved. No load of a flushed thread asks for a slot in that cycle.
+  // loads had been resolved. A grant to a thread in its flush cycle is not held either,
+  // as a full flush has always done.
   thread_t   [NUM_LD_TRACK-1:0] slot_thread_q;
   slot_vec_t                    slot_flushed;
+  slot_vec_t                    grant_held;
 
   always_comb begin
     for (int s = 0; s < NUM_LD_TRACK; s++) begin
@@ -170,11 +172,17 @@ module rn_replay
     end
   end
 
+  assign grant_held = (thread_flushed(
+      rob_all_flush, agu_rpl_slot_thread[0]
+  ) ? '0 : grant_vec0) | (thread_flushed(
+      rob_all_flush, agu_rpl_slot_thread[1]
+  ) ? '0 : grant_vec1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       held_q <= '0;
     end else begin
-      held_q <= {held_q[1] & ~slot_flushed, held_q[0] & ~slot_flushed, grant_vec0 | grant_vec1};
+      held_q <= {held_q[1] & ~slot_flushed, held_q[0] & ~slot_flushed, grant_held};
     end
   end
 
