@@ -149,8 +149,8 @@ module rn_replay
 
   // SLOT THREADS
   // A flush of one thread frees that thread's slots at the end of its cycle, as if their
-  // loads had been resolved. A grant to a thread in its flush cycle is not held either,
-  // as a full flush has always done.
+  // loads had been resolved. A grant in the flush cycle of its own thread is not held
+  // either, as under the full flush.
   thread_t   [NUM_LD_TRACK-1:0] slot_thread_q;
   slot_vec_t                    slot_flushed;
   slot_vec_t                    grant_held;
