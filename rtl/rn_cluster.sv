@@ -105,6 +105,7 @@ module rn_cluster
 
   // LOADS
   logic           [1:0] agu_rpl_slot_req;
+  thread_t        [1:0] agu_rpl_slot_thread;
   ld_slot_grant_t [1:0] rpl_agu_slot_grant;
   ld_resolve_t    [1:0] agu_rpl_resolve;
   logic           [1:0] rpl_agu_load_open;
@@ -376,6 +377,7 @@ module rn_cluster
         .wbs_agu_fill_open    (wbs_agu_fill_open[g]),
         .rpl_agu_load_open    (rpl_agu_load_open[g]),
         .agu_rpl_slot_req     (agu_rpl_slot_req[g]),
+        .agu_rpl_slot_thread  (agu_rpl_slot_thread[g]),
         .rpl_agu_slot_grant   (rpl_agu_slot_grant[g]),
         .agu_rpl_resolve      (agu_rpl_resolve[g]),
         .agu_all_bus          (wkup_bus[Bus]),
@@ -459,6 +461,7 @@ module rn_cluster
       .rob_all_flush       (fls_all_flush[FLUSH_RPL]),
       .prt_rpl_agu_sel     (prt_port_sel[PART_AGU1:PART_AGU0]),
       .agu_rpl_slot_req    (agu_rpl_slot_req),
+      .agu_rpl_slot_thread (agu_rpl_slot_thread),
       .rpl_agu_slot_grant  (rpl_agu_slot_grant),
       .agu_rpl_resolve     (agu_rpl_resolve),
       .rpl_agu_load_open   (rpl_agu_load_open),
