@@ -613,6 +613,61 @@ both cycles. Killed and flushed producers never broadcast or write afterwards,
 because a stale write could land in a register that rename has already given
 to another op.
 
+Two threads
+-----------
+
+Two hardware threads share every partition, port, physical register, write
+slot, tracked load and read epoch. Every micro-op carries a thread bit from
+rename, and every entry and stage record keeps it. Kill and clear need no
+thread, because rename keeps the 16 branch tags unique across both threads.
+The thread bit is one wide in every build and is taken on every input through
+``thread_of()``, which is constant zero when ``NUM_THREADS`` is 1. Synthesis
+then removes the thread logic, and the min build is the one-thread cluster.
+
+Select is oldest first over both threads. The thread plays no part in wakeup
+or select, so the one age matrix grants the oldest eligible entry of either
+thread and no micro-op is passed by a younger one. A thread priority would
+break the issue bound, delay a corrected op past five cycles and let one
+thread's multiplies starve the other's divide.
+
+The unfairness left is at dispatch, where one thread waiting on a long miss
+could fill a partition. Every partition therefore counts its valid entries per
+thread, with the same next-state terms as its free count, and registers the
+counts beside it. Dispatch compares the group's needs of each partition with
+the credit less the other thread's reserve shortfall (``RESERVE`` less the
+other thread's count, floored at zero). The counts, the reserve and the credit
+are all flops, so the check adds one subtract and one compare per partition
+beside the existing credit check. A thread that holds all it may still drains,
+because its waiting micro-ops depend only on its own older micro-ops.
+
+``rn_flush`` registers the request per thread, so every unit receives one bit
+per thread. Each unit applies its copy to the records of that thread only, and
+the flush's precedence over kill, clear, cancel, confirm and wakeup holds for
+those records alone. In the partitions a flushed thread's entries are kept out
+of select in ``F + 1``, its dispatch writes are dropped, and its entries are
+freed at the end of the cycle. A held corrected grant is launched unless its
+own thread is flushed. The ports drop a record of the flushed thread as it
+enters the next stage, so an op in R1 neither completes nor reverts. A
+flushed multiply or divide (iterating or holding its result) gives its write
+slot back through the same path as a kill, and the write-slot table is
+cleared whole only by a flush of both threads. The load fill chain keeps the
+thread of each load, so only the flushed thread's fill slots reopen.
+
+``rn_flush`` mutes completions, resolutions, LSU requests and store data by
+their own thread field. Kill and clear masks carry no thread, so
+``rn_recover`` collects them per thread from each branch result's thread and
+``rn_flush`` suppresses only the flushed thread's bits. The other thread's
+tags are therefore never leaked. The rule that hides a younger resolution
+behind an older mispredict applies only within one thread.
+
+A one-thread flush leaves ``rn_regstat`` as it is. The flushed thread's map
+then names only final registers, and every register its removed micro-ops
+would have written is written not ready at its next dispatch. Read epochs are
+cleared only by a flush of both threads, because the other thread's ops carry
+them, and an error seen by a flushed op cancels no epoch. That is safe because
+every op that could have used the result belongs to the flushed thread. The
+scrub queue survives every flush.
+
 Error registers
 ---------------
 
