@@ -651,7 +651,11 @@ enters the next stage, so an op in R1 neither completes nor reverts. A
 flushed multiply or divide (iterating or holding its result) gives its write
 slot back through the same path as a kill, and the write-slot table is
 cleared whole only by a flush of both threads. The load fill chain keeps the
-thread of each load, so only the flushed thread's fill slots reopen.
+thread of each load, so only the flushed thread's fill slots reopen. The load
+tracker keeps the thread of each slot and frees a flushed thread's slots, with
+their outcomes and budget charges, as if the outcomes had been ignored. A fill
+notice is refused while its own thread is flushed, and fill ready for the
+other thread's notice does not look at the flush.
 
 ``rn_flush`` mutes completions, resolutions, LSU requests and store data by
 their own thread field. Kill and clear masks carry no thread, so
@@ -664,9 +668,13 @@ A one-thread flush leaves ``rn_regstat`` as it is. The flushed thread's map
 then names only final registers, and every register its removed micro-ops
 would have written is written not ready at its next dispatch. Read epochs are
 cleared only by a flush of both threads, because the other thread's ops carry
-them, and an error seen by a flushed op cancels no epoch. That is safe because
-every op that could have used the result belongs to the flushed thread. The
-scrub queue survives every flush.
+them, and an error seen by an op whose thread alone is flushed cancels no
+epoch in ``F + 1``. That is safe because every op that could have used the
+result belongs to the flushed thread. In ``F`` itself such an error still
+cancels its epoch, because the raw request would put an input on the cancel
+vector, which reaches every entry in its own cycle. The other thread's epoch
+siblings then reissue once, which costs time and nothing else. The scrub queue
+survives every flush.
 
 Error registers
 ---------------
