@@ -63,12 +63,25 @@ module rn_cluster_chk
     assert property (@(posedge clk) disable iff (!rst_n) fls_all_flush[k] == fls_all_flush[0]);
   end
 
-  // Outputs carry no thread but their own field, so a one-thread build drives zero.
+  // With one thread every valid output record names thread 0.
   if (NUM_THREADS == 1) begin : g_one_thread
+    logic other_thread_seen;
+
+    always_comb begin
+      other_thread_seen = cls_lsu_std.valid && cls_lsu_std.thread;
+      for (int c = 0; c < NUM_CMP; c++) begin
+        other_thread_seen |= cls_rob_cmp[c].valid && cls_rob_cmp[c].thread;
+      end
+      for (int b = 0; b < NUM_BR_ALU; b++) begin
+        other_thread_seen |= cls_fe_resolve[b].valid && cls_fe_resolve[b].thread;
+      end
+      for (int g = 0; g < 2; g++) begin
+        other_thread_seen |= cls_lsu_req[g].valid && cls_lsu_req[g].thread;
+      end
+    end
+
     a_thread_zero :
-    assert property (@(posedge clk) disable iff (!rst_n) ports_quiet[0] || (
-        (cls_lsu_std.thread == 1'b0) && (cls_rob_cmp[0].thread == 1'b0) &&
-        (cls_fe_resolve[0].thread == 1'b0) && (cls_lsu_req[0].thread == 1'b0)));
+    assert property (@(posedge clk) disable iff (!rst_n) !other_thread_seen);
   end
 
   for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
