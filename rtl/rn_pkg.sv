@@ -621,10 +621,12 @@ package rn_pkg;
     return AGU_ENTRIES;
   endfunction
 
-  // Largest reserve a partition grants, so that one thread alone can still
-  // take a whole group into it
+  // Largest reserve a partition grants: two reserves fit in it, and one thread
+  // alone can still take a whole group into it
   function automatic int part_reserve_max(int part);
-    return part_entries(part) - DISPATCH_WIDTH;
+    int half = part_entries(part) / 2;
+    int spare = part_entries(part) - DISPATCH_WIDTH;
+    return (half < spare) ? half : spare;
   endfunction
 
 endpackage
