@@ -481,6 +481,10 @@ rules. Rename must offer only groups of the flushed thread renamed after the
 flush from ``F + 1`` on. The front end must answer every PC request as usual,
 and the cluster ignores the answers that belong to removed micro-ops.
 
+No kill or clear made by a branch of the flushed thread acts anywhere from
+``F + 2`` on, so rename may hand the flushed thread's branch tags to either
+thread from the groups taken in ``F + 2`` on.
+
 A removed micro-op may still write its destination register in ``F`` and
 ``F + 1``. Rename hands that register out again, to either thread, only to
 groups taken from ``F + 2`` on, whose producers write it later, so no later
@@ -488,10 +492,18 @@ micro-op reads the stale value. A one-thread flush leaves the ready state of
 the registers as it is. A register the flushed thread's micro-ops would have
 written is marked not ready again when it is handed out.
 
-The LSU must drop every outstanding load of the flushed thread at a flush.
+The LSU must drop every outstanding load of the flushed thread and offer no
+fill notice for it from ``F + 1`` on. A notice refused in ``F`` is withdrawn.
 Fill data for a notice taken before ``F`` arrives as usual and has no visible
 effect. Outcomes of that thread's loads requested before the flush are
 ignored, but the LSU must still give every outcome by pipeline position.
+
+A register-file error found by a micro-op of the flushed thread in ``F + 1``
+cancels no read epoch, because only that thread could have used the result.
+In ``F`` it still cancels its epoch, so an ALU micro-op of the other thread
+selected in the same cycle as the erring one completes five cycles later than
+it would have without the error. The error is counted and logged under the
+rules of the register map.
 
 For the flushed thread a flush wins over a kill or a cancel in ``F`` and in
 ``F + 1``. A second request in ``F + 1`` starts two cycles of its own, so its

@@ -159,7 +159,7 @@ Fields
      - 6:4
      - ``PORT``
      - RO
-     - Issue port, in partition order (ALU0 up, MDU, AGU0, AGU1, STD), 0 for a scrub
+     - Issue port, in partition order (ALU0 up, then MDU at ``NUM_ALU``, AGU0, AGU1 and STD), 0 for a scrub. With two ALU ports the MDU is 2 and STD is 5.
    * - ``LOG_INFO``
      - 12:8
      - ``ENTRY``
@@ -203,18 +203,22 @@ some entries of each partition for each thread, so that a thread stalled on a
 long miss cannot fill a partition and lock the other thread out of it. The
 effective reserve of partition ``p`` is
 
-``R_p = min(CTRL.RESERVE, entries_p - 6)``
+``R_p = min(CTRL.RESERVE, entries_p / 2, entries_p - 6)``
 
 where ``entries_p`` is the size of the partition and 6 is the dispatch width,
-so a thread alone can always place a whole group. With the default sizes the
-limit is 18 for an ALU partition, 14 for an AGU partition and 10 for the MDU
-and store-data partitions. A value of zero turns the reserve off, and dispatch
-then behaves as with one thread.
+so two reserves fit in a partition and a thread alone can always place a whole
+group. With the default sizes the limit is 12 for an ALU partition, 10 for an
+AGU partition and 8 for the MDU and store-data partitions, and it is 2 in a
+partition of 8 entries. A value of zero turns the reserve off, and dispatch
+then behaves as the shared scheduler. The reserve applies also while the other
+thread holds nothing, so it is meant to be set while both threads run. The
+performance figures are measured with the reset value.
 
 Dispatch does not give a thread an entry of partition ``p`` that would leave
 fewer free entries than ``R_p`` minus the entries the other thread already
-holds there. The reserve leaves ``CTRL`` on a flop, so dispatch uses a
-new value from the cycle after the access cycle of the write.
+holds or has in the second dispatch stage there. The reserve leaves ``CTRL``
+on a flop, so dispatch uses a new value from the cycle after the access cycle
+of the write.
 
 Counting and logging
 ~~~~~~~~~~~~~~~~~~~~
