@@ -501,8 +501,8 @@ ignored, but the LSU must still give every outcome by pipeline position.
 A register-file error found by a micro-op of the flushed thread in ``F + 1``
 cancels no read epoch, because only that thread could have used the result.
 In ``F`` it still cancels its epoch, so an ALU micro-op of the other thread
-selected in the same cycle as the erring one completes five cycles later than
-it would have without the error. The error is counted and logged under the
+selected in the same cycle as the erring one reissues, as a sibling of any
+erring op does. The error is counted and logged under the
 rules of the register map.
 
 For the flushed thread a flush wins over a kill or a cancel in ``F`` and in
