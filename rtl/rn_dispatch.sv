@@ -5,9 +5,9 @@ module rn_dispatch
     input logic clk,
     input logic rst_n,
 
-    input  logic       ren_dsp_valid,
-    input  dsp_group_t ren_dsp_group,
-    output logic       dsp_ren_ready,
+    input  logic        ren_dsp_valid,
+    input  dsp_group_t  ren_dsp_group,
+    output thread_vec_t dsp_ren_ready,
 
     input logic                      prf_dsp_init_done,
     input thread_vec_t               rob_all_flush,
@@ -35,13 +35,14 @@ module rn_dispatch
   localparam int Width = DISPATCH_WIDTH;
   localparam int CountW = $clog2(DISPATCH_WIDTH + 1);
   localparam int CreditW = ENT_IDX_W + 1;
+  localparam bit TwoThreads = NUM_THREADS > 1;
 
   typedef logic [CountW-1:0] count_t;
   typedef logic [CreditW-1:0] credit_t;
 
   // Index of a thread in the per-thread vectors, zero in a one-thread build
   function automatic int thread_index(thread_t thread);
-    return (NUM_THREADS > 1) ? int'(thread) : 0;
+    return TwoThreads ? int'(thread) : 0;
   endfunction
 
   // Kill drops slots and clear drops mask bits, in every cycle a group is seen.
@@ -55,20 +56,27 @@ module rn_dispatch
     return result;
   endfunction
 
+  function automatic logic group_present(dsp_group_t group);
+    logic present;
+    present = 1'b0;
+    for (int i = 0; i < Width; i++) present = present | group[i].valid;
+    return present;
+  endfunction
+
   // STAGE REGISTERS AND THEIR VIEWS
   dsp_group_t                 ds1_slot_q;
   dsp_group_t                 ds2_slot_q;
   logic                       recirc_q;  // the DS2 slot holds the stalled DS1 group
   logic       [    Width-1:0] recirc_op_q;  // the same for each valid op, to select its data
+  logic                       ds2_idle_q;  // the DS2 slot holds a group that did not move
   part_idx_t  [    Width-1:0] ds2_part_q;
-  dsp_group_t                 hold_group;  // group taken while DS1 was stalled
   dsp_group_t                 ds1_group;
   dsp_group_t                 ds2_group;
 
-  // Copies of the recirculation bit keep the fan-out of each small, one per
-  // partition for its picks and one per op for the fields that steering does
-  // not read. The keep attribute stops synthesis from merging the equal copies.
-  (* keep *)logic       [NUM_PARTS-1:0] recirc_part_q;
+  // Copies of the recirculation and idle bits keep the fan-out of each small,
+  // one per partition for its picks and one per op for the fields that steering
+  // does not read. The keep attribute stops synthesis from merging the copies.
+  (* keep *)logic       [NUM_PARTS-1:0] ds2_idle_part_q;
   (* keep *)logic       [    Width-1:0] recirc_data_q;
 
   // Steering reads a recirculating group from a copy of the fields it needs.
@@ -84,10 +92,8 @@ module rn_dispatch
 
   (* keep *)steer_fields_t [Width-1:0] ds2_steer_q;
 
-  logic          [Width-1:0] hold_valid;
   logic          [Width-1:0] ds1_valid;
   logic          [Width-1:0] ds2_valid;
-  logic                      hold_occupied;
   logic                      ds1_occupied;
   logic                      ds1_credit_ok;
   part_idx_t     [Width-1:0] ds1_part;
@@ -97,13 +103,13 @@ module rn_dispatch
   assign any_flush = |rob_all_flush;
 
   // GROUP THREADS
-  // Each slot register keeps the thread of its group. The DS1 group is the
-  // recirculating one when the recirculation bit is set.
+  // The turn flop holds the thread of the DS1 group, or of the last group that
+  // entered DS1 when it is empty.
   thread_t ren_thread;
-  thread_t ds1_slot_thread_q;  // group in the DS1 slot or holding register
+  thread_t turn_q;
   thread_t ds2_slot_thread_q;
   thread_t ds1_thread;
-  logic    hold_flushed;
+  thread_t other_thread;
   logic    ds1_flushed;
   logic    ds2_flushed;
 
@@ -114,14 +120,13 @@ module rn_dispatch
     end
   end
 
-  assign ds1_thread   = recirc_q ? ds2_slot_thread_q : ds1_slot_thread_q;
-  assign hold_flushed = thread_flushed(rob_all_flush, ds1_slot_thread_q);
+  assign ds1_thread   = thread_of(turn_q);
+  assign other_thread = thread_of(!turn_q);
   assign ds1_flushed  = thread_flushed(rob_all_flush, ds1_thread);
   assign ds2_flushed  = thread_flushed(rob_all_flush, ds2_slot_thread_q);
 
   always_comb begin
-    hold_group = ds1_slot_q;
-    ds2_group  = ds2_slot_q;
+    ds2_group = ds2_slot_q;
     for (int i = 0; i < Width; i++) begin
       ds1_group[i]          = recirc_data_q[i] ? ds2_slot_q[i] : ds1_slot_q[i];
       ds1_group[i].uop      = recirc_op_q[i] ? ds2_steer_q[i].uop : ds1_slot_q[i].uop;
@@ -129,24 +134,47 @@ module rn_dispatch
       ds1_group[i].src2_tag = recirc_op_q[i] ? ds2_steer_q[i].src2_tag : ds1_slot_q[i].src2_tag;
       ds1_group[i].dest_tag = recirc_op_q[i] ? ds2_steer_q[i].dest_tag : ds1_slot_q[i].dest_tag;
       ds1_group[i].valid    = recirc_q ? ds2_steer_q[i].valid : ds1_slot_q[i].valid;
-      hold_group[i].valid   = ds1_slot_q[i].valid && recirc_q;
-      ds2_group[i].valid    = ds2_slot_q[i].valid && !recirc_q;
-      hold_valid[i]         = hold_group[i].valid;
+      ds2_group[i].valid    = ds2_slot_q[i].valid && !ds2_idle_q;
       ds1_valid[i]          = ds1_group[i].valid;
       ds2_valid[i]          = ds2_group[i].valid;
     end
   end
 
-  assign hold_occupied = |hold_valid;
-  assign ds1_occupied  = |ds1_valid;
+  assign ds1_occupied = |ds1_valid;
 
-  // HANDSHAKE
-  // The credit check only looks at the start-of-cycle state, so the DS2 group
-  // always drains and DS1 moves whenever its credit holds. Ready does not wait
-  // for the credit check. A group taken while DS1 is stalled waits in the
-  // holding register, and ready stays low until that register has emptied.
-  assign dsp_ren_ready = prf_dsp_init_done && !any_flush && !hold_occupied;
-  assign ren_capture   = ren_dsp_valid && dsp_ren_ready;
+  // WAITING GROUPS
+  // Each thread has a holding register for a group taken while it could not
+  // enter DS1. The park register takes a failed DS1 group so that the other
+  // thread can have DS1, and it only ever holds the thread not in DS1.
+  dsp_group_t [NUM_THREADS-1:0] hold_q;
+  dsp_group_t                   park_q;
+  thread_t                      park_thread_q;
+  logic [NUM_THREADS-1:0] hold_present;
+  logic [NUM_THREADS-1:0] hold_here;  // present and not flushed
+  logic [NUM_THREADS-1:0] offer_here;  // rename's group of the thread is taken
+  logic                   park_present;
+  logic                   park_here;
+
+  // Ready for a thread is a function of flops only, so rename knows before it
+  // offers which thread may be sent.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      hold_present[t]  = group_present(hold_q[t]);
+      hold_here[t]     = hold_present[t] && !rob_all_flush[t];
+      dsp_ren_ready[t] = prf_dsp_init_done && !any_flush && !hold_present[t];
+    end
+  end
+
+  assign ren_capture = ren_dsp_valid && dsp_ren_ready[thread_index(ren_thread)];
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      offer_here[t] = ren_capture && (thread_index(ren_thread) == t);
+    end
+  end
+
+  assign park_present = TwoThreads && group_present(park_q);
+  assign park_here = park_present && !thread_flushed(rob_all_flush, park_thread_q);
 
   // CREDITS
   // The entries promised to the DS2 group are counted per partition as the group
@@ -162,52 +190,120 @@ module rn_dispatch
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       part_credit[p] = prt_dsp_free_count[p];
-      if (!recirc_part_q[p]) begin
+      if (!ds2_idle_part_q[p]) begin
         part_credit[p] = prt_dsp_free_count[p] - credit_t'(ds2_promised_q[p]);
       end
     end
   end
 
-  // RESERVE
-  // A group may not take the entries that the other thread still has coming
-  // under its reserve. Bit n of the covers is set when the group may take more
-  // than n entries of the partition. Every term is a flop, so the covers are
-  // ready long before the steering.
-  logic [NUM_PARTS-1:0][Width-1:0] reserve_covers;
+  // RESERVE AND CLAIM
+  // A thread holds its entries and what its DS2 group was promised. A group may
+  // not take what the other thread's reserve still owes it, nor, while the other
+  // thread's parked group would fit beside its own entries, what that group
+  // needs. The parked group is let back into DS1 early when it would pass now.
+  // Every term is a flop, so the covers are ready long before the steering.
+  count_t [NUM_PARTS-1:0] park_need_q;
+  logic   [NUM_PARTS-1:0][Width-1:0] reserve_covers;
+  logic   [NUM_PARTS-1:0] park_fits;
+  logic                   park_ready;
 
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       int reserve;
-      int held;
-      int shortfall;
+      int promised;
+      int held_own;
+      int held_other;
+      int keep_own;
+      int keep_other;
+      int keep;
+      int need;
+      logic claim;
+
       reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve) :
           part_reserve_max(p);
-      held = int'(prt_dsp_thread_count[p][thread_index(!ds1_thread)]);
-      shortfall = (NUM_THREADS > 1) ? reserve - held : 0;
+      promised = ds2_idle_part_q[p] ? 0 : int'(ds2_promised_q[p]);
+      held_own = int'(prt_dsp_thread_count[p][thread_index(ds1_thread)]) +
+          ((ds2_slot_thread_q == ds1_thread) ? promised : 0);
+      held_other = int'(prt_dsp_thread_count[p][thread_index(other_thread)]) +
+          ((ds2_slot_thread_q == other_thread) ? promised : 0);
+      keep_own = (reserve > held_own) ? reserve - held_own : 0;
+      keep_other = (reserve > held_other) ? reserve - held_other : 0;
+      need = int'(park_need_q[p]);
+
+      claim = park_here && (need > 0) && (part_entries(p) - held_other - need >= keep_own);
+      keep = (claim && (need > keep_other)) ? need : keep_other;
+      if (!TwoThreads) keep = 0;
+
       for (int n = 0; n < Width; n++) begin
-        reserve_covers[p][n] = int'(part_credit[p]) - n - 1 >= shortfall;
+        reserve_covers[p][n] = int'(part_credit[p]) - n - 1 >= keep;
       end
+      park_fits[p] = (need == 0) || (int'(part_credit[p]) - need >= keep_own);
     end
   end
 
+  assign park_ready = &park_fits;
+
+  // NEXT DS1 GROUP
+  // The choice is made from flops and rename's offer, and the late check result
+  // only decides whether DS1 takes it. The other thread's oldest group goes
+  // first, except a parked group that would not pass while this thread still
+  // has a group to send. When the DS1 group fails, it parks if the other thread
+  // may go, and stays in DS1 otherwise.
+  dsp_group_t ren_group_taken;
+  dsp_group_t own_group;
+  dsp_group_t other_group;
+  dsp_group_t choice_group;
+  logic       own_waiting;
+  logic       other_park;
+  logic       other_waiting;
+  logic       other_first;
+  logic       park_possible;
+  logic       choice_valid;
+  thread_t    choice_thread;
+  logic       choice_park;
+  logic       choice_hold;
+  logic       choice_offer;
+
+  always_comb begin
+    ren_group_taken = ren_dsp_group;
+    for (int i = 0; i < Width; i++) begin
+      ren_group_taken[i].valid = ren_dsp_group[i].valid && ren_capture;
+    end
+  end
+
+  assign own_waiting = hold_here[thread_index(ds1_thread)] || offer_here[thread_index(ds1_thread)];
+  assign other_park = park_present && (park_thread_q == other_thread);
+  assign other_waiting = TwoThreads && ((other_park && park_here)
+                                       || hold_here[thread_index(other_thread)]
+                                       || offer_here[thread_index(other_thread)]);
+  assign other_first = other_waiting && (!other_park || park_ready || !own_waiting);
+  assign park_possible = other_waiting && (!other_park || park_ready);
+  assign choice_valid = other_waiting || own_waiting;
+  assign choice_thread = other_first ? other_thread : ds1_thread;
+
+  assign own_group = hold_present[thread_index(ds1_thread)] ? hold_q[thread_index(ds1_thread)] :
+      ren_group_taken;
+  assign other_group = other_park ? park_q :
+      hold_present[thread_index(other_thread)] ? hold_q[thread_index(other_thread)] :
+      ren_group_taken;
+  assign choice_group = other_first ? other_group : own_group;
+
+  assign choice_park = other_first && other_park;
+  assign choice_hold = other_first ? !other_park && hold_present[thread_index(other_thread)] :
+      hold_present[thread_index(ds1_thread)];
+  assign choice_offer = !choice_park && !choice_hold;
+
   // REGISTER STATUS READS
-  // The producer partitions are read for the group that enters DS1 next and
-  // registered, which keeps the register status read off the steering path.
-  // That group comes from the holding register when it is full, else from rename.
+  // The producer partitions are read for the chosen group and registered, which
+  // keeps the register status read off the steering path.
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      if (hold_occupied) begin
-        dsp_rgs_ds1_tag[2*i]   = hold_group[i].src1_tag;
-        dsp_rgs_ds1_tag[2*i+1] = hold_group[i].src2_tag;
-      end else begin
-        dsp_rgs_ds1_tag[2*i]   = ren_dsp_group[i].src1_tag;
-        dsp_rgs_ds1_tag[2*i+1] = ren_dsp_group[i].src2_tag;
-      end
+      dsp_rgs_ds1_tag[2*i]   = choice_group[i].src1_tag;
+      dsp_rgs_ds1_tag[2*i+1] = choice_group[i].src2_tag;
       dsp_rgs_ds2_tag[2*i]   = ds2_group[i].src1_tag;
       dsp_rgs_ds2_tag[2*i+1] = ds2_group[i].src2_tag;
     end
   end
-
   // DS1 PRODUCER PARTITIONS
   // A registered read misses the allocations made at the end of its cycle by the
   // group then in DS2. A copy of those allocations (DS3) is compared here, and the
@@ -277,33 +373,31 @@ module rn_dispatch
       .ds1_credit_ok (ds1_credit_ok)
   );
 
+
   // STAGE SLOTS
   // The move decision settles late and would fan out to every DS1 flop, so no
-  // data flop waits on it. The DS2 slot takes the DS1 group in every cycle. A
-  // group that does not move stays there, marked by the recirculation bit, and
-  // is read back as the DS1 group in the next cycle. The DS1 slot then acts as
-  // the holding register. It loads whenever it does not hold a waiting group,
-  // which depends on flops only.
-  logic       ds1_stuck;
+  // data flop waits on it. The DS2 slot takes the DS1 group in every cycle, and
+  // the DS1 slot, the holding registers and the park register take their data
+  // from flops and rename's offer alone. The check result only sets valid bits.
+  // A group that fails and does not park stays in the DS2 slot, marked by the
+  // recirculation bit, and is read back as the DS1 group in the next cycle.
+  logic       ds1_fail;
   logic       ds1_slot_load;
+  logic       recirc_d;
   dsp_group_t ds1_slot_d;
   dsp_group_t ds2_slot_d;
+  thread_t    turn_d;
 
-  assign ds1_stuck = ds1_occupied && !ds1_credit_ok;
-  assign ds1_slot_load = !hold_occupied;
+  assign ds1_fail      = ds1_occupied && !ds1_credit_ok && !ds1_flushed;
+  assign ds1_slot_load = !ds1_fail || park_possible;
+  assign recirc_d      = ds1_fail && !park_possible;
+  assign turn_d        = (ds1_slot_load && choice_valid) ? choice_thread : turn_q;
 
   always_comb begin
-    if (ds1_slot_load) begin
-      ds1_slot_d = group_masked(ren_dsp_group, rcv_all_kill_mask, rcv_all_clear_mask);
-      for (int i = 0; i < Width; i++) begin
-        ds1_slot_d[i].valid = ds1_slot_d[i].valid && ren_capture;
-      end
-    end else begin
-      ds1_slot_d = group_masked(ds1_slot_q, rcv_all_kill_mask, rcv_all_clear_mask);
-    end
+    ds1_slot_d = group_masked(choice_group, rcv_all_kill_mask, rcv_all_clear_mask);
     ds2_slot_d = group_masked(ds1_group, rcv_all_kill_mask, rcv_all_clear_mask);
     for (int i = 0; i < Width; i++) begin
-      if (!ds1_slot_load && hold_flushed) ds1_slot_d[i].valid = 1'b0;
+      ds1_slot_d[i].valid = ds1_slot_d[i].valid && ds1_slot_load && choice_valid;
       if (ds1_flushed) ds2_slot_d[i].valid = 1'b0;
     end
   end
@@ -314,25 +408,27 @@ module rn_dispatch
       ds2_slot_q <= '0;
       recirc_q <= 1'b0;
       recirc_op_q <= '0;
-      ds1_slot_thread_q <= 1'b0;
+      ds2_idle_q <= 1'b0;
+      turn_q <= 1'b0;
       ds2_slot_thread_q <= 1'b0;
     end else begin
       ds1_slot_q <= ds1_slot_d;
       ds2_slot_q <= ds2_slot_d;
-      recirc_q <= ds1_stuck && !ds1_flushed;
-      ds1_slot_thread_q <= ds1_slot_load ? ren_thread : ds1_slot_thread_q;
+      recirc_q <= recirc_d;
+      ds2_idle_q <= ds1_fail;
+      turn_q <= thread_of(turn_d);
       ds2_slot_thread_q <= ds1_thread;
       for (int i = 0; i < Width; i++) begin
-        recirc_op_q[i] <= ds1_stuck && ds2_slot_d[i].valid;
+        recirc_op_q[i] <= recirc_d && ds2_slot_d[i].valid;
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recirc_part_q <= '0;
-      recirc_data_q <= '0;
-      ds2_steer_q   <= '0;
+      ds2_idle_part_q <= '0;
+      recirc_data_q   <= '0;
+      ds2_steer_q     <= '0;
     end else begin
       for (int i = 0; i < Width; i++) begin
         ds2_steer_q[i].valid    <= ds2_slot_d[i].valid;
@@ -341,10 +437,84 @@ module rn_dispatch
         ds2_steer_q[i].src2_tag <= ds2_slot_d[i].src2_tag;
         ds2_steer_q[i].dest_tag <= ds2_slot_d[i].dest_tag;
       end
-      recirc_part_q <= {NUM_PARTS{ds1_stuck && !ds1_flushed}};
+      ds2_idle_part_q <= {NUM_PARTS{ds1_fail}};
       for (int i = 0; i < Width; i++) begin
-        recirc_data_q[i] <= ds1_stuck && ds2_slot_d[i].valid;
+        recirc_data_q[i] <= recirc_d && ds2_slot_d[i].valid;
       end
+    end
+  end
+
+  // HOLDING REGISTERS
+  // An empty holding register takes rename's offer as data in every cycle, and
+  // keeps it when the offer was taken and did not go to the DS1 slot.
+  dsp_group_t [NUM_THREADS-1:0] hold_d;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      logic moves;
+      moves = ds1_slot_load && choice_valid && (thread_index(choice_thread) == t);
+      if (hold_present[t]) begin
+        hold_d[t] = group_masked(hold_q[t], rcv_all_kill_mask, rcv_all_clear_mask);
+        for (int i = 0; i < Width; i++) begin
+          hold_d[t][i].valid = hold_d[t][i].valid && !(moves && choice_hold);
+        end
+      end else begin
+        hold_d[t] = group_masked(ren_group_taken, rcv_all_kill_mask, rcv_all_clear_mask);
+        for (int i = 0; i < Width; i++) begin
+          hold_d[t][i].valid = hold_d[t][i].valid && offer_here[t] && !(moves && choice_offer);
+        end
+      end
+      if (rob_all_flush[t]) begin
+        for (int i = 0; i < Width; i++) hold_d[t][i].valid = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= '0;
+    end else begin
+      hold_q <= hold_d;
+    end
+  end
+
+  // PARK REGISTER
+  // When the other thread may take DS1, the park register is either empty or
+  // its group is the one leaving, so it takes the DS1 group as data and keeps it
+  // if the check fails. The needs of that group are kept for the claim.
+  dsp_group_t             park_d;
+  thread_t                park_thread_d;
+  count_t [NUM_PARTS-1:0] park_need_d;
+
+  always_comb begin
+    if (park_possible) begin
+      park_d        = ds2_slot_d;
+      park_thread_d = ds1_thread;
+      park_need_d   = ds2_promised_d;
+      for (int i = 0; i < Width; i++) park_d[i].valid = ds2_slot_d[i].valid && ds1_fail;
+    end else begin
+      park_d        = group_masked(park_q, rcv_all_kill_mask, rcv_all_clear_mask);
+      park_thread_d = park_thread_q;
+      park_need_d   = park_need_q;
+      for (int i = 0; i < Width; i++) begin
+        park_d[i].valid = park_d[i].valid && park_here
+                          && !(ds1_slot_load && choice_valid && choice_park);
+      end
+    end
+    if (!TwoThreads) begin
+      for (int i = 0; i < Width; i++) park_d[i].valid = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      park_q        <= '0;
+      park_thread_q <= 1'b0;
+      park_need_q   <= '0;
+    end else begin
+      park_q        <= park_d;
+      park_thread_q <= thread_of(park_thread_d);
+      park_need_q   <= park_need_d;
     end
   end
 
@@ -379,8 +549,8 @@ module rn_dispatch
   // The picks are made one stage early, from the valid vectors at the start of
   // the cycle less the entries that the DS2 group writes at its end. Entries
   // freed at the end of this cycle are left to the next group, which the credit
-  // check already assumes. A recirculating group writes nothing, so each
-  // partition also picks from the valid vector alone, and the recirculation bit
+  // check already assumes. A group that did not move writes nothing, so each
+  // partition also picks from the valid vector alone, and the idle bit
   // chooses between the two at the end instead of gating every free bit.
   logic     [NUM_PARTS-1:0][      Width-1:0]                  part_pick_valid;
   ent_idx_t [NUM_PARTS-1:0][      Width-1:0]                  part_pick_idx;
@@ -441,12 +611,12 @@ module rn_dispatch
         .pick_idx   (idx_recirc)
     );
 
-    assign part_pick_valid[p] = recirc_part_q[p] ? valid_recirc : valid_moved;
-    assign part_pick_idx[p]   = recirc_part_q[p] ? idx_recirc : idx_moved;
+    assign part_pick_valid[p] = ds2_idle_part_q[p] ? valid_recirc : valid_moved;
+    assign part_pick_idx[p]   = ds2_idle_part_q[p] ? idx_recirc : idx_moved;
 
     for (genvar k = 0; k < Width; k++) begin : g_onehot
       logic [Entries-1:0] onehot;
-      assign onehot = recirc_part_q[p] ? onehot_recirc[k] : onehot_moved[k];
+      assign onehot = ds2_idle_part_q[p] ? onehot_recirc[k] : onehot_moved[k];
       if (Entries < MAX_ENTRIES) begin : g_pad
         assign part_pick_onehot[p][k] = {{(MAX_ENTRIES - Entries) {1'b0}}, onehot};
       end else begin : g_full
@@ -506,11 +676,11 @@ module rn_dispatch
   // leaves DS1 and registered one-hot, one set of flops per partition. Each
   // partition's write valid and index then come from its own flops and not
   // from the shared partition field, whose fan-out to every write decoder was
-  // too slow. The recirculation bit is copied per partition for the same reason.
+  // too slow. The idle bit is copied per partition for the same reason.
   logic [NUM_PARTS-1:0][Width-1:0] ds1_part_live;
   logic [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds2_rank_sel_d;
   logic [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds2_rank_sel_q;  // partition, op, pick
-  (* keep *) logic [NUM_PARTS-1:0] recirc_write_q;
+  (* keep *) logic [NUM_PARTS-1:0] ds2_idle_write_q;
 
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
@@ -533,10 +703,10 @@ module rn_dispatch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ds2_rank_sel_q <= '0;
-      recirc_write_q <= '0;
+      ds2_idle_write_q <= '0;
     end else begin
       ds2_rank_sel_q <= ds2_rank_sel_d;
-      recirc_write_q <= {NUM_PARTS{ds1_stuck && !ds1_flushed}};
+      ds2_idle_write_q <= {NUM_PARTS{ds1_fail}};
     end
   end
 
@@ -549,7 +719,7 @@ module rn_dispatch
     ds2_pick_ok = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
-        ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !recirc_write_q[p] && !ds2_flushed;
+        ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !ds2_idle_write_q[p] && !ds2_flushed;
         ds2_entry_idx[p][i]  = '0;
         for (int k = 0; k < Width; k++) begin
           if (ds2_rank_sel_q[p][i][k]) begin
