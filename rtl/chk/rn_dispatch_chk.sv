@@ -1,4 +1,4 @@
-// Bound checker of dispatch: handshake, whole-group moves, threads, reserve and entry writes.
+// Bound checker of dispatch: handshake, whole-group moves, threads, park, reserve and entry writes.
 module rn_dispatch_chk
   import rn_pkg::*;
 (
@@ -7,7 +7,7 @@ module rn_dispatch_chk
 
     input logic        ren_dsp_valid,
     input dsp_group_t  ren_dsp_group,
-    input logic        dsp_ren_ready,
+    input thread_vec_t dsp_ren_ready,
     input logic        prf_dsp_init_done,
     input thread_vec_t rob_all_flush,
     input br_mask_t    rcv_all_kill_mask,
@@ -21,7 +21,13 @@ module rn_dispatch_chk
     input ent_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_prt_write,
     input pld_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_pld_write,
 
-    input dsp_group_t hold_group,
+    input dsp_group_t [NUM_THREADS-1:0] hold_q,
+    input dsp_group_t park_q,
+    input thread_t park_thread_q,
+    input logic [NUM_PARTS-1:0][$clog2(DISPATCH_WIDTH+1)-1:0] park_need_q,
+    input logic park_ready,
+    input thread_t turn_q,
+    input dsp_group_t ds1_slot_q,
     input dsp_group_t ds1_group,
     input dsp_group_t ds2_group,
     input part_idx_t [DISPATCH_WIDTH-1:0] ds2_part_q,
@@ -29,11 +35,10 @@ module rn_dispatch_chk
     input logic [DISPATCH_WIDTH-1:0] ds2_pick_ok,
     input logic [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0][MAX_ENTRIES-1:0] part_pick_onehot,
     input logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] ds2_taken_moved,
-    input logic recirc_q,
+    input logic ds2_idle_q,
     input part_idx_t [DISPATCH_WIDTH-1:0] ds1_part,
     input logic [NUM_PARTS-1:0][$clog2(DISPATCH_WIDTH+1)-1:0] ds2_promised_q,
     input logic [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] ds2_pick_used_q,
-    input thread_t ds1_slot_thread_q,
     input thread_t ds2_slot_thread_q
 );
 
@@ -60,16 +65,14 @@ module rn_dispatch_chk
   // Entries that the DS2 group writes, as the pick sees them
   logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] ds2_taken;
 
-  assign ds2_taken = recirc_q ? '0 : ds2_taken_moved;
+  assign ds2_taken = ds2_idle_q ? '0 : ds2_taken_moved;
 
-  logic [Width-1:0] hold_valid;
   logic [Width-1:0] ds1_valid;
   logic [Width-1:0] ds1_survivor;
   logic [Width-1:0] ds2_valid;
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      hold_valid[i] = hold_group[i].valid;
       ds1_valid[i] = ds1_group[i].valid;
       ds1_survivor[i] = ds1_group[i].valid && !br_killed(ds1_group[i].br_mask, rcv_all_kill_mask);
       ds2_valid[i] = ds2_group[i].valid;
@@ -79,65 +82,159 @@ module rn_dispatch_chk
   thread_t ds1_thread;
   logic    ds1_flushed;
 
-  assign ds1_thread  = group_thread(ds1_group);
+  assign ds1_thread  = thread_of(turn_q);
   assign ds1_flushed = thread_flushed(rob_all_flush, ds1_thread);
 
+  function automatic logic group_present(dsp_group_t group);
+    for (int i = 0; i < Width; i++) if (group[i].valid) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  logic [NUM_THREADS-1:0] hold_present;
+  logic                   park_present;
+  logic                   ds1_occupied;
+  logic                   ds2_occupied;
+  logic [Width-1:0]       park_valid_vec;
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) hold_present[t] = group_present(hold_q[t]);
+  end
+
+  assign park_present = group_present(park_q);
+
+  always_comb begin
+    for (int i = 0; i < Width; i++) park_valid_vec[i] = park_q[i].valid;
+  end
+  assign ds1_occupied = ds1_valid != '0;
+  assign ds2_occupied = ds2_valid != '0;
+
   // THREADS
-  // Rename sends one thread per group, and every stage keeps that thread.
+  // Rename sends one thread per group, and every register keeps that thread.
   a_input_one_thread :
   assert property (@(posedge clk) disable iff (!rst_n) ren_dsp_valid |-> group_of_thread(
       ren_dsp_group, group_thread(ren_dsp_group)
   ));
 
-  a_hold_one_thread :
-  assert property (@(posedge clk) disable iff (!rst_n) group_of_thread(
-      hold_group, ds1_slot_thread_q
-  ));
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_hold_thread
+    a_hold_one_thread :
+    assert property (@(posedge clk) disable iff (!rst_n) group_of_thread(hold_q[t], thread_t'(t)));
+  end
+
+  a_park_one_thread :
+  assert property (@(posedge clk) disable iff (!rst_n) group_of_thread(park_q, park_thread_q));
 
   a_ds1_one_thread :
-  assert property (@(posedge clk) disable iff (!rst_n) group_of_thread(
-      ds1_group, recirc_q ? ds2_slot_thread_q : ds1_slot_thread_q
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) group_of_thread(ds1_group, ds1_thread));
 
   a_ds2_one_thread :
   assert property (@(posedge clk) disable iff (!rst_n) group_of_thread(
       ds2_group, ds2_slot_thread_q
   ));
 
+  // The park register and DS1 never hold the same thread, and with one thread
+  // the park register stays empty.
+  if (NUM_THREADS > 1) begin : g_park_thread
+    a_park_other_thread :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      park_present |-> park_thread_q != ds1_thread);
+  end else begin : g_park_unused
+    a_park_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) !park_present);
+  end
+
   // HANDSHAKE
-  // Rename may only change a waiting group by a kill or clear it saw, or drop
-  // it after a flush request. Dispatch sees the request one cycle later, as
-  // the registered copy.
-  a_group_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ren_dsp_valid && !dsp_ren_ready && (rob_all_flush == '0)
-    && (rcv_all_kill_mask == '0) && (rcv_all_clear_mask == '0)
-    |=> (rob_all_flush != '0) || (ren_dsp_valid && $stable(
-      ren_dsp_group
-  )));
+  // Each ready bit is a function of flops: the init and registered flush inputs
+  // and the thread's own holding register.
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_ready
+    a_ready_from_flops :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      dsp_ren_ready[t] == (prf_dsp_init_done && (rob_all_flush == '0) && !hold_present[t]));
+  end
 
-  a_ready_closed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !prf_dsp_init_done || (rob_all_flush != '0) |-> !dsp_ren_ready);
+  // A group taken from rename lands in exactly one register, the DS1 slot or
+  // its thread's holding register, so at most one group enters in a cycle.
+  logic       ren_taken;
+  thread_t    ren_thread;
+  dsp_group_t ren_masked;
 
-  a_hold_closes_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) (hold_valid != '0) |-> !dsp_ren_ready);
+  assign ren_thread = group_thread(ren_dsp_group);
+  assign ren_taken  = ren_dsp_valid && dsp_ren_ready[ren_thread];
+
+  always_comb begin
+    ren_masked = ren_dsp_group;
+    for (int i = 0; i < Width; i++) begin
+      ren_masked[i].valid   = ren_dsp_group[i].valid
+                              && !br_killed(ren_dsp_group[i].br_mask, rcv_all_kill_mask);
+      ren_masked[i].br_mask = br_cleared(ren_dsp_group[i].br_mask, rcv_all_clear_mask);
+    end
+  end
+
+  a_taken_lands_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ren_taken && group_present(ren_masked)
+    |=> (ds1_slot_q == $past(ren_masked)) != (hold_q[$past(ren_thread)] == $past(ren_masked)));
 
   // WHOLE-GROUP MOVE
-  // A flush of the other thread does not stop the group.
+  // A group that does not move stays in DS1 or parks, whole.
   a_all_or_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ds1_valid != '0) && !ds1_flushed
-    |=> (ds2_valid == $past(
-      ds1_survivor
-  )) || ((ds2_valid == '0) && (ds1_valid == $past(
-      ds1_survivor
-  ))));
+    ds1_occupied && !ds1_flushed
+    |=> (ds2_valid == $past(ds1_survivor))
+        || (!ds2_occupied && ((ds1_valid == $past(ds1_survivor))
+                              || (park_valid_vec == $past(ds1_survivor)))));
+
+  // ORDER
+  // The ROB index of each thread's writes rises from group to group, whatever
+  // path the groups took through the park and holding registers.
+  logic     [NUM_THREADS-1:0] order_seen_q;
+  rob_idx_t [NUM_THREADS-1:0] order_last_q;
+  rob_idx_t                   write_first;
+  rob_idx_t                   write_last;
+  logic                       write_any;
+
+  always_comb begin
+    write_any   = 1'b0;
+    write_first = '0;
+    write_last  = '0;
+    for (int i = Width - 1; i >= 0; i--) begin
+      if (ds2_write[i]) begin
+        if (!write_any) write_last = ds2_group[i].rob_idx;
+        write_any   = 1'b1;
+        write_first = ds2_group[i].rob_idx;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      order_seen_q <= '0;
+      order_last_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        if (rob_all_flush[t]) begin
+          order_seen_q[t] <= 1'b0;
+        end else if (write_any && (thread_of(ds2_slot_thread_q) == thread_t'(t))) begin
+          order_seen_q[t] <= 1'b1;
+          order_last_q[t] <= write_last;
+        end
+      end
+    end
+  end
+
+  rob_idx_t order_step;
+
+  assign order_step = write_first - order_last_q[ds2_slot_thread_q];
+
+  a_thread_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    write_any && order_seen_q[ds2_slot_thread_q]
+    |-> (order_step != '0) && !order_step[ROB_IDX_W-1]);
 
   // FLUSH OF ONE THREAD
-  // Every group of a flushed thread is gone after the registered flush cycle.
-  // A group taken later cannot reach DS2 within two cycles, so no write of that
-  // thread may appear in the flush cycle or the two after it.
+  // Every group of a flushed thread is gone after the registered flush cycle,
+  // so none is valid in DS1 at F+2. A group taken later cannot reach DS2 within
+  // two cycles, so no write of that thread may appear in the flush cycle or the
+  // two after it.
   logic [NUM_THREADS-1:0] thread_written;
 
   always_comb begin
@@ -155,13 +252,9 @@ module rn_dispatch_chk
     a_flush_empties :
     assert property (@(posedge clk) disable iff (!rst_n) thread_flushed(
         rob_all_flush, thread_t'(t)
-    ) |=> !(hold_valid != '0 && group_thread(
-        hold_group
-    ) == thread_t'(t)) && !(ds1_valid != '0 && group_thread(
-        ds1_group
-    ) == thread_t'(t)) && !(ds2_valid != '0 && group_thread(
-        ds2_group
-    ) == thread_t'(t)));
+    ) |=> !hold_present[t] && !(park_present && park_thread_q == thread_t'(t))
+          && !(ds1_occupied && ds1_thread == thread_t'(t))
+          && !(ds2_occupied && ds2_slot_thread_q == thread_t'(t)));
 
     a_flush_no_write :
     assert property (@(posedge clk) disable iff (!rst_n) thread_flushed(
@@ -185,36 +278,76 @@ module rn_dispatch_chk
     end
   end
 
-  // RESERVE
-  // Recomputed from the ports, the steering result and the DS2 group: a group
-  // that breaks the reserve rule in any partition it needs stays in DS1.
+  // RESERVE AND CLAIM
+  // Recomputed from the ports, the steering result and the DS2 group. A thread
+  // holds its entries and its DS2 group. A group that would leave fewer free
+  // entries than the other thread's reserve still owes it, or than the parked
+  // group claims, does not move.
   logic reserve_ok;
+  logic claim_ok;
+  logic park_fits_now;
 
   always_comb begin
     reserve_ok = 1'b1;
+    claim_ok = 1'b1;
+    park_fits_now = 1'b1;
     for (int p = 0; p < NUM_PARTS; p++) begin
       int need;
       int credit;
       int reserve;
-      int held;
-      int shortfall;
-      need   = 0;
+      int held[2];
+      int park_need;
+      int park_held;
+      int own_keep;
+      int other_keep;
+      need = 0;
       credit = int'(prt_dsp_free_count[p]);
+      held[0] = int'(prt_dsp_thread_count[p][0]);
+      held[1] = (NUM_THREADS > 1) ? int'(prt_dsp_thread_count[p][NUM_THREADS-1]) : 0;
       for (int i = 0; i < Width; i++) begin
         need += int'(ds1_valid[i] && (ds1_part[i] == part_idx_t'(p)));
         credit -= int'(ds2_valid[i] && (ds2_part_q[i] == part_idx_t'(p)));
+        held[ds2_slot_thread_q] += int'(ds2_valid[i] && (ds2_part_q[i] == part_idx_t'(p)));
       end
-      reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve) :
-          part_reserve_max(p);
-      held = int'(prt_dsp_thread_count[p][NUM_THREADS-1-int'(ds1_thread)]);
-      shortfall = (NUM_THREADS > 1) ? reserve - held : 0;
-      if ((need > 0) && (credit - need < shortfall)) reserve_ok = 1'b0;
+      reserve = int'(rcv_dsp_reserve);
+      if (reserve > part_entries(p) / 2) reserve = part_entries(p) / 2;
+      if (reserve > part_entries(p) - Width) reserve = part_entries(p) - Width;
+      if (NUM_THREADS == 1) reserve = 0;
+      own_keep = reserve - held[ds1_thread];
+      other_keep = reserve - held[!ds1_thread];
+      if (own_keep < 0) own_keep = 0;
+      if (other_keep < 0) other_keep = 0;
+      if ((need > 0) && (credit - need < other_keep)) reserve_ok = 1'b0;
+
+      park_need = int'(park_need_q[p]);
+      park_held = held[!ds1_thread];
+      if (park_present && !thread_flushed(rob_all_flush, park_thread_q) && (park_need > 0)
+          && (part_entries(p) - park_held - park_need >= own_keep)
+          && (need > 0) && (credit - need < park_need)) begin
+        claim_ok = 1'b0;
+      end
+      if ((park_need > 0) && (credit - park_need < own_keep)) park_fits_now = 1'b0;
     end
   end
 
   a_reserve_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ds1_valid != '0) && !ds1_flushed && !reserve_ok |=> recirc_q);
+    ds1_occupied && !ds1_flushed && !reserve_ok |=> ds2_idle_q);
+
+  a_claim_honoured :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ds1_occupied && !ds1_flushed && !claim_ok |=> ds2_idle_q);
+
+  // A parked group that would pass now enters DS1 in the next cycle, unless its
+  // thread is flushed. Its ops may have been killed on the way.
+  a_park_prediction :
+  assert property (@(posedge clk) disable iff (!rst_n) park_ready == park_fits_now);
+
+  a_park_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    park_present && !thread_flushed(rob_all_flush, park_thread_q) && park_fits_now
+    |=> (turn_q == $past(park_thread_q))
+        && !(park_present && (park_thread_q == $past(park_thread_q))));
 
   // Every op that DS2 writes found a free entry, because credit was checked.
   for (genvar i = 0; i < Width; i++) begin : g_slot
@@ -242,7 +375,7 @@ module rn_dispatch_chk
     // the picks it takes are its first picks.
     a_promise_counted :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !recirc_q |-> int'(ds2_promised_q[p]) == promised);
+      !ds2_idle_q |-> int'(ds2_promised_q[p]) == promised);
 
     a_promise_picks :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -353,7 +486,13 @@ bind rn_dispatch rn_dispatch_chk u_dispatch_chk (
     .rcv_dsp_reserve     (rcv_dsp_reserve),
     .dsp_prt_write       (dsp_prt_write),
     .dsp_pld_write       (dsp_pld_write),
-    .hold_group          (hold_group),
+    .hold_q              (hold_q),
+    .park_q              (park_q),
+    .park_thread_q       (park_thread_q),
+    .park_need_q         (park_need_q),
+    .park_ready          (park_ready),
+    .turn_q              (turn_q),
+    .ds1_slot_q          (ds1_slot_q),
     .ds1_group           (ds1_group),
     .ds2_group           (ds2_group),
     .ds2_part_q          (ds2_part_q),
@@ -361,10 +500,9 @@ bind rn_dispatch rn_dispatch_chk u_dispatch_chk (
     .ds2_pick_ok         (ds2_pick_ok),
     .part_pick_onehot    (part_pick_onehot),
     .ds2_taken_moved     (ds2_taken_moved),
-    .recirc_q            (recirc_q),
+    .ds2_idle_q          (ds2_idle_q),
     .ds1_part            (ds1_part),
     .ds2_promised_q      (ds2_promised_q),
     .ds2_pick_used_q     (ds2_pick_used_q),
-    .ds1_slot_thread_q   (ds1_slot_thread_q),
     .ds2_slot_thread_q   (ds2_slot_thread_q)
 );
