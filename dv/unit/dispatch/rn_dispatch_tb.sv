@@ -6,6 +6,8 @@ module rn_dispatch_tb;
   localparam int Cycles = 20000;
   localparam int WatchdogCycles = Cycles + 2000;
   localparam int StallLimit = 3000;
+  localparam int StarveLimit = 150;
+  localparam int BlockLimit = 40;
   localparam int MaxErrors = 20;
   localparam int RecentTags = 24;
   localparam int PartNone = PART_STD;  // producer partition after reset and flush
@@ -22,7 +24,7 @@ module rn_dispatch_tb;
   // DUT SIGNALS
   logic                                         ren_dsp_valid;
   dsp_group_t                                   ren_dsp_group;
-  logic                                         dsp_ren_ready;
+  thread_vec_t                                  dsp_ren_ready;
   logic                                         prf_dsp_init_done;
   thread_vec_t                                  rob_all_flush;  // registered copy, high in F+1
   br_mask_t                                     rcv_all_kill_mask;
@@ -117,25 +119,44 @@ module rn_dispatch_tb;
     COV_REG_ALLOC_OVER_WAKE,
     COV_SIX_WRITES,
     COV_HOLD_TAKE,
+    COV_HOLD_BOTH,
     COV_HOLD_KILL,
     COV_HOLD_FLUSH,
     COV_TAKE_IN_REQUEST,
+    COV_REFUSED,
+    COV_OFFER_SWITCHED,
     COV_THREAD1_WRITE,
     COV_THREAD_SWITCH,
+    COV_TURN_EMPTY,
     COV_FLUSH_ONE,
     COV_FLUSH_BOTH,
     COV_FLUSH_OTHER_WRITES,
     COV_FLUSH_OTHER_MOVES,
     COV_FLUSH_OTHER_STUCK,
     COV_FLUSH_HOLD_KEPT,
-    COV_FLUSH_HOLD_PROMOTED,
     COV_FLUSH_ONE_KILL,
     COV_FLUSH_ONE_CANCEL,
     COV_FLUSH_REN_KEPT,
+    COV_PARK,
+    COV_PARK_SWAP,
+    COV_PARK_RETURN_PASS,
+    COV_PARK_RETURN_ALONE,
+    COV_PARK_WAITS,
+    COV_PARK_KILLED,
+    COV_PARK_KILL_PART,
+    COV_PARK_CLEAR,
+    COV_PARK_FLUSH,
+    COV_PARK_OTHER_FLUSH,
+    COV_PARK_FLUSH_REQUEST,
+    COV_PARK_FAILS_AGAIN,
+    COV_CLAIM_STALL,
+    COV_OTHER_STREAMS,
     COV_RESERVE_STALL,
     COV_RESERVE_CLAMPED,
     COV_RESERVE_HELD_OFFSET,
+    COV_RESERVE_DS2_HELD,
     COV_RESERVE_ZERO_FULL,
+    COV_STARVE_PASS,
     COV_LAST
   } cover_e;
 
@@ -173,10 +194,14 @@ module rn_dispatch_tb;
   bit         ref_ready       [NUM_PREGS];
   shadow_t    ref_shadow      [NUM_PREGS];
   int         ref_part        [NUM_PREGS];
-  dsp_group_t ref_hold;
+  dsp_group_t ref_hold        [          2];
+  dsp_group_t ref_park;
   dsp_group_t ref_ds1;
   dsp_group_t ref_ds2;
-  int         ref_hold_thread;
+  int         ref_park_thread;
+  int         ref_park_need   [  NUM_PARTS];
+  int         ref_turn;  // thread of the last group to enter DS1
+  bit         ref_ds1_from_park;
   int         ref_ds1_thread;
   int         ref_ds2_thread;
   int         ref_ds2_part    [    Width];
@@ -188,10 +213,15 @@ module rn_dispatch_tb;
       ref_shadow[r] = '0;
       ref_part[r]   = PartNone;
     end
-    ref_hold = '0;
+    ref_hold[0] = '0;
+    ref_hold[1] = '0;
+    ref_park = '0;
     ref_ds1 = '0;
     ref_ds2 = '0;
-    ref_hold_thread = 0;
+    ref_park_thread = 0;
+    for (int p = 0; p < NUM_PARTS; p++) ref_park_need[p] = 0;
+    ref_turn = 0;
+    ref_ds1_from_park = 0;
     ref_ds1_thread = 0;
     ref_ds2_thread = 0;
     for (int i = 0; i < Width; i++) ref_ds2_part[i] = 0;
@@ -221,7 +251,17 @@ module rn_dispatch_tb;
   // Written as the rules read: rank once, then walk the group in order.
   int steer_part[Width];
   bit steer_ok;
+  bit park_pass;  // the parked group would pass now
   int reserve_value;  // the APB field, as rn_recover drives it
+
+  // A partition's reserve: the field, capped so that two reserves fit in the
+  // partition and one thread can still take a whole group into it
+  function automatic int reserve_of(int p);
+    int reserve = reserve_value;
+    if (reserve > part_entries(p) / 2) reserve = part_entries(p) / 2;
+    if (reserve > part_entries(p) - Width) reserve = part_entries(p) - Width;
+    return reserve;
+  endfunction
 
   function automatic void steer_model();
     int credit[NUM_PARTS];
@@ -337,22 +377,56 @@ module rn_dispatch_tb;
       end
     end
 
-    // The other thread keeps what its reserve still owes it, less what it holds.
+    // A thread holds its entries and those promised to its group in DS2. The
+    // other thread keeps what its reserve still owes it. While the other
+    // thread's parked group would fit beside that thread's own entries, it also
+    // keeps what the parked group needs.
     begin
       bit credit_ok = steer_ok;
+      int own = ref_ds1_thread;
+      int other = 1 - ref_ds1_thread;
+      bit park_here = group_busy(ref_park) && !flushed(rob_all_flush, ref_park_thread);
+      park_pass = 1'b1;
       for (int p = 0; p < NUM_PARTS; p++) begin
-        int limit = part_entries(p) - Width;
-        int reserve = (reserve_value < limit) ? reserve_value : limit;
-        int held = part_held(p, 1 - ref_ds1_thread);
-        if (need[p] > 0 && credit[p] - need[p] < reserve - held) begin
+        int reserve = reserve_of(p);
+        int held[2];
+        int keep_other;
+        int keep_park;
+        int keep_park_other;
+        bit claim;
+        for (int t = 0; t < 2; t++) begin
+          held[t] = part_held(p, t);
+          for (int i = 0; i < Width; i++) begin
+            if (ref_ds2_thread == t && ref_ds2[i].valid && ref_ds2_part[i] == p) held[t]++;
+          end
+        end
+        keep_other = (reserve - held[other] > 0) ? reserve - held[other] : 0;
+        claim = park_here && ref_park_thread == other && ref_park_need[p] > 0
+            && part_entries(p) - held[other] - ref_park_need[p]
+               >= ((reserve - held[own] > 0) ? reserve - held[own] : 0);
+        if (need[p] > 0 && credit[p] - need[p] < keep_other) begin
           steer_ok = 1'b0;
           if (credit_ok) cover_count[COV_RESERVE_STALL]++;
-          if (credit_ok && reserve_value > limit) cover_count[COV_RESERVE_CLAMPED]++;
-          if (credit_ok && held > 0) cover_count[COV_RESERVE_HELD_OFFSET]++;
+          if (credit_ok && reserve_value > reserve) cover_count[COV_RESERVE_CLAMPED]++;
+          if (credit_ok && held[other] > 0) cover_count[COV_RESERVE_HELD_OFFSET]++;
+        end
+        // the other thread's DS2 group counts toward what it holds
+        if (need[p] > 0 && credit[p] - need[p] >= keep_other
+            && credit[p] - need[p] < reserve - part_held(p, other)) begin
+          cover_count[COV_RESERVE_DS2_HELD]++;
+        end
+        if (need[p] > 0 && claim && credit[p] - need[p] < ref_park_need[p]) begin
+          if (steer_ok) cover_count[COV_CLAIM_STALL]++;
+          steer_ok = 1'b0;
         end
         if (need[p] > 0 && reserve_value == 0 && credit[p] == need[p]) begin
           cover_count[COV_RESERVE_ZERO_FULL]++;
         end
+
+        // the parked group against its own reserve rule, from the same state
+        keep_park_other = reserve - held[1-ref_park_thread];
+        keep_park = (keep_park_other > 0) ? keep_park_other : 0;
+        if (ref_park_need[p] > 0 && credit[p] - ref_park_need[p] < keep_park) park_pass = 1'b0;
       end
     end
   endfunction
@@ -406,13 +480,24 @@ module rn_dispatch_tb;
   endfunction
 
   // RENAME MODEL
+  typedef enum int {
+    MIX_ANY,
+    MIX_SIX_MUL,  // six multiplies
+    MIX_FEW_MUL,  // one or two multiplies alone
+    MIX_NO_MDU
+  } mix_e;
+
+  dsp_group_t ren_pending     [2];  // next group of each thread
+  bit         ren_has         [2];
+  mix_e       ren_mix         [2];
   dsp_group_t ren_group;
   int         ren_group_thread;
-  int         thread_bias;  // percent of groups from thread 1
+  int         ren_refused_thread;  // thread of a refused offer last cycle, or -1
+  int         thread_bias;  // percent of offers from thread 1
   bit         ren_offer;
   bit         ren_taken;
   int         next_tag = 1;
-  int         next_rob = 0;
+  int         next_rob        [2];
   preg_t      recent                                          [$];
 
   function automatic preg_t fresh_tag();
@@ -442,9 +527,29 @@ module rn_dispatch_tb;
 
   // The thread bits of empty slots are random, because only valid slots name
   // the thread of a group.
-  function automatic dsp_group_t random_group(int thread);
+  function automatic dsp_group_t random_group(int thread, mix_e mix);
     dsp_group_t group = '0;
+    int muls = $urandom_range(2, 1);
+    // Some groups sit wholly behind one older branch, so that one kill can
+    // take the whole group.
+    br_mask_t shadow = ($urandom_range(99) < 20) ? br_mask_t'(1) << $urandom_range(BR_MASK_W - 1) :
+        '0;
     for (int i = 0; i < Width; i++) group[i].thread = 1'($urandom_range(1));
+    if (mix == MIX_SIX_MUL || mix == MIX_FEW_MUL) begin
+      for (int i = 0; i < Width; i++) begin
+        if (mix == MIX_FEW_MUL && i >= muls) break;
+        group[i].valid = 1'b1;
+        group[i].thread = thread_t'(thread);
+        group[i].uop = UOP_MUL;
+        group[i].br_mask = random_mask() | shadow;
+        group[i].rob_idx = rob_idx_t'(next_rob[thread]);
+        next_rob[thread]++;
+        group[i].src1_tag = source_tag();
+        group[i].src2_tag = source_tag();
+        group[i].dest_tag = fresh_tag();
+      end
+      return group;
+    end
     for (int i = 0; i < Width; i++) begin
       int roll;
       if (i > 0 && group[i-1].valid && uop_class(
@@ -464,11 +569,12 @@ module rn_dispatch_tb;
       group[i].valid = 1'b1;
       group[i].thread = thread_t'(thread);
       group[i].imm = $urandom();
-      group[i].br_mask = random_mask();
-      group[i].rob_idx = rob_idx_t'(next_rob);
-      next_rob++;
+      group[i].br_mask = random_mask() | shadow;
+      group[i].rob_idx = rob_idx_t'(next_rob[thread]);
+      next_rob[thread]++;
       group[i].src1_tag = source_tag();
       roll = $urandom_range(99);
+      if (mix == MIX_NO_MDU && roll >= 58 && roll < 68) roll = 0;
       if (roll < 45) begin
         group[i].uop = uop_e'($urandom_range(int'(UOP_SRAW), int'(UOP_ADD)));
         group[i].use_imm = 1'($urandom_range(1));
@@ -497,6 +603,17 @@ module rn_dispatch_tb;
   endfunction
 
   // STIMULUS
+  typedef enum int {
+    MODE_MIXED,
+    MODE_STARVE,
+    MODE_BLOCK
+  } mode_e;
+
+  mode_e mode;
+  bit mdu_frozen;  // MDU entries are not released
+  bit block_flush;  // flush thread 1 as the block mix starts, to drop its multiplies
+  int thread_idle[2];  // cycles a thread has had work but no write
+  int thread_idle_max[2][3];  // longest such run per mode
   int init_delay;
   int init_count;
   int cycles_since_reset;
@@ -517,7 +634,7 @@ module rn_dispatch_tb;
     if (reset_hold > 0) begin
       reset_hold--;
       if (reset_hold == 0) rst_n = 1'b1;
-    end else if (cycle > 200 && $urandom_range(1499) == 0) begin
+    end else if (cycle > 200 && mode == MODE_MIXED && $urandom_range(1499) == 0) begin
       rst_n = 1'b0;
       reset_hold = $urandom_range(3, 1);
       if (group_busy(ref_ds1) || group_busy(ref_ds2)) cover_count[COV_RESET_BUSY]++;
@@ -531,63 +648,133 @@ module rn_dispatch_tb;
       cycles_since_reset = 0;
     end
 
+    // Every window of 500 cycles draws its release rate, reserve and thread
+    // mix. Some windows run the two stress mixes without flushes or resets:
+    // six-multiply groups of thread 0 against one- or two-multiply groups of
+    // thread 1, and thread 0 stuck on a full MDU partition beside thread 1
+    // without MDU ops.
     if (cycle % 500 == 0) begin
       int choice = $urandom_range(3);
       release_percent = (choice == 0) ? 1 : (choice == 1) ? 4 : (choice == 2) ? 12 : 35;
       choice = $urandom_range(7);
       reserve_value = (choice < 3) ? 0 : (choice < 4) ?
-          $urandom_range(4, 1) : (choice == 4) ? part_entries(0) - Width : (choice == 5) ?
+          $urandom_range(4, 1) : (choice == 4) ? reserve_of(0) : (choice == 5) ?
           $urandom_range(part_entries(0) - Width, 5) : (1 << RESERVE_W) - 1;
       choice = $urandom_range(3);
       thread_bias = (choice == 0) ? 50 : (choice == 1) ? 10 : (choice == 2) ? 90 : 0;
+      choice = $urandom_range(19);
+      mode = (cycle < 1000 || choice < 14) ? MODE_MIXED : (choice < 17) ? MODE_STARVE : MODE_BLOCK;
+      ren_mix[0] = MIX_ANY;
+      ren_mix[1] = MIX_ANY;
+      mdu_frozen = 1'b0;
+      if (mode == MODE_STARVE) begin
+        release_percent = 6;
+        reserve_value = 0;
+        thread_bias = 50;
+        ren_mix[0] = MIX_SIX_MUL;
+        ren_mix[1] = MIX_FEW_MUL;
+      end else if (mode == MODE_BLOCK) begin
+        release_percent = 12;
+        thread_bias = 50;
+        ren_mix[0] = MIX_SIX_MUL;
+        ren_mix[1] = MIX_NO_MDU;
+        mdu_frozen = 1'b1;
+        block_flush = 1'b1;
+      end
+      thread_idle[0] = 0;
+      thread_idle[1] = 0;
     end
 
-    // rename holds a waiting group and applies last cycle's masks to it
-    if (ren_offer && !ren_taken) begin
-      if (flushed(flush_request, ren_group_thread)) begin
-        ren_offer = 1'b0;
-      end else begin
-        if (flush_request != '0) cover_count[COV_FLUSH_REN_KEPT]++;
-        ren_group = apply_masks(ren_group, rcv_all_kill_mask, rcv_all_clear_mask);
+    prf_dsp_init_done = rst_n && (init_count >= init_delay);
+
+    // RENAME
+    // Each thread keeps its next group, with last cycle's masks applied. A
+    // refused group stays its thread's next one, and rename may offer the other
+    // thread's group instead. A group of a flushed thread is dropped in F+1.
+    if (ren_offer && ren_taken) ren_has[ren_group_thread] = 1'b0;
+    for (int t = 0; t < 2; t++) begin
+      if (!ren_has[t]) continue;
+      if (flushed(flush_request, t)) begin
+        ren_has[t] = 1'b0;
+        continue;
       end
-    end else begin
-      ren_offer = 1'b0;
+      if (flush_request != '0) cover_count[COV_FLUSH_REN_KEPT]++;
+      ren_pending[t] = apply_masks(ren_pending[t], rcv_all_kill_mask, rcv_all_clear_mask);
+      if (!group_busy(ren_pending[t])) ren_has[t] = 1'b0;
     end
-    if (!ren_offer && $urandom_range(99) < 85) begin
-      ren_offer = 1'b1;
-      ren_group_thread = ($urandom_range(99) < thread_bias) ? 1 : 0;
-      ren_group = random_group(ren_group_thread);
+    for (int t = 0; t < 2; t++) begin
+      if (!ren_has[t] && $urandom_range(99) < 85) begin
+        ren_pending[t] = random_group(t, ren_mix[t]);
+        ren_has[t] = group_busy(ren_pending[t]);
+      end
+    end
+    begin
+      bit ready_now[2];
+      int pick;
+      for (int t = 0; t < 2; t++) begin
+        ready_now[t] = prf_dsp_init_done && (rst_n ? flush_request : '0) == '0
+            && !group_busy(ref_hold[t]);
+      end
+      pick = ($urandom_range(99) < thread_bias) ? 1 : 0;
+      if (!ren_has[pick]) pick = 1 - pick;
+      if (ren_has[1-pick] && !ready_now[pick] && ready_now[1-pick] && $urandom_range(99) < 80) begin
+        pick = 1 - pick;
+      end
+      ren_offer = ren_has[pick] && $urandom_range(99) < 92;
+      if (ren_offer) begin
+        if (ren_refused_thread == 1 - pick) cover_count[COV_OFFER_SWITCHED]++;
+        ren_group_thread = pick;
+        ren_group = ren_pending[pick];
+      end
     end
     ren_dsp_valid = ren_offer;
     ren_dsp_group = ren_offer ? ren_group : '0;
 
-    prf_dsp_init_done = rst_n && (init_count >= init_delay);
-
     // kill, clear and flush
-    rcv_all_kill_mask = '0;
+    rcv_all_kill_mask  = '0;
     rcv_all_clear_mask = '0;
     // Kills and cancels are drawn more often beside a flush of one thread.
     kill_percent = (flush_request != '0 && flush_request != '1) ? 40 : 4;
     if ($urandom_range(99) < kill_percent) rcv_all_kill_mask[$urandom_range(BR_MASK_W-1)] = 1'b1;
+    // Aim some kills at the whole of a waiting group or of a DS1 group that
+    // may be stuck beside one.
+    if (rst_n && $urandom_range(99) < 4) begin
+      int target = $urandom_range(3);
+      dsp_group_t aimed = (target == 0) ? ref_park : (target == 1) ? ref_ds1 : ref_hold[target-2];
+      br_mask_t common = '1;
+      for (int i = 0; i < Width; i++) if (aimed[i].valid) common &= aimed[i].br_mask;
+      if (group_busy(aimed) && common != '0) begin
+        for (int b = 0; b < BR_MASK_W; b++) begin
+          if (common[b]) begin
+            rcv_all_kill_mask[b] = 1'b1;
+            break;
+          end
+        end
+      end
+    end
     if ($urandom_range(99) < 6) begin
       rcv_all_clear_mask[$urandom_range(BR_MASK_W-1)] = 1'b1;
       rcv_all_clear_mask &= ~rcv_all_kill_mask;
     end
     rob_all_flush = rst_n ? flush_request : '0;
     flush_request = '0;
-    if (rst_n && $urandom_range(149) == 0) begin
+    if (rst_n && mode == MODE_MIXED && $urandom_range(149) == 0) begin
       int choice = $urandom_range(3);
       flush_request = (choice == 0) ? 2'b11 : (choice == 1) ? 2'b10 : 2'b01;
     end
 
-    // Aim some flushes at a DS1 group with the other thread's group held behind it.
-    if (rst_n && group_busy(
-            ref_ds1
-        ) && group_busy(
-            ref_hold
-        ) && ref_ds1_thread != ref_hold_thread && $urandom_range(
-            39
-        ) == 0) begin
+    if (block_flush && rst_n) begin
+      flush_request[1] = 1'b1;
+      block_flush = 1'b0;
+    end
+
+    // Aim some flushes at a parked group, at the group in DS1 beside it, and at
+    // a DS1 group with the other thread's group held behind it.
+    if (rst_n && mode == MODE_MIXED && group_busy(ref_park) && $urandom_range(19) == 0) begin
+      flush_request[($urandom_range(1) == 0) ? ref_park_thread : 1 - ref_park_thread] = 1'b1;
+    end
+    if (rst_n && mode == MODE_MIXED && group_busy(ref_ds1)
+        && group_busy(ref_hold[1-ref_ds1_thread]) && $urandom_range(39) == 0) begin
       flush_request[ref_ds1_thread] = 1'b1;
     end
 
@@ -638,22 +825,53 @@ module rn_dispatch_tb;
   pld_write_t expect_pld[NUM_PARTS][Width];
   reg_alloc_t expect_alloc[Width];
 
+  // Where the next DS1 group comes from
+  typedef enum int {
+    FROM_NONE,
+    FROM_PARK,
+    FROM_HOLD,
+    FROM_OFFER
+  } source_e;
+
+  // Oldest waiting group of a thread outside DS1: the parked group, then the
+  // holding register, then rename's group taken in this cycle. Groups of a
+  // thread flushed in this cycle are absent.
+  function automatic source_e oldest(int thread, bit taken);
+    if (flushed(rob_all_flush, thread)) return FROM_NONE;
+    if (group_busy(ref_park) && ref_park_thread == thread) return FROM_PARK;
+    if (group_busy(ref_hold[thread])) return FROM_HOLD;
+    if (taken && ren_group_thread == thread) return FROM_OFFER;
+    return FROM_NONE;
+  endfunction
+
   task automatic check_cycle();
-    bit expect_ready;
+    bit expect_ready[2];
     bit busy1;
-    bit busy_hold;
+    bit ds1_here;
+    bit pass;
+    bit fail_here;
     bit taken;
-    dsp_group_t next_hold;
+    int own;
+    int other;
+    source_e own_next;
+    source_e other_next;
+    source_e chosen;
+    int chosen_thread;
+    bit park_now;
+    dsp_group_t chosen_group;
+    dsp_group_t next_hold[2];
+    dsp_group_t next_park;
     dsp_group_t next_ds1;
     dsp_group_t next_ds2;
-    int next_hold_thread;
+    int next_park_thread;
     int next_ds1_thread;
     int next_ds2_thread;
     bit [MAX_ENTRIES-1:0] reserved[NUM_PARTS];
     int writes = 0;
+    int write_thread;
 
     if (!rst_n) begin
-      if (dsp_ren_ready !== 1'b0) fail("dsp_ren_ready high during reset");
+      if (dsp_ren_ready !== '0) fail("dsp_ren_ready high during reset");
       ren_taken = 1'b0;
       return;
     end
@@ -684,28 +902,107 @@ module rn_dispatch_tb;
              ));
       end
     end
-    // The DS1 read ports serve the group that enters DS1 next: the holding
-    // register when it is full, else the group offered by rename.
-    for (int i = 0; i < Width; i++) begin
-      dsp_uop_t next_op;
-      next_op = group_busy(ref_hold) ? ref_hold[i] : ren_dsp_group[i];
-      if (next_op.valid && (dsp_rgs_ds1_tag[2*i] !== next_op.src1_tag
-                            || dsp_rgs_ds1_tag[2*i+1] !== next_op.src2_tag)) begin
-        fail($sformatf("DS1 slot %0d reads the wrong source tags", i));
+    // steering, credit and the handshake
+    busy1 = group_busy(ref_ds1);
+    steer_model();
+    for (int t = 0; t < 2; t++) begin
+      expect_ready[t] = prf_dsp_init_done && (rob_all_flush == '0) && !group_busy(ref_hold[t]);
+      if (dsp_ren_ready[t] !== expect_ready[t]) begin
+        fail($sformatf("dsp_ren_ready[%0d] %b, expected %b", t, dsp_ren_ready[t], expect_ready[t]));
+      end
+    end
+    taken = ren_dsp_valid && expect_ready[ren_group_thread];
+    if (ren_dsp_valid && !taken) cover_count[COV_REFUSED]++;
+    ren_refused_thread = (ren_dsp_valid && !taken) ? ren_group_thread : -1;
+
+    // NEXT DS1 GROUP
+    // A DS1 group of a flushed thread counts as absent. When the DS1 group
+    // moves or DS1 is empty, the other thread's oldest group goes first, except
+    // a parked group that would not pass while this thread has another group.
+    // A failing group parks when the other thread's oldest group may take DS1,
+    // and stays in DS1 otherwise.
+    ds1_here = busy1 && !flushed(rob_all_flush, ref_ds1_thread);
+    pass = ds1_here && steer_ok;
+    fail_here = ds1_here && !steer_ok;
+    own = ds1_here ? ref_ds1_thread : ref_turn;
+    other = 1 - own;
+    own_next = oldest(own, taken);
+    other_next = oldest(other, taken);
+    park_now = 1'b0;
+    chosen = FROM_NONE;
+    chosen_thread = own;
+    if (fail_here) begin
+      if (other_next != FROM_NONE && (other_next != FROM_PARK || park_pass)) begin
+        park_now = 1'b1;
+        chosen = other_next;
+        chosen_thread = other;
+      end
+    end else if (other_next != FROM_NONE
+                 && (other_next != FROM_PARK || park_pass || own_next == FROM_NONE)) begin
+      chosen = other_next;
+      chosen_thread = other;
+    end else begin
+      chosen = own_next;
+    end
+    case (chosen)
+      FROM_PARK: chosen_group = ref_park;
+      FROM_HOLD: chosen_group = ref_hold[chosen_thread];
+      FROM_OFFER: chosen_group = ren_dsp_group;
+      default: chosen_group = '0;
+    endcase
+
+    if (busy1) cover_count[steer_ok?COV_MOVE : COV_STALL]++;
+    if (taken && fail_here && !park_now) cover_count[COV_HOLD_TAKE]++;
+    if (group_busy(ref_hold[0]) && group_busy(ref_hold[1])) cover_count[COV_HOLD_BOTH]++;
+    if (!ds1_here && own_next != FROM_NONE && other_next != FROM_NONE) begin
+      cover_count[COV_TURN_EMPTY]++;
+    end
+    if (park_now) cover_count[(chosen == FROM_PARK)?COV_PARK_SWAP : COV_PARK]++;
+    if (chosen == FROM_PARK) cover_count[park_pass?COV_PARK_RETURN_PASS : COV_PARK_RETURN_ALONE]++;
+    if (group_busy(ref_park) && !flushed(rob_all_flush, ref_park_thread) && chosen != FROM_PARK) begin
+      cover_count[COV_PARK_WAITS]++;
+      if (pass && ref_ds1_thread != ref_park_thread) cover_count[COV_OTHER_STREAMS]++;
+    end
+    if (fail_here && ref_ds1_from_park) cover_count[COV_PARK_FAILS_AGAIN]++;
+    if (group_busy(ref_park)) begin
+      bit any_killed = 1'b0;
+      bit all_killed = 1'b1;
+      for (int i = 0; i < Width; i++) begin
+        if (ref_park[i].valid && (ref_park[i].br_mask & rcv_all_kill_mask) != '0) any_killed = 1;
+        if (ref_park[i].valid && (ref_park[i].br_mask & rcv_all_kill_mask) == '0) all_killed = 0;
+        if (ref_park[i].valid && (ref_park[i].br_mask & rcv_all_clear_mask) != '0) begin
+          cover_count[COV_PARK_CLEAR]++;
+        end
+      end
+      if (any_killed) cover_count[all_killed?COV_PARK_KILLED : COV_PARK_KILL_PART]++;
+      if (flushed(rob_all_flush, ref_park_thread)) cover_count[COV_PARK_FLUSH]++;
+      if (rob_all_flush != '0 && !flushed(rob_all_flush, ref_park_thread)) begin
+        cover_count[COV_PARK_OTHER_FLUSH]++;
+      end
+      if (flush_request != '0) cover_count[COV_PARK_FLUSH_REQUEST]++;
+    end
+    for (int t = 0; t < 2; t++) begin
+      if (group_busy(ref_hold[t])) begin
+        for (int i = 0; i < Width; i++) begin
+          if (ref_hold[t][i].valid && (ref_hold[t][i].br_mask & rcv_all_kill_mask) != '0) begin
+            cover_count[COV_HOLD_KILL]++;
+          end
+        end
+        if (flushed(rob_all_flush, t)) cover_count[COV_HOLD_FLUSH]++;
+        if (rob_all_flush != '0 && !flushed(rob_all_flush, t)) cover_count[COV_FLUSH_HOLD_KEPT]++;
       end
     end
 
-    // steering, credit and the handshake
-    busy1 = group_busy(ref_ds1);
-    busy_hold = group_busy(ref_hold);
-    steer_model();
-    expect_ready = prf_dsp_init_done && (rob_all_flush == '0) && !busy_hold;
-    if (dsp_ren_ready !== expect_ready) begin
-      fail($sformatf("dsp_ren_ready %b, expected %b", dsp_ren_ready, expect_ready));
+    // The DS1 read ports serve the chosen group whenever DS1 takes it.
+    if (chosen != FROM_NONE && (!fail_here || park_now)) begin
+      for (int i = 0; i < Width; i++) begin
+        if (chosen_group[i].valid && (dsp_rgs_ds1_tag[2*i] !== chosen_group[i].src1_tag
+                                      || dsp_rgs_ds1_tag[2*i+1] !== chosen_group[i].src2_tag)) begin
+          fail($sformatf("DS1 slot %0d reads the wrong source tags", i));
+        end
+      end
     end
-    taken = ren_dsp_valid && expect_ready;
-    if (busy1) cover_count[steer_ok?COV_MOVE : COV_STALL]++;
-    if (taken && busy1 && !steer_ok) cover_count[COV_HOLD_TAKE]++;
+
     if (taken && cycles_since_reset == 0) cover_count[COV_FIRST_CYCLE_TAKE]++;
     if (taken && flush_request != '0) cover_count[COV_TAKE_IN_REQUEST]++;
     if (rob_all_flush == '1) cover_count[COV_FLUSH_BOTH]++;
@@ -866,14 +1163,14 @@ module rn_dispatch_tb;
       end
     end
 
+    write_thread = ref_ds2_thread;
+
     // next state of the dispatch stages
-    // The DS1 group picks the lowest free entries of each partition, leaving
-    // out those that the DS2 group writes or was given in this cycle.
+    // A moving DS1 group picks the lowest free entries of each partition,
+    // leaving out those that the DS2 group writes or was given in this cycle.
     next_ds2 = '0;
     next_ds2_thread = ref_ds1_thread;
-    next_ds1_thread = ref_ds1_thread;
-    next_hold_thread = ref_hold_thread;
-    if (busy1 && steer_ok) begin
+    if (pass) begin
       next_ds2 = apply_masks(ref_ds1, rcv_all_kill_mask, rcv_all_clear_mask);
       if (group_busy(ref_ds2) && ref_ds2_thread != ref_ds1_thread) cover_count[COV_THREAD_SWITCH]++;
       for (int i = 0; i < Width; i++) ref_ds2_part[i] = steer_part[i];
@@ -891,58 +1188,60 @@ module rn_dispatch_tb;
         end
       end
     end
-    next_hold = '0;
-    if (busy1 && !steer_ok) begin
+
+    // Every waiting group keeps its place unless it moves, with this cycle's
+    // masks applied. A group with no op left is gone.
+    next_park = apply_masks(ref_park, rcv_all_kill_mask, rcv_all_clear_mask);
+    next_park_thread = ref_park_thread;
+    for (int t = 0; t < 2; t++) begin
+      next_hold[t] = apply_masks(ref_hold[t], rcv_all_kill_mask, rcv_all_clear_mask);
+    end
+    next_ds1 = '0;
+    next_ds1_thread = ref_ds1_thread;
+    if (fail_here && !park_now) begin
       next_ds1 = apply_masks(ref_ds1, rcv_all_kill_mask, rcv_all_clear_mask);
       for (int i = 0; i < Width; i++) begin
         if (ref_ds1[i].valid && !next_ds1[i].valid) cover_count[COV_KILL_DS1]++;
       end
-      if (busy_hold) begin
-        next_hold = apply_masks(ref_hold, rcv_all_kill_mask, rcv_all_clear_mask);
+    end else if (chosen != FROM_NONE) begin
+      next_ds1 = apply_masks(chosen_group, rcv_all_kill_mask, rcv_all_clear_mask);
+      next_ds1_thread = chosen_thread;
+      ref_turn = chosen_thread;
+      ref_ds1_from_park = chosen == FROM_PARK;
+      if (chosen == FROM_PARK) next_park = '0;
+      if (chosen == FROM_HOLD) next_hold[chosen_thread] = '0;
+      if (chosen == FROM_OFFER) begin
         for (int i = 0; i < Width; i++) begin
-          if (ref_hold[i].valid && !next_hold[i].valid) cover_count[COV_HOLD_KILL]++;
+          if (ren_dsp_group[i].valid && !next_ds1[i].valid) cover_count[COV_KILL_CAPTURE]++;
         end
-      end else if (taken) begin
-        next_hold = apply_masks(ren_dsp_group, rcv_all_kill_mask, rcv_all_clear_mask);
-        next_hold_thread = ren_group_thread;
       end
-    end else if (busy_hold) begin
-      next_ds1 = apply_masks(ref_hold, rcv_all_kill_mask, rcv_all_clear_mask);
-      next_ds1_thread = ref_hold_thread;
-      for (int i = 0; i < Width; i++) begin
-        if (ref_hold[i].valid && !next_ds1[i].valid) cover_count[COV_HOLD_KILL]++;
-      end
-    end else if (taken) begin
-      next_ds1 = apply_masks(ren_dsp_group, rcv_all_kill_mask, rcv_all_clear_mask);
-      next_ds1_thread = ren_group_thread;
-      for (int i = 0; i < Width; i++) begin
-        if (ren_dsp_group[i].valid && !next_ds1[i].valid) cover_count[COV_KILL_CAPTURE]++;
-      end
-    end else begin
-      next_ds1 = '0;
     end
-    // A flush drops the groups of its threads. When the group stuck in DS1 is
-    // dropped, the holding register moves up at once.
+    if (taken && !(chosen == FROM_OFFER && (!fail_here || park_now))) begin
+      next_hold[ren_group_thread] = apply_masks(ren_dsp_group, rcv_all_kill_mask,
+                                                rcv_all_clear_mask);
+    end
+    if (park_now) begin
+      next_park = apply_masks(ref_ds1, rcv_all_kill_mask, rcv_all_clear_mask);
+      next_park_thread = ref_ds1_thread;
+      for (int p = 0; p < NUM_PARTS; p++) ref_park_need[p] = 0;
+      for (int i = 0; i < Width; i++) begin
+        if (next_park[i].valid) ref_park_need[steer_part[i]]++;
+      end
+    end
+
+    // A flush drops every group of its threads.
     if (rob_all_flush != '0) begin
       if (busy1 || group_busy(ref_ds2)) cover_count[COV_FLUSH_BUSY]++;
-      if (busy_hold && flushed(rob_all_flush, ref_hold_thread)) cover_count[COV_HOLD_FLUSH]++;
-      if (busy_hold && !flushed(rob_all_flush, ref_hold_thread)) cover_count[COV_FLUSH_HOLD_KEPT]++;
       if (flushed(rob_all_flush, next_ds2_thread)) next_ds2 = '0;
-      if (flushed(rob_all_flush, next_hold_thread)) next_hold = '0;
-      if (flushed(rob_all_flush, next_ds1_thread)) begin
-        next_ds1 = '0;
-        if (busy1 && !steer_ok) begin
-          if (group_busy(next_hold)) cover_count[COV_FLUSH_HOLD_PROMOTED]++;
-          next_ds1 = next_hold;
-          next_ds1_thread = next_hold_thread;
-          next_hold = '0;
-        end
-      end
+      if (flushed(rob_all_flush, next_ds1_thread)) next_ds1 = '0;
+      if (flushed(rob_all_flush, next_park_thread)) next_park = '0;
+      for (int t = 0; t < 2; t++) if (flushed(rob_all_flush, t)) next_hold[t] = '0;
     end
     ref_hold = next_hold;
+    ref_park = next_park;
+    ref_park_thread = next_park_thread;
     ref_ds1 = next_ds1;
     ref_ds2 = next_ds2;
-    ref_hold_thread = next_hold_thread;
     ref_ds1_thread = next_ds1_thread;
     ref_ds2_thread = next_ds2_thread;
     ren_taken = taken;
@@ -953,9 +1252,8 @@ module rn_dispatch_tb;
         if (flushed(rob_all_flush, int'(part_thread[p][e]))) begin
           part_valid[p][e] = 1'b0;
         end else if (part_valid[p][e]) begin
-          if ((part_mask[p][e] & rcv_all_kill_mask) != '0 || $urandom_range(
-                  99
-              ) < release_percent) begin
+          if ((part_mask[p][e] & rcv_all_kill_mask) != '0
+              || (!(mdu_frozen && p == PART_MDU) && $urandom_range(99) < release_percent)) begin
             part_valid[p][e] = 1'b0;
           end
           part_mask[p][e] &= ~rcv_all_clear_mask;
@@ -966,7 +1264,7 @@ module rn_dispatch_tb;
           part_valid[p][expect_write[p][i].idx] =
               (expect_write[p][i].ent.br_mask & rcv_all_kill_mask) == '0;
           part_mask[p][expect_write[p][i].idx] = expect_write[p][i].ent.br_mask;
-          part_thread[p][expect_write[p][i].idx] = thread_t'(ref_ds2_thread);
+          part_thread[p][expect_write[p][i].idx] = expect_write[p][i].ent.thread;
         end
       end
       part_free[p] = part_entries(p) - $countones(part_valid[p]);
@@ -976,6 +1274,30 @@ module rn_dispatch_tb;
     if (taken || !ren_dsp_valid || !prf_dsp_init_done) stall_run = 0;
     else stall_run++;
     if (stall_run > StallLimit) fail("no group taken for too long");
+
+    // In the stress mixes, thread 0's six-multiply groups must get through
+    // against thread 1's small ones, and thread 1 must keep writing while
+    // thread 0 is stuck on a full MDU partition.
+    for (int t = 0; t < 2; t++) begin
+      bit has_work = ren_has[t] || group_busy(ref_hold[t])
+          || (group_busy(ref_park) && ref_park_thread == t)
+          || (group_busy(ref_ds1) && ref_ds1_thread == t);
+      if (writes > 0 && write_thread == t) begin
+        if (mode == MODE_STARVE && t == 0) cover_count[COV_STARVE_PASS]++;
+        thread_idle[t] = 0;
+      end else if (has_work) begin
+        thread_idle[t]++;
+      end else begin
+        thread_idle[t] = 0;
+      end
+      if (thread_idle[t] > thread_idle_max[t][mode]) thread_idle_max[t][mode] = thread_idle[t];
+    end
+    if (mode == MODE_STARVE && thread_idle[0] > StarveLimit) begin
+      fail($sformatf("thread 0 waited over %0d cycles against thread 1", StarveLimit));
+    end
+    if (mode == MODE_BLOCK && thread_idle[1] > BlockLimit) begin
+      fail($sformatf("thread 1 waited over %0d cycles behind a stuck thread 0", BlockLimit));
+    end
 
     if (init_count < init_delay) init_count++;
     cycles_since_reset++;
@@ -1009,6 +1331,17 @@ module rn_dispatch_tb;
 
     ren_offer = 1'b0;
     ren_taken = 1'b0;
+    ren_refused_thread = -1;
+    for (int t = 0; t < 2; t++) begin
+      ren_has[t] = 1'b0;
+      ren_mix[t] = MIX_ANY;
+      next_rob[t] = 0;
+      thread_idle[t] = 0;
+      for (int m = 0; m < 3; m++) thread_idle_max[t][m] = 0;
+    end
+    mode = MODE_MIXED;
+    mdu_frozen = 1'b0;
+    block_flush = 1'b0;
     reset_hold = 0;
     stall_run = 0;
     flush_request = '0;
@@ -1036,6 +1369,13 @@ module rn_dispatch_tb;
       drive_inputs(cycle);
       #4;
       check_cycle();
+    end
+
+    for (int m = 0; m < 3; m++) begin
+      mode_e shown;
+      shown = mode_e'(m);
+      $display("longest wait with work %s: thread 0 %0d, thread 1 %0d cycles", shown.name(),
+               thread_idle_max[0][m], thread_idle_max[1][m]);
     end
 
     missing = "";
