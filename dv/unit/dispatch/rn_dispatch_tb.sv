@@ -6,7 +6,7 @@ module rn_dispatch_tb;
   localparam int Cycles = 20000;
   localparam int WatchdogCycles = Cycles + 2000;
   localparam int StallLimit = 3000;
-  localparam int StarveLimit = 150;
+  localparam int StarveLimit = 100;
   localparam int BlockLimit = 40;
   localparam int MaxErrors = 20;
   localparam int RecentTags = 24;
@@ -868,7 +868,6 @@ module rn_dispatch_tb;
     int next_ds2_thread;
     bit [MAX_ENTRIES-1:0] reserved[NUM_PARTS];
     int writes = 0;
-    int write_thread;
 
     if (!rst_n) begin
       if (dsp_ren_ready !== '0) fail("dsp_ren_ready high during reset");
@@ -1163,8 +1162,6 @@ module rn_dispatch_tb;
       end
     end
 
-    write_thread = ref_ds2_thread;
-
     // next state of the dispatch stages
     // A moving DS1 group picks the lowest free entries of each partition,
     // leaving out those that the DS2 group writes or was given in this cycle.
@@ -1277,12 +1274,19 @@ module rn_dispatch_tb;
 
     // In the stress mixes, thread 0's six-multiply groups must get through
     // against thread 1's small ones, and thread 1 must keep writing while
-    // thread 0 is stuck on a full MDU partition.
+    // thread 0 is stuck on a full MDU partition. The writes are taken from the
+    // design's outputs.
     for (int t = 0; t < 2; t++) begin
       bit has_work = ren_has[t] || group_busy(ref_hold[t])
           || (group_busy(ref_park) && ref_park_thread == t)
           || (group_busy(ref_ds1) && ref_ds1_thread == t);
-      if (writes > 0 && write_thread == t) begin
+      bit written = 1'b0;
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        for (int i = 0; i < Width; i++) begin
+          if (dsp_prt_write[p][i].valid && int'(dsp_prt_write[p][i].ent.thread) == t) written = 1'b1;
+        end
+      end
+      if (written) begin
         if (mode == MODE_STARVE && t == 0) cover_count[COV_STARVE_PASS]++;
         thread_idle[t] = 0;
       end else if (has_work) begin
