@@ -149,11 +149,11 @@ module rn_dispatch
   dsp_group_t [NUM_THREADS-1:0] hold_q;
   dsp_group_t                   park_q;
   thread_t                      park_thread_q;
-  logic [NUM_THREADS-1:0] hold_present;
-  logic [NUM_THREADS-1:0] hold_here;  // present and not flushed
-  logic [NUM_THREADS-1:0] offer_here;  // rename's group of the thread is taken
-  logic                   park_present;
-  logic                   park_here;
+  logic       [NUM_THREADS-1:0] hold_present;
+  logic       [NUM_THREADS-1:0] hold_here;  // present and not flushed
+  logic       [NUM_THREADS-1:0] offer_here;  // rename's group of the thread is taken
+  logic                         park_present;
+  logic                         park_here;
 
   // Ready for a thread is a function of flops only, so rename knows before it
   // offers which thread may be sent.
@@ -202,21 +202,21 @@ module rn_dispatch
   // thread's parked group would fit beside its own entries, what that group
   // needs. The parked group is let back into DS1 early when it would pass now.
   // Every term is a flop, so the covers are ready long before the steering.
-  count_t [NUM_PARTS-1:0] park_need_q;
+  count_t [NUM_PARTS-1:0]            park_need_q;
   logic   [NUM_PARTS-1:0][Width-1:0] reserve_covers;
-  logic   [NUM_PARTS-1:0] park_fits;
-  logic                   park_ready;
+  logic   [NUM_PARTS-1:0]            park_fits;
+  logic                              park_ready;
 
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      int reserve;
-      int promised;
-      int held_own;
-      int held_other;
-      int keep_own;
-      int keep_other;
-      int keep;
-      int need;
+      int   reserve;
+      int   promised;
+      int   held_own;
+      int   held_other;
+      int   keep_own;
+      int   keep_other;
+      int   keep;
+      int   need;
       logic claim;
 
       reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve) :
@@ -273,24 +273,34 @@ module rn_dispatch
 
   assign own_waiting = hold_here[thread_index(ds1_thread)] || offer_here[thread_index(ds1_thread)];
   assign other_park = park_present && (park_thread_q == other_thread);
-  assign other_waiting = TwoThreads && ((other_park && park_here)
-                                       || hold_here[thread_index(other_thread)]
-                                       || offer_here[thread_index(other_thread)]);
+  assign other_waiting = TwoThreads && ((other_park && park_here) || hold_here[thread_index(
+      other_thread
+  )] || offer_here[thread_index(
+      other_thread
+  )]);
   assign other_first = other_waiting && (!other_park || park_ready || !own_waiting);
   assign park_possible = other_waiting && (!other_park || park_ready);
   assign choice_valid = other_waiting || own_waiting;
   assign choice_thread = other_first ? other_thread : ds1_thread;
 
-  assign own_group = hold_present[thread_index(ds1_thread)] ? hold_q[thread_index(ds1_thread)] :
-      ren_group_taken;
-  assign other_group = other_park ? park_q :
-      hold_present[thread_index(other_thread)] ? hold_q[thread_index(other_thread)] :
-      ren_group_taken;
+  assign own_group = hold_present[thread_index(
+      ds1_thread
+  )] ? hold_q[thread_index(
+      ds1_thread
+  )] : ren_group_taken;
+  assign other_group = other_park ? park_q : hold_present[thread_index(
+      other_thread
+  )] ? hold_q[thread_index(
+      other_thread
+  )] : ren_group_taken;
   assign choice_group = other_first ? other_group : own_group;
 
   assign choice_park = other_first && other_park;
-  assign choice_hold = other_first ? !other_park && hold_present[thread_index(other_thread)] :
-      hold_present[thread_index(ds1_thread)];
+  assign choice_hold = other_first ? !other_park && hold_present[thread_index(
+      other_thread
+  )] : hold_present[thread_index(
+      ds1_thread
+  )];
   assign choice_offer = !choice_park && !choice_hold;
 
   // REGISTER STATUS READS
@@ -482,9 +492,9 @@ module rn_dispatch
   // When the other thread may take DS1, the park register is either empty or
   // its group is the one leaving, so it takes the DS1 group as data and keeps it
   // if the check fails. The needs of that group are kept for the claim.
-  dsp_group_t             park_d;
-  thread_t                park_thread_d;
-  count_t [NUM_PARTS-1:0] park_need_d;
+  dsp_group_t                 park_d;
+  thread_t                    park_thread_d;
+  count_t     [NUM_PARTS-1:0] park_need_d;
 
   always_comb begin
     if (park_possible) begin
@@ -702,10 +712,10 @@ module rn_dispatch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ds2_rank_sel_q <= '0;
+      ds2_rank_sel_q   <= '0;
       ds2_idle_write_q <= '0;
     end else begin
-      ds2_rank_sel_q <= ds2_rank_sel_d;
+      ds2_rank_sel_q   <= ds2_rank_sel_d;
       ds2_idle_write_q <= {NUM_PARTS{ds1_fail}};
     end
   end

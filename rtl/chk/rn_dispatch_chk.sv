@@ -94,7 +94,7 @@ module rn_dispatch_chk
   logic                   park_present;
   logic                   ds1_occupied;
   logic                   ds2_occupied;
-  logic [Width-1:0]       park_valid_vec;
+  logic [      Width-1:0] park_valid_vec;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) hold_present[t] = group_present(hold_q[t]);
@@ -163,25 +163,35 @@ module rn_dispatch_chk
   always_comb begin
     ren_masked = ren_dsp_group;
     for (int i = 0; i < Width; i++) begin
-      ren_masked[i].valid   = ren_dsp_group[i].valid
-                              && !br_killed(ren_dsp_group[i].br_mask, rcv_all_kill_mask);
+      ren_masked[i].valid = ren_dsp_group[i].valid &&
+          !br_killed(ren_dsp_group[i].br_mask, rcv_all_kill_mask);
       ren_masked[i].br_mask = br_cleared(ren_dsp_group[i].br_mask, rcv_all_clear_mask);
     end
   end
 
   a_taken_lands_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ren_taken && group_present(ren_masked)
-    |=> (ds1_slot_q == $past(ren_masked)) != (hold_q[$past(ren_thread)] == $past(ren_masked)));
+  assert property (@(posedge clk) disable iff (!rst_n) ren_taken && group_present(
+      ren_masked
+  ) |=> (ds1_slot_q == $past(
+      ren_masked
+  )) != (hold_q[$past(
+      ren_thread
+  )] == $past(
+      ren_masked
+  )));
 
   // WHOLE-GROUP MOVE
   // A group that does not move stays in DS1 or parks, whole.
   a_all_or_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
     ds1_occupied && !ds1_flushed
-    |=> (ds2_valid == $past(ds1_survivor))
-        || (!ds2_occupied && ((ds1_valid == $past(ds1_survivor))
-                              || (park_valid_vec == $past(ds1_survivor)))));
+    |=> (ds2_valid == $past(
+      ds1_survivor
+  )) || (!ds2_occupied && ((ds1_valid == $past(
+      ds1_survivor
+  )) || (park_valid_vec == $past(
+      ds1_survivor
+  )))));
 
   // ORDER
   // The ROB index of each thread's writes rises from group to group, whatever
@@ -252,9 +262,9 @@ module rn_dispatch_chk
     a_flush_empties :
     assert property (@(posedge clk) disable iff (!rst_n) thread_flushed(
         rob_all_flush, thread_t'(t)
-    ) |=> !hold_present[t] && !(park_present && park_thread_q == thread_t'(t))
-          && !(ds1_occupied && ds1_thread == thread_t'(t))
-          && !(ds2_occupied && ds2_slot_thread_q == thread_t'(t)));
+    ) |=> !hold_present[t] && !(park_present && park_thread_q == thread_t'(t)) &&
+        !(ds1_occupied && ds1_thread == thread_t'(t)) &&
+        !(ds2_occupied && ds2_slot_thread_q == thread_t'(t)));
 
     a_flush_no_write :
     assert property (@(posedge clk) disable iff (!rst_n) thread_flushed(
@@ -313,7 +323,7 @@ module rn_dispatch_chk
       if (reserve > part_entries(p) / 2) reserve = part_entries(p) / 2;
       if (reserve > part_entries(p) - Width) reserve = part_entries(p) - Width;
       if (NUM_THREADS == 1) reserve = 0;
-      own_keep = reserve - held[ds1_thread];
+      own_keep   = reserve - held[ds1_thread];
       other_keep = reserve - held[!ds1_thread];
       if (own_keep < 0) own_keep = 0;
       if (other_keep < 0) other_keep = 0;
@@ -321,9 +331,11 @@ module rn_dispatch_chk
 
       park_need = int'(park_need_q[p]);
       park_held = held[!ds1_thread];
-      if (park_present && !thread_flushed(rob_all_flush, park_thread_q) && (park_need > 0)
-          && (part_entries(p) - park_held - park_need >= own_keep)
-          && (need > 0) && (credit - need < park_need)) begin
+      if (park_present && !thread_flushed(
+              rob_all_flush, park_thread_q
+          ) && (park_need > 0) && (part_entries(
+              p
+          ) - park_held - park_need >= own_keep) && (need > 0) && (credit - need < park_need)) begin
         claim_ok = 1'b0;
       end
       if ((park_need > 0) && (credit - park_need < own_keep)) park_fits_now = 1'b0;
@@ -344,10 +356,13 @@ module rn_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n) park_ready == park_fits_now);
 
   a_park_returns :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    park_present && !thread_flushed(rob_all_flush, park_thread_q) && park_fits_now
-    |=> (turn_q == $past(park_thread_q))
-        && !(park_present && (park_thread_q == $past(park_thread_q))));
+  assert property (@(posedge clk) disable iff (!rst_n) park_present && !thread_flushed(
+      rob_all_flush, park_thread_q
+  ) && park_fits_now |=> (turn_q == $past(
+      park_thread_q
+  )) && !(park_present && (park_thread_q == $past(
+      park_thread_q
+  ))));
 
   // Every op that DS2 writes found a free entry, because credit was checked.
   for (genvar i = 0; i < Width; i++) begin : g_slot

@@ -191,21 +191,21 @@ module rn_dispatch_tb;
   endfunction
 
   // REFERENCE MODEL STATE
-  bit         ref_ready       [NUM_PREGS];
-  shadow_t    ref_shadow      [NUM_PREGS];
-  int         ref_part        [NUM_PREGS];
-  dsp_group_t ref_hold        [          2];
+  bit ref_ready[NUM_PREGS];
+  shadow_t ref_shadow[NUM_PREGS];
+  int ref_part[NUM_PREGS];
+  dsp_group_t ref_hold[2];
   dsp_group_t ref_park;
   dsp_group_t ref_ds1;
   dsp_group_t ref_ds2;
-  int         ref_park_thread;
-  int         ref_park_need   [  NUM_PARTS];
-  int         ref_turn;  // thread of the last group to enter DS1
-  bit         ref_ds1_from_park;
-  int         ref_ds1_thread;
-  int         ref_ds2_thread;
-  int         ref_ds2_part    [    Width];
-  int         ref_ds2_pick    [NUM_PARTS] [Width];  // entry picked in DS1 for each rank, or -1
+  int ref_park_thread;
+  int ref_park_need[NUM_PARTS];
+  int ref_turn;  // thread of the last group to enter DS1
+  bit ref_ds1_from_park;
+  int ref_ds1_thread;
+  int ref_ds2_thread;
+  int ref_ds2_part[Width];
+  int ref_ds2_pick[NUM_PARTS][Width];  // entry picked in DS1 for each rank, or -1
 
   function automatic void model_reset();
     for (int r = 0; r < NUM_PREGS; r++) begin
@@ -401,9 +401,8 @@ module rn_dispatch_tb;
           end
         end
         keep_other = (reserve - held[other] > 0) ? reserve - held[other] : 0;
-        claim = park_here && ref_park_thread == other && ref_park_need[p] > 0
-            && part_entries(p) - held[other] - ref_park_need[p]
-               >= ((reserve - held[own] > 0) ? reserve - held[own] : 0);
+        claim = park_here && ref_park_thread == other && ref_park_need[p] > 0 && part_entries(p) -
+            held[other] - ref_park_need[p] >= ((reserve - held[own] > 0) ? reserve - held[own] : 0);
         if (need[p] > 0 && credit[p] - need[p] < keep_other) begin
           steer_ok = 1'b0;
           if (credit_ok) cover_count[COV_RESERVE_STALL]++;
@@ -412,7 +411,9 @@ module rn_dispatch_tb;
         end
         // the other thread's DS2 group counts toward what it holds
         if (need[p] > 0 && credit[p] - need[p] >= keep_other
-            && credit[p] - need[p] < reserve - part_held(p, other)) begin
+            && credit[p] - need[p] < reserve - part_held(
+                p, other
+            )) begin
           cover_count[COV_RESERVE_DS2_HELD]++;
         end
         if (need[p] > 0 && claim && credit[p] - need[p] < ref_park_need[p]) begin
@@ -487,18 +488,18 @@ module rn_dispatch_tb;
     MIX_NO_MDU
   } mix_e;
 
-  dsp_group_t ren_pending     [2];  // next group of each thread
-  bit         ren_has         [2];
-  mix_e       ren_mix         [2];
+  dsp_group_t ren_pending[2];  // next group of each thread
+  bit ren_has[2];
+  mix_e ren_mix[2];
   dsp_group_t ren_group;
-  int         ren_group_thread;
-  int         ren_refused_thread;  // thread of a refused offer last cycle, or -1
-  int         thread_bias;  // percent of offers from thread 1
-  bit         ren_offer;
-  bit         ren_taken;
-  int         next_tag = 1;
-  int         next_rob        [2];
-  preg_t      recent                                          [$];
+  int ren_group_thread;
+  int ren_refused_thread;  // thread of a refused offer last cycle, or -1
+  int thread_bias;  // percent of offers from thread 1
+  bit ren_offer;
+  bit ren_taken;
+  int next_tag = 1;
+  int next_rob[2];
+  preg_t recent[$];
 
   function automatic preg_t fresh_tag();
     preg_t tag = preg_t'(next_tag);
@@ -532,8 +533,11 @@ module rn_dispatch_tb;
     int muls = $urandom_range(2, 1);
     // Some groups sit wholly behind one older branch, so that one kill can
     // take the whole group.
-    br_mask_t shadow = ($urandom_range(99) < 20) ? br_mask_t'(1) << $urandom_range(BR_MASK_W - 1) :
-        '0;
+    br_mask_t shadow = ($urandom_range(
+        99
+    ) < 20) ? br_mask_t'(1) << $urandom_range(
+        BR_MASK_W - 1
+    ) : '0;
     for (int i = 0; i < Width; i++) group[i].thread = 1'($urandom_range(1));
     if (mix == MIX_SIX_MUL || mix == MIX_FEW_MUL) begin
       for (int i = 0; i < Width; i++) begin
@@ -657,8 +661,8 @@ module rn_dispatch_tb;
       int choice = $urandom_range(3);
       release_percent = (choice == 0) ? 1 : (choice == 1) ? 4 : (choice == 2) ? 12 : 35;
       choice = $urandom_range(7);
-      reserve_value = (choice < 3) ? 0 : (choice < 4) ?
-          $urandom_range(4, 1) : (choice == 4) ? reserve_of(0) : (choice == 5) ?
+      reserve_value = (choice < 3) ?
+          0 : (choice < 4) ? $urandom_range(4, 1) : (choice == 4) ? reserve_of(0) : (choice == 5) ?
           $urandom_range(part_entries(0) - Width, 5) : (1 << RESERVE_W) - 1;
       choice = $urandom_range(3);
       thread_bias = (choice == 0) ? 50 : (choice == 1) ? 10 : (choice == 2) ? 90 : 0;
@@ -712,8 +716,8 @@ module rn_dispatch_tb;
       bit ready_now[2];
       int pick;
       for (int t = 0; t < 2; t++) begin
-        ready_now[t] = prf_dsp_init_done && (rst_n ? flush_request : '0) == '0
-            && !group_busy(ref_hold[t]);
+        ready_now[t] = prf_dsp_init_done && (rst_n ? flush_request : '0) == '0 &&
+            !group_busy(ref_hold[t]);
       end
       pick = ($urandom_range(99) < thread_bias) ? 1 : 0;
       if (!ren_has[pick]) pick = 1 - pick;
@@ -731,7 +735,7 @@ module rn_dispatch_tb;
     ren_dsp_group = ren_offer ? ren_group : '0;
 
     // kill, clear and flush
-    rcv_all_kill_mask  = '0;
+    rcv_all_kill_mask = '0;
     rcv_all_clear_mask = '0;
     // Kills and cancels are drawn more often beside a flush of one thread.
     kill_percent = (flush_request != '0 && flush_request != '1) ? 40 : 4;
@@ -771,10 +775,15 @@ module rn_dispatch_tb;
     // Aim some flushes at a parked group, at the group in DS1 beside it, and at
     // a DS1 group with the other thread's group held behind it.
     if (rst_n && mode == MODE_MIXED && group_busy(ref_park) && $urandom_range(19) == 0) begin
-      flush_request[($urandom_range(1) == 0) ? ref_park_thread : 1 - ref_park_thread] = 1'b1;
+      flush_request[($urandom_range(1)==0)?ref_park_thread : 1-ref_park_thread] = 1'b1;
     end
-    if (rst_n && mode == MODE_MIXED && group_busy(ref_ds1)
-        && group_busy(ref_hold[1-ref_ds1_thread]) && $urandom_range(39) == 0) begin
+    if (rst_n && mode == MODE_MIXED && group_busy(
+            ref_ds1
+        ) && group_busy(
+            ref_hold[1-ref_ds1_thread]
+        ) && $urandom_range(
+            39
+        ) == 0) begin
       flush_request[ref_ds1_thread] = 1'b1;
     end
 
@@ -956,9 +965,13 @@ module rn_dispatch_tb;
     if (!ds1_here && own_next != FROM_NONE && other_next != FROM_NONE) begin
       cover_count[COV_TURN_EMPTY]++;
     end
-    if (park_now) cover_count[(chosen == FROM_PARK)?COV_PARK_SWAP : COV_PARK]++;
+    if (park_now) cover_count[(chosen==FROM_PARK)?COV_PARK_SWAP : COV_PARK]++;
     if (chosen == FROM_PARK) cover_count[park_pass?COV_PARK_RETURN_PASS : COV_PARK_RETURN_ALONE]++;
-    if (group_busy(ref_park) && !flushed(rob_all_flush, ref_park_thread) && chosen != FROM_PARK) begin
+    if (group_busy(
+            ref_park
+        ) && !flushed(
+            rob_all_flush, ref_park_thread
+        ) && chosen != FROM_PARK) begin
       cover_count[COV_PARK_WAITS]++;
       if (pass && ref_ds1_thread != ref_park_thread) cover_count[COV_OTHER_STREAMS]++;
     end
@@ -1214,8 +1227,8 @@ module rn_dispatch_tb;
       end
     end
     if (taken && !(chosen == FROM_OFFER && (!fail_here || park_now))) begin
-      next_hold[ren_group_thread] = apply_masks(ren_dsp_group, rcv_all_kill_mask,
-                                                rcv_all_clear_mask);
+      next_hold[ren_group_thread] =
+          apply_masks(ren_dsp_group, rcv_all_kill_mask, rcv_all_clear_mask);
     end
     if (park_now) begin
       next_park = apply_masks(ref_ds1, rcv_all_kill_mask, rcv_all_clear_mask);
@@ -1250,7 +1263,9 @@ module rn_dispatch_tb;
           part_valid[p][e] = 1'b0;
         end else if (part_valid[p][e]) begin
           if ((part_mask[p][e] & rcv_all_kill_mask) != '0
-              || (!(mdu_frozen && p == PART_MDU) && $urandom_range(99) < release_percent)) begin
+              || (!(mdu_frozen && p == PART_MDU) && $urandom_range(
+                  99
+              ) < release_percent)) begin
             part_valid[p][e] = 1'b0;
           end
           part_mask[p][e] &= ~rcv_all_clear_mask;
@@ -1277,13 +1292,18 @@ module rn_dispatch_tb;
     // thread 0 is stuck on a full MDU partition. The writes are taken from the
     // design's outputs.
     for (int t = 0; t < 2; t++) begin
-      bit has_work = ren_has[t] || group_busy(ref_hold[t])
-          || (group_busy(ref_park) && ref_park_thread == t)
-          || (group_busy(ref_ds1) && ref_ds1_thread == t);
+      bit has_work = ren_has[t] || group_busy(
+          ref_hold[t]
+      ) || (group_busy(
+          ref_park
+      ) && ref_park_thread == t) || (group_busy(
+          ref_ds1
+      ) && ref_ds1_thread == t);
       bit written = 1'b0;
       for (int p = 0; p < NUM_PARTS; p++) begin
         for (int i = 0; i < Width; i++) begin
-          if (dsp_prt_write[p][i].valid && int'(dsp_prt_write[p][i].ent.thread) == t) written = 1'b1;
+          if (dsp_prt_write[p][i].valid && int'(dsp_prt_write[p][i].ent.thread) == t)
+            written = 1'b1;
         end
       end
       if (written) begin
