@@ -110,6 +110,8 @@ module rn_dispatch
   thread_t ds2_slot_thread_q;
   thread_t ds1_thread;
   thread_t other_thread;
+  int      own_index;
+  int      other_index;
   logic    ds1_flushed;
   logic    ds2_flushed;
 
@@ -122,6 +124,8 @@ module rn_dispatch
 
   assign ds1_thread   = thread_of(turn_q);
   assign other_thread = thread_of(!turn_q);
+  assign own_index    = thread_index(ds1_thread);
+  assign other_index  = thread_index(other_thread);
   assign ds1_flushed  = thread_flushed(rob_all_flush, ds1_thread);
   assign ds2_flushed  = thread_flushed(rob_all_flush, ds2_slot_thread_q);
 
@@ -222,9 +226,9 @@ module rn_dispatch
       reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve) :
           part_reserve_max(p);
       promised = ds2_idle_part_q[p] ? 0 : int'(ds2_promised_q[p]);
-      held_own = int'(prt_dsp_thread_count[p][thread_index(ds1_thread)]) +
+      held_own = int'(prt_dsp_thread_count[p][own_index]) +
           ((ds2_slot_thread_q == ds1_thread) ? promised : 0);
-      held_other = int'(prt_dsp_thread_count[p][thread_index(other_thread)]) +
+      held_other = int'(prt_dsp_thread_count[p][other_index]) +
           ((ds2_slot_thread_q == other_thread) ? promised : 0);
       keep_own = (reserve > held_own) ? reserve - held_own : 0;
       keep_other = (reserve > held_other) ? reserve - held_other : 0;
@@ -271,36 +275,24 @@ module rn_dispatch
     end
   end
 
-  assign own_waiting = hold_here[thread_index(ds1_thread)] || offer_here[thread_index(ds1_thread)];
+  assign own_waiting = hold_here[own_index] || offer_here[own_index];
   assign other_park = park_present && (park_thread_q == other_thread);
-  assign other_waiting = TwoThreads && ((other_park && park_here) || hold_here[thread_index(
-      other_thread
-  )] || offer_here[thread_index(
-      other_thread
-  )]);
+  assign other_waiting = TwoThreads
+                         && ((other_park && park_here) || hold_here[other_index]
+                             || offer_here[other_index]);
   assign other_first = other_waiting && (!other_park || park_ready || !own_waiting);
   assign park_possible = other_waiting && (!other_park || park_ready);
   assign choice_valid = other_waiting || own_waiting;
   assign choice_thread = other_first ? other_thread : ds1_thread;
 
-  assign own_group = hold_present[thread_index(
-      ds1_thread
-  )] ? hold_q[thread_index(
-      ds1_thread
-  )] : ren_group_taken;
-  assign other_group = other_park ? park_q : hold_present[thread_index(
-      other_thread
-  )] ? hold_q[thread_index(
-      other_thread
-  )] : ren_group_taken;
+  assign own_group = hold_present[own_index] ? hold_q[own_index] : ren_group_taken;
+  assign other_group = other_park ? park_q :
+      hold_present[other_index] ? hold_q[other_index] : ren_group_taken;
   assign choice_group = other_first ? other_group : own_group;
 
   assign choice_park = other_first && other_park;
-  assign choice_hold = other_first ? !other_park && hold_present[thread_index(
-      other_thread
-  )] : hold_present[thread_index(
-      ds1_thread
-  )];
+  assign choice_hold = other_first ? !other_park && hold_present[other_index] :
+      hold_present[own_index];
   assign choice_offer = !choice_park && !choice_hold;
 
   // REGISTER STATUS READS
@@ -314,6 +306,7 @@ module rn_dispatch
       dsp_rgs_ds2_tag[2*i+1] = ds2_group[i].src2_tag;
     end
   end
+
   // DS1 PRODUCER PARTITIONS
   // A registered read misses the allocations made at the end of its cycle by the
   // group then in DS2. A copy of those allocations (DS3) is compared here, and the
