@@ -8,7 +8,7 @@ module rn_cluster
     // Rename
     input  logic       ren_dsp_valid,
     input  dsp_group_t ren_dsp_group,
-    output logic       dsp_ren_ready,
+    output thread_vec_t dsp_ren_ready,  // one bit per thread
 
     // ROB
     input  thread_vec_t                rob_cls_flush,  // one bit per thread

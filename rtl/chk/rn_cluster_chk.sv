@@ -8,7 +8,7 @@ module rn_cluster_chk
     input thread_vec_t                        rob_cls_flush,
     input thread_vec_t [NUM_FLUSH_COPIES-1:0] fls_all_flush,
 
-    input logic                          dsp_ren_ready,
+    input thread_vec_t                   dsp_ren_ready,
     input cmp_t         [   NUM_CMP-1:0] cls_rob_cmp,
     input br_mask_t                      cls_all_kill_mask,
     input br_mask_t                      cls_all_clear_mask,
@@ -113,7 +113,7 @@ module rn_cluster_chk
       all_flushed(mute) |-> (cls_all_kill_mask == '0) && (cls_all_clear_mask == '0));
 
   a_ready_low_after_request :
-  assert property (@(posedge clk) disable iff (!rst_n) (flush_next != '0) |-> !dsp_ren_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) (flush_next != '0) |-> (dsp_ren_ready == '0));
 
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
     a_part_empty_after_full_flush :
