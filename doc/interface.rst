@@ -103,8 +103,9 @@ Ports
      - Six micro-op slots, slot 0 oldest
    * - ``dsp_ren_ready``
      - out
-     - logic
-     - The group is taken at the end of this cycle when valid
+     - ``thread_vec_t``
+     - A group of thread ``t`` is taken at the end of this cycle when valid
+       and bit ``t`` is high
    * - ``rob_cls_flush``
      - in
      - ``thread_vec_t``
@@ -220,23 +221,42 @@ tags, one destination tag, an immediate, its ROB index, and its branch mask.
 Dispatch
 --------
 
-Rename offers a group with ``ren_dsp_valid`` and holds it, unchanged, until
-``dsp_ren_ready`` is high. Valid slots are in program order by slot index and
-need not be contiguous. A group that needs a partition without enough free
-entries waits whole. ``dsp_ren_ready`` is low during reset, during
-register-file initialization, in the cycle after a flush request, and while a group waits in a
-holding register in front of a stalled first dispatch stage. The cluster can
-therefore take one more group while the first dispatch stage is stalled.
+Rename offers one group a cycle with ``ren_dsp_valid``. Valid slots are in
+program order by slot index and need not be contiguous, and every valid slot
+carries the same thread. ``dsp_ren_ready`` has one bit per thread, and a group
+is taken at the end of a cycle in which ``ren_dsp_valid`` and the ready bit of
+its thread are high. The ready bits come from flops, so rename can choose a
+thread whose bit is high before it offers. It may withdraw or change an offer
+whose thread's bit is low. Bit ``t`` is low during reset, during register-file
+initialization, in the cycle after a flush request of either thread, and while
+a group of thread ``t`` waits in that thread's holding register in front of a
+stalled first dispatch stage. The cluster can therefore take one more group of
+each thread while the first dispatch stage is stalled. In the one-thread build
+this is the single ready bit of the one-thread cluster.
+
+A group that needs a partition without enough free entries waits whole in the
+first dispatch stage. When a group of the other thread is waiting, the
+stalled group steps aside into a park register, and the first stage takes the
+other thread's group in the next cycle, so a thread stalled on a long miss
+does not stop the other thread. With groups of both threads waiting, the first
+stage serves the threads in turn. A parked group returns to the first stage as
+soon as its needs fit the free entries, or when the other thread has nothing
+waiting. While a parked group would fit beside its own thread's entries, the
+other thread must leave the entries it needs free, so the parked thread is not
+starved by small groups of the other. Groups of one thread keep their order.
 
 Each thread has a reserve of entries in every partition, set by the
 ``RESERVE`` field of the control register (see the register map). A group of
 thread ``t`` that needs ``n`` entries of partition ``p`` waits while the
 free entries of ``p`` not yet promised, less ``n``, would fall below the other
-thread's reserve less the entries that thread already holds in ``p``. The
-reserve of a partition is the smaller of the field and its size less six, so
-one thread alone can always take a whole group into an empty partition.
-Reserve zero turns the rule off. The occupancy counts behind the rule are
-registered, so they lag the entries by one cycle.
+thread's reserve less the entries that thread holds in ``p`` or has in the
+second dispatch stage. The reserve of a partition is the smallest of the
+field, half its size and its size less six, so two reserves fit and one thread
+alone can always take a whole group into an empty partition. Reserve zero
+turns the rule off. The occupancy counts behind the rule are those at the
+start of the cycle. In a partition of eight entries the reserve is two, so a
+group of six ALU ops, which puts three in each ALU partition, is not
+protected there.
 
 Rename must apply the kill and clear masks it sees in cycle ``c`` to every group
 it offers from cycle ``c + 1``. The cluster applies the masks of the cycle in
@@ -465,7 +485,7 @@ follows at the ports.
      - Low for a notice of the flushed thread
    * - ``dsp_ren_ready``
      - As usual. A group of the flushed thread taken in ``F`` is discarded.
-     - Low
+     - Low, both bits
    * - ``cls_fe_pc_req``
      - Not suppressed
      - Not suppressed
@@ -577,10 +597,11 @@ Where requests meet
        the ports. The other thread is served as usual.
    * - Eligible micro-ops of both threads in one partition
      - The oldest is selected, whichever its thread.
-   * - Groups of both threads waiting for one partition
-     - A group waits while it would take the other thread's reserve. A
-       thread that holds all it may still drains, because its waiting
-       micro-ops depend only on its own older micro-ops.
+   * - Groups of both threads waiting for dispatch
+     - The first dispatch stage serves the threads in turn. A group that
+       does not fit steps aside for the other thread's group. A thread
+       that holds all it may still drains, because its waiting micro-ops
+       depend only on its own older micro-ops.
    * - A one-thread flush while the other thread's load misses, resolves a
        branch or reports an error
      - The other thread's cancel, kill, clear and error act in full. Only

@@ -631,14 +631,33 @@ break the issue bound, delay a corrected op past five cycles and let one
 thread's multiplies starve the other's divide.
 
 The unfairness left is at dispatch, where one thread waiting on a long miss
-could fill a partition. Every partition therefore counts its valid entries per
-thread, with the same next-state terms as its free count, and registers the
-counts beside it. Dispatch compares the group's needs of each partition with
-the credit less the other thread's reserve shortfall (``RESERVE`` less the
-other thread's count, floored at zero). The counts, the reserve and the credit
-are all flops, so the check adds one subtract and one compare per partition
-beside the existing credit check. A thread that holds all it may still drains,
-because its waiting micro-ops depend only on its own older micro-ops.
+could fill a partition or hold the first dispatch stage. Every partition
+counts its valid entries per thread, with the same next-state terms as its free
+count, and registers the counts beside it. Dispatch compares the group's needs
+of each partition with the credit less the other thread's reserve shortfall,
+the reserve ``R_p`` less the entries that thread holds or has in DS2, floored
+at zero. The counts, the reserve and the credit are all flops, so the check
+adds one subtract and one compare per partition beside the existing credit
+check. A thread that holds all it may still drains, because its waiting
+micro-ops depend only on its own older micro-ops.
+
+Dispatch has one DS1 stage and, in front of it, a holding register per thread
+and one park register shared by the two threads. Each thread has its own
+ready bit, high unless its holding register is full. At the end of every cycle
+DS1's next group is chosen from flops and rename's offer. The oldest waiting
+group of the thread not just served goes first, in the order park register,
+holding register, offer, and otherwise the same thread continues. A group that
+fails its credit or reserve check moves to the park register when the other
+thread has a group that may go, and stays in DS1 when it has none. The park
+register therefore always holds the thread not in DS1, and order within each
+thread is kept. When a group parks its needs per partition are stored. While
+the parked group would fit beside its own thread's entries, the other thread
+must leave that many entries free in those partitions, so small groups of the
+other thread cannot starve it. A parked group takes DS1 again when it would
+pass now, or when the other thread has nothing waiting, so a thread stuck on a
+miss does not take every other DS1 cycle. The check result only sets valid
+bits and a few control flops, so no data register waits on it. With one
+thread the park register and the second holding register reduce away.
 
 ``rn_flush`` registers the request per thread, so every unit receives one bit
 per thread. Each unit applies its copy to the records of that thread only, and
