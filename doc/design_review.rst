@@ -10,7 +10,10 @@ before its RTL (rows 18 to 22). The registered flush and the give-back held up
 in every case that review worked through. The change that takes the kill off
 the select path, keeps the scrub queue across a flush, counts new errors seen
 on the corrected path and registers error events before the counters was
-reviewed together with the plan for two hardware threads (rows 23 to 27). The
+reviewed together with the plan for two hardware threads (rows 23 to 27).
+The detailed two-thread rules of the specification, and then the dispatch
+front that one of its findings called for, were reviewed before their RTL
+(rows 28 to 37). The
 kill change held up in every case worked through, because a launch of a killed
 op reaches the CAMs and the register status by the next cycle, and a reused tag
 cannot reach the second dispatch stage before the cycle after that. The
@@ -211,14 +214,17 @@ covers it. Test names are runs of ``make test``.
      - Select stays oldest-first over both threads from the shared age
        matrix. Fairness against one thread filling a partition is a
        per-thread reserve of entries at dispatch.
-     - Not built yet. Two hardware threads come with the next feature, whose
-       tests cover this row.
+     - ``smt_corr_bound`` (a corrected op among younger eligible ops of the
+       other thread, five cycles late), ``smt_fair_select``, unit
+       ``sched_part`` and its thread checker (every grant the oldest eligible
+       entry, issue bound with entries of both threads)
    * - 24
      - With two threads, a thread priority starves a divide of one thread
        behind the other thread's divides and multiplies.
      - Serious
      - The same oldest-first select.
-     - Not built yet, as row 23.
+     - ``smt_div_bound`` (both threads streaming divides and multiplies),
+       unit ``mdu``
    * - 25
      - A flush of one thread swallows the other thread's kill, clear and
        cancel of the same cycles, so a consumer completes with undefined data
@@ -226,7 +232,10 @@ covers it. Test names are runs of ``make test``.
      - Serious
      - Every precedence of a flush holds for the flushed thread only.
        Resolutions carry their thread.
-     - Not built yet, as row 23.
+     - ``smt_flush_beside`` (a one-thread flush in the cycle of, and after, a
+       kill, clear, cancel, confirm, fill notice, corrected-path op, divide
+       completion and error event of the other thread, all 16 tags used
+       again at the end), units ``recover``, ``agu``, ``alu``, ``sched_part``
    * - 26
      - A scrub that takes a third cycle writes an old value into a register
        that a new producer wrote in the middle cycle.
@@ -240,6 +249,90 @@ covers it. Test names are runs of ``make test``.
      - On the corrected path only sources without a fix bit are counted and
        queued.
      - ``ecc_corr_new_flip``, units ``alu``, ``mdu`` and ``agu``
+   * - 28
+     - One thread's group waits in the first dispatch stage for credit while
+       its thread waits on a long miss, and the other thread's groups queue
+       behind it for the whole miss, so the reserve keeps entries that the
+       other thread cannot reach.
+     - Serious
+     - A ready bit and a holding register per thread, and a park register. A
+       group that fails its check steps aside when the other thread has a
+       group waiting, and the threads take the first stage in turn.
+     - ``smt_reserve_stall``, unit ``dispatch`` (a partition frozen full
+       while the other thread streams)
+   * - 29
+     - A parked group of six multiplies never fits while the other thread
+       streams groups of one or two multiplies into the freed entries, so it
+       starves even with the reserve off.
+     - Serious
+     - A parked group's needs are stored, and while it would fit beside its
+       own thread's entries the other thread must leave them free. A parked
+       group returns to the first stage when it would pass.
+     - Unit ``dispatch`` (the starvation streams, a wait bound of 100 cycles)
+   * - 30
+     - A flush of the parked thread in the cycle after the request, while
+       the first stage chooses its next group, loads the flushed group, which
+       is written into the scheduler two cycles later.
+     - Serious
+     - Every group of a flushed thread counts as absent for the choice and
+       the promise in that cycle.
+     - Unit ``dispatch`` (flushes of either thread beside a park), checker
+       of dispatch (no group of a flushed thread at ``F + 2``)
+   * - 31
+     - In a partition of eight entries the reserve is two, but a group of six
+       ALU ops puts three in each ALU partition, so the reserve does not keep
+       a whole group of the other thread moving there.
+     - Serious
+     - Not fixed. Stated as a limit of the reserve in the interface and the
+       register map, and listed in the README.
+     - None
+   * - 32
+     - The reserve had no cap at half a partition, so two reserves could
+       exceed it, and the microarchitecture note gave the rule without any
+       cap, which would stall dispatch for good at the largest field value.
+     - Minor
+     - ``R_p`` is the smallest of the field, half the partition and the
+       partition less six, in every document.
+     - ``smt_reserve_apb`` (field changed while both threads run), unit
+       ``dispatch`` (field values up to 31)
+   * - 33
+     - The reserve left out the other thread's group in the second dispatch
+       stage, which the credit already subtracts, so legal groups waited.
+     - Minor
+     - The other thread's count includes its DS2 group.
+     - Unit ``dispatch``, checker of dispatch
+   * - 34
+     - The occupancy counts were said to lag by a cycle, which would let a
+       thread take entries that the other thread freed in the same cycle.
+     - Minor
+     - They are exact at the start of the cycle, formed like the free count,
+       and the documents say so.
+     - Unit ``sched_part`` and its thread checker (counts equal the valid
+       entries of each thread)
+   * - 35
+     - The rule for an error seen by a flushed op was given without its
+       cycle.
+     - Minor
+     - No epoch cancel in ``F + 1``. In ``F`` the cancel stands. The
+       interface states both with the effect on the other thread.
+     - Unit ``agu`` (epoch cancel of a flushed op), ``smt_flush_beside``
+   * - 36
+     - No deadline for the LSU to drop a flushed thread's loads, so a late
+       notice could wake a consumer of a reused register with stale data. No
+       rule for when a flushed thread's branch tags may be reused.
+     - Minor
+     - The LSU offers no notice of the flushed thread from ``F + 1``. No kill
+       or clear of a flushed thread's branch acts from ``F + 2``, when its
+       tags may be reused. The interface states both.
+     - Checker of the cluster (fill refused in the flush cycles), checkers
+       of ``rn_recover`` and the ALU ports, ``smt_flush_beside``
+   * - 37
+     - The valid/ready rules had no stated exception for a flush, and the
+       encoding of the logged port in builds with two ALU ports was open.
+     - Minor
+     - Rename may withdraw an offer whose thread's ready bit is low. The
+       register map gives the port numbering for two ALU ports.
+     - Documents only
 
 The failing cases of rows 18 and 22 cannot be built at the ports of the
 cluster as it stands. An entry gets its fix bits in R1 of an op that
