@@ -195,7 +195,8 @@ module rn_dispatch_chk
 
   // ORDER
   // The ROB index of each thread's writes rises from group to group, whatever
-  // path the groups took through the park and holding registers.
+  // path the groups took through the park and holding registers. A kill frees
+  // ROB indices for the groups after it, so the order starts again after one.
   logic     [NUM_THREADS-1:0] order_seen_q;
   rob_idx_t [NUM_THREADS-1:0] order_last_q;
   rob_idx_t                   write_first;
@@ -221,7 +222,7 @@ module rn_dispatch_chk
       order_last_q <= '0;
     end else begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        if (rob_all_flush[t]) begin
+        if (rob_all_flush[t] || (rcv_all_kill_mask != '0)) begin
           order_seen_q[t] <= 1'b0;
         end else if (write_any && (thread_of(ds2_slot_thread_q) == thread_t'(t))) begin
           order_seen_q[t] <= 1'b1;
