@@ -34,7 +34,7 @@ class rn_book;
   int cycle;
   rn_knobs knobs;
   rn_uop window[$];  // program order, renamed and not yet retired
-  rn_uop live[ROB_ENTRIES][2];  // by ROB index and part
+  rn_uop live[MAX_THREADS][ROB_ENTRIES][2];  // by thread, ROB index and part
   int unsigned next_seq;
 
   int errors;
@@ -62,6 +62,18 @@ class rn_book;
   int unsigned flush_with_kill;  // a mispredict due to resolve in F or F + 1
   int unsigned flush_cycle_takes;  // groups taken in F and discarded
 
+  // Per thread
+  int unsigned thread_dispatched[MAX_THREADS];
+  int unsigned thread_groups[MAX_THREADS];
+  int unsigned thread_completions[MAX_THREADS];
+  int unsigned thread_retired[MAX_THREADS];
+  int unsigned thread_killed[MAX_THREADS];
+  int unsigned thread_flushed[MAX_THREADS];  // micro-ops removed by a flush
+  int unsigned thread_flushes[MAX_THREADS];  // flush requests that name the thread
+  int unsigned thread_mispredicts[MAX_THREADS];
+  int unsigned one_thread_flushes;
+  int unsigned full_flushes;
+
   function void error(string text);
     errors++;
     if (errors == 1) first_error = $sformatf("cycle %0d: %s", cycle, text);
@@ -78,17 +90,34 @@ class rn_book;
     if (verbose) $display("cycle %0d: %s", cycle, text);
   endfunction
 
-  function rn_uop lookup(rob_idx_t rob_idx, logic part);
-    return live[rob_idx][part];
+  function rn_uop lookup(rob_idx_t rob_idx, logic part, int thread = 0);
+    if (thread < 0 || thread >= MAX_THREADS) return null;
+    return live[thread][rob_idx][part];
   endfunction
 
   function void enter(rn_uop uop);
-    live[uop.fields.rob_idx][uop.fields.part] = uop;
+    live[uop.thread][uop.fields.rob_idx][uop.fields.part] = uop;
   endfunction
 
   function void leave(rn_uop uop);
-    if (live[uop.fields.rob_idx][uop.fields.part] == uop)
-      live[uop.fields.rob_idx][uop.fields.part] = null;
+    if (live[uop.thread][uop.fields.rob_idx][uop.fields.part] == uop)
+      live[uop.thread][uop.fields.rob_idx][uop.fields.part] = null;
+  endfunction
+
+  // One thread's part of the window, oldest first
+  function void thread_window(int thread, ref rn_uop uops[$]);
+    uops.delete();
+    foreach (window[i]) if (window[i].thread == thread) uops.push_back(window[i]);
+  endfunction
+
+  function rn_uop oldest(int thread);
+    foreach (window[i]) if (window[i].thread == thread) return window[i];
+    return null;
+  endfunction
+
+  function int first_index(int thread);
+    foreach (window[i]) if (window[i].thread == thread) return i;
+    return -1;
   endfunction
 
   function int outstanding();

@@ -9,7 +9,7 @@ interface rn_cluster_if
   dsp_group_t ren_dsp_group;
   logic dsp_ren_ready;
 
-  logic rob_cls_flush;
+  thread_vec_t rob_cls_flush;
   cmp_t [NUM_CMP-1:0] cls_rob_cmp;
 
   br_mask_t cls_all_kill_mask;

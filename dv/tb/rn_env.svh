@@ -3,6 +3,9 @@
 // fixed and never depends on the simulator.
 typedef class rn_test;
 
+typedef cmp_t [NUM_CMP-1:0] cmp_vector_t;
+typedef bit [MAX_THREADS-1:0] thread_set_t;
+
 class rn_apb_access;
   bit write;
   logic [APB_ADDR_W-1:0] addr;
@@ -31,6 +34,27 @@ class rn_env;
   rn_frontend frontend;
   rn_lsu lsu;
 
+  // Threads. The single names above are thread 0's.
+  int num_threads = NUM_THREADS;
+  thread_set_t threads_on = 1;
+  rn_knobs thread_knobs[MAX_THREADS];
+  rn_ref_model ref_models[MAX_THREADS];
+  rn_generator generators[MAX_THREADS];
+  rn_rename renames[MAX_THREADS];
+  rn_rob robs[MAX_THREADS];
+  rn_rename_pool pool;
+  rn_interleave interleave;
+  int takes_since_reset;
+
+  // Flush requests. With widen_flush every request names every thread, the
+  // full flush of release 1.0, which is what the single-thread tests ask for.
+  bit widen_flush = 1'b1;
+  int unsigned full_flush_per_10k;
+  thread_set_t flush_request;  // asked for by a test, driven in the next cycle
+  thread_set_t flush_driven;  // driven in the cycle being formed
+  thread_set_t flush_now;  // on the port in the cycle being checked
+  thread_set_t flush_last;  // on the port in the cycle before
+
   int cycle = -1;
   bit in_reset = 1'b1;
   int release_cycle = -1;
@@ -40,7 +64,7 @@ class rn_env;
   int stall_run;  // consecutive cycles in which the offered group waits
   bit releasing;  // the reset ends after this cycle, so a flush may follow it
   bit ready_late;  // dispatch ready missed its deadline after this reset
-  bit flush_prev;  // a flush was requested in the previous cycle
+  bit flush_prev;  // a flush of thread 0 was requested in the previous cycle
   int last_flush_cycle = -100;  // cycle of the last flush request
 
   // Port values of the cycle being checked
@@ -69,15 +93,132 @@ class rn_env;
     this.vif = vif;
     this.test_name = test_name;
     book = new();
-    knobs = new();
+    foreach (thread_knobs[thread]) thread_knobs[thread] = new();
+    knobs = thread_knobs[0];
     book.knobs = knobs;
-    ref_model = new();
-    generator = new(book);
-    rename = new(book, ref_model, generator);
-    rob = new(book, rename);
+    pool = new(knobs);
+    interleave = new();
+    foreach (renames[thread]) begin
+      ref_models[thread] = new(thread);
+      generators[thread] = new(book, thread_knobs[thread]);
+      renames[thread] = new(thread, book, thread_knobs[thread], ref_models[thread],
+                            generators[thread], pool);
+      robs[thread] = new(thread, book, renames[thread], thread_knobs[thread]);
+    end
+    ref_model = ref_models[0];
+    generator = generators[0];
+    rename = renames[0];
+    rob = robs[0];
     frontend = new(book);
     lsu = new(book);
-    rename.reset();
+    foreach (lsu.knobs[thread]) lsu.knobs[thread] = thread_knobs[thread];
+    rename_reset();
+  endfunction
+
+  // THREADS
+  function bit thread_on(int thread);
+    return thread >= 0 && thread < num_threads && threads_on[thread];
+  endfunction
+
+  function int active_threads();
+    int count = 0;
+    for (int thread = 0; thread < num_threads; thread++) count += threads_on[thread];
+    return count;
+  endfunction
+
+  function thread_set_t all_threads();
+    return thread_set_t'((1 << num_threads) - 1);
+  endfunction
+
+  // A thread takes its 31 registers from a free list that nothing has
+  // written since reset, so it can only be started before the first group.
+  function void enable_thread(int thread, bit copy_knobs = 1'b1);
+    if (thread < 0 || thread >= num_threads) begin
+      book.fatal($sformatf("testbench: this build has no thread %0d", thread));
+      return;
+    end
+    if (copy_knobs && thread != 0) thread_knobs[thread].copy_from(knobs);
+    if (threads_on[thread]) return;
+    if (takes_since_reset > 0) begin
+      book.fatal($sformatf("testbench: thread %0d started after the first group", thread));
+      return;
+    end
+    threads_on[thread] = 1'b1;
+    renames[thread].reset(1'b1);
+  endfunction
+
+  function void request_flush(thread_set_t threads);
+    flush_request |= threads;
+  endfunction
+
+  function rn_rename offering_rename();
+    foreach (renames[thread]) if (renames[thread].offering) return renames[thread];
+    return null;
+  endfunction
+
+  function bit generators_done();
+    for (int thread = 0; thread < num_threads; thread++)
+    if (threads_on[thread] && !generators[thread].done()) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function bit rename_waiting();
+    for (int thread = 0; thread < num_threads; thread++)
+    if (threads_on[thread] && renames[thread].wait_until > cycle) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function void rename_reset();
+    pool.reset();
+    foreach (renames[thread]) renames[thread].reset(thread_on(thread));
+    interleave.reset();
+    takes_since_reset = 0;
+  endfunction
+
+  // One group at a time: a held group is offered until it is taken or withdrawn
+  function void form_group(int next_cycle);
+    int choices[$];
+    thread_set_t ready = '0;
+    if (offering_rename() != null) return;
+    for (int thread = 0; thread < num_threads; thread++)
+    ready[thread] = threads_on[thread] && !generators[thread].done();
+    if (ready == '0) ready = threads_on & all_threads();
+    interleave.order(ready, choices);
+    foreach (choices[i]) begin
+      renames[choices[i]].form_group(next_cycle);
+      if (renames[choices[i]].offering) return;
+    end
+  endfunction
+
+  // END CHECKS
+  // With nothing in flight every tag is free and every register is free or
+  // in exactly one map.
+  function void check_no_leaks();
+    int seen[int];
+    if (book.window.size() > 0 || offering_rename() != null) begin
+      book.error($sformatf("leak check with %0d micro-ops in flight", book.window.size()));
+      return;
+    end
+    if (pool.tags_busy != '0)
+      book.error($sformatf("branch tags %h still busy with nothing in flight", pool.tags_busy));
+    foreach (pool.free_list[i]) seen[int'(pool.free_list[i])]++;
+    for (int thread = 0; thread < num_threads; thread++)
+    if (threads_on[thread]) for (int arch = 1; arch < 32; arch++) seen[int'(renames[thread].map[arch])]++;
+    if (seen.exists(0)) book.error("register 0 is free or mapped");
+    for (int tag = 1; tag < NUM_PREGS; tag++)
+    if (!seen.exists(tag)) book.error($sformatf("register %0d leaked", tag));
+    else if (seen[tag] > 1) book.error($sformatf("register %0d held %0d times", tag, seen[tag]));
+  endfunction
+
+  function void thread_figures();
+    for (int thread = 0; thread < num_threads; thread++) begin
+      if (!threads_on[thread]) continue;
+      figure($sformatf("retired_t%0d", thread), real'(book.thread_retired[thread]), "ops");
+      figure($sformatf("completions_t%0d", thread), real'(book.thread_completions[thread]), "ops");
+      figure($sformatf("flushes_t%0d", thread), real'(book.thread_flushes[thread]), "flushes");
+      figure($sformatf("mispredicts_t%0d", thread), real'(book.thread_mispredicts[thread]),
+             "branches");
+    end
   endfunction
 
   function void figure(string name, real value, string unit);
@@ -128,8 +269,8 @@ class rn_env;
       book.leave(book.window[i]);
     end
     book.window.delete();
-    rename.reset();
-    rob.reset();
+    rename_reset();
+    foreach (robs[thread]) robs[thread].reset();
     frontend.reset();
     lsu.reset();
     resets++;
@@ -261,41 +402,99 @@ class rn_env;
     first_ready_cycle = -1;
     ready_late = 1'b0;
     flush_prev = 1'b0;
+    flush_now = '0;
+    flush_last = '0;
     if (any_valid_out() || any_unknown_out())
       book.error("an output valid, ready or mask is not low during reset");
     if (sample_pready) book.error("apb_pready is high during reset");
-    rob.flush_driven   = 1'b0;
+    foreach (robs[thread]) robs[thread].flush_driven = 1'b0;
+    flush_driven = '0;
     book.last_progress = cycle;
     apb_step();
   endfunction
 
-  // Outputs that the flush suppresses in its own cycle and the next
-  function void check_suppressed(string when);
+  // Outputs that a flush suppresses in its own cycle and the next, for the
+  // threads it names. Kill and clear are zero only when every thread is
+  // flushed; otherwise they must match the other thread's resolutions.
+  function void check_suppressed(thread_set_t gone, string when);
+    bit every = (gone & all_threads()) == all_threads();
     foreach (sample_cmp[i])
-    if (sample_cmp[i].valid)
+    if (sample_cmp[i].valid && gone[sample_cmp[i].thread])
       book.error($sformatf(
-                 "%s completion of ROB index %0d part %0d in %s",
+                 "%s completion of thread %0d ROB index %0d part %0d in %s",
                  rn_rob::channel_name(
                      i
                  ),
+                 sample_cmp[i].thread,
                  sample_cmp[i].rob_idx,
                  sample_cmp[i].part,
                  when
                  ));
-    if (sample_kill != '0 || sample_clear != '0)
+    if (every && (sample_kill != '0 || sample_clear != '0))
       book.error($sformatf("kill mask %h, clear mask %h in %s", sample_kill, sample_clear, when));
     foreach (sample_resolve[i])
-    if (sample_resolve[i].valid)
+    if (sample_resolve[i].valid && gone[sample_resolve[i].thread])
       book.error($sformatf(
-                 "ALU%0d resolution of ROB index %0d in %s", i, sample_resolve[i].rob_idx, when));
+                 "ALU%0d resolution of thread %0d ROB index %0d in %s",
+                 i,
+                 sample_resolve[i].thread,
+                 sample_resolve[i].rob_idx,
+                 when
+                 ));
     foreach (sample_lsu_req[i])
-    if (sample_lsu_req[i].valid)
+    if (sample_lsu_req[i].valid && gone[sample_lsu_req[i].thread])
       book.error($sformatf(
-                 "AGU%0d request for ROB index %0d in %s", i, sample_lsu_req[i].rob_idx, when));
-    if (sample_std.valid)
-      book.error($sformatf("store data for ROB index %0d in %s", sample_std.rob_idx, when));
-    if (sample_fill_ready != '0)
-      book.error($sformatf("fill ready %b in %s", sample_fill_ready, when));
+                 "AGU%0d request for thread %0d ROB index %0d in %s",
+                 i,
+                 sample_lsu_req[i].thread,
+                 sample_lsu_req[i].rob_idx,
+                 when
+                 ));
+    if (sample_std.valid && gone[sample_std.thread])
+      book.error($sformatf(
+                 "store data for thread %0d ROB index %0d in %s",
+                 sample_std.thread,
+                 sample_std.rob_idx,
+                 when
+                 ));
+    if (every) begin
+      if (sample_fill_ready != '0)
+        book.error($sformatf("fill ready %b in %s", sample_fill_ready, when));
+    end else begin
+      for (int port = 0; port < 2; port++)
+      if (sample_fill_ready[port] && lsu.notice[port] != null
+          && gone[lsu.notice[port].uop.thread])
+        book.error($sformatf(
+                   "fill ready on LD%0d for a notice of thread %0d in %s",
+                   port,
+                   lsu.notice[port].uop.thread,
+                   when
+                   ));
+    end
+  endfunction
+
+  function cmp_vector_t thread_completions(int thread);
+    cmp_vector_t cmp = sample_cmp;
+    foreach (cmp[i]) if (cmp[i].thread != thread_t'(thread)) cmp[i].valid = 1'b0;
+    return cmp;
+  endfunction
+
+  // Records with the thread bit of a thread this build does not have
+  function void check_thread_bits();
+    if (num_threads > 1) return;
+    foreach (sample_cmp[i])
+    if (sample_cmp[i].valid && sample_cmp[i].thread)
+      book.error($sformatf("%s completion with thread 1", rn_rob::channel_name(i)));
+    foreach (sample_resolve[i])
+    if (sample_resolve[i].valid && sample_resolve[i].thread)
+      book.error($sformatf("ALU%0d resolution with thread 1", i));
+    foreach (sample_pc_req[i])
+    if (sample_pc_req[i].valid && sample_pc_req[i].thread)
+      book.error($sformatf("ALU%0d PC request with thread 1", i));
+    foreach (sample_lsu_req[i])
+    if (sample_lsu_req[i].valid && sample_lsu_req[i].thread)
+      book.error($sformatf("AGU%0d request with thread 1", i));
+    if (sample_std.valid && sample_std.thread) book.error("store data with thread 1");
   endfunction
 
   // A mispredicted branch whose PC request puts its kill into F or F + 1
@@ -311,15 +510,24 @@ class rn_env;
   endfunction
 
   function void run_cycle();
-    bit flushing = rob.flush_driven;
-    bit after_flush = flush_prev;
+    thread_set_t gone;
+    bit every;
+    bit flushing;
+    bit after_flush;
     bit taken;
+    rn_rename current;
+    flush_now = flush_driven;
+    gone = flush_now | flush_last;
+    every = (gone & all_threads()) == all_threads();
+    flushing = flush_now != '0;
+    after_flush = flush_last != '0;
     if (in_reset) begin
       in_reset = 1'b0;
       release_cycle = cycle;
     end
 
     if (any_unknown_out()) book.error("an output valid, ready or mask is unknown");
+    check_thread_bits();
 
     // Register-file initialization
     if (cycle - release_cycle < PRF_INIT_CYCLES && (sample_ready || sample_fill_ready != '0))
@@ -340,64 +548,83 @@ class rn_env;
       ready_late = 1'b1;
     end
 
-    // Dispatch. A group taken in the flush cycle is discarded with the rest.
+    // Dispatch. A group of a flushed thread taken in the flush cycle is
+    // discarded with the rest of that thread.
     if (after_flush && sample_ready) book.error("dsp_ren_ready is high in the cycle after a flush");
-    taken = rename.offering && sample_ready;
+    current = offering_rename();
+    taken = current != null && sample_ready;
     if (taken) begin
-      rename.take(cycle, sample_kill, sample_clear);
+      if (flushing && flush_now[current.thread]) book.flush_cycle_takes++;
+      current.take(cycle, sample_kill, sample_clear);
+      interleave.taken(current.thread);
+      takes_since_reset++;
       stall_run = 0;
-      if (flushing) book.flush_cycle_takes++;
-    end else if (rename.offering) begin
+    end else if (current != null) begin
       book.stall_cycles++;
       stall_run++;
     end
 
     // Results, requests and recovery
-    if (flushing) frontend.remember_doomed(cycle);
-    if (flushing || after_flush) begin
-      check_suppressed(flushing ? "the flush cycle" : "the cycle after a flush");
-      frontend.observe_pc(sample_pc_req, cycle, 1'b1);
-      lsu.handshake(sample_fill_ready, sample_kill, cycle, 1'b1);
-    end else begin
-      frontend.check_resolutions(sample_resolve, sample_kill, sample_clear, cycle);
-      rob.check_completions(sample_cmp, sample_kill, cycle);
+    for (int thread = 0; thread < MAX_THREADS; thread++)
+    if (flush_now[thread]) frontend.remember_doomed(thread, cycle);
+    if (gone != '0)
+      check_suppressed(gone, flushing ? "the flush cycle" : "the cycle after a flush");
+    if (!every) begin
+      frontend.check_resolutions(sample_resolve, sample_kill, sample_clear, cycle, gone);
+      for (int thread = 0; thread < MAX_THREADS; thread++)
+      if (!gone[thread]) robs[thread].check_completions(thread_completions(thread), sample_kill, cycle);
       frontend.check_resolved_completed(cycle);
-      frontend.observe_pc(sample_pc_req, cycle, 1'b0);
-      lsu.observe(sample_lsu_req, sample_std, sample_kill, sample_clear, cycle, 1'b0);
-      lsu.handshake(sample_fill_ready, sample_kill, cycle, 1'b0);
-      rename.apply_clear(sample_clear);
-      rename.apply_kill(sample_kill);
+    end
+    frontend.observe_pc(sample_pc_req, cycle, gone);
+    if (!every) lsu.observe(sample_lsu_req, sample_std, sample_kill, sample_clear, cycle, gone);
+    lsu.handshake(sample_fill_ready, sample_kill, cycle, gone);
+    if (!every) begin
+      for (int thread = 0; thread < MAX_THREADS; thread++)
+      if (!gone[thread]) renames[thread].apply_clear(sample_clear & renames[thread].tags_busy);
+      for (int thread = 0; thread < MAX_THREADS; thread++)
+      if (!gone[thread]) renames[thread].apply_kill(sample_kill & renames[thread].tags_busy);
     end
     if (flushing) begin
-      count_flushed_kill();
-      rename.flush();
-      rob.flushed();
-      lsu.flushed();
+      book.flushes++;
+      if ((flush_now & all_threads()) == all_threads()) begin
+        book.full_flushes++;
+        count_flushed_kill();
+      end else begin
+        book.one_thread_flushes++;
+      end
+      for (int thread = 0; thread < MAX_THREADS; thread++)
+      if (flush_now[thread]) begin
+        renames[thread].flush();
+        if (thread_on(thread)) robs[thread].flushed();
+      end
+      lsu.flushed(flush_now);
       last_flush_cycle = cycle;
     end
     lsu.purge();
-    rob.retire(cycle);
+    for (int thread = 0; thread < num_threads; thread++)
+    if (threads_on[thread]) robs[thread].retire(cycle);
     apb_step();
     if (sample_irq && !knobs.allow_irq) book.error("cls_irq raised without an error injected");
 
     foreach (sample_cmp[i]) if (sample_cmp[i].valid) last_completion_cycle = cycle;
     if (taken) book.last_progress = cycle;
-    flush_prev = flushing;
+    flush_prev = flush_now[0];
+    flush_last = flush_now;
   endfunction
 
   // Progress is a completion or a taken group. A run with nothing renamed
   // and nothing offered is idle and cannot hang.
   function void watchdog();
-    if (book.window.size() == 0 && !rename.offering) begin
-      if (!generator.done() && rename.wait_until <= cycle
+    if (book.window.size() == 0 && offering_rename() == null) begin
+      if (!generators_done() && !rename_waiting()
           && cycle - int'(book.last_progress) > int'(knobs.watchdog_cycles))
         book.fatal($sformatf(
                    "testbench: rename offers nothing with %0d free registers, tags %h, ROB %0d",
-                   rename.free_list.size(),
-                   rename.tags_busy,
+                   pool.free_list.size(),
+                   pool.tags_busy,
                    rename.rob_count
                    ));
-      if (generator.done() || rename.wait_until > cycle) book.last_progress = cycle;
+      if (generators_done() || rename_waiting()) book.last_progress = cycle;
       return;
     end
     if (cycle - int'(book.last_progress) > int'(knobs.watchdog_cycles)) begin
@@ -414,19 +641,29 @@ class rn_env;
   endfunction
 
   function void drive();
-    bit flush = 1'b0;
+    thread_set_t flush = '0;
     int next_cycle = cycle + 1;
+    rn_rename current;
     if (!in_reset || releasing) begin
-      rob.decide_flush(next_cycle);
-      flush = rob.flush_next;
-      rob.flush_next = 1'b0;
+      for (int thread = 0; thread < num_threads; thread++) begin
+        robs[thread].decide_flush(next_cycle);
+        flush[thread] = robs[thread].flush_next;
+        robs[thread].flush_next = 1'b0;
+      end
+      if (full_flush_per_10k > 0 && $urandom_range(9999) < full_flush_per_10k)
+        flush = all_threads();
+      flush |= flush_request & all_threads();
+      flush_request = '0;
+      if (widen_flush && flush != '0) flush = all_threads();
     end
-    rob.flush_driven = flush;
-    rename.form_group(next_cycle);
+    flush_driven = flush;
+    foreach (robs[thread]) robs[thread].flush_driven = flush[thread];
+    form_group(next_cycle);
     lsu.prepare(next_cycle);
-    vif.cb.ren_dsp_valid <= rename.offering;
-    vif.cb.ren_dsp_group <= rename.group;
-    vif.cb.rob_cls_flush <= flush;
+    current = offering_rename();
+    vif.cb.ren_dsp_valid <= current != null;
+    vif.cb.ren_dsp_group <= current != null ? current.group : dsp_group_t'('0);
+    vif.cb.rob_cls_flush <= thread_vec_t'(flush);
     vif.cb.fe_cls_pc_rsp <= frontend.response;
     vif.cb.lsu_cls_rsp <= lsu.rsp_drive;
     vif.cb.lsu_cls_fill_notice <= lsu.notice_drive;
@@ -436,7 +673,7 @@ class rn_env;
 
   // RUNNING
   function bit idle();
-    return generator.done() && book.window.size() == 0 && !rename.offering && lsu.idle();
+    return generators_done() && book.window.size() == 0 && offering_rename() == null && lsu.idle();
   endfunction
 
   function bit stopped();
@@ -468,12 +705,28 @@ class rn_env;
         book.resolutions[0], book.resolutions[1], book.mispredicts[0], book.mispredicts[1]);
     $display(
         "RN_STATS groups %0d stall cycles %0d taken in kill cycle %0d in clear cycle %0d same-cycle resolutions %0d",
-        rename.takes, book.stall_cycles, book.kill_cycle_takes, book.clear_cycle_takes,
+        takes_total(), book.stall_cycles, book.kill_cycle_takes, book.clear_cycle_takes,
         book.same_cycle_resolutions);
     $display(
         "RN_STATS loads hit %0d miss %0d replay %0d fills %0d store addresses %0d store data %0d",
         lsu.hits, lsu.misses, lsu.replays, lsu.fills_taken, lsu.store_addresses, lsu.store_data);
     $display("RN_STATS cycles %0d resets %0d", cycle, resets);
+    if (active_threads() > 1 || book.one_thread_flushes > 0) begin
+      $display("RN_STATS flushes full %0d one-thread %0d", book.full_flushes, book.one_thread_flushes);
+      for (int thread = 0; thread < num_threads; thread++)
+      $display(
+          "RN_STATS thread %0d groups %0d dispatched %0d completed %0d retired %0d killed %0d flushed %0d flushes %0d mispredicts %0d",
+          thread, book.thread_groups[thread], book.thread_dispatched[thread],
+          book.thread_completions[thread], book.thread_retired[thread],
+          book.thread_killed[thread], book.thread_flushed[thread], book.thread_flushes[thread],
+          book.thread_mispredicts[thread]);
+    end
+  endfunction
+
+  function int takes_total();
+    int total = 0;
+    foreach (renames[thread]) total += renames[thread].takes;
+    return total;
   endfunction
 
   function void finish();

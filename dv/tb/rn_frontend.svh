@@ -5,9 +5,9 @@ class rn_frontend;
   rn_book book;
   pc_rsp_t [NUM_BR_ALU-1:0] response;
   rn_uop resolved_now[$];
-  rn_uop doomed[ROB_ENTRIES];  // PC ops in the cluster at the last flush
+  rn_uop doomed[MAX_THREADS][ROB_ENTRIES];  // PC ops in the cluster at the last flush
   int doomed_requests;
-  int last_remember = -100;
+  int last_remember[MAX_THREADS] = '{default: -100};
 
   function new(rn_book book);
     this.book = book;
@@ -16,32 +16,39 @@ class rn_frontend;
   function void reset();
     response = '0;
     resolved_now.delete();
-    foreach (doomed[i]) doomed[i] = null;
+    foreach (doomed[thread, i]) doomed[thread][i] = null;
   endfunction
 
   // The cluster may still ask for the PC of a removed micro-op in the flush
   // cycle and the next, so the flushed PC ops are kept for those answers.
   // A flush in the cycle after another adds to the first one's list.
-  function void remember_doomed(int cycle);
-    if (cycle != last_remember + 1) foreach (doomed[i]) doomed[i] = null;
+  function void remember_doomed(int thread, int cycle);
+    if (cycle != last_remember[thread] + 1)
+      for (int i = 0; i < ROB_ENTRIES; i++) doomed[thread][i] = null;
     foreach (book.window[i]) begin
       rn_uop uop = book.window[i];
-      if (uop.dispatched && uop.is_pc_op()) doomed[uop.fields.rob_idx] = uop;
+      if (uop.thread == thread && uop.dispatched && uop.is_pc_op())
+        doomed[thread][uop.fields.rob_idx] = uop;
     end
-    last_remember = cycle;
+    last_remember[thread] = cycle;
   endfunction
 
-  function void observe_pc(pc_req_t [NUM_BR_ALU-1:0] request, int cycle, bit flushing);
+  function void observe_pc(pc_req_t [NUM_BR_ALU-1:0] request, int cycle,
+                           bit [MAX_THREADS-1:0] flushing);
     response = '0;
     for (int port = 0; port < NUM_BR_ALU; port++) begin
       rn_uop uop;
       string where;
+      int thread;
       if (!request[port].valid) continue;
-      where = $sformatf("ALU%0d PC request for ROB index %0d", port, request[port].rob_idx);
-      // In the flush cycle and the next a request can only come from a
-      // micro-op that was in the cluster, and it is answered as usual.
-      if (flushing) begin
-        uop = doomed[request[port].rob_idx];
+      thread = int'(request[port].thread);
+      where = $sformatf(
+          "ALU%0d PC request for thread %0d ROB index %0d", port, thread, request[port].rob_idx);
+      // In the flush cycle and the next a request of the flushed thread can
+      // only come from a micro-op that was in the cluster, and it is
+      // answered as usual.
+      if (flushing[thread]) begin
+        uop = doomed[thread][request[port].rob_idx];
         if (uop == null) book.error({where, ": no PC op of that index was in the cluster"});
         else if (cycle < uop.dispatch_cycle + 3)
           book.error($sformatf("%s: %0d cycles after dispatch", where, cycle - uop.dispatch_cycle));
@@ -53,7 +60,7 @@ class rn_frontend;
       end
       // A PC request in the cycle its micro-op is killed is answered and
       // allowed. From the next cycle on the micro-op is gone.
-      uop = book.lookup(request[port].rob_idx, 1'b0);
+      uop = book.lookup(request[port].rob_idx, 1'b0, thread);
       if (uop == null) book.error({where, ": no such micro-op in flight"});
       else if (!uop.dispatched) book.error({where, ": its group has not been taken yet"});
       else if (!uop.is_pc_op()) book.error({where, ": not a PC op, ", uop.describe()});
@@ -67,8 +74,10 @@ class rn_frontend;
     end
   endfunction
 
+  // Resolutions of a thread in its flush cycles are reported by the
+  // environment and skipped here.
   function void check_resolutions(br_resolve_t [NUM_BR_ALU-1:0] resolve, br_mask_t kill,
-                                  br_mask_t clear, int cycle);
+                                  br_mask_t clear, int cycle, bit [MAX_THREADS-1:0] flushing);
     br_mask_t expected_kill = '0;
     br_mask_t expected_clear = '0;
     resolved_now.delete();
@@ -76,9 +85,10 @@ class rn_frontend;
       br_resolve_t entry = resolve[port];
       rn_uop uop;
       string where;
-      if (!entry.valid) continue;
-      where = $sformatf("ALU%0d resolution of ROB index %0d", port, entry.rob_idx);
-      uop   = book.lookup(entry.rob_idx, 1'b0);
+      if (!entry.valid || flushing[entry.thread]) continue;
+      where = $sformatf(
+          "ALU%0d resolution of thread %0d ROB index %0d", port, entry.thread, entry.rob_idx);
+      uop = book.lookup(entry.rob_idx, 1'b0, entry.thread);
       if (uop == null) begin
         book.error({where, ": no such micro-op in flight"});
         continue;
@@ -117,6 +127,7 @@ class rn_frontend;
       if (uop.mispredict) begin
         expected_kill[uop.fields.br_tag] = 1'b1;
         book.mispredicts[port]++;
+        book.thread_mispredicts[uop.thread]++;
       end else begin
         expected_clear[uop.fields.br_tag] = 1'b1;
       end

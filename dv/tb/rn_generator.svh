@@ -1,6 +1,7 @@
 // INSTRUCTION GENERATOR
 class rn_generator;
   rn_book book;
+  rn_knobs knobs;
   rn_instr directed[$];
   bit random_enable;
   int unsigned random_limit;
@@ -61,8 +62,9 @@ class rn_generator;
       64'h0000_0001_0000_0000
   };
 
-  function new(rn_book book);
-    this.book = book;
+  function new(rn_book book, rn_knobs knobs);
+    this.book  = book;
+    this.knobs = knobs;
   endfunction
 
   function void reset();
@@ -125,21 +127,21 @@ class rn_generator;
   // RANDOM INSTRUCTIONS
   function int pick_source();
     int candidate;
-    if (recent.size() > 0 && $urandom_range(99) < book.knobs.dep_pct) begin
+    if (recent.size() > 0 && $urandom_range(99) < knobs.dep_pct) begin
       candidate = recent[$urandom_range(recent.size()-1)];
-      if (effective_depth(candidate) < int'(book.knobs.chain_depth) && !blocked_source[candidate])
+      if (effective_depth(candidate) < int'(knobs.chain_depth) && !blocked_source[candidate])
         return candidate;
     end
     for (int attempt = 0; attempt < 4; attempt++) begin
       candidate = $urandom_range(31);
-      if (effective_depth(candidate) < int'(book.knobs.chain_depth) && !blocked_source[candidate])
+      if (effective_depth(candidate) < int'(knobs.chain_depth) && !blocked_source[candidate])
         return candidate;
     end
     return 0;
   endfunction
 
   function int pick_dest();
-    if ($urandom_range(99) < book.knobs.dest_zero_pct) return 0;
+    if ($urandom_range(99) < knobs.dest_zero_pct) return 0;
     return $urandom_range(31, 1);
   endfunction
 
@@ -159,19 +161,19 @@ class rn_generator;
     int unsigned pick;
     int kind = 0;
 
-    if ($urandom_range(99) < book.knobs.edge_value_pct && !hold_class[CLASS_ALU]) begin
+    if ($urandom_range(99) < knobs.edge_value_pct && !hold_class[CLASS_ALU]) begin
       load_constant(edge_sequence, $urandom_range(31, 1), EDGE_VALUES[$urandom_range(9)]);
       return;
     end
 
     weights = '{
-        book.knobs.weight_alu,
-        book.knobs.weight_branch,
-        book.knobs.weight_jump,
-        book.knobs.weight_mul,
-        book.knobs.weight_div,
-        book.knobs.weight_load,
-        book.knobs.weight_store
+        knobs.weight_alu,
+        knobs.weight_branch,
+        knobs.weight_jump,
+        knobs.weight_mul,
+        knobs.weight_div,
+        knobs.weight_load,
+        knobs.weight_store
     };
     if (hold_class[CLASS_ALU]) begin
       weights[0] = 0;
@@ -217,7 +219,7 @@ class rn_generator;
           instr.rd = pick_dest();
           instr.rs1 = pick_source();
           instr.use_imm = !(instr.uop inside {UOP_SUB, UOP_SUBW}) &&
-              $urandom_range(99) < book.knobs.imm_pct;
+              $urandom_range(99) < knobs.imm_pct;
           if (instr.use_imm) begin
             if (instr.uop inside {UOP_SLL, UOP_SRL, UOP_SRA}) instr.imm = $urandom_range(63);
             else if (instr.uop inside {UOP_SLLW, UOP_SRLW, UOP_SRAW})
@@ -234,7 +236,7 @@ class rn_generator;
         instr.rs2 = pick_source();
         instr.imm = imm_value_12($urandom_range(4095)) << 1;
         if (instr.imm == 4) instr.imm = 8;
-        instr.mispredict = $urandom_range(99) < book.knobs.mispredict_pct;
+        instr.mispredict = $urandom_range(99) < knobs.mispredict_pct;
       end
       // Jumps and AUIPC set use_imm as a decoder would for their immediate
       // formats. Branches never do, because they compare two registers.
@@ -249,7 +251,7 @@ class rn_generator;
           instr.rs1 = pick_source();
           instr.imm = imm12();
         end
-        instr.mispredict = $urandom_range(99) < book.knobs.mispredict_pct;
+        instr.mispredict = $urandom_range(99) < knobs.mispredict_pct;
       end
       3: begin
         instr.uop = MUL_OPS[$urandom_range(4)];
@@ -269,11 +271,11 @@ class rn_generator;
         instr.rs1 = pick_source();
         instr.use_imm = 1'b1;
         instr.imm = imm12();
-        if (book.knobs.fill_min_pct + book.knobs.fill_long_pct > 0) begin
+        if (knobs.fill_min_pct + knobs.fill_long_pct > 0) begin
           int unsigned roll = $urandom_range(99);
-          if (roll < book.knobs.fill_min_pct) instr.fill_latency = 4;
-          else if (roll < book.knobs.fill_min_pct + book.knobs.fill_long_pct)
-            instr.fill_latency = $urandom_range(book.knobs.fill_long_max, 45);
+          if (roll < knobs.fill_min_pct) instr.fill_latency = 4;
+          else if (roll < knobs.fill_min_pct + knobs.fill_long_pct)
+            instr.fill_latency = $urandom_range(knobs.fill_long_max, 45);
         end
       end
       default: begin

@@ -1,3 +1,8 @@
+// THREADS
+// Testbench arrays hold two threads in every build, so a test can name
+// thread 1 and still compile in the one-thread build.
+localparam int MAX_THREADS = 2;
+
 // PROGRAM ITEMS
 typedef enum int {
   ITEM_INSTR,
@@ -66,6 +71,7 @@ endclass
 // MICRO-OP RECORD
 class rn_uop;
   int unsigned seq;
+  int thread;
   rn_instr instr;
   dsp_uop_t fields;
   op_class_e op_class;
@@ -145,8 +151,9 @@ class rn_uop;
 
   function string describe();
     return $sformatf(
-        "seq %0d rob %0d.%0d %s dest %0d mask %h",
+        "seq %0d thread %0d rob %0d.%0d %s dest %0d mask %h",
         seq,
+        thread,
         fields.rob_idx,
         fields.part,
         fields.uop.name(),

@@ -128,4 +128,48 @@ class rn_knobs;
         tag_lowest
     );
   endfunction
+
+  // Copied in place, because every model of a thread holds this handle
+  function void copy_from(rn_knobs other);
+    weight_alu = other.weight_alu;
+    weight_branch = other.weight_branch;
+    weight_jump = other.weight_jump;
+    weight_mul = other.weight_mul;
+    weight_div = other.weight_div;
+    weight_load = other.weight_load;
+    weight_store = other.weight_store;
+    mispredict_pct = other.mispredict_pct;
+    miss_pct = other.miss_pct;
+    replay_pct = other.replay_pct;
+    fill_latency_min = other.fill_latency_min;
+    fill_latency_max = other.fill_latency_max;
+    fill_other_port_pct = other.fill_other_port_pct;
+    chain_depth = other.chain_depth;
+    dep_pct = other.dep_pct;
+    imm_pct = other.imm_pct;
+    edge_value_pct = other.edge_value_pct;
+    hole_pct = other.hole_pct;
+    offer_pct = other.offer_pct;
+    flush_per_10k = other.flush_per_10k;
+    retire_width = other.retire_width;
+    rob_size = other.rob_size;
+    dest_zero_pct = other.dest_zero_pct;
+    offer_full = other.offer_full;
+    preg_lifo = other.preg_lifo;
+    tag_lowest = other.tag_lowest;
+    fill_min_pct = other.fill_min_pct;
+    fill_long_pct = other.fill_long_pct;
+    fill_long_max = other.fill_long_max;
+    error_gap_min = other.error_gap_min;
+    error_gap_max = other.error_gap_max;
+    single_weight = other.single_weight;
+    double_weight = other.double_weight;
+    parity_weight = other.parity_weight;
+    stray_per_1k = other.stray_per_1k;
+    watchdog_cycles = other.watchdog_cycles;
+    max_cycles = other.max_cycles;
+    allow_mcheck = other.allow_mcheck;
+    allow_irq = other.allow_irq;
+    timing_checks = other.timing_checks;
+  endfunction
 endclass

@@ -16,6 +16,7 @@ class rn_lsu;
   localparam int NOTICE_WAIT_LIMIT = 8;  // cycles a notice may wait for ready
 
   rn_book book;
+  rn_knobs knobs[MAX_THREADS];  // each load takes the outcome knobs of its thread
   rn_lsu_response responses[$];
   rn_lsu_fill fills[$];
   rn_lsu_fill notice[2];
@@ -31,10 +32,11 @@ class rn_lsu;
   int unsigned fills_taken;
   int unsigned store_addresses;
   int unsigned store_data;
-  int unsigned dropped_outcomes;
+  int unsigned flushed_outcomes;  // due for loads that a flush removed
 
   function new(rn_book book);
     this.book = book;
+    foreach (knobs[i]) knobs[i] = book.knobs;
     reset();
   endfunction
 
@@ -56,28 +58,30 @@ class rn_lsu;
 
   function ld_outcome_e decide(rn_uop uop);
     int unsigned roll = $urandom_range(99);
+    rn_knobs thread_knobs = knobs[uop.thread];
     if (uop.instr != null && uop.lsu_requests <= uop.instr.outcomes.size()
         && uop.instr.outcomes[uop.lsu_requests-1] != OUTCOME_KNOBS)
       return ld_outcome_e'(uop.instr.outcomes[uop.lsu_requests-1]);
     if (uop.instr != null && uop.instr.outcome != OUTCOME_KNOBS)
       return ld_outcome_e'(uop.instr.outcome);
-    if (roll < book.knobs.miss_pct) return LD_MISS;
-    if (roll < book.knobs.miss_pct + book.knobs.replay_pct) return LD_REPLAY;
+    if (roll < thread_knobs.miss_pct) return LD_MISS;
+    if (roll < thread_knobs.miss_pct + thread_knobs.replay_pct) return LD_REPLAY;
     return LD_HIT;
   endfunction
 
   // REQUESTS AND STORE DATA
+  // Requests of a thread in its two flush cycles are suppressed, which the
+  // environment checks, so none is answered.
   function void observe(lsu_req_t [1:0] request, std_data_t data, br_mask_t kill, br_mask_t clear,
-                        int cycle, bit flushing);
+                        int cycle, bit [MAX_THREADS-1:0] flushing);
     for (int port = 0; port < 2; port++) begin
       lsu_req_t entry = request[port];
       rn_uop uop;
       string where;
-      // Requests are suppressed in the two flush cycles, which the
-      // environment checks, so none is answered.
-      if (!entry.valid || flushing) continue;
-      where = $sformatf("AGU%0d request for ROB index %0d", port, entry.rob_idx);
-      uop   = book.lookup(entry.rob_idx, 1'b0);
+      if (!entry.valid || flushing[entry.thread]) continue;
+      where = $sformatf(
+          "AGU%0d request for thread %0d ROB index %0d", port, entry.thread, entry.rob_idx);
+      uop = book.lookup(entry.rob_idx, 1'b0, entry.thread);
       if (uop == null) begin
         book.error({where, ": no such micro-op in flight"});
         continue;
@@ -146,6 +150,7 @@ class rn_lsu;
         answer.port = port;
         answer.rsp.valid = 1'b1;
         answer.rsp.outcome = outcome;
+        answer.rsp.thread = entry.thread;
         answer.rsp.data = outcome == LD_HIT ? uop.result : {$urandom(), $urandom()};
         responses.push_back(answer);
         book.note($sformatf("AGU%0d load %s %s", port, outcome.name(), uop.describe()));
@@ -161,13 +166,13 @@ class rn_lsu;
             int latency = uop.instr != null && uop.instr.fill_latency >= 4
                         ? uop.instr.fill_latency
                         : $urandom_range(
-                book.knobs.fill_latency_max, book.knobs.fill_latency_min
+                knobs[uop.thread].fill_latency_max, knobs[uop.thread].fill_latency_min
             );
             misses++;
             uop.lsu_owned = 1'b1;
             fill.uop = uop;
             fill.ready_cycle = cycle + (latency < 4 ? 4 : latency);
-            fill.port = $urandom_range(99) < book.knobs.fill_other_port_pct ? 1 - port : port;
+            fill.port = $urandom_range(99) < knobs[uop.thread].fill_other_port_pct ? 1 - port : port;
             if (uop.instr != null && uop.instr.fill_other >= 0)
               fill.port = uop.instr.fill_other != 0 ? 1 - port : port;
             fills.push_back(fill);
@@ -178,9 +183,9 @@ class rn_lsu;
     end
 
     // Store data
-    if (data.valid && !flushing) begin
-      string where = $sformatf("store data for ROB index %0d", data.rob_idx);
-      rn_uop uop = book.lookup(data.rob_idx, 1'b1);
+    if (data.valid && !flushing[data.thread]) begin
+      string where = $sformatf("store data for thread %0d ROB index %0d", data.thread, data.rob_idx);
+      rn_uop uop = book.lookup(data.rob_idx, 1'b1, data.thread);
       if (uop == null) book.error({where, ": no such micro-op in flight"});
       else if (!uop.dispatched || !uop.is_std())
         book.error({where, ": not a dispatched store-data micro-op, ", uop.describe()});
@@ -200,7 +205,10 @@ class rn_lsu;
   endfunction
 
   // FILL HANDSHAKE
-  function void handshake(logic [1:0] fill_ready, br_mask_t kill, int cycle, bit flushing);
+  // A notice of a thread in its flush cycles must not be taken. The
+  // environment reports it, and the data then follows as usual.
+  function void handshake(logic [1:0] fill_ready, br_mask_t kill, int cycle,
+                          bit [MAX_THREADS-1:0] flushing);
     for (int port = 0; port < 2; port++) begin
       rn_lsu_fill fill = notice[port];
       if (fill == null) continue;
@@ -228,22 +236,18 @@ class rn_lsu;
       notice[port] = null;
       fill.uop.fill_taken_cycle = cycle;
       fill.uop.lsu_owned = 1'b0;
-      if (!flushing && (fill.uop.fields.br_mask & kill) == '0) begin
+      if (!flushing[fill.uop.thread] && (fill.uop.fields.br_mask & kill) == '0) begin
         fill.uop.expected_cycle   = cycle + 3;
         fill.uop.expected_channel = CMP_LD0 + port;
       end
     end
   endfunction
 
-  // Every load is gone at a flush, so any outcome still due belongs to a
-  // removed load and may be given or not. Each is kept or dropped at random.
-  function void flushed();
-    for (int i = responses.size() - 1; i >= 0; i--) begin
-      if ($urandom_range(1)) begin
-        responses.delete(i);
-        dropped_outcomes++;
-      end
-    end
+  // Outcomes still due for a flushed thread belong to removed loads. They
+  // are given all the same, because the cluster takes outcomes by pipeline
+  // position.
+  function void flushed(bit [MAX_THREADS-1:0] threads);
+    foreach (responses[i]) if (threads[responses[i].rsp.thread]) flushed_outcomes++;
   endfunction
 
   // Killed and flushed loads are dropped from the next cycle on
@@ -283,6 +287,7 @@ class rn_lsu;
         notice_drive[port].dest_tag = notice[port].uop.fields.dest_tag;
         notice_drive[port].rob_idx = notice[port].uop.fields.rob_idx;
         notice_drive[port].br_mask = notice[port].uop.fields.br_mask;
+        notice_drive[port].thread = notice[port].uop.fields.thread;
       end
     end
   endfunction

@@ -4,6 +4,12 @@ class rn_ref_model;
   xdata_t pc;
   byte unsigned memory[xdata_t];
   xdata_t reset_pc = 64'h0000_0000_8000_0000;
+  xdata_t memory_salt;  // every thread has its own memory with its own contents
+
+  function new(int thread = 0);
+    reset_pc += xdata_t'(thread) << 28;
+    memory_salt = xdata_t'(thread) * 64'h0123_4567_89ab_cdef;
+  endfunction
 
   function void reset();
     foreach (regs[i]) regs[i] = '0;
@@ -12,7 +18,7 @@ class rn_ref_model;
 
   function byte unsigned read_byte(xdata_t addr);
     if (memory.exists(addr)) return memory[addr];
-    return memory_default(addr);
+    return memory_default(addr ^ memory_salt);
   endfunction
 
   function xdata_t read_memory(xdata_t addr, int bytes);

@@ -1,17 +1,147 @@
+// SHARED REGISTERS AND BRANCH TAGS
+// Both threads draw from one physical free list, and branch tags are unique
+// across both, so the cluster applies kill and clear without a thread.
+class rn_rename_pool;
+  rn_knobs knobs;
+  preg_t free_list[$];
+  br_mask_t tags_busy;
+  int tag_thread[BR_MASK_W];
+
+  function new(rn_knobs knobs);
+    this.knobs = knobs;
+  endfunction
+
+  function void reset();
+    free_list.delete();
+    for (int tag = 1; tag < NUM_PREGS; tag++) free_list.push_back(preg_t'(tag));
+    free_list.shuffle();
+    tags_busy = '0;
+    foreach (tag_thread[i]) tag_thread[i] = -1;
+  endfunction
+
+  function void free_preg(preg_t tag);
+    if (tag == '0) return;
+    if (knobs.preg_lifo) free_list.push_front(tag);
+    else free_list.push_back(tag);
+  endfunction
+
+  function int alloc_tag(int thread);
+    int choices[$];
+    int tag;
+    for (int i = 0; i < BR_MASK_W; i++) if (!tags_busy[i]) choices.push_back(i);
+    if (choices.size() == 0) return -1;
+    tag = knobs.tag_lowest ? choices[0] : choices[$urandom_range(choices.size()-1)];
+    tags_busy[tag] = 1'b1;
+    tag_thread[tag] = thread;
+    return tag;
+  endfunction
+
+  function void free_tags(br_mask_t mask);
+    for (int tag = 0; tag < BR_MASK_W; tag++)
+    if (mask[tag]) begin
+      tags_busy[tag]  = 1'b0;
+      tag_thread[tag] = -1;
+    end
+  endfunction
+
+  function br_mask_t tags_of(int thread);
+    br_mask_t mask = '0;
+    for (int tag = 0; tag < BR_MASK_W; tag++)
+    mask[tag] = tags_busy[tag] && tag_thread[tag] == thread;
+    return mask;
+  endfunction
+endclass
+
+// INTERLEAVE
+typedef enum int {
+  INTERLEAVE_ALTERNATE,
+  INTERLEAVE_BURST,
+  INTERLEAVE_ONE,
+  INTERLEAVE_RANDOM
+} interleave_e;
+
+class rn_interleave;
+  interleave_e mode = INTERLEAVE_ALTERNATE;
+  int burst_groups = 4;
+  int lead_thread;  // the thread that offers in INTERLEAVE_ONE
+  int thread1_pct = 50;
+  bit strict;  // a thread with nothing to offer keeps its turn
+  int turn;
+  int run_length;
+
+  function void reset();
+    turn = lead_thread;
+    run_length = 0;
+  endfunction
+
+  function void randomize_mode();
+    mode = interleave_e'($urandom_range(3));
+    burst_groups = $urandom_range(16, 2);
+    lead_thread = $urandom_range(1);
+    thread1_pct = $urandom_range(90, 10);
+    strict = $urandom_range(3) == 0;
+    reset();
+  endfunction
+
+  function string describe();
+    case (mode)
+      INTERLEAVE_BURST: return $sformatf("burst of %0d groups%s", burst_groups, strict ? ", strict" : "");
+      INTERLEAVE_ONE: return $sformatf("thread %0d alone", lead_thread);
+      INTERLEAVE_RANDOM:
+      return $sformatf("random, thread 1 %0d%%%s", thread1_pct, strict ? ", strict" : "");
+      default: return $sformatf("alternate%s", strict ? ", strict" : "");
+    endcase
+  endfunction
+
+  // Threads to ask for the next group, in order, from those with work. The
+  // idle thread of INTERLEAVE_ONE starts when the lead thread has no work.
+  function void order(bit [MAX_THREADS-1:0] on, ref int choices[$]);
+    int first;
+    choices.delete();
+    case (mode)
+      INTERLEAVE_ONE: first = lead_thread;
+      INTERLEAVE_RANDOM: first = $urandom_range(99) < thread1_pct ? 1 : 0;
+      default: first = turn;
+    endcase
+    if (on[first]) choices.push_back(first);
+    if (on[first] && (mode == INTERLEAVE_ONE || strict)) return;
+    for (int thread = 0; thread < MAX_THREADS; thread++)
+    if (thread != first && on[thread]) choices.push_back(thread);
+  endfunction
+
+  function void taken(int thread);
+    case (mode)
+      INTERLEAVE_ALTERNATE: turn = 1 - thread;
+      INTERLEAVE_BURST: begin
+        if (thread == turn) run_length++;
+        if (run_length >= burst_groups) begin
+          turn = 1 - turn;
+          run_length = 0;
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+endclass
+
 // RENAME MODEL
+// One per thread: its own map, ROB indices and branch tags
 class rn_rename;
   localparam int ROB_ENTRIES_TB = 1 << ROB_IDX_W;
 
+  int thread;
   rn_book book;
+  rn_knobs knobs;
   rn_ref_model ref_model;
   rn_generator generator;
+  rn_rename_pool pool;
 
   preg_t map[32];
   rn_uop producer[32];
-  preg_t free_list[$];
-  br_mask_t tags_busy;
+  br_mask_t tags_busy;  // this thread's unresolved branches
   int rob_head;
   int rob_count;
+  bit mapped;  // holds its 31 architectural registers
 
   rn_uop held[$];
   dsp_group_t group;
@@ -24,27 +154,29 @@ class rn_rename;
   int kill_takes;
   preg_t prefer_dest[$];  // free registers a test wants handed out first
 
-  function new(rn_book book, rn_ref_model ref_model, rn_generator generator);
+  function new(int thread, rn_book book, rn_knobs knobs, rn_ref_model ref_model,
+               rn_generator generator, rn_rename_pool pool);
+    this.thread = thread;
     this.book = book;
+    this.knobs = knobs;
     this.ref_model = ref_model;
     this.generator = generator;
+    this.pool = pool;
   endfunction
 
-  // The starting map is a random permutation, so the first groups after
-  // reset read registers all over the file.
-  function void reset();
-    preg_t pool[$];
-    for (int tag = 1; tag < NUM_PREGS; tag++) pool.push_back(preg_t'(tag));
-    pool.shuffle();
+  // The starting map is taken from the shuffled free list, so the first
+  // groups after reset read registers all over the file. Every register
+  // reads zero then, which the reference model assumes.
+  function void reset(bit take_map);
     map[0] = '0;
     producer[0] = null;
     for (int arch = 1; arch < 32; arch++) begin
-      map[arch] = pool.pop_front();
+      map[arch] = take_map ? pool.free_list.pop_front() : '0;
       producer[arch] = null;
     end
-    free_list = pool;
+    mapped = take_map;
     tags_busy = '0;
-    rob_head  = $urandom_range(ROB_ENTRIES_TB - 1);
+    rob_head = $urandom_range(ROB_ENTRIES_TB - 1);
     rob_count = 0;
     held.delete();
     prefer_dest.delete();
@@ -56,29 +188,19 @@ class rn_rename;
   endfunction
 
   function void free_preg(preg_t tag);
-    if (tag == '0) return;
-    if (book.knobs.preg_lifo) free_list.push_front(tag);
-    else free_list.push_back(tag);
+    pool.free_preg(tag);
   endfunction
 
   function preg_t take_dest();
     while (prefer_dest.size() > 0) begin
       preg_t tag = prefer_dest.pop_front();
-      foreach (free_list[i])
-      if (free_list[i] == tag) begin
-        free_list.delete(i);
+      foreach (pool.free_list[i])
+      if (pool.free_list[i] == tag) begin
+        pool.free_list.delete(i);
         return tag;
       end
     end
-    return free_list.pop_front();
-  endfunction
-
-  function int alloc_tag();
-    int choices[$];
-    for (int tag = 0; tag < BR_MASK_W; tag++) if (!tags_busy[tag]) choices.push_back(tag);
-    if (choices.size() == 0) return -1;
-    if (book.knobs.tag_lowest) return choices[0];
-    return choices[$urandom_range(choices.size()-1)];
+    return pool.free_list.pop_front();
   endfunction
 
   function bit writes_dest(rn_instr instr);
@@ -86,18 +208,22 @@ class rn_rename;
   endfunction
 
   function bit fits(rn_instr instr);
-    if (rob_count >= int'(book.knobs.rob_size)) return 1'b0;
-    if (writes_dest(instr) && free_list.size() == 0) return 1'b0;
-    if ((uop_is_branch(instr.uop) || uop_is_jump(instr.uop)) && tags_busy == '1) return 1'b0;
+    if (rob_count >= int'(knobs.rob_size)) return 1'b0;
+    if (writes_dest(instr) && pool.free_list.size() == 0) return 1'b0;
+    if ((uop_is_branch(instr.uop) || uop_is_jump(instr.uop)) && pool.tags_busy == '1) return 1'b0;
     return 1'b1;
+  endfunction
+
+  function bit can_offer(int next_cycle);
+    return mapped && held.size() == 0 && !paused && next_cycle >= wait_until;
   endfunction
 
   // GROUP FORMING
   function void form_group(int next_cycle);
     int slot = 0;
     bit from_random;
-    if (held.size() > 0 || paused || next_cycle < wait_until) return;
-    if (generator.directed.size() == 0 && $urandom_range(99) >= book.knobs.offer_pct) return;
+    if (!can_offer(next_cycle)) return;
+    if (generator.directed.size() == 0 && $urandom_range(99) >= knobs.offer_pct) return;
     group = '0;
     while (slot < DISPATCH_WIDTH) begin
       rn_instr item = generator.peek();
@@ -115,14 +241,14 @@ class rn_rename;
         wait_until = next_cycle + item.wait_cycles;
         break;
       end else if (item.kind == ITEM_WAIT_IDLE) begin
-        if (slot > 0 || book.window.size() > 0) break;
+        if (slot > 0 || book.first_index(thread) >= 0) break;
         generator.pop();
       end else if (item.kind == ITEM_WAIT_BRANCHES) begin
         if (slot > 0 || tags_busy != '0) break;
         generator.pop();
       end else begin
         int need = uop_is_store(item.uop) ? 2 : 1;
-        if (from_random && slot > 0 && $urandom_range(99) < book.knobs.hole_pct) slot++;
+        if (from_random && slot > 0 && $urandom_range(99) < knobs.hole_pct) slot++;
         if (slot + need > DISPATCH_WIDTH || !fits(item)) break;
         generator.pop();
         rename_instr(item, slot);
@@ -143,6 +269,8 @@ class rn_rename;
       int source1 = 0;
       int source2 = 0;
       uop.seq = book.next_seq++;
+      uop.thread = thread;
+      uop.fields.thread = thread_t'(thread);
       uop.fields.rob_idx = rob_idx_t'(rob_idx);
       uop.fields.br_mask = tags_busy;
 
@@ -172,7 +300,7 @@ class rn_rename;
 
       // Branch tag
       if (uop_is_branch(instr.uop) || uop_is_jump(instr.uop)) begin
-        int tag = alloc_tag();
+        int tag = pool.alloc_tag(thread);
         uop.fields.br_owner = 1'b1;
         uop.fields.br_tag = br_tag_t'(tag);
         uop.tag_live = 1'b1;
@@ -213,9 +341,11 @@ class rn_rename;
       held[i].dispatched = 1'b1;
       held[i].dispatch_cycle = cycle;
       book.dispatched++;
+      book.thread_dispatched[thread]++;
     end
     if (kill != '0) book.kill_cycle_takes++;
     if (clear != '0) book.clear_cycle_takes++;
+    book.thread_groups[thread]++;
     held.delete();
     group = '0;
     offering = 1'b0;
@@ -226,14 +356,17 @@ class rn_rename;
   endfunction
 
   // RECOVERY
+  // The masks given here hold only this thread's tags.
   function void apply_clear(br_mask_t clear);
     if (clear == '0) return;
     foreach (book.window[i]) begin
+      if (book.window[i].thread != thread) continue;
       book.window[i].fields.br_mask &= ~clear;
       if (book.window[i].tag_live && clear[book.window[i].fields.br_tag])
         book.window[i].tag_live = 1'b0;
     end
     tags_busy &= ~clear;
+    pool.free_tags(clear);
     refresh_group();
   endfunction
 
@@ -244,17 +377,18 @@ class rn_rename;
     int first = -1;
     if (kill == '0) return;
     foreach (book.window[i]) begin
+      if (book.window[i].thread != thread) continue;
       if (owner == null && book.window[i].tag_live && kill[book.window[i].fields.br_tag])
         owner = book.window[i];
       if (first < 0 && (book.window[i].fields.br_mask & kill) != '0) first = i;
     end
     if (owner == null) begin
-      book.error($sformatf("kill mask %h names no unresolved branch", kill));
+      book.error($sformatf("kill mask %h names no unresolved branch of thread %0d", kill, thread));
       return;
     end
     if (first >= 0) begin
       for (int i = first; i < book.window.size(); i++)
-      if ((book.window[i].fields.br_mask & kill) == '0)
+      if (book.window[i].thread == thread && (book.window[i].fields.br_mask & kill) == '0)
         book.error($sformatf(
                    "testbench: %s is younger than a killed branch but keeps its mask",
                    book.window[i].describe()
@@ -262,19 +396,25 @@ class rn_rename;
       rollback(first, 1'b0);
     end
     foreach (book.window[i])
-    if (book.window[i].tag_live && kill[book.window[i].fields.br_tag])
+    if (book.window[i].thread == thread && book.window[i].tag_live
+        && kill[book.window[i].fields.br_tag])
       book.window[i].tag_live = 1'b0;
     tags_busy &= ~kill;
+    pool.free_tags(kill);
     ref_model.pc = owner.next_pc;
     generator.drop_shadow();
     refresh_group();
   endfunction
 
+  // Back to the retired state. Registers and tags freed here go to groups
+  // formed from now on, which the cluster takes from F + 2 at the earliest.
   function void flush();
     xdata_t restart = ref_model.pc;
-    if (book.window.size() > 0) restart = book.window[0].pc;
+    rn_uop oldest = book.oldest(thread);
+    if (oldest != null) restart = oldest.pc;
     rollback(0, 1'b1);
     generator.drop_shadow();
+    pool.free_tags(tags_busy);
     tags_busy = '0;
     ref_model.pc = restart;
     held.delete();
@@ -283,8 +423,10 @@ class rn_rename;
   endfunction
 
   function void rollback(int first, bit by_flush);
-    while (book.window.size() > first) begin
-      rn_uop uop = book.window.pop_back();
+    for (int index = book.window.size() - 1; index >= first; index--) begin
+      rn_uop uop = book.window[index];
+      if (uop.thread != thread) continue;
+      book.window.delete(index);
       ref_model.undo(uop);
       if (uop.arch_dest != 0) begin
         map[uop.arch_dest] = uop.old_preg;
@@ -293,15 +435,18 @@ class rn_rename;
       end
       if (uop.tag_live) begin
         tags_busy[uop.fields.br_tag] = 1'b0;
+        pool.free_tags(br_mask_t'(1) << uop.fields.br_tag);
         uop.tag_live = 1'b0;
       end
       if (uop.fields.part == 1'b0) rob_count--;
       if (by_flush) begin
         uop.flushed = 1'b1;
         book.flushed++;
+        book.thread_flushed[thread]++;
       end else begin
         uop.killed = 1'b1;
         book.killed++;
+        book.thread_killed[thread]++;
       end
       book.leave(uop);
       foreach (held[i])

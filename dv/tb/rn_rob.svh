@@ -1,7 +1,9 @@
 // ROB MODEL AND SCOREBOARD
 class rn_rob;
+  int thread;
   rn_book book;
   rn_rename rename;
+  rn_knobs knobs;
 
   bit flush_driven;  // flush asserted in the cycle being checked
   bit flush_next;
@@ -11,9 +13,11 @@ class rn_rob;
   int unsigned mcheck_flushes;
   bit corrected_ops;  // single-bit errors are injected, so ops may take the corrected path
 
-  function new(rn_book book, rn_rename rename);
+  function new(int thread, rn_book book, rn_rename rename, rn_knobs knobs);
+    this.thread = thread;
     this.book   = book;
     this.rename = rename;
+    this.knobs  = knobs;
   endfunction
 
   function void reset();
@@ -52,6 +56,7 @@ class rn_rob;
   endfunction
 
   // COMPLETIONS
+  // The environment hands over only this thread's records.
   function void check_completions(cmp_t [NUM_CMP-1:0] cmp, br_mask_t kill, int cycle);
     for (int channel = 0; channel < NUM_CMP; channel++) begin
       cmp_t  entry = cmp[channel];
@@ -59,16 +64,18 @@ class rn_rob;
       string where;
       if (!entry.valid) continue;
       book.completions++;
+      book.thread_completions[thread]++;
       book.last_progress = cycle;
       where = $sformatf(
-          "%s completion of ROB index %0d part %0d",
+          "%s completion of thread %0d ROB index %0d part %0d",
           channel_name(
               channel
           ),
+          thread,
           entry.rob_idx,
           entry.part
       );
-      uop = book.lookup(entry.rob_idx, entry.part);
+      uop = book.lookup(entry.rob_idx, entry.part, thread);
       if (uop == null) begin
         book.error(
             {where, ": no such micro-op in flight (never dispatched, killed, flushed or retired)"});
@@ -173,10 +180,12 @@ class rn_rob;
   endfunction
 
   // RETIRE
+  // The window holds both threads, so this thread's oldest is searched for.
   function void retire(int cycle);
     int count = 0;
-    while (book.window.size() > 0 && count < int'(book.knobs.retire_width)) begin
-      rn_uop uop = book.window[0];
+    int index = book.first_index(thread);
+    while (index >= 0 && count < int'(knobs.retire_width)) begin
+      rn_uop uop = book.window[index];
       rn_uop partner = uop.partner;
       if (!uop.dispatched || !uop.completed) break;
       if (partner != null && !(partner.dispatched && partner.completed)) break;
@@ -186,22 +195,28 @@ class rn_rob;
         break;
       end
       check_at_retire(uop);
-      void'(book.window.pop_front());
-      rename.retire(uop);
-      book.retired++;
+      book.window.delete(index);
+      retire_one(uop);
       count++;
       if (partner != null) begin
-        if (book.window.size() == 0 || book.window[0] != partner)
+        if (index >= book.window.size() || book.window[index] != partner)
           book.error({"testbench: store halves are not adjacent, ", uop.describe()});
         else begin
           check_at_retire(partner);
-          void'(book.window.pop_front());
-          rename.retire(partner);
-          book.retired++;
+          book.window.delete(index);
+          retire_one(partner);
           count++;
         end
       end
+      while (index < book.window.size() && book.window[index].thread != thread) index++;
+      if (index >= book.window.size()) index = -1;
     end
+  endfunction
+
+  function void retire_one(rn_uop uop);
+    rename.retire(uop);
+    book.retired++;
+    book.thread_retired[thread]++;
   endfunction
 
   function void check_at_retire(rn_uop uop);
@@ -220,13 +235,13 @@ class rn_rob;
 
   // FLUSH
   function void decide_flush(int next_cycle);
-    if (book.knobs.flush_per_10k > 0 && $urandom_range(9999) < book.knobs.flush_per_10k)
+    if (knobs.flush_per_10k > 0 && $urandom_range(9999) < knobs.flush_per_10k)
       flush_next = 1'b1;
     foreach (flush_at[i]) if (flush_at[i] == next_cycle) flush_next = 1'b1;
   endfunction
 
   function void flushed();
     mcheck_pending = 1'b0;
-    book.flushes++;
+    book.thread_flushes[thread]++;
   endfunction
 endclass

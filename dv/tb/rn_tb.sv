@@ -144,7 +144,7 @@ module rn_tb;
 
     cluster_if.ren_dsp_valid = 1'b0;
     cluster_if.ren_dsp_group = '0;
-    cluster_if.rob_cls_flush = 1'b0;
+    cluster_if.rob_cls_flush = '0;
     cluster_if.fe_cls_pc_rsp = '0;
     cluster_if.lsu_cls_rsp = '0;
     cluster_if.lsu_cls_fill_notice = '0;
@@ -168,10 +168,14 @@ module rn_tb;
     end
     env.test = test;
     env.book.verbose = $test$plusargs("VERBOSE");
-    $display("RN_INFO test %s seed %0d build NUM_ALU %0d ALU_ENTRIES %0d NUM_PREGS %0d", name,
-             seed, NUM_ALU, ALU_ENTRIES, NUM_PREGS);
+    $display("RN_INFO test %s seed %0d build NUM_ALU %0d ALU_ENTRIES %0d NUM_PREGS %0d NUM_THREADS %0d",
+             name, seed, NUM_ALU, ALU_ENTRIES, NUM_PREGS, NUM_THREADS);
     test.configure();
     $display("RN_INFO knobs %s", env.knobs.describe());
+    for (int thread = 1; thread < NUM_THREADS; thread++)
+      if (env.thread_on(thread))
+        $display("RN_INFO thread %0d knobs %s", thread, env.thread_knobs[thread].describe());
+    if (env.active_threads() > 1) $display("RN_INFO interleave %s", env.interleave.describe());
     test.run();
     env.finish();
   end

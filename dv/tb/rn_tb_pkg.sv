@@ -20,4 +20,5 @@ package rn_tb_pkg;
   `include "rn_tests_scrub.svh"
   `include "rn_tests_stress.svh"
   `include "rn_tests_kill.svh"
+  `include "rn_tests_smt_base.svh"
 endpackage

@@ -3,6 +3,7 @@ class rn_test;
   rn_env   env;
   rn_book  book;
   rn_knobs knobs;
+  int      program_thread;  // the thread that the program helpers write to
 
   function new(rn_env env);
     this.env = env;
@@ -31,8 +32,12 @@ class rn_test;
   endfunction
 
   // PROGRAM HELPERS
+  function void use_thread(int thread);
+    program_thread = thread;
+  endfunction
+
   function rn_instr add(rn_instr item);
-    env.generator.directed.push_back(item);
+    env.generators[program_thread].directed.push_back(item);
     return item;
   endfunction
 
@@ -1083,6 +1088,8 @@ function automatic rn_test create_test(string name, rn_env env);
     end
     "ecc_single", "ecc_three_regs", "ecc_double", "parity", "apb_regs":
     return create_ecc_test(name, env);
+    "smt_random", "smt_flush_random", "smt_stress": return create_smt_base_test(name, env);
+    // TWO-THREAD TESTS
     default: return create_load_test(name, env);
   endcase
 endfunction

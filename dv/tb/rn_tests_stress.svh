@@ -222,8 +222,8 @@ class rn_test_stress extends rn_test;
     foreach (env.sample_cmp[channel]) begin
       cmp_t  entry = env.sample_cmp[channel];
       rn_uop uop;
-      if (!entry.valid || env.rob.flush_driven || env.flush_prev) continue;
-      uop = book.lookup(entry.rob_idx, entry.part);
+      if (!entry.valid || env.flush_now[entry.thread] || env.flush_last[entry.thread]) continue;
+      uop = book.lookup(entry.rob_idx, entry.part, entry.thread);
 
       // A completion writes its destination, which ends any flip on it
       if (entry.dest_tag != '0)
@@ -257,7 +257,9 @@ class rn_test_stress extends rn_test;
       fill_refusals++;
     for (int channel = CMP_LD0; channel <= CMP_LD1; channel++) begin
       rn_uop uop;
-      if (!env.sample_cmp[channel].valid || env.rob.flush_driven || env.flush_prev) continue;
+      if (!env.sample_cmp[channel].valid || env.rob.flush_driven || env.flush_prev
+          || env.sample_cmp[channel].thread != 1'b0)
+        continue;
       uop = book.lookup(env.sample_cmp[channel].rob_idx, 1'b0);
       if (uop == null || uop.fill_taken_cycle < 0) continue;
       if (uop.fill_taken_cycle - uop.last_lsu_request == 4) cases["fill at the earliest notice"]++;
@@ -611,8 +613,8 @@ class rn_test_stress extends rn_test;
       foreach (book.window[i]) begin
         rn_uop uop = book.window[i];
         bit taken = 1'b0;
-        if (uop.completed || uop.dead() || uop.fields.dest_tag == '0 || uop.expect_mcheck
-            || hot[uop.fields.dest_tag] || scrub_quiet[uop.fields.dest_tag] > cycle)
+        if (uop.thread != 0 || uop.completed || uop.dead() || uop.fields.dest_tag == '0
+            || uop.expect_mcheck || hot[uop.fields.dest_tag] || scrub_quiet[uop.fields.dest_tag] > cycle)
           continue;
         foreach (flips[j]) taken |= flips[j].tag == uop.fields.dest_tag;
         if (!taken) choices.push_back(uop);
@@ -688,7 +690,7 @@ class rn_test_stress extends rn_test;
           if (pick < int'(knobs.parity_weight)) begin
             parity_class = op_class_e'(parity_turn % 4);
             parity_turn++;
-            env.generator.hold_class[parity_class] = 1'b1;
+            foreach (env.generators[thread]) env.generators[thread].hold_class[parity_class] = 1'b1;
             goto_state(STRESS_HOLD, cycle);
           end else if (start_ecc(pick < int'(knobs.parity_weight + knobs.double_weight), cycle))
             goto_state(STRESS_SETTLE, cycle);
@@ -739,8 +741,8 @@ class rn_test_stress extends rn_test;
   // mispredict
   function bit wrong_path_pending();
     foreach (book.window[i])
-    if (book.window[i].fields.br_owner && book.window[i].mispredict && !book.window[i].resolved
-        && !book.window[i].dead())
+    if (book.window[i].thread == 0 && book.window[i].fields.br_owner && book.window[i].mispredict
+        && !book.window[i].resolved && !book.window[i].dead())
       return 1'b1;
     return 1'b0;
   endfunction
@@ -925,10 +927,13 @@ class rn_test_stress extends rn_test;
   // partition: completed, removed, or a missed load that the LSU owns
   function bit parity_drained(int cycle);
     if (env.generator.directed.size() > 0) return 1'b0;
-    foreach (env.generator.edge_sequence[i]) begin
-      uop_e uop = env.generator.edge_sequence[i].uop;
-      if (uop_class(uop) == parity_class || parity_class == CLASS_STD && uop_is_store(uop))
-        return 1'b0;
+    foreach (env.generators[thread]) begin
+      rn_generator generator = env.generators[thread];
+      foreach (generator.edge_sequence[i]) begin
+        uop_e uop = generator.edge_sequence[i].uop;
+        if (uop_class(uop) == parity_class || parity_class == CLASS_STD && uop_is_store(uop))
+          return 1'b0;
+      end
     end
     foreach (book.window[i]) begin
       rn_uop uop = book.window[i];
@@ -940,7 +945,8 @@ class rn_test_stress extends rn_test;
   endfunction
 
   function void end_hold();
-    foreach (env.generator.hold_class[i]) env.generator.hold_class[i] = 1'b0;
+    foreach (env.generators[thread])
+    foreach (env.generators[thread].hold_class[i]) env.generators[thread].hold_class[i] = 1'b0;
   endfunction
 
   function rn_instr missed_load(int rd, int base, int latency);
