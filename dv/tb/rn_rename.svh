@@ -176,7 +176,8 @@ class rn_rename;
     end
     mapped = take_map;
     tags_busy = '0;
-    rob_head = $urandom_range(ROB_ENTRIES_TB - 1);
+    // A thread that is off draws nothing, so one-thread runs keep their seeds
+    rob_head = take_map ? $urandom_range(ROB_ENTRIES_TB - 1) : 0;
     rob_count = 0;
     held.delete();
     prefer_dest.delete();
