@@ -5,7 +5,7 @@ module rn_std_chk
     input logic clk,
     input logic rst_n,
 
-    input logic               rob_all_flush,
+    input thread_vec_t        rob_all_flush,
     input br_mask_t           rcv_all_kill_mask,
     input sel_t               prt_std_sel,
     input logic               pld_std_rd_perr,
@@ -25,7 +25,12 @@ module rn_std_chk
     input logic     fix_rc,
     input logic     fix_ex,
     input logic     load_r1,
-    input br_mask_t br_mask_r1
+    input br_mask_t br_mask_r1,
+    input thread_t  thread_r1,
+    input thread_t  thread_rr,
+    input thread_t  thread_rc,
+    input logic     valid_ex,
+    input thread_t  thread_ex
 );
 
   // Data from a register with an error never leaves. A plain op reads its flags in EX and
@@ -66,8 +71,10 @@ module rn_std_chk
   // Data is sent once, because the op completes in the next cycle unless killed or flushed
   a_send_completes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    std_lsu_data.valid |=> std_rob_cmp.valid && !std_rob_cmp.mcheck || rob_all_flush ||
-      br_killed(
+    std_lsu_data.valid |=> std_rob_cmp.valid && !std_rob_cmp.mcheck ||
+      thread_flushed(
+      rob_all_flush, thread_r1
+  ) || br_killed(
       br_mask_r1, rcv_all_kill_mask
   ));
 
@@ -115,8 +122,34 @@ module rn_std_chk
 
   // Flush wins over a completion, release or revert in its cycle
   a_nothing_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rob_all_flush |-> !std_rob_cmp.valid && !std_prt_release[0].valid && !std_prt_revert[0].valid);
+  assert property (@(posedge clk) disable iff (!rst_n) thread_flushed(
+      rob_all_flush, thread_r1
+  ) |-> !std_rob_cmp.valid && !std_prt_release[0].valid && !std_prt_revert[0].valid);
+
+  // A flushed thread sends and completes nothing after the cycle of its
+  // flush, until the partition grants that thread again.
+  for (genvar thread = 0; thread < NUM_THREADS; thread++) begin : g_thread
+    logic gone_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) gone_q <= 1'b0;
+      else if (rob_all_flush[thread]) gone_q <= 1'b1;
+      else if (prt_std_sel.valid && thread_of(prt_std_sel.thread) == thread_t'(thread))
+        gone_q <= 1'b0;
+    end
+
+    a_flushed_no_send :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gone_q |-> !(std_lsu_data.valid && std_lsu_data.thread == thread_t'(thread)) &&
+          !(std_rob_cmp.valid && std_rob_cmp.thread == thread_t'(thread)) &&
+          !(std_prt_revert[0].valid && thread_r1 == thread_t'(thread)));
+
+    a_flushed_no_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gone_q |-> !(valid_rr && thread_rr == thread_t'(thread)) &&
+          !(valid_rc && thread_rc == thread_t'(thread)) &&
+          !(valid_ex && thread_ex == thread_t'(thread)));
+  end
 
   // Channel 1 is never used
   a_channel_one_idle :
@@ -147,5 +180,10 @@ bind rn_std rn_std_chk u_std_chk (
     .fix_rc            (rec_rc_q.fix),
     .fix_ex            (rec_ex_q.fix),
     .load_r1           (load_r1),
-    .br_mask_r1        (rec_r1_q.br_mask)
+    .br_mask_r1        (rec_r1_q.br_mask),
+    .thread_r1         (rec_r1_q.thread),
+    .thread_rr         (rec_rr_q.thread),
+    .thread_rc         (rec_rc_q.thread),
+    .valid_ex          (valid_ex_q),
+    .thread_ex         (rec_ex_q.thread)
 );
