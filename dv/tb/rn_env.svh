@@ -578,6 +578,7 @@ class rn_env;
     frontend.observe_pc(sample_pc_req, cycle, gone);
     if (!every) lsu.observe(sample_lsu_req, sample_std, sample_kill, sample_clear, cycle, gone);
     lsu.handshake(sample_fill_ready, sample_kill, cycle, gone);
+    if (sample_kill != '0) book.note($sformatf("kill mask %h", sample_kill));
     if (!every) begin
       for (int thread = 0; thread < MAX_THREADS; thread++)
       if (!gone[thread]) renames[thread].apply_clear(sample_clear & renames[thread].tags_busy);
@@ -585,6 +586,7 @@ class rn_env;
       if (!gone[thread]) renames[thread].apply_kill(sample_kill & renames[thread].tags_busy);
     end
     if (flushing) begin
+      book.note($sformatf("flush of threads %b", flush_now));
       book.flushes++;
       if ((flush_now & all_threads()) == all_threads()) begin
         book.full_flushes++;
