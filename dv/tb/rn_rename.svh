@@ -74,8 +74,10 @@ class rn_interleave;
     run_length = 0;
   endfunction
 
-  function void randomize_mode();
-    mode = interleave_e'($urandom_range(3));
+  // A test whose threads never run out of work draws no INTERLEAVE_ONE,
+  // because its idle thread would never start.
+  function void randomize_mode(bit allow_one = 1'b1);
+    do mode = interleave_e'($urandom_range(3)); while (!allow_one && mode == INTERLEAVE_ONE);
     burst_groups = $urandom_range(16, 2);
     lead_thread = $urandom_range(1);
     thread1_pct = $urandom_range(90, 10);

@@ -145,7 +145,7 @@ class rn_test_smt_stress extends rn_test_stress;
     env.widen_flush = 1'b0;
     env.enable_thread(1);
     env.robs[1].corrected_ops = 1'b1;
-    env.interleave.randomize_mode();
+    env.interleave.randomize_mode(1'b0);
   endfunction
 
   function bit targets_met();
