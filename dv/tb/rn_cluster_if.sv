@@ -7,7 +7,7 @@ interface rn_cluster_if
 
   logic ren_dsp_valid;
   dsp_group_t ren_dsp_group;
-  logic dsp_ren_ready;
+  thread_vec_t dsp_ren_ready;
 
   thread_vec_t rob_cls_flush;
   cmp_t [NUM_CMP-1:0] cls_rob_cmp;

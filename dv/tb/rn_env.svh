@@ -69,7 +69,7 @@ class rn_env;
 
   // Port values of the cycle being checked
   bit sample_rst_n;
-  bit sample_ready;
+  thread_vec_t sample_ready;  // one ready bit per thread
   cmp_t [NUM_CMP-1:0] sample_cmp;
   br_mask_t sample_kill;
   br_mask_t sample_clear;
@@ -360,7 +360,7 @@ class rn_env;
   endfunction
 
   function bit any_valid_out();
-    bit any = sample_ready || sample_kill != '0 || sample_clear != '0 || sample_std.valid
+    bit any = sample_ready != '0 || sample_kill != '0 || sample_clear != '0 || sample_std.valid
            || sample_fill_ready != '0 || sample_irq;
     foreach (sample_cmp[i]) any |= sample_cmp[i].valid;
     foreach (sample_resolve[i]) any |= sample_resolve[i].valid;
@@ -530,12 +530,12 @@ class rn_env;
     check_thread_bits();
 
     // Register-file initialization
-    if (cycle - release_cycle < PRF_INIT_CYCLES && (sample_ready || sample_fill_ready != '0))
+    if (cycle - release_cycle < PRF_INIT_CYCLES && (sample_ready != '0 || sample_fill_ready != '0))
       book.error($sformatf(
                  "ready in cycle %0d after reset, before register-file initialization",
                  cycle - release_cycle
                  ));
-    if (first_ready_cycle < 0 && sample_ready) begin
+    if (first_ready_cycle < 0 && sample_ready != '0) begin
       first_ready_cycle = cycle;
       figure("reset_to_ready_cycles", real'(cycle - release_cycle), "cycles");
     end
@@ -550,9 +550,10 @@ class rn_env;
 
     // Dispatch. A group of a flushed thread taken in the flush cycle is
     // discarded with the rest of that thread.
-    if (after_flush && sample_ready) book.error("dsp_ren_ready is high in the cycle after a flush");
+    if (after_flush && sample_ready != '0)
+      book.error($sformatf("dsp_ren_ready %b in the cycle after a flush", sample_ready));
     current = offering_rename();
-    taken = current != null && sample_ready;
+    taken = current != null && sample_ready[current.thread];
     if (taken) begin
       if (flushing && flush_now[current.thread]) book.flush_cycle_takes++;
       current.take(cycle, sample_kill, sample_clear);

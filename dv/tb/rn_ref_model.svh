@@ -156,6 +156,7 @@ class rn_error_event;
   int port_low;  // issue port in partition order, as a range when not seen
   int port_high;
   rob_idx_t rob_idx;
+  int thread;  // zero for a scrub
   preg_t tags[$];  // registers the log may name, with their flips
   logic [WORD_W-1:0] masks[$];
   int earliest;  // cycles in which the event can have been counted
@@ -325,12 +326,13 @@ class rn_error_model;
         book.error($sformatf("LOG_INFO %h changed from %h without a clear", info, held_info));
       return;
     end
-    if (info[30:24] != '0 || info[15:13] != '0 || info[7] || info[3])
+    if (info[30:25] != '0 || info[15:13] != '0 || info[7] || info[3])
       book.error($sformatf("LOG_INFO %h: reserved bits set", info));
     foreach (since_clear[i]) begin
       rn_error_event candidate = since_clear[i];
       bit earlier = 1'b0;
-      if (info[2:0] != 3'(candidate.kind) || info[23:16] != candidate.rob_idx || !port_fits(
+      if (info[2:0] != 3'(candidate.kind) || info[23:16] != candidate.rob_idx
+          || int'(info[24]) != candidate.thread || !port_fits(
               candidate, info[6:4]
           ) || int'(info[12:8]) >= part_entries(
               info[6:4]

@@ -966,7 +966,7 @@ endclass
 
 // RESET UNDER TRAFFIC
 class rn_test_reset_traffic extends rn_test;
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h524e_0100;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h524e_0101;
   rn_apb_access reads[$];
   int first_ready_takes;
   int checked_resets;

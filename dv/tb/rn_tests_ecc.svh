@@ -988,7 +988,7 @@ class rn_test_apb_regs extends rn_test_ecc_base;
   localparam logic [APB_ADDR_W-1:0] LOG_CLEAR = 12'h018;
   localparam logic [APB_ADDR_W-1:0] LOG_INFO = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] LOG_DATA = 12'h020;
-  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h524E_0100;
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h524E_0101;
   localparam logic [APB_ADDR_W-1:0] UNMAPPED[9] = '{
       12'h024,
       12'h028,
@@ -1248,7 +1248,8 @@ class rn_test_apb_regs extends rn_test_ecc_base;
 
     // Writable and read-only registers
     apb_write(CTRL, '1);
-    apb_expect(CTRL, 32'hF, "CTRL after writing ones");
+    // The reserve field reads zero with one thread
+    apb_expect(CTRL, NUM_THREADS > 1 ? 32'h1F0F : 32'hF, "CTRL after writing ones");
     apb_write(CTRL, 32'h5);
     apb_expect(CTRL, 32'h5, "CTRL");
     apb_write(CTRL, 32'hA);

@@ -66,7 +66,7 @@ class rn_test_flush extends rn_test;
     claim_log[cycle] = env.backdoor.mdu_div_claim();
     free_log[cycle] = env.backdoor.mdu_slot_free();
     valid_at[cycle] = env.vif.ren_dsp_valid;
-    ready_at[cycle] = env.sample_ready;
+    ready_at[cycle] = env.sample_ready[0];
     for (int port = 0; port < NUM_BR_ALU; port++)
     if (env.sample_pc_req[port].valid) begin
       pc_cycle.push_back(cycle);

@@ -37,7 +37,7 @@ class rn_test_load extends rn_test;
       return;
     end
 
-    dispatch_ready[cycle] = env.sample_ready;
+    dispatch_ready[cycle] = env.sample_ready[0];
     for (int port = 0; port < NUM_BR_ALU; port++)
     if (env.sample_pc_req[port].valid && !flushing && !last_flush) begin
       rn_uop uop = book.lookup(env.sample_pc_req[port].rob_idx, 1'b0);
