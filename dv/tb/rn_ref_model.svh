@@ -4,6 +4,12 @@ class rn_ref_model;
   xdata_t pc;
   byte unsigned memory[xdata_t];
   xdata_t reset_pc = 64'h0000_0000_8000_0000;
+  xdata_t memory_salt;  // every thread has its own memory with its own contents
+
+  function new(int thread = 0);
+    reset_pc += xdata_t'(thread) << 28;
+    memory_salt = xdata_t'(thread) * 64'h0123_4567_89ab_cdef;
+  endfunction
 
   function void reset();
     foreach (regs[i]) regs[i] = '0;
@@ -12,7 +18,7 @@ class rn_ref_model;
 
   function byte unsigned read_byte(xdata_t addr);
     if (memory.exists(addr)) return memory[addr];
-    return memory_default(addr);
+    return memory_default(addr ^ memory_salt);
   endfunction
 
   function xdata_t read_memory(xdata_t addr, int bytes);
@@ -150,6 +156,7 @@ class rn_error_event;
   int port_low;  // issue port in partition order, as a range when not seen
   int port_high;
   rob_idx_t rob_idx;
+  int thread;  // zero for a scrub
   preg_t tags[$];  // registers the log may name, with their flips
   logic [WORD_W-1:0] masks[$];
   int earliest;  // cycles in which the event can have been counted
@@ -319,12 +326,13 @@ class rn_error_model;
         book.error($sformatf("LOG_INFO %h changed from %h without a clear", info, held_info));
       return;
     end
-    if (info[30:24] != '0 || info[15:13] != '0 || info[7] || info[3])
+    if (info[30:25] != '0 || info[15:13] != '0 || info[7] || info[3])
       book.error($sformatf("LOG_INFO %h: reserved bits set", info));
     foreach (since_clear[i]) begin
       rn_error_event candidate = since_clear[i];
       bit earlier = 1'b0;
-      if (info[2:0] != 3'(candidate.kind) || info[23:16] != candidate.rob_idx || !port_fits(
+      if (info[2:0] != 3'(candidate.kind) || info[23:16] != candidate.rob_idx
+          || int'(info[24]) != candidate.thread || !port_fits(
               candidate, info[6:4]
           ) || int'(info[12:8]) >= part_entries(
               info[6:4]
