@@ -860,9 +860,13 @@ class rn_test_stress extends rn_test;
       read_kind_e kind = read_kind_e'($urandom_range(7));
       int pair[2] = '{next, -1};
       bit last_two = next == count - 2;
-      // The reader of the double-bit register takes every kind in turn
+      // The reader of the double-bit register takes every kind in turn. Until
+      // a load has completed on a double-bit base, every other turn is a load,
+      // because a kill or flush can take the one load turn of a run away.
       if (with_double && next >= count - 2) begin
         kind = read_kind_e'(double_turn % 8);
+        if (!cases.exists("double-bit error on a load base") && double_turn % 2 == 1)
+          kind = READ_LOAD;
         if (next == count - 2 && !two_sources(kind)) kind = read_kind_e'($urandom_range(7));
         else double_turn++;
       end

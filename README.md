@@ -5,7 +5,9 @@ RV64 core. It takes up to six renamed micro-ops a cycle, holds them in eight
 scheduler partitions until their operands are ready, issues the oldest ready
 micro-op of each partition on its own port, reads or bypasses its operands,
 executes it, and recovers in place from load misses, forwarding replays,
-register-file errors, mispredicts and flushes.
+register-file errors, mispredicts and flushes. Two hardware threads share
+every partition, port, register and write slot, and each can be flushed on its
+own.
 
 ```
              rename                                   ROB  front end  LSU
@@ -60,11 +62,22 @@ register-file errors, mispredicts and flushes.
   partition, port and unit, and takes two cycles.
 - Write slots of killed and cancelled multiplies and killed divides are given
   back at once.
+- Two hardware threads. Every micro-op and record carries a thread bit, each
+  thread has its own ROB index space, and a flush names one thread or both.
+  Select stays oldest first over both threads from one age matrix per
+  partition, so the issue bounds and the five-cycle corrected-error bound hold
+  with two threads. Dispatch has a ready bit and a holding register per thread
+  and a park register, so a thread stalled on a miss steps aside for the
+  other, and an APB field sets a per-thread reserve of entries in every
+  partition. A flush of one thread leaves the other thread's work, kills,
+  cancels and branch tags untouched.
 - APB error registers with counters, a first-error log and an interrupt, fed
   by error events registered once on their way. The C header is
   `sw/rn_cluster_regs.h`.
 - Configurable at compile time: default, `PARAMS=min`, `PARAMS=max`, and the
   layout build (2 ALU partitions, 8 entries in every partition, 96 registers).
+  The min build has one thread, where the thread logic reduces away, and the
+  others have two.
 
 The interface is specified in `doc/interface.rst`, the microarchitecture in
 `doc/microarchitecture.rst`, the register map in `doc/registers.rst`, the
