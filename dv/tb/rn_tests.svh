@@ -1090,6 +1090,10 @@ function automatic rn_test create_test(string name, rn_env env);
     return create_ecc_test(name, env);
     "smt_random", "smt_flush_random", "smt_stress": return create_smt_base_test(name, env);
     // TWO-THREAD TESTS
+    "smt_fair_select", "smt_corr_bound", "smt_div_bound", "smt_reserve_stall", "smt_reserve_zero",
+        "smt_reserve_apb", "smt_chain_other", "smt_chain_flush", "smt_flush_position",
+        "smt_flush_beside", "smt_reg_reuse":
+    return create_smt_test(name, env);
     default: return create_load_test(name, env);
   endcase
 endfunction
