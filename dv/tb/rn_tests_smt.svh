@@ -391,6 +391,7 @@ class rn_test_smt_corr_bound extends rn_smt_test;
     both_registers(3, random_value());
     both_registers(4, random_value());
     both_idle();
+    env.run_until_idle();
     use_thread(1);
     victim = kind == CLASS_MDU ? op(UOP_MUL, 7, 3, 4) : op(UOP_XOR, 7, 3, 4);
     group_end();
@@ -465,6 +466,7 @@ class rn_test_smt_div_bound extends rn_smt_test;
     rn_instr first;
     rn_instr second;
     both_idle();
+    env.run_until_idle();
     first = op(UOP_DIVU, 10, 3, 4);
     group_end();
     wait_idle();
@@ -631,7 +633,8 @@ class rn_test_smt_reserve extends rn_smt_test;
       int first;
       int last;
       int entry;
-      if (uop.thread != thread || uop.dead() || uop.dispatch_cycle < from) continue;
+      if (uop.thread != thread || uop.dead() || uop.dispatch_cycle < from || uop.dispatch_cycle >= to)
+        continue;
       part = part_of(uop);
       if (part < 0) continue;
       first = uop.dispatch_cycle + 1;
@@ -867,15 +870,19 @@ class rn_test_smt_chain extends rn_smt_test;
   virtual function void configure();
     super.configure();
     if (book.stop) return;
-    env.thread_knobs[1].miss_pct = 20;
+    // Thread 1 stays below the size of its partitions, because a group of it
+    // that waits for credit in the first dispatch stage holds every group
+    // behind it, the chain's too. The reserve tests cover that case.
+    env.thread_knobs[1].miss_pct = 10;
+    env.thread_knobs[1].fill_latency_max = env.thread_knobs[1].fill_latency_min + 8;
     env.thread_knobs[1].weight_alu = 1;
     env.thread_knobs[1].weight_branch = 0;
     env.thread_knobs[1].weight_jump = 0;
     env.thread_knobs[1].weight_mul = 20;
-    env.thread_knobs[1].weight_div = 3;
+    env.thread_knobs[1].weight_div = 0;
     env.thread_knobs[1].weight_load = 30;
     env.thread_knobs[1].weight_store = 20;
-    env.thread_knobs[1].offer_pct = 100;
+    env.thread_knobs[1].offer_pct = 60;
     env.generators[1].hold_class[CLASS_ALU] = 1'b1;
   endfunction
 
@@ -1169,6 +1176,7 @@ class rn_test_smt_flush_beside extends rn_smt_test;
     both_registers(2, random_value());
     both_registers(3, random_value() | 64'h1);
     both_idle();
+    env.run_until_idle();
     use_thread(1);
     case (kind)
       EVENT_KILL, EVENT_CLEAR: begin
@@ -1297,8 +1305,18 @@ class rn_test_smt_flush_beside extends rn_smt_test;
     end
     use_thread(0);
     env.run_until_idle();
-    foreach (branches[i]) void'(done(branches[i]));
-    require(branches.size() == BR_MASK_W, "sixteen branches in flight");
+    begin
+      int last_taken = -1;
+      int first_resolved = -1;
+      foreach (branches[i]) begin
+        rn_uop uop;
+        if (!done(branches[i])) return;
+        uop = branches[i].first();
+        if (uop.dispatch_cycle > last_taken) last_taken = uop.dispatch_cycle;
+        if (first_resolved < 0 || uop.resolve_cycle < first_resolved) first_resolved = uop.resolve_cycle;
+      end
+      require(last_taken < first_resolved, "all sixteen branch tags in flight at once");
+    end
   endtask
 
   virtual task run();
@@ -1392,6 +1410,7 @@ class rn_test_smt_reg_reuse extends rn_smt_test;
     wait_idle();
     use_thread(1);
     for (int i = 0; i < 3; i++) writers.push_back(op_imm(UOP_ADD, 20 + i, 2, 32'(index * 8 + i)));
+    group_end();
     for (int i = 0; i < 3; i++) readers.push_back(op(UOP_XOR, 24 + i, 20 + i, 2));
     group_end();
     wait_idle();
