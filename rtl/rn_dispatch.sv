@@ -10,7 +10,7 @@ module rn_dispatch
     output logic       dsp_ren_ready,
 
     input logic                   prf_dsp_init_done,
-    input logic                   rob_all_flush,
+    input thread_vec_t            rob_all_flush,
     input br_mask_t               rcv_all_kill_mask,
     input br_mask_t               rcv_all_clear_mask,
     input shadow_t                rpl_all_cancel,
@@ -18,7 +18,9 @@ module rn_dispatch
     input bus_t     [NUM_BUS-1:0] wkup_bus,
 
     input logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec,
-    input logic [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count,
+    input logic       [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count,
+    input ent_count_t [NUM_PARTS-1:0][NUM_THREADS-1:0] prt_dsp_thread_count,
+    input reserve_t                                    rcv_dsp_reserve,
 
     output preg_t      [2*DISPATCH_WIDTH-1:0] dsp_rgs_ds1_tag,
     input  part_idx_t  [2*DISPATCH_WIDTH-1:0] rgs_dsp_ds1_part,
@@ -36,6 +38,11 @@ module rn_dispatch
 
   typedef logic [CountW-1:0] count_t;
   typedef logic [CreditW-1:0] credit_t;
+
+  // Index of a thread in the per-thread vectors, zero in a one-thread build
+  function automatic int thread_index(thread_t thread);
+    return (NUM_THREADS > 1) ? int'(thread) : 0;
+  endfunction
 
   // Kill drops slots and clear drops mask bits, in every cycle a group is seen.
   function automatic dsp_group_t group_masked(dsp_group_t group, br_mask_t kill, br_mask_t clear);
@@ -85,6 +92,32 @@ module rn_dispatch
   logic                       ds1_credit_ok;
   part_idx_t  [    Width-1:0] ds1_part;
   logic                       ren_capture;
+  logic                       any_flush;
+
+  assign any_flush = |rob_all_flush;
+
+  // GROUP THREADS
+  // Each slot register keeps the thread of its group. The DS1 group is the
+  // recirculating one when the recirculation bit is set.
+  thread_t ren_thread;
+  thread_t ds1_slot_thread_q;  // group in the DS1 slot or holding register
+  thread_t ds2_slot_thread_q;
+  thread_t ds1_thread;
+  logic    hold_flushed;
+  logic    ds1_flushed;
+  logic    ds2_flushed;
+
+  always_comb begin
+    ren_thread = 1'b0;
+    for (int i = 0; i < Width; i++) begin
+      ren_thread = ren_thread | (ren_dsp_group[i].valid && thread_of(ren_dsp_group[i].thread));
+    end
+  end
+
+  assign ds1_thread   = recirc_q ? ds2_slot_thread_q : ds1_slot_thread_q;
+  assign hold_flushed = thread_flushed(rob_all_flush, ds1_slot_thread_q);
+  assign ds1_flushed  = thread_flushed(rob_all_flush, ds1_thread);
+  assign ds2_flushed  = thread_flushed(rob_all_flush, ds2_slot_thread_q);
 
   always_comb begin
     hold_group = ds1_slot_q;
@@ -112,7 +145,7 @@ module rn_dispatch
   // always drains and DS1 moves whenever its credit holds. Ready does not wait
   // for the credit check. A group taken while DS1 is stalled waits in the
   // holding register, and ready stays low until that register has emptied.
-  assign dsp_ren_ready = prf_dsp_init_done && !rob_all_flush && !hold_occupied;
+  assign dsp_ren_ready = prf_dsp_init_done && !any_flush && !hold_occupied;
   assign ren_capture   = ren_dsp_valid && dsp_ren_ready;
 
   // CREDITS
@@ -128,6 +161,28 @@ module rn_dispatch
       part_credit[p] = prt_dsp_free_count[p];
       if (!recirc_part_q[p]) begin
         part_credit[p] = prt_dsp_free_count[p] - credit_t'(ds2_promised_q[p]);
+      end
+    end
+  end
+
+  // RESERVE
+  // A group may not take the entries that the other thread still has coming
+  // under its reserve. Bit n of the covers is set when the group may take more
+  // than n entries of the partition. Every term is a flop, so the covers are
+  // ready long before the steering.
+  logic [NUM_PARTS-1:0][Width-1:0] reserve_covers;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      int reserve;
+      int held;
+      int shortfall;
+      reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve)
+                                                               : part_reserve_max(p);
+      held = int'(prt_dsp_thread_count[p][thread_index(!ds1_thread)]);
+      shortfall = (NUM_THREADS > 1) ? reserve - held : 0;
+      for (int n = 0; n < Width; n++) begin
+        reserve_covers[p][n] = int'(part_credit[p]) - n - 1 >= shortfall;
       end
     end
   end
@@ -214,6 +269,7 @@ module rn_dispatch
       .ds2_dest_tag (ds2_dest_tag),
       .ds2_part     (ds2_part_q),
       .part_credit  (part_credit),
+      .reserve_covers(reserve_covers),
       .ds1_part     (ds1_part),
       .ds1_credit_ok(ds1_credit_ok)
   );
@@ -243,11 +299,9 @@ module rn_dispatch
       ds1_slot_d = group_masked(ds1_slot_q, rcv_all_kill_mask, rcv_all_clear_mask);
     end
     ds2_slot_d = group_masked(ds1_group, rcv_all_kill_mask, rcv_all_clear_mask);
-    if (rob_all_flush) begin
-      for (int i = 0; i < Width; i++) begin
-        ds1_slot_d[i].valid = 1'b0;
-        ds2_slot_d[i].valid = 1'b0;
-      end
+    for (int i = 0; i < Width; i++) begin
+      if (!ds1_slot_load && hold_flushed) ds1_slot_d[i].valid = 1'b0;
+      if (ds1_flushed) ds2_slot_d[i].valid = 1'b0;
     end
   end
 
@@ -257,10 +311,14 @@ module rn_dispatch
       ds2_slot_q <= '0;
       recirc_q <= 1'b0;
       recirc_op_q <= '0;
+      ds1_slot_thread_q <= 1'b0;
+      ds2_slot_thread_q <= 1'b0;
     end else begin
       ds1_slot_q <= ds1_slot_d;
       ds2_slot_q <= ds2_slot_d;
-      recirc_q   <= ds1_stuck && !rob_all_flush;
+      recirc_q   <= ds1_stuck && !ds1_flushed;
+      ds1_slot_thread_q <= ds1_slot_load ? ren_thread : ds1_slot_thread_q;
+      ds2_slot_thread_q <= ds1_thread;
       for (int i = 0; i < Width; i++) begin
         recirc_op_q[i] <= ds1_stuck && ds2_slot_d[i].valid;
       end
@@ -280,7 +338,7 @@ module rn_dispatch
         ds2_steer_q[i].src2_tag <= ds2_slot_d[i].src2_tag;
         ds2_steer_q[i].dest_tag <= ds2_slot_d[i].dest_tag;
       end
-      recirc_part_q <= {NUM_PARTS{ds1_stuck && !rob_all_flush}};
+      recirc_part_q <= {NUM_PARTS{ds1_stuck && !ds1_flushed}};
       for (int i = 0; i < Width; i++) begin
         recirc_data_q[i] <= ds1_stuck && ds2_slot_d[i].valid;
       end
@@ -407,7 +465,7 @@ module rn_dispatch
       ds2_promised_d[p] = '0;
       for (int i = 0; i < Width; i++) begin
         ds2_promised_d[p] = ds2_promised_d[p] +
-            count_t'(ds1_live[i] && !rob_all_flush && (ds1_part[i] == part_idx_t'(p)));
+            count_t'(ds1_live[i] && !ds1_flushed && (ds1_part[i] == part_idx_t'(p)));
       end
     end
   end
@@ -454,7 +512,7 @@ module rn_dispatch
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
-        ds1_part_live[p][i] = ds1_live[i] && !rob_all_flush && (ds1_part[i] == part_idx_t'(p));
+        ds1_part_live[p][i] = ds1_live[i] && !ds1_flushed && (ds1_part[i] == part_idx_t'(p));
       end
       for (int i = 0; i < Width; i++) begin
         count_t rank;
@@ -475,7 +533,7 @@ module rn_dispatch
       recirc_write_q <= '0;
     end else begin
       ds2_rank_sel_q <= ds2_rank_sel_d;
-      recirc_write_q <= {NUM_PARTS{ds1_stuck && !rob_all_flush}};
+      recirc_write_q <= {NUM_PARTS{ds1_stuck && !ds1_flushed}};
     end
   end
 
@@ -488,7 +546,7 @@ module rn_dispatch
     ds2_pick_ok = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
-        ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !recirc_write_q[p] && !rob_all_flush;
+        ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !recirc_write_q[p] && !ds2_flushed;
         ds2_entry_idx[p][i] = '0;
         for (int k = 0; k < Width; k++) begin
           if (ds2_rank_sel_q[p][i][k]) begin
@@ -572,7 +630,7 @@ module rn_dispatch
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      ds2_write[i] = ds2_valid[i] && !rob_all_flush;
+      ds2_write[i] = ds2_valid[i] && !ds2_flushed;
 
       ds2_entry[i].src1 = ds2_src[i][0];
       ds2_entry[i].src2 = ds2_src[i][1];
@@ -584,6 +642,7 @@ module rn_dispatch
       ds2_entry[i].kind.is_mul = uop_is_mul(ds2_group[i].uop);
       ds2_entry[i].kind.is_div = uop_is_div(ds2_group[i].uop);
       ds2_entry[i].kind.is_pc = uop_is_pc(ds2_group[i].uop);
+      ds2_entry[i].thread = ds2_slot_thread_q;
 
       ds2_payload[i].uop = ds2_group[i].uop;
       ds2_payload[i].use_imm = ds2_group[i].use_imm;
