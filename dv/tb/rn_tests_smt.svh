@@ -2,7 +2,7 @@
 class rn_smt_test extends rn_test;
   localparam logic [APB_ADDR_W-1:0] CTRL = 12'h004;
   localparam logic [APB_ADDR_W-1:0] CNT_CORR = 12'h00C;
-  localparam int RESERVE_LSB = 8;  // CTRL.RESERVE, see the register map
+  localparam int RESERVE_LSB = 8;  // CTRL.RESERVE
   localparam int APB_LIMIT = 64;
 
   int takes[$];  // cycles in which a group of either thread was taken
@@ -388,16 +388,21 @@ class rn_test_smt_corr_bound extends rn_smt_test;
     string what = $sformatf("%s victim, %s", kind.name(),
                             source < 0 ? "clean" : $sformatf("flip on source %0d", source + 1));
 
-    both_registers(3, random_value());
-    both_registers(4, random_value());
-    both_idle();
+    // Loaded sources leave no ALU partition to follow, so the ALU ops of
+    // both threads spread over every partition.
+    for (int thread = 0; thread < 2; thread++) begin
+      use_thread(thread);
+      void'(load_hit(3, 1, 16 * $urandom_range(255)));
+      void'(load_hit(4, 1, 16 * $urandom_range(255) + 8));
+      wait_idle();
+    end
     env.run_until_idle();
     use_thread(1);
     victim = kind == CLASS_MDU ? op(UOP_MUL, 7, 3, 4) : op(UOP_XOR, 7, 3, 4);
     group_end();
     wait_idle();
     use_thread(0);
-    wait_cycles(2);
+    wait_cycles(1);
     for (int i = 0; i < (kind == CLASS_MDU ? OTHER_OPS : 3 * OTHER_OPS); i++)
       other.push_back(kind == CLASS_MDU ? op(UOP_MUL, 8 + i, 3, 4)
                                         : op_imm(UOP_ADD, 8 + i % 20, 3, 32'(i)));
@@ -435,6 +440,7 @@ class rn_test_smt_corr_bound extends rn_smt_test;
   virtual task run();
     env.start($urandom_range(8, 3));
     if (book.stop) return;
+    both_registers(1, 64'h0000_0000_1800_0000);
     for (int repeat_index = 0; repeat_index < 3; repeat_index++) begin
       round(CLASS_MDU, -1);
       round(CLASS_MDU, 0);
@@ -683,6 +689,7 @@ class rn_test_smt_reserve extends rn_smt_test;
     int other_during = 0;
     int longest_gap = 0;
     int previous_take = -1;
+    int gap_start = -1;
     int first_seq;
 
     env.start($urandom_range(8, 3));
@@ -714,12 +721,21 @@ class rn_test_smt_reserve extends rn_smt_test;
       if (uops[i].complete_cycle > last_other) last_other = uops[i].complete_cycle;
       if (uops[i].complete_cycle < fill_cycle) other_during++;
     end
-    foreach (uops[i])
-      if (uops[i].thread == 1 && uops[i].dispatch_cycle < fill_cycle) begin
-        if (previous_take >= 0 && uops[i].dispatch_cycle - previous_take > longest_gap)
-          longest_gap = uops[i].dispatch_cycle - previous_take;
-        previous_take = uops[i].dispatch_cycle;
+    // Gaps between thread 1's takes up to its first take after the fill
+    foreach (takes[i]) begin
+      bit other_take = 1'b0;
+      if (takes[i] < reserve_cycle) continue;
+      foreach (uops[j]) if (uops[j].thread == 1 && uops[j].dispatch_cycle == takes[i]) other_take = 1'b1;
+      if (!other_take) continue;
+      if (previous_take >= 0 && takes[i] - previous_take > longest_gap) begin
+        longest_gap = takes[i] - previous_take;
+        gap_start = previous_take;
       end
+      previous_take = takes[i];
+      if (takes[i] >= fill_cycle) break;
+    end
+    $display("RN_INFO thread 1 waited %0d cycles for a group from cycle %0d, thread 0 fill taken in %0d",
+             longest_gap, gap_start, fill_cycle);
     env.figure($sformatf("%s_other_thread_ops_in_stall", test_label()), real'(other_during), "ops");
     env.figure($sformatf("%s_other_thread_longest_wait_cycles", test_label()), real'(longest_gap),
                "cycles");
