@@ -1206,6 +1206,7 @@ class rn_test_smt_flush_beside extends rn_smt_test;
       end
       EVENT_CANCEL, EVENT_FILL: begin
         key = load_miss(10, 1, kind == EVENT_FILL ? 4 : 12);
+        key.fill_other = 0;
         other.push_back(key);
         other.push_back(op_imm(UOP_ADD, 11, 10, 32'd1));
         other.push_back(op(UOP_MUL, 12, 10, 2));
@@ -1254,6 +1255,7 @@ class rn_test_smt_flush_beside extends rn_smt_test;
 
     run_once(kind, -1000, '0, other, mine);
     if (book.stop) return;
+    if (!renamed(other, kind.name())) return;
     clean_event = event_offset(kind, other[0].first());
     if (clean_event < 0) begin
       book.error($sformatf("%s: the event did not happen in the run without a flush", kind.name()));
@@ -1269,6 +1271,7 @@ class rn_test_smt_flush_beside extends rn_smt_test;
                               shift == 1 ? "one cycle before" : "in the same cycle");
       run_once(kind, clean_event - (shift == 1 ? 1 : 0), mask, other, mine);
       if (book.stop) return;
+      if (!renamed(other, what)) return;
       rounds++;
       if (shift == 2) begin
         both_rounds++;
@@ -1287,6 +1290,15 @@ class rn_test_smt_flush_beside extends rn_smt_test;
       check_silent(mine, what, 0);
     end
   endtask
+
+  function bit renamed(rn_instr items[$], string what);
+    foreach (items[i])
+    if (items[i].first() == null) begin
+      book.error($sformatf("%s: thread 1 %s was never renamed", what, items[i].uop.name()));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
 
   function int offset_of(rn_uop uop, rn_uop base, event_e kind);
     if (uop == null || !uop.completed) return -1000;
