@@ -460,9 +460,11 @@ endclass
 class rn_test_smt_div_bound extends rn_smt_test;
   // A divider that finishes in t claims t + 3 at best and t + 8 at worst
   localparam int SLOT_WAIT = 5;
-  localparam int GROUPS = 8;
+  localparam int GROUPS = 4;
+  localparam int MUL_GROUPS = 6;
   int single_latency;
   int pair_gap;
+  int worst_excess = -1000;
 
   function new(rn_env env);
     super.new(env);
@@ -496,16 +498,20 @@ class rn_test_smt_div_bound extends rn_smt_test;
     rn_instr divides[$];
     rn_uop ordered[$];
     rn_uop multiplies[$];
-    int worst_excess = -1000;
     int other_thread_muls = 0;
 
     both_idle();
     for (int thread = 0; thread < 2; thread++) begin
       use_thread(thread);
+      // Six groups of independent multiplies follow every divide, so the MDU
+      // port selects a multiply in nearly every cycle and the divider finds
+      // its nearest write slots taken.
       for (int group = 0; group < GROUPS; group++) begin
-        divides.push_back(op(UOP_DIVU, 10 + group % 4, 3, 4));
-        for (int i = 0; i < 5; i++) void'(op(UOP_MUL, 16 + i, 5, 6));
-        group_end();
+        divides.push_back(op(UOP_DIVU, 10 + group % 2, 3, 4));
+        for (int i = 1; i < DISPATCH_WIDTH * MUL_GROUPS; i++) begin
+          void'(op(UOP_MUL, 16 + i % 8, 5, 6));
+          if (i % DISPATCH_WIDTH == DISPATCH_WIDTH - 1) group_end();
+        end
       end
       wait_idle();
     end
@@ -552,7 +558,6 @@ class rn_test_smt_div_bound extends rn_smt_test;
                              divide.thread, divide.describe(), divide.complete_cycle, bound,
                              older_muls));
     end
-    env.figure("smt_div_margin_to_bound_cycles", real'(-worst_excess), "cycles");
     require(other_thread_muls > 0, "multiplies of the other thread while a divide waits");
   endtask
 
@@ -565,6 +570,7 @@ class rn_test_smt_div_bound extends rn_smt_test;
     both_registers(6, random_value());
     measure();
     for (int repeat_index = 0; repeat_index < 3 && !book.stop; repeat_index++) stream();
+    env.figure("smt_div_margin_to_bound_cycles", real'(-worst_excess), "cycles");
   endtask
 endclass
 
