@@ -1262,6 +1262,12 @@ class rn_test_smt_flush_beside extends rn_smt_test;
     run_once(kind, -1000, '0, other, mine);
     if (book.stop) return;
     if (!renamed(other, kind.name())) return;
+    // The key enters an idle cluster, so a flipped source puts its
+    // completion five cycles after the clean ALU timing of dispatch plus six.
+    if (kind inside {EVENT_CORRECTED, EVENT_ERROR} && other[0].first().completed
+        && other[0].first().complete_cycle != other[0].first().dispatch_cycle + 11)
+      book.error($sformatf("%s: the key completes %0d cycles after dispatch, expected 11",
+                           kind.name(), other[0].first().complete_cycle - other[0].first().dispatch_cycle));
     clean_event = event_offset(kind, other[0].first());
     if (clean_event < 0) begin
       book.error($sformatf("%s: the event did not happen in the run without a flush", kind.name()));
