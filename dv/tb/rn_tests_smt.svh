@@ -996,6 +996,7 @@ class rn_test_smt_flush_position extends rn_smt_test;
   rn_instr anchor;
   int anchor_offset;
   int rounds;
+  int rounds_beside;  // thread 1 still in flight in the flush cycles
 
   function new(rn_env env);
     super.new(env);
@@ -1012,13 +1013,13 @@ class rn_test_smt_flush_position extends rn_smt_test;
     anchor_offset = 0;
   endfunction
 
-  function rn_instr port_op(port_e port, int rd, int index);
+  function rn_instr port_op(port_e port, int rd, int index, int source = 2);
     case (port)
-      PORT_ALU:  return op_imm(UOP_ADD, rd, 2, 32'(index));
-      PORT_MUL:  return op(UOP_MUL, rd, 2, 3);
-      PORT_DIV:  return op(UOP_DIVU, rd, 2, 3);
-      PORT_LOAD: return load_hit(rd, 1, 8 * index);
-      default:   return store(UOP_SD, 1, 2, 32'(8 * index));
+      PORT_ALU:  return op_imm(UOP_ADD, rd, source, 32'(index));
+      PORT_MUL:  return op(UOP_MUL, rd, source, 3);
+      PORT_DIV:  return op(UOP_DIVU, rd, source, 3);
+      PORT_LOAD: return load_hit(rd, source == 2 ? 1 : source, 8 * index);
+      default:   return store(UOP_SD, 1, source, 32'(8 * index));
     endcase
   endfunction
 
@@ -1028,13 +1029,17 @@ class rn_test_smt_flush_position extends rn_smt_test;
     mine.delete();
     both_idle();
     use_thread(1);
-    for (int i = 0; i < 12; i++) begin
-      if (port == PORT_DIV && i > 0) other.push_back(port_op(PORT_MUL, 10 + i, i));
-      else other.push_back(port_op(port, 10 + i % 16, i));
+    // A first wave is ready at once and a second wakes on a multiply chain,
+    // so thread 1 issues on the port type before and around thread 0's op.
+    other.push_back(op(UOP_MUL, 9, 2, 3));
+    other.push_back(op(UOP_MUL, 9, 9, 3));
+    for (int i = 0; i < 16; i++) begin
+      port_e kind = port == PORT_DIV && i > 0 ? PORT_MUL : port;
+      other.push_back(port_op(kind, 10 + i % 16, i, i < 8 ? 2 : 9));
     end
     wait_idle();
     use_thread(0);
-    wait_cycles(4);
+    wait_cycles(6);
     mine.push_back(port_op(port, 6, 100));
     if (port != PORT_STORE) mine.push_back(op_imm(UOP_XOR, 7, 6, 32'd5));
     group_end();
@@ -1096,6 +1101,14 @@ class rn_test_smt_flush_position extends rn_smt_test;
       end
 
       // Thread 1 as without the flush
+      begin
+        bit beside = 1'b0;
+        foreach (other[i]) foreach (other[i].uops[j])
+          if (other[i].uops[j].completed && other[i].uops[j].complete_cycle >= flush_cycle
+              && other[i].uops[j].complete_cycle <= flush_cycle + 4)
+            beside = 1'b1;
+        if (beside) rounds_beside++;
+      end
       foreach (other[i]) foreach (other[i].uops[j]) begin
         int seen = offset_of(other[i].uops[j], other[0].first());
         if (index < clean_offsets.size() && seen != clean_offsets[index])
@@ -1119,6 +1132,8 @@ class rn_test_smt_flush_position extends rn_smt_test;
     position(PORT_DIV);
     env.run_until_idle();
     env.figure("smt_flush_position_rounds", real'(rounds), "rounds");
+    env.figure("smt_flush_position_rounds_beside_other_thread", real'(rounds_beside), "rounds");
+    require(rounds_beside > rounds / 2, "thread 1 in flight in most flush cycles");
   endtask
 
   virtual function void final_check();
