@@ -256,7 +256,7 @@ endclass
 // both fills land close together, so the consumers of both threads become
 // ready within a cycle or two of each other.
 class rn_test_smt_fair_select extends rn_smt_test;
-  localparam int FILL = 60;
+  localparam uop_e ALU_IMM_OPS[4] = '{UOP_ADD, UOP_XOR, UOP_OR, UOP_AND};
   int checked_total;
   int waited_total;
   int other_total;
@@ -269,7 +269,8 @@ class rn_test_smt_fair_select extends rn_smt_test;
   function rn_instr consumer(op_class_e kind, int index);
     int rd = 6 + index % 20;
     case (kind)
-      CLASS_ALU: return op_imm(UOP_ADD, rd, 5, 32'(index));
+      CLASS_ALU:
+      return op_imm(ALU_IMM_OPS[$urandom_range(3)], rd, 5, 32'($urandom_range(4095)));
       CLASS_MDU: return op(UOP_MUL, rd, 5, 2);
       CLASS_AGU: return store(UOP_SD, 5, 2, 32'(8 * index));
       default:   return store(UOP_SD, 1, 5, 32'(8 * index));
@@ -292,12 +293,14 @@ class rn_test_smt_fair_select extends rn_smt_test;
     rn_uop checked[$];
     int first_seq = book.next_seq;
     int waited = 0;
-    int count = per_thread(kind);
+    int count = $urandom_range(per_thread(kind), per_thread(kind) * 3 / 4);
+    int fill = $urandom_range(90, 40);
+    int skew = $urandom_range(1);
 
     both_idle();
     for (int thread = 0; thread < 2; thread++) begin
       use_thread(thread);
-      loads[thread] = load_miss(5, 1, FILL + thread, 64 * thread);
+      loads[thread] = load_miss(5, 1, fill + (thread == 1 ? skew : 0), 64 * thread);
       loads[thread].fill_other = thread;
       group_end();
       for (int i = 0; i < count; i++) items[thread].push_back(consumer(kind, i));
@@ -384,6 +387,7 @@ class rn_test_smt_corr_bound extends rn_smt_test;
     int clean;
     int expected;
     int reissue;
+    int count;
     int passed = 0;
     string what = $sformatf("%s victim, %s", kind.name(),
                             source < 0 ? "clean" : $sformatf("flip on source %0d", source + 1));
@@ -403,7 +407,8 @@ class rn_test_smt_corr_bound extends rn_smt_test;
     wait_idle();
     use_thread(0);
     wait_cycles(1);
-    for (int i = 0; i < (kind == CLASS_MDU ? OTHER_OPS : 3 * OTHER_OPS); i++)
+    count = $urandom_range(OTHER_OPS, OTHER_OPS - 4);
+    for (int i = 0; i < (kind == CLASS_MDU ? count : 3 * count); i++)
       other.push_back(kind == CLASS_MDU ? op(UOP_MUL, 8 + i, 3, 4)
                                         : op_imm(UOP_ADD, 8 + i % 20, 3, 32'(i)));
     wait_idle();
@@ -565,7 +570,7 @@ class rn_test_smt_div_bound extends rn_smt_test;
     env.start($urandom_range(8, 3));
     if (book.stop) return;
     both_registers(3, 64'hf000_0000_0000_0000 | random_value());
-    both_registers(4, 64'd3);
+    both_registers(4, 64'($urandom_range(1000, 3)));
     both_registers(5, random_value());
     both_registers(6, random_value());
     measure();
@@ -1474,7 +1479,7 @@ class rn_test_smt_reg_reuse extends rn_smt_test;
     env.renames[1].paused = 1'b1;
     release_other = 1'b1;
     anchor = mine[0];
-    flush_offset = 2 + index % 8;
+    flush_offset = 2 + (index + $urandom_range(7)) % 8;
     flush_cycle = -1;
     env.run_until_idle();
     anchor = null;
