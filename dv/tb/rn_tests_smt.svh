@@ -113,8 +113,12 @@ class rn_smt_test extends rn_test;
     data = access.rdata;
   endtask
 
+  // Effective reserve of a partition, from the register map
   static function int reserve_of(int reserve, int part);
-    return reserve < part_reserve_max(part) ? reserve : part_reserve_max(part);
+    int effective = reserve;
+    if (part_entries(part) / 2 < effective) effective = part_entries(part) / 2;
+    if (part_entries(part) - DISPATCH_WIDTH < effective) effective = part_entries(part) - DISPATCH_WIDTH;
+    return effective;
   endfunction
 
   // SEEN AT THE PORTS
