@@ -6,6 +6,8 @@ class rn_smt_test extends rn_test;
   localparam int APB_LIMIT = 64;
 
   int takes[$];  // cycles in which a group of either thread was taken
+  int thread_takes[2][$];
+  bit set_aside[2];  // a held group waits while its thread's ready bit is low
   rn_uop history[$];  // every micro-op taken, in take order
 
   function new(rn_env env);
@@ -38,16 +40,45 @@ class rn_smt_test extends rn_test;
 
   virtual function void cycle_hook(int cycle);
     note_takes(cycle);
+    switch_offer();
+  endfunction
+
+  // Rename offers the thread whose ready bit is high. A formed group whose
+  // thread's bit is low is set aside, still held, and offered again once the
+  // bit is back, as the interface allows. The environment offers one held
+  // group at a time, so the choice is made through the offering flags.
+  function void switch_offer();
+    int current = -1;
+    if (env.num_threads < 2) return;
+    for (int thread = 0; thread < 2; thread++)
+      if (env.renames[thread].offering && current < 0) current = thread;
+    if (current >= 0 && !env.sample_ready[current]) begin
+      env.renames[current].offering = 1'b0;
+      set_aside[current] = 1'b1;
+      current = -1;
+    end
+    for (int thread = 0; thread < 2; thread++)
+      if (current < 0 && set_aside[thread] && env.sample_ready[thread]) begin
+        set_aside[thread] = 1'b0;
+        if (env.renames[thread].held.size() > 0) begin
+          env.renames[thread].offering = 1'b1;
+          current = thread;
+        end
+      end
+    for (int thread = 0; thread < 2; thread++)
+      if (set_aside[thread] && env.renames[thread].held.size() == 0) set_aside[thread] = 1'b0;
   endfunction
 
   function void note_takes(int cycle);
-    bit taken = 1'b0;
+    int thread = -1;
     foreach (book.window[i])
     if (book.window[i].dispatched && book.window[i].dispatch_cycle == cycle) begin
       history.push_back(book.window[i]);
-      taken = 1'b1;
+      thread = book.window[i].thread;
     end
-    if (taken) takes.push_back(cycle);
+    if (thread < 0) return;
+    takes.push_back(cycle);
+    thread_takes[thread].push_back(cycle);
   endfunction
 
   function void taken_since(int from_seq, ref rn_uop uops[$]);
@@ -160,18 +191,19 @@ class rn_smt_test extends rn_test;
         || (first.dispatch_cycle == second.dispatch_cycle && first.seq < second.seq);
   endfunction
 
-  // The cycle from which an entry certainly holds its micro-op. A group is
-  // out of the holding register and the first dispatch stage once two later
-  // groups were taken.
+  // The cycle from which an entry certainly holds its micro-op. Groups of
+  // one thread keep their order, and each thread has one holding register,
+  // so a group is past the first dispatch stage and the park register once
+  // two later groups of its thread were taken.
   function int entered_by(rn_uop uop);
     int low = 0;
-    int high = takes.size();
+    int high = thread_takes[uop.thread].size();
     while (low < high) begin
       int middle = (low + high) / 2;
-      if (takes[middle] > uop.dispatch_cycle) high = middle;
+      if (thread_takes[uop.thread][middle] > uop.dispatch_cycle) high = middle;
       else low = middle + 1;
     end
-    return low + 1 < takes.size() ? takes[low+1] + 3 : -1;
+    return low + 1 < thread_takes[uop.thread].size() ? thread_takes[uop.thread][low+1] + 3 : -1;
   endfunction
 
   // The last cycle in which an entry certainly still holds its micro-op
@@ -901,19 +933,15 @@ class rn_test_smt_chain extends rn_smt_test;
   virtual function void configure();
     super.configure();
     if (book.stop) return;
-    // Thread 1 stays below the size of its partitions, because a group of it
-    // that waits for credit in the first dispatch stage holds every group
-    // behind it, the chain's too. The reserve tests cover that case.
-    env.thread_knobs[1].miss_pct = 10;
-    env.thread_knobs[1].fill_latency_max = env.thread_knobs[1].fill_latency_min + 8;
+    env.thread_knobs[1].miss_pct = 20;
     env.thread_knobs[1].weight_alu = 1;
     env.thread_knobs[1].weight_branch = 0;
     env.thread_knobs[1].weight_jump = 0;
     env.thread_knobs[1].weight_mul = 20;
-    env.thread_knobs[1].weight_div = 0;
+    env.thread_knobs[1].weight_div = 3;
     env.thread_knobs[1].weight_load = 30;
     env.thread_knobs[1].weight_store = 20;
-    env.thread_knobs[1].offer_pct = 60;
+    env.thread_knobs[1].offer_pct = 100;
     env.generators[1].hold_class[CLASS_ALU] = 1'b1;
   endfunction
 
