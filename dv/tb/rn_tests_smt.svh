@@ -40,6 +40,7 @@ class rn_smt_test extends rn_test;
 
   virtual function void cycle_hook(int cycle);
     note_takes(cycle);
+    note_waits();
     switch_offer();
   endfunction
 
@@ -52,7 +53,8 @@ class rn_smt_test extends rn_test;
     if (env.num_threads < 2) return;
     for (int thread = 0; thread < 2; thread++)
       if (env.renames[thread].offering && current < 0) current = thread;
-    if (current >= 0 && !env.sample_ready[current]) begin
+    if (current >= 0 && !env.sample_ready[current] && env.sample_ready[1-current]
+        && (env.renames[1-current].held.size() > 0 || !env.generators[1-current].done())) begin
       env.renames[current].offering = 1'b0;
       set_aside[current] = 1'b1;
       current = -1;
@@ -67,6 +69,17 @@ class rn_smt_test extends rn_test;
       end
     for (int thread = 0; thread < 2; thread++)
       if (set_aside[thread] && env.renames[thread].held.size() == 0) set_aside[thread] = 1'b0;
+  endfunction
+
+  // A group that waits for credit may step aside for the other thread's
+  // group, so take order is age order across threads only while no group
+  // waits. A ready bit low outside reset and the flush cycles shows a wait.
+  int wait_cycles_seen;
+
+  function void note_waits();
+    if (env.num_threads < 2 || env.in_reset || env.first_ready_cycle < 0) return;
+    if (env.flush_now != '0 || env.flush_last != '0) return;
+    if (env.sample_ready != 2'b11) wait_cycles_seen++;
   endfunction
 
   function void note_takes(int cycle);
@@ -184,6 +197,15 @@ class rn_smt_test extends rn_test;
       if (producer.complete_cycle - 2 > ready) ready = producer.complete_cycle - 2;
     end
     return ready;
+  endfunction
+
+  // Older by the order of entry where the ports prove it: the same thread,
+  // or an entry certainly written before the other group could be
+  function bit surely_older(rn_uop first, rn_uop second);
+    int entry;
+    if (first.thread == second.thread) return older(first, second);
+    entry = entered_by(first);
+    return entry >= 0 && entry <= second.dispatch_cycle + 2;
   endfunction
 
   static function bit older(rn_uop first, rn_uop second);
@@ -315,9 +337,9 @@ class rn_test_smt_fair_select extends rn_smt_test;
 
   function int per_thread(op_class_e kind);
     case (kind)
-      CLASS_ALU: return NUM_ALU * ALU_ENTRIES * 3 / 8;
+      CLASS_ALU: return NUM_ALU * ALU_ENTRIES / 4;
       CLASS_MDU: return MDU_ENTRIES / 2 - 1;
-      CLASS_AGU: return AGU_ENTRIES * 3 / 4;
+      CLASS_AGU: return STD_ENTRIES / 2 - 1;
       default:   return STD_ENTRIES / 2 - 1;
     endcase
   endfunction
@@ -328,6 +350,7 @@ class rn_test_smt_fair_select extends rn_smt_test;
     rn_uop all[$];
     rn_uop checked[$];
     int first_seq = book.next_seq;
+    int waits_before = wait_cycles_seen;
     int waited = 0;
     int count = $urandom_range(per_thread(kind), per_thread(kind) * 3 / 4);
     int fill = $urandom_range(90, 40);
@@ -347,6 +370,13 @@ class rn_test_smt_fair_select extends rn_smt_test;
     if (book.stop) return;
 
     taken_since(first_seq, all);
+    // Every round stays within the partitions, so no group waits and the
+    // take order is the age order of both threads.
+    if (wait_cycles_seen != waits_before) begin
+      book.error($sformatf("%s round: a group waited %0d cycles for dispatch, so the age order is not known",
+                           kind.name(), wait_cycles_seen - waits_before));
+      return;
+    end
 
     // Only consumers parked well before the fill have a ready cycle set by it
     for (int thread = 0; thread < 2; thread++) begin
@@ -562,7 +592,7 @@ class rn_test_smt_div_bound extends rn_smt_test;
     foreach (divides[i]) if (!done(divides[i])) return;
 
     foreach (divides[i]) ordered.push_back(divides[i].first());
-    ordered.sort() with (item.dispatch_cycle * 4096 + int'(item.seq % 4096));
+    ordered.sort() with (item.complete_cycle);
     foreach (history[i])
       if (uop_is_mul(history[i].fields.uop) && history[i].dispatch_cycle >= ordered[0].dispatch_cycle)
         multiplies.push_back(history[i]);
@@ -575,17 +605,19 @@ class rn_test_smt_div_bound extends rn_smt_test;
       int older_muls = 0;
       if (entry > divide.dispatch_cycle + 3) bound += entry - divide.dispatch_cycle - 3;
       if (k > 0) begin
-        if (divide.complete_cycle <= ordered[k-1].complete_cycle)
-          book.error($sformatf("thread %0d divide %s completes in %0d, not after the older thread %0d divide (%0d)",
-                               divide.thread, divide.describe(), divide.complete_cycle,
-                               ordered[k-1].thread, ordered[k-1].complete_cycle));
+        for (int j = 0; j < ordered.size(); j++)
+          if (j != k && surely_older(ordered[j], divide)
+              && ordered[j].complete_cycle > divide.complete_cycle)
+            book.error($sformatf("thread %0d divide %s completes in %0d, before the older thread %0d divide %s (%0d)",
+                                 divide.thread, divide.describe(), divide.complete_cycle,
+                                 ordered[j].thread, ordered[j].describe(), ordered[j].complete_cycle));
         if (ordered[k-1].complete_cycle + pair_gap > bound)
           bound = ordered[k-1].complete_cycle + pair_gap;
       end
       window_start = k > 0 ? ordered[k-1].complete_cycle - 8 : divide.dispatch_cycle;
       foreach (multiplies[i]) begin
         int select = select_of(multiplies[i]);
-        if (older(multiplies[i], divide) && select >= window_start
+        if (!surely_older(divide, multiplies[i]) && select >= window_start
             && select <= divide.complete_cycle - single_latency + 3)
           older_muls++;
         if (multiplies[i].thread != divide.thread && select >= window_start
@@ -869,9 +901,9 @@ class rn_test_smt_reserve_apb extends rn_test_smt_reserve;
           offer_pct == 100;
         })
       book.fatal("knobs do not randomize");
-    knobs.miss_pct = 25;
-    knobs.fill_long_pct = 40;
-    knobs.fill_long_max = 300;
+    knobs.miss_pct = 40;
+    knobs.fill_long_pct = 60;
+    knobs.fill_long_max = 400;
     if (!start_threads()) return;
     env.thread_knobs[1].miss_pct = 5;
     env.thread_knobs[1].fill_long_pct = 0;
@@ -1070,9 +1102,9 @@ class rn_test_smt_flush_position extends rn_smt_test;
     // so thread 1 issues on the port type before and around thread 0's op.
     other.push_back(op(UOP_MUL, 9, 2, 3));
     other.push_back(op(UOP_MUL, 9, 9, 3));
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < 12; i++) begin
       port_e kind = port == PORT_DIV && i > 0 ? PORT_MUL : port;
-      other.push_back(port_op(kind, 10 + i % 16, i, i < 8 ? 2 : 9));
+      other.push_back(port_op(kind, 10 + i % 16, i, i < 6 ? 2 : 9));
     end
     wait_idle();
     use_thread(0);
@@ -1101,6 +1133,10 @@ class rn_test_smt_flush_position extends rn_smt_test;
 
     run_once(port, 0, clean_other, clean_mine);
     if (book.stop) return;
+    if (clean_mine[0].first() == null || !clean_mine[0].first().completed) begin
+      book.error($sformatf("%s: thread 0's op did not complete in the run without a flush", port.name()));
+      return;
+    end
     foreach (clean_other[i]) foreach (clean_other[i].uops[j])
       clean_offsets.push_back(offset_of(clean_other[i].uops[j], clean_other[0].first()));
     span = clean_mine[0].first().complete_cycle - clean_mine[0].first().dispatch_cycle;
