@@ -927,6 +927,16 @@ class rn_test_smt_reserve_apb extends rn_test_smt_reserve;
       write_reserve(values[i], done_cycle);
       phase_reserve.push_back(values[i]);
       phase_start.push_back(done_cycle + 3);
+      // Thread 0 parks dependents of a long miss in the MDU and store-data
+      // partitions ahead of its random code, so each phase meets the limit.
+      use_thread(0);
+      void'(load_miss(5, 1, PHASE - 100));
+      group_end();
+      for (int k = 0; k < MDU_ENTRIES / 2 + 2; k++) begin
+        void'(op(UOP_MUL, 6 + k % 4, 5, 2));
+        void'(store(UOP_SD, 1, 5, 32'(8 * k)));
+        group_end();
+      end
       env.run_cycles(PHASE);
       if (book.stop) return;
     end
