@@ -115,7 +115,10 @@ and `PARAMS=min` or `PARAMS=max` selects a configuration. Other targets:
 ## Measured results
 
 The figures below come from the make target named with each, run on this
-tree. The test figures hold for every seed in `dv/tests/testlist`.
+tree. The test figures hold for every seed in `dv/tests/testlist`. The
+default and max builds have two threads, and the figures of the first table
+are measured there with thread 0 alone, so they are the one-thread figures of
+the two-thread cluster.
 
 | Figure | Target | default | min | max | Measured by |
 |---|---|---|---|---|---|
@@ -132,6 +135,18 @@ tree. The test figures hold for every seed in `dv/tests/testlist`.
 | Multiplies per cycle, one stream | | 0.99 | 0.86 | 0.99 | `make test` (`mdu_mix`) |
 | Reset release to dispatch ready, cycles | | 28 | 26 | 37 | `make test` |
 
+Two-thread figures, from the default and max builds (the min build has one
+thread):
+
+| Figure | Target | default | max | Measured by |
+|---|---|---|---|---|
+| One thread's dependent ALU chain of 1,000 ops while the other runs in other partitions, cycles per op | 1 | 1.0 | 1.0 | `make test` (`smt_chain_other`) |
+| The same while the other thread is flushed 21 to 27 times | 1 | 1.0 | 1.0 | `make test` (`smt_chain_flush`) |
+| Delay of a corrected op among 56 to 63 younger eligible ops of the other thread, cycles | at most 5 | 5 | 5 | `make test` (`smt_corr_bound`) |
+| Divide with both threads streaming divides and multiplies, margin to the issue bound, cycles | at least 0 | 5 to 8 | 5 to 8 | `make test` (`smt_div_bound`) |
+| Longest dispatch wait of one thread while the other is stalled on a long miss with dependents streaming in, reserve set, cycles | | 3 to 4 | 3 to 4 | `make test` (`smt_reserve_stall`) |
+| The same with the reserve at zero (the shared scheduler), cycles the other thread is locked out | | 442 to 466 | 442 to 466 | `make test` (`smt_reserve_zero`) |
+
 The kill figure counts from the cycle the kill mask is output, which is the
 first cycle after the branch executes, so a group taken one cycle later is
 taken in the second cycle after resolution. A corrected load that also gets
@@ -142,6 +157,11 @@ a store-forwarding replay completes six cycles late (see the known issues).
 | Micro-ops killed in their select cycle on every port type (ALU with a dependent, branch on ALU0 and ALU1, multiply, divide, load hit and miss, store address and data, corrected op), the killed tag handed out again at once, a kill meeting a cancel or a fill notice | pass in default, min and max, every case reached | `make test` (`kill_select`, `kill_reuse`, `kill_cancel`) |
 | Error registers one cycle after the event for every kind, saturation, the scrub queue across a flush, a new flip on the corrected path counted once, parity beside two single-bit sources, a scrub whose register is rewritten in each of its cycles | pass in default, min and max | `make test` (`ecc_count_timing`, `apb_regs`, `scrub_flush`, `ecc_corr_new_flip`, `parity_two_single`, `scrub_rewrite`) |
 | Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | pass, 30 of 30 | `make test` (`stress`) |
+| Two-thread select: every grant the oldest eligible op of either thread, issue bound per op, in a partition of each kind | pass, default and max, 3 seeds each | `make test` (`smt_fair_select`) |
+| Dispatch reserve changed over APB while both threads run, a thread holding its limit in 6 to 19 partitions | pass, default and max | `make test` (`smt_reserve_apb`) |
+| Flush of one thread in each pipeline position of each port type (58 positions a run) with the other thread's work beside it, and in the cycle of and after a kill, clear, cancel, confirm, fill notice, corrected-path op, divide completion and error event of the other thread, all 16 branch tags in use at the end | pass, default and max | `make test` (`smt_flush_position`, `smt_flush_beside`) |
+| A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
+| Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source on thread 0, traffic, misses, replays, mispredicts and flushes on both), 10 seeds in each build, each thread to 20,000 retired micro-ops | pass | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`) |
 | Line and branch coverage of `rtl/` | 99.8% of lines (1,942 of 1,946), 99.4% of branches (706 of 710), all 23 cover points of the test plan hit | `make coverage` |
 | One-line RTL faults (deliberate test bugs) | 32 rows, 31 killed, `m028` waived as equivalent (proved by eqy in all four builds) | `make mutants` |
 | Partition proofs (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded), ALU, MDU and AGU partitions | `make formal` |
@@ -157,9 +177,12 @@ without the unit-by-unit fallback, on the final RTL of this tree, in 53
 minutes on a machine shared with other jobs. `make synth`, `make pnr`,
 `make pnr-flow` and `make model` run outside CI.
 
-This tree is release 1.0, and the ID register reads 1.0 (`0x524E0100`). It
-misses these requirement figures, each listed under the known issues with
-its best figure:
+This tree is release 1.0 with two hardware threads added, and the ID
+register reads 1.1 (`0x524E0101`). The synthesis and layout rows, the
+partition proofs and the protocol models above were measured on release 1.0
+with one thread and have not been run with two threads yet. The tree misses
+these requirement figures, each listed under the known issues with its best
+figure:
 
 - The 2.5 ns clock of the full-size default build: best netlist worst slack
   −437.3 ps, layout estimate +49.1 ps (`make synth`). The full-size build has
@@ -246,6 +269,35 @@ Each item that has a test or check is also listed where it lives
   killed in its select cycle (`doc/protocol_model.rst`).
 - Every simulator run but the `_xinit` tests starts the design from a random
   two-state value, so checks for unknown values fire only in those tests.
-- Not built yet: two-way SMT, a floating-point partition, fused macro-op
-  entries, a pre-scheduler for dependents of long-latency ops, and early
-  register release, which the requirements list as later work.
+- The two-thread logic has not been through synthesis, layout, the
+  partition proofs or the protocol models. Its new paths are the per-thread
+  flush terms on every entry and stage, the per-thread counts beside the free
+  count, and in dispatch the reserve and claim compares and the choice of the
+  first stage's next group among the park register, the holding registers and
+  rename's offer. Their timing is not measured.
+- In a partition of eight entries the reserve is two, and a group of six ALU
+  ops puts three in each ALU partition, so the reserve does not keep such a
+  group of one thread moving while the other thread fills the ALU partitions
+  of the layout build. The default and max sizes are not affected.
+- The reserve applies also while the other thread holds nothing, so a
+  nonzero `CTRL.RESERVE` lowers the entries one thread alone may use. The
+  figures are measured with the reset value 0.
+- A register-file error found by an op of a flushed thread in the request
+  cycle of its flush still cancels its read epoch, so an ALU op of the other
+  thread selected in the same cycle reissues once. Only the cycle after the
+  request is kept off the cancel, to keep the raw flush input off the cancel
+  vector.
+- The testbench's rename keeps offering a refused group until it is taken,
+  so a thread whose ready bit is low blocks the other thread's offers. Only
+  the dispatch-reserve tests switch threads on a low ready bit. `smt_stress`
+  injects register-file and payload errors into thread 0 only, and thread 1
+  runs traffic, misses, replays, mispredicts and flushes beside them.
+- `smt_div_bound` never reached a divide waiting for its write slot, and
+  `smt_flush_position` keeps the other thread's op older than the flushed one,
+  so in the MDU, store-data and divider pipelines it is ahead of it rather
+  than in the same stage.
+- The unit testbenches of dispatch, the partition and the address ports run
+  the default build in the test list. Their one-thread runs were made by hand.
+- Not built yet: a floating-point partition, fused macro-op entries, a
+  pre-scheduler for dependents of long-latency ops, and early register
+  release, which the requirements list as later work.
