@@ -45,6 +45,23 @@ module rn_dispatch
     return TwoThreads ? int'(thread) : 0;
   endfunction
 
+  // Per-thread picks by a loop over constant indices, so that no read can pass
+  // the end of a one-entry array in the one-thread build.
+  function automatic ent_count_t count_pick(ent_count_t [NUM_THREADS-1:0] counts, thread_t thread);
+    count_pick = '0;
+    for (int t = 0; t < NUM_THREADS; t++) if (thread_t'(t) == thread) count_pick = counts[t];
+  endfunction
+
+  function automatic logic bit_pick(logic [NUM_THREADS-1:0] bits, thread_t thread);
+    bit_pick = 1'b0;
+    for (int t = 0; t < NUM_THREADS; t++) if (thread_t'(t) == thread) bit_pick = bits[t];
+  endfunction
+
+  function automatic dsp_group_t group_pick(dsp_group_t [NUM_THREADS-1:0] groups, thread_t thread);
+    group_pick = '0;
+    for (int t = 0; t < NUM_THREADS; t++) if (thread_t'(t) == thread) group_pick = groups[t];
+  endfunction
+
   // Kill drops slots and clear drops mask bits, in every cycle a group is seen.
   function automatic dsp_group_t group_masked(dsp_group_t group, br_mask_t kill, br_mask_t clear);
     dsp_group_t result;
@@ -110,8 +127,6 @@ module rn_dispatch
   thread_t ds2_slot_thread_q;
   thread_t ds1_thread;
   thread_t other_thread;
-  int      own_index;
-  int      other_index;
   logic    ds1_flushed;
   logic    ds2_flushed;
 
@@ -124,8 +139,6 @@ module rn_dispatch
 
   assign ds1_thread   = thread_of(turn_q);
   assign other_thread = thread_of(!turn_q);
-  assign own_index    = thread_index(ds1_thread);
-  assign other_index  = thread_index(other_thread);
   assign ds1_flushed  = thread_flushed(rob_all_flush, ds1_thread);
   assign ds2_flushed  = thread_flushed(rob_all_flush, ds2_slot_thread_q);
 
@@ -226,9 +239,9 @@ module rn_dispatch
       reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve) :
           part_reserve_max(p);
       promised = ds2_idle_part_q[p] ? 0 : int'(ds2_promised_q[p]);
-      held_own = int'(prt_dsp_thread_count[p][own_index]) +
+      held_own = int'(count_pick(prt_dsp_thread_count[p], ds1_thread)) +
           ((ds2_slot_thread_q == ds1_thread) ? promised : 0);
-      held_other = int'(prt_dsp_thread_count[p][other_index]) +
+      held_other = int'(count_pick(prt_dsp_thread_count[p], other_thread)) +
           ((ds2_slot_thread_q == other_thread) ? promised : 0);
       keep_own = (reserve > held_own) ? reserve - held_own : 0;
       keep_other = (reserve > held_other) ? reserve - held_other : 0;
@@ -275,24 +288,25 @@ module rn_dispatch
     end
   end
 
-  assign own_waiting = hold_here[own_index] || offer_here[own_index];
+  assign own_waiting = bit_pick(hold_here, ds1_thread) || bit_pick(offer_here, ds1_thread);
   assign other_park = park_present && (park_thread_q == other_thread);
   assign other_waiting = TwoThreads
-                         && ((other_park && park_here) || hold_here[other_index]
-                             || offer_here[other_index]);
+                         && ((other_park && park_here) || bit_pick(hold_here, other_thread)
+                             || bit_pick(offer_here, other_thread));
   assign other_first = other_waiting && (!other_park || park_ready || !own_waiting);
   assign park_possible = other_waiting && (!other_park || park_ready);
   assign choice_valid = other_waiting || own_waiting;
   assign choice_thread = other_first ? other_thread : ds1_thread;
 
-  assign own_group = hold_present[own_index] ? hold_q[own_index] : ren_group_taken;
+  assign own_group = bit_pick(hold_present, ds1_thread) ? group_pick(hold_q, ds1_thread) :
+      ren_group_taken;
   assign other_group = other_park ? park_q :
-      hold_present[other_index] ? hold_q[other_index] : ren_group_taken;
+      bit_pick(hold_present, other_thread) ? group_pick(hold_q, other_thread) : ren_group_taken;
   assign choice_group = other_first ? other_group : own_group;
 
   assign choice_park = other_first && other_park;
-  assign choice_hold = other_first ? !other_park && hold_present[other_index] :
-      hold_present[own_index];
+  assign choice_hold = other_first ? !other_park && bit_pick(hold_present, other_thread) :
+      bit_pick(hold_present, ds1_thread);
   assign choice_offer = !choice_park && !choice_hold;
 
   // REGISTER STATUS READS
