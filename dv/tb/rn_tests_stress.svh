@@ -68,8 +68,10 @@ endclass
 //   selected in its cycle finds a single-bit error and cancels their read
 //   epoch. An ALU reader of a double-bit register therefore runs once per PC
 //   request if it is a PC op, and otherwise once plus at most once for each
-//   single-bit ALU reader of its episode. Its single-bit registers count on
-//   the first run and may count on the others.
+//   single-bit ALU reader of its episode. A run that a cancel in its shadow
+//   removes before the end of its EX counts nothing, so every run past the
+//   first may count or not. Its single-bit registers count on the first run and may count on
+//   the others.
 // - A reader removed after dispatch may have counted or not, so the model
 //   takes a range, and the log may hold it or not.
 // - An error of execute cycle E is counted at the end of E + 2, which is
@@ -360,8 +362,10 @@ class rn_test_stress extends rn_test;
               && !readers[i].mcheck() && readers[i].corrected() > 0)
             reruns++;
         end
-      if (uop.is_pc_op() && uop.completed) event_record.uncorrected += reruns;
-      else event_record.uncorrected_extra = reruns;
+      // A run cancelled before the end of its EX, by a load miss or a read
+      // epoch in its shadow, reports nothing, so every run past the first may
+      // count or not.
+      event_record.uncorrected_extra = reruns;
       event_record.corrected_extra = event_record.corrected * reruns;
     end
     event_record.parity = reader.parity ? 1 : 0;

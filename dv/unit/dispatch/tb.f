@@ -1,4 +1,4 @@
-+define+RN_CFG_DEFAULT
++define+RN_CFG_MAX
 rtl/rn_pkg.sv
 rtl/rn_prefix_pick.sv
 rtl/rn_dispatch_steer.sv
