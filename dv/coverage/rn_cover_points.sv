@@ -298,9 +298,10 @@ module rn_cover_points
   end
 
   // CORRECTED OPS ON THE OTHER PORTS
-  // Each kind remembers the ROB index of its last corrected op that left EX
-  // alive, and is done when that index completes on its channel without a
-  // machine check. Kill and both flush cycles drop the record.
+  // Each kind remembers the thread and ROB index of its last corrected op that
+  // left EX alive, and is done when that op completes on its channel without a
+  // machine check. Each thread has its own ROB indices, so the thread is
+  // matched too. Kill and both cycles of a flush of either thread drop the record.
   localparam int FixMul = 0;
   localparam int FixDiv = 1;
   localparam int FixLoad = 2;  // one per AGU port
@@ -319,9 +320,11 @@ module rn_cover_points
 
   logic     [FixKinds-1:0] fix_start;
   rob_idx_t [FixKinds-1:0] fix_start_rob;
+  thread_t  [FixKinds-1:0] fix_start_thread;
   br_mask_t [FixKinds-1:0] fix_start_mask;
   logic     [FixKinds-1:0] fix_pending_q;
   rob_idx_t [FixKinds-1:0] fix_rob_q;
+  thread_t  [FixKinds-1:0] fix_thread_q;
   br_mask_t [FixKinds-1:0] fix_mask_q;
   logic     [FixKinds-1:0] fix_done;
   logic                    flush_q;
@@ -330,6 +333,8 @@ module rn_cover_points
   assign fix_start[FixDiv] = u_mdu.div_start && u_mdu.ex_fix;
   assign fix_start_rob[FixMul] = u_mdu.ex_ctl_q.rob_idx;
   assign fix_start_rob[FixDiv] = u_mdu.ex_ctl_q.rob_idx;
+  assign fix_start_thread[FixMul] = u_mdu.ex_ctl_q.thread;
+  assign fix_start_thread[FixDiv] = u_mdu.ex_ctl_q.thread;
   assign fix_start_mask[FixMul] = u_mdu.ex_ctl_q.br_mask;
   assign fix_start_mask[FixDiv] = u_mdu.ex_ctl_q.br_mask;
 
@@ -341,18 +346,22 @@ module rn_cover_points
     assign fix_start[FixStore+g] = agu_fix && !int_lsu_req[g].is_load;
     assign fix_start_rob[FixLoad+g] = int_lsu_req[g].rob_idx;
     assign fix_start_rob[FixStore+g] = int_lsu_req[g].rob_idx;
+    assign fix_start_thread[FixLoad+g] = int_lsu_req[g].thread;
+    assign fix_start_thread[FixStore+g] = int_lsu_req[g].thread;
     assign fix_start_mask[FixLoad+g] = int_lsu_req[g].br_mask;
     assign fix_start_mask[FixStore+g] = int_lsu_req[g].br_mask;
   end
 
   assign fix_start[FixStd] = int_lsu_std.valid && u_std.rec_ex_q.fix;
   assign fix_start_rob[FixStd] = int_lsu_std.rob_idx;
+  assign fix_start_thread[FixStd] = int_lsu_std.thread;
   assign fix_start_mask[FixStd] = u_std.rec_ex_q.br_mask;
 
   always_comb begin
     for (int k = 0; k < FixKinds; k++) begin
       fix_done[k] = fix_pending_q[k] && cls_rob_cmp[fix_channel(k)].valid &&
           (cls_rob_cmp[fix_channel(k)].rob_idx == fix_rob_q[k]) &&
+          (cls_rob_cmp[fix_channel(k)].thread == fix_thread_q[k]) &&
           !cls_rob_cmp[fix_channel(k)].mcheck;
     end
   end
@@ -362,6 +371,7 @@ module rn_cover_points
       flush_q       <= 1'b0;
       fix_pending_q <= '0;
       fix_rob_q     <= '0;
+      fix_thread_q  <= '0;
       fix_mask_q    <= '0;
     end else begin
       flush_q <= flush;
@@ -371,6 +381,7 @@ module rn_cover_points
         end else if (fix_start[k]) begin
           fix_pending_q[k] <= 1'b1;
           fix_rob_q[k]     <= fix_start_rob[k];
+          fix_thread_q[k]  <= fix_start_thread[k];
           fix_mask_q[k]    <= br_cleared(fix_start_mask[k], rcv_all_clear_mask);
         end else if (fix_done[k] || br_killed(fix_mask_q[k], rcv_all_kill_mask)) begin
           fix_pending_q[k] <= 1'b0;
