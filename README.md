@@ -162,8 +162,8 @@ a store-forwarding replay completes six cycles late (see the known issues).
 | Flush of one thread in each pipeline position of each port type (58 positions a run) with the other thread's work beside it, and in the cycle of and after a kill, clear, cancel, confirm, fill notice, corrected-path op, divide completion and error event of the other thread, all 16 branch tags in use at the end | pass, default and max | `make test` (`smt_flush_position`, `smt_flush_beside`) |
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
 | Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source on thread 0, traffic, misses, replays, mispredicts and flushes on both), 10 seeds in each build, each thread to 20,000 retired micro-ops | pass | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`) |
-| Line and branch coverage of `rtl/` | 99.8% of lines (1,942 of 1,946), 99.4% of branches (706 of 710), all 23 cover points of the test plan hit | `make coverage` |
-| One-line RTL faults (deliberate test bugs) | 32 rows, 31 killed, `m028` waived as equivalent (proved by eqy in all four builds) | `make mutants` |
+| Line and branch coverage of `rtl/` | 99.8% of lines (2,113 of 2,117), 99.5% of branches (745 of 749), all 23 cover points of the test plan hit | `make coverage` |
+| One-line RTL faults (deliberate test bugs) | 32 rows, 31 killed, `m028` waived as equivalent (proved by eqy in all four builds on release 1.0 and in the default build on this tree) | `make mutants` |
 | Partition proofs (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded), ALU, MDU and AGU partitions | `make formal` |
 | Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle | pass, 714,458 and 1,677,320 states; 20 planted model faults caught, two more shown unreachable on the revision before the kill rule and not run since | `make model` |
 | Full-size default build, synthesis at 2.5 ns | 624,002 cells, netlist worst slack −443.2 ps (1,859 of 58,256 endpoints failing), layout estimate slack +49.1 ps | `make synth` |
