@@ -228,14 +228,16 @@ younger and killed with it, and rename cannot hand the destination out again
 before the next cycle. The flush copy from ``rn_flush`` is a flop and still
 gates the writes.
 
-``dsp_ren_ready`` comes from a flop. A group taken from rename while DS1 is
-stalled waits in the holding register, and ready falls only while it is
-full, so the credit check and the steering stay off the path to the rename
-port. A group that does not wait there still reaches DS1 in the cycle after it
-is taken.
+``dsp_ren_ready`` has one bit per thread, each from flops. A group taken
+from rename while DS1 is stalled waits in its thread's holding register, and
+that thread's ready bit falls only while the register is full, so the credit
+check and the steering stay off the path to the rename port. A group that does
+not wait there still reaches DS1 in the cycle after it is taken. The park
+register and the turn rule between the threads are described under Two
+threads.
 
 Kill and clear are applied to a group as it is taken from rename and in every
-cycle it spends in the holding register or DS1. In DS2 they reach only the
+cycle it spends in a holding register, the park register or DS1. In DS2 they reach only the
 valid bits and branch masks that the partitions store.
 
 Scheduler partition
