@@ -292,6 +292,10 @@ Each item that has a test or check is also listed where it lives
   the dispatch-reserve tests switch threads on a low ready bit. `smt_stress`
   injects register-file and payload errors into thread 0 only, and thread 1
   runs traffic, misses, replays, mispredicts and flushes beside them.
+- `smt_chain_flush` seed 3 in the default build fails in the coverage build,
+  where op 22 of the 1,000-op chain completes two cycles after its producer
+  while the other thread is flushed. The simulator run passes. The cause was
+  not found, and the row is listed in `dv/tests/known_issues`.
 - `smt_div_bound` never reached a divide waiting for its write slot, and
   `smt_flush_position` keeps the other thread's op older than the flushed one,
   so in the MDU, store-data and divider pipelines it is ahead of it rather
