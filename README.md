@@ -193,6 +193,10 @@ figure:
   figure.
 - The five-minute limit of a protocol model: the pipeline model ran 328 s
   (`make model`).
+- One op per cycle for a thread's chain while the other thread is flushed:
+  one op of 999 completes a cycle late in one row of the coverage build
+  (`make coverage`, `smt_chain_flush` seed 3). Every simulator row meets it
+  (`make test`).
 
 ## Known issues
 
