@@ -162,7 +162,7 @@ a store-forwarding replay completes six cycles late (see the known issues).
 | Flush of one thread in each pipeline position of each port type (58 positions a run) with the other thread's work beside it, and in the cycle of and after a kill, clear, cancel, confirm, fill notice, corrected-path op, divide completion and error event of the other thread, all 16 branch tags in use at the end | pass, default and max | `make test` (`smt_flush_position`, `smt_flush_beside`) |
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
 | Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source on thread 0, traffic, misses, replays, mispredicts and flushes on both), 10 seeds in each build, each thread to 20,000 retired micro-ops | pass | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`) |
-| Line and branch coverage of `rtl/` | 99.8% of lines (2,113 of 2,117), 99.5% of branches (745 of 749), all 23 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 99.8% of lines (2,123 of 2,127), 99.5% of branches (751 of 755), all 23 cover points of the test plan hit | `make coverage` |
 | One-line RTL faults (deliberate test bugs) | 32 rows, 30 killed, `m028` waived as equivalent (proved by eqy in all four builds on release 1.0 and in the default build on this tree), `m050` waived as equivalent by a written argument that no tool has checked | `make mutants` |
 | Partition proofs (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded), ALU, MDU and AGU partitions | `make formal` |
 | Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle | pass, 714,458 and 1,677,320 states; 20 planted model faults caught, two more shown unreachable on the revision before the kill rule and not run since | `make model` |
