@@ -15,7 +15,7 @@ SIM_TEMPLATES = --top-run '$(SIM_TOP_RUN)' --unit-run '$(SIM_UNIT_RUN)' \
                 --top-build '$(SIM_TOP_BUILD)' --unit-build '$(SIM_UNIT_BUILD)' \
                 --top-start '$(SIM_TOP_START)' --unit-start '$(SIM_UNIT_START)'
 
-.PHONY: all check-tools lint test elab model mutants coverage formal synth pnr pnr-flow clean
+.PHONY: all check-tools lint test elab model mutants coverage formal synth pnr pnr-flow pnr-place clean
 
 all: lint elab test
 
@@ -96,6 +96,13 @@ pnr:
 pnr-flow:
 	$(PNR_SYNTHESIS)
 	$(PNR_FLOW)
+
+# The same flow stopped after global placement, resizing and detailed
+# placement, with no clock tree or routing, for builds too large to route here.
+pnr-place:
+	$(PNR_SYNTHESIS)
+	$(call PNR_RUN,$(PNR_DIR),$(PNR_BUILD)) place > $(PNR_DIR)/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/flow.log; exit 1; }
+	$(PYTHON) syn/pnr/placed.py $(PNR_DIR)
 
 # COVERAGE
 COV_TEMPLATES = --top-build '$(COV_TOP_BUILD)' --unit-build '$(COV_UNIT_BUILD)' \

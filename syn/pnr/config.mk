@@ -21,5 +21,6 @@ export CORE_ASPECT_RATIO = 1
 export PLACE_DENSITY     = 0.55
 
 # HOOKS
-export PRE_CTS_TCL          = $(RN_SYN_DIR)/pnr/reset_timing.tcl
+export POST_DETAIL_PLACE_TCL = $(RN_SYN_DIR)/pnr/place_report.tcl
+export PRE_CTS_TCL           = $(RN_SYN_DIR)/pnr/reset_timing.tcl
 export POST_FINAL_REPORT_TCL = $(RN_SYN_DIR)/pnr/signoff_report.tcl
