@@ -96,6 +96,7 @@ module rn_cluster
   scrub_req_t             rpl_prf_scrub_req;
   logic                   prf_rpl_scrub_ready;
   scrub_done_t            prf_all_scrub_done;
+  scrub_notice_pair_t     prf_all_scrub_notice;
 
   // MDU AND WRITE SLOTS
   logic [WBS_SLOTS-1:0] wbs_mdu_slot_busy;
@@ -434,6 +435,7 @@ module rn_cluster
       .rpl_prf_scrub_req   (rpl_prf_scrub_req),
       .prf_rpl_scrub_ready (prf_rpl_scrub_ready),
       .prf_all_scrub_done  (prf_all_scrub_done),
+      .prf_all_scrub_notice (prf_all_scrub_notice),
       .prf_dsp_init_done   (prf_dsp_init_done)
   );
 

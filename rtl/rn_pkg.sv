@@ -515,6 +515,15 @@ package rn_pkg;
     ecc_t syndrome;
   } scrub_done_t;
 
+  // Scrub write of a corrected word, taken from flops in its write cycle
+  typedef struct packed {
+    logic  valid;
+    preg_t tag;
+  } scrub_notice_t;
+
+  // Notices of this cycle (0) and the cycle before (1)
+  typedef scrub_notice_t [1:0] scrub_notice_pair_t;
+
   // MDU write-slot table: bit k stands for the R1 slot k cycles ahead
   localparam int WBS_SLOTS = 16;
   localparam int WBS_OFS_W = $clog2(WBS_SLOTS);
@@ -604,6 +613,11 @@ package rn_pkg;
 
   function automatic logic payload_parity(payload_t data);
     return ^data;
+  endfunction
+
+  // A source read the word that a scrub wrote in this cycle or the one before
+  function automatic logic scrub_wrote(scrub_notice_pair_t notice, preg_t tag);
+    return (notice[0].valid && notice[0].tag == tag) || (notice[1].valid && notice[1].tag == tag);
   endfunction
 
   // Partition shape, by partition index

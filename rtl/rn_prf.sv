@@ -18,6 +18,7 @@ module rn_prf
     input  scrub_req_t  rpl_prf_scrub_req,
     output logic        prf_rpl_scrub_ready,
     output scrub_done_t prf_all_scrub_done,
+    output scrub_notice_pair_t prf_all_scrub_notice,
 
     output logic prf_dsp_init_done
 );
@@ -91,23 +92,30 @@ module rn_prf
   word_t [NUM_RD-1:0] rd_word_ex;
   logic  [NUM_RD-1:0] rd_valid_ex;
   ecc_t  [NUM_RD-1:0] rd_check_fixed_unused;
+  scrub_notice_t      forward_notice;  // scrub write of this cycle, from flops
+  word_t              forward_word;
 
   for (genvar r = 0; r < NUM_RD; r++) begin : g_rd
     logic rd_zero;
     logic err_single;
     logic err_double;
+    logic rd_forward;
 
     assign array_rd_addr[r] = port_prf_rd_req[r].tag;
     assign rd_zero = (port_prf_rd_req[r].tag == '0);
+    assign rd_forward = forward_notice.valid && (port_prf_rd_req[r].tag == forward_notice.tag);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) rd_valid_ex[r] <= 1'b0;
       else rd_valid_ex[r] <= port_prf_rd_req[r].valid;
     end
 
-    // Register 0 is forced to zero so that flipped bits in its word stay invisible.
+    // Register 0 is forced to zero so that flipped bits in its word stay invisible. A read of
+    // the register that the scrub writes in this cycle takes the scrub's word.
     always_ff @(posedge clk) begin
-      if (port_prf_rd_req[r].valid) rd_word_ex[r] <= rd_zero ? '0 : array_rd_data[r];
+      if (port_prf_rd_req[r].valid) begin
+        rd_word_ex[r] <= rd_zero ? '0 : (rd_forward ? forward_word : array_rd_data[r]);
+      end
     end
 
     rn_secded_dec u_dec (
@@ -138,14 +146,17 @@ module rn_prf
   endfunction
 
   // SCRUB READ
-  // The port pauses in the flush cycle, while the request waits in the queue.
+  // The port pauses in the cycle of a flush of both threads, while the request waits in the
+  // queue. A flush of one thread leaves it open.
   logic scrub_accept_rd;
   logic scrub_hit_rd;
+  logic scrub_forward_rd;
 
   assign prf_rpl_scrub_ready = init_done_q && !all_flushed(rob_all_flush);
   assign scrub_accept_rd = rpl_prf_scrub_req.valid && prf_rpl_scrub_ready;
   assign array_rd_addr[SCRUB_PORT_RD] = rpl_prf_scrub_req.tag;
   assign scrub_hit_rd = normal_write_hit(port_prf_wr, rpl_prf_scrub_req.tag);
+  assign scrub_forward_rd = forward_notice.valid && (rpl_prf_scrub_req.tag == forward_notice.tag);
 
   // SCRUB CHECK
   logic   scrub_valid_ck;
@@ -168,7 +179,8 @@ module rn_prf
     if (scrub_accept_rd) begin
       scrub_tag_ck  <= rpl_prf_scrub_req.tag;
       scrub_hit_ck  <= scrub_hit_rd;
-      scrub_word_ck <= (rpl_prf_scrub_req.tag == '0) ? '0 : array_rd_data[SCRUB_PORT_RD];
+      if (rpl_prf_scrub_req.tag == '0) scrub_word_ck <= '0;
+      else scrub_word_ck <= scrub_forward_rd ? forward_word : array_rd_data[SCRUB_PORT_RD];
     end
   end
 
@@ -215,6 +227,24 @@ module rn_prf
   assign array_wr_live[SCRUB_PORT_WR] = scrub_write;
   assign array_wr_addr[SCRUB_PORT_WR] = scrub_tag_wr;
   assign array_wr_data[SCRUB_PORT_WR] = scrub_word_wr;
+
+  // SCRUB NOTICE AND FORWARD
+  // The notice and the read forward leave out a normal write in the write cycle itself, so
+  // that both come from flops. Such a write means that the register went to a new producer,
+  // whose readers take the bypass, and that no live entry holds a fix bit on the old word.
+  scrub_notice_t notice_last_q;
+
+  assign forward_notice.valid = scrub_valid_wr && scrub_single_wr && !scrub_hit_wr;
+  assign forward_notice.tag   = scrub_tag_wr;
+  assign forward_word         = scrub_word_wr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) notice_last_q <= '0;
+    else notice_last_q <= forward_notice;
+  end
+
+  assign prf_all_scrub_notice[0] = forward_notice;
+  assign prf_all_scrub_notice[1] = notice_last_q;
 
   // SCRUB END
   always_comb begin

@@ -11,7 +11,13 @@ module rn_prf_chk
     input logic                     prf_rpl_scrub_ready,
     input scrub_done_t              prf_all_scrub_done,
     input logic                     prf_dsp_init_done,
-    input logic                     scrub_write
+    input logic                     scrub_write,
+
+    input rd_req_t            [NUM_RD-1:0] port_prf_rd_req,
+    input xdata_t             [NUM_RD-1:0] prf_byp_rd_data,
+    input ecc_flag_t          [NUM_RD-1:0] prf_port_ecc,
+    input scrub_notice_pair_t              prf_all_scrub_notice,
+    input logic               [WORD_W-1:0] scrub_word_wr
 );
 
   logic scrub_accept;
@@ -67,6 +73,41 @@ module rn_prf_chk
       $past(port_prf_wr, 2), prf_all_scrub_done.tag
   ));
 
+  // The notice names every scrub write, and also one that a normal write drops in the
+  // write cycle itself, but never a scrub dropped earlier or one that corrected nothing.
+  a_notice_on_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_write |-> prf_all_scrub_notice[0].valid &&
+      prf_all_scrub_notice[0].tag == prf_all_scrub_done.tag);
+  a_notice_corrected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prf_all_scrub_notice[0].valid |-> prf_all_scrub_done.valid &&
+      prf_all_scrub_done.tag == prf_all_scrub_notice[0].tag &&
+      prf_all_scrub_done.syndrome != '0 && prf_all_scrub_done.result != SCRUB_DOUBLE &&
+      !normal_write_hit(
+      $past(port_prf_wr), prf_all_scrub_done.tag
+  ) && !normal_write_hit(
+      $past(port_prf_wr, 2), prf_all_scrub_done.tag
+  ));
+  a_notice_last :
+  assert property (@(posedge clk) disable iff (!rst_n) prf_all_scrub_notice[1].valid == $past(
+      prf_all_scrub_notice[0].valid
+  ) && (!prf_all_scrub_notice[1].valid || prf_all_scrub_notice[1].tag == $past(
+      prf_all_scrub_notice[0].tag
+  )));
+
+  // A read of the register that the scrub writes in the same cycle returns the scrub's
+  // corrected word, with no error flagged
+  for (genvar r = 0; r < NUM_RD; r++) begin : g_forward
+    a_forward_word :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      port_prf_rd_req[r].valid && port_prf_rd_req[r].tag != '0 &&
+        prf_all_scrub_notice[0].valid && port_prf_rd_req[r].tag == prf_all_scrub_notice[0].tag |=>
+        prf_byp_rd_data[r] == $past(
+        scrub_word_wr[XLEN-1:0]
+    ) && !prf_port_ecc[r].single_bit && !prf_port_ecc[r].double_bit);
+  end
+
   // A clean word has a zero syndrome and a corrected one does not
   a_syndrome_clean :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -102,5 +143,10 @@ bind rn_prf rn_prf_chk u_prf_chk (
     .prf_rpl_scrub_ready(prf_rpl_scrub_ready),
     .prf_all_scrub_done (prf_all_scrub_done),
     .prf_dsp_init_done  (prf_dsp_init_done),
-    .scrub_write        (scrub_write)
+    .scrub_write        (scrub_write),
+    .port_prf_rd_req    (port_prf_rd_req),
+    .prf_byp_rd_data    (prf_byp_rd_data),
+    .prf_port_ecc       (prf_port_ecc),
+    .prf_all_scrub_notice(prf_all_scrub_notice),
+    .scrub_word_wr      (scrub_word_wr)
 );

@@ -291,6 +291,19 @@ module rn_replay_chk
       held
   ) & ~pending) == '0));
 
+  // A lone register found while nothing but the register sent last waits, and while the
+  // request register is free, goes straight into the request register. Lone registers found
+  // in consecutive cycles therefore both go direct.
+  logic found_lone;
+
+  assign found_lone = (found != '0) && ((found & (found - 1'b1)) == '0);
+
+  a_scrub_direct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      found_lone && ((pending & ~held) == '0) && ((found & held) == '0) &&
+      (!rpl_prf_scrub_req.valid || prf_rpl_scrub_ready) |=>
+      rpl_prf_scrub_req.valid && request_bit == $past(found));
+
   // Every register found with a single-bit error is queued, unless it already waits for
   // the scrub port.
   a_scrub_queued :

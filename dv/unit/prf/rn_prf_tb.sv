@@ -27,6 +27,7 @@ module rn_prf_tb;
   scrub_req_t                     scrub_req;
   logic                           scrub_ready;
   scrub_done_t                    scrub_done;
+  scrub_notice_pair_t             scrub_notice;
   logic                           init_done;
 
   // Scrub queue in front of the register file, used by the queue cases
@@ -73,6 +74,7 @@ module rn_prf_tb;
       .rpl_prf_scrub_req  (prf_scrub_req),
       .prf_rpl_scrub_ready(scrub_ready),
       .prf_all_scrub_done (scrub_done),
+      .prf_all_scrub_notice(scrub_notice),
       .prf_dsp_init_done  (init_done)
   );
 
