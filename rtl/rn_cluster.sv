@@ -201,6 +201,7 @@ module rn_cluster
         .port_prt_open      (port_prt_open[p]),
         .port_prt_release   (port_prt_release[p]),
         .port_prt_revert    (port_prt_revert[p]),
+        .prf_prt_scrub_notice (prf_all_scrub_notice[0]),
         .prt_port_sel       (prt_port_sel[p]),
         .prt_bus_launch     (prt_bus_launch[p]),
         .prt_dsp_valid_vec  (prt_dsp_valid_vec[p]),

@@ -22,6 +22,7 @@ module rn_sched_part
     input port_open_t         port_prt_open,
     input ent_release_t [1:0] port_prt_release,
     input ent_revert_t  [1:0] port_prt_revert,
+    input scrub_notice_t      prf_prt_scrub_notice,
 
     output sel_t                   prt_port_sel,
     output bus_t                   prt_bus_launch,
@@ -120,6 +121,20 @@ module rn_sched_part
           revert_hit[i] = 1'b1;
           revert_fix[i] = revert_fix[i] | port_prt_revert[c].fix;
         end
+      end
+    end
+  end
+
+  // SCRUB NOTICE
+  // A scrub write of a source's register clears its fix bit at the end of the cycle. The
+  // compare feeds only the next state of the fix bits, never this cycle's pick.
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_scrubbed;
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
+        src_scrubbed[i][s] = prf_prt_scrub_notice.valid &&
+            (prf_prt_scrub_notice.tag == src_tag_q[i][s]);
       end
     end
   end
@@ -329,11 +344,12 @@ module rn_sched_part
         ent_br_mask_d[i] = br_cleared(ent_br_mask_q[i], rcv_all_clear_mask);
       end
 
-      // Fix bits of a freed entry go stale and are cleared by its next write
+      // Fix bits of a freed entry go stale and are cleared by its next write. The scrub
+      // notice wins over a revert of the same cycle, whose op read the word before it.
       if (dsp_write_en[i]) begin
         src_fix_d[i] = '0;
       end else begin
-        src_fix_d[i] = src_fix_q[i] | revert_fix[i];
+        src_fix_d[i] = (src_fix_q[i] | revert_fix[i]) & ~src_scrubbed[i];
       end
 
       // sources

@@ -15,7 +15,8 @@ module rn_sched_part_fv
     input ent_write_t   [DISPATCH_WIDTH-1:0] dsp_prt_write,
     input port_open_t                        port_prt_open,
     input ent_release_t [               1:0] port_prt_release,
-    input ent_revert_t  [               1:0] port_prt_revert
+    input ent_revert_t  [               1:0] port_prt_revert,
+    input scrub_notice_t                     prf_prt_scrub_notice
 );
 
   localparam op_class_e PART_CLASS = op_class_e'(CLASS_ID);
@@ -57,6 +58,7 @@ module rn_sched_part_fv
       .port_prt_open     (port_prt_open),
       .port_prt_release  (port_prt_release),
       .port_prt_revert   (port_prt_revert),
+      .prf_prt_scrub_notice(prf_prt_scrub_notice),
       .prt_port_sel      (prt_port_sel),
       .prt_bus_launch    (prt_bus_launch),
       .prt_dsp_valid_vec (prt_dsp_valid_vec),
@@ -132,6 +134,7 @@ module rn_sched_part_fv_props
     input port_open_t                        port_prt_open,
     input ent_release_t [               1:0] port_prt_release,
     input ent_revert_t  [               1:0] port_prt_revert,
+    input scrub_notice_t                     prf_prt_scrub_notice,
     input sel_t                              prt_port_sel,
     input bus_t                              prt_bus_launch,
     input logic         [   MAX_ENTRIES-1:0] prt_dsp_valid_vec,
@@ -159,6 +162,7 @@ module rn_sched_part_fv_props
   logic [NUM_ENTRIES-1:0]      released;
   logic [NUM_ENTRIES-1:0]      reverted;
   logic [NUM_ENTRIES-1:0][1:0] revert_fix;
+  logic [NUM_ENTRIES-1:0][1:0] scrubbed;
   logic [NUM_ENTRIES-1:0]      killed;
   logic [NUM_ENTRIES-1:0]      cancel_hit;
   logic [NUM_ENTRIES-1:0]      grant;
@@ -182,6 +186,9 @@ module rn_sched_part_fv_props
           reverted[i]   = 1'b1;
           revert_fix[i] = revert_fix[i] | port_prt_revert[c].fix;
         end
+      end
+      for (int s = 0; s < 2; s++) begin
+        scrubbed[i][s] = prf_prt_scrub_notice.valid && prf_prt_scrub_notice.tag == src_tag_q[i][s];
       end
       killed[i] = (ent_br_mask_q[i] & rcv_all_kill_mask) != '0;
       cancel_hit[i] = ((src_shadow_q[i][0] | src_shadow_q[i][1] |
@@ -241,7 +248,7 @@ module rn_sched_part_fv_props
           fix_q[i]         <= 1'b0;
           outstanding_q[i] <= 1'b0;
         end else begin
-          fix_q[i] <= fix_q[i] | revert_fix[i];
+          fix_q[i] <= (fix_q[i] | revert_fix[i]) & ~scrubbed[i];
           if (grant[i]) outstanding_q[i] <= 1'b1;
           else if (reverted[i] || cancel_hit[i]) outstanding_q[i] <= 1'b0;
         end
@@ -471,6 +478,7 @@ bind rn_sched_part rn_sched_part_fv_props #(
     .port_prt_open     (port_prt_open),
     .port_prt_release  (port_prt_release),
     .port_prt_revert   (port_prt_revert),
+    .prf_prt_scrub_notice(prf_prt_scrub_notice),
     .prt_port_sel      (prt_port_sel),
     .prt_bus_launch    (prt_bus_launch),
     .prt_dsp_valid_vec (prt_dsp_valid_vec),

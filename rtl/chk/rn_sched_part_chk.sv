@@ -20,6 +20,7 @@ module rn_sched_part_chk
     input port_open_t                        port_prt_open,
     input ent_release_t [               1:0] port_prt_release,
     input ent_revert_t  [               1:0] port_prt_revert,
+    input scrub_notice_t                     prf_prt_scrub_notice,
 
     input sel_t                   prt_port_sel,
     input bus_t                   prt_bus_launch,
@@ -33,7 +34,8 @@ module rn_sched_part_chk
     input br_mask_t [NUM_ENTRIES-1:0]      ent_br_mask_q,
     input preg_t    [NUM_ENTRIES-1:0][1:0] src_tag_q,
     input logic     [NUM_ENTRIES-1:0][1:0] src_ready_q,
-    input shadow_t  [NUM_ENTRIES-1:0][1:0] src_shadow_q
+    input shadow_t  [NUM_ENTRIES-1:0][1:0] src_shadow_q,
+    input logic     [NUM_ENTRIES-1:0][1:0] src_fix_q
 );
 
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
@@ -76,6 +78,7 @@ module rn_sched_part_chk
   logic [NUM_ENTRIES-1:0]      double_release;
   logic [NUM_ENTRIES-1:0]      reverted;
   logic [NUM_ENTRIES-1:0][1:0] revert_fix;
+  logic [NUM_ENTRIES-1:0][1:0] scrubbed;  // source register written by the scrub
   logic [NUM_ENTRIES-1:0]      killed;
   logic [NUM_ENTRIES-1:0]      cancel_hit;
   logic [NUM_ENTRIES-1:0]      grant;
@@ -103,6 +106,9 @@ module rn_sched_part_chk
           revert_fix[i] = revert_fix[i] | port_prt_revert[c].fix;
         end
       end
+      for (int s = 0; s < 2; s++) begin
+        scrubbed[i][s] = prf_prt_scrub_notice.valid && prf_prt_scrub_notice.tag == src_tag_q[i][s];
+      end
       double_release[i] = port_prt_release[0].valid && port_prt_release[1].valid &&
           int'(port_prt_release[0].idx) == i && int'(port_prt_release[1].idx) == i;
       killed[i] = br_killed(ent_br_mask_q[i], rcv_all_kill_mask);
@@ -115,8 +121,9 @@ module rn_sched_part_chk
   end
 
   // FIX BITS AND GRANTS, TRACKED FROM THE PORTS
-  // A fix bit lives from its revert until the entry is freed or written. A grant is
-  // outstanding until a revert or a cancel hit sends the entry back to waiting.
+  // A fix bit lives from its revert until the scrub writes its register or the entry is
+  // freed or written. A scrub write in the revert cycle wins. A grant is outstanding until
+  // a revert or a cancel hit sends the entry back to waiting.
   logic [NUM_ENTRIES-1:0][1:0] fix_q;
   logic [NUM_ENTRIES-1:0]      outstanding_q;
   logic [NUM_ENTRIES-1:0]      released_q;
@@ -135,7 +142,7 @@ module rn_sched_part_chk
           fix_q[i]         <= '0;
           outstanding_q[i] <= 1'b0;
         end else begin
-          fix_q[i] <= fix_q[i] | revert_fix[i];
+          fix_q[i] <= (fix_q[i] | revert_fix[i]) & ~scrubbed[i];
           if (grant[i]) outstanding_q[i] <= 1'b1;
           else if (reverted[i] || cancel_hit[i]) outstanding_q[i] <= 1'b0;
         end
@@ -306,6 +313,21 @@ module rn_sched_part_chk
         prt_port_sel.src_fix,
         fix_q[prt_port_sel.idx]
     );
+
+  // A valid entry holds the fix bits of the model, so a scrub notice clears exactly the
+  // bits of the sources that name its register.
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_fix_state
+    a_fix_state :
+    assert property (@(posedge clk) disable iff (!rst_n) ent_valid_q[i] |-> src_fix_q[i] == fix_q[i])
+    else
+      $error(
+          "partition %0d: entry %0d holds fix bits %b, expected %b",
+          PART_ID,
+          i,
+          src_fix_q[i],
+          fix_q[i]
+      );
+  end
 
   a_closed_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -582,6 +604,7 @@ bind rn_sched_part rn_sched_part_chk #(
     .port_prt_open     (port_prt_open),
     .port_prt_release  (port_prt_release),
     .port_prt_revert   (port_prt_revert),
+    .prf_prt_scrub_notice(prf_prt_scrub_notice),
     .prt_port_sel      (prt_port_sel),
     .prt_bus_launch    (prt_bus_launch),
     .prt_dsp_valid_vec (prt_dsp_valid_vec),
@@ -592,5 +615,6 @@ bind rn_sched_part rn_sched_part_chk #(
     .ent_br_mask_q     (ent_br_mask_q),
     .src_tag_q         (src_tag_q),
     .src_ready_q       (src_ready_q),
-    .src_shadow_q      (src_shadow_q)
+    .src_shadow_q      (src_shadow_q),
+    .src_fix_q         (src_fix_q)
 );

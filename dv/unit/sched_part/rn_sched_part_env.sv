@@ -51,6 +51,7 @@ module rn_sched_part_env
       .port_prt_open     (dut_in.open),
       .port_prt_release  (dut_in.rel),
       .port_prt_revert   (dut_in.revert),
+      .prf_prt_scrub_notice('0),
       .prt_port_sel      (prt_port_sel),
       .prt_bus_launch    (prt_bus_launch),
       .prt_dsp_valid_vec (prt_dsp_valid_vec),
