@@ -25,6 +25,7 @@ module rn_agu
     input  ecc_flag_t prf_agu_ecc,
     input  ecc_t      prf_agu_syndrome,
     input  xdata_t    prf_agu_fixed_data,
+    input  scrub_notice_pair_t prf_agu_scrub_notice,
     input  logic      prf_agu_init_done,
 
     output lsu_req_t     agu_lsu_req,
@@ -729,7 +730,9 @@ module rn_agu
     agu_rob_ld_cmp.thread   = result_q.thread;
   end
 
-  // Release follows the registered outcome, never the cancel.
+  // Release follows the registered outcome, never the cancel. A base flip read in the two
+  // cycles before the scrub's write of its register is the one that the scrub corrected, so
+  // the load reissues on the normal path.
   always_comb begin
     agu_prt_release[0].valid = result_load && (result_done || result_q.outcome == LD_MISS);
     agu_prt_release[0].idx = result_q.idx;
@@ -741,7 +744,7 @@ module rn_agu
     agu_prt_revert[0].fix = '0;
     agu_prt_revert[1].valid = addr_live && addr_q.replay;
     agu_prt_revert[1].idx = addr_q.idx;
-    agu_prt_revert[1].fix = FixBase;
+    agu_prt_revert[1].fix = scrub_wrote(prf_agu_scrub_notice, addr_q.base_tag) ? 2'b00 : FixBase;
   end
 
   // R2

@@ -25,6 +25,7 @@ module rn_alu
     input  logic      [1:0] byp_alu_use_rf,
     input  ecc_flag_t [1:0] prf_alu_ecc,
     input  ecc_t      [1:0] prf_alu_syndrome,
+    input  scrub_notice_pair_t prf_alu_scrub_notice,
 
     output pc_req_t    alu_fe_pc_req,
     input  pc_rsp_t    fe_alu_pc_rsp,
@@ -88,6 +89,7 @@ module rn_alu
   typedef struct packed {
     logic       replay;  // single-bit operand error, reverted instead of completed
     logic [1:0] fix;
+    preg_t [1:0] src_tag;
     logic       mcheck;
     xdata_t     result;
   } r1_rec_t;
@@ -145,6 +147,7 @@ module rn_alu
   logic             r1_squash;
   logic             r1_complete;
   logic             r1_revert;
+  logic       [1:0] r1_revert_fix;
 
   logic             r2_valid_q;
   preg_t            r2_tag_q;
@@ -399,6 +402,8 @@ module rn_alu
       r1_q.fix    <= ex_revert_fix;
       r1_q.mcheck <= ex_mcheck;
       r1_q.result <= ex_mcheck ? '0 : ex_alu_result;
+
+      r1_q.src_tag <= {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
     end
   end
 
@@ -527,9 +532,15 @@ module rn_alu
   assign alu_prt_release[0].idx = r1_ctl_q.idx;
   assign alu_prt_release[1] = '0;
 
+  // A flip read in the two cycles before the scrub wrote its register is the one the scrub
+  // corrected, so that source reissues on the normal path.
+  for (genvar s = 0; s < 2; s++) begin : g_revert_fix
+    assign r1_revert_fix[s] = r1_q.fix[s] && !scrub_wrote(prf_alu_scrub_notice, r1_q.src_tag[s]);
+  end
+
   assign alu_prt_revert[0].valid = r1_revert;
   assign alu_prt_revert[0].idx = r1_ctl_q.idx;
-  assign alu_prt_revert[0].fix = r1_q.fix;
+  assign alu_prt_revert[0].fix = r1_revert_fix;
   assign alu_prt_revert[1] = '0;
 
   // R2 BYPASS STAGE

@@ -22,6 +22,7 @@ module rn_mdu
     input  ecc_flag_t [1:0] prf_mdu_ecc,
     input  ecc_t      [1:0] prf_mdu_syndrome,
     input  xdata_t    [1:0] prf_mdu_fixed_data,
+    input  scrub_notice_pair_t prf_mdu_scrub_notice,
 
     input  logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy,
     output slot_claim_t                 mdu_wbs_div_claim,
@@ -108,6 +109,7 @@ module rn_mdu
     thread_t    thread;
     br_mask_t   br_mask;
     logic [1:0] hold;
+    preg_t [1:0] src_tag;
   } revert_rec_t;
 
   localparam int MulStages = 3;  // EX2, EX3, EX4
@@ -650,7 +652,18 @@ module rn_mdu
       revert_q.thread  <= ex_ctl_q.thread;
       revert_q.br_mask <= br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
       revert_q.hold    <= ex_src_single;
+      revert_q.src_tag <= {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
     end
+  end
+
+  // A flip read in the two cycles before the scrub's write of its register is the one that
+  // the scrub corrected, so that source reissues on the normal path.
+  logic [1:0] revert_fix;
+
+  for (genvar s = 0; s < 2; s++) begin : g_revert_fix
+    assign revert_fix[s] = revert_q.hold[s] && !scrub_wrote(
+        prf_mdu_scrub_notice, revert_q.src_tag[s]
+    );
   end
 
   assign mdu_prt_revert[0].valid = revert_valid_q && !thread_flushed(
@@ -659,7 +672,7 @@ module rn_mdu
       revert_q.br_mask, rcv_all_kill_mask
   );
   assign mdu_prt_revert[0].idx = revert_q.idx;
-  assign mdu_prt_revert[0].fix = revert_q.hold;
+  assign mdu_prt_revert[0].fix = revert_fix;
   assign mdu_prt_revert[1] = '0;
 
   // ERROR EVENT

@@ -22,6 +22,7 @@ module rn_std
     input  ecc_flag_t prf_std_ecc,
     input  ecc_t      prf_std_syndrome,
     input  xdata_t    prf_std_fixed_data,
+    input  scrub_notice_pair_t prf_std_scrub_notice,
 
     output std_data_t std_lsu_data,
     output cmp_t      std_rob_cmp,
@@ -310,6 +311,8 @@ module rn_std
     std_rob_cmp.thread   = rec_r1_q.thread;
   end
 
+  // A flip read in the two cycles before the scrub's write of its register is the one that
+  // the scrub corrected, so the op reissues on the normal path.
   always_comb begin
     std_prt_release          = '0;
     std_prt_release[0].valid = live_r1 && !replay_r1;
@@ -318,7 +321,7 @@ module rn_std
     std_prt_revert           = '0;
     std_prt_revert[0].valid  = live_r1 && replay_r1;
     std_prt_revert[0].idx    = rec_r1_q.idx;
-    std_prt_revert[0].fix    = FixSrc1;
+    std_prt_revert[0].fix    = scrub_wrote(prf_std_scrub_notice, rec_r1_q.src_tag) ? 2'b00 : FixSrc1;
   end
 
   // ERROR EVENT

@@ -32,6 +32,8 @@ module rn_agu_chk
     input cmp_t                 agu_rob_sta_cmp,
     input ent_revert_t    [1:0] agu_prt_revert,
     input err_event_t           agu_all_err,
+    input scrub_notice_pair_t   prf_agu_scrub_notice,
+    input preg_t                addr_base_tag,
 
     input logic     rr_valid,
     input logic     rr_fix,
@@ -237,10 +239,18 @@ module rn_agu_chk
   a_one_into_ex :
   assert property (@(posedge clk) disable iff (!rst_n) !(rc_valid && rr_valid && !rr_fix));
 
+  // The base gets no fix bit when the scrub wrote its register in the revert cycle or the
+  // one before.
+  logic addr_base_scrubbed;
+
+  assign addr_base_scrubbed =
+      (prf_agu_scrub_notice[0].valid && prf_agu_scrub_notice[0].tag == addr_base_tag) ||
+      (prf_agu_scrub_notice[1].valid && prf_agu_scrub_notice[1].tag == addr_base_tag);
+
   a_no_fix_replay :
   assert property (@(posedge clk) disable iff (!rst_n) agu_prt_revert[1].valid |-> !$past(
       ex_fix
-  ) && agu_prt_revert[1].fix == 2'b01);
+  ) && agu_prt_revert[1].fix == (addr_base_scrubbed ? 2'b00 : 2'b01));
 
   a_no_fix_replay_event :
   assert property (@(posedge clk) disable iff (!rst_n) agu_all_err.valid && agu_all_err.replay |->
@@ -426,6 +436,8 @@ bind rn_agu rn_agu_chk u_chk (
     .agu_rob_sta_cmp    (agu_rob_sta_cmp),
     .agu_prt_revert     (agu_prt_revert),
     .agu_all_err        (agu_all_err),
+    .prf_agu_scrub_notice(prf_agu_scrub_notice),
+    .addr_base_tag      (addr_q.base_tag),
     .rr_valid           (rr_valid_q),
     .rr_fix             (rr_q.fix),
     .rc_valid           (rc_valid_q),

@@ -24,6 +24,8 @@ module rn_alu_chk
     input ent_release_t [1:0] alu_prt_release,
     input ent_revert_t  [1:0] alu_prt_revert,
     input err_event_t         alu_all_err,
+    input scrub_notice_pair_t prf_alu_scrub_notice,
+    input preg_t        [1:0] r1_src_tag,
 
     input logic ex_from_rr,
     input logic ex_from_rc,
@@ -207,9 +209,23 @@ module rn_alu_chk
     alu_all_err.valid && track_r1_q.fix |-> !alu_all_err.replay &&
       (alu_all_err.single_valid & track_r1_q.src_fix) == 2'b00);
 
+  // A revert names a flipped source, but sets no fix bit on a source whose register the
+  // scrub wrote in the revert cycle or the one before.
+  logic [1:0] r1_scrubbed;
+
+  for (genvar s = 0; s < 2; s++) begin : g_scrubbed
+    assign r1_scrubbed[s] = (prf_alu_scrub_notice[0].valid &&
+                             prf_alu_scrub_notice[0].tag == r1_src_tag[s]) ||
+        (prf_alu_scrub_notice[1].valid && prf_alu_scrub_notice[1].tag == r1_src_tag[s]);
+  end
+
   a_revert_names_source :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alu_prt_revert[0].valid |-> alu_prt_revert[0].fix != 2'b00);
+    alu_prt_revert[0].valid |-> (alu_prt_revert[0].fix | r1_scrubbed) != 2'b00);
+
+  a_revert_not_scrubbed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_prt_revert[0].valid |-> (alu_prt_revert[0].fix & r1_scrubbed) == 2'b00);
 
   // RELEASE AND WRITE FOLLOW COMPLETION
   a_release_with_completion :
@@ -354,6 +370,7 @@ bind rn_alu rn_alu_chk #(
 ) u_alu_chk (
     .*,
     .ex_fix     (ex_ctl_q.fix),
+    .r1_src_tag (r1_q.src_tag),
     .ex_br_owner(ex_q.payload.br_owner),
     .ex_perr    (ex_q.perr),
     .ex_double  (ex_q.double_bit),

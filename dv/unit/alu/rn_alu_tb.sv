@@ -145,6 +145,7 @@ module rn_alu_tb;
         .byp_alu_use_rf    (use_rf[d]),
         .prf_alu_ecc       (ecc[d]),
         .prf_alu_syndrome  (syndrome[d]),
+        .prf_alu_scrub_notice('0),
         .alu_fe_pc_req     (pc_req[d]),
         .fe_alu_pc_rsp     (pc_rsp[d]),
         .alu_rcv_result    (br_result[d]),
