@@ -555,8 +555,10 @@ class rn_test_ecc_corr_ports extends rn_test_corr_base;
     endcase
   endfunction
 
-  // A corrected load replayed by forwarding reissues on the corrected path,
-  // so its second request follows the first by eight cycles, not seven.
+  // The scrub of the flipped base has written long before a forwarding replay
+  // of the corrected load, and its fix bit is cleared, so the load reissues on
+  // the normal path and its second request follows the first by seven cycles,
+  // as in the clean run.
   function void check_replay(rn_corr_pair pair, rn_instr clean, rn_instr dirty);
     rn_uop clean_load = uop_of(clean);
     rn_uop dirty_load = uop_of(dirty);
@@ -575,8 +577,8 @@ class rn_test_ecc_corr_ports extends rn_test_corr_base;
     if (request_at(clean_load, 1) - request_at(clean_load, 0) != 7)
       book.error($sformatf("%s: clean reissue %0d cycles after the replayed request, expected 7",
                            pair.what, request_at(clean_load, 1) - request_at(clean_load, 0)));
-    if (request_at(dirty_load, 1) - request_at(dirty_load, 0) != 8)
-      book.error($sformatf("%s: corrected reissue %0d cycles after the replayed request, not 8",
+    if (request_at(dirty_load, 1) - request_at(dirty_load, 0) != 7)
+      book.error($sformatf("%s: reissue %0d cycles after the replayed request, expected 7",
                            pair.what, request_at(dirty_load, 1) - request_at(dirty_load, 0)));
     replay_gaps.push_back(dirty_load.complete_cycle - dirty_origin
                           - (clean_load.complete_cycle - clean_origin));
