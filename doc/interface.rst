@@ -546,9 +546,15 @@ taken from the bypass are not checked.
   bound holds however many registers with errors are found in one cycle and
   however many micro-ops of one partition read a flipped register, because
   every read port corrects its own words.
+* The one exception is a micro-op whose execute cycle ``E`` found the error
+  when the scrub writes the corrected word of that register into the array
+  at the end of ``E`` or ``E + 1``. It reissues without the correction and
+  its events move by four cycles instead of five.
 * A micro-op that reissues after a correctable error may be delayed further
   for other reasons like any micro-op (a load miss in its shadow, a forwarding
-  replay, a kill, a flush), but never again by a correctable error.
+  replay, a kill, a flush), but never again by a correctable error. Once the
+  scrub has written the register, such a reissue takes no more time than the
+  same reissue without the error.
 * A double-bit error completes the micro-op with ``mcheck``, also on the
   reissue.
 * A payload parity error (flip through ``g_part[p].u_payload.u_ram.mem[entry]``)

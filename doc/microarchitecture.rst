@@ -501,8 +501,9 @@ cycles, because the engine has one port.
   and EX, because a bit inherited in ``S' - 1`` resolves in RC.
 * On the corrected path the single-bit syndrome gates nothing. A double-bit
   or parity error still suppresses the LSU request, the store data and the
-  resolution. Fix bits stay set until the entry is freed, so an op cancelled
-  for another reason reissues on the corrected path again.
+  resolution. Fix bits stay set until the scrub writes the register or the
+  entry is freed, so an op cancelled for another reason before the scrub
+  reissues on the corrected path again.
 * A corrected op that finds a single-bit error on a source without its fix
   bit names that register in its error event, so it is counted and scrubbed,
   and the op still completes with the corrected value. The source whose flip
@@ -530,15 +531,16 @@ cycles, because the engine has one port.
   a one-hot copy of it. That copy masks the register out of the next pick and
   clears its pending bit one cycle later, so the pick never feeds the pending
   vector in its own cycle, which is what kept it from closing at full size.
-* When nothing waits in the queue and every register named in the cycle's
-  events is the same one, that register goes straight into the request
-  register, so its scrub reads at ``S + 4`` for an op selected in ``S`` and
-  writes at ``S + 6``. A reader held back in the partition of the corrected
-  op is selected at ``S + 6`` at the earliest and reads the clean word at
-  ``S + 7``. Through the queue the write would land in that read cycle. The
-  direct register also enters the pending vector and leaves it a cycle later,
-  like a picked one. Registers found together take the rotating pick, so the
-  events never reach the pick.
+* When nothing waits in the queue but the register sent last, and every
+  register named in the cycle's events is the same one, that register goes
+  straight into the request register, so its scrub reads at ``S + 4`` for an
+  op selected in ``S`` and writes at ``S + 6``. The register sent last is left
+  out of the test through its one-hot copy, because it stays in the pending
+  vector for a cycle after it was sent, and a lone register found in that
+  cycle would otherwise go through the queue and be written a cycle later.
+  The direct register also enters the pending vector and leaves it a cycle
+  later, like a picked one. Registers found together take the rotating pick,
+  so the events never reach the pick.
 * Only an ALU event with ``replay`` set (a normal-path single-bit error, whose
   op reverts) cancels its read epoch. A single-bit error found on the
   corrected path is counted and queued but cancels nothing.
@@ -549,12 +551,53 @@ cycles, because the engine has one port.
   written. A clean word and a double-bit word are not written, and the latter
   is logged. The write enable therefore comes from flops and the compare with
   the normal write ports alone.
+* A read port that reads the register in the scrub's write cycle ``W`` takes
+  the scrub's corrected word instead of the array's, since the write lands
+  only at the end of ``W``. The select compares the registered read tag with
+  the registered scrub tag beside the word mux. An op reverted without fix
+  bits by the epoch cancel of ``S + 3`` reads at ``S + 6`` at the earliest,
+  which is ``W`` for a lone register, so it reads the clean word. The scrub's
+  own read port forwards the same way, so a register found again just before
+  its scrub writes is read clean and not written twice.
+* The scrub write of ``W`` is also a notice to every partition. Each source
+  that names the register clears its fix bit at the end of ``W``, and a later
+  reissue of its entry takes the normal path, because every read from ``W``
+  on sees the clean word. The notice wins over a revert with a fix bit for
+  that source in ``W``, whose op read the word before ``W``. The compare only
+  feeds the next state of the fix bits, which reach eligibility from flops,
+  so the wakeup-select loop keeps its length. A scrub that finds a double-bit
+  word, or that a normal write drops in its read or check cycle, sends no
+  notice. A corrected load with a forwarding replay thus reissues on the
+  normal path and completes five cycles late in all for a lone register
+  (``ecc_corr_ports`` of ``make test`` prints it as
+  ``ecc_replayed_corrected_load_delay_cycles``).
+* A corrected op already in RR or RC when the notice arrives keeps the fix
+  bits of its grant in its stage record, so it still does not name the
+  register in its error event.
+* A port does not set the fix bit of a source whose register the scrub wrote
+  in the revert cycle or the one before. The op read the flipped word in
+  ``W - 2`` or ``W - 1``, after the notice would have cleared the bit, and
+  the scrub guard rules out normal writes from the scrub's read to ``W``, so
+  the flip it saw is the one the scrub corrected. ``rn_prf`` sends the
+  registered tags of the last two scrub writes, and each port compares its
+  source tags with them. An op reverted in ``W`` or ``W + 1`` therefore
+  reissues on the normal path and executes four cycles late, not five.
 * A scrub is dropped when a normal port writes the register in ``r``,
   ``r + 1`` or ``r + 2``, since the register may have been freed and given to
-  a new producer. A flush does not drop a scrub, because a register freed by
-  the flush is written by its next producer before anyone reads it. The port
-  takes no request in the cycle of the registered flush, and the request
-  waits in ``rn_replay``.
+  a new producer. The write in ``r + 2`` itself stops only the array write
+  and is left out of the forward and the notice, so that both come from
+  flops. Such a write means the register went to a new producer, whose
+  readers take the bypass, and no live entry holds a fix bit on the old word.
+  A flush does not drop a scrub, because a register freed by the flush is
+  written by its next producer before anyone reads it. The port takes no
+  request in the cycle of a registered flush of both threads, and the request
+  waits in ``rn_replay``. A flush of one thread leaves the port open, so the
+  other thread's scrubs are not delayed.
+* Registers found together are written one a cycle from ``S + 7`` on, and a
+  backlog in the queue delays a lone register in the same way. A reader held
+  back by the error can then read a register that is still flipped and pay
+  the corrected path on top of its hold, past the five-cycle bound. One scrub
+  port cannot meet this case, and it stays a known miss.
 * A double-bit error or a payload parity error completes the op with the
   machine-check flag, writes zero, sends nothing to the LSU and resolves no
   branch.
