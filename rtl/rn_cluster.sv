@@ -96,6 +96,7 @@ module rn_cluster
   scrub_req_t             rpl_prf_scrub_req;
   logic                   prf_rpl_scrub_ready;
   scrub_done_t            prf_all_scrub_done;
+  scrub_notice_pair_t     prf_all_scrub_notice;
 
   // MDU AND WRITE SLOTS
   logic [WBS_SLOTS-1:0] wbs_mdu_slot_busy;
@@ -200,6 +201,7 @@ module rn_cluster
         .port_prt_open      (port_prt_open[p]),
         .port_prt_release   (port_prt_release[p]),
         .port_prt_revert    (port_prt_revert[p]),
+        .prf_prt_scrub_notice (prf_all_scrub_notice[0]),
         .prt_port_sel       (prt_port_sel[p]),
         .prt_bus_launch     (prt_bus_launch[p]),
         .prt_dsp_valid_vec  (prt_dsp_valid_vec[p]),
@@ -242,6 +244,7 @@ module rn_cluster
           .byp_alu_use_rf     (byp_port_use_rf[2*a+1:2*a]),
           .prf_alu_ecc        (prf_port_ecc[2*a+1:2*a]),
           .prf_alu_syndrome   (prf_port_syndrome[2*a+1:2*a]),
+          .prf_alu_scrub_notice (prf_all_scrub_notice),
           .alu_byp_fix        (port_byp_fix[2*a+1:2*a]),
           .alu_fe_pc_req      (cls_fe_pc_req[a]),
           .fe_alu_pc_rsp      (fe_cls_pc_rsp[a]),
@@ -279,6 +282,7 @@ module rn_cluster
           .byp_alu_use_rf     (byp_port_use_rf[2*a+1:2*a]),
           .prf_alu_ecc        (prf_port_ecc[2*a+1:2*a]),
           .prf_alu_syndrome   (prf_port_syndrome[2*a+1:2*a]),
+          .prf_alu_scrub_notice (prf_all_scrub_notice),
           .alu_byp_fix        (port_byp_fix[2*a+1:2*a]),
           .alu_fe_pc_req      (alu_fe_pc_req_unused),
           .fe_alu_pc_rsp      ('0),
@@ -316,6 +320,7 @@ module rn_cluster
       .prf_mdu_ecc        (prf_port_ecc[RD_MDU+1:RD_MDU]),
       .prf_mdu_syndrome   (prf_port_syndrome[RD_MDU+1:RD_MDU]),
       .prf_mdu_fixed_data (prf_port_fixed_data[RD_MDU+1:RD_MDU]),
+      .prf_mdu_scrub_notice (prf_all_scrub_notice),
       .wbs_mdu_slot_busy  (wbs_mdu_slot_busy),
       .mdu_wbs_div_claim  (mdu_wbs_div_claim),
       .mdu_wbs_slot_free  (mdu_wbs_slot_free),
@@ -368,6 +373,7 @@ module rn_cluster
         .prf_agu_ecc          (prf_port_ecc[RD_AGU0+g]),
         .prf_agu_syndrome     (prf_port_syndrome[RD_AGU0+g]),
         .prf_agu_fixed_data   (prf_port_fixed_data[RD_AGU0+g]),
+        .prf_agu_scrub_notice (prf_all_scrub_notice),
         .prf_agu_init_done    (prf_dsp_init_done),
         .agu_lsu_req          (int_lsu_req[g]),
         .lsu_agu_rsp          (lsu_cls_rsp[g]),
@@ -412,6 +418,7 @@ module rn_cluster
       .prf_std_ecc        (prf_port_ecc[RD_STD]),
       .prf_std_syndrome   (prf_port_syndrome[RD_STD]),
       .prf_std_fixed_data (prf_port_fixed_data[RD_STD]),
+      .prf_std_scrub_notice (prf_all_scrub_notice),
       .std_lsu_data       (int_lsu_std),
       .std_rob_cmp        (int_rob_cmp[CMP_STD]),
       .std_prt_open       (port_prt_open[PART_STD]),
@@ -434,6 +441,7 @@ module rn_cluster
       .rpl_prf_scrub_req   (rpl_prf_scrub_req),
       .prf_rpl_scrub_ready (prf_rpl_scrub_ready),
       .prf_all_scrub_done  (prf_all_scrub_done),
+      .prf_all_scrub_notice (prf_all_scrub_notice),
       .prf_dsp_init_done   (prf_dsp_init_done)
   );
 
