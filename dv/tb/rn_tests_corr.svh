@@ -1541,6 +1541,187 @@ class rn_test_ecc_corr_shadow extends rn_test_corr_base;
   endfunction
 endclass
 
+// CORRECTED-ERROR BOUND
+// Consumers whose wait on a corrected error is not covered by the corrected
+// path of one op. Each kind measures one consumer against a clean twin run
+// and fails past the bound.
+class rn_test_ecc_corr_bound extends rn_test_corr_base;
+  localparam string SIBLING = "dependent of a clean epoch sibling reading the flipped register";
+  localparam string QUEUED = "held-back reader of a register served from the scrub queue";
+  localparam string REPLAY = "corrected load replayed by forwarding";
+  localparam string MISS = "corrected op cancelled by a miss after its corrected issue";
+
+  string kind;
+  int worst = -1;
+  int queued_registers;
+
+  function new(rn_env env, string kind);
+    super.new(env);
+    this.kind = kind;
+    case (kind)
+      "sibling": must_reach(SIBLING);
+      "queued": must_reach(QUEUED);
+      "replay": must_reach(REPLAY);
+      default: must_reach(MISS);
+    endcase
+  endfunction
+
+  function void measure(rn_instr clean, rn_instr dirty, string what);
+    int delay = delay_of(clean, dirty, what, DELAY_BOUND);
+    if (delay > worst) worst = delay;
+  endfunction
+
+  // SIBLING AND QUEUED READERS
+  // X reads the flipped registers and Q, on another ALU port, is selected in
+  // the same cycle, so X's error cancels Q's epoch. Every source is loaded,
+  // so no op follows an ALU producer's partition. D waits on Q and reads
+  // the register given by reader. With queued set, X reads two flipped
+  // registers and a multiply M reads a third one in the same cycle.
+  function void reader_round(bit queued, int reader, bit flipped, ref rn_instr x, ref rn_instr q,
+                             ref rn_instr m, ref rn_instr d);
+    wait_idle();
+    group_end();
+    x = queued ? op(UOP_ADD, 10, 5, 6) : op_imm(UOP_ADD, 10, 5, 32'd1);
+    q = op_imm(UOP_XOR, 11, 8, 32'd3);
+    m = queued ? op(UOP_MUL, 14, 7, 8) : null;
+    d = op(UOP_ADD, 12, 11, reader);
+    void'(op_imm(UOP_ADD, 13, 12, 32'd1));
+    group_end();
+    if (!flipped) return;
+    void'(flip_on(x, 1, single_mask()));
+    if (queued) begin
+      void'(flip_on(x, 2, single_mask()));
+      void'(flip_on(m, 1, single_mask()));
+    end
+  endfunction
+
+  task run_reader(bit queued, int reader, int round);
+    rn_instr clean_x, clean_q, clean_m, clean_d;
+    rn_instr dirty_x, dirty_q, dirty_m, dirty_d;
+    string what = $sformatf("%s, round %0d, reader of register %0d", queued ? QUEUED : SIBLING,
+                            round, reader);
+    rn_uop x;
+    rn_uop q;
+    bit shape;
+    load_values(5, 8);
+    reader_round(queued, reader, 1'b0, clean_x, clean_q, clean_m, clean_d);
+    reader_round(queued, reader, 1'b1, dirty_x, dirty_q, dirty_m, dirty_d);
+    settle();
+    if (!done(clean_x) || !done(clean_q) || !done(clean_d) || !done(dirty_d)) return;
+
+    // The shape holds when the clean run selects X and Q together on two
+    // ALU ports, M with them, and D right after Q
+    x = uop_of(clean_x);
+    q = uop_of(clean_q);
+    shape = select_cycle(x) == select_cycle(q) && x.complete_channel != q.complete_channel
+        && uop_of(clean_d).complete_cycle == q.complete_cycle + 1;
+    if (queued) shape &= done(clean_m) && select_cycle(uop_of(clean_m)) == select_cycle(x);
+    book.note($sformatf("%s: shape %0d, X on %s, Q on %s", what, shape,
+                        rn_rob::channel_name(x.complete_channel),
+                        rn_rob::channel_name(q.complete_channel)));
+    if (!shape) return;
+    note_reached(queued ? QUEUED : SIBLING);
+    void'(delay_of(clean_x, dirty_x, {what, ", erring op X"}, DELAY_BOUND));
+    void'(delay_of(clean_q, dirty_q, {what, ", sibling Q"}, DELAY_BOUND));
+    measure(clean_d, dirty_d, {what, ", dependent D"});
+  endtask
+
+  // FORWARDING REPLAY
+  // The load reads the flipped base, and its first request is replayed
+  function void replay_round(int variant, bit flipped, ref rn_instr load, ref rn_instr consumer);
+    wait_idle();
+    group_end();
+    load = op_imm(UOP_LD, 10, 5, 32'(8 * variant));
+    load.fill_other = 0;
+    load.outcomes.push_back(OUTCOME_REPLAY);
+    load.outcomes.push_back(OUTCOME_HIT);
+    consumer = op_imm(UOP_ADD, 11, 10, 32'd1);
+    group_end();
+    if (flipped) void'(flip_on(load, 1, single_mask()));
+  endfunction
+
+  task run_replay(int variant);
+    rn_instr clean_load, clean_consumer, dirty_load, dirty_consumer;
+    string what = $sformatf("%s, variant %0d", REPLAY, variant);
+    int parity;
+    set_register(1, 64'h0000_0000_6000_0000 + 64'(256 * variant));
+    load_values(5, 5);
+    env.run_until_idle();
+    parity = env.cycle % 2;
+    replay_round(variant, 1'b0, clean_load, clean_consumer);
+    env.run_until_idle();
+    // The AGU thresholds swap every cycle, so both runs start on one parity
+    while (env.cycle % 2 != parity) env.step();
+    replay_round(variant, 1'b1, dirty_load, dirty_consumer);
+    settle();
+    if (!done(dirty_load) || !done(clean_load)) return;
+    if (request_count(uop_of(dirty_load)) != 2 || request_count(uop_of(clean_load)) != 2) begin
+      book.error($sformatf("%s: %0d and %0d requests in the clean and flipped runs, expected two",
+                           what, request_count(uop_of(clean_load)),
+                           request_count(uop_of(dirty_load))));
+      return;
+    end
+    note_reached(REPLAY);
+    measure(clean_load, dirty_load, {what, ", load"});
+    measure(clean_consumer, dirty_consumer, {what, ", consumer"});
+  endtask
+
+  // MISS AFTER THE CORRECTED ISSUE
+  // C reads the flipped register 5 and load L, which replays and then
+  // misses. The case is reached when C reissues on the corrected path after
+  // the fill, which shows as completion five cycles after the fill notice.
+  function void miss_round(int replays, bit flipped, ref rn_instr load, ref rn_instr consumer);
+    wait_idle();
+    group_end();
+    load = op_imm(UOP_LD, 9, 1, 32'd64);
+    repeat (replays) load.outcomes.push_back(OUTCOME_REPLAY);
+    load.outcomes.push_back(OUTCOME_MISS);
+    load.fill_latency = 6;
+    load.fill_other = 0;
+    consumer = op(UOP_ADD, 10, 5, 9);
+    void'(op_imm(UOP_ADD, 11, 10, 32'd1));
+    group_end();
+    if (flipped) void'(flip_on(consumer, 1, single_mask()));
+  endfunction
+
+  task run_miss(int replays);
+    rn_instr clean_load, clean_consumer, dirty_load, dirty_consumer;
+    string what = $sformatf("%s, %0d replays", MISS, replays);
+    int fill;
+    set_register(1, 64'h0000_0000_5000_0000);
+    load_values(5, 5);
+    miss_round(replays, 1'b0, clean_load, clean_consumer);
+    miss_round(replays, 1'b1, dirty_load, dirty_consumer);
+    settle();
+    if (!done(dirty_load) || !done(dirty_consumer)) return;
+    fill = uop_of(dirty_load).fill_taken_cycle;
+    book.note($sformatf("%s: consumer completes %0d cycles after the fill notice", what,
+                        uop_of(dirty_consumer).complete_cycle - fill));
+    note_reached(MISS, fill >= 0 && uop_of(dirty_consumer).complete_cycle == fill + 5);
+    measure(clean_consumer, dirty_consumer, {what, ", consumer"});
+  endtask
+
+  virtual task body();
+    set_register(2, random_value());
+    wait_idle();
+    case (kind)
+      "sibling": for (int round = 0; round < 8; round++) run_reader(1'b0, 5, round);
+      "queued":
+      for (int round = 0; round < 4; round++)
+      for (int reader = 5; reader <= 7; reader++) run_reader(1'b1, reader, round);
+      "replay": for (int variant = 0; variant < 4; variant++) run_replay(variant);
+      default: for (int round = 0; round < 6; round++) run_miss(round % 3);
+    endcase
+    require_flips_done();
+  endtask
+
+  virtual function void final_check();
+    super.final_check();
+    if (worst >= 0) env.figure($sformatf("ecc_bound_%s_delay_cycles", kind), real'(worst), "cycles");
+    else book.error("no delay measured");
+  endfunction
+endclass
+
 function automatic rn_test create_corr_test(string name, rn_env env);
   case (name)
     "ecc_all_ports": begin
@@ -1569,6 +1750,10 @@ function automatic rn_test create_corr_test(string name, rn_env env);
     end
     "ecc_corr_shadow": begin
       rn_test_ecc_corr_shadow test = new(env);
+      return test;
+    end
+    "ecc_bound_sibling", "ecc_bound_queued", "ecc_bound_replay", "ecc_bound_miss": begin
+      rn_test_ecc_corr_bound test = new(env, name.substr(10, name.len() - 1));
       return test;
     end
     default: return create_stress_test(name, env);
