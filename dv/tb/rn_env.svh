@@ -171,23 +171,37 @@ class rn_env;
   function void rename_reset();
     pool.reset();
     foreach (renames[thread]) renames[thread].reset(thread_on(thread));
-    interleave.reset();
     takes_since_reset = 0;
   endfunction
 
-  // One group at a time: a held group is offered until it is taken or withdrawn
+  // One thread alone offers its group until it is taken
   function void form_group(int next_cycle);
-    int choices[$];
-    thread_set_t ready = '0;
+    if (active_threads() > 1) begin
+      offer_ready_thread(next_cycle);
+      return;
+    end
     if (offering_rename() != null) return;
     for (int thread = 0; thread < num_threads; thread++)
-    ready[thread] = threads_on[thread] && !generators[thread].done();
-    if (ready == '0) ready = threads_on & all_threads();
-    interleave.order(ready, choices);
-    foreach (choices[i]) begin
-      renames[choices[i]].form_group(next_cycle);
-      if (renames[choices[i]].offering) return;
+    if (threads_on[thread]) renames[thread].form_group(next_cycle);
+  endfunction
+
+  // Each thread keeps its formed group, and the offer goes to a thread whose
+  // ready bit was high in this cycle. A group whose thread's bit is low is
+  // withdrawn and offered again later, which the interface allows. With
+  // every bit low one of the held groups is offered all the same.
+  function void offer_ready_thread(int next_cycle);
+    int held[$];
+    int ready[$];
+    for (int thread = 0; thread < num_threads; thread++) begin
+      if (!threads_on[thread]) continue;
+      renames[thread].form_group(next_cycle);
+      renames[thread].offering = 1'b0;
+      if (renames[thread].held.size() == 0) continue;
+      held.push_back(thread);
+      if (sample_ready[thread]) ready.push_back(thread);
     end
+    if (ready.size() == 0) ready = held;
+    if (ready.size() > 0) renames[interleave.pick(ready)].offering = 1'b1;
   endfunction
 
   // END CHECKS
@@ -557,7 +571,6 @@ class rn_env;
     if (taken) begin
       if (flushing && flush_now[current.thread]) book.flush_cycle_takes++;
       current.take(cycle, sample_kill, sample_clear);
-      interleave.taken(current.thread);
       takes_since_reset++;
       stall_run = 0;
     end else if (current != null) begin

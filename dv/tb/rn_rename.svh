@@ -53,76 +53,29 @@ class rn_rename_pool;
 endclass
 
 // INTERLEAVE
-typedef enum int {
-  INTERLEAVE_ALTERNATE,
-  INTERLEAVE_BURST,
-  INTERLEAVE_ONE,
-  INTERLEAVE_RANDOM
-} interleave_e;
-
+// With two threads each rename keeps a formed group, and every cycle one of
+// them is offered, drawn among the threads whose ready bit was high.
 class rn_interleave;
-  interleave_e mode = INTERLEAVE_ALTERNATE;
-  int burst_groups = 4;
-  int lead_thread;  // the thread that offers in INTERLEAVE_ONE
   int thread1_pct = 50;
-  bit strict;  // a thread with nothing to offer keeps its turn
-  int turn;
-  int run_length;
+  int unsigned state = 1;  // own generator, so a test can repeat a run's choices
 
-  function void reset();
-    turn = lead_thread;
-    run_length = 0;
+  function void randomize_weight();
+    thread1_pct = $urandom_range(90, 10);
+    reseed($urandom());
   endfunction
 
-  // A test whose threads never run out of work draws no INTERLEAVE_ONE,
-  // because its idle thread would never start.
-  function void randomize_mode(bit allow_one = 1'b1);
-    do mode = interleave_e'($urandom_range(3)); while (!allow_one && mode == INTERLEAVE_ONE);
-    burst_groups = $urandom_range(16, 2);
-    lead_thread = $urandom_range(1);
-    thread1_pct = $urandom_range(90, 10);
-    strict = $urandom_range(3) == 0;
-    reset();
+  function void reseed(int unsigned seed);
+    state = seed;
   endfunction
 
   function string describe();
-    case (mode)
-      INTERLEAVE_BURST: return $sformatf("burst of %0d groups%s", burst_groups, strict ? ", strict" : "");
-      INTERLEAVE_ONE: return $sformatf("thread %0d alone", lead_thread);
-      INTERLEAVE_RANDOM:
-      return $sformatf("random, thread 1 %0d%%%s", thread1_pct, strict ? ", strict" : "");
-      default: return $sformatf("alternate%s", strict ? ", strict" : "");
-    endcase
+    return $sformatf("random among ready threads, thread 1 %0d%%", thread1_pct);
   endfunction
 
-  // Threads to ask for the next group, in order, from those with work. The
-  // idle thread of INTERLEAVE_ONE starts when the lead thread has no work.
-  function void order(bit [MAX_THREADS-1:0] on, ref int choices[$]);
-    int first;
-    choices.delete();
-    case (mode)
-      INTERLEAVE_ONE: first = lead_thread;
-      INTERLEAVE_RANDOM: first = $urandom_range(99) < thread1_pct ? 1 : 0;
-      default: first = turn;
-    endcase
-    if (on[first]) choices.push_back(first);
-    if (on[first] && (mode == INTERLEAVE_ONE || strict)) return;
-    for (int thread = 0; thread < MAX_THREADS; thread++)
-    if (thread != first && on[thread]) choices.push_back(thread);
-  endfunction
-
-  function void taken(int thread);
-    case (mode)
-      INTERLEAVE_ALTERNATE: turn = 1 - thread;
-      INTERLEAVE_BURST: begin
-        if (thread == turn) run_length++;
-        if (run_length >= burst_groups) begin
-          turn = 1 - turn;
-          run_length = 0;
-        end
-      end
-      default: ;
-    endcase
+  function int pick(int threads[$]);
+    if (threads.size() == 1) return threads[0];
+    state = state * 32'd1664525 + 32'd1013904223;
+    return (state >> 16) % 100 < thread1_pct ? threads[1] : threads[0];
   endfunction
 endclass
 

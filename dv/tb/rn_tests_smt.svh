@@ -7,7 +7,6 @@ class rn_smt_test extends rn_test;
 
   int takes[$];  // cycles in which a group of either thread was taken
   int thread_takes[2][$];
-  bit set_aside[2];  // a held group waits while its thread's ready bit is low
   rn_uop history[$];  // every micro-op taken, in take order
 
   function new(rn_env env);
@@ -33,42 +32,13 @@ class rn_smt_test extends rn_test;
     end
     env.widen_flush = 1'b0;
     env.enable_thread(1);
-    env.interleave.mode = INTERLEAVE_ALTERNATE;
-    env.interleave.strict = 1'b0;
+    env.interleave.reseed($urandom());
     return 1'b1;
   endfunction
 
   virtual function void cycle_hook(int cycle);
     note_takes(cycle);
     note_waits();
-    switch_offer();
-  endfunction
-
-  // Rename offers the thread whose ready bit is high. A formed group whose
-  // thread's bit is low is set aside, still held, and offered again once the
-  // bit is back, as the interface allows. The environment offers one held
-  // group at a time, so the choice is made through the offering flags.
-  function void switch_offer();
-    int current = -1;
-    if (env.num_threads < 2) return;
-    for (int thread = 0; thread < 2; thread++)
-      if (env.renames[thread].offering && current < 0) current = thread;
-    if (current >= 0 && !env.sample_ready[current] && env.sample_ready[1-current]
-        && (env.renames[1-current].held.size() > 0 || !env.generators[1-current].done())) begin
-      env.renames[current].offering = 1'b0;
-      set_aside[current] = 1'b1;
-      current = -1;
-    end
-    for (int thread = 0; thread < 2; thread++)
-      if (current < 0 && set_aside[thread] && env.sample_ready[thread]) begin
-        set_aside[thread] = 1'b0;
-        if (env.renames[thread].held.size() > 0) begin
-          env.renames[thread].offering = 1'b1;
-          current = thread;
-        end
-      end
-    for (int thread = 0; thread < 2; thread++)
-      if (set_aside[thread] && env.renames[thread].held.size() == 0) set_aside[thread] = 1'b0;
   endfunction
 
   // A group that waits for credit may step aside for the other thread's
@@ -1245,6 +1215,7 @@ class rn_test_smt_flush_beside extends rn_smt_test;
   int flush_cycle;
   int rounds;
   int both_rounds;
+  int unsigned offer_seed;  // the same thread choices in every run of one event
 
   function new(rn_env env);
     super.new(env);
@@ -1293,6 +1264,7 @@ class rn_test_smt_flush_beside extends rn_smt_test;
                 output rn_instr other[$], output rn_instr mine[$]);
     other.delete();
     mine.delete();
+    env.interleave.reseed(offer_seed);
     both_registers(2, random_value());
     both_registers(3, random_value() | 64'h1);
     both_idle();
@@ -1357,6 +1329,7 @@ class rn_test_smt_flush_beside extends rn_smt_test;
     int clean_offsets[$];
     int clean_event;
 
+    offer_seed = $urandom();
     run_once(kind, -1000, '0, other, mine);
     if (book.stop) return;
     if (!renamed(other, kind.name())) return;

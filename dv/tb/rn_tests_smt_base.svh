@@ -29,7 +29,7 @@ class rn_test_smt extends rn_test;
     if (!two_threads()) return;
     env.enable_thread(1);
     if (!draw_knobs(env.thread_knobs[1])) book.fatal("thread 1 knobs do not randomize");
-    env.interleave.randomize_mode();
+    env.interleave.randomize_weight();
   endfunction
 
   function void thread_traffic(int thread, int unsigned count);
@@ -145,7 +145,7 @@ class rn_test_smt_stress extends rn_test_stress;
     env.widen_flush = 1'b0;
     env.enable_thread(1);
     env.robs[1].corrected_ops = 1'b1;
-    env.interleave.randomize_mode(1'b0);
+    env.interleave.randomize_weight();
   endfunction
 
   function bit targets_met();
