@@ -129,9 +129,9 @@ class rn_test_smt_flush_random extends rn_test_smt;
 endclass
 
 // STRESS ON BOTH THREADS
-// Errors go into thread 0's registers and payloads as in the single-thread
-// stress test, while thread 1 runs its own traffic with mispredicts, misses,
-// replays and flushes of its own.
+// Each error episode picks a thread at random and flips that thread's
+// registers or payloads, with readers in its own program, while the other
+// thread runs its own traffic with mispredicts, misses, replays and flushes.
 class rn_test_smt_stress extends rn_test_stress;
   localparam int THREAD_RETIRE_TARGET = 20000;
 
@@ -179,6 +179,16 @@ class rn_test_smt_stress extends rn_test_stress;
       require(book.thread_retired[thread] >= THREAD_RETIRE_TARGET,
               $sformatf("%0d retired micro-ops of thread %0d", THREAD_RETIRE_TARGET, thread));
     if (env.thread_on(1)) begin
+      for (int thread = 0; thread < 2; thread++) begin
+        require(cases.exists($sformatf("single-bit error of thread %0d", thread)),
+                $sformatf("a single-bit error found by thread %0d", thread));
+        require(cases.exists($sformatf("double-bit error of thread %0d", thread)),
+                $sformatf("a double-bit error found by thread %0d", thread));
+        require(cases.exists($sformatf("parity error of thread %0d", thread)),
+                $sformatf("a payload parity error found by thread %0d", thread));
+        require(env.robs[thread].mcheck_flushes > 0,
+                $sformatf("a machine-check flush of thread %0d", thread));
+      end
       require(book.thread_flushes[1] > 0, "a flush of thread 1");
       require(book.one_thread_flushes > 0, "a flush of one thread");
       require(book.thread_mispredicts[1] > 0, "a mispredict of thread 1");

@@ -13,6 +13,7 @@ class rn_stress_flip;
   bit read;  // a reader may have found it, so a scrub may follow
   int read_cycle = -1;
   bit released;
+  int thread;
 endclass
 
 // A micro-op whose error the model predicts
@@ -24,6 +25,7 @@ class rn_stress_reader;
   bit armed = 1'b1;  // a parity target counts only once its partition is flipped
   bit dropped;  // a parity target whose flip was given up
   bit settled;
+  int thread;
   string what;
 
   function rn_uop uop();
@@ -140,6 +142,7 @@ class rn_test_stress extends rn_test;
   int worst_scrub = -1;
   int double_turn = $urandom_range(7);
   int fill_refusals;
+  int flip_thread;  // thread whose registers the flip helpers pick
 
   function new(rn_env env);
     super.new(env);
@@ -349,6 +352,7 @@ class rn_test_stress extends rn_test;
     event_record.definite = definite;
     event_record.latest = latest;
     event_record.rob_idx = uop.fields.rob_idx;
+    event_record.thread = uop.thread;
     event_record.what = reader.what;
     event_record.corrected = reader.corrected();
     event_record.uncorrected = reader.mcheck() && !reader.parity ? 1 : 0;
@@ -415,6 +419,9 @@ class rn_test_stress extends rn_test;
 
   function void count_case(rn_stress_reader reader, rn_uop uop);
     string where;
+    if (env.active_threads() > 1)
+      cases[$sformatf("%s error of thread %0d", reader.parity ? "parity" : reader.mcheck() ?
+                      "double-bit" : "single-bit", uop.thread)]++;
     if (uop.fields.br_owner) where = "a branch";
     else if (uop.op_class == CLASS_ALU) where = "ALU";
     else if (uop.op_class == CLASS_MDU)
@@ -482,7 +489,7 @@ class rn_test_stress extends rn_test;
         rn_uop producer = flip.producer;
         if (producer.dead()) release_flip(flip, cycle, 1'b0);
         else if (producer.completed && producer.complete_cycle < cycle) begin
-          if (!producer.mcheck && producer.check_data && !env.rob.mcheck_pending
+          if (!producer.mcheck && producer.check_data && !env.robs[producer.thread].mcheck_pending
               && word[XLEN-1:0] !== producer.result)
             book.error($sformatf(
                        "register %0d holds %h after its producer's write over a flip, expected %h",
@@ -534,26 +541,27 @@ class rn_test_stress extends rn_test;
 
   // A register whose value stands and is read by nobody in flight
   function bit settled_source(int arch);
-    preg_t tag = env.rename.map[arch];
-    rn_uop producer = env.rename.producer[arch];
+    preg_t tag = env.renames[flip_thread].map[arch];
+    rn_uop producer = env.renames[flip_thread].producer[arch];
     if (arch == 0) return 1'b1;
     if (tag == '0 || hot[tag] || blocked(arch)) return 1'b0;
     return producer == null || producer.retired && producer.complete_cycle < env.cycle;
   endfunction
 
   function bit pending_read(int arch);
-    foreach (env.generator.edge_sequence[i])
-    if (env.generator.edge_sequence[i].rs1 == arch || env.generator.edge_sequence[i].rs2 == arch)
+    rn_generator generator = env.generators[flip_thread];
+    foreach (generator.edge_sequence[i])
+    if (generator.edge_sequence[i].rs1 == arch || generator.edge_sequence[i].rs2 == arch)
       return 1'b1;
-    foreach (env.generator.directed[i])
-    if (env.generator.directed[i].rs1 == arch || env.generator.directed[i].rs2 == arch) return 1'b1;
+    foreach (generator.directed[i])
+    if (generator.directed[i].rs1 == arch || generator.directed[i].rs2 == arch) return 1'b1;
     return 1'b0;
   endfunction
 
   function bit flip_candidate(int arch);
     preg_t tag;
     if (arch == 0 || !settled_source(arch) || pending_read(arch)) return 1'b0;
-    tag = env.rename.map[arch];
+    tag = env.renames[flip_thread].map[arch];
     if (scrub_quiet[tag] > env.cycle) return 1'b0;
     foreach (book.window[i]) begin
       rn_uop uop = book.window[i];
@@ -567,14 +575,15 @@ class rn_test_stress extends rn_test;
     rn_stress_flip flip = new();
     xdata_t expected = '0;
     flip.arch = arch;
-    flip.tag = env.rename.map[arch];
-    flip.producer = env.rename.producer[arch];
+    flip.thread = flip_thread;
+    flip.tag = env.renames[flip_thread].map[arch];
+    flip.producer = env.renames[flip_thread].producer[arch];
     flip.double_bit = double_bit;
     flip.mask = flip_mask(double_bit);
     flip.flip_cycle = cycle;
     flip.clean_word = env.backdoor.read_prf(flip.tag);
     if (flip.producer != null) expected = flip.producer.mcheck ? '0 : flip.producer.result;
-    else expected = env.ref_model.regs[arch];
+    else expected = env.ref_models[flip_thread].regs[arch];
     if ((flip.producer == null || flip.producer.check_data) && flip.clean_word[XLEN-1:0] !== expected)
       book.error($sformatf(
                  "register %0d (x%0d) holds %h before a flip, expected %h",
@@ -586,7 +595,8 @@ class rn_test_stress extends rn_test;
     env.backdoor.flip_prf_bits(flip.tag, flip.mask);
     hot[flip.tag] = 1'b1;
     flips.push_back(flip);
-    book.note($sformatf("flip register %0d (x%0d) mask %h", flip.tag, arch, flip.mask));
+    book.note($sformatf("flip register %0d (x%0d of thread %0d) mask %h", flip.tag, arch, flip_thread,
+                        flip.mask));
     return flip;
   endfunction
 
@@ -599,7 +609,7 @@ class rn_test_stress extends rn_test;
       foreach (avoid[i]) taken |= avoid[i] == arch;
       if (taken || !flip_candidate(arch)) continue;
       choices.push_back(arch);
-      producer = env.rename.producer[arch];
+      producer = env.renames[flip_thread].producer[arch];
       if (producer != null && producer.is_load() && producer.lsu_requests > 1)
         replayed.push_back(arch);
     end
@@ -612,12 +622,13 @@ class rn_test_stress extends rn_test;
   // A flip that no micro-op will read: a register in flight, or one left
   // unread until it is written again
   function void stray_flip(int cycle);
+    flip_thread = env.active_threads() > 1 ? $urandom_range(1) : 0;
     if ($urandom_range(1)) begin
       rn_uop choices[$];
       foreach (book.window[i]) begin
         rn_uop uop = book.window[i];
         bit taken = 1'b0;
-        if (uop.thread != 0 || uop.completed || uop.dead() || uop.fields.dest_tag == '0
+        if (uop.thread != flip_thread || uop.completed || uop.dead() || uop.fields.dest_tag == '0
             || uop.expect_mcheck || hot[uop.fields.dest_tag] || scrub_quiet[uop.fields.dest_tag] > cycle)
           continue;
         foreach (flips[j]) taken |= flips[j].tag == uop.fields.dest_tag;
@@ -626,6 +637,7 @@ class rn_test_stress extends rn_test;
       if (choices.size() > 0) begin
         rn_stress_flip flip = new();
         flip.producer = choices[$urandom_range(choices.size()-1)];
+        flip.thread = flip_thread;
         flip.tag = flip.producer.fields.dest_tag;
         flip.in_flight = 1'b1;
         flip.double_bit = $urandom_range(1);
@@ -646,40 +658,44 @@ class rn_test_stress extends rn_test;
 
   // BLOCKED SOURCES
   function bit blocked(int arch);
-    return env.generator.blocked_source[arch];
+    return env.generators[flip_thread].blocked_source[arch];
   endfunction
 
   // Random code reads no flipped register and no destination of a micro-op
   // that ends in a machine check, whose value is wrong
   function void update_blocked();
-    bit block[32];
-    for (int arch = 1; arch < 32; arch++) block[arch] = hot[env.rename.map[arch]];
     for (int i = poisoners.size() - 1; i >= 0; i--) begin
+      rn_uop uop = poisoners[i].uop();
+      if (poisoners[i].dropped || uop != null && (uop.dead() || uop.retired)) poisoners.delete(i);
+    end
+    for (int thread = 0; thread < env.num_threads; thread++)
+    if (env.thread_on(thread)) block_thread(thread);
+  endfunction
+
+  function void block_thread(int thread);
+    bit block[32];
+    rn_rename rename = env.renames[thread];
+    rn_generator generator = env.generators[thread];
+    for (int arch = 1; arch < 32; arch++) block[arch] = hot[rename.map[arch]];
+    foreach (poisoners[i]) begin
       rn_stress_reader reader = poisoners[i];
       rn_uop uop = reader.uop();
-      if (reader.dropped) begin
-        poisoners.delete(i);
-        continue;
-      end
+      if (reader.thread != thread) continue;
       if (uop == null) begin
         if (reader.instr.rd != 0) block[reader.instr.rd] = 1'b1;
         continue;
       end
-      if (uop.dead() || uop.retired) begin
-        poisoners.delete(i);
-        continue;
-      end
       if (uop.fields.dest_tag != '0)
         for (int arch = 1; arch < 32; arch++)
-        if (env.rename.map[arch] == uop.fields.dest_tag) block[arch] = 1'b1;
+        if (rename.map[arch] == uop.fields.dest_tag) block[arch] = 1'b1;
     end
-    env.generator.blocked_source = block;
+    generator.blocked_source = block;
 
     // Random code made before a kill or flush brought a flipped mapping back
-    for (int i = env.generator.edge_sequence.size() - 1; i >= 0; i--) begin
-      rn_instr item = env.generator.edge_sequence[i];
+    for (int i = generator.edge_sequence.size() - 1; i >= 0; i--) begin
+      rn_instr item = generator.edge_sequence[i];
       if (item.kind == ITEM_INSTR && (block[item.rs1] || block[item.rs2]))
-        env.generator.edge_sequence.delete(i);
+        generator.edge_sequence.delete(i);
     end
   endfunction
 
@@ -688,6 +704,9 @@ class rn_test_stress extends rn_test;
     case (state)
       STRESS_IDLE: begin
         if (stopping || cycle < next_episode || live_poisoners()) return;
+        if (env.active_threads() > 1) flip_thread = $urandom_range(1);
+        else flip_thread = 0;
+        use_thread(flip_thread);
         begin
           int total = knobs.single_weight + knobs.double_weight + knobs.parity_weight;
           int pick = $urandom_range(total - 1);
@@ -714,7 +733,7 @@ class rn_test_stress extends rn_test;
       STRESS_ARMED: arm_parity(cycle);
       STRESS_SETTLE: begin
         foreach (readers[i]) if (!readers[i].settled) return;
-        if (cycle - env.last_flush_cycle < SETTLE_AFTER_FLUSH || env.rob.flush_driven) return;
+        if (cycle - env.last_flush_cycle < SETTLE_AFTER_FLUSH || env.flush_driven != '0) return;
         readers.delete();
         start_check();
         goto_state(STRESS_CHECK, cycle);
@@ -745,7 +764,7 @@ class rn_test_stress extends rn_test;
   // mispredict
   function bit wrong_path_pending();
     foreach (book.window[i])
-    if (book.window[i].thread == 0 && book.window[i].fields.br_owner && book.window[i].mispredict
+    if (book.window[i].thread == flip_thread && book.window[i].fields.br_owner && book.window[i].mispredict
         && !book.window[i].resolved && !book.window[i].dead())
       return 1'b1;
     return 1'b0;
@@ -826,6 +845,7 @@ class rn_test_stress extends rn_test;
     reader.uop_index = uop_index;
     reader.sources[0] = first;
     reader.sources[1] = second;
+    reader.thread = program_thread;
     reader.what = what;
     foreach (reader.sources[s])
     if (reader.sources[s] != null) begin
@@ -849,7 +869,7 @@ class rn_test_stress extends rn_test;
     int sources[$][2];
     read_kind_e kinds[$];
     int next = 0;
-    if (wrong_path_pending() || env.generator.directed.size() > 0) return 1'b0;
+    if (wrong_path_pending() || env.generators[flip_thread].directed.size() > 0) return 1'b0;
     for (int i = 0; i < count; i++) begin
       int arch = pick_flip_arch(archs);
       if (arch < 0) break;
@@ -934,9 +954,9 @@ class rn_test_stress extends rn_test;
   // The partition class holds only micro-ops that are gone or out of the
   // partition: completed, removed, or a missed load that the LSU owns
   function bit parity_drained(int cycle);
-    if (env.generator.directed.size() > 0) return 1'b0;
     foreach (env.generators[thread]) begin
       rn_generator generator = env.generators[thread];
+      if (generator.directed.size() > 0) return 1'b0;
       foreach (generator.edge_sequence[i]) begin
         uop_e uop = generator.edge_sequence[i].uop;
         if (uop_class(uop) == parity_class || parity_class == CLASS_STD && uop_is_store(uop))
