@@ -954,7 +954,6 @@ class rn_test_smt_chain extends rn_smt_test;
     env.thread_knobs[1].weight_load = 30;
     env.thread_knobs[1].weight_store = 20;
     env.thread_knobs[1].offer_pct = 100;
-    env.generators[1].hold_class[CLASS_ALU] = 1'b1;
   endfunction
 
   virtual function void cycle_hook(int cycle);
@@ -975,7 +974,11 @@ class rn_test_smt_chain extends rn_smt_test;
     end
   endfunction
 
+  // Thread 1 sends no ALU op. An older one waiting on a fill would take the
+  // chain's port when it wakes, which oldest-first select allows. The hold is
+  // set here because the reset at the start of the run clears it.
   virtual task body();
+    env.generators[1].hold_class[CLASS_ALU] = 1'b1;
     use_thread(0);
     set_register(1, random_value());
     set_register(2, random_value() | 64'h1);
