@@ -82,7 +82,10 @@ stage, RC, between RR and EX (see ECC and parity).
 
 A producer launches its tag in its broadcast cycle ``B``. The bus is a
 register, so the CAMs compare the tag in ``B + 1``, where the consumer can be
-selected at once. The consumer then reads in ``B + 2`` and executes in
+selected at once. Every bus register is duplicated: one copy per pair of
+partitions, one for dispatch and one for ``rn_regstat``, so that a tag bit
+drives the CAMs of two partitions at most. The copies carry the keep
+attribute, which stops synthesis from merging them. The consumer then reads in ``B + 2`` and executes in
 ``B + 3``, so the producer's result must be in R1 by ``B + 3``. That puts
 ``B`` two cycles before the producer's last execute cycle, which is the
 latency-advance rule of "The Issue Pipeline" (section on multi-cycle
@@ -263,8 +266,19 @@ length. The grant carries the fix bit of each source (``src_fix``) to the port.
 The kill of the current cycle is not part of eligibility, because the branch
 result, the mask compare on every entry and the pick do not fit in one cycle
 together. The flush copy from ``rn_flush`` is a flop and still gates
-eligibility. No kill or flush formed in a cycle reaches the pick or a RAM write
-enable in that cycle.
+eligibility. Each group of eight entries has its own copy, so the flush term of
+an entry is a thread select of flops ahead of the pick and no copy drives more
+than 16 entry terms. No kill or flush formed in a cycle reaches the pick or a
+RAM write enable in that cycle.
+
+The ports would otherwise test the granted record against the flush and the
+cancel after the pick. The partition forms both terms for every entry beside
+the pick instead, and muxes them by the one-hot grant like the other fields:
+``flushed`` (the entry's thread is flushed) and ``cancelled`` (its select
+shadow meets this cycle's cancel). The grant stage of every port
+(``SQUASH_AHEAD`` of ``rn_port_stage``), the multiply give-back and divider
+claim, the load fill chain of ``rn_wbsched`` and the tracker budget take them
+from the grant, so only the record mux and the stage load follow the pick.
 
 * A killed entry can be granted in its kill cycle. The grant is seen at the
   port with its branch mask, the port drops the record in RR with a
@@ -605,8 +619,10 @@ op reissues and writes again.
 
 The flush input would reach every entry and stage flop in its own cycle, which
 at full size does not fit the cycle after an input delay. ``rn_flush``
-therefore registers it into one copy per partition, one per port and one for
-each other unit, and every unit clears its state from its copy at the end of
+therefore registers it into copies: one per group of eight entries of each
+partition, one for the rest of each partition, one per port, one for each
+other unit and one for the output suppression. No copy drives more than one
+partition or port. Every unit clears its state from its copy at the end of
 ``F + 1``. The outputs that the ROB, front end or LSU act on (completions,
 resolutions, kill and clear masks, LSU requests, store data, fill ready) are
 suppressed in ``F`` from the raw input and in ``F + 1`` from the copy, and

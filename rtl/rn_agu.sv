@@ -41,6 +41,7 @@ module rn_agu
     output ld_resolve_t    agu_rpl_resolve,
 
     output bus_t       agu_all_bus,
+    output bus_t [NUM_BUS_COPIES-1:1] agu_all_bus_copy,  // copies of the bus for other loads
     output tag_valid_t agu_all_wb_ex,
     output wb_t        agu_all_wb_r1,
     output wb_t        agu_all_wb_r2,
@@ -175,6 +176,7 @@ module rn_agu
   rn_port_stage #(
       .REC_W       ($bits(issue_rec_t)),
       .LATE_KILL   (1'b1),
+      .SQUASH_AHEAD(1'b1),
       .ENTRY_CANCEL(1'b0)
   ) u_rr_stage (
       .clk               (clk),
@@ -185,6 +187,7 @@ module rn_agu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_agu_sel.valid),
+      .prev_squash       (prt_agu_sel.flushed),
       .prev_thread       (sel_rec.thread),
       .prev_rec          (sel_rec),
       .stage_load        (sel_live),
@@ -223,6 +226,7 @@ module rn_agu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (rr_valid_q && rr_q.fix),
+      .prev_squash       (1'b0),
       .prev_thread       (rr_q.thread),
       .prev_rec          (rr_q),
       .stage_load        (rc_load),
@@ -272,6 +276,7 @@ module rn_agu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_prev_valid),
+      .prev_squash       (1'b0),
       .prev_thread       (ex_prev_rec.thread),
       .prev_rec          (ex_prev_rec),
       .stage_load        (ex_load),
@@ -605,7 +610,9 @@ module rn_agu
   logic load_launch;
   logic fill_launch;
   bus_t bus_next;
-  bus_t bus_q;
+
+  // One copy of the bus per two partitions, dispatch and rn_regstat
+  (* keep *) bus_t [NUM_BUS_COPIES-1:0] bus_q;
 
   assign load_launch = agu_rpl_slot_req && rpl_agu_slot_grant.valid && (addr_q.dest_tag != '0);
   assign fill_launch = fill_live && (lsu_agu_fill_notice.dest_tag != '0);
@@ -626,11 +633,12 @@ module rn_agu
     if (!rst_n) begin
       bus_q <= '0;
     end else begin
-      bus_q <= bus_next;
+      bus_q <= {NUM_BUS_COPIES{bus_next}};
     end
   end
 
-  assign agu_all_bus = bus_q;
+  assign agu_all_bus      = bus_q[0];
+  assign agu_all_bus_copy = bus_q[NUM_BUS_COPIES-1:1];
 
   // A+3 / Y+2: DATA AT THE PORT
   logic        result_load_next;
@@ -786,6 +794,7 @@ module rn_agu
     prt_agu_sel.kind.is_mul,
     prt_agu_sel.kind.is_div,
     prt_agu_sel.kind.is_pc,
+    prt_agu_sel.cancelled,
     pld_agu_rd_data.use_imm,
     pld_agu_rd_data.br_owner,
     pld_agu_rd_data.br_tag,

@@ -171,8 +171,9 @@ module rn_alu
   // The grant may be killed in its own select cycle. RR drops it one cycle
   // later, so that the kill compare stays off the partition's pick.
   rn_port_stage #(
-      .REC_W    ($bits(op_rec_t)),
-      .LATE_KILL(1'b1)
+      .REC_W       ($bits(op_rec_t)),
+      .LATE_KILL   (1'b1),
+      .SQUASH_AHEAD(1'b1)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -182,6 +183,7 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_alu_sel.valid),
+      .prev_squash       (prt_alu_sel.flushed || prt_alu_sel.cancelled),
       .prev_thread       (rr_d.thread),
       .prev_rec          (rr_d),
       .stage_load        (rr_load),
@@ -215,6 +217,7 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (rr_valid_q && rr_q.fix),
+      .prev_squash       (1'b0),
       .prev_thread       (rr_q.thread),
       .prev_rec          (rr_q),
       .stage_load        (rc_load),
@@ -255,6 +258,7 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_in_valid),
+      .prev_squash       (1'b0),
       .prev_thread       (ex_in_rec.thread),
       .prev_rec          (ex_in_rec),
       .stage_load        (ex_load),
@@ -384,6 +388,7 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_valid_q),
+      .prev_squash       (1'b0),
       .prev_thread       (r1_d.thread),
       .prev_rec          (r1_d),
       .stage_load        (r1_load),

@@ -45,6 +45,7 @@ module rn_cluster
 
   // GLOBAL CONTROL
   thread_vec_t [NUM_FLUSH_COPIES-1:0] fls_all_flush;
+  thread_vec_t [   NUM_ENT_FLUSH-1:0] fls_ent_flush;
   br_mask_t rcv_all_kill_mask;
   br_mask_t rcv_all_clear_mask;
   br_mask_t [NUM_THREADS-1:0] rcv_fls_kill_mask;
@@ -56,7 +57,8 @@ module rn_cluster
   logic     prf_dsp_init_done;
 
   // BUSES AND RESULTS
-  bus_t       [NUM_BUS-1:0] wkup_bus;
+  // Each bus flop has a copy per pair of partitions, one for dispatch and one for rn_regstat
+  bus_t       [NUM_BUS_COPIES-1:0][NUM_BUS-1:0] wkup_bus;
   tag_valid_t [ NUM_WR-1:0] wb_ex;
   wb_t        [ NUM_WR-1:0] wb_r1;
   wb_t        [ NUM_WR-1:0] wb_r2;
@@ -76,6 +78,7 @@ module rn_cluster
 
   sel_t                           [NUM_PARTS-1:0] prt_port_sel;
   bus_t                           [NUM_PARTS-1:0] prt_bus_launch;
+  bus_t [NUM_PARTS-1:0][NUM_BUS_COPIES-1:1]       prt_bus_launch_copy;
   port_open_t                     [NUM_PARTS-1:0] port_prt_open;
   ent_release_t [NUM_PARTS-1:0][1:0]              port_prt_release;
   ent_revert_t  [NUM_PARTS-1:0][1:0]              port_prt_revert;
@@ -98,6 +101,7 @@ module rn_cluster
   scrub_done_t            prf_all_scrub_done;
 
   // MDU AND WRITE SLOTS
+  bus_t [NUM_BUS_COPIES-1:1] mdu_all_bus_copy;
   logic [WBS_SLOTS-1:0] wbs_mdu_slot_busy;
   logic [WBS_SLOTS-1:0] mdu_wbs_slot_free;
   slot_claim_t          mdu_wbs_div_claim;
@@ -125,6 +129,7 @@ module rn_cluster
       .rst_n              (rst_n),
       .rob_fls_flush      (rob_cls_flush),
       .fls_all_flush      (fls_all_flush),
+      .fls_ent_flush      (fls_ent_flush),
       .int_rob_cmp        (int_rob_cmp),
       .rcv_fls_kill_mask  (rcv_fls_kill_mask),
       .rcv_fls_clear_mask (rcv_fls_clear_mask),
@@ -152,7 +157,7 @@ module rn_cluster
       .rcv_all_clear_mask (rcv_all_clear_mask),
       .rpl_all_cancel     (rpl_all_cancel),
       .rpl_all_confirm    (rpl_all_confirm),
-      .wkup_bus           (wkup_bus),
+      .wkup_bus           (wkup_bus[BUS_COPY_DSP]),
       .prt_dsp_valid_vec  (prt_dsp_valid_vec),
       .prt_dsp_free_count (prt_dsp_free_count),
       .prt_dsp_thread_count (prt_dsp_thread_count),
@@ -172,7 +177,7 @@ module rn_cluster
       .rob_all_flush     (fls_all_flush[FLUSH_RGS]),
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
-      .wkup_bus          (wkup_bus),
+      .wkup_bus          (wkup_bus[BUS_COPY_RGS]),
       .dsp_rgs_alloc     (dsp_rgs_alloc),
       .dsp_rgs_ds1_tag   (dsp_rgs_ds1_tag),
       .rgs_dsp_ds1_part  (rgs_dsp_ds1_part),
@@ -185,23 +190,26 @@ module rn_cluster
     rn_sched_part #(
         .PART_ID    (p),
         .PART_CLASS (part_class(p)),
-        .NUM_ENTRIES(part_entries(p))
+        .NUM_ENTRIES(part_entries(p)),
+        .NUM_FLUSH_GROUPS(part_flush_groups(p))
     ) u_part (
         .clk                (clk),
         .rst_n              (rst_n),
         .rob_all_flush      (fls_all_flush[FLUSH_PART+p]),
+        .rob_ent_flush      (fls_ent_flush[part_flush_base(p)+:part_flush_groups(p)]),
         .rcv_all_kill_mask  (rcv_all_kill_mask),
         .rcv_all_clear_mask (rcv_all_clear_mask),
         .rpl_all_cancel     (rpl_all_cancel),
         .rpl_all_confirm    (rpl_all_confirm),
         .rpl_prt_epoch      (rpl_prt_epoch),
-        .wkup_bus           (wkup_bus),
+        .wkup_bus           (wkup_bus[p/2]),
         .dsp_prt_write      (dsp_prt_write[p]),
         .port_prt_open      (port_prt_open[p]),
         .port_prt_release   (port_prt_release[p]),
         .port_prt_revert    (port_prt_revert[p]),
         .prt_port_sel       (prt_port_sel[p]),
         .prt_bus_launch     (prt_bus_launch[p]),
+        .prt_bus_launch_copy(prt_bus_launch_copy[p]),
         .prt_dsp_valid_vec  (prt_dsp_valid_vec[p]),
         .prt_dsp_free_count (prt_dsp_free_count[p]),
         .prt_dsp_thread_count (prt_dsp_thread_count[p])
@@ -294,7 +302,10 @@ module rn_cluster
       );
     end
 
-    assign wkup_bus[a] = prt_bus_launch[a];
+    assign wkup_bus[0][a] = prt_bus_launch[a];
+    for (genvar c = 1; c < NUM_BUS_COPIES; c++) begin : g_bus_copy
+      assign wkup_bus[c][a] = prt_bus_launch_copy[a][c];
+    end
   end
 
   // MULTIPLY AND DIVIDE PORT
@@ -319,7 +330,8 @@ module rn_cluster
       .wbs_mdu_slot_busy  (wbs_mdu_slot_busy),
       .mdu_wbs_div_claim  (mdu_wbs_div_claim),
       .mdu_wbs_slot_free  (mdu_wbs_slot_free),
-      .mdu_all_bus        (wkup_bus[BUS_MDU]),
+      .mdu_all_bus        (wkup_bus[0][BUS_MDU]),
+      .mdu_all_bus_copy   (mdu_all_bus_copy),
       .mdu_all_wb_ex      (wb_ex[BUS_MDU]),
       .mdu_all_wb_r1      (wb_r1[BUS_MDU]),
       .mdu_all_wb_r2      (wb_r2[BUS_MDU]),
@@ -329,6 +341,10 @@ module rn_cluster
       .mdu_prt_revert     (port_prt_revert[PART_MDU]),
       .mdu_all_err        (port_all_err[PART_MDU])
   );
+
+  for (genvar c = 1; c < NUM_BUS_COPIES; c++) begin : g_mdu_bus_copy
+    assign wkup_bus[c][BUS_MDU] = mdu_all_bus_copy[c];
+  end
 
   rn_wbsched u_wbsched (
       .clk               (clk),
@@ -346,6 +362,12 @@ module rn_cluster
   for (genvar g = 0; g < 2; g++) begin : g_agu
     localparam int Part = PART_AGU0 + g;
     localparam int Bus = BUS_LD0 + g;
+
+    bus_t [NUM_BUS_COPIES-1:1] agu_all_bus_copy;
+
+    for (genvar c = 1; c < NUM_BUS_COPIES; c++) begin : g_bus_copy
+      assign wkup_bus[c][Bus] = agu_all_bus_copy[c];
+    end
 
     rn_agu #(
         .AGU_ID(g)
@@ -380,7 +402,8 @@ module rn_cluster
         .agu_rpl_slot_thread  (agu_rpl_slot_thread[g]),
         .rpl_agu_slot_grant   (rpl_agu_slot_grant[g]),
         .agu_rpl_resolve      (agu_rpl_resolve[g]),
-        .agu_all_bus          (wkup_bus[Bus]),
+        .agu_all_bus          (wkup_bus[0][Bus]),
+        .agu_all_bus_copy     (agu_all_bus_copy),
         .agu_all_wb_ex        (wb_ex[Bus]),
         .agu_all_wb_r1        (wb_r1[Bus]),
         .agu_all_wb_r2        (wb_r2[Bus]),

@@ -28,6 +28,7 @@ module rn_mdu
     output logic        [WBS_SLOTS-1:0] mdu_wbs_slot_free,
 
     output bus_t       mdu_all_bus,
+    output bus_t [NUM_BUS_COPIES-1:1] mdu_all_bus_copy,  // copies of the bus for other loads
     output tag_valid_t mdu_all_wb_ex,
     output wb_t        mdu_all_wb_r1,
     output wb_t        mdu_all_wb_r2,
@@ -213,8 +214,9 @@ module rn_mdu
   logic                        div_mcheck;
   xdata_t                      div_result;
 
-  logic                        bus_valid_q;
-  preg_t                       bus_tag_q;
+  // One copy of the bus per two partitions, dispatch and rn_regstat
+  (* keep *) logic  [NUM_BUS_COPIES-1:0] bus_valid_q;
+  (* keep *) preg_t [NUM_BUS_COPIES-1:0] bus_tag_q;
   logic                        bus_load;
   logic                        bus_tag_load;
   preg_t                       bus_tag_d;
@@ -264,8 +266,9 @@ module rn_mdu
   // The grant stage takes the kill of the select cycle one cycle late, so
   // that the kill compare stays off the partition's pick.
   rn_port_stage #(
-      .REC_W    ($bits(op_rec_t)),
-      .LATE_KILL(1'b1)
+      .REC_W       ($bits(op_rec_t)),
+      .LATE_KILL   (1'b1),
+      .SQUASH_AHEAD(1'b1)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -275,6 +278,7 @@ module rn_mdu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_mdu_sel.valid),
+      .prev_squash       (prt_mdu_sel.flushed || prt_mdu_sel.cancelled),
       .prev_thread       (rr_d.thread),
       .prev_rec          (rr_d),
       .stage_load        (rr_load),
@@ -315,6 +319,7 @@ module rn_mdu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (rr_valid_q && rr_fix),
+      .prev_squash       (1'b0),
       .prev_thread       (rr_q.thread),
       .prev_rec          (rr_q),
       .stage_load        (unused_rc_load),
@@ -363,6 +368,7 @@ module rn_mdu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_in_valid),
+      .prev_squash       (1'b0),
       .prev_thread       (ex_in_rec.thread),
       .prev_rec          (ex_in_rec),
       .stage_load        (unused_ex_load),
@@ -543,17 +549,25 @@ module rn_mdu
   assign bus_tag_d = mul_valid_q[0] ? mul_q[0].dest_tag : div_dest_tag;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) bus_valid_q <= 1'b0;
-    else bus_valid_q <= bus_load;
+    if (!rst_n) bus_valid_q <= '0;
+    else bus_valid_q <= {NUM_BUS_COPIES{bus_load}};
   end
 
   always_ff @(posedge clk) begin
-    if (bus_tag_load) bus_tag_q <= bus_tag_d;
+    if (bus_tag_load) bus_tag_q <= {NUM_BUS_COPIES{bus_tag_d}};
   end
 
-  assign mdu_all_bus.valid = bus_valid_q;
-  assign mdu_all_bus.tag = bus_tag_q;
+  assign mdu_all_bus.valid = bus_valid_q[0];
+  assign mdu_all_bus.tag = bus_tag_q[0];
   assign mdu_all_bus.shadow = '0;
+
+  always_comb begin
+    for (int c = 1; c < NUM_BUS_COPIES; c++) begin
+      mdu_all_bus_copy[c].valid  = bus_valid_q[c];
+      mdu_all_bus_copy[c].tag    = bus_tag_q[c];
+      mdu_all_bus_copy[c].shadow = '0;
+    end
+  end
 
   // EARLY TAG FOR THE BYPASS
   assign mdu_all_wb_ex.valid = (mul_run[MulStages-1] && (mul_q[MulStages-1].dest_tag != '0)) ||
@@ -704,7 +718,7 @@ module rn_mdu
   // of its select cycle frees it one cycle later.
   assign mul_fix_sel = prt_mdu_sel.valid && !prt_mdu_sel.kind.is_div && prt_mdu_sel.fix;
   assign mul_sel_dead = prt_mdu_sel.valid && !prt_mdu_sel.kind.is_div && !rr_load;
-  assign sel_flushed = thread_flushed(rob_all_flush, rr_d.thread);
+  assign sel_flushed = prt_mdu_sel.flushed;
 
   assign rr_mul = rr_valid_q && !rr_q.is_div;
   assign rc_mul = rc_valid_q && !rc_q.is_div;

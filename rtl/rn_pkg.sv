@@ -87,6 +87,12 @@ package rn_pkg;
   localparam int BUS_LD1 = NUM_ALU + 2;
   localparam int NUM_WR = NUM_BUS;  // write ports follow the bus order
 
+  // Registered copies of every bus: one per pair of partitions, one for
+  // dispatch and one for rn_regstat
+  localparam int BUS_COPY_DSP = (NUM_PARTS + 1) / 2;
+  localparam int BUS_COPY_RGS = BUS_COPY_DSP + 1;
+  localparam int NUM_BUS_COPIES = BUS_COPY_DSP + 2;
+
   // Operand read ports: two per ALU and the MDU, one per AGU and for STD
   localparam int NUM_RD = 2 * NUM_ALU + 5;
   localparam int RD_MDU = 2 * NUM_ALU;
@@ -121,7 +127,8 @@ package rn_pkg;
   localparam int FLUSH_RPL = 2 * NUM_PARTS + 3;
   localparam int FLUSH_WBS = 2 * NUM_PARTS + 4;
   localparam int FLUSH_RCV = 2 * NUM_PARTS + 5;
-  localparam int NUM_FLUSH_COPIES = 2 * NUM_PARTS + 6;
+  localparam int FLUSH_OUT = 2 * NUM_PARTS + 6;
+  localparam int NUM_FLUSH_COPIES = 2 * NUM_PARTS + 7;
 
   // Register-file initialization after reset, one word per write port per cycle
   localparam int PRF_INIT_CYCLES = (NUM_PREGS + NUM_WR - 1) / NUM_WR;
@@ -306,6 +313,8 @@ package rn_pkg;
     logic fix;  // corrected path, RC stage between RR and EX
     logic [1:0] src_fix;  // per source, the flip that sent it there, already counted
     thread_t thread;
+    logic flushed;  // its thread is flushed in this cycle
+    logic cancelled;  // its shadow meets this cycle's cancel
   } sel_t;
 
   // Port conditions that gate select
@@ -620,6 +629,21 @@ package rn_pkg;
     if (part == PART_STD) return STD_ENTRIES;
     return AGU_ENTRIES;
   endfunction
+
+  // Flush copies of the entries, one per group of eight entries of a partition
+  localparam int FLUSH_GROUP = 8;
+
+  function automatic int part_flush_groups(int part);
+    return (part_entries(part) + FLUSH_GROUP - 1) / FLUSH_GROUP;
+  endfunction
+
+  function automatic int part_flush_base(int part);
+    int base = 0;
+    for (int q = 0; q < part; q++) base += part_flush_groups(q);
+    return base;
+  endfunction
+
+  localparam int NUM_ENT_FLUSH = part_flush_base(NUM_PARTS);
 
   // Largest reserve a partition grants: two reserves fit in it, and one thread
   // alone can still take a whole group into it

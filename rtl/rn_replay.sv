@@ -243,7 +243,7 @@ module rn_replay
     for (int g = 0; g < 2; g++) begin
       sel_thread[g] = thread_of(prt_rpl_agu_sel[g].thread);
       load_sel[g] = prt_rpl_agu_sel[g].valid && prt_rpl_agu_sel[g].kind.is_load &&
-          !thread_flushed(rob_all_flush, sel_thread[g]);
+          !prt_rpl_agu_sel[g].flushed;
       fix_sel[g] = load_sel[g] && prt_rpl_agu_sel[g].fix;
     end
   end

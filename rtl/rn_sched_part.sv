@@ -4,12 +4,14 @@ module rn_sched_part
 #(
     parameter int        PART_ID     = 0,
     parameter op_class_e PART_CLASS  = CLASS_ALU,
-    parameter int        NUM_ENTRIES = 24
+    parameter int        NUM_ENTRIES = 24,
+    parameter int        NUM_FLUSH_GROUPS = (NUM_ENTRIES + FLUSH_GROUP - 1) / FLUSH_GROUP
 ) (
     input logic clk,
     input logic rst_n,
 
-    input thread_vec_t            rob_all_flush,
+    input thread_vec_t                         rob_all_flush,
+    input thread_vec_t [NUM_FLUSH_GROUPS-1:0] rob_ent_flush,  // one copy per group of entries
     input br_mask_t               rcv_all_kill_mask,
     input br_mask_t               rcv_all_clear_mask,
     input shadow_t                rpl_all_cancel,
@@ -25,6 +27,7 @@ module rn_sched_part
 
     output sel_t                   prt_port_sel,
     output bus_t                   prt_bus_launch,
+    output bus_t [NUM_BUS_COPIES-1:1] prt_bus_launch_copy,  // copies of the launch for other loads
     output logic       [MAX_ENTRIES-1:0] prt_dsp_valid_vec,
     output logic       [  ENT_IDX_W:0]   prt_dsp_free_count,
     output ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count
@@ -62,6 +65,7 @@ module rn_sched_part
   logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_d;
   shadow_t    [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_d;
   logic       [   NUM_ENTRIES-1:0]              ent_state_en;
+  logic       [   NUM_ENTRIES-1:0]              ent_thread_flush;  // its thread flushed
   logic       [   NUM_ENTRIES-1:0]              ent_flush;  // valid and its thread flushed
 
   // DISPATCH WRITE DECODE
@@ -190,7 +194,8 @@ module rn_sched_part
           ent_shadow_start[i][EPOCH_LSB+:NUM_EPOCHS] | ent_own_epoch_q[i];
       ent_cancel[i] = shadow_hit(ent_shadow_start[i], rpl_all_cancel);
       ent_killed[i] = br_killed(ent_br_mask_q[i], rcv_all_kill_mask);
-      ent_flush[i] = ent_valid_q[i] & thread_flushed(rob_all_flush, ent_thread_q[i]);
+      ent_thread_flush[i] = thread_flushed(rob_ent_flush[i/FLUSH_GROUP], ent_thread_q[i]);
+      ent_flush[i] = ent_valid_q[i] & ent_thread_flush[i];
 
       unique case (PART_CLASS)
         CLASS_MDU: begin
@@ -244,9 +249,12 @@ module rn_sched_part
 
   // GRANT MUX
   // The launch kind of an ALU grant is a mux of flop bits like the fix flag, so the
-  // bus valid needs no tag compare after the mux.
+  // bus valid needs no tag compare after the mux. The flush of the entry's thread
+  // and the cancel test of its select shadow are formed per entry beside the pick
+  // and muxed the same way, so that the ports test neither after the grant.
   sel_t                   sel_sc;
   logic [NUM_ENTRIES-1:0] ent_has_dest;
+  logic [NUM_ENTRIES-1:0] ent_sel_cancelled;
   logic                   sel_launch_plain;
   logic                   sel_launch_late;
 
@@ -257,6 +265,7 @@ module rn_sched_part
     sel_launch_late  = 1'b0;
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       ent_has_dest[i] = ent_fixed_q[i].dest_tag != '0;
+      ent_sel_cancelled[i] = shadow_hit(ent_shadow_sel[i], rpl_all_cancel);
       if (ent_grant_sc[i]) begin
         sel_sc.idx       = sel_sc.idx | ENT_IDX_W'(i);
         sel_sc.src1_tag  = sel_sc.src1_tag | src_tag_q[i][0];
@@ -270,6 +279,8 @@ module rn_sched_part
         sel_sc.fix       = sel_sc.fix | ent_fix[i];
         sel_sc.src_fix   = sel_sc.src_fix | src_fix_q[i];
         sel_sc.thread    = sel_sc.thread | ent_thread_q[i];
+        sel_sc.flushed   = sel_sc.flushed | ent_thread_flush[i];
+        sel_sc.cancelled = sel_sc.cancelled | ent_sel_cancelled[i];
         sel_launch_plain = sel_launch_plain | (ent_has_dest[i] & ~ent_fix[i]);
         sel_launch_late  = sel_launch_late | (ent_has_dest[i] & ent_fix[i]);
       end
@@ -415,7 +426,6 @@ module rn_sched_part
     shadow_t  late_shadow_q;
     logic     late_live;
     bus_t     launch_d;
-    bus_t     launch_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -457,17 +467,23 @@ module rn_sched_part
       end
     end
 
+    // Every bus flop has one copy per two partitions and one each for dispatch
+    // and rn_regstat, so that no tag bit drives more than two partitions' CAMs.
+    (* keep *) bus_t [NUM_BUS_COPIES-1:0] launch_copy_q;
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        launch_q <= '0;
+        launch_copy_q <= '0;
       end else begin
-        launch_q <= launch_d;
+        launch_copy_q <= {NUM_BUS_COPIES{launch_d}};
       end
     end
 
-    assign prt_bus_launch = launch_q;
+    assign prt_bus_launch      = launch_copy_q[0];
+    assign prt_bus_launch_copy = launch_copy_q[NUM_BUS_COPIES-1:1];
   end else begin : g_no_launch
-    assign prt_bus_launch = '0;
+    assign prt_bus_launch      = '0;
+    assign prt_bus_launch_copy = '0;
   end
 
   // OCCUPANCY TO DISPATCH

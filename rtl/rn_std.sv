@@ -121,9 +121,10 @@ module rn_std
   // record loads every cycle, which keeps the grant off its enables, and is read
   // only while the stage is valid.
   rn_port_stage #(
-      .REC_W      ($bits(std_rec_t)),
-      .LATE_KILL  (1'b1),
-      .LOAD_ALWAYS(1'b1)
+      .REC_W       ($bits(std_rec_t)),
+      .LATE_KILL   (1'b1),
+      .SQUASH_AHEAD(1'b1),
+      .LOAD_ALWAYS (1'b1)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -133,6 +134,7 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_std_sel.valid),
+      .prev_squash       (prt_std_sel.flushed || prt_std_sel.cancelled),
       .prev_thread       (rec_sc.thread),
       .prev_rec          (rec_sc),
       .stage_load        (load_rr),
@@ -161,6 +163,7 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (valid_rr_q && rec_rr_q.fix),
+      .prev_squash       (1'b0),
       .prev_thread       (rec_rr_q.thread),
       .prev_rec          (rec_rr_q),
       .stage_load        (load_rc),
@@ -189,6 +192,7 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (valid_to_ex),
+      .prev_squash       (1'b0),
       .prev_thread       (rec_to_ex.thread),
       .prev_rec          (rec_to_ex),
       .stage_load        (load_ex),
@@ -233,6 +237,7 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (valid_ex_q),
+      .prev_squash       (1'b0),
       .prev_thread       (rec_to_r1.thread),
       .prev_rec          (rec_to_r1),
       .stage_load        (load_r1),

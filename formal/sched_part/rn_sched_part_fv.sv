@@ -30,6 +30,7 @@ module rn_sched_part_fv
   // DESIGN
   sel_t                   prt_port_sel;
   bus_t                   prt_bus_launch;
+  bus_t [NUM_BUS_COPIES-1:1] prt_bus_launch_copy;
   logic [MAX_ENTRIES-1:0] prt_dsp_valid_vec;
   logic [    ENT_IDX_W:0] prt_dsp_free_count;
   ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count;
@@ -47,6 +48,7 @@ module rn_sched_part_fv
       .clk               (clk),
       .rst_n             (rst_n),
       .rob_all_flush     (rob_all_flush),
+      .rob_ent_flush     (rob_all_flush),
       .rcv_all_kill_mask (rcv_all_kill_mask),
       .rcv_all_clear_mask(rcv_all_clear_mask),
       .rpl_all_cancel    (rpl_all_cancel),
@@ -59,6 +61,7 @@ module rn_sched_part_fv
       .port_prt_revert   (port_prt_revert),
       .prt_port_sel      (prt_port_sel),
       .prt_bus_launch    (prt_bus_launch),
+      .prt_bus_launch_copy(prt_bus_launch_copy),
       .prt_dsp_valid_vec (prt_dsp_valid_vec),
       .prt_dsp_free_count(prt_dsp_free_count),
       .prt_dsp_thread_count(prt_dsp_thread_count)

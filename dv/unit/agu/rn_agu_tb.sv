@@ -165,6 +165,20 @@ module rn_agu_tb;
   shadow_t rpl_all_confirm;
   epoch_t rpl_prt_epoch;
   sel_t [NumPorts-1:0] prt_sel;
+  sel_t [NumPorts-1:0] prt_sel_in;  // with the flush and cancel of the grant
+
+  // The partition marks a grant of a flushed thread or with a cancelled shadow.
+  // Continuous assignments add no process, so the random sequence of the test stays as it was.
+  function automatic sel_t marked(sel_t grant, thread_vec_t flush, shadow_t cancel);
+    sel_t result = grant;
+    result.flushed   = flush[thread_of(grant.thread)];
+    result.cancelled = (grant.shadow & cancel) != '0;
+    return result;
+  endfunction
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_marked
+    assign prt_sel_in[p] = marked(prt_sel[p], rob_all_flush, rpl_all_cancel);
+  end
   ent_idx_t [NumPorts-1:0] pld_rd_idx;
   payload_t [NumPorts-1:0] pld_rd_data;
   logic [NumPorts-1:0] pld_rd_perr;
@@ -244,7 +258,7 @@ module rn_agu_tb;
         .rcv_all_clear_mask (rcv_all_clear_mask),
         .rpl_all_cancel     (rpl_all_cancel),
         .rpl_all_confirm    (rpl_all_confirm),
-        .prt_agu_sel        (prt_sel[g]),
+        .prt_agu_sel        (prt_sel_in[g]),
         .agu_pld_rd_idx     (pld_rd_idx[g]),
         .pld_agu_rd_data    (pld_rd_data[g]),
         .pld_agu_rd_perr    (pld_rd_perr[g]),
@@ -287,7 +301,7 @@ module rn_agu_tb;
       .rcv_all_clear_mask(rcv_all_clear_mask),
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
-      .prt_std_sel       (prt_sel[PortStd]),
+      .prt_std_sel       (prt_sel_in[PortStd]),
       .std_pld_rd_idx    (pld_rd_idx[PortStd]),
       .pld_std_rd_data   (pld_rd_data[PortStd]),
       .pld_std_rd_perr   (pld_rd_perr[PortStd]),
@@ -315,7 +329,7 @@ module rn_agu_tb;
       .clk                (clk),
       .rst_n              (rst_n),
       .rob_all_flush      (rob_all_flush),
-      .prt_rpl_agu_sel    (prt_sel[1:0]),
+      .prt_rpl_agu_sel    (prt_sel_in[1:0]),
       .agu_rpl_slot_req   (agu_rpl_slot_req),
       .agu_rpl_slot_thread(agu_rpl_slot_thread),
       .rpl_agu_slot_grant (rpl_agu_slot_grant),

@@ -89,6 +89,7 @@ module rn_alu_tb;
   shadow_t                   rpl_all_confirm;
 
   sel_t                      sel                [NumDut];
+  sel_t                      sel_in             [NumDut];  // with the flush and cancel of the grant
   ent_idx_t                  pld_idx            [NumDut];
   payload_t                  pld_data           [NumDut];
   logic                      pld_perr           [NumDut];
@@ -123,7 +124,18 @@ module rn_alu_tb;
 
   always #5 clk = !clk;
 
+  // The partition marks a grant of a flushed thread or with a cancelled shadow
+  function automatic sel_t marked(sel_t grant, thread_vec_t flush, shadow_t cancel);
+    sel_t result = grant;
+    result.flushed   = flush[thread_of(grant.thread)];
+    result.cancelled = (grant.shadow & cancel) != '0;
+    return result;
+  endfunction
+
   for (genvar d = 0; d < NumDut; d++) begin : g_dut
+    // Continuous assignments add no process, so the random sequence of the test stays as it was
+    assign sel_in[d] = marked(sel[d], rob_all_flush, rpl_all_cancel);
+
     rn_alu #(
         .ALU_ID    (AluId[d]),
         .HAS_BRANCH(d == 0)
@@ -135,7 +147,7 @@ module rn_alu_tb;
         .rcv_all_clear_mask(rcv_all_clear_mask),
         .rpl_all_cancel    (rpl_all_cancel),
         .rpl_all_confirm   (rpl_all_confirm),
-        .prt_alu_sel       (sel[d]),
+        .prt_alu_sel       (sel_in[d]),
         .alu_pld_rd_idx    (pld_idx[d]),
         .pld_alu_rd_data   (pld_data[d]),
         .pld_alu_rd_perr   (pld_perr[d]),

@@ -97,6 +97,8 @@ module rn_mdu_tb;
   ent_revert_t  [          1:0] revert_ch;
   err_event_t                   err;
   sel_t         [          1:0] agu_sel;
+  sel_t                         sel_in;  // grants as the partition marks them
+  sel_t         [          1:0] agu_sel_in;
   logic         [          1:0] fill_open;
 
   always #5 clk = !clk;
@@ -109,7 +111,7 @@ module rn_mdu_tb;
       .rcv_all_clear_mask(rcv_all_clear_mask),
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
-      .prt_mdu_sel       (sel),
+      .prt_mdu_sel       (sel_in),
       .mdu_pld_rd_idx    (pld_idx),
       .pld_mdu_rd_data   (pld_data),
       .pld_mdu_rd_perr   (pld_perr),
@@ -137,16 +139,17 @@ module rn_mdu_tb;
       .clk              (clk),
       .rst_n            (rst_n),
       .rob_all_flush    (rob_all_flush),
-      .prt_wbs_mdu_sel  (sel),
+      .prt_wbs_mdu_sel  (sel_in),
       .mdu_wbs_div_claim(div_claim),
       .mdu_wbs_slot_free(slot_free),
       .wbs_mdu_slot_busy(slot_busy),
-      .prt_wbs_agu_sel  (agu_sel),
+      .prt_wbs_agu_sel  (agu_sel_in),
       .wbs_agu_fill_open(fill_open)
   );
 
   // STORE-DATA PORT
   sel_t                         std_sel;
+  sel_t                         std_sel_in;
   ent_idx_t                     std_pld_idx;
   payload_t                     std_pld_data;
   logic                         std_pld_perr;
@@ -163,6 +166,20 @@ module rn_mdu_tb;
   ent_revert_t  [          1:0] std_revert;
   err_event_t                   std_err;
 
+  // The partition marks a grant of a flushed thread or with a cancelled shadow
+  function automatic sel_t marked(sel_t grant, thread_vec_t flush, shadow_t cancel);
+    sel_t result = grant;
+    result.flushed   = flush[thread_of(grant.thread)];
+    result.cancelled = (grant.shadow & cancel) != '0;
+    return result;
+  endfunction
+
+  // Continuous assignments add no process, so the random sequence of the test stays as it was
+  assign sel_in        = marked(sel, rob_all_flush, rpl_all_cancel);
+  assign agu_sel_in[0] = marked(agu_sel[0], rob_all_flush, rpl_all_cancel);
+  assign agu_sel_in[1] = marked(agu_sel[1], rob_all_flush, rpl_all_cancel);
+  assign std_sel_in    = marked(std_sel, rob_all_flush, rpl_all_cancel);
+
   rn_std u_std (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -171,7 +188,7 @@ module rn_mdu_tb;
       .rcv_all_clear_mask(rcv_all_clear_mask),
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
-      .prt_std_sel       (std_sel),
+      .prt_std_sel       (std_sel_in),
       .std_pld_rd_idx    (std_pld_idx),
       .pld_std_rd_data   (std_pld_data),
       .pld_std_rd_perr   (std_pld_perr),

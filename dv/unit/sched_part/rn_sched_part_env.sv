@@ -24,6 +24,7 @@ module rn_sched_part_env
   part_in_t                   dut_in;
   sel_t                       prt_port_sel;
   bus_t                       prt_bus_launch;
+  bus_t [NUM_BUS_COPIES-1:1]  prt_bus_launch_copy;
   logic     [MAX_ENTRIES-1:0] prt_dsp_valid_vec;
   logic     [    ENT_IDX_W:0] prt_dsp_free_count;
   ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count;
@@ -41,6 +42,7 @@ module rn_sched_part_env
       .clk               (clk),
       .rst_n             (rst_n),
       .rob_all_flush     (dut_in.flush),
+      .rob_ent_flush     ({((NUM_ENTRIES + FLUSH_GROUP - 1) / FLUSH_GROUP){dut_in.flush}}),
       .rcv_all_kill_mask (dut_in.kill),
       .rcv_all_clear_mask(dut_in.clear),
       .rpl_all_cancel    (dut_in.cancel),
@@ -53,6 +55,7 @@ module rn_sched_part_env
       .port_prt_revert   (dut_in.revert),
       .prt_port_sel      (prt_port_sel),
       .prt_bus_launch    (prt_bus_launch),
+      .prt_bus_launch_copy(prt_bus_launch_copy),
       .prt_dsp_valid_vec (prt_dsp_valid_vec),
       .prt_dsp_free_count(prt_dsp_free_count),
       .prt_dsp_thread_count(prt_dsp_thread_count)

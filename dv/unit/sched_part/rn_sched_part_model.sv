@@ -228,6 +228,8 @@ package rn_sched_part_tb_pkg;
         end
         expected.kind = kind[pick];
         expected.thread = thread[pick];
+        expected.flushed = in.flush[thread[pick]];
+        expected.cancelled = (expected.shadow & in.cancel) != '0;
         for (int i = 0; i < num_entries; i++) begin
           if (eligible[i] && i != pick) events.waits_behind_older++;
           if (eligible[i] && i != pick && thread[i] != thread[pick]) begin
