@@ -82,14 +82,16 @@ stage, RC, between RR and EX (see ECC and parity).
 
 A producer launches its tag in its broadcast cycle ``B``. The bus is a
 register, so the CAMs compare the tag in ``B + 1``, where the consumer can be
-selected at once. Every bus register is duplicated: one copy per pair of
-partitions, one for dispatch and one for ``rn_regstat``, so that a tag bit
-drives the CAMs of two partitions at most. The copies carry the keep
-attribute, which stops synthesis from merging them. The consumer then reads in ``B + 2`` and executes in
+selected at once. The consumer then reads in ``B + 2`` and executes in
 ``B + 3``, so the producer's result must be in R1 by ``B + 3``. That puts
 ``B`` two cycles before the producer's last execute cycle, which is the
 latency-advance rule of "The Issue Pipeline" (section on multi-cycle
 instruction timing) for a wakeup-to-execute distance of two.
+
+Every bus register is duplicated: one copy per partition, one for dispatch
+and one for ``rn_regstat``, so that a tag bit drives the CAM of one partition
+only. The copies carry the keep attribute, which stops synthesis from merging
+them.
 
 .. list-table::
    :header-rows: 1

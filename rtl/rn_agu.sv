@@ -611,7 +611,7 @@ module rn_agu
   logic fill_launch;
   bus_t bus_next;
 
-  // One copy of the bus per two partitions, dispatch and rn_regstat
+  // One copy of the bus per partition, one for dispatch and one for rn_regstat
   (* keep *) bus_t [NUM_BUS_COPIES-1:0] bus_q;
 
   assign load_launch = agu_rpl_slot_req && rpl_agu_slot_grant.valid && (addr_q.dest_tag != '0);

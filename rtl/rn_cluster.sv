@@ -57,7 +57,7 @@ module rn_cluster
   logic     prf_dsp_init_done;
 
   // BUSES AND RESULTS
-  // Each bus flop has a copy per pair of partitions, one for dispatch and one for rn_regstat
+  // Each bus flop has a copy per partition, one for dispatch and one for rn_regstat
   bus_t       [NUM_BUS_COPIES-1:0][NUM_BUS-1:0] wkup_bus;
   tag_valid_t [ NUM_WR-1:0] wb_ex;
   wb_t        [ NUM_WR-1:0] wb_r1;
@@ -202,7 +202,7 @@ module rn_cluster
         .rpl_all_cancel     (rpl_all_cancel),
         .rpl_all_confirm    (rpl_all_confirm),
         .rpl_prt_epoch      (rpl_prt_epoch),
-        .wkup_bus           (wkup_bus[p/2]),
+        .wkup_bus           (wkup_bus[p]),
         .dsp_prt_write      (dsp_prt_write[p]),
         .port_prt_open      (port_prt_open[p]),
         .port_prt_release   (port_prt_release[p]),

@@ -214,7 +214,7 @@ module rn_mdu
   logic                        div_mcheck;
   xdata_t                      div_result;
 
-  // One copy of the bus per two partitions, dispatch and rn_regstat
+  // One copy of the bus per partition, one for dispatch and one for rn_regstat
   (* keep *) logic  [NUM_BUS_COPIES-1:0] bus_valid_q;
   (* keep *) preg_t [NUM_BUS_COPIES-1:0] bus_tag_q;
   logic                        bus_load;

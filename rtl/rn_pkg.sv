@@ -87,9 +87,9 @@ package rn_pkg;
   localparam int BUS_LD1 = NUM_ALU + 2;
   localparam int NUM_WR = NUM_BUS;  // write ports follow the bus order
 
-  // Registered copies of every bus: one per pair of partitions, one for
-  // dispatch and one for rn_regstat
-  localparam int BUS_COPY_DSP = (NUM_PARTS + 1) / 2;
+  // Registered copies of every bus: one per partition, one for dispatch and
+  // one for rn_regstat
+  localparam int BUS_COPY_DSP = NUM_PARTS;
   localparam int BUS_COPY_RGS = BUS_COPY_DSP + 1;
   localparam int NUM_BUS_COPIES = BUS_COPY_DSP + 2;
 

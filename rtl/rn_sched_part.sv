@@ -467,8 +467,8 @@ module rn_sched_part
       end
     end
 
-    // Every bus flop has one copy per two partitions and one each for dispatch
-    // and rn_regstat, so that no tag bit drives more than two partitions' CAMs.
+    // Every bus flop has one copy per partition and one each for dispatch and
+    // rn_regstat, so that no tag bit drives the CAMs of more than one partition.
     (* keep *) bus_t [NUM_BUS_COPIES-1:0] launch_copy_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
