@@ -273,15 +273,6 @@ an entry is a thread select of flops ahead of the pick and no copy drives more
 than 16 entry terms. No kill or flush formed in a cycle reaches the pick or a
 RAM write enable in that cycle.
 
-The ports would otherwise test the granted record against the flush and the
-cancel after the pick. The partition forms both terms for every entry beside
-the pick instead, and muxes them by the one-hot grant like the other fields:
-``flushed`` (the entry's thread is flushed) and ``cancelled`` (its select
-shadow meets this cycle's cancel). The grant stage of every port
-(``SQUASH_AHEAD`` of ``rn_port_stage``), the multiply give-back and divider
-claim, the load fill chain of ``rn_wbsched`` and the tracker budget take them
-from the grant, so only the record mux and the stage load follow the pick.
-
 * A killed entry can be granted in its kill cycle. The grant is seen at the
   port with its branch mask, the port drops the record in RR with a
   registered copy of the kill, and the entry is freed at the end of the kill
@@ -296,6 +287,22 @@ from the grant, so only the record mux and the stage load follow the pick.
   entry free.
 * A kill and a cancel that meet on one entry free it. The kill wins over the
   revert to waiting.
+
+The ports would otherwise test the granted record against the flush and the
+cancel after the pick. The partition forms these terms for every entry beside
+the pick instead, and muxes them by the one-hot grant like the other fields:
+
+* ``flushed``: the entry's thread is flushed.
+* ``cancelled``: its select shadow meets this cycle's cancel.
+* ``mul_plain_drop`` and ``mul_fix_drop``: a plain or corrected multiply that
+  is flushed or cancelled, which gives its write slot back at once.
+* ``mul_fix_kept``: a corrected multiply of a thread not flushed, which may
+  take the divider's far claim.
+
+The grant stage of every port (``SQUASH_AHEAD`` of ``rn_port_stage``), the
+multiply give-back, the divider claim, the load fill chain of ``rn_wbsched``
+and the tracker budget take them from the grant, so only the record mux and
+the stage load follow the pick.
 
 No two dispatch slots name one entry, so the write slots are merged by AND-OR
 and not by a mux chain in slot order. Dispatch writes free entries only, so

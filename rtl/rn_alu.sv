@@ -191,6 +191,12 @@ module rn_alu
       .stage_rec_q       (rr_q)
   );
 
+  // The write-slot terms of a grant serve the MDU port only
+  logic [2:0] sel_unused;
+  assign sel_unused = {
+    prt_alu_sel.mul_plain_drop, prt_alu_sel.mul_fix_drop, prt_alu_sel.mul_fix_kept
+  };
+
   // PC READ
   // A grant killed in its select cycle still asks, and its answer is not used.
   assign alu_fe_pc_req.valid = HAS_BRANCH && prt_alu_sel.valid && prt_alu_sel.kind.is_pc;

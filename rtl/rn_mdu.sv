@@ -235,10 +235,7 @@ module rn_mdu
   preg_t                       r2_tag_q;
   xdata_t                      r2_data_q;
 
-  logic                        mul_fix_sel;
-  logic                        sel_flushed;
   logic                        div_fix_slot;
-  logic                        mul_sel_dead;
   logic        [WBS_SLOTS-1:0] slot_free;
 
   logic                        revert_valid_q;
@@ -716,10 +713,6 @@ module rn_mdu
   // slot, by its offset in this cycle. A grant that does not enter RR frees
   // the slot reserved for it in this cycle, and one dropped in RR by the kill
   // of its select cycle frees it one cycle later.
-  assign mul_fix_sel = prt_mdu_sel.valid && !prt_mdu_sel.kind.is_div && prt_mdu_sel.fix;
-  assign mul_sel_dead = prt_mdu_sel.valid && !prt_mdu_sel.kind.is_div && !rr_load;
-  assign sel_flushed = prt_mdu_sel.flushed;
-
   assign rr_mul = rr_valid_q && !rr_q.is_div;
   assign rc_mul = rc_valid_q && !rc_q.is_div;
 
@@ -739,9 +732,9 @@ module rn_mdu
 
   always_comb begin
     slot_free = '0;
-    slot_free[MUL_SLOT_OFS] |= mul_sel_dead && !prt_mdu_sel.fix;
-    slot_free[MUL_FIX_SLOT_OFS] |= mul_sel_dead && prt_mdu_sel.fix &&
-        !(sel_flushed && div_fix_slot);
+    slot_free[MUL_SLOT_OFS] |= prt_mdu_sel.mul_plain_drop;
+    slot_free[MUL_FIX_SLOT_OFS] |= prt_mdu_sel.mul_fix_drop &&
+        !(prt_mdu_sel.flushed && div_fix_slot);
     slot_free[RrSlotOfs] |= rr_mul && !rr_fix && rr_dead;
     slot_free[RrFixSlotOfs] |= rr_mul && rr_fix && rr_dead;
     slot_free[RrSlotOfs] |= rr_dropped_mul && !rr_fix;
@@ -763,7 +756,7 @@ module rn_mdu
   // other thread's divide to a later slot.
   assign div_fix_slot = div_slot_held.valid &&
       (div_slot_held.offset == WBS_OFS_W'(MUL_FIX_SLOT_OFS));
-  assign div_slot_taken = mul_fix_sel && !sel_flushed && div_fix_slot;
+  assign div_slot_taken = prt_mdu_sel.mul_fix_kept && div_fix_slot;
 
   assign mdu_prt_open.mul_open = !wbs_mdu_slot_busy[MUL_SLOT_OFS];
   assign mdu_prt_open.mul_fix_open = !wbs_mdu_slot_busy[MUL_FIX_SLOT_OFS] || div_fix_slot;

@@ -315,6 +315,9 @@ package rn_pkg;
     thread_t thread;
     logic flushed;  // its thread is flushed in this cycle
     logic cancelled;  // its shadow meets this cycle's cancel
+    logic mul_plain_drop;  // plain multiply, flushed or cancelled
+    logic mul_fix_drop;  // corrected multiply, flushed or cancelled
+    logic mul_fix_kept;  // corrected multiply of a thread not flushed
   } sel_t;
 
   // Port conditions that gate select

@@ -112,9 +112,10 @@ module rn_std
       };
 
   // Store data has one source and no destination
-  logic [2*PREG_W+$bits(op_kind_t):0] sel_unused;
+  logic [2*PREG_W+$bits(op_kind_t)+3:0] sel_unused;
   assign sel_unused = {
-    prt_std_sel.src2_tag, prt_std_sel.dest_tag, prt_std_sel.kind, prt_std_sel.src_fix[1]
+    prt_std_sel.src2_tag, prt_std_sel.dest_tag, prt_std_sel.kind, prt_std_sel.src_fix[1],
+    prt_std_sel.mul_plain_drop, prt_std_sel.mul_fix_drop, prt_std_sel.mul_fix_kept
   };
 
   // A grant killed in its own select cycle is dropped here one cycle later. The

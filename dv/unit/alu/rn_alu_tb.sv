@@ -129,6 +129,11 @@ module rn_alu_tb;
     sel_t result = grant;
     result.flushed   = flush[thread_of(grant.thread)];
     result.cancelled = (grant.shadow & cancel) != '0;
+    result.mul_plain_drop = grant.valid && grant.kind.is_mul && !grant.fix &&
+        (result.flushed || result.cancelled);
+    result.mul_fix_drop = grant.valid && grant.kind.is_mul && grant.fix &&
+        (result.flushed || result.cancelled);
+    result.mul_fix_kept = grant.valid && grant.kind.is_mul && grant.fix && !result.flushed;
     return result;
   endfunction
 
