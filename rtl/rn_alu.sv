@@ -174,8 +174,9 @@ module rn_alu
   // The grant may be killed in its own select cycle. RR drops it one cycle
   // later, so that the kill compare stays off the partition's pick.
   rn_port_stage #(
-      .REC_W    ($bits(op_rec_t)),
-      .LATE_KILL(1'b1)
+      .REC_W       ($bits(op_rec_t)),
+      .LATE_KILL   (1'b1),
+      .SQUASH_AHEAD(1'b1)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -185,12 +186,19 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_alu_sel.valid),
+      .prev_squash       (prt_alu_sel.flushed || prt_alu_sel.cancelled),
       .prev_thread       (rr_d.thread),
       .prev_rec          (rr_d),
       .stage_load        (rr_load),
       .stage_valid_q     (rr_valid_q),
       .stage_rec_q       (rr_q)
   );
+
+  // The write-slot terms of a grant serve the MDU port only
+  logic [2:0] sel_unused;
+  assign sel_unused = {
+    prt_alu_sel.mul_plain_drop, prt_alu_sel.mul_fix_drop, prt_alu_sel.mul_fix_kept
+  };
 
   // PC READ
   // A grant killed in its select cycle still asks, and its answer is not used.
@@ -218,6 +226,7 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (rr_valid_q && rr_q.fix),
+      .prev_squash       (1'b0),
       .prev_thread       (rr_q.thread),
       .prev_rec          (rr_q),
       .stage_load        (rc_load),
@@ -258,6 +267,7 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_in_valid),
+      .prev_squash       (1'b0),
       .prev_thread       (ex_in_rec.thread),
       .prev_rec          (ex_in_rec),
       .stage_load        (ex_load),
@@ -387,6 +397,7 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_valid_q),
+      .prev_squash       (1'b0),
       .prev_thread       (r1_d.thread),
       .prev_rec          (r1_d),
       .stage_load        (r1_load),

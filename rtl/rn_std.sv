@@ -113,18 +113,20 @@ module rn_std
       };
 
   // Store data has one source and no destination
-  logic [2*PREG_W+$bits(op_kind_t):0] sel_unused;
+  logic [2*PREG_W+$bits(op_kind_t)+3:0] sel_unused;
   assign sel_unused = {
-    prt_std_sel.src2_tag, prt_std_sel.dest_tag, prt_std_sel.kind, prt_std_sel.src_fix[1]
+    prt_std_sel.src2_tag, prt_std_sel.dest_tag, prt_std_sel.kind, prt_std_sel.src_fix[1],
+    prt_std_sel.mul_plain_drop, prt_std_sel.mul_fix_drop, prt_std_sel.mul_fix_kept
   };
 
   // A grant killed in its own select cycle is dropped here one cycle later. The
   // record loads every cycle, which keeps the grant off its enables, and is read
   // only while the stage is valid.
   rn_port_stage #(
-      .REC_W      ($bits(std_rec_t)),
-      .LATE_KILL  (1'b1),
-      .LOAD_ALWAYS(1'b1)
+      .REC_W       ($bits(std_rec_t)),
+      .LATE_KILL   (1'b1),
+      .SQUASH_AHEAD(1'b1),
+      .LOAD_ALWAYS (1'b1)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -134,6 +136,7 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_std_sel.valid),
+      .prev_squash       (prt_std_sel.flushed || prt_std_sel.cancelled),
       .prev_thread       (rec_sc.thread),
       .prev_rec          (rec_sc),
       .stage_load        (load_rr),
@@ -162,6 +165,7 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (valid_rr_q && rec_rr_q.fix),
+      .prev_squash       (1'b0),
       .prev_thread       (rec_rr_q.thread),
       .prev_rec          (rec_rr_q),
       .stage_load        (load_rc),
@@ -190,6 +194,7 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (valid_to_ex),
+      .prev_squash       (1'b0),
       .prev_thread       (rec_to_ex.thread),
       .prev_rec          (rec_to_ex),
       .stage_load        (load_ex),
@@ -234,6 +239,7 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (valid_ex_q),
+      .prev_squash       (1'b0),
       .prev_thread       (rec_to_r1.thread),
       .prev_rec          (rec_to_r1),
       .stage_load        (load_r1),
