@@ -171,10 +171,19 @@ keep everything else off that path:
   first op up its chain that does not follow. The chains are resolved by
   doubling, in three steps for six ops.
 * The entries promised to each partition are counted as the group leaves DS1,
-  over the ops that survive the kill of that cycle, so the credits and the
-  entries kept from the next pick start from flops.
+  over the ops that survive the kill and flush of that cycle, so the credits
+  and the entries kept from the next pick start from flops. The count is a
+  thermometer code built like the need below, and it is registered as it is
+  for the next pick and as a binary count two gate levels later for the
+  credits. The rank of each op among its partition's ops comes from the same
+  tree of partial counts.
 * The need of each partition is counted as a thermometer code and tested
   against credit thresholds that are ready before the steering is.
+* The reserve, claim and park tests compare sums of flops and never a
+  floored difference, so each is one add and one compare deep. They are
+  worked out for either thread in DS1 and chosen at the end by a copy of the
+  turn flop, and the credits read a copy of the recirculation bit of their
+  own.
 * The move decision enables no data flop. The DS2 slot takes the DS1 group in
   every cycle. A group that does not move stays there with the recirculation
   bit set and is the DS1 group again in the next cycle, while the DS1 slot

@@ -62,6 +62,16 @@ module rn_dispatch
     for (int t = 0; t < NUM_THREADS; t++) if (thread_t'(t) == thread) group_pick = groups[t];
   endfunction
 
+  // Count of a thermometer code (bit n set when the count exceeds n)
+  function automatic count_t therm_count(logic [Width-1:0] therm);
+    count_t count;
+    count = '0;
+    for (int n = 1; n <= Width; n++) begin
+      if (therm[n-1] && ((n == Width) || !therm[n])) count = count | count_t'(n);
+    end
+    return count;
+  endfunction
+
   // Kill drops slots and clear drops mask bits, in every cycle a group is seen.
   function automatic dsp_group_t group_masked(dsp_group_t group, br_mask_t kill, br_mask_t clear);
     dsp_group_t result;
@@ -94,6 +104,7 @@ module rn_dispatch
   // one per partition for its picks and one per op for the fields that steering
   // does not read. The keep attribute stops synthesis from merging the copies.
   (* keep *)logic       [NUM_PARTS-1:0] ds2_idle_part_q;
+  (* keep *)logic       [NUM_PARTS-1:0] ds2_idle_credit_q;
   (* keep *)logic       [    Width-1:0] recirc_data_q;
 
   // Steering reads a recirculating group from a copy of the fields it needs.
@@ -207,7 +218,7 @@ module rn_dispatch
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       part_credit[p] = prt_dsp_free_count[p];
-      if (!ds2_idle_part_q[p]) begin
+      if (!ds2_idle_credit_q[p]) begin
         part_credit[p] = prt_dsp_free_count[p] - credit_t'(ds2_promised_q[p]);
       end
     end
@@ -218,43 +229,64 @@ module rn_dispatch
   // not take what the other thread's reserve still owes it, nor, while the other
   // thread's parked group would fit beside its own entries, what that group
   // needs. The parked group is let back into DS1 early when it would pass now.
-  // Every term is a flop, so the covers are ready long before the steering.
-  count_t [NUM_PARTS-1:0]            park_need_q;
-  logic   [NUM_PARTS-1:0][Width-1:0] reserve_covers;
-  logic   [NUM_PARTS-1:0]            park_fits;
-  logic                              park_ready;
+  // Each floored difference is split into two plain compares of sums, which
+  // are worked out for either thread in DS1 and chosen by a copy of the turn
+  // flop at the end, so that no subtract chain or turn fan-out sits in front
+  // of the steering.
+  count_t  [  NUM_PARTS-1:0]                           park_need_q;
+  logic    [  NUM_PARTS-1:0][    Width-1:0]            reserve_covers;
+  logic    [  NUM_PARTS-1:0]                           park_fits;
+  logic                                                park_ready;
+  logic    [NUM_THREADS-1:0][NUM_PARTS-1:0][Width-1:0] covers_by_turn;
+  logic    [NUM_THREADS-1:0][NUM_PARTS-1:0]            fits_by_turn;
+  (* keep *)thread_t                                             turn_credit_q;
 
   always_comb begin
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      int   reserve;
-      int   promised;
-      int   held_own;
-      int   held_other;
-      int   keep_own;
-      int   keep_other;
-      int   keep;
-      int   need;
-      logic claim;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        int   free;
+        int   reserve;
+        int   promised;
+        int   held_own;
+        int   held_other;
+        int   need;
+        logic claim;
 
-      reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve) :
-          part_reserve_max(p);
-      promised = ds2_idle_part_q[p] ? 0 : int'(ds2_promised_q[p]);
-      held_own = int'(count_pick(prt_dsp_thread_count[p], ds1_thread)) +
-          ((ds2_slot_thread_q == ds1_thread) ? promised : 0);
-      held_other = int'(count_pick(prt_dsp_thread_count[p], other_thread)) +
-          ((ds2_slot_thread_q == other_thread) ? promised : 0);
-      keep_own = (reserve > held_own) ? reserve - held_own : 0;
-      keep_other = (reserve > held_other) ? reserve - held_other : 0;
-      need = int'(park_need_q[p]);
+        free = int'(prt_dsp_free_count[p]);
+        reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve) :
+            part_reserve_max(p);
+        promised = ds2_idle_credit_q[p] ? 0 : int'(ds2_promised_q[p]);
+        held_own = int'(prt_dsp_thread_count[p][t]) +
+            ((ds2_slot_thread_q == thread_t'(t)) ? promised : 0);
+        held_other = int'(count_pick(prt_dsp_thread_count[p], thread_of(!thread_t'(t)))) +
+            ((ds2_slot_thread_q == thread_of(!thread_t'(t))) ? promised : 0);
+        need = int'(park_need_q[p]);
 
-      claim = park_here && (need > 0) && (part_entries(p) - held_other - need >= keep_own);
-      keep = (claim && (need > keep_other)) ? need : keep_other;
-      if (!TwoThreads) keep = 0;
+        claim = park_here && (need > 0) && (part_entries(p) >= held_other + need)
+                && (part_entries(p) + held_own >= reserve + held_other + need);
 
-      for (int n = 0; n < Width; n++) begin
-        reserve_covers[p][n] = int'(part_credit[p]) - n - 1 >= keep;
+        for (int n = 0; n < Width; n++) begin
+          covers_by_turn[t][p][n] = free >= promised + n + 1;
+          if (TwoThreads) begin
+            covers_by_turn[t][p][n] = covers_by_turn[t][p][n]
+                                      && (free + held_other >= promised + reserve + n + 1)
+                                      && (!claim || (free >= promised + need + n + 1));
+          end
+        end
+        fits_by_turn[t][p] = (need == 0) || ((free >= promised + need)
+                                             && (free + held_own >= promised + reserve + need));
       end
-      park_fits[p] = (need == 0) || (int'(part_credit[p]) - need >= keep_own);
+    end
+  end
+
+  always_comb begin
+    reserve_covers = '0;
+    park_fits = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if (thread_of(turn_credit_q) == thread_t'(t)) begin
+        reserve_covers = covers_by_turn[t];
+        park_fits = fits_by_turn[t];
+      end
     end
   end
 
@@ -360,10 +392,16 @@ module rn_dispatch
   end
 
   // DS1 STEERING
-  uop_e  [Width-1:0]      ds1_uop;
-  preg_t [Width-1:0][1:0] ds1_src_tag;
-  preg_t [Width-1:0]      ds1_dest_tag;
-  preg_t [Width-1:0]      ds2_dest_tag;
+  // Besides the partitions and the check, steering counts the ops of each
+  // partition that survive this cycle's kill and flush, as a thermometer code,
+  // and ranks each among them.
+  logic  [    Width-1:0]                       ds1_live;
+  logic  [NUM_PARTS-1:0][Width-1:0]            ds1_live_need;
+  logic  [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds2_rank_sel_d;
+  uop_e  [    Width-1:0]                       ds1_uop;
+  preg_t [    Width-1:0][      1:0]            ds1_src_tag;
+  preg_t [    Width-1:0]                       ds1_dest_tag;
+  preg_t [    Width-1:0]                       ds2_dest_tag;
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
@@ -372,6 +410,8 @@ module rn_dispatch
       ds1_src_tag[i][1] = ds1_group[i].src2_tag;
       ds1_dest_tag[i]   = ds1_group[i].dest_tag;
       ds2_dest_tag[i]   = ds2_group[i].dest_tag;
+      ds1_live[i]       = ds1_valid[i] && !ds1_flushed
+                          && !br_killed(ds1_group[i].br_mask, rcv_all_kill_mask);
     end
   end
 
@@ -386,8 +426,11 @@ module rn_dispatch
       .ds2_part      (ds2_part_q),
       .part_credit   (part_credit),
       .reserve_covers(reserve_covers),
+      .ds1_live      (ds1_live),
       .ds1_part      (ds1_part),
-      .ds1_credit_ok (ds1_credit_ok)
+      .ds1_credit_ok (ds1_credit_ok),
+      .ds1_live_need (ds1_live_need),
+      .ds1_rank_sel  (ds2_rank_sel_d)
   );
 
 
@@ -427,6 +470,7 @@ module rn_dispatch
       recirc_op_q <= '0;
       ds2_idle_q <= 1'b0;
       turn_q <= 1'b0;
+      turn_credit_q <= 1'b0;
       ds2_slot_thread_q <= 1'b0;
     end else begin
       ds1_slot_q <= ds1_slot_d;
@@ -434,6 +478,7 @@ module rn_dispatch
       recirc_q <= recirc_d;
       ds2_idle_q <= ds1_fail;
       turn_q <= thread_of(turn_d);
+      turn_credit_q <= thread_of(turn_d);
       ds2_slot_thread_q <= ds1_thread;
       for (int i = 0; i < Width; i++) begin
         recirc_op_q[i] <= recirc_d && ds2_slot_d[i].valid;
@@ -443,9 +488,10 @@ module rn_dispatch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ds2_idle_part_q <= '0;
-      recirc_data_q   <= '0;
-      ds2_steer_q     <= '0;
+      ds2_idle_part_q   <= '0;
+      ds2_idle_credit_q <= '0;
+      recirc_data_q     <= '0;
+      ds2_steer_q       <= '0;
     end else begin
       for (int i = 0; i < Width; i++) begin
         ds2_steer_q[i].valid    <= ds2_slot_d[i].valid;
@@ -454,7 +500,8 @@ module rn_dispatch
         ds2_steer_q[i].src2_tag <= ds2_slot_d[i].src2_tag;
         ds2_steer_q[i].dest_tag <= ds2_slot_d[i].dest_tag;
       end
-      ds2_idle_part_q <= {NUM_PARTS{ds1_fail}};
+      ds2_idle_part_q   <= {NUM_PARTS{ds1_fail}};
+      ds2_idle_credit_q <= {NUM_PARTS{ds1_fail}};
       for (int i = 0; i < Width; i++) begin
         recirc_data_q[i] <= recirc_d && ds2_slot_d[i].valid;
       end
@@ -643,20 +690,11 @@ module rn_dispatch
   end
 
   // DS2 PROMISES
-  // These are counted over the ops that survive this cycle's kill, as the group
-  // leaves DS1, so that the credits and the next pick start from flops.
-  logic [Width-1:0] ds1_live;
-
+  // The thermometer count is the pick-used vector as it stands, and the binary
+  // count is two gate levels after it instead of an adder after the steering.
   always_comb begin
-    for (int i = 0; i < Width; i++) begin
-      ds1_live[i] = ds1_valid[i] && !br_killed(ds1_group[i].br_mask, rcv_all_kill_mask);
-    end
     for (int p = 0; p < NUM_PARTS; p++) begin
-      ds2_promised_d[p] = '0;
-      for (int i = 0; i < Width; i++) begin
-        ds2_promised_d[p] = ds2_promised_d[p] +
-            count_t'(ds1_live[i] && !ds1_flushed && (ds1_part[i] == part_idx_t'(p)));
-      end
+      ds2_promised_d[p] = therm_count(ds1_live_need[p]);
     end
   end
 
@@ -680,42 +718,18 @@ module rn_dispatch
     if (!rst_n) begin
       ds2_pick_used_q <= '0;
     end else begin
-      for (int p = 0; p < NUM_PARTS; p++) begin
-        for (int k = 0; k < Width; k++) begin
-          ds2_pick_used_q[p][k] <= count_t'(k) < ds2_promised_d[p];
-        end
-      end
+      ds2_pick_used_q <= ds1_live_need;
     end
   end
 
   // DS2 WRITE SELECTS
-  // The rank of each op among the ops of its partition is found as the group
-  // leaves DS1 and registered one-hot, one set of flops per partition. Each
-  // partition's write valid and index then come from its own flops and not
-  // from the shared partition field, whose fan-out to every write decoder was
-  // too slow. The idle bit is copied per partition for the same reason.
-  logic [NUM_PARTS-1:0][Width-1:0] ds1_part_live;
-  logic [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds2_rank_sel_d;
+  // The rank of each op among the ops of its partition is registered one-hot,
+  // one set of flops per partition. Each partition's write valid and index
+  // then come from its own flops and not from the shared partition field,
+  // whose fan-out to every write decoder was too slow. The idle bit is copied
+  // per partition for the same reason.
   logic [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds2_rank_sel_q;  // partition, op, pick
   (* keep *) logic [NUM_PARTS-1:0] ds2_idle_write_q;
-
-  always_comb begin
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      for (int i = 0; i < Width; i++) begin
-        ds1_part_live[p][i] = ds1_live[i] && !ds1_flushed && (ds1_part[i] == part_idx_t'(p));
-      end
-      for (int i = 0; i < Width; i++) begin
-        count_t rank;
-        rank = '0;
-        for (int j = 0; j < i; j++) begin
-          rank = rank + count_t'(ds1_part_live[p][j]);
-        end
-        for (int k = 0; k < Width; k++) begin
-          ds2_rank_sel_d[p][i][k] = ds1_part_live[p][i] && (rank == count_t'(k));
-        end
-      end
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -12,11 +12,14 @@ module rn_dispatch_steer
     input preg_t     [DISPATCH_WIDTH-1:0] ds2_dest_tag,
     input part_idx_t [DISPATCH_WIDTH-1:0] ds2_part,
 
-    input logic [NUM_PARTS-1:0][       ENT_IDX_W:0] part_credit,
-    input logic [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] reserve_covers,
+    input logic [     NUM_PARTS-1:0][       ENT_IDX_W:0] part_credit,
+    input logic [     NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] reserve_covers,
+    input logic [DISPATCH_WIDTH-1:0]                     ds1_live,
 
-    output part_idx_t [DISPATCH_WIDTH-1:0] ds1_part,
-    output logic                           ds1_credit_ok
+    output part_idx_t [DISPATCH_WIDTH-1:0]                                         ds1_part,
+    output logic                                                                   ds1_credit_ok,
+    output logic      [     NUM_PARTS-1:0][DISPATCH_WIDTH-1:0]                     ds1_live_need,
+    output logic      [     NUM_PARTS-1:0][DISPATCH_WIDTH-1:0][DISPATCH_WIDTH-1:0] ds1_rank_sel
 );
 
   localparam int Width = DISPATCH_WIDTH;
@@ -302,6 +305,43 @@ module rn_dispatch_steer
       need = therm_add(therm_add(pair[0], pair[1]), pair[2]);
       if ((need & ~(credit_covers[p] & reserve_covers[p])) != '0) begin
         ds1_credit_ok = 1'b0;
+      end
+    end
+  end
+
+  // LIVE COUNTS AND RANKS
+  // The ops of each partition that survive the kill and flush of this cycle
+  // are counted in the same code as the need, and so are the older ones of
+  // each op, whose count is its rank among the writes of its partition.
+  function automatic therm_t therm_sum(therm_t [Width-1:0] one, int count);
+    therm_t [Width-1:0] level;
+    int                 size;
+    for (int j = 0; j < Width; j++) level[j] = (j < count) ? one[j] : '0;
+    size = Width;
+    for (int step = 0; step < $clog2(Width); step++) begin
+      for (int m = 0; m < size / 2; m++) level[m] = therm_add(level[2*m], level[2*m+1]);
+      if (size % 2 == 1) level[size/2] = level[size-1];
+      size = (size + 1) / 2;
+    end
+    return level[0];
+  endfunction
+
+  logic [NUM_PARTS-1:0][Width-1:0] ds1_part_live;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      therm_t [Width-1:0] one;
+      for (int j = 0; j < Width; j++) begin
+        ds1_part_live[p][j] = ds1_live[j] && (steer_part[j] == part_idx_t'(p));
+        one[j] = therm_t'(ds1_part_live[p][j]);
+      end
+      ds1_live_need[p] = therm_sum(one, Width);
+      for (int j = 0; j < Width; j++) begin
+        therm_t older;
+        older = therm_sum(one, j);
+        for (int k = 0; k < Width; k++) begin
+          ds1_rank_sel[p][j][k] = ds1_part_live[p][j] && ((k == 0) || older[k-1]) && !older[k];
+        end
       end
     end
   end
