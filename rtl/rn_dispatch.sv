@@ -229,10 +229,11 @@ module rn_dispatch
   // not take what the other thread's reserve still owes it, nor, while the other
   // thread's parked group would fit beside its own entries, what that group
   // needs. The parked group is let back into DS1 early when it would pass now.
-  // Each floored difference is split into two plain compares of sums, which
-  // are worked out for either thread in DS1 and chosen by a copy of the turn
-  // flop at the end, so that no subtract chain or turn fan-out sits in front
-  // of the steering.
+  // Each floored difference is split into two plain compares, with the
+  // partition counts on one side and the small dispatch terms on the other.
+  // They are worked out for either thread in DS1 and chosen by a copy of the
+  // turn flop at the end, so that no subtract chain or turn fan-out sits in
+  // front of the steering or the choice of the next group.
   count_t  [  NUM_PARTS-1:0]                           park_need_q;
   logic    [  NUM_PARTS-1:0][    Width-1:0]            reserve_covers;
   logic    [  NUM_PARTS-1:0]                           park_fits;
@@ -240,6 +241,7 @@ module rn_dispatch
   logic    [NUM_THREADS-1:0][NUM_PARTS-1:0][Width-1:0] covers_by_turn;
   logic    [NUM_THREADS-1:0][NUM_PARTS-1:0]            fits_by_turn;
   (* keep *)thread_t                                             turn_credit_q;
+  (* keep *)thread_t                                             ds2_thread_credit_q;
 
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
@@ -247,8 +249,10 @@ module rn_dispatch
         int   free;
         int   reserve;
         int   promised;
-        int   held_own;
-        int   held_other;
+        int   own_count;
+        int   other_count;
+        int   own_ds2;
+        int   other_ds2;
         int   need;
         logic claim;
 
@@ -256,25 +260,29 @@ module rn_dispatch
         reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve) :
             part_reserve_max(p);
         promised = ds2_idle_credit_q[p] ? 0 : int'(ds2_promised_q[p]);
-        held_own = int'(prt_dsp_thread_count[p][t]) +
-            ((ds2_slot_thread_q == thread_t'(t)) ? promised : 0);
-        held_other = int'(count_pick(prt_dsp_thread_count[p], thread_of(!thread_t'(t)))) +
-            ((ds2_slot_thread_q == thread_of(!thread_t'(t))) ? promised : 0);
+        own_count = int'(prt_dsp_thread_count[p][t]);
+        other_count = int'(count_pick(prt_dsp_thread_count[p], thread_of(!thread_t'(t))));
+        own_ds2 = (ds2_thread_credit_q == thread_t'(t)) ? promised : 0;
+        other_ds2 = (ds2_thread_credit_q == thread_of(!thread_t'(t))) ? promised : 0;
         need = int'(park_need_q[p]);
 
-        claim = park_here && (need > 0) && (part_entries(p) >= held_other + need)
-                && (part_entries(p) + held_own >= reserve + held_other + need);
+        // Partition inputs on the left, the small dispatch terms on the right
+        claim = park_here && (need > 0) && (other_count <= part_entries(p) - other_ds2 - need)
+                && (own_count - other_count - reserve
+                    >= other_ds2 + need - own_ds2 - part_entries(p));
 
         for (int n = 0; n < Width; n++) begin
           covers_by_turn[t][p][n] = free >= promised + n + 1;
           if (TwoThreads) begin
             covers_by_turn[t][p][n] = covers_by_turn[t][p][n]
-                                      && (free + held_other >= promised + reserve + n + 1)
+                                      && (free + other_count - reserve
+                                          >= promised - other_ds2 + n + 1)
                                       && (!claim || (free >= promised + need + n + 1));
           end
         end
-        fits_by_turn[t][p] = (need == 0) || ((free >= promised + need)
-                                             && (free + held_own >= promised + reserve + need));
+        fits_by_turn[t][p] = (need == 0)
+                             || ((free >= promised + need)
+                                 && (free + own_count - reserve >= promised - own_ds2 + need));
       end
     end
   end
@@ -471,6 +479,7 @@ module rn_dispatch
       ds2_idle_q <= 1'b0;
       turn_q <= 1'b0;
       turn_credit_q <= 1'b0;
+      ds2_thread_credit_q <= 1'b0;
       ds2_slot_thread_q <= 1'b0;
     end else begin
       ds1_slot_q <= ds1_slot_d;
@@ -479,6 +488,7 @@ module rn_dispatch
       ds2_idle_q <= ds1_fail;
       turn_q <= thread_of(turn_d);
       turn_credit_q <= thread_of(turn_d);
+      ds2_thread_credit_q <= ds1_thread;
       ds2_slot_thread_q <= ds1_thread;
       for (int i = 0; i < Width; i++) begin
         recirc_op_q[i] <= recirc_d && ds2_slot_d[i].valid;
