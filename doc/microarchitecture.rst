@@ -648,7 +648,7 @@ count, and registers the counts beside it. Dispatch compares the group's needs
 of each partition with the credit less the other thread's reserve shortfall,
 the reserve ``R_p`` less the entries that thread holds or has in DS2, floored
 at zero. The counts, the reserve and the credit are all flops, so the check
-adds one subtract and one compare per partition beside the existing credit
+adds one add and one compare per partition beside the existing credit
 check. A thread that holds all it may still drains, because its waiting
 micro-ops depend only on its own older micro-ops.
 
