@@ -129,9 +129,16 @@ class rn_test_corr_base extends rn_test_ecc_base;
     clean_at = clean.complete_cycle - clean_origin;
     dirty_at = dirty.complete_cycle - dirty_origin;
     if (late == DELAY_BOUND && dirty_at - clean_at > worst_late) worst_late = dirty_at - clean_at;
-    if (dirty_at - clean_at != late)
+    // The interface allows four instead of five when the scrub has written the
+    // register by the end of the cycle after the error was found.
+    if (late == DELAY_BOUND) begin
+      if (!(dirty_at - clean_at inside {DELAY_BOUND - 1, DELAY_BOUND}))
+        book.error($sformatf("%s: completes %0d cycles later than in the clean run, expected %0d or %0d",
+                             what, dirty_at - clean_at, DELAY_BOUND - 1, DELAY_BOUND));
+    end else if (dirty_at - clean_at != late) begin
       book.error($sformatf("%s: completes %0d cycles later than in the clean run, expected %0d",
                            what, dirty_at - clean_at, late));
+    end
     if (dirty.complete_channel != clean.complete_channel)
       book.error($sformatf("%s: completes on %s, on %s in the clean run", what,
                            rn_rob::channel_name(dirty.complete_channel),
