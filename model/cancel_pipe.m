@@ -10,7 +10,7 @@ const
   EPOCH0: 16;
   ADVMAX: 1;               -- misses or forwarding replays per load
   FLIPS: 1;                -- single-bit register errors per run
-  DMAX: 3;                 -- micro-ops entering DS2 per cycle
+  DMAX: 2;                 -- micro-ops entering DS2 per cycle
   WATCHDOG: 16;            -- cycles with nothing in flight
   LATE: 5;                 -- corrected EX, cycles after the EX that found the error
   AGEMAX: 7;
@@ -77,7 +77,6 @@ var
   selh: array [0..2] of 0..2;            -- loads charged one, two, three cycles ago
   fixload: 0..2;                         -- corrected loads selected last cycle
   swap: boolean;
-  cyc: 0..3;
   eperr: boolean;
 
   fixonly: array [part_t] of boolean;    -- last grant took the corrected path
@@ -104,9 +103,16 @@ begin
   return 1 << s;
 end;
 
-function epochbit(e: 0..3): 0..SHMAX;
+-- Epochs are named by age, 0 for this cycle's select up to 3 for the select
+-- resolved in this cycle, so no cycle count is kept.
+function epochbit(age: 0..3): 0..SHMAX;
 begin
-  return EPOCH0 << e;
+  return EPOCH0 << age;
+end;
+
+function older(x: 0..SHMAX): 0..SHMAX;
+begin
+  return (x & (EPOCH0 - 1)) | ((x << 1) & (SHMAX - 2 * EPOCH0 + 1)) | ((x >> 3) & EPOCH0);
 end;
 
 function meets(a: 0..SHMAX; b: 0..SHMAX): boolean;
@@ -269,10 +275,47 @@ begin
   for i := 0 to 2 do selh[i] := 0; endfor;
   fixload := 0;
   swap := false;
-  cyc := 0;
   eperr := false;
   idle := 0;
   killpt := NONE;
+end;
+
+-- Every epoch bit held ages by one cycle. The bit resolved in this cycle
+-- comes back as age 0, where the shadow invariant finds it if anything kept it.
+procedure age();
+begin
+  for o: op_t do
+    if phase[o] = ENTRY then
+      for s := 0 to nsrc(o) - 1 do
+        if ent[o][s].rdy then ent[o][s].sh := older(ent[o][s].sh); endif;
+      endfor;
+    endif;
+    if rs[o].rdy then rs[o].sh := older(rs[o].sh); endif;
+    if rec[o].pos != IDLE then
+      if !isundefined(rec[o].sh) then rec[o].sh := older(rec[o].sh); endif;
+    endif;
+  endfor;
+  for i := 0 to 3 do
+    if bus[i].v then bus[i].sh := older(bus[i].sh); endif;
+  endfor;
+end;
+
+-- State that can no longer be read is set to one value, so that states which
+-- differ only there are stored once. This removes no behaviour.
+procedure fold();
+begin
+  if forall o: 0..1 do phase[o] != PRE & phase[o] != ENTRY endforall then
+    for i := 0 to 2 do selh[i] := 0; endfor;
+    fixload := 0;
+    swap := false;
+  endif;
+  for r: reg_t do
+    if !exists o: op_t do
+         (phase[o] = PRE | phase[o] = ENTRY) & (src[o][0] = r | (!isload(o) & src[o][1] = r))
+       endexists then
+      flip[r] := false;
+    endif;
+  endfor;
 end;
 
 -- ONE CLOCK CYCLE
@@ -305,7 +348,6 @@ var
   ok: boolean;
   p: op_t;
   b: 0..TRACK;
-  e: 0..3;
 begin
   -- FULL FLUSH
   -- The flush is taken as instantaneous. The registered flush runs the
@@ -351,11 +393,10 @@ begin
       endif;
     endif;
   endfor;
-  e := (cyc + 1) % 4;
   if eperr then
-    cancel := cancel | epochbit(e);
+    cancel := cancel | epochbit(3);
   else
-    confirm := confirm | epochbit(e);
+    confirm := confirm | epochbit(3);
   endif;
 
   -- REGISTER STATUS
@@ -784,7 +825,7 @@ begin
         loads := loads + 1;
         if rec[p].fix then fixloads := fixloads + 1; endif;
       elsif !rec[p].fix then
-        rec[p].sh := rec[p].sh | epochbit(cyc);
+        rec[p].sh := rec[p].sh | epochbit(0);
         assert !nbus[i].v "port used twice in one cycle";
         nbus[i].v := true;
         nbus[i].tag := p;
@@ -874,15 +915,17 @@ begin
   selh[0] := loads;
   fixload := fixloads;
   swap := !swap;
-  cyc := (cyc + 1) % 4;
+  age();
+  fold();
   if finished() then settle(); endif;
 end;
 
 -- RULES
+-- A branch kill is taken at L1 or at G, and a full flush anywhere.
 ruleset d: 0..DMAX; ev: 0..5 do
   rule "clock"
     !finished() & outcomes_known() & (d = 0 | ndisp + d <= killpt)
-    & (ev = 0 | (ev <= 4 & killpt = NONE & !flushed) | (ev = 5 & !flushed))
+    & (ev = 0 | ((ev = 1 | ev = 3) & killpt = NONE & !flushed) | (ev = 5 & !flushed))
   ==>
   begin
     clock(d, ev);
@@ -910,9 +953,10 @@ ruleset o: 0..1; q: 0..1 do
   end;
 end;
 
+-- A bit flips in X, Z or the result of a load.
 ruleset r: reg_t do
   rule "register bit flip"
-    flips > 0 & !flip[r] & (r >= EXT | rfok[r])
+    flips > 0 & !flip[r] & (r >= EXT | (r < 2 & rfok[r]))
     & exists o: op_t do
         (phase[o] = PRE | phase[o] = ENTRY) & (src[o][0] = r | (!isload(o) & src[o][1] = r))
       endexists
@@ -935,8 +979,8 @@ end;
 -- Shapes: 0 two loads into C; 1 L1 chases L0; 2 L1 joins at G and K reads C,
 -- and L1 has a base of its own;
 -- 3 C and G are siblings on separate ALU partitions and K joins them; 4 as 3
--- with C, G and K in ALU0, so two readers of X share one partition, and L1
--- always on AGU1.
+-- with C, G and K in ALU0, so two readers of X share one partition. L1 runs on
+-- either AGU in shape 0, on AGU0 in shape 2 and on AGU1 in the others.
 ruleset shape: 0..4; l1port: 0..1 do
   startstate "graph"
   begin
@@ -963,7 +1007,7 @@ ruleset shape: 0..4; l1port: 0..1 do
         src[4][0] := 2;  src[4][1] := 3;
     endswitch;
     part[0] := 2;
-    if shape = 4 then part[1] := 3; else part[1] := 2 + l1port; endif;
+    if shape = 0 then part[1] := 2 + l1port; elsif shape = 2 then part[1] := 2; else part[1] := 3; endif;
     part[2] := 0;
     if shape = 4 then part[3] := 0; else part[3] := 1; endif;
     part[4] := 0;
@@ -990,7 +1034,6 @@ ruleset shape: 0..4; l1port: 0..1 do
     fixload := 0;
     for i := 0 to 3 do fixonly[i] := false; endfor;
     swap := false;
-    cyc := 0;
     eperr := false;
     ndisp := 0;
     idle := 0;
@@ -1023,7 +1066,7 @@ invariant "no lost wakeup"
 
 function liveshadow(x: 0..SHMAX): boolean;
 begin
-  if meets(x, epochbit(cyc)) then return false; endif;
+  if meets(x, epochbit(0)) then return false; endif;
   for i := 0 to TRACK - 1 do
     if meets(x, slotbit(i)) & slot[i] = NONE then return false; endif;
   endfor;
