@@ -5,37 +5,46 @@ here=$(cd "$(dirname "$0")" && pwd)
 mode=check
 if [ "${1:-}" = "--faults" ]; then mode=faults; shift; fi
 out=$(mkdir -p "${1:-build/model}" && cd "${1:-build/model}" && pwd)
+only=${2:-}
+threads=${MODEL_THREADS:-1}
+limit=300
 
 command -v rumur >/dev/null || { echo "rumur not found (Debian package rumur)" >&2; exit 1; }
 command -v cc >/dev/null || { echo "no C compiler" >&2; exit 1; }
 
 # ONE MODEL
 check() {
-  local name=$1 src=$2 log=$out/$1.log start rc
+  local name=$1 src=$2 log=$out/$1.log rc
   rm -f "$out/$name" "$out/$name.c" "$log"
-  rumur --deadlock-detection stuck --output "$out/$name.c" "$src" || return 2
+  rumur --deadlock-detection stuck --threads "$threads" --output "$out/$name.c" "$src" || return 2
   cc -std=gnu11 -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread || return 2
-  start=$(date +%s)
   rc=0
-  "$out/$name" >"$log" 2>&1 || rc=$?
+  TIMEFORMAT='%R %U'
+  { time "$out/$name" >"$log" 2>&1 || rc=$?; } 2>"$out/$name.time"
+  read -r wall cpu <"$out/$name.time"
+  secs=${wall%.*}
   states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired' "$log" | tail -1 || true)
-  secs=$(($(date +%s) - start))
   if [ -z "$states" ]; then
     echo "$name: no result in $log" >&2
     return 2
   fi
   if [ $rc -eq 0 ] && grep -q 'No error found' "$log"; then
-    echo "$name: pass, $states, ${secs} s"
+    if [ "$mode" = check ] && [ "$secs" -gt "$limit" ]; then
+      echo "$name: FAIL, $states, ${wall} s (CPU ${cpu} s), past the limit of ${limit} s"
+      return 1
+    fi
+    echo "$name: pass, $states, ${wall} s (CPU ${cpu} s)"
     return 0
   fi
-  echo "$name: FAIL, $states, ${secs} s, see $log"
+  echo "$name: FAIL, $states, ${wall} s (CPU ${cpu} s), see $log"
   return 1
 }
 
-# BOTH MODELS
+# EVERY MODEL
+# Each verifier runs on $threads thread(s), and the limit is on its own wall time.
 status=0
 if [ $mode = check ]; then
-  for model in cancel_msg cancel_pipe; do
+  for model in cancel_msg cancel_pipe cancel_smt; do
     check "$model" "$here/$model.m" || status=1
   done
   exit $status
@@ -43,12 +52,14 @@ fi
 
 # PLANTED FAULTS
 # A line of faults.tsv holds id, model, expected message, old text and new
-# text, with \n standing for a line break. The message "equivalent" means the
+# text, with \n standing for a line break. A second argument after the output
+# folder runs the faults of one model only. The message "equivalent" means the
 # copy must pass with exactly the states of the model itself, because the
 # changed line is never reached.
 declare -A base
 while IFS=$'\t' read -r id model expect old new; do
   case "$id" in ''|'#'*) continue ;; esac
+  if [ -n "$only" ] && [ "$model" != "$only" ]; then continue; fi
   copy=$out/$id.m
   export OLD NEW
   OLD=$(printf '%b' "$old")
