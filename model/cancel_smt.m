@@ -1,0 +1,1205 @@
+-- CONFIGURATION
+const
+  NOPS: 5;                 -- LA LB CA CB GB in dispatch order
+  EXT: 5;                  -- base register of thread 0, always ready
+  EXT2: 6;                 -- base register of thread 1, always ready
+  NOSRC: 7;
+  NONE: 5;                 -- no op, free slot
+  TRACK: 1;                -- tracker slots
+  SHMAX: 255;              -- slot bits 0 to 3, read-epoch bits 4 to 7
+  EPOCH0: 16;
+  ADVMAX: 1;               -- misses or forwarding replays per load
+  FLIPS: 1;                -- single-bit register errors per run
+  DMAX: 2;                 -- micro-ops entering DS2 per cycle
+  WATCHDOG: 16;            -- cycles with nothing in flight
+  LATE: 5;                 -- corrected EX, cycles after the EX that found the error
+  AGEMAX: 7;
+
+type
+  op_t: 0..NOPS-1;
+  reg_t: 0..EXT2;
+  part_t: 0..3;            -- ALU0 ALU1 AGU0 AGU1
+  phase_t: enum { PRE, ENTRY, OWNED, DONE, KILLED, FLUSHED };
+  thread_t: 0..1;
+  pos_t: enum { IDLE, RR, RC, EX, R1, R2, AG, A1, A2, A3, A4, A5, F1, F2, F3, F4 };
+  outcome_t: enum { HIT, MISS, FWD };
+  read_t: enum { RGOOD, RBAD, RFLIP };
+  fill_t: enum { FNONE, FWAIT, FVALID };
+
+  source_t: record
+    rdy: boolean;
+    sh: 0..SHMAX;
+    fix: boolean;          -- reissue on the corrected path
+  end;
+
+  record_t: record
+    pos: pos_t;
+    sh: 0..SHMAX;
+    val: boolean;          -- result or address built from final operands
+    rd: array [0..1] of read_t;
+    err: 0..3;             -- sources whose check bits failed in EX
+    slot: 0..TRACK-1;
+    oc: outcome_t;
+    fix: boolean;          -- on the corrected path
+    late: boolean;         -- killed in its select cycle, dropped in RR
+  end;
+
+  bus_t: record
+    v: boolean;
+    tag: op_t;
+    sh: 0..SHMAX;
+  end;
+
+  regstat_t: record
+    rdy: boolean;
+    sh: 0..SHMAX;
+  end;
+
+-- STATE
+var
+  src: array [op_t] of array [0..1] of 0..NOSRC;
+  part: array [op_t] of part_t;
+
+  phase: array [op_t] of phase_t;
+  issued: array [op_t] of boolean;
+  ent: array [op_t] of array [0..1] of source_t;
+  rec: array [op_t] of record_t;
+  fill: array [op_t] of fill_t;
+  fport: array [0..1] of 0..1;           -- load port the LSU offers the notice on
+  adv: array [op_t] of 0..ADVMAX;
+
+  bus: array [0..3] of bus_t;            -- ALU0 ALU1 LD0 LD1
+  rs: array [op_t] of regstat_t;
+  rfok: array [op_t] of boolean;         -- array holds the final value
+  flip: array [reg_t] of boolean;        -- no scrub, kept to the end of the run
+  flips: 0..FLIPS;
+
+  slot: array [0..TRACK-1] of 0..NONE;
+  selh: array [thread_t] of array [0..2] of 0..2;   -- loads charged one, two, three cycles ago
+  fixload: array [thread_t] of 0..2;                -- corrected loads selected last cycle
+  swap: boolean;
+  eperr: array [thread_t] of boolean;
+
+  fixonly: array [part_t] of boolean;    -- last grant took the corrected path
+  fixage: array [op_t] of 0..AGEMAX;     -- cycles since the EX that found the error
+
+  ndisp: 0..NOPS;
+  idle: 0..WATCHDOG;
+  killpt: 0..NOPS;
+  fstage: 0..2;                          -- no flush yet, F + 1 next, flush done
+  fthread: thread_t;                     -- thread flushed
+
+-- HELPERS
+function isload(o: op_t): boolean;
+begin
+  return o < 2;
+end;
+
+function thread(o: op_t): thread_t;
+begin
+  if o = 0 | o = 2 then return 0; else return 1; endif;
+end;
+
+-- In F + 1 the registered flush copy acts on the records of its thread.
+function flushing(o: op_t): boolean;
+begin
+  return fstage = 1 & fthread = thread(o);
+end;
+
+function gone(o: op_t): boolean;
+begin
+  return phase[o] = KILLED | phase[o] = FLUSHED;
+end;
+
+function port(o: op_t): 0..1;
+begin
+  return part[o] - 2;
+end;
+
+function slotbit(s: 0..3): 0..SHMAX;
+begin
+  return 1 << s;
+end;
+
+-- Epochs are named by age, 0 for this cycle's select up to 3 for the select
+-- resolved in this cycle, so no cycle count is kept.
+function epochbit(age: 0..3): 0..SHMAX;
+begin
+  return EPOCH0 << age;
+end;
+
+function older(x: 0..SHMAX): 0..SHMAX;
+begin
+  return (x & (EPOCH0 - 1)) | ((x << 1) & (SHMAX - 2 * EPOCH0 + 1)) | ((x >> 3) & EPOCH0);
+end;
+
+function meets(a: 0..SHMAX; b: 0..SHMAX): boolean;
+begin
+  return (a & b) != 0;
+end;
+
+function strip(a: 0..SHMAX; b: 0..SHMAX): 0..SHMAX;
+begin
+  return a & (SHMAX - b);
+end;
+
+function nsrc(o: op_t): 1..2;
+begin
+  if isload(o) then return 1; else return 2; endif;
+end;
+
+function producer(o: op_t; s: 0..1): boolean;
+begin
+  return src[o][s] < NOPS;
+end;
+
+-- A killed grant's launch, and a flushed load's launch in F + 1, stay on the
+-- bus for the compares of the next cycle.
+function deadbus(q: op_t): boolean;
+begin
+  return exists i: 0..3 do bus[i].v & bus[i].tag = q & gone(q) endexists;
+end;
+
+function entryshadow(o: op_t): 0..SHMAX;
+var x: 0..SHMAX;
+begin
+  x := 0;
+  for s := 0 to nsrc(o) - 1 do
+    if ent[o][s].rdy then x := x | ent[o][s].sh; endif;
+  endfor;
+  return x;
+end;
+
+function finished(): boolean;
+begin
+  for o: op_t do
+    if phase[o] != DONE & !gone(o) then return false; endif;
+  endfor;
+  return true;
+end;
+
+function outcomes_known(): boolean;
+begin
+  for o: op_t do
+    if rec[o].pos = A4 & !flushing(o) then
+      if isundefined(rec[o].oc) then return false; endif;
+    endif;
+  endfor;
+  return true;
+end;
+
+-- Value seen by an operand in EX: R1, then R2, then what RR read from the array.
+function operand(o: op_t; s: 0..1; rdval: read_t): boolean;
+var p: op_t;
+begin
+  if producer(o, s) then
+    p := src[o][s];
+    switch rec[p].pos
+      case R1, F3: return rec[p].val;
+      case A4: return rec[p].val & rec[p].oc = HIT;
+      case R2, A5, F4: return rec[p].val;
+      else
+    endswitch;
+  endif;
+  return rdval = RGOOD;
+end;
+
+function bypassed(o: op_t; s: 0..1): boolean;
+begin
+  if producer(o, s) then
+    switch rec[src[o][s]].pos
+      case R1, F3, A4, R2, A5, F4: return true;
+      else
+    endswitch;
+  endif;
+  return false;
+end;
+
+function arrayread(r: 0..NOSRC): read_t;
+begin
+  if r = NOSRC then return RGOOD; endif;
+  if flip[r] then return RFLIP; endif;
+  if r >= EXT then return RGOOD; endif;
+  if rfok[r] then return RGOOD; else return RBAD; endif;
+end;
+
+-- Sources whose word came from the register file with a flipped bit.
+function singlebit(o: op_t): 0..3;
+var x: 0..3;
+begin
+  x := 0;
+  for s := 0 to nsrc(o) - 1 do
+    if !bypassed(o, s) & rec[o].rd[s] = RFLIP then x := x | (1 << s); endif;
+  endfor;
+  return x;
+end;
+
+-- RC passes every register-file word through the correction.
+function corrected(x: read_t): read_t;
+begin
+  if x = RFLIP then return RGOOD; endif;
+  return x;
+end;
+
+function fixentry(o: op_t): boolean;
+begin
+  if ent[o][0].fix then return true; endif;
+  if nsrc(o) = 2 then return ent[o][1].fix; endif;
+  return false;
+end;
+
+procedure copystatus(var x: source_t; y: regstat_t);
+begin
+  x.rdy := y.rdy;
+  if y.rdy then x.sh := y.sh; else undefine x.sh; endif;
+end;
+
+procedure clearentry(o: op_t);
+begin
+  undefine issued[o];
+  undefine ent[o];
+end;
+
+procedure droprec(o: op_t);
+begin
+  undefine rec[o];
+  rec[o].pos := IDLE;
+end;
+
+-- A corrected op squashed for another reason is no longer held to the
+-- five-cycle figure.
+procedure squash(o: op_t);
+begin
+  droprec(o);
+  undefine fixage[o];
+end;
+
+-- A run that is over has no successor but "finished", so what it leaves in
+-- the pipeline and the replay unit is reset to keep such states few.
+procedure settle();
+begin
+  for o: op_t do
+    droprec(o);
+    undefine fixage[o];
+    rfok[o] := phase[o] = DONE;
+    adv[o] := 0;
+  endfor;
+  for r: reg_t do flip[r] := false; endfor;
+  flips := 0;
+  for i := 0 to 3 do
+    undefine bus[i];
+    bus[i].v := false;
+    fixonly[i] := false;
+  endfor;
+  for t: thread_t do
+    for i := 0 to 2 do selh[t][i] := 0; endfor;
+    fixload[t] := 0;
+    eperr[t] := false;
+  endfor;
+  swap := false;
+  idle := 0;
+end;
+
+-- Every epoch bit held ages by one cycle. The bit resolved in this cycle
+-- comes back as age 0, where the shadow invariant finds it if anything kept it.
+procedure age();
+begin
+  for o: op_t do
+    if phase[o] = ENTRY then
+      for s := 0 to nsrc(o) - 1 do
+        if ent[o][s].rdy then ent[o][s].sh := older(ent[o][s].sh); endif;
+      endfor;
+    endif;
+    if rs[o].rdy then rs[o].sh := older(rs[o].sh); endif;
+    if rec[o].pos != IDLE then
+      if !isundefined(rec[o].sh) then rec[o].sh := older(rec[o].sh); endif;
+    endif;
+  endfor;
+  for i := 0 to 3 do
+    if bus[i].v then bus[i].sh := older(bus[i].sh); endif;
+  endfor;
+end;
+
+-- State that can no longer be read is set to one value, so that states which
+-- differ only there are stored once. This removes no behaviour.
+procedure fold();
+begin
+  if forall o: 0..1 do phase[o] != PRE & phase[o] != ENTRY endforall then
+    for t: thread_t do
+      for i := 0 to 2 do selh[t][i] := 0; endfor;
+      fixload[t] := 0;
+    endfor;
+    swap := false;
+  endif;
+  for r: reg_t do
+    if !exists o: op_t do
+         (phase[o] = PRE | phase[o] = ENTRY) & (src[o][0] = r | (!isload(o) & src[o][1] = r))
+       endexists then
+      flip[r] := false;
+    endif;
+  endfor;
+end;
+
+-- ONE CLOCK CYCLE
+procedure clock(d: 0..DMAX; ev: 0..4; fl: 0..2);
+var
+  cancel: 0..SHMAX;
+  cancelby: array [thread_t] of 0..SHMAX;
+  only: 0..SHMAX;
+  confirm: 0..SHMAX;
+  kill: array [op_t] of boolean;
+  orec: array [op_t] of record_t;
+  oslot: array [0..TRACK-1] of 0..NONE;
+  obus: array [0..3] of bus_t;
+  ors: array [op_t] of regstat_t;
+  nrs: array [op_t] of regstat_t;
+  nent: array [op_t] of array [0..1] of source_t;
+  nbus: array [0..3] of bus_t;
+  sel: array [0..3] of 0..NONE;
+  closed: array [op_t] of boolean;
+  exslot: array [0..3] of boolean;
+  accept: array [0..1] of 0..NONE;
+  a1busy: array [0..1] of boolean;
+  budget: -6..TRACK;
+  loads: array [thread_t] of 0..2;
+  fixloads: array [thread_t] of 0..2;
+  nerr: array [thread_t] of boolean;
+  wake: boolean;
+  wsh: 0..SHMAX;
+  fixbit: boolean;
+  revert: array [op_t] of boolean;
+  progress: boolean;
+  ok: boolean;
+  p: op_t;
+  b: 0..TRACK;
+begin
+  orec := rec;
+  oslot := slot;
+  obus := bus;
+  ors := rs;
+
+  for o: op_t do
+    kill[o] := ev >= 1 & thread(o) = thread(ev) & o >= ev;
+  endfor;
+
+  -- CONFIRM AND CANCEL VECTORS
+  -- The outcome of a flushed load in F + 1 is ignored, and an error found by an
+  -- op of the flushed thread cancels no epoch in F + 1.
+  confirm := 0;
+  for t: thread_t do cancelby[t] := 0; endfor;
+  for o: op_t do
+    if orec[o].pos = A4 & !kill[o] & !flushing(o) then
+      if orec[o].oc = HIT then
+        confirm := confirm | slotbit(orec[o].slot);
+      else
+        cancelby[thread(o)] := cancelby[thread(o)] | slotbit(orec[o].slot);
+      endif;
+    endif;
+  endfor;
+  for t: thread_t do
+    if eperr[t] & !(fstage = 1 & fthread = t) then
+      cancelby[t] := cancelby[t] | epochbit(3);
+    endif;
+  endfor;
+  cancel := cancelby[0] | cancelby[1];
+  if !meets(cancel, epochbit(3)) then
+    confirm := confirm | epochbit(3);
+  endif;
+
+  -- Nothing the flushed thread raises in F + 1 may revert or squash the other
+  -- thread.
+  if fstage = 1 then
+    cover "flushed thread's error in F + 1 leaves the other thread's epoch"
+      eperr[fthread] & !eperr[1 - fthread]
+      & exists o: op_t do
+          thread(o) != fthread & orec[o].pos != IDLE & meets(orec[o].sh, epochbit(3))
+        endexists;
+    cover "other thread's cancel in F + 1" cancelby[1 - fthread] != 0;
+    only := strip(cancelby[fthread], cancelby[1 - fthread]);
+    for o: op_t do
+      if thread(o) != fthread then
+        if phase[o] = ENTRY then
+          assert !meets(entryshadow(o), only) "flush of one thread reverts the other thread";
+        endif;
+        if orec[o].pos != IDLE then
+          assert !meets(orec[o].sh, only) "flush of one thread reverts the other thread";
+        endif;
+      endif;
+    endfor;
+  endif;
+  if fl != 0 then
+    cover "flushed thread's error in F cancels the other thread's epoch"
+      eperr[fl - 1]
+      & exists o: op_t do
+          thread(o) != fl - 1 & orec[o].pos != IDLE & meets(orec[o].sh, epochbit(3))
+        endexists;
+  endif;
+
+  -- REGISTER STATUS
+  for q: op_t do
+    wake := false;
+    for i := 0 to 3 do
+      if obus[i].v then
+        if obus[i].tag = q & !meets(obus[i].sh, cancel) then
+          wake := true;
+          wsh := strip(obus[i].sh, confirm);
+        endif;
+      endif;
+    endfor;
+    nrs[q] := rs[q];
+    if wake then
+      nrs[q].rdy := true;
+      nrs[q].sh := wsh;
+    elsif rs[q].rdy then
+      if meets(rs[q].sh, cancel) then
+        nrs[q].rdy := false;
+        undefine nrs[q].sh;
+      else
+        nrs[q].sh := strip(rs[q].sh, confirm);
+      endif;
+    endif;
+  endfor;
+
+  -- CAM WAKEUP
+  for o: op_t do
+    undefine nent[o];
+    revert[o] := false;
+    if phase[o] = ENTRY then
+      revert[o] := issued[o] & meets(entryshadow(o), cancel);
+      cover "kill in the cycle of a cancel on the same entry" kill[o] & meets(entryshadow(o), cancel);
+      for i := 0 to 3 do
+        if obus[i].v then
+          cover "cancel suppresses a wakeup of a second-level dependent"
+            o = 4 & src[o][0] = obus[i].tag & meets(obus[i].sh, cancel & (EPOCH0 - 1));
+        endif;
+      endfor;
+      nent[o] := ent[o];
+      for s := 0 to nsrc(o) - 1 do
+        if producer(o, s) then
+          if !kill[o] then
+            assert !deadbus(src[o][s]) "live op takes the tag of a killed grant";
+          endif;
+          wake := false;
+          for i := 0 to 3 do
+            if obus[i].v then
+              if obus[i].tag = src[o][s] & !meets(obus[i].sh, cancel) then
+                wake := true;
+                wsh := strip(obus[i].sh, confirm);
+              endif;
+            endif;
+          endfor;
+          if wake then
+            nent[o][s].rdy := true;
+            nent[o][s].sh := wsh;
+          elsif ent[o][s].rdy then
+            if meets(ent[o][s].sh, cancel) then
+              nent[o][s].rdy := false;
+              undefine nent[o][s].sh;
+            else
+              nent[o][s].sh := strip(ent[o][s].sh, confirm);
+            endif;
+          endif;
+        endif;
+      endfor;
+    endif;
+  endfor;
+
+  -- FILL NOTICE ACCEPT
+  -- A corrected load is in A + 1 one cycle later than a plain load selected
+  -- with it, and blocks the notice in that cycle.
+  for q := 0 to 1 do
+    a1busy[q] := false;
+    accept[q] := NONE;
+  endfor;
+  for o: op_t do
+    if isload(o) & orec[o].pos = A1 then a1busy[port(o)] := true; endif;
+  endfor;
+  for o: op_t do
+    if isload(o) & fill[o] = FVALID & !kill[o] & fl != thread(o) + 1 & !flushing(o) then
+      if a1busy[fport[o]] then
+        cover "fill notice waits for a load in A+1" true;
+        cover "fill notice waits for a corrected load in A+1"
+          exists f: 0..1 do orec[f].pos = A1 & orec[f].fix & port(f) = fport[o] endexists;
+      else
+        accept[fport[o]] := o;
+        cover "fill notice on the other load port" fport[o] != port(o);
+        cover "fill notice taken in its own load's cancel cycle" orec[o].pos = A4;
+        cover "other thread's fill notice taken in F or F + 1" fl != 0 | fstage = 1;
+      endif;
+    endif;
+  endfor;
+
+  -- SELECT
+  -- The budget holds every load charged in the last three cycles. A corrected
+  -- load is charged in its select cycle and again in the next. Select does not
+  -- see the kill of its own cycle, so a killed entry can still be granted and
+  -- a killed load is charged like a squashed one.
+  budget := TRACK;
+  for t: thread_t do
+    budget := budget - selh[t][0] - selh[t][1] - selh[t][2];
+  endfor;
+  for i := 0 to 3 do sel[i] := NONE; endfor;
+  for o: op_t do
+    closed[o] := false;
+    if phase[o] = ENTRY & !flushing(o) then
+      ok := !issued[o] & !meets(entryshadow(o), cancel);
+      for s := 0 to nsrc(o) - 1 do
+        if producer(o, s) then
+          if !nent[o][s].rdy then ok := false; endif;
+        endif;
+      endfor;
+      if isload(o) then
+        if (port(o) = 0) = swap then
+          if budget < 2 then
+            cover "load held off by the budget" ok;
+            ok := false;
+          endif;
+        else
+          if budget < 1 then
+            cover "budget holds a load off in a corrected load's A+1"
+              ok & exists f: 0..1 do orec[f].pos = A1 & orec[f].fix endexists;
+            ok := false;
+          endif;
+        endif;
+        for f: op_t do
+          if isload(f) & fill[f] = FVALID & fport[f] = port(o) & accept[port(o)] != f then
+            cover "load held off by a pending fill" ok;
+            ok := false;
+          endif;
+        endfor;
+        cover "AGU1 takes the last slot" ok & port(o) = 1 & budget = 1;
+      endif;
+
+      -- In the cycle after a corrected grant the port takes only another
+      -- entry with fix bits, whose EX comes a cycle later.
+      if ok & fixonly[part[o]] & !fixentry(o) then
+        cover "closed cycle holds off a plain entry" true;
+        closed[o] := true;
+        ok := false;
+      endif;
+      if ok & sel[part[o]] = NONE then
+        sel[part[o]] := o;
+        cover "entry granted in its kill cycle" kill[o];
+        cover "corrected entry granted in its kill cycle" kill[o] & fixentry(o);
+        cover "grant past an older entry held out by its flush"
+          exists f: op_t do f < o & flushing(f) & part[f] = part[o] & phase[f] = ENTRY & !issued[f] endexists;
+      endif;
+    endif;
+  endfor;
+
+  -- An op that found an error in S + 2 is due for select in S + 4. It may
+  -- miss that cycle only for a reason other than the error: a cancel, a kill,
+  -- a load port condition or an older entry.
+  for o: op_t do
+    if !isundefined(fixage[o]) then
+      if fixage[o] = 2 & sel[part[o]] != o & !closed[o] then
+        cover "corrected op delayed by another cause" true;
+        undefine fixage[o];
+      endif;
+    endif;
+  endfor;
+
+  -- PIPELINE STAGES
+  for i := 0 to 3 do
+    undefine nbus[i];
+    nbus[i].v := false;
+    exslot[i] := false;
+  endfor;
+
+  -- The watchdog counts only cycles with nothing in flight. A cycle in which
+  -- rename or the LSU holds back counts as progress, so it fires only on paths
+  -- where the cluster alone stops moving.
+  progress := ev != 0 | fl != 0 | d != 0 | accept[0] != NONE | accept[1] != NONE;
+  for o: op_t do
+    if (phase[o] = PRE & !kill[o]) | fill[o] = FWAIT | orec[o].pos != IDLE then progress := true; endif;
+  endfor;
+  for t: thread_t do
+    nerr[t] := false;
+    loads[t] := fixload[t];
+    fixloads[t] := 0;
+  endfor;
+
+  for o: op_t do
+    if kill[o] then
+      if orec[o].pos = A2 | orec[o].pos = A3 | orec[o].pos = A4 then
+        slot[orec[o].slot] := NONE;
+      endif;
+      squash(o);
+
+    -- A record of the flushed thread still takes its tracker slot in A + 1 and
+    -- frees it in A + 4. Nothing else it does in F + 1 is seen, and every one of
+    -- its records is dropped at the end of the cycle.
+    elsif flushing(o) then
+      if orec[o].pos = A1 & orec[o].err = 0 then
+        cover "flushed load takes a slot in F + 1" true;
+        b := TRACK;
+        for i := 0 to TRACK - 1 do
+          if oslot[i] = NONE & slot[i] = NONE & b = TRACK then b := i; endif;
+        endfor;
+        assert b < TRACK "tracker over-subscribed";
+        slot[b] := o;
+        nbus[2 + port(o)].v := true;
+        nbus[2 + port(o)].tag := o;
+        nbus[2 + port(o)].sh := slotbit(b);
+      elsif orec[o].pos = A4 then
+        cover "flushed load's outcome ignored in F + 1" true;
+        slot[orec[o].slot] := NONE;
+      endif;
+      squash(o);
+
+    -- The port's registered kill of the select cycle drops a killed grant
+    -- before it reads, launches late or reserves anything.
+    elsif orec[o].pos = RR & orec[o].late then
+      squash(o);
+
+    elsif orec[o].pos != IDLE then
+      switch orec[o].pos
+
+      case RR:
+        cover "load cancel squashes a selected grandchild" o = 4 & meets(orec[o].sh, cancel & (EPOCH0 - 1));
+        for s := 0 to nsrc(o) - 1 do rec[o].rd[s] := arrayread(src[o][s]); endfor;
+        undefine rec[o].late;
+
+        -- LATE LAUNCH
+        if orec[o].fix & !isload(o) & !meets(orec[o].sh, cancel) then
+          assert !nbus[part[o]].v "port used twice in one cycle";
+          nbus[part[o]].v := true;
+          nbus[part[o]].tag := o;
+          nbus[part[o]].sh := strip(orec[o].sh, confirm);
+        endif;
+
+        if meets(orec[o].sh, cancel) then
+          squash(o);
+        else
+          rec[o].sh := strip(orec[o].sh, confirm);
+          if orec[o].fix then
+            rec[o].pos := RC;
+          else
+            assert !exslot[part[o]] "port used twice in one cycle";
+            exslot[part[o]] := true;
+            if isload(o) then rec[o].pos := AG; else rec[o].pos := EX; endif;
+          endif;
+        endif;
+
+      -- The operand mux picks R1, R2 or the corrected word as EX would, and
+      -- the single-bit syndrome is dropped.
+      case RC:
+        rec[o].val := true;
+        for s := 0 to nsrc(o) - 1 do
+          assert !bypassed(o, s) "corrected op takes a bypass in RC";
+          if !operand(o, s, corrected(orec[o].rd[s])) then rec[o].val := false; endif;
+        endfor;
+        rec[o].err := 0;
+        undefine rec[o].rd;
+        if meets(orec[o].sh, cancel) then
+          squash(o);
+        else
+          rec[o].sh := strip(orec[o].sh, confirm);
+          assert !exslot[part[o]] "port used twice in one cycle";
+          exslot[part[o]] := true;
+          if isload(o) then rec[o].pos := AG; else rec[o].pos := EX; endif;
+        endif;
+
+      case EX:
+        if orec[o].fix then
+          if !isundefined(fixage[o]) then
+            assert fixage[o] = LATE "corrected op executes five cycles after its first EX";
+            undefine fixage[o];
+          endif;
+        else
+          rec[o].val := operand(o, 0, orec[o].rd[0]) & operand(o, 1, orec[o].rd[1]);
+          rec[o].err := singlebit(o);
+          undefine rec[o].rd;
+        endif;
+        rec[o].pos := R1;
+        if meets(orec[o].sh, cancel) then
+          squash(o);
+        else
+          rec[o].sh := strip(orec[o].sh, confirm);
+          if rec[o].err != 0 then nerr[thread(o)] := true; endif;
+        endif;
+
+      case R1:
+        cover "read-epoch cancel squashes a clean sibling" orec[o].err = 0 & meets(orec[o].sh, cancel & (SHMAX - EPOCH0 + 1));
+        if orec[o].err != 0 then
+          assert !orec[o].fix "corrected op raised a single-bit replay";
+        endif;
+        if meets(orec[o].sh, cancel) then
+          if orec[o].err != 0 then
+            for s := 0 to 1 do
+              if (orec[o].err & (1 << s)) != 0 then ent[o][s].fix := true; endif;
+            endfor;
+            fixage[o] := 1;
+          endif;
+          issued[o] := false;
+          droprec(o);
+        else
+          assert orec[o].err = 0 "operand error not squashed";
+          assert strip(orec[o].sh, confirm) = 0 "completion under an unresolved shadow";
+          assert orec[o].val "completion with a wrong operand";
+          assert phase[o] = ENTRY "completion twice";
+          phase[o] := DONE;
+          progress := true;
+          rfok[o] := true;
+          clearentry(o);
+          rec[o].pos := R2;
+          rec[o].sh := 0;
+          undefine rec[o].err;
+        endif;
+
+      case R2, A5, F4:
+        droprec(o);
+
+      -- LOAD
+      case AG:
+        if orec[o].fix then
+          if !isundefined(fixage[o]) then
+            assert fixage[o] = LATE "corrected op executes five cycles after its first EX";
+            undefine fixage[o];
+          endif;
+        endif;
+        if meets(orec[o].sh, cancel) then
+          squash(o);
+        else
+          assert strip(orec[o].sh, confirm) = 0 "address sent under an unresolved shadow";
+          rec[o].sh := 0;
+          if !orec[o].fix then
+            rec[o].val := operand(o, 0, orec[o].rd[0]);
+            rec[o].err := singlebit(o);
+            undefine rec[o].rd;
+          endif;
+          rec[o].pos := A1;
+        endif;
+
+      case A1:
+        if orec[o].err != 0 then
+          assert !orec[o].fix "corrected op raised a single-bit replay";
+          ent[o][0].fix := true;
+          fixage[o] := 1;
+          issued[o] := false;
+          droprec(o);
+        else
+          -- Only a slot free at the start of the cycle can be taken, so a
+          -- slot freed in A + 4 is taken again from A + 5.
+          cover "corrected load takes its slot" orec[o].fix;
+          b := TRACK;
+          for i := 0 to TRACK - 1 do
+            if oslot[i] = NONE & slot[i] = NONE & b = TRACK then b := i; endif;
+          endfor;
+          assert b < TRACK "tracker over-subscribed";
+          slot[b] := o;
+          rec[o].slot := b;
+          rec[o].sh := slotbit(b);
+          undefine rec[o].err;
+          rec[o].pos := A2;
+          nbus[2 + port(o)].v := true;
+          nbus[2 + port(o)].tag := o;
+          nbus[2 + port(o)].sh := slotbit(b);
+        endif;
+
+      case A2:
+        rec[o].pos := A3;
+
+      case A3:
+        rec[o].pos := A4;
+
+      case A4:
+        slot[orec[o].slot] := NONE;
+        switch orec[o].oc
+          case HIT:
+            assert orec[o].val "load completes with a wrong address";
+            assert phase[o] = ENTRY "completion twice";
+            phase[o] := DONE;
+            rfok[o] := true;
+            clearentry(o);
+            rec[o].pos := A5;
+            rec[o].sh := 0;
+            undefine rec[o].slot;
+            undefine rec[o].oc;
+          case MISS:
+            assert orec[o].val "miss sent with a wrong address";
+            phase[o] := OWNED;
+            clearentry(o);
+            droprec(o);
+          case FWD:
+            cover "forwarding replay reverts the load" true;
+            cover "forwarding replay reverts a corrected load" orec[o].fix;
+            issued[o] := false;
+            droprec(o);
+        endswitch;
+
+      -- FILL
+      case F1:
+        rec[o].pos := F2;
+
+      case F2:
+        rec[o].pos := F3;
+
+      case F3:
+        assert phase[o] = OWNED "fill completes a load it does not own";
+        phase[o] := DONE;
+        progress := true;
+        rfok[o] := true;
+        rec[o].pos := F4;
+
+      else
+        error "record in an unexpected stage";
+      endswitch;
+    endif;
+  endfor;
+
+  -- FILL NOTICE LAUNCH
+  for q := 0 to 1 do
+    if accept[q] != NONE then
+      p := accept[q];
+      assert !nbus[2 + q].v "fill notice and load broadcast on one bus";
+      fill[p] := FNONE;
+      undefine fport[p];
+      undefine rec[p];
+      rec[p].pos := F1;
+      rec[p].sh := 0;
+      rec[p].val := true;
+      nbus[2 + q].v := true;
+      nbus[2 + q].tag := p;
+      nbus[2 + q].sh := 0;
+    endif;
+  endfor;
+
+  -- ISSUE
+  -- A plain ALU op launches its tag in its select cycle with this cycle's
+  -- read epoch. A corrected op launches from RR and adds no epoch.
+  for i := 0 to 3 do
+    fixonly[i] := false;
+    if sel[i] != NONE then
+      p := sel[i];
+      issued[p] := true;
+      undefine rec[p];
+      rec[p].fix := fixentry(p);
+      rec[p].late := kill[p];
+      fixonly[i] := rec[p].fix;
+      rec[p].sh := 0;
+      for s := 0 to nsrc(p) - 1 do
+        if producer(p, s) then rec[p].sh := rec[p].sh | nent[p][s].sh; endif;
+      endfor;
+      rec[p].pos := RR;
+      if isload(p) then
+        loads[thread(p)] := loads[thread(p)] + 1;
+        if rec[p].fix then fixloads[thread(p)] := fixloads[thread(p)] + 1; endif;
+      elsif !rec[p].fix then
+        rec[p].sh := rec[p].sh | epochbit(0);
+        assert !nbus[i].v "port used twice in one cycle";
+        nbus[i].v := true;
+        nbus[i].tag := p;
+        nbus[i].sh := rec[p].sh;
+      endif;
+    endif;
+  endfor;
+
+  -- ENTRY AND REGISTER STATUS WRITE
+  for o: op_t do
+    if phase[o] = ENTRY then
+      if revert[o] then issued[o] := false; endif;
+      for s := 0 to nsrc(o) - 1 do
+        fixbit := ent[o][s].fix;
+        ent[o][s] := nent[o][s];
+        ent[o][s].fix := fixbit;
+      endfor;
+    endif;
+  endfor;
+  for q: op_t do
+    if gone(q) | kill[q] | flushing(q) then
+      rs[q].rdy := true;
+      rs[q].sh := 0;
+    else
+      rs[q] := nrs[q];
+    endif;
+  endfor;
+
+  -- DISPATCH DS2
+  for o: op_t do
+    if o >= ndisp & o < ndisp + d & phase[o] = PRE & !kill[o] & !flushing(o) then
+      phase[o] := ENTRY;
+      issued[o] := false;
+      undefine ent[o];
+      for s := 0 to nsrc(o) - 1 do
+        ent[o][s].fix := false;
+        if !producer(o, s) then
+          ent[o][s].rdy := true;
+          ent[o][s].sh := 0;
+        elsif src[o][s] >= ndisp then
+          ent[o][s].rdy := false;
+        else
+          p := src[o][s];
+          assert !deadbus(p) "live op takes the tag of a killed grant";
+          cover "dispatch in its producer's broadcast cycle"
+            exists i: 0..3 do nbus[i].v & nbus[i].tag = p endexists;
+          cover "dispatch woken by this cycle's bus" nrs[p].rdy & !ors[p].rdy;
+          cover "dispatch in the cycle of a cancel on its source" ors[p].rdy & meets(ors[p].sh, cancel);
+          copystatus(ent[o][s], nrs[p]);
+        endif;
+      endfor;
+    endif;
+  endfor;
+  ndisp := ndisp + d;
+
+  -- KILL
+  if ev >= 1 then
+    cover "other thread's kill in F or F + 1" (fl != 0 & fl != thread(ev) + 1) | (fstage = 1 & fthread != thread(ev));
+    cover "flushed thread's kill in F + 1" fstage = 1 & fthread = thread(ev);
+    killpt := ev;
+    for o: op_t do
+      if kill[o] then
+        phase[o] := KILLED;
+        clearentry(o);
+        if isload(o) then undefine fport[o]; endif;
+        fill[o] := FNONE;
+      endif;
+    endfor;
+  endif;
+
+  -- WATCHDOG
+  if progress then
+    idle := 0;
+  else
+    assert idle + 1 < WATCHDOG "no progress for the watchdog period";
+    idle := idle + 1;
+  endif;
+
+  -- REGISTERED STATE
+  for o: op_t do
+    if !isundefined(fixage[o]) then
+      if fixage[o] < AGEMAX then fixage[o] := fixage[o] + 1; endif;
+    endif;
+  endfor;
+  bus := nbus;
+  for t: thread_t do
+    eperr[t] := nerr[t];
+    selh[t][2] := selh[t][1];
+    selh[t][1] := selh[t][0];
+    selh[t][0] := loads[t];
+    fixload[t] := fixloads[t];
+  endfor;
+  swap := !swap;
+
+  -- FLUSH
+  -- The LSU drops the flushed thread's outstanding loads and withdraws its
+  -- notice in F. At the end of F + 1 every entry, record, tracker slot, budget
+  -- charge and error flag of the thread is cleared.
+  if fl != 0 then
+    fthread := fl - 1;
+    fstage := 1;
+    for o := 0 to 1 do
+      if thread(o) = fthread then
+        fill[o] := FNONE;
+        undefine fport[o];
+      endif;
+    endfor;
+  elsif fstage = 1 then
+    for i := 0 to TRACK - 1 do
+      if slot[i] != NONE then
+        if thread(slot[i]) = fthread then
+          cover "flush frees a slot" true;
+          slot[i] := NONE;
+        endif;
+      endif;
+    endfor;
+    for o: op_t do
+      if thread(o) = fthread then
+        phase[o] := FLUSHED;
+        clearentry(o);
+        squash(o);
+        fill[o] := FNONE;
+        if isload(o) then undefine fport[o]; endif;
+        rs[o].rdy := true;
+        rs[o].sh := 0;
+      endif;
+    endfor;
+    for i := 0 to 2 do selh[fthread][i] := 0; endfor;
+    fixload[fthread] := 0;
+    eperr[fthread] := false;
+    fstage := 2;
+  endif;
+  age();
+  fold();
+  if finished() then settle(); endif;
+end;
+
+-- RULES
+-- A branch kill is taken at CA or at CB, and one flush of either thread in any
+-- cycle, also with the kill.
+ruleset d: 0..DMAX; ev: 0..4; fl: 0..2 do
+  rule "clock"
+    !finished() & outcomes_known() & ndisp + d <= NOPS
+    & (ev = 0 | ((ev = 2 | ev = 3) & killpt = NONE & !gone(ev)))
+    & (fl = 0 | fstage = 0)
+  ==>
+  begin
+    clock(d, ev, fl);
+  end;
+end;
+
+ruleset o: 0..1; k: outcome_t do
+  rule "lsu outcome"
+    rec[o].pos = A4 & isundefined(rec[o].oc) & (k = HIT | adv[o] < ADVMAX) & !flushing(o)
+  ==>
+  begin
+    rec[o].oc := k;
+    if k != HIT then adv[o] := adv[o] + 1; endif;
+    if k = MISS then fill[o] := FWAIT; endif;
+  end;
+end;
+
+ruleset o: 0..1; q: 0..1 do
+  rule "lsu fill notice valid"
+    fill[o] = FWAIT & !flushing(o)
+    & !exists f: 0..1 do f != o & fill[f] = FVALID & fport[f] = q endexists
+  ==>
+  begin
+    fill[o] := FVALID;
+    fport[o] := q;
+  end;
+end;
+
+ruleset r: reg_t do
+  rule "register bit flip"
+    flips > 0 & !flip[r] & r >= EXT
+    & exists o: op_t do
+        (phase[o] = PRE | phase[o] = ENTRY) & (src[o][0] = r | (!isload(o) & src[o][1] = r))
+      endexists
+  ==>
+  begin
+    flip[r] := true;
+    flips := flips - 1;
+  end;
+end;
+
+-- Finished runs stay put, so any other state without a successor is a deadlock.
+rule "finished"
+  finished()
+==>
+begin
+end;
+
+-- START STATE
+-- Thread 0 runs LA on AGU0 and CA, its dependent on ALU0. Thread 1 runs LB on
+-- AGU1, CB on ALU1 and GB on ALU0. CA and CB are siblings that can share a read
+-- epoch, and CA and GB share a partition.
+startstate "graph"
+begin
+  src[0][0] := EXT;  src[0][1] := NOSRC;
+  src[1][0] := EXT2; src[1][1] := NOSRC;
+  src[2][0] := 0;    src[2][1] := EXT;
+  src[3][0] := 1;    src[3][1] := EXT2;
+  src[4][0] := 3;    src[4][1] := EXT2;
+  part[0] := 2;
+  part[1] := 3;
+  part[2] := 0;
+  part[3] := 1;
+  part[4] := 0;
+
+  for o: op_t do
+    phase[o] := PRE;
+    undefine issued[o];
+    undefine ent[o];
+    undefine rec[o];
+    rec[o].pos := IDLE;
+    fill[o] := FNONE;
+    adv[o] := 0;
+    rs[o].rdy := false;
+    undefine rs[o].sh;
+    rfok[o] := false;
+    undefine fixage[o];
+  endfor;
+  undefine fport;
+  for r: reg_t do flip[r] := false; endfor;
+  flips := FLIPS;
+  for i := 0 to 3 do undefine bus[i]; bus[i].v := false; endfor;
+  for i := 0 to TRACK - 1 do slot[i] := NONE; endfor;
+  for t: thread_t do
+    for i := 0 to 2 do selh[t][i] := 0; endfor;
+    fixload[t] := 0;
+    eperr[t] := false;
+  endfor;
+  for i := 0 to 3 do fixonly[i] := false; endfor;
+  swap := false;
+  ndisp := 0;
+  idle := 0;
+  killpt := NONE;
+  fstage := 0;
+  undefine fthread;
+end;
+
+-- INVARIANTS
+invariant "tracker slot held only by a load between A+1 and A+4"
+  forall i: 0..TRACK-1 do
+    slot[i] != NONE ->
+      (rec[slot[i]].pos = A2 | rec[slot[i]].pos = A3 | rec[slot[i]].pos = A4)
+  endforall
+  & forall o: 0..1 do
+      (rec[o].pos = A2 | rec[o].pos = A3 | rec[o].pos = A4) -> slot[rec[o].slot] = o
+    endforall;
+
+invariant "no lost wakeup"
+  forall p: op_t do
+    phase[p] = DONE -> (rfok[p] & rs[p].rdy & rs[p].sh = 0)
+  endforall
+  & forall o: op_t do
+      phase[o] = ENTRY ->
+        forall s: 0..1 do
+          (s < nsrc(o) & producer(o, s)) ->
+            (phase[src[o][s]] = DONE -> (ent[o][s].rdy & ent[o][s].sh = 0))
+        endforall
+    endforall;
+
+-- Read epochs are shared, but a slot bit is held only by the thread whose
+-- load holds the slot.
+function liveshadow(x: 0..SHMAX; t: thread_t): boolean;
+begin
+  if meets(x, epochbit(0)) then return false; endif;
+  for i := 0 to TRACK - 1 do
+    if meets(x, slotbit(i)) then
+      if slot[i] = NONE then return false; endif;
+      if thread(slot[i]) != t then return false; endif;
+    endif;
+  endfor;
+  return true;
+end;
+
+invariant "every shadow bit names an unresolved load or epoch"
+  forall o: op_t do
+    (phase[o] = ENTRY ->
+       forall s: 0..1 do
+         (s < nsrc(o) & producer(o, s)) -> (ent[o][s].rdy -> liveshadow(ent[o][s].sh, thread(o)))
+       endforall)
+    & ((phase[o] = ENTRY | phase[o] = OWNED) -> (rs[o].rdy -> liveshadow(rs[o].sh, thread(o))))
+    & (rec[o].pos != IDLE -> (gone(o) | liveshadow(rec[o].sh, thread(o))))
+  endforall
+  & forall i: 0..3 do
+      bus[i].v -> (gone(bus[i].tag) | liveshadow(bus[i].sh, thread(bus[i].tag)))
+    endforall;
+
+-- The model finds that an op gets fix bits only once both sources are final,
+-- so a corrected op never holds an inherited bit and never meets a bypass.
+invariant "a corrected op carries no inherited bit before its address cycle"
+  forall o: op_t do
+    (rec[o].pos = RR | rec[o].pos = RC | rec[o].pos = EX | rec[o].pos = AG)
+      -> (rec[o].fix -> rec[o].sh = 0)
+  endforall;
+
+-- A killed grant is dropped in RR, so it never reaches EX, the LSU or a
+-- completion, and a record of a killed op is always such a grant.
+invariant "a killed op holds no record past RR"
+  forall o: op_t do
+    (phase[o] = KILLED -> (rec[o].pos = IDLE | (rec[o].pos = RR & rec[o].late)))
+    & (rec[o].pos = RR -> (rec[o].late -> phase[o] = KILLED))
+  endforall;
+
+invariant "a flush removes only its own thread"
+  forall o: op_t do
+    phase[o] = FLUSHED -> (fstage = 2 & fthread = thread(o) & rec[o].pos = IDLE)
+  endforall;
+
+invariant "a kill removes only its own thread's younger ops"
+  forall o: op_t do
+    phase[o] = KILLED -> (killpt != NONE & thread(o) = thread(killpt) & o >= killpt)
+  endforall;
