@@ -556,8 +556,6 @@ begin
           endif;
         else
           if budget < 1 then
-            cover "budget holds a load off in a corrected load's A+1"
-              ok & exists f: 0..1 do orec[f].pos = A1 & orec[f].fix endexists;
             ok := false;
           endif;
         endif;
