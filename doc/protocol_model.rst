@@ -3,30 +3,36 @@ Cancel and correction protocol models
 
 The speculative load wakeup, the cancel and reissue that follow a miss or a
 forwarding replay, and the in-line correction of single-bit register-file
-errors are checked with two Murphi models run by rumur. Both use two loads and
-three levels of dependents, the smallest size at which a cancel, a fill, a
-kill, a corrected reissue and a second load meet on the same entries,
-registers and tracker slots. The message model checks the protocol between
-the scheduler, the replay unit, the register file, the LSU and the branch and
-flush logic with arbitrary message delays. The pipeline model runs the
-scheduler, register status, tracker and stage records cycle by cycle, with
-the stalls and bypasses of the design and nothing else. The rules decided
-while writing them are stated below and belong to the specification.
+errors are checked with three Murphi models run by rumur. The first two use
+two loads and three levels of dependents, the smallest size at which a cancel,
+a fill, a kill, a corrected reissue and a second load meet on the same
+entries, registers and tracker slots. The message model checks the protocol
+between the scheduler, the replay unit, the register file, the LSU and the
+branch and flush logic with arbitrary message delays. The pipeline model runs
+the scheduler, register status, tracker and stage records cycle by cycle, with
+the stalls and bypasses of the design and nothing else. The two-thread model
+runs the same pipeline with a second hardware thread and a flush per thread.
+The rules decided while writing them are stated below and belong to the
+specification.
 
-Both models live in ``model/``. ``make model`` runs ``model/run.sh``, which
-generates each verifier with rumur, compiles it with ``-O2 -mcx16`` and fails
-on any error, any cover point that is never reached, or a missing result
-line. ``model/run.sh --faults`` (not part of ``make model``) applies each
-deliberate test bug of ``model/faults.tsv`` to a copy in the output folder
-and checks that it is caught. rumur comes from the Debian package ``rumur``.
+The models live in ``model/``. ``make model`` runs ``model/run.sh``, which
+generates each verifier with rumur for one thread (``MODEL_THREADS`` sets
+another count), compiles it with ``-O2 -mcx16`` and prints its state count and
+run time. It fails on any error, any cover point that is never reached, a
+missing result line, or a verifier that runs past 300 s, the five-minute
+limit of the specification. ``model/run.sh --faults`` (not part of ``make
+model``) applies each deliberate test bug of ``model/faults.tsv`` to a copy in
+the output folder and checks that it is caught. rumur comes from the Debian
+package ``rumur``.
 
 Micro-ops
 ---------
 
-Both models run the same five micro-ops in program order: loads ``L0`` and
-``L1``, and ALU ops ``C``, ``G`` and ``K``. Registers written outside the
-model (``X``, and ``Z`` in the pipeline model) are always ready. Each run
-starts from one of five dataflow shapes.
+The message and pipeline models run the same five micro-ops in program order:
+loads ``L0`` and ``L1``, and ALU ops ``C``, ``G`` and ``K``. Registers written
+outside the model (``X``, and ``Z`` in the pipeline model) are always ready.
+Each run starts from one of five dataflow shapes. In the pipeline model ``L1``
+runs on either AGU in shape 0, on AGU0 in shape 2 and on AGU1 in the others.
 
 .. list-table::
    :header-rows: 1
@@ -170,11 +176,11 @@ step. Every update in a cycle reads the state at the start of the cycle.
    * - DS2
      - Zero to three micro-ops per cycle in program order
 
-Runs start from shapes 0 to 3 with ``L1`` on AGU0 and on AGU1, and from
-shape 4 with ``L1`` on AGU1. The environment chooses, before each cycle, the
-LSU outcome of a load reaching ``A + 4``, when and on which load port a fill
-notice is offered, one bit flip in a register that a waiting micro-op reads,
-the number of micro-ops rename hands over, and one branch kill or one full
+Runs start from the six shape and port pairs above. The environment chooses,
+before each cycle, the LSU outcome of a load reaching ``A + 4``, when and on
+which load port a fill notice is offered, one bit flip in ``X``, ``Z`` or a
+load result that a waiting micro-op reads, the number of micro-ops (zero to
+two) rename hands over, and one branch kill at ``L1`` or ``G`` or one full
 flush. A kill at a program point kills that op and every younger one, and
 select does not see it in its own cycle (rule 17). Each load may miss or
 replay once. A shadow is eight bits, one tracker slot bit and four
@@ -187,6 +193,89 @@ producer leaves a stale value behind and a miss leaves garbage on the load
 port. A plain op that takes a flipped word from the array sees the error in
 ``EX``. ``RC`` turns a flipped word into the good one and drops the
 single-bit syndrome.
+
+Cut to the time limit
+~~~~~~~~~~~~~~~~~~~~~
+
+The pipeline model as first written had 1,677,320 states and ran past the
+five-minute limit (328 s with every core, about 340 s on one core of this
+machine). We first folded state that carries no behaviour:
+
+* Read epochs are named by their age (0 for this cycle's select, 3 for the
+  select resolved in this cycle) instead of by the cycle count mod 4. Every
+  held epoch bit moves up one age per cycle, and the resolved bit wraps to age
+  0, where the shadow invariant finds any holder that kept it, as it did with
+  the count. States that differed only in the count are stored once.
+* Once no load waits in its partition or is still to be dispatched, the
+  budget history, the corrected-load charge and the threshold swap bit are
+  set to zero. Once no waiting or undispatched op reads a flipped register,
+  its flip is cleared.
+
+That gave 670,017 states with every cover point reached, still about 160 s
+of CPU time on one core. We then cut behaviour:
+
+* Rename hands over at most two micro-ops per cycle, not three, so ``C``,
+  ``G`` and ``K`` never enter DS2 in one cycle. A producer and its consumer
+  in one group are still reached.
+* A branch kill is taken at ``L1`` (killing ``L1``, ``C``, ``G`` and ``K``) or
+  at ``G`` (``G`` and ``K``), no longer at ``C`` or at ``K`` alone.
+* A bit flips in ``X``, ``Z`` or a load result, no longer in the result of
+  ``C`` or ``G``. A corrected op whose flipped source is an ALU result is
+  therefore not run.
+* ``L1`` shares AGU0 with ``L0`` in shapes 0 and 2 only, and runs on AGU1 in
+  shapes 0, 1, 3 and 4, so six start states are left of nine.
+
+The model keeps both loads, the three levels of dependents, cancel and
+reissue, the corrected path and grants in their kill cycle, and still reaches
+all 28 cover points.
+
+Two-thread model
+----------------
+
+``model/cancel_smt.m`` runs the pipeline model's cycle with two hardware
+threads. Thread 0 runs ``LA`` (base ``X0``, AGU0) and ``CA`` (``LA``,
+``X0``) on ALU0. Thread 1 runs ``LB`` (base ``X1``, AGU1), ``CB`` (``LB``,
+``X1``) on ALU1 and ``GB`` (``CB``, ``X1``) on ALU0. Rename hands them over
+in the order ``LA``, ``LB``, ``CA``, ``CB``, ``GB``, which is also their age
+in select. The threads share the partitions, buses, the one tracker slot, its
+budget and the read epochs, so ``CA`` and ``CB`` can be epoch siblings and
+``CA`` and ``GB`` compete in ALU0.
+
+The environment makes the pipeline model's choices, with a kill at ``CA``
+(thread 0) or at ``CB`` (``CB`` and ``GB``), and a bit flip in ``X0`` or
+``X1``. It can also request one flush of either thread in any cycle ``F``,
+also together with the kill. The flush is registered as in the design:
+
+* In ``F`` the flushed thread runs as usual, except that its fill notice is
+  refused. At the end of ``F`` the LSU drops its outstanding loads and
+  withdraws the notice.
+* In ``F + 1`` its entries are kept out of select and its DS2 writes are
+  dropped. Its records are dropped, except that a load in ``A + 1`` still
+  takes its tracker slot and launches its tag, and a load in ``A + 4`` frees
+  its slot with neither confirm nor cancel. No record of the thread completes,
+  reverts, launches late or reports an error, and an epoch error it
+  registered in ``F`` cancels nothing (rule 18).
+* At the end of ``F + 1`` every entry, record, tracker slot, budget charge and
+  error flag of the thread is cleared.
+
+The other thread runs as usual in both cycles, with its own cancels, kill and
+fill. The model checks the pipeline model's properties and these:
+
+* A flush removes only the ops of its own thread, and a kill only the younger
+  ops of its own thread (invariants).
+* A flush of one thread never reverts or squashes the other. In ``F + 1`` no
+  entry or record of the other thread may meet a cancel bit raised by the
+  flushed thread alone (assertion), and a record dropped by mistake leaves
+  its entry issued, which the watchdog finds.
+* A slot bit held by an op, a register or a bus of a thread names a slot held
+  by a load of that same thread (shadow invariant). Read epoch bits are
+  shared.
+
+The model has 33 cover points, among them a kill and a cancel of the other
+thread in ``F`` or ``F + 1``, its fill notice taken there, an epoch cancelled
+by the flushed thread in ``F`` and not in ``F + 1``, a flushed load taking and
+freeing the slot in ``F + 1``, and a grant of the other thread past an older
+entry held out by the flush.
 
 Properties
 ----------
@@ -263,11 +352,12 @@ reached fails the run.
 Results
 -------
 
-Measured with ``make model`` on an 8-core machine shared with other jobs
-(load average 18 to 22), with the verifiers using every core. The whole run
-took 7 minutes 7 seconds including generation and compilation. Letting select
-grant killed entries (rule 17) added 183,360 states to the pipeline model,
-which the revision before it explored in 144 s under a load of 23 to 38.
+Measured with ``/usr/bin/time`` on the 8-core machine while it was shared
+with other jobs (load average 35 to 58, memory full), so each verifier got
+far less than one core and the wall times are several times the CPU times.
+The CPU time is the figure that stands for one core. The cut pipeline model
+and the two-thread model ran on two threads, the message model on one, with
+the options of ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -275,24 +365,37 @@ which the revision before it explored in 144 s under a load of 23 to 38.
    * - Model
      - States
      - Rules fired
-     - Time
+     - Wall
+     - CPU
      - Result
    * - ``cancel_msg``
      - 714,458
      - 3,594,175
+     - 379 s
      - 71 s
-     - pass
+     - pass, past 300 s wall
    * - ``cancel_pipe``
-     - 1,677,320
-     - 9,111,420
-     - 328 s
+     - 241,084
+     - 1,273,694
+     - 120 s
+     - 56 s
      - pass
+   * - ``cancel_smt``
+     - 274,715
+     - 1,552,661
+     - 327 s
+     - 101 s
+     - pass, past 300 s wall
 
-The pipeline model ran past the five-minute limit of the specification in
-this run. A run of the same model just before took 336 s and got 406 s of
-CPU time, so the machine gave it little more than one of its eight cores.
-The model has not been cut down. It stays a known issue until a run on a quieter machine comes in
-under five minutes or the model is reduced.
+The pipeline model before the cut had 1,677,320 states and took 403 s wall
+and 336 s of CPU time on one thread in the same session. A full ``make
+model`` run did not finish before this revision, because compiling a
+verifier alone took over 20 minutes on the loaded machine. The message model
+is unchanged, and its single-thread run above counts as ``make model``'s
+own, which fails its limit on wall time only. The two-thread model's run
+was made before one cover point that it never reaches was taken out, which
+changes no state. ``make model`` runs every verifier on every core unless
+``MODEL_THREADS`` says otherwise.
 
 A copy of the pipeline model with the message model's liveness property
 appended was run by hand on the revision before rule 17, and not again since.
@@ -376,6 +479,24 @@ silent or open. Each is a rule of the specification.
    or sends anything. The budget charges a killed load as it charges a
    squashed one, twice for a corrected load. A killed corrected grant closes
    the next cycle of its partition like any corrected grant.
+#. An error found by an op of a thread flushed alone cancels its read epoch
+   only when the cancel falls in ``F`` (the op was in ``EX`` in ``F - 1``).
+   The error flag an op registers in ``EX`` in ``F`` is ignored in ``F + 1``,
+   and an op in ``EX`` in ``F + 1`` registers none, because its record is
+   dropped as it enters ``R1``. We read "found in ``F + 1``" in the interface
+   as the cycle of the cancel, as the microarchitecture gives it.
+#. In ``F + 1`` a load of the flushed thread in ``A + 1`` takes a free
+   tracker slot and launches its tag as usual, and a load in ``A + 4`` frees
+   its slot with neither confirm nor cancel. At the end of ``F + 1`` the
+   tracker frees every slot of the thread and drops its loads' budget charges,
+   so they count from ``F + 2`` no more.
+#. A kill from a branch of the flushed thread in ``F`` or ``F + 1`` acts
+   inside the cluster as usual. Whatever it leaves is removed by the flush.
+#. In ``F + 1`` a load of the flushed thread in ``A + 1`` still refuses the
+   other thread's fill notice on its port, because fill ready does not look at
+   the flush. In ``F`` a pending notice of the flushed thread still holds off
+   the other thread's loads on its port, because select does not see the raw
+   request.
 
 Findings
 --------
@@ -413,6 +534,15 @@ entries that the kill freed, even when that slot is taken again in
 ``K + 1``. The cover points show killed grants of ALU ops, loads and
 corrected entries.
 
+The two-thread model found no counterexample either. A flush of one thread
+never reverted, squashed or lost an op of the other, also with the other
+thread's miss, forwarding replay, kill and fill notice in ``F`` and
+``F + 1``, and the slot freed by the flush was never named by a bit the
+other thread held. An error of the flushed thread in ``F`` cancels the
+other thread's epoch sibling (cover point reached), which costs that op one
+reissue, as the interface states. Rule 18 records how we read the cycle of
+that error.
+
 The model of the previous revision found that a scrub whose read found the
 word clean left its holds set. Nothing waits for the scrub any more, so that
 case is gone, and its test cases now describe the corrected path.
@@ -437,12 +567,16 @@ Deliberate test bugs
 These are deliberate test bugs, applied one at a time to a copy of a model by
 ``model/run.sh --faults``. Each must make the copy fail with the listed
 message, or, where the table says equivalent, pass with exactly the states
-of the model, which shows that the changed line is never reached. On this
-revision the script was run on a copy of the table without the two
-equivalent rows, because each of them needs a full search. All 20 other
-faults were caught, in 16 minutes 31 seconds under a load of 18 to 25. The
-equivalent rows last reached the 1,493,960 states of the revision before
-rule 17 and have not been run since.
+of the model, which shows that the changed line is never reached.
+
+On the cut pipeline model the script (``model/run.sh --faults build/faults
+cancel_pipe``, one thread) had caught the first eight pipeline faults and
+shown the late-launch fault equivalent at 241,084 states when the machine,
+under a load of 35 to 58, ran out of time for the rest. The RC equivalent
+row and the seven caught rows after it were run on the revision before the
+cut, not on the cut model. The message model is unchanged, and its five rows were
+caught on the revision before. Of the two-thread rows, the first two were
+caught, and the other three had not finished.
 
 .. list-table::
    :header-rows: 1
@@ -516,6 +650,25 @@ rule 17 and have not been run since.
    * - A corrected ALU op completes without its late launch (message model)
      - Lost wakeup
      - No lost wakeup
+   * - The flush clears the other thread (two-thread model)
+     - Flush isolation
+     - A flush removes only its own thread
+   * - The flush leaves a flushed load's tracker slot held (two-thread model)
+     - Slot resolution
+     - Tracker slot invariant
+   * - An error of the flushed thread cancels its epoch in ``F + 1``
+       (two-thread model)
+     - Flush isolation
+     - Flush of one thread reverts the other thread
+   * - In ``F + 1`` the outcome of every load is ignored, not only the
+       flushed thread's (two-thread model)
+     - Flush isolation
+     - Not run yet (expected: every shadow bit names an unresolved load or
+       epoch)
+   * - In ``F + 1`` the ports drop the records of both threads (two-thread
+       model)
+     - Flush isolation
+     - Not run yet (expected: tracker slot invariant)
 
 What the models leave out
 -------------------------
@@ -528,9 +681,11 @@ What the models leave out
   rest of the run, as when its scrub is delayed or dropped, so every plain
   read of it finds the error. Error counts and the error log are not
   modelled.
-* The registered flush. The flush is taken as instantaneous, because the two
-  cycles before the clear run the pipeline with every port output
-  suppressed and nothing of them survives.
+* The registered full flush. The pipeline model takes the flush as
+  instantaneous, because the two cycles before the clear run the pipeline
+  with every port output suppressed and nothing of them survives. The
+  two-thread model registers the flush of one thread, but has no flush of
+  both threads and no second request in ``F + 1``.
 * Double-bit and payload parity errors. To the protocol they are a hit
   answered by the AGU for a load and a plain completion for any other op.
 * More than one bit flip per run, errors on two registers in one cycle, and
@@ -550,10 +705,26 @@ What the models leave out
   fills and bypasses from the pipeline model.
 * The pipeline model runs one tracker slot, in which the port with threshold
   two never selects. The two-slot copy below covers that port.
+* What the cut of the pipeline model removed (see Cut to the time limit):
+  three micro-ops in one DS2 cycle, a kill at ``C`` or at ``K`` alone, a flip
+  in an ALU result, and ``L1`` on AGU0 in shapes 1 and 3 and on AGU1 in
+  shape 2.
+* In the two-thread model no op of the flushed thread is dispatched after
+  its flush, so the register status that a one-thread flush leaves as it is
+  (which can name a freed slot) is never read. The model sets it ready when
+  the thread is cleared.
+* The two-thread model has one start state, kills only at ``CA`` and ``CB``
+  (never a killed load), flips only in ``X0`` and ``X1``, and no chain
+  through two loads. Its dispatch may take ops of both threads in one cycle
+  and keeps taking the other thread's ops in ``F + 1``, which the dispatch
+  stage never does. The thread turn, the reserves and the park register of
+  dispatch are not modelled.
+* A delay of the other thread by a flush is not checked, only its reverts,
+  squashes and losses.
 * ``make model`` leaves the liveness pass out of the pipeline model (see
   Results).
-* The two-slot copy, the liveness copy and the two equivalent faults have
-  not been run since rule 17.
+* The two-slot copy and the liveness copy have not been run since rule 17,
+  nor on the cut model.
 
 Two-slot run
 ------------

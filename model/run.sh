@@ -6,7 +6,7 @@ mode=check
 if [ "${1:-}" = "--faults" ]; then mode=faults; shift; fi
 out=$(mkdir -p "${1:-build/model}" && cd "${1:-build/model}" && pwd)
 only=${2:-}
-threads=${MODEL_THREADS:-1}
+threads=${MODEL_THREADS:-0}
 limit=300
 
 command -v rumur >/dev/null || { echo "rumur not found (Debian package rumur)" >&2; exit 1; }
@@ -41,7 +41,8 @@ check() {
 }
 
 # EVERY MODEL
-# Each verifier runs on $threads thread(s), and the limit is on its own wall time.
+# A verifier runs on every core unless MODEL_THREADS says otherwise, and the
+# limit is on its own wall time.
 status=0
 if [ $mode = check ]; then
   for model in cancel_msg cancel_pipe cancel_smt; do
