@@ -271,7 +271,7 @@ fill. The model checks the pipeline model's properties and these:
   by a load of that same thread (shadow invariant). Read epoch bits are
   shared.
 
-The model has 33 cover points, among them a kill and a cancel of the other
+The model has 31 cover points, among them a kill and a cancel of the other
 thread in ``F`` or ``F + 1``, its fill notice taken there, an epoch cancelled
 by the flushed thread in ``F`` and not in ``F + 1``, a flushed load taking and
 freeing the slot in ``F + 1``, and a grant of the other thread past an older
