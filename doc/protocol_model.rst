@@ -198,8 +198,8 @@ Cut to the time limit
 ~~~~~~~~~~~~~~~~~~~~~
 
 The pipeline model as first written had 1,677,320 states and ran past the
-five-minute limit (328 s with every core, about 340 s on one core of this
-machine). We first folded state that carries no behaviour:
+five-minute limit (328 s with every core in its last run, and 336 s of CPU
+time on one thread in this session). We first folded state that carries no behaviour:
 
 * Read epochs are named by their age (0 for this cycle's select, 3 for the
   select resolved in this cycle) instead of by the cycle count mod 4. Every
@@ -211,8 +211,8 @@ machine). We first folded state that carries no behaviour:
   set to zero. Once no waiting or undispatched op reads a flipped register,
   its flip is cleared.
 
-That gave 670,017 states with every cover point reached, still about 160 s
-of CPU time on one core. We then cut behaviour:
+That gave 670,017 states with every cover point reached, still 158 s of CPU
+time on one thread. We then cut behaviour:
 
 * Rename hands over at most two micro-ops per cycle, not three, so ``C``,
   ``G`` and ``K`` never enter DS2 in one cycle. A producer and its consumer
@@ -227,7 +227,7 @@ of CPU time on one core. We then cut behaviour:
 
 The model keeps both loads, the three levels of dependents, cancel and
 reissue, the corrected path and grants in their kill cycle, and still reaches
-all 28 cover points.
+all 28 cover points, in 241,084 states.
 
 Two-thread model
 ----------------
