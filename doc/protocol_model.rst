@@ -265,8 +265,10 @@ fill. The model checks the pipeline model's properties and these:
   ops of its own thread (invariants).
 * A flush of one thread never reverts or squashes the other. In ``F + 1`` no
   entry or record of the other thread may meet a cancel bit raised by the
-  flushed thread alone (assertion), and a record dropped by mistake leaves
-  its entry issued, which the watchdog finds.
+  flushed thread alone (assertion). A record of the other thread dropped by
+  mistake leaves its entry issued with nothing in flight, which should fire
+  the watchdog or, for a load holding the slot, the tracker slot invariant.
+  The deliberate bug for that case has not been run yet.
 * A slot bit held by an op, a register or a bus of a thread names a slot held
   by a load of that same thread (shadow invariant). Read epoch bits are
   shared.
