@@ -268,7 +268,7 @@ fill. The model checks the pipeline model's properties and these:
   flushed thread alone (assertion). A record of the other thread dropped by
   mistake leaves its entry issued with nothing in flight, which should fire
   the watchdog or, for a load holding the slot, the tracker slot invariant.
-  The deliberate bug for that case has not been run yet.
+  The deliberate bug for that case was caught by the tracker slot invariant.
 * A slot bit held by an op, a register or a bus of a thread names a slot held
   by a load of that same thread (shadow invariant). Read epoch bits are
   shared.
@@ -577,8 +577,12 @@ shown the late-launch fault equivalent at 241,084 states when the machine,
 under a load of 35 to 58, ran out of time for the rest. The RC equivalent
 row and the seven caught rows after it were run on the revision before the
 cut, not on the cut model. The message model is unchanged, and its five rows were
-caught on the revision before. Of the two-thread rows, the first two were
-caught, and the other three had not finished.
+caught on the revision before. All five two-thread rows were caught (``model/run.sh
+--faults build/faults_smt cancel_smt``, one thread). The row that ignores
+every outcome in ``F + 1`` was first listed with the shadow invariant as its
+message, and the search stopped at "no lost wakeup" (4,298 states), because
+the other thread's hit in ``F + 1`` left its bit unconfirmed on a completed
+register. The table now names that message.
 
 .. list-table::
    :header-rows: 1
@@ -665,12 +669,11 @@ caught, and the other three had not finished.
    * - In ``F + 1`` the outcome of every load is ignored, not only the
        flushed thread's (two-thread model)
      - Flush isolation
-     - Not run yet (expected: every shadow bit names an unresolved load or
-       epoch)
+     - No lost wakeup
    * - In ``F + 1`` the ports drop the records of both threads (two-thread
        model)
      - Flush isolation
-     - Not run yet (expected: tracker slot invariant)
+     - Tracker slot invariant
 
 What the models leave out
 -------------------------
