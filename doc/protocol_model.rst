@@ -354,12 +354,12 @@ reached fails the run.
 Results
 -------
 
-Measured with ``/usr/bin/time`` on the 8-core machine while it was shared
-with other jobs (load average 35 to 58, memory full), so each verifier got
-far less than one core and the wall times are several times the CPU times.
-The CPU time is the figure that stands for one core. The cut pipeline model
-and the two-thread model ran on two threads, the message model on one, with
-the options of ``make model``.
+Measured with ``/usr/bin/time make model`` on the 8-core machine while it was
+shared with other jobs (load average 24 to 62, memory full), with each
+verifier on one thread. Each verifier got far less than one core, so its wall
+time is a few times its CPU time, and the CPU time stands for one core. The
+whole run took 41 minutes 44 seconds, most of it in compiling the verifiers
+while memory was short.
 
 .. list-table::
    :header-rows: 1
@@ -375,29 +375,26 @@ the options of ``make model``.
      - 3,594,175
      - 379 s
      - 71 s
-     - pass, past 300 s wall
+     - fail, past 300 s wall
    * - ``cancel_pipe``
      - 241,084
      - 1,273,694
-     - 120 s
-     - 56 s
+     - 137 s
+     - 52 s
      - pass
    * - ``cancel_smt``
      - 274,715
      - 1,552,661
-     - 327 s
-     - 101 s
-     - pass, past 300 s wall
+     - 148 s
+     - 97 s
+     - pass
 
-The pipeline model before the cut had 1,677,320 states and took 403 s wall
-and 336 s of CPU time on one thread in the same session. A full ``make
-model`` run did not finish before this revision, because compiling a
-verifier alone took over 20 minutes on the loaded machine. The message model
-is unchanged, and its single-thread run above counts as ``make model``'s
-own, which fails its limit on wall time only. The two-thread model's run
-was made before one cover point that it never reaches was taken out, which
-changes no state. ``make model`` runs every verifier on every core unless
-``MODEL_THREADS`` says otherwise.
+The message model is unchanged and has not been cut. It failed the limit on
+wall time in this run only, with 71 s of CPU time. The pipeline model before
+the cut had 1,677,320 states and took 403 s wall and 336 s of CPU time on one
+thread in the same session. ``make model`` now runs every verifier on every
+core unless ``MODEL_THREADS`` says otherwise, and has not been run that way on
+this revision.
 
 A copy of the pipeline model with the message model's liveness property
 appended was run by hand on the revision before rule 17, and not again since.
@@ -577,8 +574,8 @@ shown the late-launch fault equivalent at 241,084 states when the machine,
 under a load of 35 to 58, ran out of time for the rest. The RC equivalent
 row and the seven caught rows after it were run on the revision before the
 cut, not on the cut model. The message model is unchanged, and its five rows were
-caught on the revision before. All five two-thread rows were caught (``model/run.sh
---faults build/faults_smt cancel_smt``, one thread). The row that ignores
+caught on the revision before. All five two-thread rows were caught
+(``model/run.sh --faults build/faults_smt cancel_smt``, one thread). The row that ignores
 every outcome in ``F + 1`` was first listed with the shadow invariant as its
 message, and the search stopped at "no lost wakeup" (4,298 states), because
 the other thread's hit in ``F + 1`` left its bit unconfirmed on a completed
