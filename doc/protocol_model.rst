@@ -390,11 +390,14 @@ while memory was short.
      - pass
 
 The message model is unchanged and has not been cut. It failed the limit on
-wall time in this run only, with 71 s of CPU time. The pipeline model before
-the cut had 1,677,320 states and took 403 s wall and 336 s of CPU time on one
-thread in the same session. ``make model`` now runs every verifier on every
-core unless ``MODEL_THREADS`` says otherwise, and has not been run that way on
-this revision.
+wall time in that run only, with 71 s of CPU time. Once the load had fallen
+to between 5 and 38, ``MODEL_THREADS=2 make model`` passed in 2 minutes 34
+seconds with the same states: ``cancel_msg`` 46 s wall (68 s CPU),
+``cancel_pipe`` 32 s (52 s) and ``cancel_smt`` 49 s (98 s). The pipeline
+model before the cut had 1,677,320 states and took 403 s wall and 336 s of
+CPU time on one thread in the same session. ``make model`` runs every
+verifier on every core unless ``MODEL_THREADS`` says otherwise, and has not
+been run that way on this revision.
 
 A copy of the pipeline model with the message model's liveness property
 appended was run by hand on the revision before rule 17, and not again since.
