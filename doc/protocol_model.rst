@@ -571,13 +571,12 @@ These are deliberate test bugs, applied one at a time to a copy of a model by
 message, or, where the table says equivalent, pass with exactly the states
 of the model, which shows that the changed line is never reached.
 
-On the cut pipeline model the script (``model/run.sh --faults build/faults
-cancel_pipe``, one thread) had caught the first eight pipeline faults and
-shown the late-launch fault equivalent at 241,084 states when the machine,
-under a load of 35 to 58, ran out of time for the rest. The RC equivalent
-row and the seven caught rows after it were run on the revision before the
-cut, not on the cut model. The message model is unchanged, and its five rows were
-caught on the revision before. All five two-thread rows were caught
+On the cut pipeline model every pipeline row was run (``model/run.sh
+--faults``, the first nine rows on one thread under a load of 35 to 58, the
+other eight on two threads once the load had fallen to about 5). The 15
+rows with a message were caught with it, and both equivalent rows passed
+with exactly the model's 241,084 states. The message model is unchanged,
+and its five rows were caught on the revision before. All five two-thread rows were caught
 (``model/run.sh --faults build/faults_smt cancel_smt``, one thread). The row that ignores
 every outcome in ``F + 1`` was first listed with the shadow invariant as its
 message, and the search stopped at "no lost wakeup" (4,298 states), because
