@@ -576,12 +576,14 @@ On the cut pipeline model every pipeline row was run (``model/run.sh
 other eight on two threads once the load had fallen to about 5). The 15
 rows with a message were caught with it, and both equivalent rows passed
 with exactly the model's 241,084 states. The message model is unchanged,
-and its five rows were caught on the revision before. All five two-thread rows were caught
-(``model/run.sh --faults build/faults_smt cancel_smt``, one thread). The row that ignores
-every outcome in ``F + 1`` was first listed with the shadow invariant as its
-message, and the search stopped at "no lost wakeup" (4,298 states), because
-the other thread's hit in ``F + 1`` left its bit unconfirmed on a completed
-register. The table now names that message.
+and its five rows were caught on the revision before.
+
+All five two-thread rows were caught (``model/run.sh --faults build/faults_smt
+cancel_smt``, one thread). The row that ignores every outcome in ``F + 1``
+was first listed with the shadow invariant as its message, and the search
+stopped at "no lost wakeup" (4,298 states), because the other thread's hit
+in ``F + 1`` left its bit unconfirmed on a completed register. The table now
+names that message.
 
 .. list-table::
    :header-rows: 1
