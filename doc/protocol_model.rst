@@ -575,8 +575,8 @@ On the cut pipeline model every pipeline row was run (``model/run.sh
 --faults``, the first nine rows on one thread under a load of 35 to 58, the
 other eight on two threads once the load had fallen to about 5). The 15
 rows with a message were caught with it, and both equivalent rows passed
-with exactly the model's 241,084 states. The message model is unchanged,
-and its five rows were caught on the revision before.
+with exactly the model's 241,084 states. The five message-model rows were
+caught again on this revision, on two threads.
 
 All five two-thread rows were caught (``model/run.sh --faults build/faults_smt
 cancel_smt``, one thread). The row that ignores every outcome in ``F + 1``
