@@ -30,19 +30,29 @@ ELAB_FINDINGS         := ^(Warning|ERROR):
 ELAB_ALLOWED_FINDINGS := \[($(ELAB_ALLOWED))\]
 
 # SIMULATION
-# The compile cache is keyed on the sources and options, but the random start
-# state bypasses it, so most runs compile anew for now.
+# Every run goes through a batch of plain simulations, one row a run. Rows
+# whose words differ only in the seed and the plusargs share one compile.
 SIMULATE    := $(SIMULATOR) sim
 SIM_OPTIONS := --threads 1 --build-threads 1 --cache $(OUT)/sim-cache
 
-SIM_TOP_RUN  = $(SIMULATE) $(SIM_OPTIONS) -f rtl/build_{build}.f -f rtl/rn_checkers.f -f dv/tb.f --top rn_tb \
-               --seed {seed} +SEED={seed} +TEST={test}
-SIM_UNIT_RUN = $(SIMULATE) $(SIM_OPTIONS) -f dv/unit/{unit}/tb.f --top rn_{unit}_tb \
-               --seed {seed} +SEED={seed} +TEST={unit}
+SIM_BATCH = $(SIMULATOR) batch --plain -j {jobs} --timeout {timeout} --compile-timeout {timeout} \
+            --lanes {rows} --out {out}
 
-# Random start state of the design, added to every run but the X-start tests.
-SIM_TOP_START  = --two-state=random:{seed} --two-state-module $(TOP)
-SIM_UNIT_START = --two-state=random:{seed} --two-state-module rn_{unit}
+SIM_TOP_ROW  = $(SIM_OPTIONS) -f rtl/build_{build}.f -f rtl/rn_checkers.f -f dv/tb.f tools/rn_start_state.sv \
+               --top rn_tb --top rn_start_state --seed {seed} +SEED={seed} +TEST={test}
+SIM_UNIT_ROW = $(SIM_OPTIONS) -f dv/unit/{unit}/tb.f tools/rn_start_state.sv \
+               --top rn_{unit}_tb --top rn_start_state --seed {seed} +SEED={seed} +TEST={unit}
+
+# Random start state of the design, added to every row but the X-start tests.
+# With --two-state=random:N on the command line every run compiles anew, so
+# the rows carry the option without a seed, and rn_start_state redraws the
+# two-state part from +START_SEED at time 0 with $poppy_redraw. The redrawn
+# state equals that of --two-state=random:N for the same N. Rows that carry
+# the same option words share a compile, while the option on the batch
+# command line gives each row its own. --redraw-fast keeps the fast forms,
+# without which a redrawing design runs about three times slower.
+SIM_TOP_START  = --two-state=random --two-state-module $(TOP) --redraw-fast +START_SEED={seed}
+SIM_UNIT_START = --two-state=random --two-state-module rn_{unit} --redraw-fast +START_SEED={seed}
 
 # Compile without running, to tell a build error from a failing test. The
 # design module is elaborated as a second top because a start-state module
