@@ -11,11 +11,11 @@ PARAMS ?=
 
 include tools/flow.mk
 
-SIM_TEMPLATES = --top-run '$(SIM_TOP_RUN)' --unit-run '$(SIM_UNIT_RUN)' \
+SIM_TEMPLATES = --batch '$(SIM_BATCH)' --top-row '$(SIM_TOP_ROW)' --unit-row '$(SIM_UNIT_ROW)' \
                 --top-build '$(SIM_TOP_BUILD)' --unit-build '$(SIM_UNIT_BUILD)' \
                 --top-start '$(SIM_TOP_START)' --unit-start '$(SIM_UNIT_START)'
 
-.PHONY: all check-tools lint test elab model mutants coverage formal synth pnr pnr-flow clean
+.PHONY: all check-tools lint test regress elab model mutants coverage formal synth pnr pnr-flow clean
 
 all: lint elab test
 
@@ -44,9 +44,15 @@ elab-%:
 	@echo "elab $*: no findings"
 
 # SIMULATION
+RUN_TESTS = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_TEMPLATES) \
+            $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED)) $(if $(PARAMS),--params $(PARAMS))
+
 test:
-	$(PYTHON) dv/run_tests.py --out $(OUT)/test --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_TEMPLATES) \
-	  $(if $(TEST),--test $(TEST)) $(if $(SEED),--seed $(SEED)) $(if $(PARAMS),--params $(PARAMS))
+	$(RUN_TESTS) --out $(OUT)/test
+
+# The test list plus the further seeds of the long random tests (outside CI).
+regress:
+	$(RUN_TESTS) --out $(OUT)/regress --regress
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --out $(OUT)/mutants --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_TEMPLATES)

@@ -1,9 +1,11 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import math
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -13,13 +15,16 @@ from pathlib import Path
 
 BUILDS = ("default", "min", "max")
 UNIT_BUILD = "unit"
-TEMPLATES = ("top_run", "unit_run", "top_build", "unit_build", "top_start", "unit_start")
+TEMPLATES = ("batch", "top_row", "unit_row", "top_build", "unit_build", "top_start", "unit_start")
 
 # A top-level test whose name ends so starts from unknown values, without the
 # random start state, so that its checks for X in the outputs can fire.
 X_START_SUFFIX = "_xinit"
 
 RESULT_LINE = re.compile(r"^RN_TEST (PASS|FAIL) (\S+)(?: (.*))?$")
+RECORD_LINE = re.compile(r"^(\d+) V (.*)$")
+EXIT_RECORD = re.compile(r"^EXIT status=(\d+)$")
+TIMEOUT_RECORD = "NONE timeout"
 FIGURE_LINE = re.compile(r"^RN_FIGURE (\S+) (\S+) (\S+)$")
 
 
@@ -89,6 +94,15 @@ def read_testlist(path):
     return runs
 
 
+def read_lists(lists, regress=False):
+    tests = read_testlist(lists / "testlist")
+    if regress:
+        tests += read_testlist(lists / "regresslist")
+    units = read_unitlist(lists / "unitlist")
+    known = read_known_issues(lists / "known_issues")
+    return list(dict.fromkeys(tests)), units, known
+
+
 def read_unitlist(path):
     runs = []
     for number, words in read_rows(path, 2):
@@ -154,7 +168,7 @@ def command(run, templates, step):
     prefix = "unit" if run.is_unit else "top"
     words = expand(templates[f"{prefix}_{step}"], run)
     starts_unknown = not run.is_unit and run.test.endswith(X_START_SUFFIX)
-    if step == "run" and not starts_unknown:
+    if step == "row" and not starts_unknown:
         words += expand(templates[f"{prefix}_start"], run)
     return words
 
@@ -228,19 +242,99 @@ def build_check(run, templates, root, out, timeout):
     return Verdict(run, "build error", reason, seconds, log=log)
 
 
-def simulate(run, templates, root, out, timeout):
-    log = log_path(out, run)
-    code, seconds = execute(command(run, templates, "run"), log, root, timeout)
-    if code is None:
-        return Verdict(run, "timeout", f"timed out after {timeout} s", seconds, log=log)
-    status, reason, figures = judge(run, code, log.read_text(errors="replace"))
+# BATCH
+# All runs go to the simulator as one batch, one row a run, so that rows of
+# one build and start mode share a compile. Each row has the per-run timeout,
+# and the batch as a whole is stopped only if it outlives every row by far.
+def read_records(path):
+    records = {}
+    if path.is_file():
+        for line in path.read_text(errors="replace").splitlines():
+            match = RECORD_LINE.match(line.strip())
+            if match:
+                records[int(match.group(1))] = match.group(2).strip()
+    return records
+
+
+def row_seconds(folder):
+    files = [folder / "stdout", folder / "stderr"]
+    try:
+        start = folder.stat().st_mtime
+        end = max(f.stat().st_mtime for f in files if f.is_file())
+    except (OSError, ValueError):
+        return 0.0
+    return max(0.0, end - start)
+
+
+def row_verdict(run, index, words, record, folder, log):
+    parts = [f"# row {index}: {shlex.join(words)}\n"]
+    for name in ("stdout", "stderr"):
+        path = folder / name
+        if path.is_file():
+            parts.append(path.read_text(errors="replace"))
+    if record is not None:
+        parts.append(f"# record: {record}\n")
+    text = "".join(parts)
+    log.parent.mkdir(parents=True, exist_ok=True)
+    log.write_text(text)
+    seconds = row_seconds(folder)
+
+    if record is None:
+        return Verdict(run, "fail", "no record of the row in the batch", seconds, log=log)
+    if record == TIMEOUT_RECORD:
+        return Verdict(run, "timeout", "timed out in the batch", seconds, log=log)
+    match = EXIT_RECORD.match(record)
+    if not match:
+        return Verdict(run, "fail", f"cannot parse record '{record}'", seconds, log=log)
+    status, reason, figures = judge(run, int(match.group(1)), text)
     return Verdict(run, status, reason, seconds, figures, log)
+
+
+def run_batch(runs, templates, root, out, jobs, timeout, folder):
+    rows = [command(run, templates, "row") for run in runs]
+    for run, words in zip(runs, rows):
+        if any(not word or any(c.isspace() for c in word) for word in words):
+            raise ListError(f"{run.label()}: a row word is empty or holds a space")
+
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    lanes = folder / "rows.in"
+    lanes.write_text("".join(" ".join(words) + "\n" for words in rows))
+    results = folder / "out"
+    values = {"{jobs}": str(jobs), "{timeout}": str(int(timeout)),
+              "{rows}": str(lanes), "{out}": str(results)}
+    words = []
+    for word in shlex.split(templates["batch"]):
+        for key, value in values.items():
+            word = word.replace(key, value)
+        words.append(word)
+
+    compile_groups = len({tuple(w for w in row if not w.startswith("+") and not w.isdigit()) for row in rows})
+    limit = timeout * (math.ceil(len(rows) / max(1, jobs)) + compile_groups) + 60
+    code, seconds = execute(words, folder / "batch.log", root, limit)
+
+    records = read_records(results / "records.txt")
+    verdicts = {}
+    for index, (run, row) in enumerate(zip(runs, rows)):
+        verdict = row_verdict(run, index, row, records.get(index), results / "rows" / str(index),
+                              log_path(out, run))
+        if code is None and index not in records:
+            verdict = Verdict(run, "timeout", f"batch stopped after {seconds:.0f} s", verdict.seconds,
+                              log=verdict.log)
+        verdicts[run] = verdict
+    return verdicts
+
+
+def simulate(run, templates, root, out, timeout):
+    return run_batch([run], templates, root, out, 1, timeout, out / "batch" / f"{run.build}_{run.test}_{run.seed}")[run]
 
 
 # SCHEDULING
 # Each group is compiled once without running, so a build error is told
-# apart from a failing test. Its first run then goes ahead of the rest,
-# which find the compile cache filled.
+# apart from a failing test. The runs of every group that builds then go in
+# one batch. Tests with more listed runs go first, since those are the long
+# random ones, which keeps the tail of the batch short.
 def run_all(runs, templates, root, out, jobs, timeout, report=None):
     groups = {}
     for run in runs:
@@ -248,41 +342,40 @@ def run_all(runs, templates, root, out, jobs, timeout, report=None):
 
     verdicts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        checks = {}
-        for key, members in groups.items():
-            checks[key] = pool.submit(build_check, members[0], templates, root, out, timeout)
+        checks = {key: pool.submit(build_check, members[0], templates, root, out, timeout)
+                  for key, members in groups.items()}
+        failures = {key: future.result() for key, future in checks.items()}
 
-        pending = {}
-        waiting = {}
-        for key, members in groups.items():
-            failed = checks[key].result()
-            if failed:
-                for run in members:
-                    verdict = Verdict(run, "build error", failed.reason, 0.0, log=failed.log)
-                    verdicts[run] = verdict
-                    if report:
-                        report(verdict)
-                continue
-            first, rest = members[0], members[1:]
-            pending[pool.submit(simulate, first, templates, root, out, timeout)] = first
-            waiting[first] = rest
+    batch = []
+    for key, members in groups.items():
+        failed = failures[key]
+        if not failed:
+            batch += members
+            continue
+        for run in members:
+            verdicts[run] = Verdict(run, "build error", failed.reason, 0.0, log=failed.log)
+            if report:
+                report(verdicts[run])
 
-        while pending:
-            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                run = pending.pop(future)
-                verdicts[run] = future.result()
-                if report:
-                    report(verdicts[run])
-                for later in waiting.pop(run, []):
-                    pending[pool.submit(simulate, later, templates, root, out, timeout)] = later
+    counts = {}
+    for run in batch:
+        counts[run.test] = counts.get(run.test, 0) + 1
+    batch.sort(key=lambda run: -counts[run.test])
+    if batch:
+        print(f"batch of {len(batch)} runs started", flush=True)
+        results = run_batch(batch, templates, root, out, jobs, timeout, out / "batch")
+        for run in batch:
+            verdicts[run] = results[run]
+            if report:
+                report(verdicts[run])
     return [verdicts[run] for run in runs]
 
 
 def add_template_options(parser):
     helps = {
-        "top_run": "simulator command of a top-level run",
-        "unit_run": "simulator command of a unit run",
+        "batch": "simulator command of a batch, with {rows}, {out}, {jobs} and {timeout}",
+        "top_row": "batch row of a top-level run",
+        "unit_row": "batch row of a unit run",
         "top_build": "compile-only command of a top-level build",
         "unit_build": "compile-only command of a unit build",
         "top_start": "options added to a top-level run for a random start state",
@@ -313,15 +406,15 @@ def main():
     parser.add_argument("--test", default="")
     parser.add_argument("--seed", type=int)
     parser.add_argument("--params", default="", choices=("",) + BUILDS)
+    parser.add_argument("--regress", action="store_true",
+                        help="add the runs of dv/tests/regresslist to those of dv/tests/testlist")
     args = parser.parse_args()
 
     root = args.root.resolve()
     out = args.out if args.out.is_absolute() else root / args.out
     lists = root / "dv" / "tests"
     try:
-        tests = read_testlist(lists / "testlist")
-        units = read_unitlist(lists / "unitlist")
-        known = read_known_issues(lists / "known_issues")
+        tests, units, known = read_lists(lists, args.regress)
     except ListError as error:
         print(f"error: {error}", file=sys.stderr)
         return 2
@@ -342,7 +435,11 @@ def main():
         print(f"{tag:<12} {run.label():<40} {verdict.seconds:7.1f} s{detail}", flush=True)
 
     print(f"{len(runs)} runs on {args.jobs} jobs, logs in {out}", flush=True)
-    verdicts = run_all(runs, templates, root, out, args.jobs, args.timeout, report)
+    try:
+        verdicts = run_all(runs, templates, root, out, args.jobs, args.timeout, report)
+    except ListError as error:
+        print(f"error: {error}", file=sys.stderr)
+        return 2
     write_figures(out / "figures.txt", verdicts)
 
     passed = [v for v in verdicts if v.status == "pass"]
