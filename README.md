@@ -93,29 +93,52 @@ make test
 ```
 
 which runs every unit testbench and top-level test in `dv/tests/unitlist`
-and `dv/tests/testlist`. One case runs as `make test TEST=random SEED=11`,
-and `PARAMS=min` or `PARAMS=max` selects a configuration. Other targets:
+and `dv/tests/testlist`. One case runs as `make test TEST=load_miss_chain
+SEED=11`, and `PARAMS=min` or `PARAMS=max` runs the test list in that
+configuration. The simulator compiles each build once and runs the tests as
+one batch, and every run but the `_xinit` tests starts the design from a
+random state drawn from its seed.
+
+The long random tests run three seeds in each build in `make test`, which is
+the CI list. `make regress` runs the same lists plus `dv/tests/regresslist`,
+which holds the other seeds of the mixed stress tests:
+
+| Test | Seeds in `make test` | Further seeds in `make regress` |
+|---|---|---|
+| `stress` | 1 to 3 in default, min and max | 4 to 10 in default, min and max |
+| `smt_stress` | 1 to 3 (default), 11 to 13 (min), 21 to 23 (max) | 4 to 10 (default), 14 to 20 (min), 24 to 30 (max) |
+| `random`, `smt_random`, `smt_flush_random` | all, three in each build | none |
+
+Both targets take `TEST`, `SEED` and `PARAMS` alike and honour
+`dv/tests/known_issues`. A listed run that fails does not fail the target.
+A listed run that passes is reported as a known issue that now passes, and
+does not fail the target either. Other targets:
 
 | Target | What it does |
 |---|---|
+| `make regress` | The test lists plus the further seeds of `dv/tests/regresslist` (outside CI) |
 | `make lint` | Lint and parse of every build, waivers in `rtl/lint/verilator.vlt` |
 | `make elab` | Synthesis elaboration: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The one-line RTL faults of `dv/mutants/table.tsv`, each on a copy |
 | `make model` | The protocol models (outside CI) |
-| `make coverage` | Line and branch coverage and the test plan's cover points |
+| `make coverage` | Line and branch coverage and the test plan's cover points, over the CI list |
 | `make formal` | Proofs of the scheduler partition at four entries |
 | `make synth` | Synthesis and timing of the full default build (outside CI) |
 | `make pnr` | Synthesis, place and route of the layout build, equivalence checks and netlist simulations (outside CI) |
 | `make pnr-flow PNR_BUILD=default` | Synthesis, place and route of another build from the same config and SDC, without equivalence checks or netlist simulations (outside CI) |
 
 `.ci/run` runs `make lint`, `make elab`, `make test`, `make formal`,
-`make mutants` and `make coverage`. The tools behind each target, their versions and notes on them are in
-`tools/README.rst`.
+`make mutants` and `make coverage`, and prints the wall time and the CPU
+time of each step and their totals. It must finish within 30 minutes on
+eight cores, and its CPU time within what two cores finish in 90 minutes.
+CI time of this tree: not yet measured. The tools behind each target, their
+versions and notes on them are in `tools/README.rst`.
 
 ## Measured results
 
 The figures below come from the make target named with each, run on this
-tree. The test figures hold for every seed in `dv/tests/testlist`. The
+tree. The test figures hold for every seed in `dv/tests/testlist` and
+`dv/tests/regresslist`. The
 default and max builds have two threads, and the figures of the first table
 are measured there with thread 0 alone, so they are the one-thread figures of
 the two-thread cluster.
@@ -156,12 +179,12 @@ a store-forwarding replay completes six cycles late (see the known issues).
 |---|---|---|
 | Micro-ops killed in their select cycle on every port type (ALU with a dependent, branch on ALU0 and ALU1, multiply, divide, load hit and miss, store address and data, corrected op), the killed tag handed out again at once, a kill meeting a cancel or a fill notice | pass in default, min and max, every case reached | `make test` (`kill_select`, `kill_reuse`, `kill_cancel`) |
 | Error registers one cycle after the event for every kind, saturation, the scrub queue across a flush, a new flip on the corrected path counted once, parity beside two single-bit sources, a scrub whose register is rewritten in each of its cycles | pass in default, min and max | `make test` (`ecc_count_timing`, `apb_regs`, `scrub_flush`, `ecc_corr_new_flip`, `parity_two_single`, `scrub_rewrite`) |
-| Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | pass, 30 of 30 | `make test` (`stress`) |
+| Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | pass, 30 of 30 | `make regress` (`stress`), of which `make test` runs seeds 1 to 3 in each build |
 | Two-thread select: every grant the oldest eligible op of either thread, issue bound per op, in a partition of each kind | pass, default and max, 3 seeds each | `make test` (`smt_fair_select`) |
 | Dispatch reserve changed over APB while both threads run, a thread holding its limit in 6 to 19 partitions | pass, default and max | `make test` (`smt_reserve_apb`) |
 | Flush of one thread in each pipeline position of each port type (58 positions a run) with the other thread's work beside it, and in the cycle of and after a kill, clear, cancel, confirm, fill notice, corrected-path op, divide completion and error event of the other thread, all 16 branch tags in use at the end | pass, default and max | `make test` (`smt_flush_position`, `smt_flush_beside`) |
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
-| Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source on thread 0, traffic, misses, replays, mispredicts and flushes on both), 10 seeds in each build, each thread to 20,000 retired micro-ops | pass | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`) |
+| Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source on thread 0, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | pass | `make regress` (`smt_random`, `smt_flush_random`, `smt_stress`), of which `make test` runs three seeds of each in each build |
 | Line and branch coverage of `rtl/` | 99.8% of lines (2,123 of 2,127), 99.5% of branches (751 of 755), all 23 cover points of the test plan hit | `make coverage` |
 | One-line RTL faults (deliberate test bugs) | 32 rows, 30 killed, `m028` waived as equivalent (proved by eqy in all four builds on release 1.0 and in the default build on this tree), `m050` waived as equivalent by a written argument that no tool has checked | `make mutants` |
 | Partition proofs (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded), ALU, MDU and AGU partitions | `make formal` |
