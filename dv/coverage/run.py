@@ -125,10 +125,12 @@ def main():
     out = args.out if args.out.is_absolute() else root / args.out
     lists = root / "dv" / "tests"
     exclusions_path = root / "dv" / "coverage" / "exclusions"
+    # Coverage takes the runs of make test and leaves out the further seeds of
+    # dv/tests/regresslist. Those draw more stress runs from the same
+    # generators as the three seeds a build kept here, and they are the
+    # longest runs of the list.
     try:
-        tests = run_tests.read_testlist(lists / "testlist")
-        units = run_tests.read_unitlist(lists / "unitlist")
-        known = run_tests.read_known_issues(lists / "known_issues")
+        tests, units, known = run_tests.read_lists(lists)
         exclusions = summary.read_exclusions(exclusions_path)
     except (ListError, summary.DataError) as error:
         print(f"error: {error}", file=sys.stderr)
