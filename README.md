@@ -95,9 +95,10 @@ make test
 which runs every unit testbench and top-level test in `dv/tests/unitlist`
 and `dv/tests/testlist`. One case runs as `make test TEST=load_miss_chain
 SEED=11`, and `PARAMS=min` or `PARAMS=max` runs the test list in that
-configuration. The simulator compiles each build once and runs the tests as
-one batch, and every run but the `_xinit` tests starts the design from a
-random state drawn from its seed.
+configuration. Every run but the `_xinit` tests starts the design from a
+random state drawn from its seed. The runs go to the simulator as one batch,
+which compiles each build once for the random start and once for the X
+start.
 
 The long random tests run three seeds in each build in `make test`, which is
 the CI list. `make regress` runs the same lists plus `dv/tests/regresslist`,
