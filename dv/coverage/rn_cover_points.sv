@@ -18,6 +18,12 @@ module rn_cover_points
     input ecc_flag_t   [   NUM_RD-1:0]         prf_port_ecc,
     input br_mask_t                            rcv_all_kill_mask,
     input br_mask_t                            rcv_all_clear_mask,
+    input br_mask_t    [NUM_THREADS-1:0]       rcv_fls_kill_mask,
+    input br_mask_t    [NUM_THREADS-1:0]       rcv_fls_clear_mask,
+    input shadow_t                             rpl_all_confirm,
+    input lsu_rsp_t    [          1:0]         lsu_cls_rsp,
+    input fill_notice_t [         1:0]         lsu_cls_fill_notice,
+    input logic        [          1:0]         cls_lsu_fill_ready,
     input lsu_req_t    [          1:0]         int_lsu_req,
     input std_data_t                           int_lsu_std,
     input sel_t        [NUM_PARTS-1:0]         prt_port_sel
@@ -431,6 +437,375 @@ module rn_cover_points
     end
   end
 
+  // TWO THREADS
+  // A flush counts here when the ROB asks for one thread alone, and an op or
+  // event is placed by where it is in that request cycle.
+  localparam int KindAlu = 0;
+  localparam int KindMdu = 1;
+  localparam int KindAgu = 2;
+  localparam int KindStd = 3;
+  localparam int NumKinds = 4;
+
+  localparam int StageSc = 0;
+  localparam int StageRr = 1;
+  localparam int StageRc = 2;
+  localparam int StageEx = 3;
+  localparam int StageR1 = 4;
+  localparam int NumStages = 5;
+
+  localparam bit TwoThreads = NUM_THREADS > 1;
+
+  function automatic logic flush_only(thread_vec_t request, thread_t thread);
+    return TwoThreads && (request == (thread_vec_t'(1) << thread_of(thread)));
+  endfunction
+
+  function automatic int part_kind(int part);
+    if (part < NUM_ALU) return KindAlu;
+    if (part == PART_MDU) return KindMdu;
+    if (part == PART_STD) return KindStd;
+    return KindAgu;
+  endfunction
+
+  logic one_flush;
+  logic one_flush_q;
+  thread_t one_flush_thread;
+  thread_t one_flush_thread_q;
+
+  assign one_flush = flush_only(rob_cls_flush, 1'b0) || flush_only(rob_cls_flush, 1'b1);
+  assign one_flush_thread = !flush_only(rob_cls_flush, 1'b0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      one_flush_q        <= 1'b0;
+      one_flush_thread_q <= '0;
+    end else begin
+      one_flush_q        <= one_flush;
+      one_flush_thread_q <= one_flush_thread;
+    end
+  end
+
+  // GRANTS OF BOTH THREADS IN CONSECUTIVE CYCLES
+  logic    [ NUM_PARTS-1:0] grant_valid_q;
+  thread_t [ NUM_PARTS-1:0] grant_thread_q;
+  logic    [ NUM_PARTS-1:0] grant_switch;
+  logic    [NumKinds-1:0]   kind_grant_switch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_valid_q  <= '0;
+      grant_thread_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        grant_valid_q[p]  <= prt_port_sel[p].valid;
+        grant_thread_q[p] <= prt_port_sel[p].thread;
+      end
+    end
+  end
+
+  always_comb begin
+    kind_grant_switch = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      grant_switch[p] = TwoThreads && grant_valid_q[p] && prt_port_sel[p].valid &&
+          (prt_port_sel[p].thread != grant_thread_q[p]);
+      kind_grant_switch[part_kind(p)] = kind_grant_switch[part_kind(p)] | grant_switch[p];
+    end
+  end
+
+  // DISPATCH GROUP HELD BY THE RESERVE OR THE PARK CLAIM
+  // The group fails its check although its credit covers every partition it
+  // needs, so the entries kept for the other thread held it. With no group
+  // parked that is the reserve alone. The claim point counts a hold in a
+  // partition that the other thread's parked group needs.
+  logic      [     Width-1:0]            ds1_valid;
+  part_idx_t [     Width-1:0]            ds1_part;
+  logic      [ NUM_PARTS-1:0][ENT_IDX_W:0] ds1_credit;
+  logic      [ NUM_PARTS-1:0][ Width-1:0] ds1_covers;
+  logic                                  ds1_pass;
+  logic                                  park_here;
+  logic      [ NUM_PARTS-1:0]            park_needs;
+  logic                                  credit_short;
+  logic      [ NUM_PARTS-1:0]            keep_short;
+  logic                                  held_by_keep;
+  logic                                  held_by_reserve;
+  logic                                  held_by_claim;
+  logic                                  group_parked;
+
+  assign ds1_valid  = u_dispatch.u_steer.ds1_valid;
+  assign ds1_part   = u_dispatch.u_steer.ds1_part;
+  assign ds1_credit = u_dispatch.u_steer.part_credit;
+  assign ds1_covers = u_dispatch.u_steer.reserve_covers;
+  assign ds1_pass   = u_dispatch.u_steer.ds1_credit_ok;
+
+  always_comb begin
+    park_here = u_dispatch.park_here;
+    for (int p = 0; p < NUM_PARTS; p++) park_needs[p] = u_dispatch.park_need_q[p] != '0;
+  end
+
+  always_comb begin
+    credit_short = 1'b0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      int need;
+      need = 0;
+      for (int i = 0; i < Width; i++) need += int'(ds1_valid[i] && (int'(ds1_part[i]) == p));
+      credit_short = credit_short || (need > int'(ds1_credit[p]));
+      keep_short[p] = (need > 0) && (need <= int'(ds1_credit[p])) && !ds1_covers[p][need-1];
+    end
+    held_by_keep = TwoThreads && (|ds1_valid) && !ds1_pass && !u_dispatch.ds1_flushed &&
+        !credit_short && (|keep_short);
+    held_by_reserve = held_by_keep && !park_here;
+    held_by_claim = held_by_keep && park_here && ((keep_short & park_needs) != '0);
+  end
+
+  // A failed group moves to the park register when the other thread may go
+  assign group_parked = TwoThreads && u_dispatch.ds1_fail && u_dispatch.park_possible;
+
+  // OPS OF THE FLUSHED THREAD BY PORT POSITION
+  // The port stages are followed at their ports: a record loads whenever the
+  // previous stage offers one, and its thread is taken then.
+  logic [NumKinds-1:0][NumStages-1:0] position_hit;
+  logic                               divider_hit;
+
+  function automatic logic spot_flushed(logic valid, thread_t thread);
+    return valid && flush_only(rob_cls_flush, thread);
+  endfunction
+
+  // ALU ports
+  logic [NUM_ALU-1:0][NumStages-1:0] alu_position;
+
+  for (genvar a = 0; a < NUM_ALU; a++) begin : g_alu_spot
+    logic    [NumStages-1:0] offer;
+    thread_t [NumStages-1:0] offer_thread;
+    logic    [NumStages-1:0] held;
+    thread_t [NumStages-1:0] held_thread_q;
+
+    if (a < NUM_BR_ALU) begin : g_branch_port
+      assign offer[StageRr] = g_alu[a].g_branch.u_alu.u_rr_stage.prev_valid;
+      assign offer[StageRc] = g_alu[a].g_branch.u_alu.u_rc_stage.prev_valid;
+      assign offer[StageEx] = g_alu[a].g_branch.u_alu.u_ex_stage.prev_valid;
+      assign offer[StageR1] = g_alu[a].g_branch.u_alu.u_r1_stage.prev_valid;
+      assign offer_thread[StageRr] = g_alu[a].g_branch.u_alu.u_rr_stage.prev_thread;
+      assign offer_thread[StageRc] = g_alu[a].g_branch.u_alu.u_rc_stage.prev_thread;
+      assign offer_thread[StageEx] = g_alu[a].g_branch.u_alu.u_ex_stage.prev_thread;
+      assign offer_thread[StageR1] = g_alu[a].g_branch.u_alu.u_r1_stage.prev_thread;
+      assign held[StageRr] = g_alu[a].g_branch.u_alu.u_rr_stage.stage_valid_q;
+      assign held[StageRc] = g_alu[a].g_branch.u_alu.u_rc_stage.stage_valid_q;
+      assign held[StageEx] = g_alu[a].g_branch.u_alu.u_ex_stage.stage_valid_q;
+      assign held[StageR1] = g_alu[a].g_branch.u_alu.u_r1_stage.stage_valid_q;
+    end else begin : g_plain_port
+      assign offer[StageRr] = g_alu[a].g_plain.u_alu.u_rr_stage.prev_valid;
+      assign offer[StageRc] = g_alu[a].g_plain.u_alu.u_rc_stage.prev_valid;
+      assign offer[StageEx] = g_alu[a].g_plain.u_alu.u_ex_stage.prev_valid;
+      assign offer[StageR1] = g_alu[a].g_plain.u_alu.u_r1_stage.prev_valid;
+      assign offer_thread[StageRr] = g_alu[a].g_plain.u_alu.u_rr_stage.prev_thread;
+      assign offer_thread[StageRc] = g_alu[a].g_plain.u_alu.u_rc_stage.prev_thread;
+      assign offer_thread[StageEx] = g_alu[a].g_plain.u_alu.u_ex_stage.prev_thread;
+      assign offer_thread[StageR1] = g_alu[a].g_plain.u_alu.u_r1_stage.prev_thread;
+      assign held[StageRr] = g_alu[a].g_plain.u_alu.u_rr_stage.stage_valid_q;
+      assign held[StageRc] = g_alu[a].g_plain.u_alu.u_rc_stage.stage_valid_q;
+      assign held[StageEx] = g_alu[a].g_plain.u_alu.u_ex_stage.stage_valid_q;
+      assign held[StageR1] = g_alu[a].g_plain.u_alu.u_r1_stage.stage_valid_q;
+    end
+
+    assign offer[StageSc] = 1'b0;
+    assign offer_thread[StageSc] = '0;
+    assign held[StageSc] = prt_port_sel[a].valid;
+
+    always_ff @(posedge clk) begin
+      for (int s = StageRr; s < NumStages; s++) begin
+        if (offer[s]) held_thread_q[s] <= offer_thread[s];
+      end
+    end
+
+    always_comb begin
+      alu_position[a][StageSc] = spot_flushed(held[StageSc], prt_port_sel[a].thread);
+      for (int s = StageRr; s < NumStages; s++) begin
+        alu_position[a][s] = spot_flushed(held[s], held_thread_q[s]);
+      end
+    end
+  end
+
+  // MDU port and divider
+  logic    [NumStages-1:0] mdu_offer;
+  thread_t [NumStages-1:0] mdu_offer_thread;
+  logic    [NumStages-1:0] mdu_held;
+  thread_t [NumStages-1:0] mdu_held_thread_q;
+  logic    [NumStages-1:0] mdu_position;
+
+  assign mdu_offer[StageRr] = u_mdu.u_rr_stage.prev_valid;
+  assign mdu_offer[StageRc] = u_mdu.u_rc_stage.prev_valid;
+  assign mdu_offer[StageEx] = u_mdu.u_ex_stage.prev_valid;
+  assign mdu_offer_thread[StageRr] = u_mdu.u_rr_stage.prev_thread;
+  assign mdu_offer_thread[StageRc] = u_mdu.u_rc_stage.prev_thread;
+  assign mdu_offer_thread[StageEx] = u_mdu.u_ex_stage.prev_thread;
+  assign mdu_held[StageRr] = u_mdu.u_rr_stage.stage_valid_q;
+  assign mdu_held[StageRc] = u_mdu.u_rc_stage.stage_valid_q;
+  assign mdu_held[StageEx] = u_mdu.u_ex_stage.stage_valid_q;
+
+  always_ff @(posedge clk) begin
+    for (int s = StageRr; s <= StageEx; s++) begin
+      if (mdu_offer[s]) mdu_held_thread_q[s] <= mdu_offer_thread[s];
+    end
+  end
+
+  always_comb begin
+    mdu_position[StageSc] = spot_flushed(prt_port_sel[PART_MDU].valid,
+                                         prt_port_sel[PART_MDU].thread);
+    for (int s = StageRr; s <= StageEx; s++) begin
+      mdu_position[s] = spot_flushed(mdu_held[s], mdu_held_thread_q[s]);
+    end
+    mdu_position[StageR1] = spot_flushed(u_mdu.r1_valid_q, u_mdu.r1_q.thread);
+  end
+
+  assign divider_hit = spot_flushed(u_mdu.u_div.div_mdu_busy, u_mdu.u_div.div_mdu_thread);
+
+  // AGU ports, where R1 is the load result stage
+  logic [1:0][NumStages-1:0] agu_position;
+
+  for (genvar g = 0; g < 2; g++) begin : g_agu_spot
+    logic    [NumStages-1:0] offer;
+    thread_t [NumStages-1:0] offer_thread;
+    logic    [NumStages-1:0] held;
+    thread_t [NumStages-1:0] held_thread_q;
+
+    assign offer[StageRr] = g_agu[g].u_agu.u_rr_stage.prev_valid;
+    assign offer[StageRc] = g_agu[g].u_agu.u_rc_stage.prev_valid;
+    assign offer[StageEx] = g_agu[g].u_agu.u_ex_stage.prev_valid;
+    assign offer_thread[StageRr] = g_agu[g].u_agu.u_rr_stage.prev_thread;
+    assign offer_thread[StageRc] = g_agu[g].u_agu.u_rc_stage.prev_thread;
+    assign offer_thread[StageEx] = g_agu[g].u_agu.u_ex_stage.prev_thread;
+    assign held[StageRr] = g_agu[g].u_agu.u_rr_stage.stage_valid_q;
+    assign held[StageRc] = g_agu[g].u_agu.u_rc_stage.stage_valid_q;
+    assign held[StageEx] = g_agu[g].u_agu.u_ex_stage.stage_valid_q;
+
+    always_ff @(posedge clk) begin
+      for (int s = StageRr; s <= StageEx; s++) begin
+        if (offer[s]) held_thread_q[s] <= offer_thread[s];
+      end
+    end
+
+    always_comb begin
+      agu_position[g][StageSc] = spot_flushed(prt_port_sel[PART_AGU0+g].valid,
+                                              prt_port_sel[PART_AGU0+g].thread);
+      for (int s = StageRr; s <= StageEx; s++) begin
+        agu_position[g][s] = spot_flushed(held[s], held_thread_q[s]);
+      end
+      agu_position[g][StageR1] = spot_flushed(
+          g_agu[g].u_agu.result_valid_q && !g_agu[g].u_agu.result_q.from_fill,
+          g_agu[g].u_agu.result_q.thread);
+    end
+  end
+
+  // Store-data port
+  logic    [NumStages-1:0] std_offer;
+  thread_t [NumStages-1:0] std_offer_thread;
+  logic    [NumStages-1:0] std_held;
+  thread_t [NumStages-1:0] std_held_thread_q;
+  logic    [NumStages-1:0] std_position;
+
+  assign std_offer[StageRr] = u_std.u_rr_stage.prev_valid;
+  assign std_offer[StageRc] = u_std.u_rc_stage.prev_valid;
+  assign std_offer[StageEx] = u_std.u_ex_stage.prev_valid;
+  assign std_offer[StageR1] = u_std.u_r1_stage.prev_valid;
+  assign std_offer_thread[StageRr] = u_std.u_rr_stage.prev_thread;
+  assign std_offer_thread[StageRc] = u_std.u_rc_stage.prev_thread;
+  assign std_offer_thread[StageEx] = u_std.u_ex_stage.prev_thread;
+  assign std_offer_thread[StageR1] = u_std.u_r1_stage.prev_thread;
+  assign std_held[StageRr] = u_std.u_rr_stage.stage_valid_q;
+  assign std_held[StageRc] = u_std.u_rc_stage.stage_valid_q;
+  assign std_held[StageEx] = u_std.u_ex_stage.stage_valid_q;
+  assign std_held[StageR1] = u_std.u_r1_stage.stage_valid_q;
+
+  always_ff @(posedge clk) begin
+    for (int s = StageRr; s < NumStages; s++) begin
+      if (std_offer[s]) std_held_thread_q[s] <= std_offer_thread[s];
+    end
+  end
+
+  always_comb begin
+    std_position[StageSc] = spot_flushed(prt_port_sel[PART_STD].valid,
+                                         prt_port_sel[PART_STD].thread);
+    for (int s = StageRr; s < NumStages; s++) begin
+      std_position[s] = spot_flushed(std_held[s], std_held_thread_q[s]);
+    end
+  end
+
+  always_comb begin
+    position_hit = '0;
+    for (int a = 0; a < NUM_ALU; a++) position_hit[KindAlu] |= alu_position[a];
+    position_hit[KindMdu] = mdu_position;
+    position_hit[KindAgu] = agu_position[0] | agu_position[1];
+    position_hit[KindStd] = std_position;
+  end
+
+  // EVENTS OF THE OTHER THREAD BESIDE A FLUSH
+  // An event counts in the cycle of the one-thread request or the cycle after
+  // it. A load response that misses or replays makes the cancel of the next
+  // cycle, and a hit its confirm.
+  localparam int EventKill = 0;
+  localparam int EventClear = 1;
+  localparam int EventCancel = 2;
+  localparam int EventConfirm = 3;
+  localparam int EventFill = 4;
+  localparam int EventCorrected = 5;
+  localparam int EventDivide = 6;
+  localparam int EventError = 7;
+  localparam int NumEvents = 8;
+
+  logic [NUM_THREADS-1:0]                miss_response_q;
+  logic [NUM_THREADS-1:0]                hit_response_q;
+  logic [NUM_THREADS-1:0][NumEvents-1:0] thread_event;
+  logic [NumEvents-1:0]                  event_beside_flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_response_q <= '0;
+      hit_response_q  <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        miss_response_q[t] <= 1'b0;
+        hit_response_q[t]  <= 1'b0;
+        for (int g = 0; g < 2; g++) begin
+          if (lsu_cls_rsp[g].valid && (int'(thread_of(lsu_cls_rsp[g].thread)) == t)) begin
+            if (lsu_cls_rsp[g].outcome == LD_HIT) hit_response_q[t] <= 1'b1;
+            else miss_response_q[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      thread_event[t] = '0;
+      thread_event[t][EventKill] = rcv_fls_kill_mask[t] != '0;
+      thread_event[t][EventClear] = rcv_fls_clear_mask[t] != '0;
+      thread_event[t][EventCancel] = miss_response_q[t] && (rpl_all_cancel != '0);
+      thread_event[t][EventConfirm] = hit_response_q[t] && (rpl_all_confirm != '0);
+      for (int g = 0; g < 2; g++) begin
+        thread_event[t][EventFill] |= lsu_cls_fill_notice[g].valid && cls_lsu_fill_ready[g] &&
+            (int'(thread_of(lsu_cls_fill_notice[g].thread)) == t);
+      end
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        thread_event[t][EventCorrected] |= prt_port_sel[p].valid && prt_port_sel[p].fix &&
+            (int'(thread_of(prt_port_sel[p].thread)) == t);
+        thread_event[t][EventError] |= port_error[p].valid &&
+            (int'(thread_of(port_error[p].thread)) == t);
+      end
+      thread_event[t][EventDivide] = u_mdu.u_div.div_mdu_last && !u_mdu.u_div.div_mdu_dead &&
+          (int'(thread_of(u_mdu.u_div.div_mdu_thread)) == t);
+    end
+  end
+
+  always_comb begin
+    event_beside_flush = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      if ((one_flush && (int'(one_flush_thread) != t)) ||
+          (one_flush_q && (int'(one_flush_thread_q) != t))) begin
+        event_beside_flush |= thread_event[t];
+      end
+    end
+  end
+
   // COVER POINTS
   c_dispatch_meets_broadcast :
   cover property (@(posedge clk) disable iff (!rst_n) dispatch_meets_broadcast);
@@ -502,6 +877,107 @@ module rn_cover_points
 
   c_killed_grant_corrected :
   cover property (@(posedge clk) disable iff (!rst_n) killed_fix);
+
+  c_smt_grant_switch_alu :
+  cover property (@(posedge clk) disable iff (!rst_n) kind_grant_switch[KindAlu]);
+
+  c_smt_grant_switch_mdu :
+  cover property (@(posedge clk) disable iff (!rst_n) kind_grant_switch[KindMdu]);
+
+  c_smt_grant_switch_agu :
+  cover property (@(posedge clk) disable iff (!rst_n) kind_grant_switch[KindAgu]);
+
+  c_smt_grant_switch_std :
+  cover property (@(posedge clk) disable iff (!rst_n) kind_grant_switch[KindStd]);
+
+  c_smt_held_by_reserve :
+  cover property (@(posedge clk) disable iff (!rst_n) held_by_reserve);
+
+  c_smt_group_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) group_parked);
+
+  c_smt_held_by_claim :
+  cover property (@(posedge clk) disable iff (!rst_n) held_by_claim);
+
+  c_smt_flush_alu_sc :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindAlu][StageSc]);
+
+  c_smt_flush_alu_rr :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindAlu][StageRr]);
+
+  c_smt_flush_alu_ex :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindAlu][StageEx]);
+
+  c_smt_flush_alu_r1 :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindAlu][StageR1]);
+
+  c_smt_flush_mdu_sc :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindMdu][StageSc]);
+
+  c_smt_flush_mdu_rr :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindMdu][StageRr]);
+
+  c_smt_flush_mdu_ex :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindMdu][StageEx]);
+
+  c_smt_flush_mdu_r1 :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindMdu][StageR1]);
+
+  c_smt_flush_agu_sc :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindAgu][StageSc]);
+
+  c_smt_flush_agu_rr :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindAgu][StageRr]);
+
+  c_smt_flush_agu_ex :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindAgu][StageEx]);
+
+  c_smt_flush_agu_r1 :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindAgu][StageR1]);
+
+  c_smt_flush_std_sc :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindStd][StageSc]);
+
+  c_smt_flush_std_rr :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindStd][StageRr]);
+
+  c_smt_flush_std_ex :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindStd][StageEx]);
+
+  c_smt_flush_std_r1 :
+  cover property (@(posedge clk) disable iff (!rst_n) position_hit[KindStd][StageR1]);
+
+  c_smt_flush_divider :
+  cover property (@(posedge clk) disable iff (!rst_n) divider_hit);
+
+  c_smt_flush_rc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      position_hit[KindAlu][StageRc] || position_hit[KindMdu][StageRc] ||
+      position_hit[KindAgu][StageRc] || position_hit[KindStd][StageRc]);
+
+  c_smt_flush_beside_kill :
+  cover property (@(posedge clk) disable iff (!rst_n) event_beside_flush[EventKill]);
+
+  c_smt_flush_beside_clear :
+  cover property (@(posedge clk) disable iff (!rst_n) event_beside_flush[EventClear]);
+
+  c_smt_flush_beside_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) event_beside_flush[EventCancel]);
+
+  c_smt_flush_beside_confirm :
+  cover property (@(posedge clk) disable iff (!rst_n) event_beside_flush[EventConfirm]);
+
+  c_smt_flush_beside_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) event_beside_flush[EventFill]);
+
+  c_smt_flush_beside_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n) event_beside_flush[EventCorrected]);
+
+  c_smt_flush_beside_divide :
+  cover property (@(posedge clk) disable iff (!rst_n) event_beside_flush[EventDivide]);
+
+  c_smt_flush_beside_error :
+  cover property (@(posedge clk) disable iff (!rst_n) event_beside_flush[EventError]);
 
 endmodule
 
