@@ -7,8 +7,10 @@ package rn_pkg;
 `ifndef RN_CFG_MAX
 `ifndef RN_CFG_PNR
 `ifndef RN_CFG_FORMAL
+`ifndef RN_CFG_FORMAL_SMT
 `ifndef RN_CFG_DEFAULT
 `define RN_CFG_DEFAULT
+`endif
 `endif
 `endif
 `endif
@@ -52,6 +54,16 @@ package rn_pkg;
   localparam int NUM_PREGS = 16;
   localparam int NUM_LD_TRACK = 4;
   localparam int NUM_THREADS = 1;
+`elsif RN_CFG_FORMAL_SMT
+  // Proofs only: the formal configuration with two threads
+  localparam int NUM_ALU = 2;
+  localparam int ALU_ENTRIES = 8;
+  localparam int MDU_ENTRIES = 8;
+  localparam int AGU_ENTRIES = 8;
+  localparam int STD_ENTRIES = 8;
+  localparam int NUM_PREGS = 16;
+  localparam int NUM_LD_TRACK = 4;
+  localparam int NUM_THREADS = 2;
 `elsif RN_CFG_DEFAULT
   localparam int NUM_ALU = 4;
   localparam int ALU_ENTRIES = 24;
