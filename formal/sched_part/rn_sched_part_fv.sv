@@ -34,11 +34,6 @@ module rn_sched_part_fv
   logic [    ENT_IDX_W:0] prt_dsp_free_count;
   ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count;
 
-  // The proofs cover one thread, where a flush request is the full flush.
-  if (NUM_THREADS != 1) begin : g_one_thread
-    $error("partition proofs need the one-thread formal configuration");
-  end
-
   rn_sched_part #(
       .PART_ID    (0),
       .PART_CLASS (PART_CLASS),
@@ -103,15 +98,10 @@ module rn_sched_part_fv
       prt_dsp_valid_vec
   ) == NUM_ENTRIES);
 
-  a_thread_count :
-  assert property (@(posedge clk) !rst_n || int'(prt_dsp_thread_count[0]) == valid_count(
-      prt_dsp_valid_vec
-  ));
-
 endmodule
 
-// Exactly-once, corrected-path and issue-bound properties, bound into the
-// partition for its shadows.
+// Exactly-once, per-thread flush, corrected-path and issue-bound properties,
+// bound into the partition for its shadows.
 module rn_sched_part_fv_props
   import rn_pkg::*;
 #(
@@ -135,7 +125,9 @@ module rn_sched_part_fv_props
     input sel_t                              prt_port_sel,
     input bus_t                              prt_bus_launch,
     input logic         [   MAX_ENTRIES-1:0] prt_dsp_valid_vec,
+    input ent_count_t   [   NUM_THREADS-1:0] prt_dsp_thread_count,
 
+    input logic     [NUM_ENTRIES-1:0]      ent_issued_q,
     input epoch_t   [NUM_ENTRIES-1:0]      ent_own_epoch_q,
     input br_mask_t [NUM_ENTRIES-1:0]      ent_br_mask_q,
     input preg_t    [NUM_ENTRIES-1:0][1:0] src_tag_q,
@@ -148,14 +140,29 @@ module rn_sched_part_fv_props
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
 
   logic [NUM_ENTRIES-1:0] valid;
-  logic                   flush;
 
   assign valid = prt_dsp_valid_vec[NUM_ENTRIES-1:0];
-  assign flush = all_flushed(rob_all_flush);
+
+  // THREAD OF EACH ENTRY, FROM THE WRITES
+  thread_t [NUM_ENTRIES-1:0] thread_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      thread_q <= '0;
+    end else begin
+      for (int k = 0; k < DISPATCH_WIDTH; k++) begin
+        if (dsp_prt_write[k].valid) begin
+          thread_q[dsp_prt_write[k].idx] <= thread_of(dsp_prt_write[k].ent.thread);
+        end
+      end
+    end
+  end
 
   // EVENTS OF THIS CYCLE
   logic [NUM_ENTRIES-1:0]      written;
   logic [NUM_ENTRIES-1:0]      write_killed;  // written and killed in the same cycle
+  logic [NUM_ENTRIES-1:0]      write_flushed;  // written in a flush of its thread
+  logic [NUM_ENTRIES-1:0]      flushed;  // valid and its thread flushed
   logic [NUM_ENTRIES-1:0]      released;
   logic [NUM_ENTRIES-1:0]      reverted;
   logic [NUM_ENTRIES-1:0][1:0] revert_fix;
@@ -167,6 +174,7 @@ module rn_sched_part_fv_props
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       written[i]      = 1'b0;
       write_killed[i] = 1'b0;
+      write_flushed[i] = 1'b0;
       released[i]     = 1'b0;
       reverted[i]     = 1'b0;
       revert_fix[i]   = '0;
@@ -174,6 +182,7 @@ module rn_sched_part_fv_props
         if (dsp_prt_write[k].valid && int'(dsp_prt_write[k].idx) == i) begin
           written[i]      = 1'b1;
           write_killed[i] = (dsp_prt_write[k].ent.br_mask & rcv_all_kill_mask) != '0;
+          write_flushed[i] = thread_flushed(rob_all_flush, dsp_prt_write[k].ent.thread);
         end
       end
       for (int c = 0; c < 2; c++) begin
@@ -184,6 +193,7 @@ module rn_sched_part_fv_props
         end
       end
       killed[i] = (ent_br_mask_q[i] & rcv_all_kill_mask) != '0;
+      flushed[i] = valid[i] && thread_flushed(rob_all_flush, thread_q[i]);
       cancel_hit[i] = ((src_shadow_q[i][0] | src_shadow_q[i][1] |
                         (shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB)) & rpl_all_cancel) != '0;
       grant[i] = prt_port_sel.valid && int'(prt_port_sel.idx) == i;
@@ -237,7 +247,7 @@ module rn_sched_part_fv_props
         end
       end
       for (int i = 0; i < NUM_ENTRIES; i++) begin
-        if (written[i] || flush || (valid[i] && (killed[i] || released[i]))) begin
+        if (written[i] || (valid[i] && (flushed[i] || killed[i] || released[i]))) begin
           fix_q[i]         <= 1'b0;
           outstanding_q[i] <= 1'b0;
         end else begin
@@ -248,10 +258,10 @@ module rn_sched_part_fv_props
         if (written[i]) released_q[i] <= 1'b0;
         else if (released[i]) released_q[i] <= 1'b1;
       end
-      keep_q <= valid & ~released & ~killed & ~{NUM_ENTRIES{flush}};
+      keep_q <= valid & ~released & ~killed & ~flushed;
       absent_q <= ~valid & ~written;
-      taken_q <= written & ~write_killed & ~{NUM_ENTRIES{flush}};
-      dropped_q <= written & (write_killed | {NUM_ENTRIES{flush}});
+      taken_q <= written & ~write_killed & ~write_flushed;
+      dropped_q <= written & (write_killed | write_flushed);
       corrected_q <= grant & {NUM_ENTRIES{prt_port_sel.fix}};
       closed_q <= prt_port_sel.valid && prt_port_sel.fix;
       late_q <= prt_port_sel.valid && prt_port_sel.fix && prt_port_sel.dest_tag != '0;
@@ -262,6 +272,8 @@ module rn_sched_part_fv_props
   logic    [NUM_ENTRIES-1:0] eligible;
   logic    [NUM_ENTRIES-1:0] candidate;
   shadow_t [NUM_ENTRIES-1:0] entry_shadow;
+  logic    [NUM_ENTRIES-1:0][1:0] source_ready;  // after this cycle's wakeup and cancel
+  shadow_t [NUM_ENTRIES-1:0][1:0] source_shadow;
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
@@ -283,9 +295,11 @@ module rn_sched_part_fv_props
         end
         source_hit   = (src_shadow_q[i][s] & rpl_all_cancel) != '0;
         ready_now[s] = woken || (src_ready_q[i][s] && !source_hit);
-        if (woken) entry_shadow[i] = entry_shadow[i] | (woken_shadow & ~rpl_all_confirm);
-        else if (!source_hit)
-          entry_shadow[i] = entry_shadow[i] | (src_shadow_q[i][s] & ~rpl_all_confirm);
+        source_ready[i][s] = ready_now[s];
+        if (woken) source_shadow[i][s] = woken_shadow & ~rpl_all_confirm;
+        else if (!source_hit) source_shadow[i][s] = src_shadow_q[i][s] & ~rpl_all_confirm;
+        else source_shadow[i][s] = '0;
+        entry_shadow[i] = entry_shadow[i] | source_shadow[i][s];
       end
       if (PART_CLASS == CLASS_MDU && kind_q[i].is_mul) begin
         port_open = (|fix_q[i]) ? port_prt_open.mul_fix_open : port_prt_open.mul_open;
@@ -299,7 +313,7 @@ module rn_sched_part_fv_props
       candidate[i] = valid[i] && !outstanding_q[i];
       // The kill of the cycle does not gate select.
       eligible[i] = candidate[i] && ready_now[0] && ready_now[1] && ((|fix_q[i]) || !closed_q) &&
-          !cancel_hit[i] && !flush && port_open;
+          !cancel_hit[i] && !flushed[i] && port_open;
     end
   end
 
@@ -322,6 +336,65 @@ module rn_sched_part_fv_props
 
     a_write_dropped :
     assert property (@(posedge clk) !rst_n || !dropped_q[i] || !valid[i]);
+  end
+
+  // OCCUPANCY PER THREAD
+  for (genvar t = 0; t < NUM_THREADS; t++) begin : g_thread
+    logic [NUM_ENTRIES-1:0] of_thread;
+
+    always_comb begin
+      for (int i = 0; i < NUM_ENTRIES; i++) of_thread[i] = valid[i] && int'(thread_q[i]) == t;
+    end
+
+    a_thread_count :
+    assert property (@(posedge clk) !rst_n || int'(prt_dsp_thread_count[t]) == $countones(
+        of_thread
+    ));
+  end
+
+  // FLUSH OF THE OTHER THREAD
+  // An entry that stays while another thread is flushed must take the cycle's
+  // grant, revert, cancel, wakeup, confirm and clear exactly as without the flush.
+  logic     [NUM_ENTRIES-1:0]      spared_q;
+  logic     [NUM_ENTRIES-1:0]      next_issued_q;
+  epoch_t   [NUM_ENTRIES-1:0]      next_epoch_q;
+  br_mask_t [NUM_ENTRIES-1:0]      next_br_mask_q;
+  preg_t    [NUM_ENTRIES-1:0][1:0] next_tag_q;
+  logic     [NUM_ENTRIES-1:0][1:0] next_ready_q;
+  shadow_t  [NUM_ENTRIES-1:0][1:0] next_shadow_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spared_q <= '0;
+    end else begin
+      for (int i = 0; i < NUM_ENTRIES; i++) begin
+        spared_q[i] <= (rob_all_flush != '0) && valid[i] && !flushed[i] && !killed[i] &&
+            !released[i];
+        if (grant[i]) begin
+          next_issued_q[i] <= 1'b1;
+          next_epoch_q[i]  <= (IS_ALU && !(|fix_q[i])) ? rpl_prt_epoch : '0;
+        end else if (cancel_hit[i] || reverted[i]) begin
+          next_issued_q[i] <= 1'b0;
+          next_epoch_q[i]  <= '0;
+        end else begin
+          next_issued_q[i] <= ent_issued_q[i];
+          next_epoch_q[i]  <= ent_own_epoch_q[i] & ~rpl_all_confirm[EPOCH_LSB+:NUM_EPOCHS];
+        end
+        next_br_mask_q[i] <= ent_br_mask_q[i] & ~rcv_all_clear_mask;
+        next_tag_q[i]     <= src_tag_q[i];
+        next_ready_q[i]   <= source_ready[i];
+        next_shadow_q[i]  <= source_shadow[i];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_spared
+    a_flush_spares_other :
+    assert property (@(posedge clk) !rst_n || !spared_q[i] ||
+                     (valid[i] && ent_issued_q[i] == next_issued_q[i] &&
+                      ent_own_epoch_q[i] == next_epoch_q[i] &&
+                      ent_br_mask_q[i] == next_br_mask_q[i] && src_tag_q[i] == next_tag_q[i] &&
+                      src_ready_q[i] == next_ready_q[i] && src_shadow_q[i] == next_shadow_q[i]));
   end
 
   // CORRECTED PATH
@@ -357,6 +430,7 @@ module rn_sched_part_fv_props
   // its grant cycle, and launches in the cycle after, never beside a plain grant.
   if (IS_ALU) begin : g_alu
     preg_t    late_tag_q;
+    thread_t  late_thread_q;
     br_mask_t late_br_mask_q;
     br_mask_t late_grant_mask_q;  // before the clear of the grant cycle
     br_mask_t late_kill_q;
@@ -365,7 +439,7 @@ module rn_sched_part_fv_props
     bus_t     launch_d;
     bus_t     launch_q;
 
-    assign late_live = late_q && !flush &&
+    assign late_live = late_q && !thread_flushed(rob_all_flush, late_thread_q) &&
         ((late_br_mask_q & rcv_all_kill_mask) == '0) && ((late_grant_mask_q & late_kill_q) == '0) &&
         ((late_shadow_q & rpl_all_cancel) == '0);
 
@@ -385,6 +459,7 @@ module rn_sched_part_fv_props
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         late_tag_q     <= '0;
+        late_thread_q  <= '0;
         late_br_mask_q <= '0;
         late_grant_mask_q <= '0;
         late_kill_q    <= '0;
@@ -392,6 +467,7 @@ module rn_sched_part_fv_props
         launch_q       <= '0;
       end else begin
         late_tag_q     <= prt_port_sel.dest_tag;
+        late_thread_q  <= prt_port_sel.thread;
         late_br_mask_q <= prt_port_sel.br_mask & ~rcv_all_clear_mask;
         late_grant_mask_q <= prt_port_sel.br_mask;
         late_kill_q    <= rcv_all_kill_mask;
@@ -474,6 +550,8 @@ bind rn_sched_part rn_sched_part_fv_props #(
     .prt_port_sel      (prt_port_sel),
     .prt_bus_launch    (prt_bus_launch),
     .prt_dsp_valid_vec (prt_dsp_valid_vec),
+    .prt_dsp_thread_count(prt_dsp_thread_count),
+    .ent_issued_q      (ent_issued_q),
     .ent_own_epoch_q   (ent_own_epoch_q),
     .ent_br_mask_q     (ent_br_mask_q),
     .src_tag_q         (src_tag_q),

@@ -2,6 +2,9 @@
 alu
 mdu
 agu
+alu_smt
+mdu_smt
+agu_smt
 
 [options]
 mode prove
@@ -13,6 +16,9 @@ abc pdr
 alu: read_slang -D RN_CFG_FORMAL -G CLASS_ID=0 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
 mdu: read_slang -D RN_CFG_FORMAL -G CLASS_ID=1 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
 agu: read_slang -D RN_CFG_FORMAL -G CLASS_ID=2 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
+alu_smt: read_slang -D RN_CFG_FORMAL_SMT -G CLASS_ID=0 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
+mdu_smt: read_slang -D RN_CFG_FORMAL_SMT -G CLASS_ID=1 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
+agu_smt: read_slang -D RN_CFG_FORMAL_SMT -G CLASS_ID=2 --top rn_sched_part_fv rn_pkg.sv rn_age_matrix.sv rn_sched_part.sv rn_sched_part_fv.sv
 prep -top rn_sched_part_fv
 
 [files]
