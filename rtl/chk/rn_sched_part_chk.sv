@@ -149,6 +149,8 @@ module rn_sched_part_chk
   // The kill of the cycle is not part of eligibility.
   logic [NUM_ENTRIES-1:0] eligible;
   shadow_t [NUM_ENTRIES-1:0] entry_shadow;  // after this cycle's wakeup, cancel and confirm
+  logic [NUM_ENTRIES-1:0][1:0] source_ready;
+  shadow_t [NUM_ENTRIES-1:0][1:0] source_shadow;
   int older_eligible_count[NUM_ENTRIES];
 
   always_comb begin
@@ -173,9 +175,11 @@ module rn_sched_part_chk
         end
         source_hit   = shadow_hit(src_shadow_q[i][s], rpl_all_cancel);
         ready_now[s] = woken || (src_ready_q[i][s] && !source_hit);
-        if (woken) entry_shadow[i] |= shadow_confirmed(woken_shadow, rpl_all_confirm);
-        else if (!source_hit)
-          entry_shadow[i] |= shadow_confirmed(src_shadow_q[i][s], rpl_all_confirm);
+        source_ready[i][s] = ready_now[s];
+        if (woken) source_shadow[i][s] = shadow_confirmed(woken_shadow, rpl_all_confirm);
+        else if (!source_hit) source_shadow[i][s] = shadow_confirmed(src_shadow_q[i][s], rpl_all_confirm);
+        else source_shadow[i][s] = '0;
+        entry_shadow[i] |= source_shadow[i][s];
       end
       has_fix = |fix_q[i];
       if (PART_CLASS == CLASS_MDU && kind_q[i].is_mul) begin
@@ -362,6 +366,44 @@ module rn_sched_part_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         released[i] && !written[i] |=> !ent_valid_q[i])
     else $error("partition %0d: entry %0d still valid after its release", PART_ID, i);
+  end
+
+  // FLUSH OF THE OTHER THREAD
+  // An entry that stays while another thread is flushed takes the cycle's
+  // grant, revert, cancel, wakeup, confirm and clear exactly as without the flush.
+  logic   [NUM_ENTRIES-1:0] spared;
+  logic   [NUM_ENTRIES-1:0] next_issued;
+  epoch_t [NUM_ENTRIES-1:0] next_epoch;
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      spared[i] = (rob_all_flush != '0) && ent_valid_q[i] && !flushed[i] && !killed[i] &&
+          !released[i];
+      if (grant[i]) begin
+        next_issued[i] = 1'b1;
+        next_epoch[i]  = (IS_ALU && !(|fix_q[i])) ? rpl_prt_epoch : '0;
+      end else if (cancel_hit[i] || reverted[i]) begin
+        next_issued[i] = 1'b0;
+        next_epoch[i]  = '0;
+      end else begin
+        next_issued[i] = ent_issued_q[i];
+        next_epoch[i]  = ent_own_epoch_q[i] & ~rpl_all_confirm[EPOCH_LSB+:NUM_EPOCHS];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_spared
+    a_flush_keeps_other :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spared[i] |=> ent_valid_q[i] && ent_issued_q[i] == $past(next_issued[i]) &&
+        ent_own_epoch_q[i] == $past(next_epoch[i]) &&
+        ent_br_mask_q[i] == $past(br_cleared(ent_br_mask_q[i], rcv_all_clear_mask)) &&
+        src_tag_q[i] == $past(src_tag_q[i]) && src_ready_q[i] == $past(source_ready[i]) &&
+        src_shadow_q[i] == $past(source_shadow[i]))
+    else $error("partition %0d: entry %0d of a thread not flushed changed in a flush", PART_ID, i);
+
+    c_flush_keeps_other :
+    cover property (@(posedge clk) disable iff (!rst_n) spared[i]);
   end
 
   // SHADOWS
