@@ -164,7 +164,8 @@ a store-forwarding replay completes six cycles late (see the known issues).
 | Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source on thread 0, traffic, misses, replays, mispredicts and flushes on both), 10 seeds in each build, each thread to 20,000 retired micro-ops | pass | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`) |
 | Line and branch coverage of `rtl/` | 99.8% of lines (2,123 of 2,127), 99.5% of branches (751 of 755), all 23 cover points of the test plan hit | `make coverage` |
 | One-line RTL faults (deliberate test bugs) | 32 rows, 30 killed, `m028` waived as equivalent (proved by eqy in all four builds on release 1.0 and in the default build on this tree), `m050` waived as equivalent by a written argument that no tool has checked | `make mutants` |
-| Partition proofs (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded), ALU, MDU and AGU partitions | `make formal` |
+| Partition proofs, one thread (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
+| Partition proofs, two threads (4 entries, 4-bit tags, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
 | Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle | pass, 714,458 and 1,677,320 states; 20 planted model faults caught, two more shown unreachable on the revision before the kill rule and not run since | `make model` |
 | Full-size default build, synthesis at 2.5 ns | 624,002 cells, netlist worst slack −443.2 ps (1,859 of 58,256 endpoints failing), layout estimate slack +49.1 ps | `make synth` |
 | Layout build (2 ALU partitions, 8 entries, 96 registers), run whole | 308,005 cells, every net routed, 0 router DRC violations, setup slack +323.6 ps (slow) and +975.8 ps (fast), hold slack +50.9 ps (slow) and +19.0 ps (fast) | `make pnr` |
@@ -178,9 +179,10 @@ minutes on a machine shared with other jobs. `make synth`, `make pnr`,
 `make pnr-flow` and `make model` run outside CI.
 
 This tree is release 1.0 with two hardware threads added, and the ID
-register reads 1.1 (`0x524E0101`). The synthesis and layout rows, the
-partition proofs and the protocol models above were measured on release 1.0
-with one thread and have not been run with two threads yet. The tree misses
+register reads 1.1 (`0x524E0101`). The synthesis and layout rows and the
+protocol models above were measured on release 1.0 with one thread and have
+not been run with two threads yet. The partition proofs were run on this
+tree, the two-thread ones in a formal build of the package with two threads. The tree misses
 these requirement figures, each listed under the known issues with its best
 figure:
 
@@ -273,8 +275,8 @@ Each item that has a test or check is also listed where it lives
   killed in its select cycle (`doc/protocol_model.rst`).
 - Every simulator run but the `_xinit` tests starts the design from a random
   two-state value, so checks for unknown values fire only in those tests.
-- The two-thread logic has not been through synthesis, layout, the
-  partition proofs or the protocol models. Its new paths are the per-thread
+- The two-thread logic has not been through synthesis, layout or the
+  protocol models. Its new paths are the per-thread
   flush terms on every entry and stage, the per-thread counts beside the free
   count, and in dispatch the reserve and claim compares and the choice of the
   first stage's next group among the park register, the holding registers and
