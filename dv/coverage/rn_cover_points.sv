@@ -570,7 +570,9 @@ module rn_cover_points
   endfunction
 
   // ALU ports
-  logic [NUM_ALU-1:0][NumStages-1:0] alu_position;
+  logic    [NUM_ALU-1:0][NumStages-1:0] alu_position;
+  logic    [NUM_ALU-1:0]                alu_held_rc;
+  thread_t [NUM_ALU-1:0]                alu_held_rc_thread;
 
   for (genvar a = 0; a < NUM_ALU; a++) begin : g_alu_spot
     logic    [NumStages-1:0] offer;
@@ -616,6 +618,9 @@ module rn_cover_points
       end
     end
 
+    assign alu_held_rc[a] = held[StageRc];
+    assign alu_held_rc_thread[a] = held_thread_q[StageRc];
+
     always_comb begin
       alu_position[a][StageSc] = spot_flushed(held[StageSc], prt_port_sel[a].thread);
       for (int s = StageRr; s < NumStages; s++) begin
@@ -659,7 +664,9 @@ module rn_cover_points
   assign divider_hit = spot_flushed(u_mdu.u_div.div_mdu_busy, u_mdu.u_div.div_mdu_thread);
 
   // AGU ports, where R1 is the load result stage
-  logic [1:0][NumStages-1:0] agu_position;
+  logic    [1:0][NumStages-1:0] agu_position;
+  logic    [1:0]                agu_held_rc;
+  thread_t [1:0]                agu_held_rc_thread;
 
   for (genvar g = 0; g < 2; g++) begin : g_agu_spot
     logic    [NumStages-1:0] offer;
@@ -682,6 +689,9 @@ module rn_cover_points
         if (offer[s]) held_thread_q[s] <= offer_thread[s];
       end
     end
+
+    assign agu_held_rc[g] = held[StageRc];
+    assign agu_held_rc_thread[g] = held_thread_q[StageRc];
 
     always_comb begin
       agu_position[g][StageSc] = spot_flushed(prt_port_sel[PART_AGU0+g].valid,
@@ -737,10 +747,31 @@ module rn_cover_points
     position_hit[KindStd] = std_position;
   end
 
+  // Corrected ops by thread, from their grant through RC
+  logic [NUM_THREADS-1:0] corrected_op;
+
+  always_comb begin
+    corrected_op = '0;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      for (int p = 0; p < NUM_PARTS; p++) begin
+        corrected_op[t] |= prt_port_sel[p].valid && prt_port_sel[p].fix &&
+            (int'(thread_of(prt_port_sel[p].thread)) == t);
+      end
+      for (int a = 0; a < NUM_ALU; a++) begin
+        corrected_op[t] |= alu_held_rc[a] && (int'(thread_of(alu_held_rc_thread[a])) == t);
+      end
+      for (int g = 0; g < 2; g++) begin
+        corrected_op[t] |= agu_held_rc[g] && (int'(thread_of(agu_held_rc_thread[g])) == t);
+      end
+      corrected_op[t] |= mdu_held[StageRc] && (int'(thread_of(mdu_held_thread_q[StageRc])) == t);
+      corrected_op[t] |= std_held[StageRc] && (int'(thread_of(std_held_thread_q[StageRc])) == t);
+    end
+  end
+
   // EVENTS OF THE OTHER THREAD BESIDE A FLUSH
-  // An event counts in the cycle of the one-thread request or the cycle after
-  // it. A load response that misses or replays makes the cancel of the next
-  // cycle, and a hit its confirm.
+  // An event counts in the cycle of the one-thread request, the cycle before
+  // or the cycle after it. A load response that misses or replays makes the
+  // cancel of the next cycle, and a hit its confirm.
   localparam int EventKill = 0;
   localparam int EventClear = 1;
   localparam int EventCancel = 2;
@@ -754,13 +785,16 @@ module rn_cover_points
   logic [NUM_THREADS-1:0]                miss_response_q;
   logic [NUM_THREADS-1:0]                hit_response_q;
   logic [NUM_THREADS-1:0][NumEvents-1:0] thread_event;
+  logic [NUM_THREADS-1:0][NumEvents-1:0] thread_event_q;
   logic [NumEvents-1:0]                  event_beside_flush;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       miss_response_q <= '0;
       hit_response_q  <= '0;
+      thread_event_q  <= '0;
     end else begin
+      thread_event_q <= thread_event;
       for (int t = 0; t < NUM_THREADS; t++) begin
         miss_response_q[t] <= 1'b0;
         hit_response_q[t]  <= 1'b0;
@@ -785,9 +819,8 @@ module rn_cover_points
         thread_event[t][EventFill] |= lsu_cls_fill_notice[g].valid && cls_lsu_fill_ready[g] &&
             (int'(thread_of(lsu_cls_fill_notice[g].thread)) == t);
       end
+      thread_event[t][EventCorrected] = corrected_op[t];
       for (int p = 0; p < NUM_PARTS; p++) begin
-        thread_event[t][EventCorrected] |= prt_port_sel[p].valid && prt_port_sel[p].fix &&
-            (int'(thread_of(prt_port_sel[p].thread)) == t);
         thread_event[t][EventError] |= port_error[p].valid &&
             (int'(thread_of(port_error[p].thread)) == t);
       end
@@ -799,8 +832,10 @@ module rn_cover_points
   always_comb begin
     event_beside_flush = '0;
     for (int t = 0; t < NUM_THREADS; t++) begin
-      if ((one_flush && (int'(one_flush_thread) != t)) ||
-          (one_flush_q && (int'(one_flush_thread_q) != t))) begin
+      if (one_flush && (int'(one_flush_thread) != t)) begin
+        event_beside_flush |= thread_event[t] | thread_event_q[t];
+      end
+      if (one_flush_q && (int'(one_flush_thread_q) != t)) begin
         event_beside_flush |= thread_event[t];
       end
     end
