@@ -205,45 +205,47 @@ figure:
 The cover module of `make coverage` counts these points beside the 23
 earlier ones, and `dv/coverage/summary.py` lists them all. A flush point
 counts a request of the ROB that names one thread alone, and an op is placed
-by the stage it holds in that request cycle. The tests meant to reach them
-are `smt_flush_position`, `smt_flush_beside`, `smt_fair_select`,
-`smt_reserve_stall`, `smt_reserve_apb` and `smt_random`.
+by the stage it holds in that request cycle. The hits below come from one build of
+the default coverage model of `make coverage` and seed 1 of each of
+`smt_flush_position`, `smt_flush_beside`, `smt_fair_select`,
+`smt_reserve_stall`, `smt_reserve_apb` and `smt_random`, all six passing.
+`make coverage` over the whole list has not been run with them.
 
 | Cover point | Counted when | Hit by |
 |---|---|---|
-| `c_smt_grant_switch_alu` | Grants of both threads in consecutive cycles in an ALU partition | not counted yet |
-| `c_smt_grant_switch_mdu` | Grants of both threads in consecutive cycles in the MDU partition | not counted yet |
-| `c_smt_grant_switch_agu` | Grants of both threads in consecutive cycles in an AGU partition | not counted yet |
-| `c_smt_grant_switch_std` | Grants of both threads in consecutive cycles in the store-data partition | not counted yet |
-| `c_smt_held_by_reserve` | A dispatch group held only by the entries kept for the other thread, no group parked | not counted yet |
-| `c_smt_group_parked` | A failed dispatch group moved to the park register | not counted yet |
-| `c_smt_held_by_claim` | A dispatch group held only by kept entries in a partition that the parked group of the other thread needs | not counted yet |
-| `c_smt_flush_alu_sc` | A one-thread flush request with an op of that thread in SC of an ALU port | not counted yet |
-| `c_smt_flush_alu_rr` | A one-thread flush request with an op of that thread in RR of an ALU port | not counted yet |
-| `c_smt_flush_alu_ex` | A one-thread flush request with an op of that thread in EX of an ALU port | not counted yet |
-| `c_smt_flush_alu_r1` | A one-thread flush request with an op of that thread in R1 of an ALU port | not counted yet |
-| `c_smt_flush_mdu_sc` | A one-thread flush request with an op of that thread in SC of the MDU port | not counted yet |
-| `c_smt_flush_mdu_rr` | A one-thread flush request with an op of that thread in RR of the MDU port | not counted yet |
-| `c_smt_flush_mdu_ex` | A one-thread flush request with an op of that thread in EX of the MDU port | not counted yet |
-| `c_smt_flush_mdu_r1` | A one-thread flush request with an op of that thread in R1 of the MDU port | not counted yet |
-| `c_smt_flush_agu_sc` | A one-thread flush request with an op of that thread in SC of an AGU port | not counted yet |
-| `c_smt_flush_agu_rr` | A one-thread flush request with an op of that thread in RR of an AGU port | not counted yet |
-| `c_smt_flush_agu_ex` | A one-thread flush request with an op of that thread in EX of an AGU port | not counted yet |
-| `c_smt_flush_agu_r1` | A one-thread flush request with an op of that thread in R1 of an AGU port | not counted yet |
-| `c_smt_flush_std_sc` | A one-thread flush request with an op of that thread in SC of the store-data port | not counted yet |
-| `c_smt_flush_std_rr` | A one-thread flush request with an op of that thread in RR of the store-data port | not counted yet |
-| `c_smt_flush_std_ex` | A one-thread flush request with an op of that thread in EX of the store-data port | not counted yet |
-| `c_smt_flush_std_r1` | A one-thread flush request with an op of that thread in R1 of the store-data port | not counted yet |
-| `c_smt_flush_divider` | A one-thread flush request with a divide of that thread in the divider | not counted yet |
-| `c_smt_flush_rc` | A one-thread flush request with a corrected op of that thread in RC of any port | not counted yet |
-| `c_smt_flush_beside_kill` | A one-thread flush request within a cycle of a kill of the other thread | not counted yet |
-| `c_smt_flush_beside_clear` | A one-thread flush request within a cycle of a clear of the other thread | not counted yet |
-| `c_smt_flush_beside_cancel` | A one-thread flush request within a cycle of a cancel of the other thread | not counted yet |
-| `c_smt_flush_beside_confirm` | A one-thread flush request within a cycle of a confirm of the other thread | not counted yet |
-| `c_smt_flush_beside_fill` | A one-thread flush request within a cycle of a fill notice taken of the other thread | not counted yet |
-| `c_smt_flush_beside_corrected` | A one-thread flush request within a cycle of a corrected-path op (select to RC) of the other thread | not counted yet |
-| `c_smt_flush_beside_divide` | A one-thread flush request within a cycle of a divide completion of the other thread | not counted yet |
-| `c_smt_flush_beside_error` | A one-thread flush request within a cycle of an error event of the other thread | not counted yet |
+| `c_smt_grant_switch_alu` | Grants of both threads in consecutive cycles in an ALU partition | `smt_flush_position`, `smt_fair_select`, `smt_reserve_stall`, `smt_reserve_apb`, `smt_random` |
+| `c_smt_grant_switch_mdu` | Grants of both threads in consecutive cycles in the MDU partition | `smt_flush_position`, `smt_flush_beside`, `smt_fair_select`, `smt_reserve_stall`, `smt_reserve_apb`, `smt_random` |
+| `c_smt_grant_switch_agu` | Grants of both threads in consecutive cycles in an AGU partition | `smt_flush_position`, `smt_fair_select`, `smt_reserve_stall`, `smt_reserve_apb`, `smt_random` |
+| `c_smt_grant_switch_std` | Grants of both threads in consecutive cycles in the store-data partition | `smt_flush_position`, `smt_fair_select`, `smt_reserve_stall`, `smt_reserve_apb`, `smt_random` |
+| `c_smt_held_by_reserve` | A dispatch group held only by the entries kept for the other thread, no group parked | `smt_reserve_stall`, `smt_reserve_apb` |
+| `c_smt_group_parked` | A failed dispatch group moved to the park register | `smt_reserve_stall`, `smt_reserve_apb` |
+| `c_smt_held_by_claim` | A dispatch group held only by kept entries in a partition that the parked group of the other thread needs | `smt_reserve_stall`, `smt_reserve_apb` |
+| `c_smt_flush_alu_sc` | A one-thread flush request with an op of that thread in SC of an ALU port | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_alu_rr` | A one-thread flush request with an op of that thread in RR of an ALU port | `smt_flush_position` |
+| `c_smt_flush_alu_ex` | A one-thread flush request with an op of that thread in EX of an ALU port | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_alu_r1` | A one-thread flush request with an op of that thread in R1 of an ALU port | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_mdu_sc` | A one-thread flush request with an op of that thread in SC of the MDU port | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_mdu_rr` | A one-thread flush request with an op of that thread in RR of the MDU port | `smt_flush_position` |
+| `c_smt_flush_mdu_ex` | A one-thread flush request with an op of that thread in EX of the MDU port | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_mdu_r1` | A one-thread flush request with an op of that thread in R1 of the MDU port | `smt_flush_position` |
+| `c_smt_flush_agu_sc` | A one-thread flush request with an op of that thread in SC of an AGU port | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_agu_rr` | A one-thread flush request with an op of that thread in RR of an AGU port | `smt_flush_position` |
+| `c_smt_flush_agu_ex` | A one-thread flush request with an op of that thread in EX of an AGU port | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_agu_r1` | A one-thread flush request with an op of that thread in R1 of an AGU port | `smt_flush_position` |
+| `c_smt_flush_std_sc` | A one-thread flush request with an op of that thread in SC of the store-data port | `smt_flush_position` |
+| `c_smt_flush_std_rr` | A one-thread flush request with an op of that thread in RR of the store-data port | `smt_flush_position` |
+| `c_smt_flush_std_ex` | A one-thread flush request with an op of that thread in EX of the store-data port | `smt_flush_position` |
+| `c_smt_flush_std_r1` | A one-thread flush request with an op of that thread in R1 of the store-data port | `smt_flush_position` |
+| `c_smt_flush_divider` | A one-thread flush request with a divide of that thread in the divider | `smt_flush_position` |
+| `c_smt_flush_rc` | A one-thread flush request with a corrected op of that thread in RC of any port | not hit |
+| `c_smt_flush_beside_kill` | A one-thread flush request within a cycle of a kill of the other thread | `smt_flush_beside` |
+| `c_smt_flush_beside_clear` | A one-thread flush request within a cycle of a clear of the other thread | `smt_flush_beside` |
+| `c_smt_flush_beside_cancel` | A one-thread flush request within a cycle of a cancel of the other thread | `smt_flush_beside` |
+| `c_smt_flush_beside_confirm` | A one-thread flush request within a cycle of a confirm of the other thread | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_beside_fill` | A one-thread flush request within a cycle of a fill notice taken of the other thread | `smt_flush_beside` |
+| `c_smt_flush_beside_corrected` | A one-thread flush request within a cycle of a corrected-path op (select to RC) of the other thread | `smt_flush_beside` |
+| `c_smt_flush_beside_divide` | A one-thread flush request within a cycle of a divide completion of the other thread | `smt_flush_beside` |
+| `c_smt_flush_beside_error` | A one-thread flush request within a cycle of an error event of the other thread | `smt_flush_beside` |
 
 ## Known issues
 
@@ -347,14 +349,10 @@ Each item that has a test or check is also listed where it lives
   where op 22 of the 1,000-op chain completes two cycles after its producer
   while the other thread is flushed. The simulator run passes. The cause was
   not found, and the row is listed in `dv/tests/known_issues`.
-- The two-thread cover points were added after the last `make coverage`
-  run. One build of the default coverage model with them was started and
-  had not finished compiling when this tree was committed, on a machine
-  shared with other coverage builds, so no test has counted them yet.
-  `make coverage` fails on any of them that stays unhit. The corrected-path
-  RC point needs a corrected op of the flushed thread. `smt_flush_position`
-  flips no bit and `smt_flush_beside` flips only the other thread's sources,
-  so of the six tests only the random one can reach it.
+- `c_smt_flush_rc` was hit by none of the six two-thread tests run on the
+  coverage model, so `make coverage` will fail on it. It needs a corrected
+  op of the flushed thread in RC. `smt_flush_position` flips no bit and
+  `smt_flush_beside` flips only the other thread's sources.
 - `smt_div_bound` never reached a divide waiting for its write slot, and
   `smt_flush_position` keeps the other thread's op older than the flushed one,
   so in the MDU, store-data and divider pipelines it is ahead of it rather
