@@ -188,7 +188,8 @@ a store-forwarding replay completes six cycles late (see the known issues).
 | Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source on thread 0, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | pass | `make regress` (`smt_random`, `smt_flush_random`, `smt_stress`), of which `make test` runs three seeds of each in each build |
 | Line and branch coverage of `rtl/` | 99.8% of lines (2,123 of 2,127), 99.5% of branches (751 of 755), all 23 cover points of the test plan hit | `make coverage` |
 | One-line RTL faults (deliberate test bugs) | 32 rows, 30 killed, `m028` waived as equivalent (proved by eqy in all four builds on release 1.0 and in the default build on this tree), `m050` waived as equivalent by a written argument that no tool has checked | `make mutants` |
-| Partition proofs (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded), ALU, MDU and AGU partitions | `make formal` |
+| Partition proofs, one thread (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
+| Partition proofs, two threads (4 entries, 4-bit tags, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
 | Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle | pass, 714,458 and 1,677,320 states; 20 planted model faults caught, two more shown unreachable on the revision before the kill rule and not run since | `make model` |
 | Full-size default build, synthesis at 2.5 ns | 624,002 cells, netlist worst slack −443.2 ps (1,859 of 58,256 endpoints failing), layout estimate slack +49.1 ps | `make synth` |
 | Layout build (2 ALU partitions, 8 entries, 96 registers), run whole | 308,005 cells, every net routed, 0 router DRC violations, setup slack +323.6 ps (slow) and +975.8 ps (fast), hold slack +50.9 ps (slow) and +19.0 ps (fast) | `make pnr` |
@@ -202,9 +203,10 @@ minutes on a machine shared with other jobs. `make synth`, `make pnr`,
 `make pnr-flow` and `make model` run outside CI.
 
 This tree is release 1.0 with two hardware threads added, and the ID
-register reads 1.1 (`0x524E0101`). The synthesis and layout rows, the
-partition proofs and the protocol models above were measured on release 1.0
-with one thread and have not been run with two threads yet. The tree misses
+register reads 1.1 (`0x524E0101`). The synthesis and layout rows and the
+protocol models above were measured on release 1.0 with one thread and have
+not been run with two threads yet. The partition proofs were run on this
+tree, the two-thread ones in a formal build of the package with two threads. The tree misses
 these requirement figures, each listed under the known issues with its best
 figure:
 
@@ -221,6 +223,53 @@ figure:
   one op of 999 completes a cycle late in one row of the coverage build
   (`make coverage`, `smt_chain_flush` seed 3). Every simulator row meets it
   (`make test`).
+
+### Two-thread cover points
+
+The cover module of `make coverage` counts these points beside the 23
+earlier ones, and `dv/coverage/summary.py` lists them all. A flush point
+counts a request of the ROB that names one thread alone, and an op is placed
+by the stage it holds in that request cycle. The hits below come from one build of
+the default coverage model of `make coverage` and seed 1 of each of
+`smt_flush_position`, `smt_flush_beside`, `smt_fair_select`,
+`smt_reserve_stall`, `smt_reserve_apb` and `smt_random`, all six passing.
+`make coverage` over the whole list has not been run with them.
+
+| Cover point | Counted when | Hit by |
+|---|---|---|
+| `c_smt_grant_switch_alu` | Grants of both threads in consecutive cycles in an ALU partition | `smt_flush_position`, `smt_fair_select`, `smt_reserve_stall`, `smt_reserve_apb`, `smt_random` |
+| `c_smt_grant_switch_mdu` | Grants of both threads in consecutive cycles in the MDU partition | `smt_flush_position`, `smt_flush_beside`, `smt_fair_select`, `smt_reserve_stall`, `smt_reserve_apb`, `smt_random` |
+| `c_smt_grant_switch_agu` | Grants of both threads in consecutive cycles in an AGU partition | `smt_flush_position`, `smt_fair_select`, `smt_reserve_stall`, `smt_reserve_apb`, `smt_random` |
+| `c_smt_grant_switch_std` | Grants of both threads in consecutive cycles in the store-data partition | `smt_flush_position`, `smt_fair_select`, `smt_reserve_stall`, `smt_reserve_apb`, `smt_random` |
+| `c_smt_held_by_reserve` | A dispatch group held only by the entries kept for the other thread, no group parked | `smt_reserve_stall`, `smt_reserve_apb` |
+| `c_smt_group_parked` | A failed dispatch group moved to the park register | `smt_reserve_stall`, `smt_reserve_apb` |
+| `c_smt_held_by_claim` | A dispatch group held only by kept entries in a partition that the parked group of the other thread needs | `smt_reserve_stall`, `smt_reserve_apb` |
+| `c_smt_flush_alu_sc` | A one-thread flush request with an op of that thread in SC of an ALU port | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_alu_rr` | A one-thread flush request with an op of that thread in RR of an ALU port | `smt_flush_position` |
+| `c_smt_flush_alu_ex` | A one-thread flush request with an op of that thread in EX of an ALU port | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_alu_r1` | A one-thread flush request with an op of that thread in R1 of an ALU port | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_mdu_sc` | A one-thread flush request with an op of that thread in SC of the MDU port | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_mdu_rr` | A one-thread flush request with an op of that thread in RR of the MDU port | `smt_flush_position` |
+| `c_smt_flush_mdu_ex` | A one-thread flush request with an op of that thread in EX of the MDU port | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_mdu_r1` | A one-thread flush request with an op of that thread in R1 of the MDU port | `smt_flush_position` |
+| `c_smt_flush_agu_sc` | A one-thread flush request with an op of that thread in SC of an AGU port | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_agu_rr` | A one-thread flush request with an op of that thread in RR of an AGU port | `smt_flush_position` |
+| `c_smt_flush_agu_ex` | A one-thread flush request with an op of that thread in EX of an AGU port | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_agu_r1` | A one-thread flush request with an op of that thread in R1 of an AGU port | `smt_flush_position` |
+| `c_smt_flush_std_sc` | A one-thread flush request with an op of that thread in SC of the store-data port | `smt_flush_position` |
+| `c_smt_flush_std_rr` | A one-thread flush request with an op of that thread in RR of the store-data port | `smt_flush_position` |
+| `c_smt_flush_std_ex` | A one-thread flush request with an op of that thread in EX of the store-data port | `smt_flush_position` |
+| `c_smt_flush_std_r1` | A one-thread flush request with an op of that thread in R1 of the store-data port | `smt_flush_position` |
+| `c_smt_flush_divider` | A one-thread flush request with a divide of that thread in the divider | `smt_flush_position` |
+| `c_smt_flush_rc` | A one-thread flush request with a corrected op of that thread in RC of any port | not hit |
+| `c_smt_flush_beside_kill` | A one-thread flush request within a cycle of a kill of the other thread | `smt_flush_beside` |
+| `c_smt_flush_beside_clear` | A one-thread flush request within a cycle of a clear of the other thread | `smt_flush_beside` |
+| `c_smt_flush_beside_cancel` | A one-thread flush request within a cycle of a cancel of the other thread | `smt_flush_beside` |
+| `c_smt_flush_beside_confirm` | A one-thread flush request within a cycle of a confirm of the other thread | `smt_flush_position`, `smt_flush_beside` |
+| `c_smt_flush_beside_fill` | A one-thread flush request within a cycle of a fill notice taken of the other thread | `smt_flush_beside` |
+| `c_smt_flush_beside_corrected` | A one-thread flush request within a cycle of a corrected-path op (select to RC) of the other thread | `smt_flush_beside` |
+| `c_smt_flush_beside_divide` | A one-thread flush request within a cycle of a divide completion of the other thread | `smt_flush_beside` |
+| `c_smt_flush_beside_error` | A one-thread flush request within a cycle of an error event of the other thread | `smt_flush_beside` |
 
 ## Known issues
 
@@ -297,8 +346,8 @@ Each item that has a test or check is also listed where it lives
   killed in its select cycle (`doc/protocol_model.rst`).
 - Every simulator run but the `_xinit` tests starts the design from a random
   two-state value, so checks for unknown values fire only in those tests.
-- The two-thread logic has not been through synthesis, layout, the
-  partition proofs or the protocol models. Its new paths are the per-thread
+- The two-thread logic has not been through synthesis, layout or the
+  protocol models. Its new paths are the per-thread
   flush terms on every entry and stage, the per-thread counts beside the free
   count, and in dispatch the reserve and claim compares and the choice of the
   first stage's next group among the park register, the holding registers and
@@ -324,6 +373,10 @@ Each item that has a test or check is also listed where it lives
   where op 22 of the 1,000-op chain completes two cycles after its producer
   while the other thread is flushed. The simulator run passes. The cause was
   not found, and the row is listed in `dv/tests/known_issues`.
+- `c_smt_flush_rc` was hit by none of the six two-thread tests run on the
+  coverage model, so `make coverage` will fail on it. It needs a corrected
+  op of the flushed thread in RC. `smt_flush_position` flips no bit and
+  `smt_flush_beside` flips only the other thread's sources.
 - `smt_div_bound` never reached a divide waiting for its write slot, and
   `smt_flush_position` keeps the other thread's op older than the flushed one,
   so in the MDU, store-data and divider pipelines it is ahead of it rather
