@@ -13,7 +13,9 @@ on the corrected path and registers error events before the counters was
 reviewed together with the plan for two hardware threads (rows 23 to 27).
 The detailed two-thread rules of the specification, and then the dispatch
 front that one of its findings called for, were reviewed before their RTL
-(rows 28 to 37). The
+(rows 28 to 37). The change that forwards the scrub's write to the
+read ports and clears fix bits when the scrub has written was reviewed before
+its RTL (rows 38 to 41). The
 kill change held up in every case worked through, because a launch of a killed
 op reaches the CAMs and the register status by the next cycle, and a reused tag
 cannot reach the second dispatch stage before the cycle after that. The
@@ -333,6 +335,50 @@ covers it. Test names are runs of ``make test``.
      - Rename may withdraw an offer whose thread's ready bit is low. The
        register map gives the port numbering for two ALU ports.
      - Documents only
+
+   * - 38
+     - The direct scrub path for a lone register is taken only when the
+       pending vector is empty, and a lone register sent in the cycle before
+       is still in it, so a second lone error goes through the queue and is
+       written in ``S + 7``. The scrub port also refused requests during a
+       one-thread flush. Either way the dependent of a clean epoch sibling
+       that reads the flipped register reads it before the scrub writes and
+       executes nine cycles late.
+     - Serious
+     - The direct-path test leaves out the register sent last, and the scrub
+       port refuses a request only on a flush of both threads. A real
+       backlog in the queue still delays the scrub and is listed.
+     - ``ecc_bound_sibling`` (4 cycles), checker of ``rn_prf`` (a lone
+       register after a lone register goes direct)
+   * - 39
+     - An op that reads the flipped word in the cycle before the scrub write,
+       or the one before that, reverts with its fix bit after the clear
+       notice has passed, so its entry keeps the corrected path and a
+       corrected load with a forwarding replay is six cycles late again.
+     - Minor
+     - A revert sets no fix bit for a source whose register the scrub wrote
+       in the revert cycle or the cycle before.
+     - ``ecc_corr_ports`` and ``ecc_bound_replay`` (5 cycles for a
+       corrected load replayed by forwarding)
+   * - 40
+     - The scrub drop term for a normal write in the scrub's own write cycle
+       comes from a late valid, and would reach the forward select of every
+       read port and the fix bits of every entry.
+     - Minor
+     - That term stays on the array's write enable only. The forward and
+       the clear notice use the flop terms, which is safe because a normal
+       write in that cycle means the register was given to a new producer.
+     - Checker of ``rn_prf`` (a forwarded read equals the scrub's word),
+       unit ``prf``
+   * - 41
+     - Registers found together in one cycle are written by the one scrub
+       port one a cycle from ``S + 7``, so a held-back reader of a register
+       served later reads the flipped word and pays the corrected path on
+       top of its hold.
+     - Serious
+     - Not fixed. No cheap rule meets it with one scrub port. Listed as a
+       known miss with its figure.
+     - ``ecc_bound_queued`` (9 cycles, listed)
 
 The failing cases of rows 18 and 22 cannot be built at the ports of the
 cluster as it stands. An entry gets its fix bits in R1 of an op that
