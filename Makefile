@@ -61,11 +61,16 @@ model:
 	bash model/run.sh
 
 # SYNTHESIS AND LAYOUT
+# SYNTH_BUILD picks another build, such as the layout build, whose netlist
+# figures then stand beside its routed ones.
+SYNTH_BUILD ?= default
+SYNTH_DIR   := $(OUT)/syn$(if $(filter-out default,$(SYNTH_BUILD)),-$(SYNTH_BUILD))
+
 synth:
-	@rm -rf $(OUT)/syn
-	@mkdir -p $(OUT)/syn
-	$(call SYNTH_RUN,default,$(OUT)/syn) > $(OUT)/syn/synth.log 2>&1 || { tail -n 20 $(OUT)/syn/synth.log; exit 1; }
-	$(call SYNTH_CHECK,$(OUT)/syn)
+	@rm -rf $(SYNTH_DIR)
+	@mkdir -p $(SYNTH_DIR)
+	$(call SYNTH_RUN,$(SYNTH_BUILD),$(SYNTH_DIR)) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
+	$(call SYNTH_CHECK,$(SYNTH_DIR))
 
 # The layout takes PNR_BUILD, and PNR_SYNTH names an earlier synthesis folder
 # of that build to place instead of synthesizing again.
