@@ -245,9 +245,10 @@ class rn_test_stress extends rn_test;
                    entry.rob_idx
                    ));
       if (uop == null || !uop.is_pc_op() || entry.mcheck || uop.pc_requests == 0) continue;
-      if (uop.expect_fix && cycle != uop.last_pc_request + 4)
+      // A reissue after the scrub has written its register takes the plain path
+      if (uop.expect_fix && !(cycle - uop.last_pc_request inside {3, 4}))
         book.error($sformatf(
-                   "%s: corrected PC op completes %0d cycles after its last PC request, expected 4",
+                   "%s: corrected PC op completes %0d cycles after its last PC request, expected 3 or 4",
                    uop.describe(),
                    cycle - uop.last_pc_request
                    ));
