@@ -741,13 +741,20 @@ module rn_dispatch
   logic [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds2_rank_sel_q;  // partition, op, pick
   (* keep *) logic [NUM_PARTS-1:0] ds2_idle_write_q;
 
+  // Each partition takes the thread of its writes from a copy of its own. The
+  // partition's thread counts and age matrix decode it, and one flop for all of
+  // them was too slow.
+  (* keep *) thread_t [NUM_PARTS-1:0] ds2_thread_part_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ds2_rank_sel_q   <= '0;
-      ds2_idle_write_q <= '0;
+      ds2_rank_sel_q    <= '0;
+      ds2_idle_write_q  <= '0;
+      ds2_thread_part_q <= '0;
     end else begin
-      ds2_rank_sel_q   <= ds2_rank_sel_d;
-      ds2_idle_write_q <= {NUM_PARTS{ds1_fail}};
+      ds2_rank_sel_q    <= ds2_rank_sel_d;
+      ds2_idle_write_q  <= {NUM_PARTS{ds1_fail}};
+      ds2_thread_part_q <= {NUM_PARTS{ds1_thread}};
     end
   end
 
@@ -760,7 +767,8 @@ module rn_dispatch
     ds2_pick_ok = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
-        ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !ds2_idle_write_q[p] && !ds2_flushed;
+        ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !ds2_idle_write_q[p]
+                               && !thread_flushed(rob_all_flush, ds2_thread_part_q[p]);
         ds2_entry_idx[p][i]  = '0;
         for (int k = 0; k < Width; k++) begin
           if (ds2_rank_sel_q[p][i][k]) begin
@@ -874,6 +882,7 @@ module rn_dispatch
         dsp_prt_write[p][i].valid = ds2_part_write[p][i];
         dsp_prt_write[p][i].idx   = ds2_entry_idx[p][i];
         dsp_prt_write[p][i].ent   = ds2_entry[i];
+        dsp_prt_write[p][i].ent.thread = thread_of(ds2_thread_part_q[p]);
         dsp_pld_write[p][i].valid = dsp_prt_write[p][i].valid;
         dsp_pld_write[p][i].idx   = ds2_entry_idx[p][i];
         dsp_pld_write[p][i].data  = ds2_payload[i];
