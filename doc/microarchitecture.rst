@@ -194,6 +194,11 @@ keep everything else off that path:
   reads a recirculating group from a copy of the slot fields it needs (valid,
   op, source and destination tags), because the slot itself drives the writes
   into every partition and payload.
+* The check result reaches only valid bits and control flops (the DS1 slot,
+  holding and park valid bits, the recirculation and idle bits and the turn
+  flops). It is formed in one copy per group of about eight of these flops.
+  Synthesis merges identical copies, so each copy reads the flush through a
+  turn flop of its own, which that copy also loads.
 * ``rn_regstat`` is read for the group that enters DS1 next (the holding
   register when it is full, else the group offered by rename) and the
   partitions are registered. That read misses the allocations made at the end
@@ -220,7 +225,8 @@ each source is compared with the seven buses of this cycle and with the
 destinations of older ops in the group, and this cycle's cancel and confirm
 are applied to the shadows it copies.
 
-Each partition's write valid and entry index come from flops of its own. As
+Each partition's write valid, entry index and entry thread come from flops of
+its own. As
 the group leaves DS1, the rank of each op among the group's ops in its
 partition is found and registered one-hot per partition, beside a copy of the
 recirculation bit per partition. In DS2 the index is then a six-way AND-OR of

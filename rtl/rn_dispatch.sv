@@ -449,17 +449,40 @@ module rn_dispatch
   // from flops and rename's offer alone. The check result only sets valid bits.
   // A group that fails and does not park stays in the DS2 slot, marked by the
   // recirculation bit, and is read back as the DS1 group in the next cycle.
-  logic       ds1_fail;
-  logic       ds1_slot_load;
-  logic       recirc_d;
-  dsp_group_t ds1_slot_d;
-  dsp_group_t ds2_slot_d;
-  thread_t    turn_d;
+  // The check result is formed once per group of loads, so that no copy
+  // drives more than about eight flops. Synthesis merged plain copies of one
+  // expression, so each copy reads the flush through a turn flop of its own,
+  // which is loaded under that same copy.
+  localparam int FailSlot = 0;  // DS1 slot valid bits and turn
+  localparam int FailTurn = 1;  // turn copy of the credits, park release
+  localparam int FailRecirc = 2;  // recirculation and idle bits
+  localparam int FailPark = 3;  // park valid bits
+  localparam int FailPick = 4;  // idle copies of the picks
+  localparam int FailCredit = 5;  // idle copies of the credits
+  localparam int FailWrite = 6;  // idle copies of the writes
+  localparam int FailHold = 7;  // holding registers, one copy per thread
+  localparam int FailCopies = FailHold + NUM_THREADS;
 
-  assign ds1_fail      = ds1_occupied && !ds1_credit_ok && !ds1_flushed;
-  assign ds1_slot_load = !ds1_fail || park_possible;
-  assign recirc_d      = ds1_fail && !park_possible;
+  (* keep *) thread_t [FailCopies-1:0] turn_fail_q;
+  logic       [FailCopies-1:0] ds1_fail_copy;
+  logic       [FailCopies-1:0] ds1_load_copy;  // the DS1 slot takes the chosen group
+  logic                        ds1_slot_load;
+  logic                        recirc_d;
+  dsp_group_t                  ds1_slot_d;
+  dsp_group_t                  ds2_slot_d;
+  thread_t                     turn_d;
+  thread_t                     turn_credit_d;
+
+  for (genvar c = 0; c < FailCopies; c++) begin : g_fail
+    assign ds1_fail_copy[c] = ds1_occupied && !ds1_credit_ok
+                              && !thread_flushed(rob_all_flush, turn_fail_q[c]);
+    assign ds1_load_copy[c] = !ds1_fail_copy[c] || park_possible;
+  end
+
+  assign ds1_slot_load = ds1_load_copy[FailSlot];
+  assign recirc_d      = ds1_fail_copy[FailRecirc] && !park_possible;
   assign turn_d        = (ds1_slot_load && choice_valid) ? choice_thread : turn_q;
+  assign turn_credit_d = (ds1_load_copy[FailTurn] && choice_valid) ? choice_thread : turn_credit_q;
 
   always_comb begin
     ds1_slot_d = group_masked(choice_group, rcv_all_kill_mask, rcv_all_clear_mask);
@@ -479,15 +502,21 @@ module rn_dispatch
       ds2_idle_q <= 1'b0;
       turn_q <= 1'b0;
       turn_credit_q <= 1'b0;
+      turn_fail_q <= '0;
       ds2_thread_credit_q <= 1'b0;
       ds2_slot_thread_q <= 1'b0;
     end else begin
       ds1_slot_q <= ds1_slot_d;
       ds2_slot_q <= ds2_slot_d;
       recirc_q <= recirc_d;
-      ds2_idle_q <= ds1_fail;
+      ds2_idle_q <= ds1_fail_copy[FailRecirc];
       turn_q <= thread_of(turn_d);
-      turn_credit_q <= thread_of(turn_d);
+      turn_credit_q <= thread_of(turn_credit_d);
+      for (int c = 0; c < FailCopies; c++) begin
+        if (ds1_load_copy[c] && choice_valid) begin
+          turn_fail_q[c] <= thread_of(choice_thread);
+        end
+      end
       ds2_thread_credit_q <= ds1_thread;
       ds2_slot_thread_q <= ds1_thread;
       for (int i = 0; i < Width; i++) begin
@@ -510,8 +539,8 @@ module rn_dispatch
         ds2_steer_q[i].src2_tag <= ds2_slot_d[i].src2_tag;
         ds2_steer_q[i].dest_tag <= ds2_slot_d[i].dest_tag;
       end
-      ds2_idle_part_q   <= {NUM_PARTS{ds1_fail}};
-      ds2_idle_credit_q <= {NUM_PARTS{ds1_fail}};
+      ds2_idle_part_q   <= {NUM_PARTS{ds1_fail_copy[FailPick]}};
+      ds2_idle_credit_q <= {NUM_PARTS{ds1_fail_copy[FailCredit]}};
       for (int i = 0; i < Width; i++) begin
         recirc_data_q[i] <= recirc_d && ds2_slot_d[i].valid;
       end
@@ -526,7 +555,7 @@ module rn_dispatch
   always_comb begin
     for (int t = 0; t < NUM_THREADS; t++) begin
       logic moves;
-      moves = ds1_slot_load && choice_valid && (thread_index(choice_thread) == t);
+      moves = ds1_load_copy[FailHold+t] && choice_valid && (thread_index(choice_thread) == t);
       if (hold_present[t]) begin
         hold_d[t] = group_masked(hold_q[t], rcv_all_kill_mask, rcv_all_clear_mask);
         for (int i = 0; i < Width; i++) begin
@@ -565,14 +594,16 @@ module rn_dispatch
       park_d        = ds2_slot_d;
       park_thread_d = ds1_thread;
       park_need_d   = ds2_promised_d;
-      for (int i = 0; i < Width; i++) park_d[i].valid = ds2_slot_d[i].valid && ds1_fail;
+      for (int i = 0; i < Width; i++) begin
+        park_d[i].valid = ds2_slot_d[i].valid && ds1_fail_copy[FailPark];
+      end
     end else begin
       park_d        = group_masked(park_q, rcv_all_kill_mask, rcv_all_clear_mask);
       park_thread_d = park_thread_q;
       park_need_d   = park_need_q;
       for (int i = 0; i < Width; i++) begin
         park_d[i].valid = park_d[i].valid && park_here
-                          && !(ds1_slot_load && choice_valid && choice_park);
+                          && !(ds1_load_copy[FailTurn] && choice_valid && choice_park);
       end
     end
     if (!TwoThreads) begin
@@ -753,7 +784,7 @@ module rn_dispatch
       ds2_thread_part_q <= '0;
     end else begin
       ds2_rank_sel_q    <= ds2_rank_sel_d;
-      ds2_idle_write_q  <= {NUM_PARTS{ds1_fail}};
+      ds2_idle_write_q  <= {NUM_PARTS{ds1_fail_copy[FailWrite]}};
       ds2_thread_part_q <= {NUM_PARTS{ds1_thread}};
     end
   end
