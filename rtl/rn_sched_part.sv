@@ -496,37 +496,108 @@ module rn_sched_part
   end
 
   // OCCUPANCY TO DISPATCH
-  // Dispatch writes free entries only, so the entries that stay valid and the
-  // live writes are counted apart. This keeps the counts off the write decode.
-  logic       [ NUM_ENTRIES-1:0] ent_stay;
-  ent_count_t                    free_count_d;
-  ent_count_t                    free_count_q;
-  ent_count_t [NUM_THREADS-1:0]  thread_count_d;
-  ent_count_t [NUM_THREADS-1:0]  thread_count_q;
+  // The counts are taken per thread from the entries and writes that survive the
+  // kill. The two releases then take off at most two from precomputed sums, and
+  // the flush of a thread comes last as a mux, because the release and flush
+  // arrive late and a popcount behind them was the deepest path of the partition.
+  // Dispatch writes free entries only, so entries and writes are counted apart.
+  logic       [ NUM_ENTRIES-1:0]                  ent_hold;  // valid and not killed
+  logic       [NUM_THREADS-1:0][NUM_ENTRIES-1:0] ent_hold_thread;
+  logic       [NUM_THREADS-1:0]                   thread_release_one;
+  logic       [NUM_THREADS-1:0]                   thread_release_two;
+  logic                                           release_one;
+  logic                                           release_two;
+  ent_count_t [NUM_THREADS-1:0]                   hold_count;
+  ent_count_t [NUM_THREADS-1:0]                   kept_count;  // before the flush
+  ent_count_t                                     hold_free;
+  ent_count_t                                     kept_free;  // free when no thread flushes
+  ent_count_t                                     free_count_d;
+  ent_count_t                                     free_count_q;
+  ent_count_t [NUM_THREADS-1:0]                   thread_count_d;
+  ent_count_t [NUM_THREADS-1:0]                   thread_count_q;
 
+  // per-thread counts before release and flush
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      ent_stay[i] = ent_valid_q[i] & ~ent_killed[i] & ~release_hit[i] & ~ent_flush[i];
+      ent_hold[i] = ent_valid_q[i] & ~ent_killed[i];
     end
 
-    free_count_d = ent_count_t'(NUM_ENTRIES);
-    for (int i = 0; i < NUM_ENTRIES; i++) begin
-      free_count_d = free_count_d - ent_count_t'(ent_stay[i]);
-    end
-    for (int k = 0; k < DISPATCH_WIDTH; k++) begin
-      free_count_d = free_count_d - ent_count_t'(dsp_write_kept[k]);
-    end
-
+    hold_free = ent_count_t'(NUM_ENTRIES);
     for (int t = 0; t < NUM_THREADS; t++) begin
-      thread_count_d[t] = '0;
+      hold_count[t] = '0;
       for (int i = 0; i < NUM_ENTRIES; i++) begin
-        thread_count_d[t] = thread_count_d[t] +
-            ent_count_t'(ent_stay[i] && (int'(ent_thread_q[i]) == t));
+        ent_hold_thread[t][i] = ent_hold[i] & (int'(ent_thread_q[i]) == t);
+        hold_count[t] = hold_count[t] + ent_count_t'(ent_hold_thread[t][i]);
       end
       for (int k = 0; k < DISPATCH_WIDTH; k++) begin
-        thread_count_d[t] = thread_count_d[t] +
-            ent_count_t'(dsp_write_kept[k] && (int'(dsp_write_thread[k]) == t));
+        hold_count[t] = hold_count[t] + ent_count_t'(dsp_write_valid[k] && !dsp_write_killed[k] &&
+            (int'(dsp_write_thread[k]) == t));
       end
+      hold_free = hold_free - hold_count[t];
+    end
+  end
+
+  // release
+  // The second release is counted only when it names another entry than the first.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      thread_release_one[t] = 1'b0;
+      thread_release_two[t] = 1'b0;
+      for (int i = 0; i < NUM_ENTRIES; i++) begin
+        thread_release_one[t] = thread_release_one[t] | (ent_hold_thread[t][i] &
+            port_prt_release[0].valid & (int'(port_prt_release[0].idx) == i));
+        thread_release_two[t] = thread_release_two[t] | (ent_hold_thread[t][i] &
+            port_prt_release[1].valid & (int'(port_prt_release[1].idx) == i) &
+            ~(port_prt_release[0].valid & (port_prt_release[0].idx == port_prt_release[1].idx)));
+      end
+    end
+    release_one = |thread_release_one;
+    release_two = |thread_release_two;
+
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      unique case ({thread_release_two[t], thread_release_one[t]})
+        2'b00:   kept_count[t] = hold_count[t];
+        2'b11:   kept_count[t] = hold_count[t] - ent_count_t'(2);
+        default: kept_count[t] = hold_count[t] - ent_count_t'(1);
+      endcase
+    end
+
+    unique case ({release_two, release_one})
+      2'b00:   kept_free = hold_free;
+      2'b11:   kept_free = hold_free + ent_count_t'(2);
+      default: kept_free = hold_free + ent_count_t'(1);
+    endcase
+  end
+
+  // flush
+  // A flushed thread holds nothing, so the free count follows from the threads
+  // that stay.
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      thread_count_d[t] = rob_all_flush[t] ? '0 : kept_count[t];
+    end
+  end
+
+  if (NUM_THREADS == 1) begin : g_free_one
+    assign free_count_d = rob_all_flush[0] ? ent_count_t'(NUM_ENTRIES) : kept_free;
+  end else begin : g_free_two
+    ent_count_t [NUM_THREADS-1:0] alone_free;  // free when only this thread stays
+
+    always_comb begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        unique case ({thread_release_two[t], thread_release_one[t]})
+          2'b00:   alone_free[t] = ent_count_t'(NUM_ENTRIES) - hold_count[t];
+          2'b11:   alone_free[t] = ent_count_t'(NUM_ENTRIES + 2) - hold_count[t];
+          default: alone_free[t] = ent_count_t'(NUM_ENTRIES + 1) - hold_count[t];
+        endcase
+      end
+
+      unique case (rob_all_flush[1:0])
+        2'b00:   free_count_d = kept_free;
+        2'b01:   free_count_d = alone_free[1];
+        2'b10:   free_count_d = alone_free[0];
+        default: free_count_d = ent_count_t'(NUM_ENTRIES);
+      endcase
     end
   end
 
