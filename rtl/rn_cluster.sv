@@ -46,6 +46,7 @@ module rn_cluster
   // GLOBAL CONTROL
   thread_vec_t [NUM_FLUSH_COPIES-1:0] fls_all_flush;
   thread_vec_t [   NUM_ENT_FLUSH-1:0] fls_ent_flush;
+  thread_vec_t [   NUM_REG_FLUSH-1:0] fls_reg_flush;
   br_mask_t rcv_all_kill_mask;
   br_mask_t rcv_all_clear_mask;
   br_mask_t [NUM_THREADS-1:0] rcv_fls_kill_mask;
@@ -130,6 +131,7 @@ module rn_cluster
       .rob_fls_flush      (rob_cls_flush),
       .fls_all_flush      (fls_all_flush),
       .fls_ent_flush      (fls_ent_flush),
+      .fls_reg_flush      (fls_reg_flush),
       .int_rob_cmp        (int_rob_cmp),
       .rcv_fls_kill_mask  (rcv_fls_kill_mask),
       .rcv_fls_clear_mask (rcv_fls_clear_mask),
@@ -171,10 +173,12 @@ module rn_cluster
       .dsp_pld_write      (dsp_pld_write)
   );
 
-  rn_regstat u_regstat (
+  rn_regstat #(
+      .NUM_COPIES(NUM_REG_FLUSH + 1)
+  ) u_regstat (
       .clk               (clk),
       .rst_n             (rst_n),
-      .rob_all_flush     (fls_all_flush[FLUSH_RGS]),
+      .rob_all_flush     ({fls_reg_flush, fls_all_flush[FLUSH_RGS]}),
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .wkup_bus          (wkup_bus[BUS_COPY_RGS]),

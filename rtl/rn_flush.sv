@@ -8,6 +8,7 @@ module rn_flush
     input  thread_vec_t                        rob_fls_flush,
     output thread_vec_t [NUM_FLUSH_COPIES-1:0] fls_all_flush,
     output thread_vec_t [   NUM_ENT_FLUSH-1:0] fls_ent_flush,
+    output thread_vec_t [   NUM_REG_FLUSH-1:0] fls_reg_flush,
 
     input cmp_t        [   NUM_CMP-1:0] int_rob_cmp,
     input br_mask_t    [NUM_THREADS-1:0] rcv_fls_kill_mask,
@@ -31,19 +32,23 @@ module rn_flush
   // back into one flop that reaches every entry and stage.
   (* keep *) thread_vec_t [NUM_FLUSH_COPIES-1:0] flush_q;
   (* keep *) thread_vec_t [   NUM_ENT_FLUSH-1:0] ent_flush_q;
+  (* keep *) thread_vec_t [   NUM_REG_FLUSH-1:0] reg_flush_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_q     <= '0;
       ent_flush_q <= '0;
+      reg_flush_q <= '0;
     end else begin
       flush_q     <= {NUM_FLUSH_COPIES{rob_fls_flush}};
       ent_flush_q <= {NUM_ENT_FLUSH{rob_fls_flush}};
+      reg_flush_q <= {NUM_REG_FLUSH{rob_fls_flush}};
     end
   end
 
   assign fls_all_flush = flush_q;
   assign fls_ent_flush = ent_flush_q;
+  assign fls_reg_flush = reg_flush_q;
 
   // OUTPUT SUPPRESSION
   // The request cycle uses the raw input, the next cycle a registered copy.

@@ -648,6 +648,11 @@ package rn_pkg;
 
   localparam int NUM_ENT_FLUSH = part_flush_base(NUM_PARTS);
 
+  // Further flush copies of the register status, so that each copy drives
+  // about sixteen registers
+  localparam int REG_FLUSH_GROUP = 16;
+  localparam int NUM_REG_FLUSH = (NUM_PREGS + REG_FLUSH_GROUP - 1) / REG_FLUSH_GROUP;
+
   // Largest reserve a partition grants: two reserves fit in it, and one thread
   // alone can still take a whole group into it
   function automatic int part_reserve_max(int part);

@@ -1,11 +1,13 @@
 // Register status: speculative ready, shadow and producer partition of every register.
 module rn_regstat
   import rn_pkg::*;
-(
+#(
+    parameter int NUM_COPIES = 1
+) (
     input logic clk,
     input logic rst_n,
 
-    input thread_vec_t rob_all_flush,
+    input thread_vec_t [NUM_COPIES-1:0] rob_all_flush,  // equal copies, one per register group
     input shadow_t rpl_all_cancel,
     input shadow_t rpl_all_confirm,
     input bus_t [NUM_BUS-1:0] wkup_bus,
@@ -79,10 +81,15 @@ module rn_regstat
     end
   end
 
-  // A flush of one thread leaves the register status alone.
-  logic full_flush;
+  // A flush of one thread leaves the register status alone. The flush copies
+  // are spread evenly over the registers, so that no copy drives them all.
+  logic [NUM_PREGS-1:1] full_flush;
 
-  assign full_flush = all_flushed(rob_all_flush);
+  always_comb begin
+    for (int r = 1; r < NUM_PREGS; r++) begin
+      full_flush[r] = all_flushed(rob_all_flush[(r*NUM_COPIES)/NUM_PREGS]);
+    end
+  end
 
   // NEXT STATE
   // An allocation beats a wakeup of the same tag, and a wakeup that misses the
@@ -98,7 +105,7 @@ module rn_regstat
       reg_shadow_d[r] = shadow_confirmed(reg_shadow_q[r], rpl_all_confirm);
       reg_part_d[r]   = reg_part_q[r];
 
-      if (full_flush) begin
+      if (full_flush[r]) begin
         reg_ready_d[r]  = 1'b1;
         reg_shadow_d[r] = '0;
         reg_part_d[r]   = PartNone;
@@ -114,7 +121,7 @@ module rn_regstat
         reg_shadow_d[r] = '0;
       end
 
-      reg_update[r] = full_flush || alloc_hit[r] || bus_wake[r] ||
+      reg_update[r] = full_flush[r] || alloc_hit[r] || bus_wake[r] ||
           shadow_hit(reg_shadow_q[r], rpl_all_cancel | rpl_all_confirm);
     end
   end

@@ -89,7 +89,7 @@ endmodule
 bind rn_regstat rn_regstat_chk u_regstat_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .rob_all_flush    (rob_all_flush),
+    .rob_all_flush    (rob_all_flush[0]),
     .rpl_all_cancel   (rpl_all_cancel),
     .rpl_all_confirm  (rpl_all_confirm),
     .wkup_bus         (wkup_bus),
