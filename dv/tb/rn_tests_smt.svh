@@ -1034,7 +1034,9 @@ endclass
 // Thread 1 streams work of one port type and thread 0 sends one younger op
 // of that type with a dependent. Thread 0 is flushed at every offset from
 // its dispatch through its completion. Thread 1 is older, so its timing must
-// match the run without the flush exactly.
+// match the run without the flush exactly. Further rounds flip a source of
+// thread 0's op, so that it reissues on the corrected path, and flush thread
+// 0 in the RR and RC stages of that path.
 class rn_test_smt_flush_position extends rn_smt_test;
   typedef enum int {
     PORT_ALU,
@@ -1050,6 +1052,21 @@ class rn_test_smt_flush_position extends rn_smt_test;
   int rounds;
   int rounds_beside;  // thread 1 still in flight in the flush cycles
 
+  // Single-bit flip on a source of thread 0's op, made when it is taken
+  localparam logic [APB_ADDR_W-1:0] LOG_CLEAR = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] LOG_INFO = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] LOG_DATA = 12'h020;
+  localparam int FIX_STAGES = 2;  // flushes in RR and RC of the corrected path
+  localparam int SCRUB_LIMIT = 64;
+  rn_instr flip_item;
+  int flip_index;
+  preg_t flip_tag;
+  logic [WORD_W-1:0] flip_mask;
+  logic [WORD_W-1:0] flip_old_word;
+  bit flip_made;
+  int corrected_rounds;
+  int corrected_in_rc;
+
   function new(rn_env env);
     super.new(env);
   endfunction
@@ -1057,6 +1074,13 @@ class rn_test_smt_flush_position extends rn_smt_test;
   virtual function void cycle_hook(int cycle);
     rn_uop uop;
     super.cycle_hook(cycle);
+    uop = flip_item != null && flip_item.uops.size() > flip_index ? flip_item.uops[flip_index] : null;
+    if (uop != null && !flip_made && uop.dispatched && uop.dispatch_cycle == cycle) begin
+      flip_tag = uop.fields.src1_tag;
+      flip_old_word = env.backdoor.read_prf(flip_tag);
+      env.backdoor.flip_prf_bits(flip_tag, flip_mask);
+      flip_made = 1'b1;
+    end
     if (anchor == null || anchor_offset <= 0) return;
     uop = anchor.first();
     if (uop == null || !uop.dispatched || uop.dispatch_cycle != cycle) return;
@@ -1075,8 +1099,10 @@ class rn_test_smt_flush_position extends rn_smt_test;
     endcase
   endfunction
 
-  // One run. An offset of zero runs without a flush.
-  task run_once(port_e port, int offset, output rn_instr other[$], output rn_instr mine[$]);
+  // One run. An offset of zero runs without a flush. With a flip, source 1 of
+  // thread 0's op (the data of a store) reads a flipped register.
+  task run_once(port_e port, int offset, output rn_instr other[$], output rn_instr mine[$],
+                input bit flip = 1'b0);
     other.delete();
     mine.delete();
     both_idle();
@@ -1099,8 +1125,13 @@ class rn_test_smt_flush_position extends rn_smt_test;
     anchor = mine[0];
     anchor_offset = offset;
     flush_cycle = -1;
+    flip_made = 1'b0;
+    flip_item = flip ? mine[0] : null;
+    flip_index = port == PORT_STORE ? 1 : 0;
+    flip_mask = rn_test_ecc_base::single_mask();
     env.run_until_idle();
     anchor = null;
+    flip_item = null;
   endtask
 
   static function int offset_of(rn_uop uop, rn_uop base);
@@ -1175,6 +1206,137 @@ class rn_test_smt_flush_position extends rn_smt_test;
     end
   endtask
 
+  // Select of the corrected path, from thread 0's dispatch in a run with
+  // the flip and no flush
+  static function int corrected_select(port_e port, rn_instr item);
+    rn_uop uop = item.first();
+    case (port)
+      PORT_ALU: return uop.completed ? uop.complete_cycle - 4 - uop.dispatch_cycle : -1;
+      PORT_MUL: return uop.completed ? uop.complete_cycle - 7 - uop.dispatch_cycle : -1;
+      PORT_LOAD:
+      return uop.lsu_requests > 0 ? uop.last_lsu_request - 3 - uop.dispatch_cycle : -1;
+      default:
+      return item.uops[1].std_count > 0 ? item.uops[1].std_cycle - 3 - uop.dispatch_cycle : -1;
+    endcase
+  endfunction
+
+  static function int log_port(port_e port, rn_uop uop);
+    case (port)
+      PORT_ALU: return -1;
+      PORT_MUL: return NUM_ALU;
+      PORT_LOAD: return uop.lsu_requests > 0 ? NUM_ALU + 1 + uop.lsu_port : -2;
+      default: return NUM_ALU + 3;
+    endcase
+  endfunction
+
+  task clear_errors();
+    rn_apb_access access;
+    apb_access(1'b1, CNT_CORR, '0, access);
+    apb_access(1'b1, LOG_CLEAR, 1, access);
+  endtask
+
+  // One correctable error is counted and logged for the flipped op, whether
+  // it completed or was flushed on its corrected path, and the scrub puts
+  // the word back.
+  task check_error(port_e port, rn_instr mine[$], string what);
+    logic [APB_DATA_W-1:0] count;
+    logic [APB_DATA_W-1:0] info;
+    logic [APB_DATA_W-1:0] data;
+    rn_uop uop = mine[0].uops[port == PORT_STORE ? 1 : 0];
+    int expected_port = log_port(port, mine[0].first());
+    if (!flip_made) begin
+      book.error({what, ": the flip was not made"});
+      return;
+    end
+    for (int i = 0; i < SCRUB_LIMIT && env.backdoor.read_prf(flip_tag) !== flip_old_word; i++)
+      env.step();
+    if (env.backdoor.read_prf(flip_tag) !== flip_old_word)
+      book.error($sformatf("%s: register %0d not scrubbed back to %h", what, flip_tag,
+                           flip_old_word));
+    read_register(CNT_CORR, count);
+    if (count != 1) book.error($sformatf("%s: CNT_CORR %0d after one flip", what, count));
+    read_register(LOG_INFO, info);
+    read_register(LOG_DATA, data);
+    if (!info[31] || info[2:0] != 3'd1 || info[24] != 1'b0
+        || info[23:16] != 8'(uop.fields.rob_idx))
+      book.error($sformatf("%s: LOG_INFO %h, expected a correctable error of thread 0 ROB index %0d",
+                           what, info, uop.fields.rob_idx));
+    // A flushed load made no request, so either address port may be named
+    if (expected_port == -1 ? int'(info[6:4]) >= NUM_ALU
+        : expected_port == -2 ? int'(info[6:4]) != NUM_ALU + 1 && int'(info[6:4]) != NUM_ALU + 2
+        : int'(info[6:4]) != expected_port)
+      book.error($sformatf("%s: LOG_INFO names port %0d", what, info[6:4]));
+    if (data[7:0] != 8'(flip_tag) || data[15:8] == '0)
+      book.error($sformatf("%s: LOG_DATA %h, expected register %0d and a syndrome", what, data,
+                           flip_tag));
+  endtask
+
+  // Thread 0's op reverts with a fix bit and reissues on the corrected path,
+  // and thread 0 is flushed with the request in its RR and in its RC stage.
+  // Thread 1 is older and runs as in the run with the flip and no flush.
+  task corrected_position(port_e port);
+    rn_instr twin_other[$];
+    rn_instr twin_mine[$];
+    int twin_offsets[$];
+    int select_offset;
+    string name = $sformatf("%s corrected", port.name());
+
+    clear_errors();
+    run_once(port, 0, twin_other, twin_mine, 1'b1);
+    if (book.stop) return;
+    check_error(port, twin_mine, {name, " without a flush"});
+    clear_errors();
+    select_offset = corrected_select(port, twin_mine[0]);
+    if (select_offset < 0) begin
+      book.error({name, ": thread 0's op did not reissue in the run without a flush"});
+      return;
+    end
+    foreach (twin_other[i]) foreach (twin_other[i].uops[j])
+      twin_offsets.push_back(offset_of(twin_other[i].uops[j], twin_other[0].first()));
+
+    for (int stage = 1; stage <= FIX_STAGES; stage++) begin
+      rn_instr other[$];
+      rn_instr mine[$];
+      int index = 0;
+      string what = $sformatf("%s, flush in S' + %0d", name, stage);
+      run_once(port, select_offset + stage, other, mine, 1'b1);
+      if (book.stop) return;
+      if (flush_cycle < 0) begin
+        book.error({what, ": the flush was not scheduled"});
+        continue;
+      end
+      foreach (mine[i]) foreach (mine[i].uops[j]) begin
+        rn_uop uop = mine[i].uops[j];
+        if (uop.completed && uop.complete_cycle >= flush_cycle)
+          book.error($sformatf("%s: thread 0 %s completes in %0d, flush in %0d", what,
+                               uop.describe(), uop.complete_cycle, flush_cycle));
+        if (!uop.completed && !uop.flushed)
+          book.error($sformatf("%s: thread 0 %s neither completed nor flushed", what,
+                               uop.describe()));
+        if (i == 0 && j == flip_index && (uop.completed || !uop.flushed))
+          book.error($sformatf("%s: the corrected op %s was not removed by the flush", what,
+                               uop.describe()));
+        if (uop.lsu_requests > 0 && uop.last_lsu_request >= flush_cycle)
+          book.error($sformatf("%s: thread 0 %s requests in %0d", what, uop.describe(),
+                               uop.last_lsu_request));
+        if (uop.std_count > 0 && uop.std_cycle >= flush_cycle)
+          book.error($sformatf("%s: thread 0 %s sends data in %0d", what, uop.describe(),
+                               uop.std_cycle));
+      end
+      foreach (other[i]) foreach (other[i].uops[j]) begin
+        int seen = offset_of(other[i].uops[j], other[0].first());
+        if (index < twin_offsets.size() && seen != twin_offsets[index])
+          book.error($sformatf("%s: thread 1 op %0d completes %0d cycles after the first, %0d without the flush",
+                               what, index, seen, twin_offsets[index]));
+        index++;
+      end
+      check_error(port, mine, what);
+      clear_errors();
+      corrected_rounds++;
+      if (stage == 2) corrected_in_rc++;
+    end
+  endtask
+
   virtual task run();
     env.start($urandom_range(8, 3));
     if (book.stop) return;
@@ -1186,10 +1348,16 @@ class rn_test_smt_flush_position extends rn_smt_test;
     position(PORT_LOAD);
     position(PORT_STORE);
     position(PORT_DIV);
+    env.robs[0].corrected_ops = 1'b1;
+    corrected_position(PORT_ALU);
+    corrected_position(PORT_MUL);
+    corrected_position(PORT_LOAD);
+    corrected_position(PORT_STORE);
     env.run_until_idle();
     env.figure("smt_flush_position_rounds", real'(rounds), "rounds");
     env.figure("smt_flush_position_rounds_beside_other_thread", real'(rounds_beside), "rounds");
     require(rounds_beside > rounds / 2, "thread 1 in flight in most flush cycles");
+    require(corrected_in_rc == 4, "flush request with a corrected op of each port type in RC");
   endtask
 
   virtual function void final_check();
