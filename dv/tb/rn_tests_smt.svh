@@ -1291,6 +1291,7 @@ class rn_test_smt_flush_position extends rn_smt_test;
       book.error({name, ": thread 0's op did not reissue in the run without a flush"});
       return;
     end
+    book.note($sformatf("%s: corrected select %0d cycles after dispatch", name, select_offset));
     foreach (twin_other[i]) foreach (twin_other[i].uops[j])
       twin_offsets.push_back(offset_of(twin_other[i].uops[j], twin_other[0].first()));
 
