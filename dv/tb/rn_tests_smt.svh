@@ -1058,6 +1058,7 @@ class rn_test_smt_flush_position extends rn_smt_test;
   localparam logic [APB_ADDR_W-1:0] LOG_DATA = 12'h020;
   localparam int FIX_STAGES = 2;  // flushes in RR and RC of the corrected path
   localparam int SCRUB_LIMIT = 64;
+  localparam int ATTEMPTS = 4;  // runs of one flush stage before it counts as missed
   rn_instr flip_item;
   int flip_index;
   preg_t flip_tag;
@@ -1279,6 +1280,7 @@ class rn_test_smt_flush_position extends rn_smt_test;
     rn_instr twin_mine[$];
     int twin_offsets[$];
     int select_offset;
+    int twin_gap;
     string name = $sformatf("%s corrected", port.name());
 
     clear_errors();
@@ -1295,10 +1297,16 @@ class rn_test_smt_flush_position extends rn_smt_test;
     foreach (twin_other[i]) foreach (twin_other[i].uops[j])
       twin_offsets.push_back(offset_of(twin_other[i].uops[j], twin_other[0].first()));
 
-    for (int stage = 1; stage <= FIX_STAGES; stage++) begin
+    twin_gap = twin_mine[0].first().dispatch_cycle - twin_other[0].first().dispatch_cycle;
+
+    // Thread 0's op meets the stage only if it was taken at the same distance
+    // from thread 1's work as in the run without the flush, and the take
+    // order of the two threads is random, so a round that moved is run again.
+    for (int attempt = 0, stage = 1; stage <= FIX_STAGES && attempt < ATTEMPTS; attempt++) begin
       rn_instr other[$];
       rn_instr mine[$];
       int index = 0;
+      bit aligned;
       string what = $sformatf("%s, flush in S' + %0d", name, stage);
       run_once(port, select_offset + stage, other, mine, 1'b1);
       if (book.stop) return;
@@ -1306,6 +1314,7 @@ class rn_test_smt_flush_position extends rn_smt_test;
         book.error({what, ": the flush was not scheduled"});
         continue;
       end
+      aligned = mine[0].first().dispatch_cycle - other[0].first().dispatch_cycle == twin_gap;
       foreach (mine[i]) foreach (mine[i].uops[j]) begin
         rn_uop uop = mine[i].uops[j];
         if (uop.completed && uop.complete_cycle >= flush_cycle)
@@ -1324,6 +1333,14 @@ class rn_test_smt_flush_position extends rn_smt_test;
           book.error($sformatf("%s: thread 0 %s sends data in %0d", what, uop.describe(),
                                uop.std_cycle));
       end
+      check_error(port, mine, what);
+      clear_errors();
+      if (!aligned) begin
+        book.note($sformatf("%s: thread 0 taken %0d cycles after thread 1, %0d in the run without the flush",
+                            what, mine[0].first().dispatch_cycle - other[0].first().dispatch_cycle,
+                            twin_gap));
+        continue;
+      end
       foreach (other[i]) foreach (other[i].uops[j]) begin
         int seen = offset_of(other[i].uops[j], other[0].first());
         if (index < twin_offsets.size() && seen != twin_offsets[index])
@@ -1331,10 +1348,10 @@ class rn_test_smt_flush_position extends rn_smt_test;
                                what, index, seen, twin_offsets[index]));
         index++;
       end
-      check_error(port, mine, what);
-      clear_errors();
       corrected_rounds++;
       if (stage == 2) corrected_in_rc++;
+      stage++;
+      attempt = -1;
     end
   endtask
 
