@@ -518,11 +518,12 @@ Fill data for a notice taken before ``F`` arrives as usual and has no visible
 effect. Outcomes of that thread's loads requested before the flush are
 ignored, but the LSU must still give every outcome by pipeline position.
 
-A register-file error found by a micro-op of the flushed thread in ``F + 1``
-cancels no read epoch, because only that thread could have used the result.
-In ``F`` it still cancels its epoch, so an ALU micro-op of the other thread
-selected in the same cycle as the erring one reissues, as a sibling of any
-erring op does. The error is counted and logged under the
+The epoch cancel of a register-file error falls in the cycle after the
+execute cycle that found it. When that cycle is ``F + 1`` and the erring
+micro-op belongs to the flushed thread, no read epoch is cancelled, because
+only that thread could have used the result. A cancel that falls in ``F``
+still acts, so an ALU micro-op of the other thread selected in the same cycle
+as the erring one reissues, as a sibling of any erring op does. The error is counted and logged under the
 rules of the register map.
 
 For the flushed thread a flush wins over a kill or a cancel in ``F`` and in
