@@ -1375,7 +1375,7 @@ class rn_test_smt_flush_position extends rn_smt_test;
     env.figure("smt_flush_position_rounds", real'(rounds), "rounds");
     env.figure("smt_flush_position_rounds_beside_other_thread", real'(rounds_beside), "rounds");
     require(rounds_beside > rounds / 2, "thread 1 in flight in most flush cycles");
-    require(corrected_in_rc == 4, "flush request with a corrected op of each port type in RC");
+    require(corrected_in_rc == 4, "flush request in the RC cycle of a run without the flush, for each port type");
   endtask
 
   virtual function void final_check();
