@@ -557,7 +557,7 @@ module rn_cover_points
   end
 
   // A failed group moves to the park register when the other thread may go
-  assign group_parked = TwoThreads && u_dispatch.ds1_fail && u_dispatch.park_possible;
+  assign group_parked = TwoThreads && u_dispatch.ds1_fail_copy[0] && u_dispatch.park_possible;
 
   // OPS OF THE FLUSHED THREAD BY PORT POSITION
   // The port stages are followed at their ports: a record loads whenever the
