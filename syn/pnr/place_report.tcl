@@ -2,17 +2,12 @@
 # Written after detailed placement, from the parasitics that placement
 # estimates. The flow times rst_n only from the clock tree on, so the setup
 # slack is given both without and with the reset release.
+source $::env(RN_SYN_DIR)/pnr/logic_cells.tcl
+
 set report [open $::env(REPORTS_DIR)/placed.txt w]
 set block [ord::get_db_block]
 
-set logic_cells 0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if {![$master isFiller] && [$master getType] ni {CORE_WELLTAP ENDCAP CORE_SPACER}} {
-    incr logic_cells
-  }
-}
-puts $report "cells $logic_cells"
+puts $report "cells [logic_cell_count $block]"
 
 foreach corner $::env(CORNERS) {
   puts $report "setup_wns_data_$corner [worst_slack -max -corner $corner]"

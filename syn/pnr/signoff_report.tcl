@@ -1,15 +1,10 @@
+source $::env(RN_SYN_DIR)/pnr/logic_cells.tcl
+
 set report [open $::env(REPORTS_DIR)/signoff.txt w]
 set block [ord::get_db_block]
 
 # CELLS
-set logic_cells 0
-foreach inst [$block getInsts] {
-  set master [$inst getMaster]
-  if {![$master isFiller] && [$master getType] ni {CORE_WELLTAP ENDCAP CORE_SPACER}} {
-    incr logic_cells
-  }
-}
-puts $report "cells $logic_cells"
+puts $report "cells [logic_cell_count $block]"
 
 # ROUTING
 # A signal net with two or more pins and no wire is left unrouted.
