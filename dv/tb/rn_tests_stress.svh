@@ -420,9 +420,15 @@ class rn_test_stress extends rn_test;
 
   function void count_case(rn_stress_reader reader, rn_uop uop);
     string where;
-    if (env.active_threads() > 1)
-      cases[$sformatf("%s error of thread %0d", reader.parity ? "parity" : reader.mcheck() ?
-                      "double-bit" : "single-bit", uop.thread)]++;
+    string kind;
+    // The kind is worked out apart, because the coverage build mishandles the
+    // calls of a nested conditional inside the index.
+    if (env.active_threads() > 1) begin
+      if (reader.parity) kind = "parity";
+      else if (reader.mcheck()) kind = "double-bit";
+      else kind = "single-bit";
+      cases[$sformatf("%s error of thread %0d", kind, uop.thread)]++;
+    end
     if (uop.fields.br_owner) where = "a branch";
     else if (uop.op_class == CLASS_ALU) where = "ALU";
     else if (uop.op_class == CLASS_MDU)
