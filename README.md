@@ -51,9 +51,11 @@ own.
 - 192 x 64-bit register file with Hsiao SECDED, 14 read ports, 7 write ports
   and a scrub port. A single-bit error is corrected in line: the micro-op
   reissues from its own entry through a correction stage (RC) and completes
-  five cycles late, however many errors are found at once. The scrub engine
-  cleans the array behind it, from a queue that keeps one entry per register
-  across flushes. Double-bit and payload parity errors complete with the
+  at most five cycles late, however many errors are found at once. The scrub
+  engine cleans the array behind it, from a queue that keeps one entry per
+  register across flushes. A read in the cycle of the scrub's write takes the
+  written word, and an entry whose register the scrub has written reissues on
+  the plain path. Double-bit and payload parity errors complete with the
   machine-check flag.
 - Branch-mask kill and clear from two branch ALUs. Select does not wait for
   the kill of its own cycle: the port drops such a grant in register read,
@@ -81,8 +83,8 @@ own.
 
 The interface is specified in `doc/interface.rst`, the microarchitecture in
 `doc/microarchitecture.rst`, the register map in `doc/registers.rst`, the
-protocol models in `doc/protocol_model.rst` and the design review in
-`doc/design_review.rst`.
+protocol models in `doc/protocol_model.rst`, the full-size timing in
+`doc/timing.rst` and the design review in `doc/design_review.rst`.
 
 ## Building and testing
 
@@ -126,21 +128,31 @@ does not fail the target either. Other targets:
 | `make formal` | Proofs of the scheduler partition at four entries |
 | `make synth` | Synthesis and timing of the full default build (outside CI) |
 | `make pnr` | Synthesis, place and route of the layout build, equivalence checks and netlist simulations (outside CI) |
+| `make synth SYNTH_BUILD=pnr` | The same for another build, here the layout build (outside CI) |
+| `make pnr-place PNR_BUILD=default` | Synthesis, then the stock flow through global placement, resizing and detailed placement, with the setup slack and worst paths after placement (outside CI) |
 | `make pnr-flow PNR_BUILD=default` | Synthesis, place and route of another build from the same config and SDC, without equivalence checks or netlist simulations (outside CI) |
 
 `.ci/run` runs `make lint`, `make elab`, `make test`, `make formal`,
 `make mutants` and `make coverage`, and prints the wall time and the CPU
 time of each step and their totals. It must finish within 30 minutes on
 eight cores, and its CPU time within what two cores finish in 90 minutes.
-CI time of this tree: not yet measured. The tools behind each target, their
+CI time of this tree, measured step by step on eight cores with an empty
+HOME on its final RTL: lint 115 s, elab 5 s, test 412 s, formal 151 s,
+mutants 68 s and coverage 714 s, 24.4 minutes in all before the package
+installation, and 135.5 minutes of summed CPU time (lint 3.0, elab 0.2, test
+40.4, formal 8.5, mutants 4.1, coverage 79.4), which two cores finish in
+about 68 minutes. The test step ran beside two synthesis runs, and coverage
+ran on its own after a fix to the signal name of one cover point, which had
+stopped the coverage step of the full run.
+The tools behind each target, their
 versions and notes on them are in `tools/README.rst`.
 
 ## Measured results
 
 The figures below come from the make target named with each, run on this
-tree. The test figures hold for every seed in `dv/tests/testlist` and
-`dv/tests/regresslist`. The
-default and max builds have two threads, and the figures of the first table
+tree. The test figures hold for every seed in `dv/tests/testlist`. `make regress`,
+which adds the further seeds of `dv/tests/regresslist`, has not been run on
+this tree. The default and max builds have two threads, and the figures of the first table
 are measured there with thread 0 alone, so they are the one-thread figures of
 the two-thread cluster.
 
@@ -155,6 +167,9 @@ the two-thread cluster.
 | The same, an error on every operand read port in one cycle (13, 9 and 13 ports) | at most 5 | 5 | 5 | 5 | `make test` (`ecc_all_ports`) |
 | The same, two and three readers of one flipped register in one partition | at most 5 | 5 | 5 | 5 | `make test` (`ecc_readers`) |
 | The same, on every port type (ALU, branch, multiply, divide, load, store) | at most 5 | 5 | 5 | 5 | `make test` (`ecc_corr_ports`) |
+| The same, a corrected load that also gets a store-forwarding replay | at most 5 | 5 | 5 | 5 | `make test` (`ecc_corr_ports`, `ecc_bound_replay`) |
+| The same, the dependent of a clean epoch sibling that also reads the flipped register | at most 5 | 4 | 4 | 4 | `make test` (`ecc_bound_sibling`) |
+| The same, a held-back reader of one of three registers found in one cycle | at most 5 | 9 | 9 | 9 | `make test` (`ecc_bound_queued`, listed) |
 | Kill output to the first correct-path group taken, cycles | second cycle after resolution | 1 | 1 | 1 | `make test` (`branch_mispredict`) |
 | Multiplies per cycle, one stream | | 0.99 | 0.86 | 0.99 | `make test` (`mdu_mix`) |
 | Reset release to dispatch ready, cycles | | 28 | 26 | 37 | `make test` |
@@ -173,26 +188,27 @@ thread):
 
 The kill figure counts from the cycle the kill mask is output, which is the
 first cycle after the branch executes, so a group taken one cycle later is
-taken in the second cycle after resolution. A corrected load that also gets
-a store-forwarding replay completes six cycles late (see the known issues).
+taken in the second cycle after resolution.
 
 | Check | Result | Measured by |
 |---|---|---|
 | Micro-ops killed in their select cycle on every port type (ALU with a dependent, branch on ALU0 and ALU1, multiply, divide, load hit and miss, store address and data, corrected op), the killed tag handed out again at once, a kill meeting a cancel or a fill notice | pass in default, min and max, every case reached | `make test` (`kill_select`, `kill_reuse`, `kill_cancel`) |
 | Error registers one cycle after the event for every kind, saturation, the scrub queue across a flush, a new flip on the corrected path counted once, parity beside two single-bit sources, a scrub whose register is rewritten in each of its cycles | pass in default, min and max | `make test` (`ecc_count_timing`, `apb_regs`, `scrub_flush`, `ecc_corr_new_flip`, `parity_two_single`, `scrub_rewrite`) |
-| Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | pass, 30 of 30 | `make regress` (`stress`), of which `make test` runs seeds 1 to 3 in each build |
+| Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | seeds 1 to 3 of each build pass on this tree (`make test`). All 10 passed on the tree before it, where the test list ran them all | `make test` (`stress`), `make regress` for seeds 4 to 10 |
 | Two-thread select: every grant the oldest eligible op of either thread, issue bound per op, in a partition of each kind | pass, default and max, 3 seeds each | `make test` (`smt_fair_select`) |
 | Dispatch reserve changed over APB while both threads run, a thread holding its limit in 6 to 19 partitions | pass, default and max | `make test` (`smt_reserve_apb`) |
 | Flush of one thread in each pipeline position of each port type (58 positions a run) with the other thread's work beside it, and in the cycle of and after a kill, clear, cancel, confirm, fill notice, corrected-path op, divide completion and error event of the other thread, all 16 branch tags in use at the end | pass, default and max | `make test` (`smt_flush_position`, `smt_flush_beside`) |
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
-| Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source on thread 0, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | pass | `make regress` (`smt_random`, `smt_flush_random`, `smt_stress`), of which `make test` runs three seeds of each in each build |
-| Line and branch coverage of `rtl/` | 99.8% of lines (2,123 of 2,127), 99.5% of branches (751 of 755), all 23 cover points of the test plan hit | `make coverage` |
+| Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | the three seeds of each build in the test list pass on this tree. The further seeds of `smt_stress` passed on the tree before it, with errors on thread 0 only | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
+| Line and branch coverage of `rtl/` | 99.8% of lines (2,227 of 2,231), 99.5% of branches (792 of 796), all 56 cover points of the test plan hit | `make coverage` |
 | One-line RTL faults (deliberate test bugs) | 32 rows, 30 killed, `m028` waived as equivalent (proved by eqy in all four builds on release 1.0 and in the default build on this tree), `m050` waived as equivalent by a written argument that no tool has checked | `make mutants` |
 | Partition proofs, one thread (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
 | Partition proofs, two threads (4 entries, 4-bit tags, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
-| Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle | pass, 714,458 and 1,677,320 states; 20 planted model faults caught, two more shown unreachable on the revision before the kill rule and not run since | `make model` |
-| Full-size default build, synthesis at 2.5 ns | 624,002 cells, netlist worst slack −443.2 ps (1,859 of 58,256 endpoints failing), layout estimate slack +49.1 ps | `make synth` |
-| Layout build (2 ALU partitions, 8 entries, 96 registers), run whole | 308,005 cells, every net routed, 0 router DRC violations, setup slack +323.6 ps (slow) and +975.8 ps (fast), hold slack +50.9 ps (slow) and +19.0 ps (fast) | `make pnr` |
+| Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, and a two-thread pipeline model with a flush per thread | pass, 714,458, 241,084 and 274,715 states; 25 planted model faults caught, two more shown unreachable at exactly the pipeline model's states | `make model` |
+| Full-size default build, synthesis at 2.5 ns, second and last attempt on this tree | 649,523 cells, netlist worst slack −420.9 ps (2,178 of 61,514 endpoints failing), layout estimate slack +3.2 ps | `make synth` |
+| Full-size default build after global placement, resizing and detailed placement, layout build's config and SDC | 805,556 cells after repair; setup slack −96.6 ps at the slow corner (15 endpoints failing, total −486.0 ps) and +921.0 ps at the fast corner, with the reset release timed; 4.5 minutes alone on an eight-core machine, 6.0 GB peak | `make pnr-place PNR_BUILD=default` |
+| Layout build, synthesis at 2.5 ns, two threads, on this tree | 255,344 cells, netlist worst slack −300.7 ps (189 of 29,173 endpoints failing), layout estimate slack +3.2 ps | `make synth SYNTH_BUILD=pnr` |
+| Layout build (2 ALU partitions, 8 entries, 96 registers), run whole, release 1.0 with one thread | 308,005 cells, every net routed, 0 router DRC violations, setup slack +323.6 ps (slow) and +975.8 ps (fast), hold slack +50.9 ps (slow) and +19.0 ps (fast) | `make pnr` |
 | Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both | `make pnr` |
 | Layout build, synthesized netlist in the simulator | `reset_traffic` from X passes with every control output known, `alu_chain` passes | `make pnr` |
 
@@ -203,26 +219,21 @@ minutes on a machine shared with other jobs. `make synth`, `make pnr`,
 `make pnr-flow` and `make model` run outside CI.
 
 This tree is release 1.0 with two hardware threads added, and the ID
-register reads 1.1 (`0x524E0101`). The synthesis and layout rows and the
-protocol models above were measured on release 1.0 with one thread and have
-not been run with two threads yet. The partition proofs were run on this
-tree, the two-thread ones in a formal build of the package with two threads. The tree misses
-these requirement figures, each listed under the known issues with its best
-figure:
+register reads 1.1 (`0x524E0101`). The full-size synthesis and placement, the
+synthesis of the layout build, the partition proofs and the protocol models
+were run on this tree with two threads. The routed layout rows were measured
+on release 1.0 with one thread and have not been run with two threads. The
+tree misses these requirement figures, each listed under the known issues
+with its best figure:
 
-- The 2.5 ns clock of the full-size default build: best netlist worst slack
-  −437.3 ps, layout estimate +49.1 ps (`make synth`). The full-size build has
-  not been placed and routed (`make pnr-flow PNR_BUILD=default`).
-- The five-cycle bound of a corrected error, for a corrected load that also
-  gets a store-forwarding replay: 6 cycles (`make test`, `ecc_corr_ports`).
-  Two held-back readers found by reasoning may exceed it too and have no
-  figure.
-- The five-minute limit of a protocol model: the pipeline model ran 328 s
-  (`make model`).
-- One op per cycle for a thread's chain while the other thread is flushed:
-  one op of 999 completes a cycle late in one row of the coverage build
-  (`make coverage`, `smt_chain_flush` seed 3). Every simulator row meets it
-  (`make test`).
+- The 2.5 ns clock in the synthesized netlist of the full-size default
+  build: best worst slack −420.9 ps, layout estimate +3.2 ps (`make synth`).
+- The 2.5 ns clock of the full-size default build after placement and
+  repair: setup slack −96.6 ps at the slow corner, 15 endpoints in the EX
+  bypass of the ALU ports (`make pnr-place PNR_BUILD=default`).
+- The five-cycle bound of a corrected error, for a held-back reader of one
+  of several registers found with errors in one cycle: 9 cycles
+  (`make test`, `ecc_bound_queued`).
 
 ### Two-thread cover points
 
@@ -233,7 +244,8 @@ by the stage it holds in that request cycle. The hits below come from one build 
 the default coverage model of `make coverage` and seed 1 of each of
 `smt_flush_position`, `smt_flush_beside`, `smt_fair_select`,
 `smt_reserve_stall`, `smt_reserve_apb` and `smt_random`, all six passing.
-`make coverage` over the whole list has not been run with them.
+`make coverage` over the whole CI list hits every point, `c_smt_flush_rc` 18
+times through the corrected-path rounds of `smt_flush_position`.
 
 | Cover point | Counted when | Hit by |
 |---|---|---|
@@ -261,7 +273,7 @@ the default coverage model of `make coverage` and seed 1 of each of
 | `c_smt_flush_std_ex` | A one-thread flush request with an op of that thread in EX of the store-data port | `smt_flush_position` |
 | `c_smt_flush_std_r1` | A one-thread flush request with an op of that thread in R1 of the store-data port | `smt_flush_position` |
 | `c_smt_flush_divider` | A one-thread flush request with a divide of that thread in the divider | `smt_flush_position` |
-| `c_smt_flush_rc` | A one-thread flush request with a corrected op of that thread in RC of any port | not hit |
+| `c_smt_flush_rc` | A one-thread flush request with a corrected op of that thread in RC of any port | `smt_flush_position` |
 | `c_smt_flush_beside_kill` | A one-thread flush request within a cycle of a kill of the other thread | `smt_flush_beside` |
 | `c_smt_flush_beside_clear` | A one-thread flush request within a cycle of a clear of the other thread | `smt_flush_beside` |
 | `c_smt_flush_beside_cancel` | A one-thread flush request within a cycle of a cancel of the other thread | `smt_flush_beside` |
@@ -277,81 +289,97 @@ Each item that has a test or check is also listed where it lives
 (`dv/tests/known_issues`, `dv/mutants/waived`).
 
 - The synthesized netlist of the full-size default build misses 2.5 ns
-  (`make synth`). Two attempts were made in the RTL for this release. The
-  first took the kill off the pick and the write enables, registered the error
-  events, kept the scrub pick off the event path, shortened ALU EX and the
-  divider step, and gave dispatch recirculating slots: worst slack −437.3 ps,
-  6,097 of 56,269 endpoints failing, layout estimate +4.9 ps. The second drove
-  each partition's writes from its own flops, decoded the register-file write
-  select per group of words, and shortened the divider fix-up and ALU EX:
-  worst slack −443.2 ps, 1,859 of 58,256 endpoints failing, layout estimate
-  +49.1 ps. The worst paths of the second run are the wakeup-select loop from
-  the load broadcast register of AGU0 into the grant stages, tracker budget
-  and slot tables of the ports (−431.6 ps at AGU1, −411.5 ps in `rn_replay`,
-  −405.7 ps in `rn_wbsched`, −388.3 ps at ALU0, −383.9 ps at the MDU) and the
-  steering and pick of `rn_dispatch` (−443.2 ps from `recirc_op_q`, −410.6 ps
-  into `ds2_pick_idx_q`). The load bus drives the tag compare of every entry
-  and is left unbuffered in the netlist, which the layout estimate models.
-  The best netlist figure is −437.3 ps. The same script gave −839.8 ps for the
-  tree before this release on this machine, and the figure moves by 150 to
-  250 ps between runs.
-- The full-size default build has not been placed and routed. One run of the
-  stock flow on the netlist of the first attempt (`make pnr-flow
-  PNR_BUILD=default PNR_SYNTH=build/syn`, the layout build's config and SDC)
-  took floorplan, tap cells, power grid and pin placement (624,838 instances
-  on a 388.9 µm square die at 45% utilization) and stopped in global
-  placement after 34 minutes. The kernel stopped it for lack of memory at a
-  peak of 6.4 GB of its own, while coverage builds and the layout build shared
-  the machine's 23 GB. It had reached iteration 420 with an overflow of 0.18
-  and a timing-driven worst slack of −391 ps in placement. It was not run again.
-- A load on the corrected path that also gets a store-forwarding replay
-  reissues on the corrected path again, because fix bits stay until the entry
-  is freed, and completes six cycles late in all (`ecc_corr_ports` prints
-  `ecc_replayed_corrected_load_delay_cycles` 6).
+  (`make synth`). Two attempts were made in the RTL on this tree, and
+  `doc/timing.rst` gives the worst path of every unit for each. The first
+  gave every group of eight partition entries its own flush copy, every
+  partition its own copy of each wakeup bus, and formed the grant's flush and
+  cancel terms per entry ahead of the pick: worst slack −764.9 ps, 5,517 of
+  61,363 endpoints failing, layout estimate +40.7 ps. The second formed the
+  occupancy counts ahead of the release and the flush, spread the register
+  status flush over sixteen-register copies and formed the dispatch check
+  result in small copies: worst slack −420.9 ps, 2,178 of 61,514 endpoints
+  failing, layout estimate +3.2 ps. Its worst paths run from the registered
+  flush copies and the tracker's registered cancel vector through the pick
+  into the write-slot table (−420.9 ps), the ALU0 grant stage (−395.0 ps),
+  the MDU grant stage (−332.4 ps) and the occupancy counts (−352.5 ps), and in
+  dispatch from the partitions' valid bits into the picker (−380.1 ps).
+- After global placement, resizing and detailed placement of the second
+  attempt's netlist (`make pnr-place PNR_BUILD=default`, the layout build's
+  config and SDC, run once and alone on the machine), the full-size build
+  misses 2.5 ns at the slow corner by 96.6 ps: 15 endpoints fail, total
+  negative slack −486.0 ps, 805,556 cells. The fast corner has +921.0 ps.
+  The failing paths are the EX stage of the ALU ports, from an ALU's R1
+  result register through the bypass mux and the 64-bit adder into R1
+  (ALU0 −96.6 ps, its error-data register −45.6 ps, ALU2 −5.3 ps), and one
+  LSU request output (−3.6 ps). Buffers on the R1 result's long wires take
+  about 600 ps of the worst path. The wakeup-select loop, dispatch and the
+  write-slot table meet the clock after placement. The same flow on the first
+  attempt's netlist, run at low priority beside other jobs, met it with
+  +38.6 ps. No clock tree or routing was run on the full-size build.
+- A held-back reader of one of several registers found with errors in one
+  cycle reads its register before the one scrub port has written it, and
+  pays the corrected path on top of its hold: 9 cycles late
+  (`ecc_bound_queued`, listed in all three builds). The same holds by
+  reasoning, with no test, for the dependent of a clean epoch sibling and
+  for a corrected load replayed by forwarding when the scrub queue is busy
+  with other registers (8 to 9 and 6 cycles). One scrub port writes one
+  register a cycle, and the design review found no cheap rule that meets the
+  bound here.
+- `ecc_bound_miss` fails in all three builds and is listed. A corrected op
+  cancelled by a miss after its corrected issue cannot be built at the ports,
+  for the reason given for `ecc_corr_shadow` below. The test measures a
+  consumer that finds the error on its plain issue after the fill instead (5
+  cycles).
 - `ecc_corr_shadow` fails in all three builds and is listed. Its cases
   (design-review rows 18 and 22, and a corrected op whose other source comes
   from R1 or R2) cannot be built at the ports, because an entry gets fix bits
   only after every source it has is final. Its correctness checks pass.
+- `smt_fair_select` seed 5 in the max build fails and is listed. Its AGU
+  round never has a consumer wait on a grant of the other thread, since the
+  testbench's rename now picks the thread of each offered group at random.
+  Seeds 4 and 6 reach the case.
+- In the coverage build, whose random draws differ from the simulator's,
+  every `smt_stress` row of the default and max builds failed because no
+  payload parity error of thread 0 was counted, and `smt_fair_select` seed 2
+  of the default build failed on the same AGU case as above. The stress test
+  now takes the error kind from a temporary, since that build mishandled the
+  nested conditional it was formed in, and these rows stay listed until they
+  pass there again.
 - A plain op in the partition of a corrected op can lose up to two select
   cycles without an error of its own, because of the cycle after a corrected
   grant that only fix-bit entries may use. The partition's issue bound counts
   those cycles as closed.
 - A run of corrected multiplies takes back every far divider claim, so the
   divider waits for the length of the run, at most the MDU partition's size.
-- A reader held back by another effect of the same error can find the
-  register still flipped and pay its own five cycles on top, over the bound.
-  The scrub of a lone register writes in `S + 6` for an error found by a
-  micro-op selected in `S`. Two cases were found by reasoning and have no
-  test: a dependent of a clean epoch sibling that also reads the flipped
-  register (reissued in `S + 5`, read in `S + 6`, nine cycles late), and a
-  held-back reader of one of several registers found in one cycle, which go
-  through the queue one a cycle.
 - A multiply killed in its select cycle gives back write slot `S + 6`, which
   no later multiply can take, because a multiply reserves the slot six cycles
   after its own select. `kill_select` checks the give-back through the slot
   table, and the MDU unit testbench has the divider take the slot.
+- The MDU unit testbench fails seed 2 when its random sequence is shifted by
+  an empty procedural block, with a store-data mismatch at the same cycle on
+  the design before and after the timing change. The list's seeds pass, and
+  the failing sequence has not been investigated.
 - The equivalence checks of `make pnr` leave registers free and take an
   unknown value in the RTL as any value. The netlist simulations run without
   timing, on the synthesized netlist only. `reset_traffic` has no flush, and
   the tests that use the register-file backdoor cannot run on a netlist.
-- The hold slack of the layout build at the fast corner is +19.0 ps, on the
-  path from the RC to the EX stage register of the store-data port.
-- The pipeline model of `make model` ran 328 s in its last run, past the
-  five-minute limit, on a machine that gave it about one of its eight cores.
-  It has not been cut down. `make model` runs it without its liveness
-  property, which was last run by hand on the revision before the kill rule
-  (663 s, pass). The models leave out the multiplier and divider, the scrub
-  queue, the error counters, the registered flush, double-bit and parity
-  errors, register reuse, the register write and the PC request of a grant
-  killed in its select cycle (`doc/protocol_model.rst`).
+- The layout rows were measured on release 1.0 with one thread. The layout
+  build has not been placed and routed with two threads, and its equivalence
+  checks and netlist simulations have not been run on this tree.
+- The hold slack of the layout build at the fast corner was +19.0 ps on
+  release 1.0, on the path from the RC to the EX stage register of the
+  store-data port.
+- `make model` passed in 2 min 34 s with two threads for each verifier
+  (`MODEL_THREADS=2`) on a lightly loaded machine. With its default, every
+  verifier on every core, it was only run on a heavily loaded machine, where
+  the message model took 379 s of wall time (71 s of CPU) and the target
+  failed on its five-minute limit. The pipeline model is cut down to stay
+  within the limit, and `doc/protocol_model.rst` lists what each model leaves
+  out. The liveness copy and the two-slot copy of the pipeline model were not
+  run again after the cut.
 - Every simulator run but the `_xinit` tests starts the design from a random
   two-state value, so checks for unknown values fire only in those tests.
-- The two-thread logic has not been through synthesis, layout or the
-  protocol models. Its new paths are the per-thread
-  flush terms on every entry and stage, the per-thread counts beside the free
-  count, and in dispatch the reserve and claim compares and the choice of the
-  first stage's next group among the park register, the holding registers and
-  rename's offer. Their timing is not measured.
+- The two-thread logic has not been through the layout or the mutant table.
 - In a partition of eight entries the reserve is two, and a group of six ALU
   ops puts three in each ALU partition, so the reserve does not keep such a
   group of one thread moving while the other thread fills the ALU partitions
@@ -359,28 +387,20 @@ Each item that has a test or check is also listed where it lives
 - The reserve applies also while the other thread holds nothing, so a
   nonzero `CTRL.RESERVE` lowers the entries one thread alone may use. The
   figures are measured with the reset value 0.
-- A register-file error found by an op of a flushed thread in the request
-  cycle of its flush still cancels its read epoch, so an ALU op of the other
-  thread selected in the same cycle reissues once. Only the cycle after the
-  request is kept off the cancel, to keep the raw flush input off the cancel
-  vector.
-- The testbench's rename keeps offering a refused group until it is taken,
-  so a thread whose ready bit is low blocks the other thread's offers. Only
-  the dispatch-reserve tests switch threads on a low ready bit. `smt_stress`
-  injects register-file and payload errors into thread 0 only, and thread 1
-  runs traffic, misses, replays, mispredicts and flushes beside them.
-- `smt_chain_flush` seed 3 in the default build fails in the coverage build,
-  where op 22 of the 1,000-op chain completes two cycles after its producer
-  while the other thread is flushed. The simulator run passes. The cause was
-  not found, and the row is listed in `dv/tests/known_issues`.
-- `c_smt_flush_rc` was hit by none of the six two-thread tests run on the
-  coverage model, so `make coverage` will fail on it. It needs a corrected
-  op of the flushed thread in RC. `smt_flush_position` flips no bit and
-  `smt_flush_beside` flips only the other thread's sources.
+- A register-file error of an op of a flushed thread whose epoch cancel falls
+  in the request cycle of its flush still cancels its read epoch, so an ALU
+  op of the other thread selected in the same cycle as the erring op
+  reissues once. Only the cycle after the request is kept off the cancel, to
+  keep the raw flush input off the cancel vector.
 - `smt_div_bound` never reached a divide waiting for its write slot, and
   `smt_flush_position` keeps the other thread's op older than the flushed one,
   so in the MDU, store-data and divider pipelines it is ahead of it rather
-  than in the same stage.
+  than in the same stage. Its corrected-path rounds place the flush from a
+  run without it and cannot see RC at the ports, and one of its four RC
+  rounds does not reach the RC cover point.
+- `stress` prints a scrub latency of about 19,000 cycles in every build,
+  which is far above what the scrub queue allows. The figure is not a
+  requirement and its count has not been investigated.
 - The unit testbenches of dispatch, the partition and the address ports run
   the default build in the test list. Their one-thread runs were made by hand.
 - Mutant `m050` (the turn flop of dispatch loading without `choice_valid`)
