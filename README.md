@@ -138,12 +138,14 @@ time of each step and their totals. It must finish within 30 minutes on
 eight cores, and its CPU time within what two cores finish in 90 minutes.
 CI time of this tree, measured step by step on eight cores with an empty
 HOME on its final RTL: lint 115 s, elab 5 s, test 412 s, formal 151 s,
-mutants 68 s and coverage 714 s, 24.4 minutes in all before the package
-installation, and 135.5 minutes of summed CPU time (lint 3.0, elab 0.2, test
-40.4, formal 8.5, mutants 4.1, coverage 79.4), which two cores finish in
-about 68 minutes. The test step ran beside two synthesis runs, and coverage
-ran on its own after a fix to the signal name of one cover point, which had
-stopped the coverage step of the full run.
+mutants 68 s and coverage 870 s, 27.0 minutes in all before the package
+installation, and 157.4 minutes of summed CPU time (lint 3.0, elab 0.2, test
+40.4, formal 8.5, mutants 4.1, coverage 101.3), which two cores finish in
+about 79 minutes. The test step ran beside two synthesis runs. The coverage
+step of the full run stopped on the signal name of one cover point, and
+coverage was run again on its own after the fix and after a fix to the
+stress test's error count. An earlier coverage run on the same RTL took 714
+s and 79.4 minutes of CPU time.
 The tools behind each target, their
 versions and notes on them are in `tools/README.rst`.
 
@@ -339,12 +341,11 @@ Each item that has a test or check is also listed where it lives
   testbench's rename now picks the thread of each offered group at random.
   Seeds 4 and 6 reach the case.
 - In the coverage build, whose random draws differ from the simulator's,
-  every `smt_stress` row of the default and max builds failed because no
-  payload parity error of thread 0 was counted, and `smt_fair_select` seed 2
-  of the default build failed on the same AGU case as above. The stress test
-  now takes the error kind from a temporary, since that build mishandled the
-  nested conditional it was formed in, and these rows stay listed until they
-  pass there again.
+  `smt_fair_select` seed 2 of the default build fails on the same AGU case as
+  above and is listed. Every `smt_stress` row of the default and max builds
+  failed there too until the test took the error kind from a temporary,
+  since that build mishandled the nested conditional it was formed in. They
+  pass in both builds now.
 - A plain op in the partition of a corrected op can lose up to two select
   cycles without an error of its own, because of the cycle after a corrected
   grant that only fix-bit entries may use. The partition's issue bound counts
