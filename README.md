@@ -142,10 +142,10 @@ mutants 68 s and coverage 870 s, 27.0 minutes in all before the package
 installation, and 157.4 minutes of summed CPU time (lint 3.0, elab 0.2, test
 40.4, formal 8.5, mutants 4.1, coverage 101.3), which two cores finish in
 about 79 minutes. The test step ran beside two synthesis runs. The coverage
-step of the full run stopped on the signal name of one cover point, and
-coverage was run again on its own after the fix and after a fix to the
-stress test's error count. An earlier coverage run on the same RTL took 714
-s and 79.4 minutes of CPU time.
+step of the full run stopped on the signal name of one cover point. Coverage
+then ran alone after that fix in 714 s and 79.4 CPU minutes, and again after
+a fix to the stress test's error count, beside a few short test runs at its
+start, in the 870 s and 101.3 CPU minutes counted above.
 The tools behind each target, their
 versions and notes on them are in `tools/README.rst`.
 
