@@ -182,11 +182,11 @@ thread):
 | Figure | Target | default | max | Measured by |
 |---|---|---|---|---|
 | One thread's dependent ALU chain of 1,000 ops while the other runs in other partitions, cycles per op | 1 | 1.0 | 1.0 | `make test` (`smt_chain_other`) |
-| The same while the other thread is flushed 21 to 27 times | 1 | 1.0 | 1.0 | `make test` (`smt_chain_flush`) |
-| Delay of a corrected op among 56 to 63 younger eligible ops of the other thread, cycles | at most 5 | 5 | 5 | `make test` (`smt_corr_bound`) |
-| Divide with both threads streaming divides and multiplies, margin to the issue bound, cycles | at least 0 | 5 to 8 | 5 to 8 | `make test` (`smt_div_bound`) |
-| Longest dispatch wait of one thread while the other is stalled on a long miss with dependents streaming in, reserve set, cycles | | 3 to 4 | 3 to 4 | `make test` (`smt_reserve_stall`) |
-| The same with the reserve at zero (the shared scheduler), cycles the other thread is locked out | | 442 to 466 | 442 to 466 | `make test` (`smt_reserve_zero`) |
+| The same while the other thread is flushed 22 to 25 times | 1 | 1.0 | 1.0 | `make test` (`smt_chain_flush`) |
+| Delay of a corrected op among 53 to 61 younger eligible ops of the other thread, cycles | at most 5 | 5 | 5 | `make test` (`smt_corr_bound`) |
+| Divide with both threads streaming divides and multiplies, margin to the issue bound, cycles | at least 0 | 5 | 5 | `make test` (`smt_div_bound`) |
+| Longest dispatch wait of one thread while the other is stalled on a long miss with dependents streaming in, reserve set, cycles | | 4 to 5 | 5 to 7 | `make test` (`smt_reserve_stall`) |
+| The same with the reserve at zero (the shared scheduler), cycles the other thread is locked out | | 460 to 472 | 432 to 441 | `make test` (`smt_reserve_zero`) |
 
 The kill figure counts from the cycle the kill mask is output, which is the
 first cycle after the branch executes, so a group taken one cycle later is
@@ -198,8 +198,8 @@ taken in the second cycle after resolution.
 | Error registers one cycle after the event for every kind, saturation, the scrub queue across a flush, a new flip on the corrected path counted once, parity beside two single-bit sources, a scrub whose register is rewritten in each of its cycles | pass in default, min and max | `make test` (`ecc_count_timing`, `apb_regs`, `scrub_flush`, `ecc_corr_new_flip`, `parity_two_single`, `scrub_rewrite`) |
 | Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | seeds 1 to 3 of each build pass on this tree (`make test`). All 10 passed on the tree before it, where the test list ran them all | `make test` (`stress`), `make regress` for seeds 4 to 10 |
 | Two-thread select: every grant the oldest eligible op of either thread, issue bound per op, in a partition of each kind | pass, default and max, 3 seeds each, except seed 5 of max, which no longer reaches its AGU case (listed) | `make test` (`smt_fair_select`) |
-| Dispatch reserve changed over APB while both threads run, a thread holding its limit in 6 to 19 partitions | pass, default and max | `make test` (`smt_reserve_apb`) |
-| Flush of one thread in each pipeline position of each port type (58 positions a run) with the other thread's work beside it, and in the cycle of and after a kill, clear, cancel, confirm, fill notice, corrected-path op, divide completion and error event of the other thread, all 16 branch tags in use at the end | pass, default and max | `make test` (`smt_flush_position`, `smt_flush_beside`) |
+| Dispatch reserve changed over APB while both threads run, a thread holding its limit in 12 to 18 partitions (default) and 6 to 8 (max) | pass, default and max | `make test` (`smt_reserve_apb`) |
+| Flush of one thread in each pipeline position of each port type (58 to 60 positions a run, corrected-path ops in RC among them) with the other thread's work beside it, and in the cycle of and after a kill, clear, cancel, confirm, fill notice, corrected-path op, divide completion and error event of the other thread, all 16 branch tags in use at the end | pass, default and max | `make test` (`smt_flush_position`, `smt_flush_beside`) |
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
 | Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | the three seeds of each build in the test list pass on this tree. The further seeds of `smt_stress` passed on the tree before it, with errors on thread 0 only | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
 | Line and branch coverage of `rtl/` | 99.8% of lines (2,227 of 2,231), 99.5% of branches (792 of 796), all 56 cover points of the test plan hit | `make coverage` |
