@@ -589,6 +589,18 @@ cycles, because the engine has one port.
   written. A clean word and a double-bit word are not written, and the latter
   is logged. The write enable therefore comes from flops and the compare with
   the normal write ports alone.
+* A register named in an error event of cycle ``V`` is written back by the
+  end of ``V + NUM_PREGS + 2`` at the latest, plus one cycle for each cycle
+  in between in which every thread is flushed, because the port takes no
+  request then. The queue sends one request a cycle, and in rotating order
+  every other register goes ahead of a pending one at most once, so at most
+  ``NUM_PREGS - 2`` requests come first. A register that waits behind none is
+  written in ``V + 4``, or ``V + 3`` on the direct path. A normal write to the
+  register before then ends the wait, since the scrub is then dropped or
+  reads a clean word. The stress tests measure this latency from the error
+  event at the ports to the corrected word in the array
+  (``stress_scrub_latency_cycles``) and check every flipped register that is
+  read against the bound.
 * A read port that reads the register in the scrub's write cycle ``W`` takes
   the scrub's corrected word instead of the array's, since the write lands
   only at the end of ``W``. The select compares the registered read tag with

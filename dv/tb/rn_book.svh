@@ -8,8 +8,9 @@ virtual class rn_backdoor;
   pure virtual function slot_claim_t mdu_div_claim();
   pure virtual function logic [WBS_SLOTS-1:0] mdu_slot_free();
 
-  // Scrub port and register-file writes, seen on the wiring of the top. A
-  // testbench without them answers no to has_scrub_probes.
+  // Scrub port, register-file writes and port error events, seen on the
+  // wiring of the top. A testbench without them answers no to
+  // has_scrub_probes.
   virtual function bit has_scrub_probes();
     return 1'b0;
   endfunction
@@ -23,6 +24,10 @@ virtual class rn_backdoor;
   endfunction
 
   virtual function wb_t prf_write(int port);
+    return '0;
+  endfunction
+
+  virtual function err_event_t err_event(int port);
     return '0;
   endfunction
 endclass

@@ -70,17 +70,19 @@ module rn_tb;
 
   always @(negedge clk) if (probe_env != null) probe_env.probe_grant = u_dut.prt_port_sel;
 
-  // SCRUB AND WRITE-PORT PROBES
+  // SCRUB, WRITE-PORT AND ERROR-EVENT PROBES
   // A scrub request is taken when valid meets ready
   scrub_req_t probe_scrub_taken;
   scrub_done_t probe_scrub_done;
   wb_t [NUM_WR-1:0] probe_prf_write;
+  err_event_t [NUM_PARTS-1:0] probe_err_event;
 
   always @(negedge clk) begin
     probe_scrub_taken = u_dut.rpl_prf_scrub_req;
     probe_scrub_taken.valid = u_dut.rpl_prf_scrub_req.valid && u_dut.prf_rpl_scrub_ready;
     probe_scrub_done = u_dut.prf_all_scrub_done;
     probe_prf_write = u_dut.wb_r1;
+    probe_err_event = u_dut.port_all_err;
   end
 
   // REGISTER-FILE ERRORS
@@ -125,6 +127,10 @@ module rn_tb;
 
     virtual function wb_t prf_write(int port);
       return probe_prf_write[port];
+    endfunction
+
+    virtual function err_event_t err_event(int port);
+      return probe_err_event[port];
     endfunction
   endclass
 

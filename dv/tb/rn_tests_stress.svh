@@ -11,7 +11,9 @@ class rn_stress_flip;
   int flip_cycle;
   bit has_reader;
   bit read;  // a reader may have found it, so a scrub may follow
-  int read_cycle = -1;
+  int found_cycle = -1;  // first error event that names it
+  int found_pauses;  // scrub port pauses counted up to that event
+  bit late;
   bit released;
   int thread;
 endclass
@@ -88,6 +90,7 @@ class rn_test_stress extends rn_test;
   localparam int RETIRE_TARGET = 20000;
   localparam int SETTLE_AFTER_FLUSH = 4;
   localparam int STALE_SCRUB_CYCLES = 4 * NUM_PREGS;  // a queued scrub of a rewritten register
+  localparam int SCRUB_BOUND = NUM_PREGS + 2;  // error event to scrub write, port pauses aside
   localparam logic [APB_ADDR_W-1:0] CTRL = 12'h004;
   localparam logic [APB_ADDR_W-1:0] STATUS = 12'h008;
   localparam logic [APB_ADDR_W-1:0] CNT_CORR = 12'h00C;
@@ -140,6 +143,7 @@ class rn_test_stress extends rn_test;
   rn_uop in_flight[$];  // taken and not completed, as of the cycle before
   int cases[string];
   int worst_scrub = -1;
+  int scrub_pauses;  // cycles of a flush of every thread, in which the scrub port takes nothing
   int double_turn = $urandom_range(7);
   int fill_refusals;
   int flip_thread;  // thread whose registers the flip helpers pick
@@ -180,6 +184,8 @@ class rn_test_stress extends rn_test;
     knobs.allow_irq = 1'b1;
     env.rob.corrected_ops = 1'b1;
     model = new(book);
+    if (!env.backdoor.has_scrub_probes())
+      book.error("this testbench has no error-event probes to measure the scrub latency");
   endfunction
 
   // RUN
@@ -215,6 +221,7 @@ class rn_test_stress extends rn_test;
     observe_completions(cycle);
     settle_readers(cycle);
     killed_writes(cycle);
+    found_flips(cycle);
     watch_flips(cycle);
     run_accesses(cycle);
     advance(cycle);
@@ -408,7 +415,6 @@ class rn_test_stress extends rn_test;
       if (flip == null) continue;
       if (flip.flip_cycle + 1 > earliest) earliest = flip.flip_cycle + 1;
       flip.read = 1'b1;
-      if (flip.read_cycle < 0) flip.read_cycle = latest;
       if (s == 1 && same_kind) continue;
       event_record.tags.push_back(flip.tag);
       event_record.masks.push_back(flip.mask);
@@ -486,6 +492,7 @@ class rn_test_stress extends rn_test;
     for (int i = flips.size() - 1; i >= 0; i--) begin
       rn_stress_flip flip = flips[i];
       logic [WORD_W-1:0] word;
+      bit flush_window;
       if (flip.released) begin
         flips.delete(i);
         continue;
@@ -511,19 +518,24 @@ class rn_test_stress extends rn_test;
       end
 
       // A micro-op removed by a flush may still write in the flush cycle and
-      // the next, maybe the same value as before the flip
-      if (word !== (flip.clean_word ^ flip.mask) && cycle - env.last_flush_cycle <= 3) begin
-        release_flip(flip, cycle, 1'b0);
-      end else if (word === flip.clean_word) begin
+      // the next, maybe the same value as before the flip. A word that comes
+      // back clean after its error event counts as scrubbed even then.
+      flush_window = cycle - env.last_flush_cycle <= 3;
+      if (word === flip.clean_word && (flip.found_cycle >= 0 || !flush_window)) begin
         if (flip.double_bit)
           book.error($sformatf("register %0d lost its double-bit flip without a write", flip.tag));
         else if (!flip.has_reader)
           book.error($sformatf("register %0d was scrubbed although no micro-op read it", flip.tag));
+        else if (flip.found_cycle < 0)
+          book.error($sformatf("register %0d was scrubbed with no error event since its flip",
+                               flip.tag));
         else begin
           cases["scrub seen in the register file"]++;
-          if (cycle - flip.read_cycle > worst_scrub) worst_scrub = cycle - flip.read_cycle;
+          if (cycle - flip.found_cycle > worst_scrub) worst_scrub = cycle - flip.found_cycle;
         end
         release_flip(flip, cycle, 1'b1);
+      end else if (word !== (flip.clean_word ^ flip.mask) && flush_window) begin
+        release_flip(flip, cycle, 1'b0);
       end else if (word !== (flip.clean_word ^ flip.mask)) begin
         book.error($sformatf(
                    "register %0d changed from %h to %h without a write",
@@ -532,6 +544,45 @@ class rn_test_stress extends rn_test;
                    word
                    ));
         release_flip(flip, cycle, 1'b0);
+      end else if (flip.found_cycle >= 0 && !flip.late
+                   && cycle - flip.found_cycle > scrub_limit(flip)) begin
+        book.error($sformatf(
+                   "register %0d named by an error event in cycle %0d is not scrubbed by %0d, over %0d",
+                   flip.tag,
+                   flip.found_cycle,
+                   cycle,
+                   scrub_limit(flip)
+                   ));
+        flip.late = 1'b1;
+      end
+    end
+  endfunction
+
+  // SCRUB LATENCY
+  // A flip is queued by the first error event that names it as a single-bit
+  // source. The scrub port takes nothing while every thread is flushed, so
+  // those cycles are added to the bound.
+  function int scrub_limit(rn_stress_flip flip);
+    return SCRUB_BOUND + scrub_pauses - flip.found_pauses;
+  endfunction
+
+  function void found_flips(int cycle);
+    bit every = 1'b1;
+    for (int thread = 0; thread < NUM_THREADS; thread++) every &= env.flush_now[thread];
+    if (every) scrub_pauses++;
+    for (int port = 0; port < NUM_PARTS; port++) begin
+      err_event_t found = env.backdoor.err_event(port);
+      if (found.valid !== 1'b1) continue;
+      for (int s = 0; s < 2; s++) begin
+        if (found.single_valid[s] !== 1'b1 || found.single_tag[s] == '0) continue;
+        foreach (flips[i]) begin
+          rn_stress_flip flip = flips[i];
+          if (flip.released || flip.in_flight || flip.found_cycle >= 0
+              || flip.tag != found.single_tag[s] || flip.flip_cycle >= cycle)
+            continue;
+          flip.found_cycle  = cycle;
+          flip.found_pauses = scrub_pauses;
+        end
       end
     end
   endfunction
