@@ -400,25 +400,9 @@ Each item that has a test or check is also listed where it lives
   than in the same stage. Its corrected-path rounds place the flush from a
   run without it and cannot see RC at the ports, and one of its four RC
   rounds does not reach the RC cover point.
-- The scrub latency of about 19,000 cycles that `stress` used to print was a
-  fault of the testbench, not of the design. It counted from the completion
-  of the register's reader, which the scrub beats for most registers, and
-  those were counted from cycle −1, so the figure was the cycle of the last
-  such scrub. It now counts from the error event that names the register, at
-  the wiring of the top, to the corrected word in the array, and the stress
-  tests fail a register not scrubbed within the queue's bound, which the
-  microarchitecture gives under ECC and parity. The rows of `stress` and
-  `smt_stress` in the test list measure 5 to 7 cycles. Two deliberate test
-  bugs, each applied to a copy of the RTL, failed `stress` seed 1 on that
-  check: a queue that drops the registers found while a request is out,
-  which the queue's checker assertion also catches, and a scrub write
-  dropped by any write on the ALU0 port, which no other check of that run
-  caught. With the first, the testbench before this change printed 20,524
-  cycles and passed its own checks. The stress tests hold a few flipped
-  registers at a time, so the queue never comes near the bound there, and a
-  register that the queue loses goes unseen if it is written again before
-  the bound runs out. The further seeds of `make regress` have not been run
-  with the new check.
+- The stress tests hold a few flipped registers at a time, so the scrub
+  queue never comes near its bound there, and a register that the queue
+  loses goes unseen if it is written again before the bound runs out.
 - The unit testbenches of dispatch, the partition and the address ports run
   the default build in the test list. Their one-thread runs were made by hand.
 - Mutant `m050` (the turn flop of dispatch loading without `choice_valid`)
