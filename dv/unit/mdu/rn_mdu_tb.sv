@@ -759,6 +759,9 @@ module rn_mdu_tb;
         end
       end
     end
+    // The kill above replaces the one the clear was drawn apart from. Recovery never
+    // kills and clears one tag in the same cycle, so the clear drops that bit here.
+    clear &= ~kill;
     rob_all_flush = flush_next;
     if (phase inside {PH_RANDOM, PH_FIX} && $urandom_range(1, flush_rate) == 1)
       rob_all_flush |= pick_flush();
