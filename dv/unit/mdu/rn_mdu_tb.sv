@@ -763,6 +763,18 @@ module rn_mdu_tb;
     // kills and clears one tag in the same cycle, so the clear drops that bit here.
     clear &= ~kill;
     rob_all_flush = flush_next;
+    // Sometimes flush the other thread as a corrected multiply may take a divide's
+    // slot, so that a flushed corrected grant has to leave the slot to the divide
+    if (phase == PH_TAKE_BACK && NUM_THREADS > 1 && owned_by_divide(
+            now + MUL_FIX_SLOT_OFS
+        ) && $urandom_range(
+            0, 3
+        ) == 0) begin
+      foreach (flight[i]) begin
+        if (flight[i].id == reserved[now+MUL_FIX_SLOT_OFS])
+          rob_all_flush |= thread_vec_t'(1) << !flight[i].thread;
+      end
+    end
     if (phase inside {PH_RANDOM, PH_FIX} && $urandom_range(1, flush_rate) == 1)
       rob_all_flush |= pick_flush();
     if (thread_flush_rate != 0 && $urandom_range(1, thread_flush_rate) == 1)
