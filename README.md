@@ -356,10 +356,19 @@ Each item that has a test or check is also listed where it lives
   no later multiply can take, because a multiply reserves the slot six cycles
   after its own select. `kill_select` checks the give-back through the slot
   table, and the MDU unit testbench has the divider take the slot.
-- The MDU unit testbench fails seed 2 when its random sequence is shifted by
-  an empty procedural block, with a store-data mismatch at the same cycle on
-  the design before and after the timing change. The list's seeds pass, and
-  the failing sequence has not been investigated.
+- The MDU unit testbench also runs the store-data port (`rn_std`), and its
+  store-data mismatch (seed 2 with the random sequence shifted by an empty
+  procedural block, and seed 19 unshifted) was the testbench's fault. Its
+  take-back phase aimed a kill at a divide after the clear of that cycle had
+  been drawn, so one tag could be killed and cleared at once, which recovery
+  never does. A store-data grant with that tag, killed in its select cycle,
+  then reached RR with the tag already cleared and was sent. The testbench
+  now keeps the clear off the killed tag. Seeds 4, 5, 7 and 18 never reached
+  a corrected multiply of a flushed thread leaving a divide's slot, and the
+  take-back phase now flushes the other thread at times to reach it. Seeds 1
+  to 20 pass in the simulator, as they are and shifted by an empty block or
+  by one more random draw, and in the coverage build as they are. The test
+  list runs seeds 1 to 5 and 19.
 - The equivalence checks of `make pnr` leave registers free and take an
   unknown value in the RTL as any value. The netlist simulations run without
   timing, on the synthesized netlist only. `reset_traffic` has no flush, and
