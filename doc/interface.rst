@@ -387,7 +387,8 @@ predicted one.
   ``K``. Nothing else of it is seen, and from ``K + 1`` on it neither writes
   a register nor wakes a consumer. Rename cannot hand its destination out
   again before ``K + 1``, so the write is never seen by a later micro-op.
-* The clear mask removes its bits from every branch mask in the cluster.
+* The clear mask removes its bits from every branch mask in the cluster. A
+  tag names one branch, so it is never in both masks in one cycle.
 * The entries of killed micro-ops are free to the group in the first dispatch
   stage in the next cycle. A group taken in the kill cycle can already use
   them, so the first correct-path group, taken in the cycle after the kill
