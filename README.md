@@ -210,15 +210,17 @@ taken in the second cycle after resolution.
 | Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, and a two-thread pipeline model with a flush per thread | pass, 714,458, 241,084 and 274,715 states; 25 planted model faults caught, two more shown unreachable at exactly the pipeline model's states | `make model` |
 | Full-size default build, synthesis at 2.5 ns, second and last attempt on this tree | 649,523 cells, netlist worst slack −420.9 ps (2,178 of 61,514 endpoints failing), layout estimate slack +3.2 ps | `make synth` |
 | Full-size default build after global placement, resizing and detailed placement, layout build's config and SDC | 805,556 cells after repair; setup slack −96.6 ps at the slow corner (15 endpoints failing, total −486.0 ps) and +921.0 ps at the fast corner, with the reset release timed; 4.5 minutes alone on an eight-core machine, 6.0 GB peak | `make pnr-place PNR_BUILD=default` |
-| Layout build, synthesis at 2.5 ns, two threads, on this tree | 255,344 cells, netlist worst slack −300.7 ps (189 of 29,173 endpoints failing), layout estimate slack +3.2 ps | `make synth SYNTH_BUILD=pnr` |
-| Layout build (2 ALU partitions, 8 entries, 96 registers), run whole, release 1.0 with one thread | 308,005 cells, every net routed, 0 router DRC violations, setup slack +323.6 ps (slow) and +975.8 ps (fast), hold slack +50.9 ps (slow) and +19.0 ps (fast) | `make pnr` |
+| Layout build, synthesis at 2.5 ns, two threads, on this tree | 255,344 cells, netlist worst slack −300.7 ps (189 of 29,173 endpoints failing), layout estimate slack +3.2 ps | `make synth SYNTH_BUILD=pnr`, `make pnr` |
+| Layout build (2 ALU partitions, 8 entries, 96 registers), two threads, run whole on this tree | 321,623 cells, every net routed, 0 router DRC violations, setup slack +151.6 ps (slow) and +917.5 ps (fast), hold slack +49.0 ps (slow) and +20.0 ps (fast) | `make pnr` |
 | Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both | `make pnr` |
 | Layout build, synthesized netlist in the simulator | `reset_traffic` from X passes with every control output known, `alu_chain` passes | `make pnr` |
 
 Lint, elaboration, the unit testbenches, every top-level test, the proofs,
 the mutants and coverage run in CI. `make pnr` ran the layout build whole,
-without the unit-by-unit fallback, on the final RTL of this tree, in 53
-minutes on a machine shared with other jobs. `make synth`, `make pnr`,
+without the unit-by-unit fallback, on the final RTL of this tree with two
+threads, in 36 minutes on an eight-core machine shared with test runs. Its
+equivalence checks took 221 s (synthesized netlist) and 304 s (routed
+netlist), and the two netlist simulations 4 s and 98 s. `make synth`, `make pnr`,
 `make pnr-flow` and `make model` run outside CI.
 
 This tree is release 1.0 with two hardware threads added, and the ID
@@ -374,12 +376,8 @@ Each item that has a test or check is also listed where it lives
   unknown value in the RTL as any value. The netlist simulations run without
   timing, on the synthesized netlist only. `reset_traffic` has no flush, and
   the tests that use the register-file backdoor cannot run on a netlist.
-- The layout rows were measured on release 1.0 with one thread. The layout
-  build has not been placed and routed with two threads, and its equivalence
-  checks and netlist simulations have not been run on this tree.
-- The hold slack of the layout build at the fast corner was +19.0 ps on
-  release 1.0, on the path from the RC to the EX stage register of the
-  store-data port.
+- The hold slack of the layout build at the fast corner is +20.0 ps with two
+  threads (+19.0 ps on release 1.0), the thinnest margin of its sign-off.
 - `make model` passed in 2 min 34 s with two threads for each verifier
   (`MODEL_THREADS=2`) on a lightly loaded machine. With its default, every
   verifier on every core, it was only run on a heavily loaded machine, where
