@@ -171,6 +171,7 @@ class rn_env;
   function void rename_reset();
     pool.reset();
     foreach (renames[thread]) renames[thread].reset(thread_on(thread));
+    interleave.order.delete();
     takes_since_reset = 0;
   endfunction
 
@@ -201,7 +202,10 @@ class rn_env;
       if (sample_ready[thread]) ready.push_back(thread);
     end
     if (ready.size() == 0) ready = held;
-    if (ready.size() > 0) renames[interleave.pick(ready)].offering = 1'b1;
+    if (ready.size() > 0) begin
+      int chosen = interleave.pick(ready);
+      if (chosen >= 0) renames[chosen].offering = 1'b1;
+    end
   endfunction
 
   // END CHECKS
@@ -571,6 +575,7 @@ class rn_env;
     if (taken) begin
       if (flushing && flush_now[current.thread]) book.flush_cycle_takes++;
       current.take(cycle, sample_kill, sample_clear);
+      interleave.taken(current.thread);
       takes_since_reset++;
       stall_run = 0;
     end else if (current != null) begin

@@ -58,6 +58,7 @@ endclass
 class rn_interleave;
   int thread1_pct = 50;
   int unsigned state = 1;  // own generator, so a test can repeat a run's choices
+  int order[$];  // threads of the next groups taken, set by a test
 
   function void randomize_weight();
     thread1_pct = $urandom_range(90, 10);
@@ -72,10 +73,21 @@ class rn_interleave;
     return $sformatf("random among ready threads, thread 1 %0d%%", thread1_pct);
   endfunction
 
+  // While a test has given an order, only the thread at its head is offered,
+  // and no group at all while that thread holds none. A flush does not clear
+  // the order, so a test must not give one across a flush.
   function int pick(int threads[$]);
+    if (order.size() > 0) begin
+      foreach (threads[i]) if (threads[i] == order[0]) return threads[i];
+      return -1;
+    end
     if (threads.size() == 1) return threads[0];
     state = state * 32'd1664525 + 32'd1013904223;
     return (state >> 16) % 100 < thread1_pct ? threads[1] : threads[0];
+  endfunction
+
+  function void taken(int thread);
+    if (order.size() > 0 && order[0] == thread) void'(order.pop_front());
   endfunction
 endclass
 

@@ -282,7 +282,7 @@ endclass
 // FAIR SELECT
 // Both threads park consumers of a missed load in one partition class, and
 // both fills land close together, so the consumers of both threads become
-// ready within a cycle or two of each other.
+// ready in the same cycle or one apart.
 class rn_test_smt_fair_select extends rn_smt_test;
   localparam uop_e ALU_IMM_OPS[4] = '{UOP_ADD, UOP_XOR, UOP_OR, UOP_AND};
   int checked_total;
@@ -325,11 +325,18 @@ class rn_test_smt_fair_select extends rn_smt_test;
     int count = $urandom_range(per_thread(kind), per_thread(kind) * 3 / 4);
     int fill = $urandom_range(90, 40);
     int skew = $urandom_range(1);
+    int first = $urandom_range(1);
 
-    both_idle();
+    // Rename takes the two loads back to back ahead of every consumer, and
+    // the first load fills later by the skew. Left to the random choice of
+    // thread, one thread's consumers could all go in between the loads and
+    // be granted before the other thread's become ready.
+    env.run_until_idle();
+    if (book.stop) return;
+    env.interleave.order = '{first, 1 - first};
     for (int thread = 0; thread < 2; thread++) begin
       use_thread(thread);
-      loads[thread] = load_miss(5, 1, fill + (thread == 1 ? skew : 0), 64 * thread);
+      loads[thread] = load_miss(5, 1, fill + (thread == first ? skew : 0), 64 * thread);
       loads[thread].fill_other = thread;
       group_end();
       for (int i = 0; i < count; i++) items[thread].push_back(consumer(kind, i));
@@ -338,6 +345,11 @@ class rn_test_smt_fair_select extends rn_smt_test;
     use_thread(0);
     env.run_until_idle();
     if (book.stop) return;
+    if (env.interleave.order.size() > 0) begin
+      book.error($sformatf("%s round: rename never took the loads in the order given",
+                           kind.name()));
+      return;
+    end
 
     taken_since(first_seq, all);
     // Every round stays within the partitions, so no group waits and the
