@@ -197,7 +197,7 @@ taken in the second cycle after resolution.
 | Micro-ops killed in their select cycle on every port type (ALU with a dependent, branch on ALU0 and ALU1, multiply, divide, load hit and miss, store address and data, corrected op), the killed tag handed out again at once, a kill meeting a cancel or a fill notice | pass in default, min and max, every case reached | `make test` (`kill_select`, `kill_reuse`, `kill_cancel`) |
 | Error registers one cycle after the event for every kind, saturation, the scrub queue across a flush, a new flip on the corrected path counted once, parity beside two single-bit sources, a scrub whose register is rewritten in each of its cycles | pass in default, min and max | `make test` (`ecc_count_timing`, `apb_regs`, `scrub_flush`, `ecc_corr_new_flip`, `parity_two_single`, `scrub_rewrite`) |
 | Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | seeds 1 to 3 of each build pass on this tree (`make test`). All 10 passed on the tree before it, where the test list ran them all | `make test` (`stress`), `make regress` for seeds 4 to 10 |
-| Two-thread select: every grant the oldest eligible op of either thread, issue bound per op, in a partition of each kind | pass, default and max, 3 seeds each, except seed 5 of max, which no longer reaches its AGU case (listed) | `make test` (`smt_fair_select`) |
+| Two-thread select: every grant the oldest eligible op of either thread, issue bound per op, in a partition of each kind | pass, default and max, 3 seeds each, every round with consumers waiting on grants of the other thread | `make test` (`smt_fair_select`) |
 | Dispatch reserve changed over APB while both threads run, a thread holding its limit in 12 to 18 partitions (default) and 6 to 8 (max) | pass, default and max | `make test` (`smt_reserve_apb`) |
 | Flush of one thread in each pipeline position of each port type (58 to 60 positions a run, corrected-path ops in RC among them) with the other thread's work beside it, and in the cycle of and after a kill, clear, cancel, confirm, fill notice, corrected-path op, divide completion and error event of the other thread, all 16 branch tags in use at the end | pass, default and max | `make test` (`smt_flush_position`, `smt_flush_beside`) |
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
@@ -336,16 +336,16 @@ Each item that has a test or check is also listed where it lives
   (design-review rows 18 and 22, and a corrected op whose other source comes
   from R1 or R2) cannot be built at the ports, because an entry gets fix bits
   only after every source it has is final. Its correctness checks pass.
-- `smt_fair_select` seed 5 in the max build fails and is listed. Its AGU
-  round never has a consumer wait on a grant of the other thread, since the
-  testbench's rename now picks the thread of each offered group at random.
-  Seeds 4 and 6 reach the case.
+- `smt_fair_select` has the testbench's rename take the two loads of each
+  round back to back, ahead of every consumer, because with the thread
+  chosen at random one thread's consumers could all go in between and be
+  granted before the other thread's became ready. The consumers of the two
+  threads therefore become ready in the same cycle or one apart, and the
+  rounds never see them further apart.
 - In the coverage build, whose random draws differ from the simulator's,
-  `smt_fair_select` seed 2 of the default build fails on the same AGU case as
-  above and is listed. Every `smt_stress` row of the default and max builds
-  failed there too until the test took the error kind from a temporary,
-  since that build mishandled the nested conditional it was formed in. They
-  pass in both builds now.
+  every `smt_stress` row of the default and max builds failed until the test
+  took the error kind from a temporary, since that build mishandled the
+  nested conditional it was formed in. They pass in both builds now.
 - A plain op in the partition of a corrected op can lose up to two select
   cycles without an error of its own, because of the cycle after a corrected
   grant that only fix-bit entries may use. The partition's issue bound counts
