@@ -15,17 +15,27 @@ SIM_TEMPLATES = --batch '$(SIM_BATCH)' --top-row '$(SIM_TOP_ROW)' --unit-row '$(
                 --top-build '$(SIM_TOP_BUILD)' --unit-build '$(SIM_UNIT_BUILD)' \
                 --top-start '$(SIM_TOP_START)' --unit-start '$(SIM_UNIT_START)'
 
-.PHONY: all check-tools lint test regress elab model mutants coverage formal synth pnr pnr-flow pnr-place clean
+.PHONY: all check-tools lint lint-format test regress elab model mutants coverage formal synth pnr pnr-flow pnr-place clean
 
 all: lint elab test
 
 check-tools:
-	@for tool in $(REQUIRED_TOOLS) $(PROVER) $(COVERAGE) $(COVERAGE_MERGE) $(PYTHON) shuf; do \
+	@for tool in $(REQUIRED_TOOLS) $(PROVER) $(COVERAGE) $(COVERAGE_MERGE) $(FORMATTER) $(PYTHON) shuf; do \
 	  command -v $$tool > /dev/null || { echo "error: $$tool is not on PATH" >&2; exit 1; }; \
 	done
 
 # LINT
-lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS))
+lint: $(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) lint-format
+
+# The RTL and its checkers keep the formatter's default layout.
+FORMATTER := verible-verilog-format
+
+lint-format:
+	@command -v $(FORMATTER) > /dev/null || { echo "error: $(FORMATTER) is not on PATH" >&2; exit 1; }
+	@status=0; for file in rtl/*.sv rtl/chk/*.sv; do \
+	  $(FORMATTER) --verify $$file > /dev/null 2>&1 || { echo "lint-format: $$file is not formatted" >&2; status=1; }; \
+	done; exit $$status
+	@echo "lint-format: every RTL file formatted"
 
 lint-verilator-%:
 	$(call LINT_VERILATOR,$*)

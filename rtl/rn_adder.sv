@@ -13,14 +13,14 @@ module rn_adder #(
 
   // The carry network is written out as gates, because synthesis was seen to
   // build a 64-bit + as a ripple chain that misses the clock.
-  logic [Levels:0][WIDTH-1:0]   generate_term;
+  logic [  Levels:0][WIDTH-1:0] generate_term;
   logic [Levels-1:0][WIDTH-1:0] propagate_term;
-  logic [ WIDTH-1:0]          half_sum;
-  logic [   WIDTH:0]          carry;
+  logic [ WIDTH-1:0]            half_sum;
+  logic [   WIDTH:0]            carry;
 
   // BIT GENERATE AND PROPAGATE
   // The carry in enters as the generate of bit 0.
-  assign half_sum       = a ^ b;
+  assign half_sum          = a ^ b;
   assign generate_term[0]  = (a & b) | {{(WIDTH - 1) {1'b0}}, half_sum[0] & carry_in};
   assign propagate_term[0] = half_sum;
 

@@ -19,14 +19,14 @@ module rn_agu
     input  payload_t pld_agu_rd_data,
     input  logic     pld_agu_rd_perr,
 
-    output rd_req_t   agu_prf_rd_req,
-    input  xdata_t    byp_agu_operand,
-    input  logic      byp_agu_use_rf,
-    input  ecc_flag_t prf_agu_ecc,
-    input  ecc_t      prf_agu_syndrome,
-    input  xdata_t    prf_agu_fixed_data,
+    output rd_req_t            agu_prf_rd_req,
+    input  xdata_t             byp_agu_operand,
+    input  logic               byp_agu_use_rf,
+    input  ecc_flag_t          prf_agu_ecc,
+    input  ecc_t               prf_agu_syndrome,
+    input  xdata_t             prf_agu_fixed_data,
     input  scrub_notice_pair_t prf_agu_scrub_notice,
-    input  logic      prf_agu_init_done,
+    input  logic               prf_agu_init_done,
 
     output lsu_req_t     agu_lsu_req,
     input  lsu_rsp_t     lsu_agu_rsp,
@@ -41,13 +41,13 @@ module rn_agu
     input  ld_slot_grant_t rpl_agu_slot_grant,
     output ld_resolve_t    agu_rpl_resolve,
 
-    output bus_t       agu_all_bus,
-    output bus_t [NUM_BUS_COPIES-1:1] agu_all_bus_copy,  // copies of the bus for other loads
-    output tag_valid_t agu_all_wb_ex,
-    output wb_t        agu_all_wb_r1,
-    output wb_t        agu_all_wb_r2,
-    output cmp_t       agu_rob_ld_cmp,
-    output cmp_t       agu_rob_sta_cmp,
+    output bus_t                            agu_all_bus,
+    output bus_t       [NUM_BUS_COPIES-1:1] agu_all_bus_copy,  // copies of the bus for other loads
+    output tag_valid_t                      agu_all_wb_ex,
+    output wb_t                             agu_all_wb_r1,
+    output wb_t                             agu_all_wb_r2,
+    output cmp_t                            agu_rob_ld_cmp,
+    output cmp_t                            agu_rob_sta_cmp,
 
     output port_open_t         agu_prt_open,
     output ent_release_t [1:0] agu_prt_release,

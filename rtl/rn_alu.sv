@@ -19,13 +19,13 @@ module rn_alu
     input  payload_t pld_alu_rd_data,
     input  logic     pld_alu_rd_perr,
 
-    output rd_req_t   [1:0] alu_prf_rd_req,
-    output logic      [1:0] alu_byp_fix,
-    input  xdata_t    [1:0] byp_alu_operand,
-    input  logic      [1:0] byp_alu_use_rf,
-    input  ecc_flag_t [1:0] prf_alu_ecc,
-    input  ecc_t      [1:0] prf_alu_syndrome,
-    input  scrub_notice_pair_t prf_alu_scrub_notice,
+    output rd_req_t            [1:0] alu_prf_rd_req,
+    output logic               [1:0] alu_byp_fix,
+    input  xdata_t             [1:0] byp_alu_operand,
+    input  logic               [1:0] byp_alu_use_rf,
+    input  ecc_flag_t          [1:0] prf_alu_ecc,
+    input  ecc_t               [1:0] prf_alu_syndrome,
+    input  scrub_notice_pair_t       prf_alu_scrub_notice,
 
     output pc_req_t    alu_fe_pc_req,
     input  pc_rsp_t    fe_alu_pc_rsp,
@@ -87,11 +87,11 @@ module rn_alu
   } r1_ctl_t;
 
   typedef struct packed {
-    logic       replay;  // single-bit operand error, reverted instead of completed
-    logic [1:0] fix;
+    logic        replay;   // single-bit operand error, reverted instead of completed
+    logic [1:0]  fix;
     preg_t [1:0] src_tag;
-    logic       mcheck;
-    xdata_t     result;
+    logic        mcheck;
+    xdata_t      result;
   } r1_rec_t;
 
   localparam part_idx_t PortIdx = part_idx_t'(ALU_ID);

@@ -6,17 +6,17 @@ module rn_cluster
     input logic rst_n,
 
     // Rename
-    input  logic       ren_dsp_valid,
-    input  dsp_group_t ren_dsp_group,
+    input  logic        ren_dsp_valid,
+    input  dsp_group_t  ren_dsp_group,
     output thread_vec_t dsp_ren_ready,  // one bit per thread
 
     // ROB
-    input  thread_vec_t                rob_cls_flush,  // one bit per thread
-    output cmp_t     [NUM_CMP-1:0]     cls_rob_cmp,
+    input  thread_vec_t               rob_cls_flush,  // one bit per thread
+    output cmp_t        [NUM_CMP-1:0] cls_rob_cmp,
 
     // Branch outcome, to rename, front end and LSU
-    output br_mask_t                    cls_all_kill_mask,
-    output br_mask_t                    cls_all_clear_mask,
+    output br_mask_t                     cls_all_kill_mask,
+    output br_mask_t                     cls_all_clear_mask,
     output br_resolve_t [NUM_BR_ALU-1:0] cls_fe_resolve,
 
     // Front-end PC read
@@ -44,192 +44,192 @@ module rn_cluster
 );
 
   // GLOBAL CONTROL
-  thread_vec_t [NUM_FLUSH_COPIES-1:0] fls_all_flush;
-  thread_vec_t [   NUM_ENT_FLUSH-1:0] fls_ent_flush;
-  thread_vec_t [   NUM_REG_FLUSH-1:0] fls_reg_flush;
-  br_mask_t rcv_all_kill_mask;
-  br_mask_t rcv_all_clear_mask;
-  br_mask_t [NUM_THREADS-1:0] rcv_fls_kill_mask;
-  br_mask_t [NUM_THREADS-1:0] rcv_fls_clear_mask;
-  reserve_t rcv_dsp_reserve;
-  shadow_t  rpl_all_cancel;
-  shadow_t  rpl_all_confirm;
-  epoch_t   rpl_prt_epoch;
-  logic     prf_dsp_init_done;
+  thread_vec_t        [NUM_FLUSH_COPIES-1:0]                     fls_all_flush;
+  thread_vec_t        [   NUM_ENT_FLUSH-1:0]                     fls_ent_flush;
+  thread_vec_t        [   NUM_REG_FLUSH-1:0]                     fls_reg_flush;
+  br_mask_t                                                      rcv_all_kill_mask;
+  br_mask_t                                                      rcv_all_clear_mask;
+  br_mask_t           [     NUM_THREADS-1:0]                     rcv_fls_kill_mask;
+  br_mask_t           [     NUM_THREADS-1:0]                     rcv_fls_clear_mask;
+  reserve_t                                                      rcv_dsp_reserve;
+  shadow_t                                                       rpl_all_cancel;
+  shadow_t                                                       rpl_all_confirm;
+  epoch_t                                                        rpl_prt_epoch;
+  logic                                                          prf_dsp_init_done;
 
   // BUSES AND RESULTS
   // Each bus flop has a copy per partition, one for dispatch and one for rn_regstat
-  bus_t       [NUM_BUS_COPIES-1:0][NUM_BUS-1:0] wkup_bus;
-  tag_valid_t [ NUM_WR-1:0] wb_ex;
-  wb_t        [ NUM_WR-1:0] wb_r1;
-  wb_t        [ NUM_WR-1:0] wb_r2;
+  bus_t               [  NUM_BUS_COPIES-1:0][       NUM_BUS-1:0] wkup_bus;
+  tag_valid_t         [          NUM_WR-1:0]                     wb_ex;
+  wb_t                [          NUM_WR-1:0]                     wb_r1;
+  wb_t                [          NUM_WR-1:0]                     wb_r2;
 
   // DISPATCH AND PARTITIONS
-  ent_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_prt_write;
-  pld_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_pld_write;
-  logic       [NUM_PARTS-1:0][   MAX_ENTRIES-1:0] prt_dsp_valid_vec;
-  logic       [NUM_PARTS-1:0][     ENT_IDX_W:0]   prt_dsp_free_count;
-  ent_count_t [NUM_PARTS-1:0][   NUM_THREADS-1:0] prt_dsp_thread_count;
+  ent_write_t         [       NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_prt_write;
+  pld_write_t         [       NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_pld_write;
+  logic               [       NUM_PARTS-1:0][   MAX_ENTRIES-1:0] prt_dsp_valid_vec;
+  logic               [       NUM_PARTS-1:0][       ENT_IDX_W:0] prt_dsp_free_count;
+  ent_count_t         [       NUM_PARTS-1:0][   NUM_THREADS-1:0] prt_dsp_thread_count;
 
-  reg_alloc_t [  DISPATCH_WIDTH-1:0] dsp_rgs_alloc;
-  preg_t      [2*DISPATCH_WIDTH-1:0] dsp_rgs_ds1_tag;
-  part_idx_t  [2*DISPATCH_WIDTH-1:0] rgs_dsp_ds1_part;
-  preg_t      [2*DISPATCH_WIDTH-1:0] dsp_rgs_ds2_tag;
-  reg_state_t [2*DISPATCH_WIDTH-1:0] rgs_dsp_ds2_state;
+  reg_alloc_t         [  DISPATCH_WIDTH-1:0]                     dsp_rgs_alloc;
+  preg_t              [2*DISPATCH_WIDTH-1:0]                     dsp_rgs_ds1_tag;
+  part_idx_t          [2*DISPATCH_WIDTH-1:0]                     rgs_dsp_ds1_part;
+  preg_t              [2*DISPATCH_WIDTH-1:0]                     dsp_rgs_ds2_tag;
+  reg_state_t         [2*DISPATCH_WIDTH-1:0]                     rgs_dsp_ds2_state;
 
-  sel_t                           [NUM_PARTS-1:0] prt_port_sel;
-  bus_t                           [NUM_PARTS-1:0] prt_bus_launch;
-  bus_t [NUM_PARTS-1:0][NUM_BUS_COPIES-1:1]       prt_bus_launch_copy;
-  port_open_t                     [NUM_PARTS-1:0] port_prt_open;
-  ent_release_t [NUM_PARTS-1:0][1:0]              port_prt_release;
-  ent_revert_t  [NUM_PARTS-1:0][1:0]              port_prt_revert;
-  ent_idx_t                       [NUM_PARTS-1:0] port_pld_rd_idx;
-  payload_t                       [NUM_PARTS-1:0] pld_port_rd_data;
-  logic                           [NUM_PARTS-1:0] pld_port_rd_perr;
-  err_event_t                     [NUM_PARTS-1:0] port_all_err;
+  sel_t               [       NUM_PARTS-1:0]                     prt_port_sel;
+  bus_t               [       NUM_PARTS-1:0]                     prt_bus_launch;
+  bus_t               [       NUM_PARTS-1:0][NUM_BUS_COPIES-1:1] prt_bus_launch_copy;
+  port_open_t         [       NUM_PARTS-1:0]                     port_prt_open;
+  ent_release_t       [       NUM_PARTS-1:0][               1:0] port_prt_release;
+  ent_revert_t        [       NUM_PARTS-1:0][               1:0] port_prt_revert;
+  ent_idx_t           [       NUM_PARTS-1:0]                     port_pld_rd_idx;
+  payload_t           [       NUM_PARTS-1:0]                     pld_port_rd_data;
+  logic               [       NUM_PARTS-1:0]                     pld_port_rd_perr;
+  err_event_t         [       NUM_PARTS-1:0]                     port_all_err;
 
   // REGISTER FILE
-  rd_req_t   [NUM_RD-1:0] port_prf_rd_req;
-  xdata_t    [NUM_RD-1:0] prf_byp_rd_data;
-  ecc_flag_t [NUM_RD-1:0] prf_port_ecc;
-  ecc_t      [NUM_RD-1:0] prf_port_syndrome;
-  xdata_t    [NUM_RD-1:0] prf_port_fixed_data;
-  xdata_t    [NUM_RD-1:0] byp_port_operand;
-  logic      [NUM_RD-1:0] byp_port_use_rf;
-  logic      [NUM_RD-1:0] port_byp_fix;
-  scrub_req_t             rpl_prf_scrub_req;
-  logic                   prf_rpl_scrub_ready;
-  scrub_done_t            prf_all_scrub_done;
-  scrub_notice_pair_t     prf_all_scrub_notice;
+  rd_req_t            [          NUM_RD-1:0]                     port_prf_rd_req;
+  xdata_t             [          NUM_RD-1:0]                     prf_byp_rd_data;
+  ecc_flag_t          [          NUM_RD-1:0]                     prf_port_ecc;
+  ecc_t               [          NUM_RD-1:0]                     prf_port_syndrome;
+  xdata_t             [          NUM_RD-1:0]                     prf_port_fixed_data;
+  xdata_t             [          NUM_RD-1:0]                     byp_port_operand;
+  logic               [          NUM_RD-1:0]                     byp_port_use_rf;
+  logic               [          NUM_RD-1:0]                     port_byp_fix;
+  scrub_req_t                                                    rpl_prf_scrub_req;
+  logic                                                          prf_rpl_scrub_ready;
+  scrub_done_t                                                   prf_all_scrub_done;
+  scrub_notice_pair_t                                            prf_all_scrub_notice;
 
   // MDU AND WRITE SLOTS
-  bus_t [NUM_BUS_COPIES-1:1] mdu_all_bus_copy;
-  logic [WBS_SLOTS-1:0] wbs_mdu_slot_busy;
-  logic [WBS_SLOTS-1:0] mdu_wbs_slot_free;
-  slot_claim_t          mdu_wbs_div_claim;
-  logic [1:0]           wbs_agu_fill_open;
+  bus_t               [  NUM_BUS_COPIES-1:1]                     mdu_all_bus_copy;
+  logic               [       WBS_SLOTS-1:0]                     wbs_mdu_slot_busy;
+  logic               [       WBS_SLOTS-1:0]                     mdu_wbs_slot_free;
+  slot_claim_t                                                   mdu_wbs_div_claim;
+  logic               [                 1:0]                     wbs_agu_fill_open;
 
   // LOADS
-  logic           [1:0] agu_rpl_slot_req;
-  thread_t        [1:0] agu_rpl_slot_thread;
-  ld_slot_grant_t [1:0] rpl_agu_slot_grant;
-  ld_resolve_t    [1:0] agu_rpl_resolve;
-  logic           [1:0] rpl_agu_load_open;
+  logic               [                 1:0]                     agu_rpl_slot_req;
+  thread_t            [                 1:0]                     agu_rpl_slot_thread;
+  ld_slot_grant_t     [                 1:0]                     rpl_agu_slot_grant;
+  ld_resolve_t        [                 1:0]                     agu_rpl_resolve;
+  logic               [                 1:0]                     rpl_agu_load_open;
 
   // BRANCHES
-  br_result_t [NUM_BR_ALU-1:0] alu_rcv_result;
+  br_result_t         [      NUM_BR_ALU-1:0]                     alu_rcv_result;
 
   // OUTPUTS BEFORE FLUSH SUPPRESSION
-  cmp_t        [   NUM_CMP-1:0] int_rob_cmp;
-  br_resolve_t [NUM_BR_ALU-1:0] int_fe_resolve;
-  lsu_req_t    [           1:0] int_lsu_req;
-  std_data_t                    int_lsu_std;
+  cmp_t               [         NUM_CMP-1:0]                     int_rob_cmp;
+  br_resolve_t        [      NUM_BR_ALU-1:0]                     int_fe_resolve;
+  lsu_req_t           [                 1:0]                     int_lsu_req;
+  std_data_t                                                     int_lsu_std;
 
   // FLUSH
   rn_flush u_flush (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .rob_fls_flush      (rob_cls_flush),
-      .fls_all_flush      (fls_all_flush),
-      .fls_ent_flush      (fls_ent_flush),
-      .fls_reg_flush      (fls_reg_flush),
-      .int_rob_cmp        (int_rob_cmp),
-      .rcv_fls_kill_mask  (rcv_fls_kill_mask),
-      .rcv_fls_clear_mask (rcv_fls_clear_mask),
-      .int_fe_resolve     (int_fe_resolve),
-      .int_lsu_req        (int_lsu_req),
-      .int_lsu_std        (int_lsu_std),
-      .cls_rob_cmp        (cls_rob_cmp),
-      .cls_all_kill_mask  (cls_all_kill_mask),
-      .cls_all_clear_mask (cls_all_clear_mask),
-      .cls_fe_resolve     (cls_fe_resolve),
-      .cls_lsu_req        (cls_lsu_req),
-      .cls_lsu_std        (cls_lsu_std)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_fls_flush     (rob_cls_flush),
+      .fls_all_flush     (fls_all_flush),
+      .fls_ent_flush     (fls_ent_flush),
+      .fls_reg_flush     (fls_reg_flush),
+      .int_rob_cmp       (int_rob_cmp),
+      .rcv_fls_kill_mask (rcv_fls_kill_mask),
+      .rcv_fls_clear_mask(rcv_fls_clear_mask),
+      .int_fe_resolve    (int_fe_resolve),
+      .int_lsu_req       (int_lsu_req),
+      .int_lsu_std       (int_lsu_std),
+      .cls_rob_cmp       (cls_rob_cmp),
+      .cls_all_kill_mask (cls_all_kill_mask),
+      .cls_all_clear_mask(cls_all_clear_mask),
+      .cls_fe_resolve    (cls_fe_resolve),
+      .cls_lsu_req       (cls_lsu_req),
+      .cls_lsu_std       (cls_lsu_std)
   );
 
   // DISPATCH
   rn_dispatch u_dispatch (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ren_dsp_valid      (ren_dsp_valid),
-      .ren_dsp_group      (ren_dsp_group),
-      .dsp_ren_ready      (dsp_ren_ready),
-      .prf_dsp_init_done  (prf_dsp_init_done),
-      .rob_all_flush      (fls_all_flush[FLUSH_DSP]),
-      .rcv_all_kill_mask  (rcv_all_kill_mask),
-      .rcv_all_clear_mask (rcv_all_clear_mask),
-      .rpl_all_cancel     (rpl_all_cancel),
-      .rpl_all_confirm    (rpl_all_confirm),
-      .wkup_bus           (wkup_bus[BUS_COPY_DSP]),
-      .prt_dsp_valid_vec  (prt_dsp_valid_vec),
-      .prt_dsp_free_count (prt_dsp_free_count),
-      .prt_dsp_thread_count (prt_dsp_thread_count),
-      .rcv_dsp_reserve    (rcv_dsp_reserve),
-      .dsp_rgs_ds1_tag    (dsp_rgs_ds1_tag),
-      .rgs_dsp_ds1_part   (rgs_dsp_ds1_part),
-      .dsp_rgs_ds2_tag    (dsp_rgs_ds2_tag),
-      .rgs_dsp_ds2_state  (rgs_dsp_ds2_state),
-      .dsp_rgs_alloc      (dsp_rgs_alloc),
-      .dsp_prt_write      (dsp_prt_write),
-      .dsp_pld_write      (dsp_pld_write)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ren_dsp_valid       (ren_dsp_valid),
+      .ren_dsp_group       (ren_dsp_group),
+      .dsp_ren_ready       (dsp_ren_ready),
+      .prf_dsp_init_done   (prf_dsp_init_done),
+      .rob_all_flush       (fls_all_flush[FLUSH_DSP]),
+      .rcv_all_kill_mask   (rcv_all_kill_mask),
+      .rcv_all_clear_mask  (rcv_all_clear_mask),
+      .rpl_all_cancel      (rpl_all_cancel),
+      .rpl_all_confirm     (rpl_all_confirm),
+      .wkup_bus            (wkup_bus[BUS_COPY_DSP]),
+      .prt_dsp_valid_vec   (prt_dsp_valid_vec),
+      .prt_dsp_free_count  (prt_dsp_free_count),
+      .prt_dsp_thread_count(prt_dsp_thread_count),
+      .rcv_dsp_reserve     (rcv_dsp_reserve),
+      .dsp_rgs_ds1_tag     (dsp_rgs_ds1_tag),
+      .rgs_dsp_ds1_part    (rgs_dsp_ds1_part),
+      .dsp_rgs_ds2_tag     (dsp_rgs_ds2_tag),
+      .rgs_dsp_ds2_state   (rgs_dsp_ds2_state),
+      .dsp_rgs_alloc       (dsp_rgs_alloc),
+      .dsp_prt_write       (dsp_prt_write),
+      .dsp_pld_write       (dsp_pld_write)
   );
 
   rn_regstat #(
       .NUM_COPIES(NUM_REG_FLUSH + 1)
   ) u_regstat (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .rob_all_flush     ({fls_reg_flush, fls_all_flush[FLUSH_RGS]}),
-      .rpl_all_cancel    (rpl_all_cancel),
-      .rpl_all_confirm   (rpl_all_confirm),
-      .wkup_bus          (wkup_bus[BUS_COPY_RGS]),
-      .dsp_rgs_alloc     (dsp_rgs_alloc),
-      .dsp_rgs_ds1_tag   (dsp_rgs_ds1_tag),
-      .rgs_dsp_ds1_part  (rgs_dsp_ds1_part),
-      .dsp_rgs_ds2_tag   (dsp_rgs_ds2_tag),
-      .rgs_dsp_ds2_state (rgs_dsp_ds2_state)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rob_all_flush    ({fls_reg_flush, fls_all_flush[FLUSH_RGS]}),
+      .rpl_all_cancel   (rpl_all_cancel),
+      .rpl_all_confirm  (rpl_all_confirm),
+      .wkup_bus         (wkup_bus[BUS_COPY_RGS]),
+      .dsp_rgs_alloc    (dsp_rgs_alloc),
+      .dsp_rgs_ds1_tag  (dsp_rgs_ds1_tag),
+      .rgs_dsp_ds1_part (rgs_dsp_ds1_part),
+      .dsp_rgs_ds2_tag  (dsp_rgs_ds2_tag),
+      .rgs_dsp_ds2_state(rgs_dsp_ds2_state)
   );
 
   // PARTITIONS AND PAYLOADS
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
     rn_sched_part #(
-        .PART_ID    (p),
-        .PART_CLASS (part_class(p)),
-        .NUM_ENTRIES(part_entries(p)),
+        .PART_ID         (p),
+        .PART_CLASS      (part_class(p)),
+        .NUM_ENTRIES     (part_entries(p)),
         .NUM_FLUSH_GROUPS(part_flush_groups(p))
     ) u_part (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .rob_all_flush      (fls_all_flush[FLUSH_PART+p]),
-        .rob_ent_flush      (fls_ent_flush[part_flush_base(p)+:part_flush_groups(p)]),
-        .rcv_all_kill_mask  (rcv_all_kill_mask),
-        .rcv_all_clear_mask (rcv_all_clear_mask),
-        .rpl_all_cancel     (rpl_all_cancel),
-        .rpl_all_confirm    (rpl_all_confirm),
-        .rpl_prt_epoch      (rpl_prt_epoch),
-        .wkup_bus           (wkup_bus[p]),
-        .dsp_prt_write      (dsp_prt_write[p]),
-        .port_prt_open      (port_prt_open[p]),
-        .port_prt_release   (port_prt_release[p]),
-        .port_prt_revert    (port_prt_revert[p]),
-        .prf_prt_scrub_notice (prf_all_scrub_notice[0]),
-        .prt_port_sel       (prt_port_sel[p]),
-        .prt_bus_launch     (prt_bus_launch[p]),
-        .prt_bus_launch_copy(prt_bus_launch_copy[p]),
-        .prt_dsp_valid_vec  (prt_dsp_valid_vec[p]),
-        .prt_dsp_free_count (prt_dsp_free_count[p]),
-        .prt_dsp_thread_count (prt_dsp_thread_count[p])
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .rob_all_flush       (fls_all_flush[FLUSH_PART+p]),
+        .rob_ent_flush       (fls_ent_flush[part_flush_base(p)+:part_flush_groups(p)]),
+        .rcv_all_kill_mask   (rcv_all_kill_mask),
+        .rcv_all_clear_mask  (rcv_all_clear_mask),
+        .rpl_all_cancel      (rpl_all_cancel),
+        .rpl_all_confirm     (rpl_all_confirm),
+        .rpl_prt_epoch       (rpl_prt_epoch),
+        .wkup_bus            (wkup_bus[p]),
+        .dsp_prt_write       (dsp_prt_write[p]),
+        .port_prt_open       (port_prt_open[p]),
+        .port_prt_release    (port_prt_release[p]),
+        .port_prt_revert     (port_prt_revert[p]),
+        .prf_prt_scrub_notice(prf_all_scrub_notice[0]),
+        .prt_port_sel        (prt_port_sel[p]),
+        .prt_bus_launch      (prt_bus_launch[p]),
+        .prt_bus_launch_copy (prt_bus_launch_copy[p]),
+        .prt_dsp_valid_vec   (prt_dsp_valid_vec[p]),
+        .prt_dsp_free_count  (prt_dsp_free_count[p]),
+        .prt_dsp_thread_count(prt_dsp_thread_count[p])
     );
 
     rn_payload #(
         .NUM_ENTRIES(part_entries(p))
     ) u_payload (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .dsp_pld_write    (dsp_pld_write[p]),
-        .port_pld_rd_idx  (port_pld_rd_idx[p]),
-        .pld_port_rd_data (pld_port_rd_data[p]),
-        .pld_port_rd_perr (pld_port_rd_perr[p])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .dsp_pld_write   (dsp_pld_write[p]),
+        .port_pld_rd_idx (port_pld_rd_idx[p]),
+        .pld_port_rd_data(pld_port_rd_data[p]),
+        .pld_port_rd_perr(pld_port_rd_perr[p])
     );
   end
 
@@ -240,35 +240,35 @@ module rn_cluster
           .ALU_ID    (a),
           .HAS_BRANCH(1'b1)
       ) u_alu (
-          .clk                (clk),
-          .rst_n              (rst_n),
-          .rob_all_flush      (fls_all_flush[FLUSH_PORT+a]),
-          .rcv_all_kill_mask  (rcv_all_kill_mask),
-          .rcv_all_clear_mask (rcv_all_clear_mask),
-          .rpl_all_cancel     (rpl_all_cancel),
-          .rpl_all_confirm    (rpl_all_confirm),
-          .prt_alu_sel        (prt_port_sel[a]),
-          .alu_pld_rd_idx     (port_pld_rd_idx[a]),
-          .pld_alu_rd_data    (pld_port_rd_data[a]),
-          .pld_alu_rd_perr    (pld_port_rd_perr[a]),
-          .alu_prf_rd_req     (port_prf_rd_req[2*a+1:2*a]),
-          .byp_alu_operand    (byp_port_operand[2*a+1:2*a]),
-          .byp_alu_use_rf     (byp_port_use_rf[2*a+1:2*a]),
-          .prf_alu_ecc        (prf_port_ecc[2*a+1:2*a]),
-          .prf_alu_syndrome   (prf_port_syndrome[2*a+1:2*a]),
-          .prf_alu_scrub_notice (prf_all_scrub_notice),
-          .alu_byp_fix        (port_byp_fix[2*a+1:2*a]),
-          .alu_fe_pc_req      (cls_fe_pc_req[a]),
-          .fe_alu_pc_rsp      (fe_cls_pc_rsp[a]),
-          .alu_rcv_result     (alu_rcv_result[a]),
-          .alu_all_wb_ex      (wb_ex[a]),
-          .alu_all_wb_r1      (wb_r1[a]),
-          .alu_all_wb_r2      (wb_r2[a]),
-          .alu_rob_cmp        (int_rob_cmp[a]),
-          .alu_prt_open       (port_prt_open[a]),
-          .alu_prt_release    (port_prt_release[a]),
-          .alu_prt_revert     (port_prt_revert[a]),
-          .alu_all_err        (port_all_err[a])
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .rob_all_flush       (fls_all_flush[FLUSH_PORT+a]),
+          .rcv_all_kill_mask   (rcv_all_kill_mask),
+          .rcv_all_clear_mask  (rcv_all_clear_mask),
+          .rpl_all_cancel      (rpl_all_cancel),
+          .rpl_all_confirm     (rpl_all_confirm),
+          .prt_alu_sel         (prt_port_sel[a]),
+          .alu_pld_rd_idx      (port_pld_rd_idx[a]),
+          .pld_alu_rd_data     (pld_port_rd_data[a]),
+          .pld_alu_rd_perr     (pld_port_rd_perr[a]),
+          .alu_prf_rd_req      (port_prf_rd_req[2*a+1:2*a]),
+          .byp_alu_operand     (byp_port_operand[2*a+1:2*a]),
+          .byp_alu_use_rf      (byp_port_use_rf[2*a+1:2*a]),
+          .prf_alu_ecc         (prf_port_ecc[2*a+1:2*a]),
+          .prf_alu_syndrome    (prf_port_syndrome[2*a+1:2*a]),
+          .prf_alu_scrub_notice(prf_all_scrub_notice),
+          .alu_byp_fix         (port_byp_fix[2*a+1:2*a]),
+          .alu_fe_pc_req       (cls_fe_pc_req[a]),
+          .fe_alu_pc_rsp       (fe_cls_pc_rsp[a]),
+          .alu_rcv_result      (alu_rcv_result[a]),
+          .alu_all_wb_ex       (wb_ex[a]),
+          .alu_all_wb_r1       (wb_r1[a]),
+          .alu_all_wb_r2       (wb_r2[a]),
+          .alu_rob_cmp         (int_rob_cmp[a]),
+          .alu_prt_open        (port_prt_open[a]),
+          .alu_prt_release     (port_prt_release[a]),
+          .alu_prt_revert      (port_prt_revert[a]),
+          .alu_all_err         (port_all_err[a])
       );
     end else begin : g_plain
       pc_req_t    alu_fe_pc_req_unused;
@@ -278,35 +278,35 @@ module rn_cluster
           .ALU_ID    (a),
           .HAS_BRANCH(1'b0)
       ) u_alu (
-          .clk                (clk),
-          .rst_n              (rst_n),
-          .rob_all_flush      (fls_all_flush[FLUSH_PORT+a]),
-          .rcv_all_kill_mask  (rcv_all_kill_mask),
-          .rcv_all_clear_mask (rcv_all_clear_mask),
-          .rpl_all_cancel     (rpl_all_cancel),
-          .rpl_all_confirm    (rpl_all_confirm),
-          .prt_alu_sel        (prt_port_sel[a]),
-          .alu_pld_rd_idx     (port_pld_rd_idx[a]),
-          .pld_alu_rd_data    (pld_port_rd_data[a]),
-          .pld_alu_rd_perr    (pld_port_rd_perr[a]),
-          .alu_prf_rd_req     (port_prf_rd_req[2*a+1:2*a]),
-          .byp_alu_operand    (byp_port_operand[2*a+1:2*a]),
-          .byp_alu_use_rf     (byp_port_use_rf[2*a+1:2*a]),
-          .prf_alu_ecc        (prf_port_ecc[2*a+1:2*a]),
-          .prf_alu_syndrome   (prf_port_syndrome[2*a+1:2*a]),
-          .prf_alu_scrub_notice (prf_all_scrub_notice),
-          .alu_byp_fix        (port_byp_fix[2*a+1:2*a]),
-          .alu_fe_pc_req      (alu_fe_pc_req_unused),
-          .fe_alu_pc_rsp      ('0),
-          .alu_rcv_result     (alu_rcv_result_unused),
-          .alu_all_wb_ex      (wb_ex[a]),
-          .alu_all_wb_r1      (wb_r1[a]),
-          .alu_all_wb_r2      (wb_r2[a]),
-          .alu_rob_cmp        (int_rob_cmp[a]),
-          .alu_prt_open       (port_prt_open[a]),
-          .alu_prt_release    (port_prt_release[a]),
-          .alu_prt_revert     (port_prt_revert[a]),
-          .alu_all_err        (port_all_err[a])
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .rob_all_flush       (fls_all_flush[FLUSH_PORT+a]),
+          .rcv_all_kill_mask   (rcv_all_kill_mask),
+          .rcv_all_clear_mask  (rcv_all_clear_mask),
+          .rpl_all_cancel      (rpl_all_cancel),
+          .rpl_all_confirm     (rpl_all_confirm),
+          .prt_alu_sel         (prt_port_sel[a]),
+          .alu_pld_rd_idx      (port_pld_rd_idx[a]),
+          .pld_alu_rd_data     (pld_port_rd_data[a]),
+          .pld_alu_rd_perr     (pld_port_rd_perr[a]),
+          .alu_prf_rd_req      (port_prf_rd_req[2*a+1:2*a]),
+          .byp_alu_operand     (byp_port_operand[2*a+1:2*a]),
+          .byp_alu_use_rf      (byp_port_use_rf[2*a+1:2*a]),
+          .prf_alu_ecc         (prf_port_ecc[2*a+1:2*a]),
+          .prf_alu_syndrome    (prf_port_syndrome[2*a+1:2*a]),
+          .prf_alu_scrub_notice(prf_all_scrub_notice),
+          .alu_byp_fix         (port_byp_fix[2*a+1:2*a]),
+          .alu_fe_pc_req       (alu_fe_pc_req_unused),
+          .fe_alu_pc_rsp       ('0),
+          .alu_rcv_result      (alu_rcv_result_unused),
+          .alu_all_wb_ex       (wb_ex[a]),
+          .alu_all_wb_r1       (wb_r1[a]),
+          .alu_all_wb_r2       (wb_r2[a]),
+          .alu_rob_cmp         (int_rob_cmp[a]),
+          .alu_prt_open        (port_prt_open[a]),
+          .alu_prt_release     (port_prt_release[a]),
+          .alu_prt_revert      (port_prt_revert[a]),
+          .alu_all_err         (port_all_err[a])
       );
     end
 
@@ -318,37 +318,37 @@ module rn_cluster
 
   // MULTIPLY AND DIVIDE PORT
   rn_mdu u_mdu (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .rob_all_flush      (fls_all_flush[FLUSH_PORT+PART_MDU]),
-      .rcv_all_kill_mask  (rcv_all_kill_mask),
-      .rcv_all_clear_mask (rcv_all_clear_mask),
-      .rpl_all_cancel     (rpl_all_cancel),
-      .rpl_all_confirm    (rpl_all_confirm),
-      .prt_mdu_sel        (prt_port_sel[PART_MDU]),
-      .mdu_pld_rd_idx     (port_pld_rd_idx[PART_MDU]),
-      .pld_mdu_rd_data    (pld_port_rd_data[PART_MDU]),
-      .pld_mdu_rd_perr    (pld_port_rd_perr[PART_MDU]),
-      .mdu_prf_rd_req     (port_prf_rd_req[RD_MDU+1:RD_MDU]),
-      .byp_mdu_operand    (byp_port_operand[RD_MDU+1:RD_MDU]),
-      .byp_mdu_use_rf     (byp_port_use_rf[RD_MDU+1:RD_MDU]),
-      .prf_mdu_ecc        (prf_port_ecc[RD_MDU+1:RD_MDU]),
-      .prf_mdu_syndrome   (prf_port_syndrome[RD_MDU+1:RD_MDU]),
-      .prf_mdu_fixed_data (prf_port_fixed_data[RD_MDU+1:RD_MDU]),
-      .prf_mdu_scrub_notice (prf_all_scrub_notice),
-      .wbs_mdu_slot_busy  (wbs_mdu_slot_busy),
-      .mdu_wbs_div_claim  (mdu_wbs_div_claim),
-      .mdu_wbs_slot_free  (mdu_wbs_slot_free),
-      .mdu_all_bus        (wkup_bus[0][BUS_MDU]),
-      .mdu_all_bus_copy   (mdu_all_bus_copy),
-      .mdu_all_wb_ex      (wb_ex[BUS_MDU]),
-      .mdu_all_wb_r1      (wb_r1[BUS_MDU]),
-      .mdu_all_wb_r2      (wb_r2[BUS_MDU]),
-      .mdu_rob_cmp        (int_rob_cmp[CMP_MDU]),
-      .mdu_prt_open       (port_prt_open[PART_MDU]),
-      .mdu_prt_release    (port_prt_release[PART_MDU]),
-      .mdu_prt_revert     (port_prt_revert[PART_MDU]),
-      .mdu_all_err        (port_all_err[PART_MDU])
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rob_all_flush       (fls_all_flush[FLUSH_PORT+PART_MDU]),
+      .rcv_all_kill_mask   (rcv_all_kill_mask),
+      .rcv_all_clear_mask  (rcv_all_clear_mask),
+      .rpl_all_cancel      (rpl_all_cancel),
+      .rpl_all_confirm     (rpl_all_confirm),
+      .prt_mdu_sel         (prt_port_sel[PART_MDU]),
+      .mdu_pld_rd_idx      (port_pld_rd_idx[PART_MDU]),
+      .pld_mdu_rd_data     (pld_port_rd_data[PART_MDU]),
+      .pld_mdu_rd_perr     (pld_port_rd_perr[PART_MDU]),
+      .mdu_prf_rd_req      (port_prf_rd_req[RD_MDU+1:RD_MDU]),
+      .byp_mdu_operand     (byp_port_operand[RD_MDU+1:RD_MDU]),
+      .byp_mdu_use_rf      (byp_port_use_rf[RD_MDU+1:RD_MDU]),
+      .prf_mdu_ecc         (prf_port_ecc[RD_MDU+1:RD_MDU]),
+      .prf_mdu_syndrome    (prf_port_syndrome[RD_MDU+1:RD_MDU]),
+      .prf_mdu_fixed_data  (prf_port_fixed_data[RD_MDU+1:RD_MDU]),
+      .prf_mdu_scrub_notice(prf_all_scrub_notice),
+      .wbs_mdu_slot_busy   (wbs_mdu_slot_busy),
+      .mdu_wbs_div_claim   (mdu_wbs_div_claim),
+      .mdu_wbs_slot_free   (mdu_wbs_slot_free),
+      .mdu_all_bus         (wkup_bus[0][BUS_MDU]),
+      .mdu_all_bus_copy    (mdu_all_bus_copy),
+      .mdu_all_wb_ex       (wb_ex[BUS_MDU]),
+      .mdu_all_wb_r1       (wb_r1[BUS_MDU]),
+      .mdu_all_wb_r2       (wb_r2[BUS_MDU]),
+      .mdu_rob_cmp         (int_rob_cmp[CMP_MDU]),
+      .mdu_prt_open        (port_prt_open[PART_MDU]),
+      .mdu_prt_release     (port_prt_release[PART_MDU]),
+      .mdu_prt_revert      (port_prt_revert[PART_MDU]),
+      .mdu_all_err         (port_all_err[PART_MDU])
   );
 
   for (genvar c = 1; c < NUM_BUS_COPIES; c++) begin : g_mdu_bus_copy
@@ -356,15 +356,15 @@ module rn_cluster
   end
 
   rn_wbsched u_wbsched (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .rob_all_flush     (fls_all_flush[FLUSH_WBS]),
-      .prt_wbs_mdu_sel   (prt_port_sel[PART_MDU]),
-      .mdu_wbs_div_claim (mdu_wbs_div_claim),
-      .mdu_wbs_slot_free (mdu_wbs_slot_free),
-      .wbs_mdu_slot_busy (wbs_mdu_slot_busy),
-      .prt_wbs_agu_sel   (prt_port_sel[PART_AGU1:PART_AGU0]),
-      .wbs_agu_fill_open (wbs_agu_fill_open)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rob_all_flush    (fls_all_flush[FLUSH_WBS]),
+      .prt_wbs_mdu_sel  (prt_port_sel[PART_MDU]),
+      .mdu_wbs_div_claim(mdu_wbs_div_claim),
+      .mdu_wbs_slot_free(mdu_wbs_slot_free),
+      .wbs_mdu_slot_busy(wbs_mdu_slot_busy),
+      .prt_wbs_agu_sel  (prt_port_sel[PART_AGU1:PART_AGU0]),
+      .wbs_agu_fill_open(wbs_agu_fill_open)
   );
 
   // ADDRESS-GENERATION PORTS
@@ -381,77 +381,77 @@ module rn_cluster
     rn_agu #(
         .AGU_ID(g)
     ) u_agu (
-        .clk                  (clk),
-        .rst_n                (rst_n),
-        .rob_all_flush        (fls_all_flush[FLUSH_PORT+Part]),
-        .rob_agu_flush_now    (rob_cls_flush),
-        .rcv_all_kill_mask    (rcv_all_kill_mask),
-        .rcv_all_clear_mask   (rcv_all_clear_mask),
-        .rpl_all_cancel       (rpl_all_cancel),
-        .rpl_all_confirm      (rpl_all_confirm),
-        .prt_agu_sel          (prt_port_sel[Part]),
-        .agu_pld_rd_idx       (port_pld_rd_idx[Part]),
-        .pld_agu_rd_data      (pld_port_rd_data[Part]),
-        .pld_agu_rd_perr      (pld_port_rd_perr[Part]),
-        .agu_prf_rd_req       (port_prf_rd_req[RD_AGU0+g]),
-        .byp_agu_operand      (byp_port_operand[RD_AGU0+g]),
-        .byp_agu_use_rf       (byp_port_use_rf[RD_AGU0+g]),
-        .prf_agu_ecc          (prf_port_ecc[RD_AGU0+g]),
-        .prf_agu_syndrome     (prf_port_syndrome[RD_AGU0+g]),
-        .prf_agu_fixed_data   (prf_port_fixed_data[RD_AGU0+g]),
-        .prf_agu_scrub_notice (prf_all_scrub_notice),
-        .prf_agu_init_done    (prf_dsp_init_done),
-        .agu_lsu_req          (int_lsu_req[g]),
-        .lsu_agu_rsp          (lsu_cls_rsp[g]),
-        .lsu_agu_fill_notice  (lsu_cls_fill_notice[g]),
-        .agu_lsu_fill_ready   (cls_lsu_fill_ready[g]),
-        .lsu_agu_fill_data    (lsu_cls_fill_data[g]),
-        .wbs_agu_fill_open    (wbs_agu_fill_open[g]),
-        .rpl_agu_load_open    (rpl_agu_load_open[g]),
-        .agu_rpl_slot_req     (agu_rpl_slot_req[g]),
-        .agu_rpl_slot_thread  (agu_rpl_slot_thread[g]),
-        .rpl_agu_slot_grant   (rpl_agu_slot_grant[g]),
-        .agu_rpl_resolve      (agu_rpl_resolve[g]),
-        .agu_all_bus          (wkup_bus[0][Bus]),
-        .agu_all_bus_copy     (agu_all_bus_copy),
-        .agu_all_wb_ex        (wb_ex[Bus]),
-        .agu_all_wb_r1        (wb_r1[Bus]),
-        .agu_all_wb_r2        (wb_r2[Bus]),
-        .agu_rob_ld_cmp       (int_rob_cmp[CMP_LD0+g]),
-        .agu_rob_sta_cmp      (int_rob_cmp[CMP_STA0+g]),
-        .agu_prt_open         (port_prt_open[Part]),
-        .agu_prt_release      (port_prt_release[Part]),
-        .agu_prt_revert       (port_prt_revert[Part]),
-        .agu_all_err          (port_all_err[Part])
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .rob_all_flush       (fls_all_flush[FLUSH_PORT+Part]),
+        .rob_agu_flush_now   (rob_cls_flush),
+        .rcv_all_kill_mask   (rcv_all_kill_mask),
+        .rcv_all_clear_mask  (rcv_all_clear_mask),
+        .rpl_all_cancel      (rpl_all_cancel),
+        .rpl_all_confirm     (rpl_all_confirm),
+        .prt_agu_sel         (prt_port_sel[Part]),
+        .agu_pld_rd_idx      (port_pld_rd_idx[Part]),
+        .pld_agu_rd_data     (pld_port_rd_data[Part]),
+        .pld_agu_rd_perr     (pld_port_rd_perr[Part]),
+        .agu_prf_rd_req      (port_prf_rd_req[RD_AGU0+g]),
+        .byp_agu_operand     (byp_port_operand[RD_AGU0+g]),
+        .byp_agu_use_rf      (byp_port_use_rf[RD_AGU0+g]),
+        .prf_agu_ecc         (prf_port_ecc[RD_AGU0+g]),
+        .prf_agu_syndrome    (prf_port_syndrome[RD_AGU0+g]),
+        .prf_agu_fixed_data  (prf_port_fixed_data[RD_AGU0+g]),
+        .prf_agu_scrub_notice(prf_all_scrub_notice),
+        .prf_agu_init_done   (prf_dsp_init_done),
+        .agu_lsu_req         (int_lsu_req[g]),
+        .lsu_agu_rsp         (lsu_cls_rsp[g]),
+        .lsu_agu_fill_notice (lsu_cls_fill_notice[g]),
+        .agu_lsu_fill_ready  (cls_lsu_fill_ready[g]),
+        .lsu_agu_fill_data   (lsu_cls_fill_data[g]),
+        .wbs_agu_fill_open   (wbs_agu_fill_open[g]),
+        .rpl_agu_load_open   (rpl_agu_load_open[g]),
+        .agu_rpl_slot_req    (agu_rpl_slot_req[g]),
+        .agu_rpl_slot_thread (agu_rpl_slot_thread[g]),
+        .rpl_agu_slot_grant  (rpl_agu_slot_grant[g]),
+        .agu_rpl_resolve     (agu_rpl_resolve[g]),
+        .agu_all_bus         (wkup_bus[0][Bus]),
+        .agu_all_bus_copy    (agu_all_bus_copy),
+        .agu_all_wb_ex       (wb_ex[Bus]),
+        .agu_all_wb_r1       (wb_r1[Bus]),
+        .agu_all_wb_r2       (wb_r2[Bus]),
+        .agu_rob_ld_cmp      (int_rob_cmp[CMP_LD0+g]),
+        .agu_rob_sta_cmp     (int_rob_cmp[CMP_STA0+g]),
+        .agu_prt_open        (port_prt_open[Part]),
+        .agu_prt_release     (port_prt_release[Part]),
+        .agu_prt_revert      (port_prt_revert[Part]),
+        .agu_all_err         (port_all_err[Part])
     );
   end
 
   // STORE-DATA PORT
   rn_std u_std (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .rob_all_flush      (fls_all_flush[FLUSH_PORT+PART_STD]),
-      .rcv_all_kill_mask  (rcv_all_kill_mask),
-      .rcv_all_clear_mask (rcv_all_clear_mask),
-      .rpl_all_cancel     (rpl_all_cancel),
-      .rpl_all_confirm    (rpl_all_confirm),
-      .prt_std_sel        (prt_port_sel[PART_STD]),
-      .std_pld_rd_idx     (port_pld_rd_idx[PART_STD]),
-      .pld_std_rd_data    (pld_port_rd_data[PART_STD]),
-      .pld_std_rd_perr    (pld_port_rd_perr[PART_STD]),
-      .std_prf_rd_req     (port_prf_rd_req[RD_STD]),
-      .byp_std_operand    (byp_port_operand[RD_STD]),
-      .byp_std_use_rf     (byp_port_use_rf[RD_STD]),
-      .prf_std_ecc        (prf_port_ecc[RD_STD]),
-      .prf_std_syndrome   (prf_port_syndrome[RD_STD]),
-      .prf_std_fixed_data (prf_port_fixed_data[RD_STD]),
-      .prf_std_scrub_notice (prf_all_scrub_notice),
-      .std_lsu_data       (int_lsu_std),
-      .std_rob_cmp        (int_rob_cmp[CMP_STD]),
-      .std_prt_open       (port_prt_open[PART_STD]),
-      .std_prt_release    (port_prt_release[PART_STD]),
-      .std_prt_revert     (port_prt_revert[PART_STD]),
-      .std_all_err        (port_all_err[PART_STD])
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rob_all_flush       (fls_all_flush[FLUSH_PORT+PART_STD]),
+      .rcv_all_kill_mask   (rcv_all_kill_mask),
+      .rcv_all_clear_mask  (rcv_all_clear_mask),
+      .rpl_all_cancel      (rpl_all_cancel),
+      .rpl_all_confirm     (rpl_all_confirm),
+      .prt_std_sel         (prt_port_sel[PART_STD]),
+      .std_pld_rd_idx      (port_pld_rd_idx[PART_STD]),
+      .pld_std_rd_data     (pld_port_rd_data[PART_STD]),
+      .pld_std_rd_perr     (pld_port_rd_perr[PART_STD]),
+      .std_prf_rd_req      (port_prf_rd_req[RD_STD]),
+      .byp_std_operand     (byp_port_operand[RD_STD]),
+      .byp_std_use_rf      (byp_port_use_rf[RD_STD]),
+      .prf_std_ecc         (prf_port_ecc[RD_STD]),
+      .prf_std_syndrome    (prf_port_syndrome[RD_STD]),
+      .prf_std_fixed_data  (prf_port_fixed_data[RD_STD]),
+      .prf_std_scrub_notice(prf_all_scrub_notice),
+      .std_lsu_data        (int_lsu_std),
+      .std_rob_cmp         (int_rob_cmp[CMP_STD]),
+      .std_prt_open        (port_prt_open[PART_STD]),
+      .std_prt_release     (port_prt_release[PART_STD]),
+      .std_prt_revert      (port_prt_revert[PART_STD]),
+      .std_all_err         (port_all_err[PART_STD])
   );
 
   // REGISTER FILE AND BYPASS
@@ -468,7 +468,7 @@ module rn_cluster
       .rpl_prf_scrub_req   (rpl_prf_scrub_req),
       .prf_rpl_scrub_ready (prf_rpl_scrub_ready),
       .prf_all_scrub_done  (prf_all_scrub_done),
-      .prf_all_scrub_notice (prf_all_scrub_notice),
+      .prf_all_scrub_notice(prf_all_scrub_notice),
       .prf_dsp_init_done   (prf_dsp_init_done)
   );
 
@@ -476,61 +476,61 @@ module rn_cluster
   assign port_byp_fix[NUM_RD-1:2*NUM_ALU] = '0;
 
   rn_bypass u_bypass (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .port_byp_rd_req    (port_prf_rd_req),
-      .port_byp_fix       (port_byp_fix),
-      .wb_ex              (wb_ex),
-      .wb_r1              (wb_r1),
-      .wb_r2              (wb_r2),
-      .prf_byp_rd_data    (prf_byp_rd_data),
-      .prf_byp_fixed_data (prf_port_fixed_data),
-      .byp_port_operand   (byp_port_operand),
-      .byp_port_use_rf    (byp_port_use_rf)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .port_byp_rd_req   (port_prf_rd_req),
+      .port_byp_fix      (port_byp_fix),
+      .wb_ex             (wb_ex),
+      .wb_r1             (wb_r1),
+      .wb_r2             (wb_r2),
+      .prf_byp_rd_data   (prf_byp_rd_data),
+      .prf_byp_fixed_data(prf_port_fixed_data),
+      .byp_port_operand  (byp_port_operand),
+      .byp_port_use_rf   (byp_port_use_rf)
   );
 
   // REPLAY AND RECOVERY
   rn_replay u_replay (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .rob_all_flush       (fls_all_flush[FLUSH_RPL]),
-      .prt_rpl_agu_sel     (prt_port_sel[PART_AGU1:PART_AGU0]),
-      .agu_rpl_slot_req    (agu_rpl_slot_req),
-      .agu_rpl_slot_thread (agu_rpl_slot_thread),
-      .rpl_agu_slot_grant  (rpl_agu_slot_grant),
-      .agu_rpl_resolve     (agu_rpl_resolve),
-      .rpl_agu_load_open   (rpl_agu_load_open),
-      .port_rpl_err        (port_all_err),
-      .rpl_prf_scrub_req   (rpl_prf_scrub_req),
-      .prf_rpl_scrub_ready (prf_rpl_scrub_ready),
-      .rpl_prt_epoch       (rpl_prt_epoch),
-      .rpl_all_cancel      (rpl_all_cancel),
-      .rpl_all_confirm     (rpl_all_confirm)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rob_all_flush      (fls_all_flush[FLUSH_RPL]),
+      .prt_rpl_agu_sel    (prt_port_sel[PART_AGU1:PART_AGU0]),
+      .agu_rpl_slot_req   (agu_rpl_slot_req),
+      .agu_rpl_slot_thread(agu_rpl_slot_thread),
+      .rpl_agu_slot_grant (rpl_agu_slot_grant),
+      .agu_rpl_resolve    (agu_rpl_resolve),
+      .rpl_agu_load_open  (rpl_agu_load_open),
+      .port_rpl_err       (port_all_err),
+      .rpl_prf_scrub_req  (rpl_prf_scrub_req),
+      .prf_rpl_scrub_ready(prf_rpl_scrub_ready),
+      .rpl_prt_epoch      (rpl_prt_epoch),
+      .rpl_all_cancel     (rpl_all_cancel),
+      .rpl_all_confirm    (rpl_all_confirm)
   );
 
   rn_recover u_recover (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .rob_all_flush      (fls_all_flush[FLUSH_RCV]),
-      .alu_rcv_result     (alu_rcv_result),
-      .rpl_all_cancel     (rpl_all_cancel),
-      .port_rcv_err       (port_all_err),
-      .prf_rcv_scrub_done (prf_all_scrub_done),
-      .rcv_all_kill_mask  (rcv_all_kill_mask),
-      .rcv_all_clear_mask (rcv_all_clear_mask),
-      .rcv_fls_kill_mask  (rcv_fls_kill_mask),
-      .rcv_fls_clear_mask (rcv_fls_clear_mask),
-      .rcv_fe_resolve     (int_fe_resolve),
-      .rcv_dsp_reserve    (rcv_dsp_reserve),
-      .apb_psel           (apb_psel),
-      .apb_penable        (apb_penable),
-      .apb_pwrite         (apb_pwrite),
-      .apb_paddr          (apb_paddr),
-      .apb_pwdata         (apb_pwdata),
-      .apb_prdata         (apb_prdata),
-      .apb_pready         (apb_pready),
-      .apb_pslverr        (apb_pslverr),
-      .rcv_irq            (cls_irq)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rob_all_flush     (fls_all_flush[FLUSH_RCV]),
+      .alu_rcv_result    (alu_rcv_result),
+      .rpl_all_cancel    (rpl_all_cancel),
+      .port_rcv_err      (port_all_err),
+      .prf_rcv_scrub_done(prf_all_scrub_done),
+      .rcv_all_kill_mask (rcv_all_kill_mask),
+      .rcv_all_clear_mask(rcv_all_clear_mask),
+      .rcv_fls_kill_mask (rcv_fls_kill_mask),
+      .rcv_fls_clear_mask(rcv_fls_clear_mask),
+      .rcv_fe_resolve    (int_fe_resolve),
+      .rcv_dsp_reserve   (rcv_dsp_reserve),
+      .apb_psel          (apb_psel),
+      .apb_penable       (apb_penable),
+      .apb_pwrite        (apb_pwrite),
+      .apb_paddr         (apb_paddr),
+      .apb_pwdata        (apb_pwdata),
+      .apb_prdata        (apb_prdata),
+      .apb_pready        (apb_pready),
+      .apb_pslverr       (apb_pslverr),
+      .rcv_irq           (cls_irq)
   );
 
 endmodule

@@ -267,9 +267,8 @@ module rn_dispatch
         need = int'(park_need_q[p]);
 
         // Partition inputs on the left, the small dispatch terms on the right
-        claim = park_here && (need > 0) && (other_count <= part_entries(p) - other_ds2 - need)
-                && (own_count - other_count - reserve
-                    >= other_ds2 + need - own_ds2 - part_entries(p));
+        claim = park_here && (need > 0) && (other_count <= part_entries(p) - other_ds2 - need) &&
+            (own_count - other_count - reserve >= other_ds2 + need - own_ds2 - part_entries(p));
 
         for (int n = 0; n < Width; n++) begin
           covers_by_turn[t][p][n] = free >= promised + n + 1;
@@ -330,23 +329,34 @@ module rn_dispatch
 
   assign own_waiting = bit_pick(hold_here, ds1_thread) || bit_pick(offer_here, ds1_thread);
   assign other_park = park_present && (park_thread_q == other_thread);
-  assign other_waiting = TwoThreads
-                         && ((other_park && park_here) || bit_pick(hold_here, other_thread)
-                             || bit_pick(offer_here, other_thread));
+  assign other_waiting = TwoThreads && ((other_park && park_here) || bit_pick(
+      hold_here, other_thread
+  ) || bit_pick(
+      offer_here, other_thread
+  ));
   assign other_first = other_waiting && (!other_park || park_ready || !own_waiting);
   assign park_possible = other_waiting && (!other_park || park_ready);
   assign choice_valid = other_waiting || own_waiting;
   assign choice_thread = other_first ? other_thread : ds1_thread;
 
-  assign own_group = bit_pick(hold_present, ds1_thread) ? group_pick(hold_q, ds1_thread) :
-      ren_group_taken;
-  assign other_group = other_park ? park_q :
-      bit_pick(hold_present, other_thread) ? group_pick(hold_q, other_thread) : ren_group_taken;
+  assign own_group = bit_pick(
+      hold_present, ds1_thread
+  ) ? group_pick(
+      hold_q, ds1_thread
+  ) : ren_group_taken;
+  assign other_group = other_park ? park_q : bit_pick(
+      hold_present, other_thread
+  ) ? group_pick(
+      hold_q, other_thread
+  ) : ren_group_taken;
   assign choice_group = other_first ? other_group : own_group;
 
   assign choice_park = other_first && other_park;
-  assign choice_hold = other_first ? !other_park && bit_pick(hold_present, other_thread) :
-      bit_pick(hold_present, ds1_thread);
+  assign choice_hold = other_first ? !other_park && bit_pick(
+      hold_present, other_thread
+  ) : bit_pick(
+      hold_present, ds1_thread
+  );
   assign choice_offer = !choice_park && !choice_hold;
 
   // REGISTER STATUS READS
@@ -413,13 +423,13 @@ module rn_dispatch
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      ds1_uop[i]        = ds1_group[i].uop;
+      ds1_uop[i] = ds1_group[i].uop;
       ds1_src_tag[i][0] = ds1_group[i].src1_tag;
       ds1_src_tag[i][1] = ds1_group[i].src2_tag;
-      ds1_dest_tag[i]   = ds1_group[i].dest_tag;
-      ds2_dest_tag[i]   = ds2_group[i].dest_tag;
-      ds1_live[i]       = ds1_valid[i] && !ds1_flushed
-                          && !br_killed(ds1_group[i].br_mask, rcv_all_kill_mask);
+      ds1_dest_tag[i] = ds1_group[i].dest_tag;
+      ds2_dest_tag[i] = ds2_group[i].dest_tag;
+      ds1_live[i] = ds1_valid[i] && !ds1_flushed &&
+          !br_killed(ds1_group[i].br_mask, rcv_all_kill_mask);
     end
   end
 
@@ -463,7 +473,7 @@ module rn_dispatch
   localparam int FailHold = 7;  // holding registers, one copy per thread
   localparam int FailCopies = FailHold + NUM_THREADS;
 
-  (* keep *) thread_t [FailCopies-1:0] turn_fail_q;
+  (* keep *)thread_t    [FailCopies-1:0] turn_fail_q;
   logic       [FailCopies-1:0] ds1_fail_copy;
   logic       [FailCopies-1:0] ds1_load_copy;  // the DS1 slot takes the chosen group
   logic                        ds1_slot_load;
@@ -474,8 +484,9 @@ module rn_dispatch
   thread_t                     turn_credit_d;
 
   for (genvar c = 0; c < FailCopies; c++) begin : g_fail
-    assign ds1_fail_copy[c] = ds1_occupied && !ds1_credit_ok
-                              && !thread_flushed(rob_all_flush, turn_fail_q[c]);
+    assign ds1_fail_copy[c] = ds1_occupied && !ds1_credit_ok && !thread_flushed(
+        rob_all_flush, turn_fail_q[c]
+    );
     assign ds1_load_copy[c] = !ds1_fail_copy[c] || park_possible;
   end
 
@@ -518,7 +529,7 @@ module rn_dispatch
         end
       end
       ds2_thread_credit_q <= ds1_thread;
-      ds2_slot_thread_q <= ds1_thread;
+      ds2_slot_thread_q   <= ds1_thread;
       for (int i = 0; i < Width; i++) begin
         recirc_op_q[i] <= recirc_d && ds2_slot_d[i].valid;
       end
@@ -798,9 +809,9 @@ module rn_dispatch
     ds2_pick_ok = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
-        ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !ds2_idle_write_q[p]
-                               && !thread_flushed(rob_all_flush, ds2_thread_part_q[p]);
-        ds2_entry_idx[p][i]  = '0;
+        ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !ds2_idle_write_q[p] &&
+            !thread_flushed(rob_all_flush, ds2_thread_part_q[p]);
+        ds2_entry_idx[p][i] = '0;
         for (int k = 0; k < Width; k++) begin
           if (ds2_rank_sel_q[p][i][k]) begin
             ds2_entry_idx[p][i] = ds2_entry_idx[p][i] | ds2_pick_idx_q[p][k];
@@ -911,12 +922,12 @@ module rn_dispatch
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
         dsp_prt_write[p][i].valid = ds2_part_write[p][i];
-        dsp_prt_write[p][i].idx   = ds2_entry_idx[p][i];
-        dsp_prt_write[p][i].ent   = ds2_entry[i];
+        dsp_prt_write[p][i].idx = ds2_entry_idx[p][i];
+        dsp_prt_write[p][i].ent = ds2_entry[i];
         dsp_prt_write[p][i].ent.thread = thread_of(ds2_thread_part_q[p]);
         dsp_pld_write[p][i].valid = dsp_prt_write[p][i].valid;
-        dsp_pld_write[p][i].idx   = ds2_entry_idx[p][i];
-        dsp_pld_write[p][i].data  = ds2_payload[i];
+        dsp_pld_write[p][i].idx = ds2_entry_idx[p][i];
+        dsp_pld_write[p][i].data = ds2_payload[i];
       end
     end
   end

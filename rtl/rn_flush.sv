@@ -10,12 +10,12 @@ module rn_flush
     output thread_vec_t [   NUM_ENT_FLUSH-1:0] fls_ent_flush,
     output thread_vec_t [   NUM_REG_FLUSH-1:0] fls_reg_flush,
 
-    input cmp_t        [   NUM_CMP-1:0] int_rob_cmp,
+    input cmp_t        [    NUM_CMP-1:0] int_rob_cmp,
     input br_mask_t    [NUM_THREADS-1:0] rcv_fls_kill_mask,
     input br_mask_t    [NUM_THREADS-1:0] rcv_fls_clear_mask,
-    input br_resolve_t [NUM_BR_ALU-1:0] int_fe_resolve,
-    input lsu_req_t    [           1:0] int_lsu_req,
-    input std_data_t                    int_lsu_std,
+    input br_resolve_t [ NUM_BR_ALU-1:0] int_fe_resolve,
+    input lsu_req_t    [            1:0] int_lsu_req,
+    input std_data_t                     int_lsu_std,
 
     output cmp_t        [   NUM_CMP-1:0] cls_rob_cmp,
     output br_mask_t                     cls_all_kill_mask,

@@ -16,24 +16,24 @@ module rn_mdu
     input  payload_t pld_mdu_rd_data,
     input  logic     pld_mdu_rd_perr,
 
-    output rd_req_t   [1:0] mdu_prf_rd_req,
-    input  xdata_t    [1:0] byp_mdu_operand,
-    input  logic      [1:0] byp_mdu_use_rf,
-    input  ecc_flag_t [1:0] prf_mdu_ecc,
-    input  ecc_t      [1:0] prf_mdu_syndrome,
-    input  xdata_t    [1:0] prf_mdu_fixed_data,
-    input  scrub_notice_pair_t prf_mdu_scrub_notice,
+    output rd_req_t            [1:0] mdu_prf_rd_req,
+    input  xdata_t             [1:0] byp_mdu_operand,
+    input  logic               [1:0] byp_mdu_use_rf,
+    input  ecc_flag_t          [1:0] prf_mdu_ecc,
+    input  ecc_t               [1:0] prf_mdu_syndrome,
+    input  xdata_t             [1:0] prf_mdu_fixed_data,
+    input  scrub_notice_pair_t       prf_mdu_scrub_notice,
 
     input  logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy,
     output slot_claim_t                 mdu_wbs_div_claim,
     output logic        [WBS_SLOTS-1:0] mdu_wbs_slot_free,
 
-    output bus_t       mdu_all_bus,
-    output bus_t [NUM_BUS_COPIES-1:1] mdu_all_bus_copy,  // copies of the bus for other loads
-    output tag_valid_t mdu_all_wb_ex,
-    output wb_t        mdu_all_wb_r1,
-    output wb_t        mdu_all_wb_r2,
-    output cmp_t       mdu_rob_cmp,
+    output bus_t                            mdu_all_bus,
+    output bus_t       [NUM_BUS_COPIES-1:1] mdu_all_bus_copy,  // copies of the bus for other loads
+    output tag_valid_t                      mdu_all_wb_ex,
+    output wb_t                             mdu_all_wb_r1,
+    output wb_t                             mdu_all_wb_r2,
+    output cmp_t                            mdu_rob_cmp,
 
     output port_open_t         mdu_prt_open,
     output ent_release_t [1:0] mdu_prt_release,
@@ -134,117 +134,117 @@ module rn_mdu
     return rec;
   endfunction
 
-  op_rec_t                     rr_d;
-  logic                        rr_valid_q;
-  op_rec_t                     rr_q;
-  logic                        rr_load;
-  logic                        rr_fix;
-  logic                        rr_plain;
-  logic                        rr_mul;
-  logic                        rr_dead;
-  logic                        rr_flushed;
-  logic                        rr_taken_q;
-  logic                        rr_dropped;
-  logic                        rr_dropped_mul;
+  op_rec_t                          rr_d;
+  logic                             rr_valid_q;
+  op_rec_t                          rr_q;
+  logic                             rr_load;
+  logic                             rr_fix;
+  logic                             rr_plain;
+  logic                             rr_mul;
+  logic                             rr_dead;
+  logic                             rr_flushed;
+  logic                             rr_taken_q;
+  logic                             rr_dropped;
+  logic                             rr_dropped_mul;
 
-  logic                        rc_valid_q;
-  op_rec_t                     rc_q;
-  logic                        unused_rc_load;  // data enables do not wait for the kill
-  ex_rec_t                     rc_pld_q;
-  logic                        rc_mul;
-  logic                        rc_dead;
-  logic                        rc_flushed;
-  logic        [          1:0] rc_src_rf;
-  ex_rec_t                     rr_pld;
-  fix_rec_t                    rc_fix_d;
+  logic                             rc_valid_q;
+  op_rec_t                          rc_q;
+  logic                             unused_rc_load;  // data enables do not wait for the kill
+  ex_rec_t                          rc_pld_q;
+  logic                             rc_mul;
+  logic                             rc_dead;
+  logic                             rc_flushed;
+  logic        [               1:0] rc_src_rf;
+  ex_rec_t                          rr_pld;
+  fix_rec_t                         rc_fix_d;
 
-  logic                        ex_in_valid;
-  op_rec_t                     ex_in_rec;
-  logic                        ex_valid_q;
-  op_rec_t                     ex_ctl_q;
-  ex_rec_t                     ex_q;
-  fix_rec_t                    ex_fix_q;
-  logic                        unused_ex_load;
-  logic                        ex_flushed;
-  logic                        ex_run;
-  logic                        ex_killed;
-  logic                        ex_live;
-  logic                        ex_fix;
-  logic        [          1:0] ex_src_fix;
-  xdata_t      [          1:0] ex_operand;
-  ecc_t        [          1:0] ex_syndrome;
-  logic        [          1:0] ex_src_rf;
-  logic        [          1:0] ex_src_single;
-  logic        [          1:0] ex_src_double;
-  logic                        ex_mcheck;
-  logic                        ex_replay;
-  logic        [          1:0] ex_single_named;
-  logic                        ex_err_src;
-  logic                        ex_err_found;
-  logic                        ex_err_load;
-  logic                        ex_is_mul;
-  logic                        ex_is_div;
-  logic                        mul_take;
-  logic                        mul_start;
-  logic                        div_take;
-  logic                        div_start;
+  logic                             ex_in_valid;
+  op_rec_t                          ex_in_rec;
+  logic                             ex_valid_q;
+  op_rec_t                          ex_ctl_q;
+  ex_rec_t                          ex_q;
+  fix_rec_t                         ex_fix_q;
+  logic                             unused_ex_load;
+  logic                             ex_flushed;
+  logic                             ex_run;
+  logic                             ex_killed;
+  logic                             ex_live;
+  logic                             ex_fix;
+  logic        [               1:0] ex_src_fix;
+  xdata_t      [               1:0] ex_operand;
+  ecc_t        [               1:0] ex_syndrome;
+  logic        [               1:0] ex_src_rf;
+  logic        [               1:0] ex_src_single;
+  logic        [               1:0] ex_src_double;
+  logic                             ex_mcheck;
+  logic                             ex_replay;
+  logic        [               1:0] ex_single_named;
+  logic                             ex_err_src;
+  logic                             ex_err_found;
+  logic                             ex_err_load;
+  logic                             ex_is_mul;
+  logic                             ex_is_div;
+  logic                             mul_take;
+  logic                             mul_start;
+  logic                             div_take;
+  logic                             div_start;
 
-  logic        [MulStages-1:0] mul_valid_q;
-  mul_rec_t    [MulStages-1:0] mul_q;
-  logic        [MulStages-1:0] mul_run;
-  logic        [MulStages-1:0] mul_live;
-  mul_rec_t                    mul_ex1;
-  logic        [   2*XLEN-1:0] mul_product;
-  xdata_t                      mul_result;
+  logic        [     MulStages-1:0] mul_valid_q;
+  mul_rec_t    [     MulStages-1:0] mul_q;
+  logic        [     MulStages-1:0] mul_run;
+  logic        [     MulStages-1:0] mul_live;
+  mul_rec_t                         mul_ex1;
+  logic        [        2*XLEN-1:0] mul_product;
+  xdata_t                           mul_result;
 
-  logic                        div_busy;
-  logic                        div_launch;
-  logic                        div_dead;
-  logic                        div_launch_live;
-  logic                        div_last_live;
-  logic                        div_slot_taken;
-  slot_claim_t                 div_slot_held;
-  slot_claim_t                 div_slot_free;
-  logic                        div_last;
-  preg_t                       div_dest_tag;
-  rob_idx_t                    div_rob_idx;
-  ent_idx_t                    div_idx;
-  logic                        div_part;
-  thread_t                     div_thread;
-  logic                        div_flushed;
-  br_mask_t                    div_br_mask;
-  logic                        div_mcheck;
-  xdata_t                      div_result;
+  logic                             div_busy;
+  logic                             div_launch;
+  logic                             div_dead;
+  logic                             div_launch_live;
+  logic                             div_last_live;
+  logic                             div_slot_taken;
+  slot_claim_t                      div_slot_held;
+  slot_claim_t                      div_slot_free;
+  logic                             div_last;
+  preg_t                            div_dest_tag;
+  rob_idx_t                         div_rob_idx;
+  ent_idx_t                         div_idx;
+  logic                             div_part;
+  thread_t                          div_thread;
+  logic                             div_flushed;
+  br_mask_t                         div_br_mask;
+  logic                             div_mcheck;
+  xdata_t                           div_result;
 
   // One copy of the bus per partition, one for dispatch and one for rn_regstat
-  (* keep *) logic  [NUM_BUS_COPIES-1:0] bus_valid_q;
-  (* keep *) preg_t [NUM_BUS_COPIES-1:0] bus_tag_q;
-  logic                        bus_load;
-  logic                        bus_tag_load;
-  preg_t                       bus_tag_d;
+  (* keep *)logic        [NUM_BUS_COPIES-1:0] bus_valid_q;
+  (* keep *)preg_t       [NUM_BUS_COPIES-1:0] bus_tag_q;
+  logic                             bus_load;
+  logic                             bus_tag_load;
+  preg_t                            bus_tag_d;
 
-  logic                        r1_valid_q;
-  r1_rec_t                     r1_q;
-  logic                        r1_load;
-  logic                        r1_take;
-  logic                        r1_write;
-  logic                        r1_killed;
-  logic                        r1_flushed;
-  r1_rec_t                     r1_d;
-  logic                        r1_complete;
+  logic                             r1_valid_q;
+  r1_rec_t                          r1_q;
+  logic                             r1_load;
+  logic                             r1_take;
+  logic                             r1_write;
+  logic                             r1_killed;
+  logic                             r1_flushed;
+  r1_rec_t                          r1_d;
+  logic                             r1_complete;
 
-  logic                        r2_valid_q;
-  preg_t                       r2_tag_q;
-  xdata_t                      r2_data_q;
+  logic                             r2_valid_q;
+  preg_t                            r2_tag_q;
+  xdata_t                           r2_data_q;
 
-  logic                        div_fix_slot;
-  logic        [WBS_SLOTS-1:0] slot_free;
+  logic                             div_fix_slot;
+  logic        [     WBS_SLOTS-1:0] slot_free;
 
-  logic                        revert_valid_q;
-  revert_rec_t                 revert_q;
-  err_event_t                  err_d;
-  logic                        err_valid_q;
-  err_event_t                  err_data_q;
+  logic                             revert_valid_q;
+  revert_rec_t                      revert_q;
+  err_event_t                       err_d;
+  logic                             err_valid_q;
+  err_event_t                       err_data_q;
 
   // SELECT INTO RR
   assign rr_d = '{

@@ -9,7 +9,7 @@ package rn_pkg;
 `ifndef RN_CFG_FORMAL
 `ifndef RN_CFG_FORMAL_SMT
 `ifndef RN_CFG_DEFAULT
-`define RN_CFG_DEFAULT
+  `define RN_CFG_DEFAULT
 `endif
 `endif
 `endif
@@ -235,9 +235,9 @@ package rn_pkg;
 
   // Memory access size
   typedef enum logic [1:0] {
-    MEM_BYTE = 2'd0,
-    MEM_HALF = 2'd1,
-    MEM_WORD = 2'd2,
+    MEM_BYTE   = 2'd0,
+    MEM_HALF   = 2'd1,
+    MEM_WORD   = 2'd2,
     MEM_DOUBLE = 2'd3
   } mem_size_e;
 
@@ -374,20 +374,20 @@ package rn_pkg;
   } bus_t;
 
   typedef struct packed {
-    logic valid;
+    logic  valid;
     preg_t tag;
   } tag_valid_t;
 
   // Write-port record in R1, and the same in R2 for the bypass
   typedef struct packed {
-    logic valid;
-    preg_t tag;
+    logic   valid;
+    preg_t  tag;
     xdata_t data;
   } wb_t;
 
   // Register-file read request in RR
   typedef struct packed {
-    logic valid;
+    logic  valid;
     preg_t tag;
   } rd_req_t;
 
@@ -482,7 +482,7 @@ package rn_pkg;
 
   // Fill data, two cycles after the notice transfer
   typedef struct packed {
-    logic valid;
+    logic   valid;
     xdata_t data;
   } fill_data_t;
 
@@ -495,11 +495,11 @@ package rn_pkg;
 
   // ERRORS
   typedef enum logic [2:0] {
-    ERR_NONE = 3'd0,
-    ERR_ECC_SINGLE = 3'd1,  // corrected
-    ERR_ECC_DOUBLE = 3'd2,  // machine check
-    ERR_PARITY = 3'd3,      // payload parity, machine check
-    ERR_SCRUB_DOUBLE = 3'd4 // found uncorrectable by the scrub read
+    ERR_NONE         = 3'd0,
+    ERR_ECC_SINGLE   = 3'd1,  // corrected
+    ERR_ECC_DOUBLE   = 3'd2,  // machine check
+    ERR_PARITY       = 3'd3,  // payload parity, machine check
+    ERR_SCRUB_DOUBLE = 3'd4   // found uncorrectable by the scrub read
   } err_kind_e;
 
   // An event names every source register with a single-bit error, whatever its kind,
@@ -521,7 +521,7 @@ package rn_pkg;
 
   // Scrub request and its end
   typedef struct packed {
-    logic valid;
+    logic  valid;
     preg_t tag;
   } scrub_req_t;
 
@@ -576,9 +576,10 @@ package rn_pkg;
     unique case (uop)
       UOP_MUL, UOP_MULH, UOP_MULHSU, UOP_MULHU, UOP_MULW,
       UOP_DIV, UOP_DIVU, UOP_REM, UOP_REMU,
-      UOP_DIVW, UOP_DIVUW, UOP_REMW, UOP_REMUW: return CLASS_MDU;
-      UOP_LB, UOP_LH, UOP_LW, UOP_LD, UOP_LBU, UOP_LHU, UOP_LWU,
-      UOP_SB, UOP_SH, UOP_SW, UOP_SD: return CLASS_AGU;
+      UOP_DIVW, UOP_DIVUW, UOP_REMW, UOP_REMUW:
+      return CLASS_MDU;
+      UOP_LB, UOP_LH, UOP_LW, UOP_LD, UOP_LBU, UOP_LHU, UOP_LWU, UOP_SB, UOP_SH, UOP_SW, UOP_SD:
+      return CLASS_AGU;
       UOP_STD: return CLASS_STD;
       default: return CLASS_ALU;
     endcase

@@ -14,13 +14,13 @@ module rn_port_stage
     input thread_vec_t rob_all_flush,
     input br_mask_t rcv_all_kill_mask,
     input br_mask_t rcv_all_clear_mask,
-    input shadow_t  rpl_all_cancel,
-    input shadow_t  rpl_all_confirm,
+    input shadow_t rpl_all_cancel,
+    input shadow_t rpl_all_confirm,
 
-    input logic             prev_valid,
-    input logic             prev_squash,  // flushed or cancelled, found per entry before the pick
-    input thread_t          prev_thread,  // flush of this thread drops the record
-    input logic [REC_W-1:0] prev_rec,    // ends with the branch mask, then the shadow
+    input logic prev_valid,
+    input logic prev_squash,  // flushed or cancelled, found per entry before the pick
+    input thread_t prev_thread,  // flush of this thread drops the record
+    input logic [REC_W-1:0] prev_rec,  // ends with the branch mask, then the shadow
 
     output logic             stage_load,     // enable of the port's own fields of this stage
     output logic             stage_valid_q,
@@ -59,7 +59,9 @@ module rn_port_stage
   end else begin : g_squash_here
     logic unused_inputs;
 
-    assign entry_squashed = thread_flushed(rob_all_flush, prev_thread) || (ENTRY_CANCEL && shadow_hit(
+    assign entry_squashed = thread_flushed(
+        rob_all_flush, prev_thread
+    ) || (ENTRY_CANCEL && shadow_hit(
         prev.shadow, rpl_all_cancel
     ));
     assign unused_inputs = prev_squash;

@@ -15,9 +15,9 @@ module rn_prf
 
     input wb_t [NUM_WR-1:0] port_prf_wr,
 
-    input  scrub_req_t  rpl_prf_scrub_req,
-    output logic        prf_rpl_scrub_ready,
-    output scrub_done_t prf_all_scrub_done,
+    input  scrub_req_t         rpl_prf_scrub_req,
+    output logic               prf_rpl_scrub_ready,
+    output scrub_done_t        prf_all_scrub_done,
     output scrub_notice_pair_t prf_all_scrub_notice,
 
     output logic prf_dsp_init_done
@@ -89,11 +89,11 @@ module rn_prf
   end
 
   // READ PORTS
-  word_t [NUM_RD-1:0] rd_word_ex;
-  logic  [NUM_RD-1:0] rd_valid_ex;
-  ecc_t  [NUM_RD-1:0] rd_check_fixed_unused;
-  scrub_notice_t      forward_notice;  // scrub write of this cycle, from flops
-  word_t              forward_word;
+  word_t         [NUM_RD-1:0] rd_word_ex;
+  logic          [NUM_RD-1:0] rd_valid_ex;
+  ecc_t          [NUM_RD-1:0] rd_check_fixed_unused;
+  scrub_notice_t              forward_notice;  // scrub write of this cycle, from flops
+  word_t                      forward_word;
 
   for (genvar r = 0; r < NUM_RD; r++) begin : g_rd
     logic rd_zero;
@@ -177,8 +177,8 @@ module rn_prf
   // Register 0 reads as zero here too, like at the read ports.
   always_ff @(posedge clk) begin
     if (scrub_accept_rd) begin
-      scrub_tag_ck  <= rpl_prf_scrub_req.tag;
-      scrub_hit_ck  <= scrub_hit_rd;
+      scrub_tag_ck <= rpl_prf_scrub_req.tag;
+      scrub_hit_ck <= scrub_hit_rd;
       if (rpl_prf_scrub_req.tag == '0) scrub_word_ck <= '0;
       else scrub_word_ck <= scrub_forward_rd ? forward_word : array_rd_data[SCRUB_PORT_RD];
     end

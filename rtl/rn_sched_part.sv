@@ -2,35 +2,35 @@
 module rn_sched_part
   import rn_pkg::*;
 #(
-    parameter int        PART_ID     = 0,
-    parameter op_class_e PART_CLASS  = CLASS_ALU,
-    parameter int        NUM_ENTRIES = 24,
+    parameter int        PART_ID          = 0,
+    parameter op_class_e PART_CLASS       = CLASS_ALU,
+    parameter int        NUM_ENTRIES      = 24,
     parameter int        NUM_FLUSH_GROUPS = (NUM_ENTRIES + FLUSH_GROUP - 1) / FLUSH_GROUP
 ) (
     input logic clk,
     input logic rst_n,
 
-    input thread_vec_t                         rob_all_flush,
-    input thread_vec_t [NUM_FLUSH_GROUPS-1:0] rob_ent_flush,  // one copy per group of entries
-    input br_mask_t               rcv_all_kill_mask,
-    input br_mask_t               rcv_all_clear_mask,
-    input shadow_t                rpl_all_cancel,
-    input shadow_t                rpl_all_confirm,
-    input epoch_t                 rpl_prt_epoch,
-    input bus_t     [NUM_BUS-1:0] wkup_bus,
+    input thread_vec_t                        rob_all_flush,
+    input thread_vec_t [NUM_FLUSH_GROUPS-1:0] rob_ent_flush,       // one copy per group of entries
+    input br_mask_t                           rcv_all_kill_mask,
+    input br_mask_t                           rcv_all_clear_mask,
+    input shadow_t                            rpl_all_cancel,
+    input shadow_t                            rpl_all_confirm,
+    input epoch_t                             rpl_prt_epoch,
+    input bus_t        [         NUM_BUS-1:0] wkup_bus,
 
     input ent_write_t [DISPATCH_WIDTH-1:0] dsp_prt_write,
 
-    input port_open_t         port_prt_open,
-    input ent_release_t [1:0] port_prt_release,
-    input ent_revert_t  [1:0] port_prt_revert,
-    input scrub_notice_t      prf_prt_scrub_notice,
+    input port_open_t          port_prt_open,
+    input ent_release_t  [1:0] port_prt_release,
+    input ent_revert_t   [1:0] port_prt_revert,
+    input scrub_notice_t       prf_prt_scrub_notice,
 
-    output sel_t                   prt_port_sel,
-    output bus_t                   prt_bus_launch,
+    output sel_t prt_port_sel,
+    output bus_t prt_bus_launch,
     output bus_t [NUM_BUS_COPIES-1:1] prt_bus_launch_copy,  // copies of the launch for other loads
-    output logic       [MAX_ENTRIES-1:0] prt_dsp_valid_vec,
-    output logic       [  ENT_IDX_W:0]   prt_dsp_free_count,
+    output logic [MAX_ENTRIES-1:0] prt_dsp_valid_vec,
+    output logic [ENT_IDX_W:0] prt_dsp_free_count,
     output ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count
 );
 
@@ -46,39 +46,39 @@ module rn_sched_part
   } ent_fixed_t;
 
   // ENTRY STATE
-  logic       [   NUM_ENTRIES-1:0]              ent_valid_q;
-  logic       [   NUM_ENTRIES-1:0]              ent_issued_q;
-  thread_t    [   NUM_ENTRIES-1:0]              ent_thread_q;
-  epoch_t     [   NUM_ENTRIES-1:0]              ent_own_epoch_q;  // epoch of an issued ALU op
-  br_mask_t   [   NUM_ENTRIES-1:0]              ent_br_mask_q;
-  ent_fixed_t [   NUM_ENTRIES-1:0]              ent_fixed_q;
-  preg_t      [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_tag_q;
-  logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_q;
-  logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_q;  // reissue on the corrected path
-  shadow_t    [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_q;  // zero while not ready
-  logic                                         fix_only_q;  // last grant took the corrected path
+  logic [NUM_ENTRIES-1:0] ent_valid_q;
+  logic [NUM_ENTRIES-1:0] ent_issued_q;
+  thread_t [NUM_ENTRIES-1:0] ent_thread_q;
+  epoch_t [NUM_ENTRIES-1:0] ent_own_epoch_q;  // epoch of an issued ALU op
+  br_mask_t [NUM_ENTRIES-1:0] ent_br_mask_q;
+  ent_fixed_t [NUM_ENTRIES-1:0] ent_fixed_q;
+  preg_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_tag_q;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_q;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_q;  // reissue on the corrected path
+  shadow_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_q;  // zero while not ready
+  logic fix_only_q;  // last grant took the corrected path
 
-  logic       [   NUM_ENTRIES-1:0]              ent_valid_d;
-  logic       [   NUM_ENTRIES-1:0]              ent_issued_d;
-  epoch_t     [   NUM_ENTRIES-1:0]              ent_own_epoch_d;
-  br_mask_t   [   NUM_ENTRIES-1:0]              ent_br_mask_d;
-  logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_d;
-  logic       [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_d;
-  shadow_t    [   NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_d;
-  logic       [   NUM_ENTRIES-1:0]              ent_state_en;
-  logic       [   NUM_ENTRIES-1:0]              ent_thread_flush;  // its thread flushed
-  logic       [   NUM_ENTRIES-1:0]              ent_flush;  // valid and its thread flushed
+  logic [NUM_ENTRIES-1:0] ent_valid_d;
+  logic [NUM_ENTRIES-1:0] ent_issued_d;
+  epoch_t [NUM_ENTRIES-1:0] ent_own_epoch_d;
+  br_mask_t [NUM_ENTRIES-1:0] ent_br_mask_d;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_d;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_d;
+  shadow_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_d;
+  logic [NUM_ENTRIES-1:0] ent_state_en;
+  logic [NUM_ENTRIES-1:0] ent_thread_flush;  // its thread flushed
+  logic [NUM_ENTRIES-1:0] ent_flush;  // valid and its thread flushed
 
   // DISPATCH WRITE DECODE
-  logic       [   NUM_ENTRIES-1:0]              dsp_write_en;
-  ent_init_t  [   NUM_ENTRIES-1:0]              dsp_write_data;
-  logic       [   NUM_ENTRIES-1:0]              dsp_write_live;
-  logic       [DISPATCH_WIDTH-1:0]              dsp_write_valid;
-  logic       [DISPATCH_WIDTH-1:0]              dsp_write_killed;
-  logic       [DISPATCH_WIDTH-1:0]              dsp_write_flushed;
-  logic       [DISPATCH_WIDTH-1:0]              dsp_write_kept;
-  thread_t    [DISPATCH_WIDTH-1:0]              dsp_write_thread;
-  ent_idx_t   [DISPATCH_WIDTH-1:0]              dsp_write_idx;
+  logic [NUM_ENTRIES-1:0] dsp_write_en;
+  ent_init_t [NUM_ENTRIES-1:0] dsp_write_data;
+  logic [NUM_ENTRIES-1:0] dsp_write_live;
+  logic [DISPATCH_WIDTH-1:0] dsp_write_valid;
+  logic [DISPATCH_WIDTH-1:0] dsp_write_killed;
+  logic [DISPATCH_WIDTH-1:0] dsp_write_flushed;
+  logic [DISPATCH_WIDTH-1:0] dsp_write_kept;
+  thread_t [DISPATCH_WIDTH-1:0] dsp_write_thread;
+  ent_idx_t [DISPATCH_WIDTH-1:0] dsp_write_idx;
 
   // Dispatch writes the data of an op killed or flushed in its write cycle, and
   // only the valid bit takes the kill or flush, so that no write enable waits on them.
@@ -99,10 +99,10 @@ module rn_sched_part
       dsp_write_kept[k] = dsp_write_valid[k] & ~dsp_write_killed[k] & ~dsp_write_flushed[k];
       for (int i = 0; i < NUM_ENTRIES; i++) begin
         dsp_write_hit[k][i] = dsp_prt_write[k].valid && (int'(dsp_prt_write[k].idx) == i);
-        dsp_write_en[i]     = dsp_write_en[i] | dsp_write_hit[k][i];
-        dsp_write_live[i]   = dsp_write_live[i] | (dsp_write_hit[k][i] & dsp_write_kept[k]);
-        dsp_write_data[i]   = dsp_write_data[i] |
-            (dsp_prt_write[k].ent & {$bits(ent_init_t){dsp_write_hit[k][i]}});
+        dsp_write_en[i] = dsp_write_en[i] | dsp_write_hit[k][i];
+        dsp_write_live[i] = dsp_write_live[i] | (dsp_write_hit[k][i] & dsp_write_kept[k]);
+        dsp_write_data[i] = dsp_write_data[i] |
+            (dsp_prt_write[k].ent & {$bits(ent_init_t) {dsp_write_hit[k][i]}});
       end
     end
   end
@@ -285,19 +285,19 @@ module rn_sched_part
       ent_sel_cancelled[i] = shadow_hit(ent_shadow_sel[i], rpl_all_cancel);
       ent_sel_dropped[i] = ent_thread_flush[i] | ent_sel_cancelled[i];
       if (ent_grant_sc[i]) begin
-        sel_sc.idx       = sel_sc.idx | ENT_IDX_W'(i);
-        sel_sc.src1_tag  = sel_sc.src1_tag | src_tag_q[i][0];
-        sel_sc.src2_tag  = sel_sc.src2_tag | src_tag_q[i][1];
-        sel_sc.dest_tag  = sel_sc.dest_tag | ent_fixed_q[i].dest_tag;
-        sel_sc.rob_idx   = sel_sc.rob_idx | ent_fixed_q[i].rob_idx;
-        sel_sc.part      = sel_sc.part | ent_fixed_q[i].part;
-        sel_sc.br_mask   = sel_sc.br_mask | ent_br_mask_q[i];
-        sel_sc.shadow    = sel_sc.shadow | ent_shadow_sel[i];
-        sel_sc.kind      = sel_sc.kind | ent_fixed_q[i].kind;
-        sel_sc.fix       = sel_sc.fix | ent_fix[i];
-        sel_sc.src_fix   = sel_sc.src_fix | src_fix_q[i];
-        sel_sc.thread    = sel_sc.thread | ent_thread_q[i];
-        sel_sc.flushed   = sel_sc.flushed | ent_thread_flush[i];
+        sel_sc.idx = sel_sc.idx | ENT_IDX_W'(i);
+        sel_sc.src1_tag = sel_sc.src1_tag | src_tag_q[i][0];
+        sel_sc.src2_tag = sel_sc.src2_tag | src_tag_q[i][1];
+        sel_sc.dest_tag = sel_sc.dest_tag | ent_fixed_q[i].dest_tag;
+        sel_sc.rob_idx = sel_sc.rob_idx | ent_fixed_q[i].rob_idx;
+        sel_sc.part = sel_sc.part | ent_fixed_q[i].part;
+        sel_sc.br_mask = sel_sc.br_mask | ent_br_mask_q[i];
+        sel_sc.shadow = sel_sc.shadow | ent_shadow_sel[i];
+        sel_sc.kind = sel_sc.kind | ent_fixed_q[i].kind;
+        sel_sc.fix = sel_sc.fix | ent_fix[i];
+        sel_sc.src_fix = sel_sc.src_fix | src_fix_q[i];
+        sel_sc.thread = sel_sc.thread | ent_thread_q[i];
+        sel_sc.flushed = sel_sc.flushed | ent_thread_flush[i];
         sel_sc.cancelled = sel_sc.cancelled | ent_sel_cancelled[i];
         sel_sc.mul_plain_drop = sel_sc.mul_plain_drop |
             (ent_fixed_q[i].kind.is_mul & ~ent_fix[i] & ent_sel_dropped[i]);
@@ -306,7 +306,7 @@ module rn_sched_part
         sel_sc.mul_fix_kept = sel_sc.mul_fix_kept |
             (ent_fixed_q[i].kind.is_mul & ent_fix[i] & ~ent_thread_flush[i]);
         sel_launch_plain = sel_launch_plain | (ent_has_dest[i] & ~ent_fix[i]);
-        sel_launch_late  = sel_launch_late | (ent_has_dest[i] & ent_fix[i]);
+        sel_launch_late = sel_launch_late | (ent_has_dest[i] & ent_fix[i]);
       end
     end
   end
@@ -471,7 +471,9 @@ module rn_sched_part
 
     // The op may have been granted in its own kill cycle, so the kill of the
     // grant cycle is applied here from its flop copy as well.
-    assign late_live = late_valid_q & ~thread_flushed(rob_all_flush, late_thread_q) & ~br_killed(
+    assign late_live = late_valid_q & ~thread_flushed(
+        rob_all_flush, late_thread_q
+    ) & ~br_killed(
         late_br_mask_q, late_kill_q
     ) & ~br_killed(
         br_cleared(late_br_mask_q, late_clear_q), rcv_all_kill_mask
@@ -517,20 +519,20 @@ module rn_sched_part
   // the flush of a thread comes last as a mux, because the release and flush
   // arrive late and a popcount behind them was the deepest path of the partition.
   // Dispatch writes free entries only, so entries and writes are counted apart.
-  logic       [ NUM_ENTRIES-1:0]                  ent_hold;  // valid and not killed
+  logic       [NUM_ENTRIES-1:0]                  ent_hold;  // valid and not killed
   logic       [NUM_THREADS-1:0][NUM_ENTRIES-1:0] ent_hold_thread;
-  logic       [NUM_THREADS-1:0]                   thread_release_one;
-  logic       [NUM_THREADS-1:0]                   thread_release_two;
-  logic                                           release_one;
-  logic                                           release_two;
-  ent_count_t [NUM_THREADS-1:0]                   hold_count;
-  ent_count_t [NUM_THREADS-1:0]                   kept_count;  // before the flush
-  ent_count_t                                     hold_free;
-  ent_count_t                                     kept_free;  // free when no thread flushes
-  ent_count_t                                     free_count_d;
-  ent_count_t                                     free_count_q;
-  ent_count_t [NUM_THREADS-1:0]                   thread_count_d;
-  ent_count_t [NUM_THREADS-1:0]                   thread_count_q;
+  logic       [NUM_THREADS-1:0]                  thread_release_one;
+  logic       [NUM_THREADS-1:0]                  thread_release_two;
+  logic                                          release_one;
+  logic                                          release_two;
+  ent_count_t [NUM_THREADS-1:0]                  hold_count;
+  ent_count_t [NUM_THREADS-1:0]                  kept_count;  // before the flush
+  ent_count_t                                    hold_free;
+  ent_count_t                                    kept_free;  // free when no thread flushes
+  ent_count_t                                    free_count_d;
+  ent_count_t                                    free_count_q;
+  ent_count_t [NUM_THREADS-1:0]                  thread_count_d;
+  ent_count_t [NUM_THREADS-1:0]                  thread_count_q;
 
   // per-thread counts before release and flush
   always_comb begin
@@ -571,14 +573,18 @@ module rn_sched_part
     release_two = |thread_release_two;
 
     for (int t = 0; t < NUM_THREADS; t++) begin
-      unique case ({thread_release_two[t], thread_release_one[t]})
+      unique case ({
+        thread_release_two[t], thread_release_one[t]
+      })
         2'b00:   kept_count[t] = hold_count[t];
         2'b11:   kept_count[t] = hold_count[t] - ent_count_t'(2);
         default: kept_count[t] = hold_count[t] - ent_count_t'(1);
       endcase
     end
 
-    unique case ({release_two, release_one})
+    unique case ({
+      release_two, release_one
+    })
       2'b00:   kept_free = hold_free;
       2'b11:   kept_free = hold_free + ent_count_t'(2);
       default: kept_free = hold_free + ent_count_t'(1);
@@ -601,7 +607,9 @@ module rn_sched_part
 
     always_comb begin
       for (int t = 0; t < NUM_THREADS; t++) begin
-        unique case ({thread_release_two[t], thread_release_one[t]})
+        unique case ({
+          thread_release_two[t], thread_release_one[t]
+        })
           2'b00:   alone_free[t] = ent_count_t'(NUM_ENTRIES) - hold_count[t];
           2'b11:   alone_free[t] = ent_count_t'(NUM_ENTRIES + 2) - hold_count[t];
           default: alone_free[t] = ent_count_t'(NUM_ENTRIES + 1) - hold_count[t];

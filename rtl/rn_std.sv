@@ -16,12 +16,12 @@ module rn_std
     input  payload_t pld_std_rd_data,
     input  logic     pld_std_rd_perr,
 
-    output rd_req_t   std_prf_rd_req,
-    input  xdata_t    byp_std_operand,
-    input  logic      byp_std_use_rf,
-    input  ecc_flag_t prf_std_ecc,
-    input  ecc_t      prf_std_syndrome,
-    input  xdata_t    prf_std_fixed_data,
+    output rd_req_t            std_prf_rd_req,
+    input  xdata_t             byp_std_operand,
+    input  logic               byp_std_use_rf,
+    input  ecc_flag_t          prf_std_ecc,
+    input  ecc_t               prf_std_syndrome,
+    input  xdata_t             prf_std_fixed_data,
     input  scrub_notice_pair_t prf_std_scrub_notice,
 
     output std_data_t std_lsu_data,
@@ -115,8 +115,13 @@ module rn_std
   // Store data has one source and no destination
   logic [2*PREG_W+$bits(op_kind_t)+3:0] sel_unused;
   assign sel_unused = {
-    prt_std_sel.src2_tag, prt_std_sel.dest_tag, prt_std_sel.kind, prt_std_sel.src_fix[1],
-    prt_std_sel.mul_plain_drop, prt_std_sel.mul_fix_drop, prt_std_sel.mul_fix_kept
+    prt_std_sel.src2_tag,
+    prt_std_sel.dest_tag,
+    prt_std_sel.kind,
+    prt_std_sel.src_fix[1],
+    prt_std_sel.mul_plain_drop,
+    prt_std_sel.mul_fix_drop,
+    prt_std_sel.mul_fix_kept
   };
 
   // A grant killed in its own select cycle is dropped here one cycle later. The
@@ -320,14 +325,14 @@ module rn_std
   // A flip read in the two cycles before the scrub's write of its register is the one that
   // the scrub corrected, so the op reissues on the normal path.
   always_comb begin
-    std_prt_release          = '0;
+    std_prt_release = '0;
     std_prt_release[0].valid = live_r1 && !replay_r1;
-    std_prt_release[0].idx   = rec_r1_q.idx;
+    std_prt_release[0].idx = rec_r1_q.idx;
 
-    std_prt_revert           = '0;
-    std_prt_revert[0].valid  = live_r1 && replay_r1;
-    std_prt_revert[0].idx    = rec_r1_q.idx;
-    std_prt_revert[0].fix    = scrub_wrote(prf_std_scrub_notice, rec_r1_q.src_tag) ? 2'b00 : FixSrc1;
+    std_prt_revert = '0;
+    std_prt_revert[0].valid = live_r1 && replay_r1;
+    std_prt_revert[0].idx = rec_r1_q.idx;
+    std_prt_revert[0].fix = scrub_wrote(prf_std_scrub_notice, rec_r1_q.src_tag) ? 2'b00 : FixSrc1;
   end
 
   // ERROR EVENT

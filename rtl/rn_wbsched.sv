@@ -84,8 +84,9 @@ module rn_wbsched
       };
       // The grant's own flush comes with it from the partition
       if (prt_wbs_agu_sel[port].flushed) age_d[0] = 1'b0;
-      if (plain_load ? prt_wbs_agu_sel[port].flushed :
-          thread_flushed(rob_all_flush, load_thread_q[port][0])) begin
+      if (plain_load ? prt_wbs_agu_sel[port].flushed : thread_flushed(
+              rob_all_flush, load_thread_q[port][0]
+          )) begin
         age_d[1] = 1'b0;
       end
       for (int step = 2; step < LoadBusDelay; step++) begin

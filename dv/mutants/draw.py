@@ -230,7 +230,7 @@ def main():
         unit_tests[unit] = " ".join(test.split())
 
     rows = read_table(args.table)
-    drawn = {(row["file"], row["old"]) for row in rows}
+    drawn = {(row["file"], " ".join(row["old"].split())) for row in rows}
 
     pools = {"control": [], "data": []}
     units = {}
@@ -243,7 +243,7 @@ def main():
         for number, text in enumerate((ROOT / name).read_text().splitlines(), start=1):
             if match and not match.search(split_comment(text)[0]):
                 continue
-            if candidate(text) and (name, text.strip()) not in drawn:
+            if candidate(text) and (name, " ".join(text.split())) not in drawn:
                 pools[kind_of(text)].append(f"{name}:{number}")
                 units[name] = unit
 

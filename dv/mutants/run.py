@@ -57,16 +57,23 @@ def copy_tree(destination):
     shutil.copytree(ROOT, destination, ignore=skip)
 
 
+# A row's line is found with its spaces collapsed, so that the formatter's
+# alignment of a statement does not lose it.
+def spacing(text):
+    return " ".join(text.split())
+
+
 def apply(row, destination):
     path = destination / row["file"]
     if not path.is_file():
         return "line gone: file is missing"
     lines = path.read_text().split("\n")
     number = int(row["line"])
-    if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+    old = spacing(row["old"])
+    if number <= len(lines) and spacing(lines[number - 1]) == old:
         index = number - 1
     else:
-        found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        found = [i for i, text in enumerate(lines) if spacing(text) == old]
         if not found:
             return "line gone"
         if len(found) > 1:

@@ -18,9 +18,9 @@ module rn_cluster_chk
     input fill_notice_t [           1:0] lsu_cls_fill_notice,
     input logic         [           1:0] cls_lsu_fill_ready,
 
-    input bus_t [  NUM_BUS-1:0]                  wkup_bus,
-    input logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec,
-    input logic [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count,
+    input bus_t       [  NUM_BUS-1:0]                  wkup_bus,
+    input logic       [NUM_PARTS-1:0][MAX_ENTRIES-1:0] prt_dsp_valid_vec,
+    input logic       [NUM_PARTS-1:0][    ENT_IDX_W:0] prt_dsp_free_count,
     input ent_count_t [NUM_PARTS-1:0][NUM_THREADS-1:0] prt_dsp_thread_count,
 
     input logic           [1:0] agu_rpl_slot_req,
@@ -103,23 +103,25 @@ module rn_cluster_chk
   for (genvar g = 0; g < 2; g++) begin : g_fill
     a_fill_refused_in_flush :
     assert property (@(posedge clk) disable iff (!rst_n)
-        lsu_cls_fill_notice[g].valid && thread_flushed(mute, lsu_cls_fill_notice[g].thread)
-        |-> !cls_lsu_fill_ready[g]);
+        lsu_cls_fill_notice[g].valid && thread_flushed(
+        mute, lsu_cls_fill_notice[g].thread
+    ) |-> !cls_lsu_fill_ready[g]);
   end
 
   // Kill and clear masks carry no thread, so only a flush of every thread clears them.
   a_masks_quiet_in_full_flush :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      all_flushed(mute) |-> (cls_all_kill_mask == '0) && (cls_all_clear_mask == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) all_flushed(
+      mute
+  ) |-> (cls_all_kill_mask == '0) && (cls_all_clear_mask == '0));
 
   a_ready_low_after_request :
   assert property (@(posedge clk) disable iff (!rst_n) (flush_next != '0) |-> (dsp_ren_ready == '0));
 
   for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
     a_part_empty_after_full_flush :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        all_flushed(flush_after) |-> (prt_dsp_valid_vec[p] == '0)
-                                     && (32'(prt_dsp_free_count[p]) == part_entries(
+    assert property (@(posedge clk) disable iff (!rst_n) all_flushed(
+        flush_after
+    ) |-> (prt_dsp_valid_vec[p] == '0) && (32'(prt_dsp_free_count[p]) == part_entries(
         p
     )));
   end
@@ -128,8 +130,9 @@ module rn_cluster_chk
   // flush. Buses carry no thread, so a one-thread flush is checked at the ports only.
   for (genvar b = 0; b < NUM_BUS; b++) begin : g_bus
     a_bus_quiet_after_flush :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        all_flushed(flush_after) |-> !wkup_bus[b].valid);
+    assert property (@(posedge clk) disable iff (!rst_n) all_flushed(
+        flush_after
+    ) |-> !wkup_bus[b].valid);
   end
 
   // LOAD BROADCASTS
@@ -157,23 +160,23 @@ module rn_cluster_chk
 endmodule
 
 bind rn_cluster rn_cluster_chk u_cluster_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .rob_cls_flush      (rob_cls_flush),
-    .fls_all_flush      (fls_all_flush),
-    .dsp_ren_ready      (dsp_ren_ready),
-    .cls_rob_cmp        (cls_rob_cmp),
-    .cls_all_kill_mask  (cls_all_kill_mask),
-    .cls_all_clear_mask (cls_all_clear_mask),
-    .cls_fe_resolve     (cls_fe_resolve),
-    .cls_lsu_req        (cls_lsu_req),
-    .cls_lsu_std        (cls_lsu_std),
-    .lsu_cls_fill_notice(lsu_cls_fill_notice),
-    .cls_lsu_fill_ready (cls_lsu_fill_ready),
-    .wkup_bus           (wkup_bus),
-    .prt_dsp_valid_vec  (prt_dsp_valid_vec),
-    .prt_dsp_free_count (prt_dsp_free_count),
-    .prt_dsp_thread_count (prt_dsp_thread_count),
-    .agu_rpl_slot_req   (agu_rpl_slot_req),
-    .rpl_agu_slot_grant (rpl_agu_slot_grant)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .rob_cls_flush       (rob_cls_flush),
+    .fls_all_flush       (fls_all_flush),
+    .dsp_ren_ready       (dsp_ren_ready),
+    .cls_rob_cmp         (cls_rob_cmp),
+    .cls_all_kill_mask   (cls_all_kill_mask),
+    .cls_all_clear_mask  (cls_all_clear_mask),
+    .cls_fe_resolve      (cls_fe_resolve),
+    .cls_lsu_req         (cls_lsu_req),
+    .cls_lsu_std         (cls_lsu_std),
+    .lsu_cls_fill_notice (lsu_cls_fill_notice),
+    .cls_lsu_fill_ready  (cls_lsu_fill_ready),
+    .wkup_bus            (wkup_bus),
+    .prt_dsp_valid_vec   (prt_dsp_valid_vec),
+    .prt_dsp_free_count  (prt_dsp_free_count),
+    .prt_dsp_thread_count(prt_dsp_thread_count),
+    .agu_rpl_slot_req    (agu_rpl_slot_req),
+    .rpl_agu_slot_grant  (rpl_agu_slot_grant)
 );

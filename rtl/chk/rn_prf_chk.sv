@@ -135,18 +135,18 @@ module rn_prf_chk
 endmodule
 
 bind rn_prf rn_prf_chk u_prf_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .rob_all_flush      (rob_all_flush),
-    .port_prf_wr        (port_prf_wr),
-    .rpl_prf_scrub_req  (rpl_prf_scrub_req),
-    .prf_rpl_scrub_ready(prf_rpl_scrub_ready),
-    .prf_all_scrub_done (prf_all_scrub_done),
-    .prf_dsp_init_done  (prf_dsp_init_done),
-    .scrub_write        (scrub_write),
-    .port_prf_rd_req    (port_prf_rd_req),
-    .prf_byp_rd_data    (prf_byp_rd_data),
-    .prf_port_ecc       (prf_port_ecc),
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .rob_all_flush       (rob_all_flush),
+    .port_prf_wr         (port_prf_wr),
+    .rpl_prf_scrub_req   (rpl_prf_scrub_req),
+    .prf_rpl_scrub_ready (prf_rpl_scrub_ready),
+    .prf_all_scrub_done  (prf_all_scrub_done),
+    .prf_dsp_init_done   (prf_dsp_init_done),
+    .scrub_write         (scrub_write),
+    .port_prf_rd_req     (port_prf_rd_req),
+    .prf_byp_rd_data     (prf_byp_rd_data),
+    .prf_port_ecc        (prf_port_ecc),
     .prf_all_scrub_notice(prf_all_scrub_notice),
-    .scrub_word_wr      (scrub_word_wr)
+    .scrub_word_wr       (scrub_word_wr)
 );

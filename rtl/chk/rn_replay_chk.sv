@@ -302,7 +302,9 @@ module rn_replay_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       found_lone && ((pending & ~held) == '0) && ((found & held) == '0) &&
       (!rpl_prf_scrub_req.valid || prf_rpl_scrub_ready) |=>
-      rpl_prf_scrub_req.valid && request_bit == $past(found));
+      rpl_prf_scrub_req.valid && request_bit == $past(
+      found
+  ));
 
   // Every register found with a single-bit error is queued, unless it already waits for
   // the scrub port.

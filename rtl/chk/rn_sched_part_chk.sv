@@ -9,18 +9,18 @@ module rn_sched_part_chk
     input logic clk,
     input logic rst_n,
 
-    input thread_vec_t                       rob_all_flush,
-    input br_mask_t                          rcv_all_kill_mask,
-    input br_mask_t                          rcv_all_clear_mask,
-    input shadow_t                           rpl_all_cancel,
-    input shadow_t                           rpl_all_confirm,
-    input epoch_t                            rpl_prt_epoch,
-    input bus_t         [       NUM_BUS-1:0] wkup_bus,
-    input ent_write_t   [DISPATCH_WIDTH-1:0] dsp_prt_write,
-    input port_open_t                        port_prt_open,
-    input ent_release_t [               1:0] port_prt_release,
-    input ent_revert_t  [               1:0] port_prt_revert,
-    input scrub_notice_t                     prf_prt_scrub_notice,
+    input thread_vec_t                        rob_all_flush,
+    input br_mask_t                           rcv_all_kill_mask,
+    input br_mask_t                           rcv_all_clear_mask,
+    input shadow_t                            rpl_all_cancel,
+    input shadow_t                            rpl_all_confirm,
+    input epoch_t                             rpl_prt_epoch,
+    input bus_t          [       NUM_BUS-1:0] wkup_bus,
+    input ent_write_t    [DISPATCH_WIDTH-1:0] dsp_prt_write,
+    input port_open_t                         port_prt_open,
+    input ent_release_t  [               1:0] port_prt_release,
+    input ent_revert_t   [               1:0] port_prt_revert,
+    input scrub_notice_t                      prf_prt_scrub_notice,
 
     input sel_t                   prt_port_sel,
     input bus_t                   prt_bus_launch,
@@ -180,11 +180,12 @@ module rn_sched_part_chk
             woken_shadow = woken_shadow | wkup_bus[b].shadow;
           end
         end
-        source_hit   = shadow_hit(src_shadow_q[i][s], rpl_all_cancel);
+        source_hit = shadow_hit(src_shadow_q[i][s], rpl_all_cancel);
         ready_now[s] = woken || (src_ready_q[i][s] && !source_hit);
         source_ready[i][s] = ready_now[s];
         if (woken) source_shadow[i][s] = shadow_confirmed(woken_shadow, rpl_all_confirm);
-        else if (!source_hit) source_shadow[i][s] = shadow_confirmed(src_shadow_q[i][s], rpl_all_confirm);
+        else if (!source_hit)
+          source_shadow[i][s] = shadow_confirmed(src_shadow_q[i][s], rpl_all_confirm);
         else source_shadow[i][s] = '0;
         entry_shadow[i] |= source_shadow[i][s];
       end
@@ -417,11 +418,19 @@ module rn_sched_part_chk
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_spared
     a_flush_keeps_other :
     assert property (@(posedge clk) disable iff (!rst_n)
-        spared[i] |=> ent_valid_q[i] && ent_issued_q[i] == $past(next_issued[i]) &&
-        ent_own_epoch_q[i] == $past(next_epoch[i]) &&
-        ent_br_mask_q[i] == $past(br_cleared(ent_br_mask_q[i], rcv_all_clear_mask)) &&
-        src_tag_q[i] == $past(src_tag_q[i]) && src_ready_q[i] == $past(source_ready[i]) &&
-        src_shadow_q[i] == $past(source_shadow[i]))
+        spared[i] |=> ent_valid_q[i] && ent_issued_q[i] == $past(
+        next_issued[i]
+    ) && ent_own_epoch_q[i] == $past(
+        next_epoch[i]
+    ) && ent_br_mask_q[i] == $past(
+        br_cleared(ent_br_mask_q[i], rcv_all_clear_mask)
+    ) && src_tag_q[i] == $past(
+        src_tag_q[i]
+    ) && src_ready_q[i] == $past(
+        source_ready[i]
+    ) && src_shadow_q[i] == $past(
+        source_shadow[i]
+    ))
     else $error("partition %0d: entry %0d of a thread not flushed changed in a flush", PART_ID, i);
 
     c_flush_keeps_other :
@@ -633,30 +642,30 @@ bind rn_sched_part rn_sched_part_chk #(
     .PART_CLASS (PART_CLASS),
     .NUM_ENTRIES(NUM_ENTRIES)
 ) u_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .rob_all_flush     (rob_all_flush),
-    .rcv_all_kill_mask (rcv_all_kill_mask),
-    .rcv_all_clear_mask(rcv_all_clear_mask),
-    .rpl_all_cancel    (rpl_all_cancel),
-    .rpl_all_confirm   (rpl_all_confirm),
-    .rpl_prt_epoch     (rpl_prt_epoch),
-    .wkup_bus          (wkup_bus),
-    .dsp_prt_write     (dsp_prt_write),
-    .port_prt_open     (port_prt_open),
-    .port_prt_release  (port_prt_release),
-    .port_prt_revert   (port_prt_revert),
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .rob_all_flush       (rob_all_flush),
+    .rcv_all_kill_mask   (rcv_all_kill_mask),
+    .rcv_all_clear_mask  (rcv_all_clear_mask),
+    .rpl_all_cancel      (rpl_all_cancel),
+    .rpl_all_confirm     (rpl_all_confirm),
+    .rpl_prt_epoch       (rpl_prt_epoch),
+    .wkup_bus            (wkup_bus),
+    .dsp_prt_write       (dsp_prt_write),
+    .port_prt_open       (port_prt_open),
+    .port_prt_release    (port_prt_release),
+    .port_prt_revert     (port_prt_revert),
     .prf_prt_scrub_notice(prf_prt_scrub_notice),
-    .prt_port_sel      (prt_port_sel),
-    .prt_bus_launch    (prt_bus_launch),
-    .prt_dsp_valid_vec (prt_dsp_valid_vec),
-    .prt_dsp_free_count(prt_dsp_free_count),
-    .ent_valid_q       (ent_valid_q),
-    .ent_issued_q      (ent_issued_q),
-    .ent_own_epoch_q   (ent_own_epoch_q),
-    .ent_br_mask_q     (ent_br_mask_q),
-    .src_tag_q         (src_tag_q),
-    .src_ready_q       (src_ready_q),
-    .src_shadow_q      (src_shadow_q),
-    .src_fix_q         (src_fix_q)
+    .prt_port_sel        (prt_port_sel),
+    .prt_bus_launch      (prt_bus_launch),
+    .prt_dsp_valid_vec   (prt_dsp_valid_vec),
+    .prt_dsp_free_count  (prt_dsp_free_count),
+    .ent_valid_q         (ent_valid_q),
+    .ent_issued_q        (ent_issued_q),
+    .ent_own_epoch_q     (ent_own_epoch_q),
+    .ent_br_mask_q       (ent_br_mask_q),
+    .src_tag_q           (src_tag_q),
+    .src_ready_q         (src_ready_q),
+    .src_shadow_q        (src_shadow_q),
+    .src_fix_q           (src_fix_q)
 );

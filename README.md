@@ -120,7 +120,7 @@ does not fail the target either. Other targets:
 | Target | What it does |
 |---|---|
 | `make regress` | The test lists plus the further seeds of `dv/tests/regresslist` (outside CI) |
-| `make lint` | Lint and parse of every build, waivers in `rtl/lint/verilator.vlt` |
+| `make lint` | Lint and parse of every build, waivers in `rtl/lint/verilator.vlt`, and a check that every RTL and checker file keeps the formatter's layout |
 | `make elab` | Synthesis elaboration: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The one-line RTL faults of `dv/mutants/table.tsv`, each on a copy |
 | `make model` | The protocol models (outside CI) |
