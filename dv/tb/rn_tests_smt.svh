@@ -503,6 +503,12 @@ class rn_test_smt_div_bound extends rn_smt_test;
   localparam int SLOT_WAIT = 5;
   localparam int GROUPS = 4;
   localparam int MUL_GROUPS = 6;
+  localparam int CHAIN = 15;  // ALU ops ahead of the divide of a slot round
+  localparam int STREAM_GROUPS = 8;
+  localparam int SLOT_ROUNDS = 8;
+  int slot_rounds;
+  int slot_waits;
+  int longest_slot_wait;
   int single_latency;
   int pair_gap;
   int worst_excess = -1000;
@@ -604,6 +610,110 @@ class rn_test_smt_div_bound extends rn_smt_test;
     require(other_thread_muls > 0, "multiplies of the other thread while a divide waits");
   endtask
 
+  // DIVIDE WAITING FOR ITS WRITE SLOT
+  // A short divide of one thread becomes ready at the end of a chain of its
+  // own, while the other thread keeps the MDU port busy with younger
+  // multiplies. Those reserve the slots right after the divide's select, so
+  // the slot in which the divide would finish alone is often taken.
+  function rn_instr slot_program(int thread, ref rn_instr multiplies[$], input bit with_multiplies);
+    rn_instr divide;
+    both_idle();
+    use_thread(thread);
+    void'(op_imm(UOP_ADD, 21, 20, 32'd0));
+    for (int i = 1; i < CHAIN; i++) void'(op_imm(UOP_ADD, 21, 21, 32'd0));
+    divide = op(UOP_DIVU, 22, 21, 23);
+    group_end();
+    wait_idle();
+    if (with_multiplies) begin
+      use_thread(1 - thread);
+      // The wait keeps every multiply younger than the divide
+      wait_cycles(CHAIN / DISPATCH_WIDTH + 2);
+      for (int i = 0; i < DISPATCH_WIDTH * STREAM_GROUPS; i++) begin
+        multiplies.push_back(op(UOP_MUL, 16 + i % 8, 5, 6));
+        if (i % DISPATCH_WIDTH == DISPATCH_WIDTH - 1) group_end();
+      end
+      wait_idle();
+    end
+    use_thread(0);
+    return divide;
+  endfunction
+
+  task slot_round(int thread, int bits);
+    rn_instr alone;
+    rn_instr divide;
+    rn_instr items[$];
+    rn_uop multiplies[$];
+    rn_uop uop;
+    int mdu_write[int];  // cycle of each multiply completion on the MDU channel, by thread
+    int latency;
+    int ready;
+    int natural;
+    int empty_slots = 0;
+    string what;
+    xdata_t dividend = random_value() & ((xdata_t'(1) << bits) - 1);
+
+    if (bits > 0) dividend[bits-1] = 1'b1;
+    both_idle();
+    use_thread(thread);
+    set_register(20, dividend);
+    use_thread(0);
+    env.run_until_idle();
+
+    // Latency from select with the MDU port to itself
+    alone = slot_program(thread, items, 1'b0);
+    env.run_until_idle();
+    if (book.stop || !done(alone)) return;
+    latency = alone.first().complete_cycle - ready_of(alone.first());
+
+    divide = slot_program(thread, items, 1'b1);
+    env.run_until_idle();
+    if (book.stop || !done(divide)) return;
+    uop = divide.first();
+    what = $sformatf("thread %0d divide of a %0d-bit dividend", thread, bits);
+    collect(items, multiplies);
+    foreach (multiplies[i]) begin
+      if (!multiplies[i].completed) return;
+      // The divide's group enters an empty cluster, so it cannot wait, and
+      // every group taken after it is younger.
+      if (multiplies[i].dispatch_cycle <= uop.dispatch_cycle) begin
+        book.note($sformatf("%s: a multiply of the other thread entered first, round not counted",
+                            what));
+        return;
+      end
+      mdu_write[multiplies[i].complete_cycle] = multiplies[i].thread;
+    end
+    ready = ready_of(uop);
+    natural = ready + latency;
+    slot_rounds++;
+
+    // Issue bound. The divide is the oldest MDU op and the divider is idle.
+    foreach (multiplies[i])
+      if (select_of(multiplies[i]) == ready)
+        book.error($sformatf("%s: ready in cycle %0d, a younger multiply %s is granted then", what,
+                             ready, multiplies[i].describe()));
+
+    // Completion bound. The divider may pass over only the two slots that a
+    // multiply selected in its claim cycle may be taking.
+    if (uop.complete_cycle < natural || uop.complete_cycle > natural + SLOT_WAIT)
+      book.error($sformatf("%s: completes in %0d, %0d cycles after its slot alone (%0d), limit %0d",
+                           what, uop.complete_cycle, uop.complete_cycle - natural, natural,
+                           SLOT_WAIT));
+    for (int cycle = natural; cycle < uop.complete_cycle; cycle++)
+      if (!mdu_write.exists(cycle)) empty_slots++;
+    if (empty_slots > 2)
+      book.error($sformatf("%s: completes in %0d and passes %0d free slots from %0d", what,
+                           uop.complete_cycle, empty_slots, natural));
+
+    book.note($sformatf("%s: %0d cycles from select alone, completes %0d cycles after that",
+                        what, latency, uop.complete_cycle - natural));
+    if (uop.complete_cycle > natural && mdu_write.exists(natural) && mdu_write[natural] != thread)
+    begin
+      slot_waits++;
+      if (uop.complete_cycle - natural > longest_slot_wait)
+        longest_slot_wait = uop.complete_cycle - natural;
+    end
+  endtask
+
   virtual task run();
     env.start($urandom_range(8, 3));
     if (book.stop) return;
@@ -611,9 +721,18 @@ class rn_test_smt_div_bound extends rn_smt_test;
     both_registers(4, 64'($urandom_range(1000, 3)));
     both_registers(5, random_value());
     both_registers(6, random_value());
+    both_registers(23, 64'($urandom_range(7, 2)));
     measure();
     for (int repeat_index = 0; repeat_index < 3 && !book.stop; repeat_index++) stream();
+    // Every other round takes a dividend of at most five bits, which the
+    // divider finishes soon enough after select for a multiply to hold the slot
+    for (int round_index = 0; round_index < SLOT_ROUNDS && !book.stop; round_index++)
+      slot_round($urandom_range(1), round_index % 2 == 0 ? $urandom_range(5) : $urandom_range(12, 6));
     env.figure("smt_div_margin_to_bound_cycles", real'(-worst_excess), "cycles");
+    env.figure("smt_div_slot_waits", real'(slot_waits), "divides");
+    env.figure("smt_div_longest_slot_wait_cycles", real'(longest_slot_wait), "cycles");
+    require(slot_rounds > 0, "a divide older than every multiply of the other thread");
+    require(slot_waits > 0, "a divide waiting for a write slot held by a multiply of the other thread");
   endtask
 endclass
 
@@ -1067,6 +1186,10 @@ class rn_test_smt_flush_position extends rn_smt_test;
   bit flip_made;
   int corrected_rounds;
   int corrected_in_rc;
+  localparam int BEHIND_SELECT = 4;  // thread 0's take to its op's select
+  int behind_rounds;
+  int behind_divider_freed;
+  int address_beside;
 
   function new(rn_env env);
     super.new(env);
@@ -1139,6 +1262,25 @@ class rn_test_smt_flush_position extends rn_smt_test;
     return uop.completed ? uop.complete_cycle - base.dispatch_cycle : -1000;
   endfunction
 
+  // Nothing of thread 0 leaves from the flush cycle on
+  function void check_flushed(rn_instr mine[$], string what);
+    foreach (mine[i]) foreach (mine[i].uops[j]) begin
+      rn_uop uop = mine[i].uops[j];
+      if (uop.completed && uop.complete_cycle >= flush_cycle)
+        book.error($sformatf("%s: thread 0 %s completes in %0d, flush in %0d", what,
+                             uop.describe(), uop.complete_cycle, flush_cycle));
+      if (uop.lsu_requests > 0 && uop.last_lsu_request >= flush_cycle)
+        book.error($sformatf("%s: thread 0 %s requests in %0d", what, uop.describe(),
+                             uop.last_lsu_request));
+      if (uop.std_count > 0 && uop.std_cycle >= flush_cycle)
+        book.error($sformatf("%s: thread 0 %s sends data in %0d", what, uop.describe(),
+                             uop.std_cycle));
+      if (!uop.completed && !uop.flushed)
+        book.error($sformatf("%s: thread 0 %s neither completed nor flushed", what,
+                             uop.describe()));
+    end
+  endfunction
+
   task position(port_e port);
     rn_instr clean_other[$];
     rn_instr clean_mine[$];
@@ -1171,22 +1313,7 @@ class rn_test_smt_flush_position extends rn_smt_test;
         continue;
       end
 
-      // Nothing of thread 0 leaves from the flush cycle on
-      foreach (mine[i]) foreach (mine[i].uops[j]) begin
-        rn_uop uop = mine[i].uops[j];
-        if (uop.completed && uop.complete_cycle >= flush_cycle)
-          book.error($sformatf("%s: thread 0 %s completes in %0d, flush in %0d", what,
-                               uop.describe(), uop.complete_cycle, flush_cycle));
-        if (uop.lsu_requests > 0 && uop.last_lsu_request >= flush_cycle)
-          book.error($sformatf("%s: thread 0 %s requests in %0d", what, uop.describe(),
-                               uop.last_lsu_request));
-        if (uop.std_count > 0 && uop.std_cycle >= flush_cycle)
-          book.error($sformatf("%s: thread 0 %s sends data in %0d", what, uop.describe(),
-                               uop.std_cycle));
-        if (!uop.completed && !uop.flushed)
-          book.error($sformatf("%s: thread 0 %s neither completed nor flushed", what,
-                               uop.describe()));
-      end
+      check_flushed(mine, what);
 
       // Thread 1 as without the flush
       begin
@@ -1355,6 +1482,156 @@ class rn_test_smt_flush_position extends rn_smt_test;
     end
   endtask
 
+  // THREAD 1 RIGHT BEHIND
+  // Thread 0's op waits one cycle for an ALU producer of its own group, and
+  // thread 1's op of the same kind is taken one cycle later with its sources
+  // ready, so both become eligible in the same cycle. The MDU and store-data
+  // partitions grant one op a cycle, so both ops are candidates in that SC
+  // cycle and thread 1's follows one stage behind. In the divide rounds a
+  // multiply of thread 1 follows the divide through the MDU port, and a
+  // divide of thread 1 waits for the divider. Thread 1's op is granted in the
+  // cycle after thread 0's op became eligible only if thread 0's op was
+  // granted then, so every flushed run shows thread 0's select at the ports.
+  task behind_once(port_e port, int offset, output rn_instr other[$], output rn_instr mine[$]);
+    other.delete();
+    mine.delete();
+    both_idle();
+    use_thread(0);
+    mine.push_back(op_imm(UOP_ADD, 6, port == PORT_STORE ? 1 : 2, 32'd0));
+    case (port)
+      PORT_MUL: mine.push_back(op(UOP_MUL, 7, 6, 3));
+      PORT_DIV: mine.push_back(op(UOP_DIVU, 7, 6, 3));
+      default:  mine.push_back(store(UOP_SD, 6, 6, 32'd800));
+    endcase
+    if (port != PORT_STORE) mine.push_back(op_imm(UOP_XOR, 8, 7, 32'd5));
+    group_end();
+    wait_idle();
+    use_thread(1);
+    wait_cycles(1);
+    other.push_back(port == PORT_STORE ? store(UOP_SD, 1, 2, 32'd1600) : op(UOP_MUL, 9, 2, 3));
+    if (port == PORT_DIV) other.push_back(op(UOP_DIVU, 10, 2, 3));
+    if (port != PORT_STORE) other.push_back(op_imm(UOP_XOR, 11, 9, 32'd5));
+    group_end();
+    wait_idle();
+    use_thread(0);
+    anchor = mine[0];
+    anchor_offset = offset;
+    flush_cycle = -1;
+    env.run_until_idle();
+    anchor = null;
+  endtask
+
+  // Select of the multiply or store data, from its completion or its send
+  static function int behind_select(port_e port, rn_instr item);
+    rn_uop uop = port == PORT_STORE ? item.uops[1] : item.first();
+    if (port == PORT_STORE) return uop.std_count > 0 ? uop.std_cycle - 2 : -1;
+    return uop.completed ? uop.complete_cycle - 6 : -1;
+  endfunction
+
+  function bit behind_aligned(port_e port, rn_instr other[$], rn_instr mine[$], string what);
+    int mine_taken = mine[0].first().dispatch_cycle;
+    int other_taken = other[0].first().dispatch_cycle;
+    bit aligned = other_taken == mine_taken + 1
+        && behind_select(port, other[0]) == mine_taken + BEHIND_SELECT + 1;
+    if (!aligned)
+      book.note($sformatf("%s: thread 1 taken %0d cycles after thread 0 and granted %0d cycles after it, round run again",
+                          what, other_taken - mine_taken, behind_select(port, other[0]) - mine_taken));
+    return aligned;
+  endfunction
+
+  static function string behind_stage(port_e port, int stage, int span);
+    if (stage == 0) return "SC";
+    if (stage == 1) return "RR";
+    if (stage == span) return "R1";
+    if (port == PORT_MUL) return $sformatf("EX%0d", stage - 1);
+    if (port == PORT_STORE) return "EX";
+    return $sformatf("the divider, S + %0d", stage);
+  endfunction
+
+  task behind_position(port_e port);
+    rn_instr twin_other[$];
+    rn_instr twin_mine[$];
+    int twin_offsets[$];
+    int stages[$];
+    int span;
+    int divide_offset = -1;
+    bit aligned = 1'b0;
+    string name = $sformatf("%s with thread 1 behind", port.name());
+
+    for (int attempt = 0; attempt < ATTEMPTS && !aligned && !book.stop; attempt++) begin
+      behind_once(port, 0, twin_other, twin_mine);
+      aligned = behind_aligned(port, twin_other, twin_mine, {name, " without a flush"});
+    end
+    if (book.stop) return;
+    require(aligned, {name, ": both ops eligible in one cycle in a run without a flush"});
+    if (!aligned) return;
+    if (!done(twin_mine[1])) return;
+
+    // Thread 0's op granted as soon as it is eligible, and its span to R1
+    span = twin_mine[1].uops[port == PORT_STORE ? 1 : 0].complete_cycle
+         - twin_mine[0].first().dispatch_cycle - BEHIND_SELECT;
+    if (port != PORT_DIV
+        && behind_select(port, twin_mine[1]) != twin_mine[0].first().dispatch_cycle + BEHIND_SELECT)
+      book.error($sformatf("%s: thread 0's op granted %0d cycles after its group, expected %0d", name,
+                           behind_select(port, twin_mine[1]) - twin_mine[0].first().dispatch_cycle,
+                           BEHIND_SELECT));
+    foreach (twin_other[i]) foreach (twin_other[i].uops[j])
+      twin_offsets.push_back(offset_of(twin_other[i].uops[j], twin_other[0].first()));
+    if (port == PORT_DIV) divide_offset = offset_of(twin_other[1].first(), twin_other[0].first());
+    for (int stage = 0; stage <= span; stage++)
+      if (stage <= 4 || stage >= span - 3 || stage == span / 2) stages.push_back(stage);
+
+    foreach (stages[n]) begin
+      string what = $sformatf("%s, flush with thread 0's op in %s", name,
+                              behind_stage(port, stages[n], span));
+      aligned = 1'b0;
+      for (int attempt = 0; attempt < ATTEMPTS && !aligned && !book.stop; attempt++) begin
+        rn_instr other[$];
+        rn_instr mine[$];
+        int index = 0;
+        behind_once(port, BEHIND_SELECT + stages[n], other, mine);
+        if (book.stop) return;
+        if (flush_cycle < 0) begin
+          book.error({what, ": the flush was not scheduled"});
+          break;
+        end
+        check_flushed(mine, what);
+        foreach (mine[1].uops[j])
+          if (mine[1].uops[j].completed || !mine[1].uops[j].flushed)
+            book.error($sformatf("%s: thread 0 %s was not removed by the flush", what,
+                                 mine[1].uops[j].describe()));
+        aligned = behind_aligned(port, other, mine, what);
+        if (!aligned) continue;
+
+        // Thread 1 as without the flush, but for a divide that waited for
+        // the divider and may now start once the flushed divide is gone
+        foreach (other[i]) foreach (other[i].uops[j]) begin
+          int seen = offset_of(other[i].uops[j], other[0].first());
+          if (port == PORT_DIV && i == 1) begin
+            int limit = flush_cycle + 2 + span - other[0].first().dispatch_cycle;
+            if (seen > divide_offset || seen > limit)
+              book.error($sformatf("%s: thread 1 divide completes %0d cycles after its group, %0d without the flush, limit %0d",
+                                   what, seen, divide_offset, limit));
+            if (seen < divide_offset) behind_divider_freed++;
+          end else if (seen != twin_offsets[index]) begin
+            book.error($sformatf("%s: thread 1 op %0d completes %0d cycles after its group, %0d without the flush",
+                                 what, index, seen, twin_offsets[index]));
+          end
+          index++;
+        end
+        behind_rounds++;
+
+        // Thread 1's store address granted when it is eligible, which is
+        // thread 0's select, shows the two in one stage of the two address ports
+        if (port == PORT_STORE && other[0].first().lsu_requests > 0
+            && other[0].first().last_lsu_request
+               == mine[0].first().dispatch_cycle + BEHIND_SELECT + 2)
+          address_beside++;
+      end
+      require(aligned, {what, ": thread 1's op eligible in the same cycle and granted right behind"});
+    end
+  endtask
+
   virtual task run();
     env.start($urandom_range(8, 3));
     if (book.stop) return;
@@ -1366,6 +1643,9 @@ class rn_test_smt_flush_position extends rn_smt_test;
     position(PORT_LOAD);
     position(PORT_STORE);
     position(PORT_DIV);
+    behind_position(PORT_MUL);
+    behind_position(PORT_STORE);
+    behind_position(PORT_DIV);
     env.robs[0].corrected_ops = 1'b1;
     corrected_position(PORT_ALU);
     corrected_position(PORT_MUL);
@@ -1374,6 +1654,11 @@ class rn_test_smt_flush_position extends rn_smt_test;
     env.run_until_idle();
     env.figure("smt_flush_position_rounds", real'(rounds), "rounds");
     env.figure("smt_flush_position_rounds_beside_other_thread", real'(rounds_beside), "rounds");
+    env.figure("smt_flush_position_rounds_other_thread_behind", real'(behind_rounds), "rounds");
+    require(address_beside == 4,
+            "the store addresses of both threads in the same stage of the two address ports, in each of SC, RR, EX and R1");
+    require(behind_divider_freed > 0,
+            "a divide of thread 1 completing earlier because thread 0's divide was flushed from the divider");
     require(rounds_beside > rounds / 2, "thread 1 in flight in most flush cycles");
     require(corrected_in_rc == 4, "flush request in the RC cycle of a run without the flush, for each port type");
   endtask
