@@ -662,12 +662,12 @@ class rn_test_smt_div_bound extends rn_smt_test;
     // Latency from select with the MDU port to itself
     alone = slot_program(thread, items, 1'b0);
     env.run_until_idle();
-    if (book.stop || !done(alone)) return;
+    if (env.stopped() || !done(alone)) return;
     latency = alone.first().complete_cycle - ready_of(alone.first());
 
     divide = slot_program(thread, items, 1'b1);
     env.run_until_idle();
-    if (book.stop || !done(divide)) return;
+    if (env.stopped() || !done(divide)) return;
     uop = divide.first();
     what = $sformatf("thread %0d divide of a %0d-bit dividend", thread, bits);
     collect(items, multiplies);
@@ -726,7 +726,7 @@ class rn_test_smt_div_bound extends rn_smt_test;
     for (int repeat_index = 0; repeat_index < 3 && !book.stop; repeat_index++) stream();
     // Every other round takes a dividend of at most five bits, which the
     // divider finishes soon enough after select for a multiply to hold the slot
-    for (int round_index = 0; round_index < SLOT_ROUNDS && !book.stop; round_index++)
+    for (int round_index = 0; round_index < SLOT_ROUNDS && !env.stopped(); round_index++)
       slot_round($urandom_range(1), round_index % 2 == 0 ? $urandom_range(5) : $urandom_range(12, 6));
     env.figure("smt_div_margin_to_bound_cycles", real'(-worst_excess), "cycles");
     env.figure("smt_div_slot_waits", real'(slot_waits), "divides");
@@ -1289,7 +1289,7 @@ class rn_test_smt_flush_position extends rn_smt_test;
     int offsets[$];
 
     run_once(port, 0, clean_other, clean_mine);
-    if (book.stop) return;
+    if (env.stopped()) return;
     if (clean_mine[0].first() == null || !clean_mine[0].first().completed) begin
       book.error($sformatf("%s: thread 0's op did not complete in the run without a flush", port.name()));
       return;
@@ -1306,7 +1306,7 @@ class rn_test_smt_flush_position extends rn_smt_test;
       int index = 0;
       string what = $sformatf("%s flush %0d cycles after dispatch", port.name(), offsets[k]);
       run_once(port, offsets[k], other, mine);
-      if (book.stop) return;
+      if (env.stopped()) return;
       rounds++;
       if (flush_cycle < 0) begin
         book.error({what, ": the flush was not scheduled"});
@@ -1412,7 +1412,7 @@ class rn_test_smt_flush_position extends rn_smt_test;
 
     clear_errors();
     run_once(port, 0, twin_other, twin_mine, 1'b1);
-    if (book.stop) return;
+    if (env.stopped()) return;
     check_error(port, twin_mine, {name, " without a flush"});
     clear_errors();
     select_offset = corrected_select(port, twin_mine[0]);
@@ -1436,7 +1436,7 @@ class rn_test_smt_flush_position extends rn_smt_test;
       bit aligned;
       string what = $sformatf("%s, flush in S' + %0d", name, stage);
       run_once(port, select_offset + stage, other, mine, 1'b1);
-      if (book.stop) return;
+      if (env.stopped()) return;
       if (flush_cycle < 0) begin
         book.error({what, ": the flush was not scheduled"});
         continue;
@@ -1558,11 +1558,11 @@ class rn_test_smt_flush_position extends rn_smt_test;
     bit aligned = 1'b0;
     string name = $sformatf("%s with thread 1 behind", port.name());
 
-    for (int attempt = 0; attempt < ATTEMPTS && !aligned && !book.stop; attempt++) begin
+    for (int attempt = 0; attempt < ATTEMPTS && !aligned && !env.stopped(); attempt++) begin
       behind_once(port, 0, twin_other, twin_mine);
       aligned = behind_aligned(port, twin_other, twin_mine, {name, " without a flush"});
     end
-    if (book.stop) return;
+    if (env.stopped()) return;
     require(aligned, {name, ": both ops eligible in one cycle in a run without a flush"});
     if (!aligned) return;
     if (!done(twin_mine[1])) return;
@@ -1585,12 +1585,12 @@ class rn_test_smt_flush_position extends rn_smt_test;
       string what = $sformatf("%s, flush with thread 0's op in %s", name,
                               behind_stage(port, stages[n], span));
       aligned = 1'b0;
-      for (int attempt = 0; attempt < ATTEMPTS && !aligned && !book.stop; attempt++) begin
+      for (int attempt = 0; attempt < ATTEMPTS && !aligned && !env.stopped(); attempt++) begin
         rn_instr other[$];
         rn_instr mine[$];
         int index = 0;
         behind_once(port, BEHIND_SELECT + stages[n], other, mine);
-        if (book.stop) return;
+        if (env.stopped()) return;
         if (flush_cycle < 0) begin
           book.error({what, ": the flush was not scheduled"});
           break;
@@ -1634,7 +1634,7 @@ class rn_test_smt_flush_position extends rn_smt_test;
 
   virtual task run();
     env.start($urandom_range(8, 3));
-    if (book.stop) return;
+    if (env.stopped()) return;
     both_registers(1, 64'h0000_0000_5000_0000);
     both_registers(2, 64'hf000_0000_0000_0000 | random_value());
     both_registers(3, 64'd7);
