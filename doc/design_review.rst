@@ -225,7 +225,8 @@ covers it. Test names are runs of ``make test``.
        behind the other thread's divides and multiplies.
      - Serious
      - The same oldest-first select.
-     - ``smt_div_bound`` (both threads streaming divides and multiplies),
+     - ``smt_div_bound`` (both threads streaming divides and multiplies,
+       and a short divide whose slot a multiply of the other thread holds),
        unit ``mdu``
    * - 25
      - A flush of one thread swallows the other thread's kill, clear and

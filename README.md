@@ -185,6 +185,7 @@ thread):
 | The same while the other thread is flushed 22 to 25 times | 1 | 1.0 | 1.0 | `make test` (`smt_chain_flush`) |
 | Delay of a corrected op among 53 to 61 younger eligible ops of the other thread, cycles | at most 5 | 5 | 5 | `make test` (`smt_corr_bound`) |
 | Divide with both threads streaming divides and multiplies, margin to the issue bound, cycles | at least 0 | 5 | 5 | `make test` (`smt_div_bound`) |
+| Short divide whose own slot a multiply of the other thread holds, cycles past that slot (4 or 5 such divides a run) | at most 5 | 3 to 4 | 3 to 4 | `make test` (`smt_div_bound`) |
 | Longest dispatch wait of one thread while the other is stalled on a long miss with dependents streaming in, reserve set, cycles | | 4 to 5 | 5 to 7 | `make test` (`smt_reserve_stall`) |
 | The same with the reserve at zero (the shared scheduler), cycles the other thread is locked out | | 460 to 472 | 432 to 441 | `make test` (`smt_reserve_zero`) |
 
@@ -200,6 +201,7 @@ taken in the second cycle after resolution.
 | Two-thread select: every grant the oldest eligible op of either thread, issue bound per op, in a partition of each kind | pass, default and max, 3 seeds each, except seed 5 of max, which no longer reaches its AGU case (listed) | `make test` (`smt_fair_select`) |
 | Dispatch reserve changed over APB while both threads run, a thread holding its limit in 12 to 18 partitions (default) and 6 to 8 (max) | pass, default and max | `make test` (`smt_reserve_apb`) |
 | Flush of one thread in each pipeline position of each port type (58 to 60 positions a run, corrected-path ops in RC among them) with the other thread's work beside it, and in the cycle of and after a kill, clear, cancel, confirm, fill notice, corrected-path op, divide completion and error event of the other thread, all 16 branch tags in use at the end | pass, default and max | `make test` (`smt_flush_position`, `smt_flush_beside`) |
+| Flush of one thread from SC to R1 of a multiply, a store and a divide (21 positions a run), with an op of the other thread eligible in the same cycle and granted one stage behind, a divide of the other thread waiting for the divider, and the two store addresses in one stage of the two address ports | pass, default and max, every position reached | `make test` (`smt_flush_position`) |
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
 | Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | the three seeds of each build in the test list pass on this tree. The further seeds of `smt_stress` passed on the tree before it, with errors on thread 0 only | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
 | Line and branch coverage of `rtl/` | 99.8% of lines (2,227 of 2,231), 99.5% of branches (792 of 796), all 56 cover points of the test plan hit | `make coverage` |
@@ -393,12 +395,23 @@ Each item that has a test or check is also listed where it lives
   op of the other thread selected in the same cycle as the erring op
   reissues once. Only the cycle after the request is kept off the cancel, to
   keep the raw flush input off the cancel vector.
-- `smt_div_bound` never reached a divide waiting for its write slot, and
-  `smt_flush_position` keeps the other thread's op older than the flushed one,
-  so in the MDU, store-data and divider pipelines it is ahead of it rather
-  than in the same stage. Its corrected-path rounds place the flush from a
-  run without it and cannot see RC at the ports, and one of its four RC
-  rounds does not reach the RC cover point.
+- `smt_div_bound` reaches a divide waiting for its write slot only with
+  short divides, which complete seven to ten cycles after select while
+  multiplies of the other thread hold the next slots. They waited three or
+  four cycles. A divide that completes six cycles after select never waits,
+  because no multiply can be selected in its select cycle, and divides of
+  eleven cycles or more never waited in these runs, which fits a claim made
+  eight cycles ahead, before any multiply can reserve that slot.
+- In the MDU and store-data partitions, which grant one op a cycle, and in
+  the divider, which holds one divide, `smt_flush_position` cannot place the
+  other thread's op in the same stage as the flushed one. Its nearest case
+  is an op of the other thread eligible in the same cycle, so both are
+  candidates in SC and the other's op follows one stage behind, or its
+  divide waits for the divider. Only the store addresses, on two ports,
+  meet in one stage. The earlier position rounds still keep the other
+  thread's op older. The corrected-path rounds place the flush from a run
+  without it and cannot see RC at the ports, and one of their four RC rounds
+  does not reach the RC cover point.
 - `stress` prints a scrub latency of about 19,000 cycles in every build,
   which is far above what the scrub queue allows. The figure is not a
   requirement and its count has not been investigated.
