@@ -57,6 +57,7 @@ var
 
   killpt: 0..NOPS;
   flushed: boolean;
+  calm: boolean;                             -- no kill or flush from here on
 
 -- HELPERS
 function isload(o: op_t): boolean;
@@ -448,7 +449,7 @@ end;
 
 ruleset k: 1..NOPS-1 do
   rule "branch kill"
-    killpt = NONE & !flushed
+    killpt = NONE & !flushed & !calm
   ==>
   begin
     killpt := k;
@@ -459,13 +460,23 @@ ruleset k: 1..NOPS-1 do
 end;
 
 rule "full flush"
-  !flushed
+  !flushed & !calm
 ==>
 begin
   flushed := true;
   for o: op_t do
     if st[o] != DONE then squash(o); endif;
   endfor;
+end;
+
+-- The environment may stop killing and flushing at any point. Without that
+-- choice a flush is always one step away and ends the run, so neither the
+-- liveness property nor the deadlock check could fail.
+rule "kills and flushes stop"
+  !calm & !finished()
+==>
+begin
+  calm := true;
 end;
 
 -- Finished runs stay put, so any other state without a successor is a deadlock.
@@ -527,6 +538,7 @@ ruleset shape: 0..3 do
     for i := 0 to TRACK - 1 do slot[i] := NONE; endfor;
     killpt := NONE;
     flushed := false;
+    calm := false;
   end;
 end;
 
