@@ -79,11 +79,14 @@ derive() {
 # A verifier runs on every core unless MODEL_THREADS says otherwise, and the
 # limit is on its own wall time.
 status=0
+ran=0
 if [ $mode = check ]; then
   for model in cancel_msg cancel_pipe cancel_smt; do
     if [ -n "$only" ] && [ "$model" != "$only" ]; then continue; fi
+    ran=1
     check "$model" "$here/$model.m" || status=1
   done
+  [ $ran = 1 ] || { echo "no model named $only" >&2; exit 1; }
   exit $status
 fi
 
@@ -98,6 +101,7 @@ if [ $mode = liveness ] || [ $mode = two_slot ]; then
   fi
   for copy in $copies; do
     if [ -n "$only" ] && [ "$(copyof "$copy")" != "$only" ]; then continue; fi
+    ran=1
     derive "$copy" || { status=1; continue; }
     check "$copy" "$out/$copy.m" || status=1
     if [ $mode = liveness ] && ! grep -q 'remaining liveness constraints' "$out/$copy.log"; then
@@ -105,6 +109,7 @@ if [ $mode = liveness ] || [ $mode = two_slot ]; then
       status=1
     fi
   done
+  [ $ran = 1 ] || { echo "no copy of $only" >&2; exit 1; }
   exit $status
 fi
 
@@ -119,6 +124,7 @@ declare -A base
 while IFS=$'\t' read -r id model expect old new; do
   case "$id" in ''|'#'*) continue ;; esac
   if [ -n "$only" ] && [ "$model" != "$only" ]; then continue; fi
+  ran=1
   copy=$out/$id.m
   src=$here/$model.m
   if [ ! -f "$src" ]; then
@@ -158,4 +164,5 @@ while IFS=$'\t' read -r id model expect old new; do
     status=1
   fi
 done <"$here/faults.tsv"
+[ $ran = 1 ] || { echo "no faults of $only" >&2; exit 1; }
 exit $status
