@@ -20,10 +20,22 @@ generates each verifier with rumur for one thread (``MODEL_THREADS`` sets
 another count), compiles it with ``-O2 -mcx16`` and prints its state count and
 run time. It fails on any error, any cover point that is never reached, a
 missing result line, or a verifier that runs past 300 s, the five-minute
-limit of the specification. ``model/run.sh --faults`` (not part of ``make
-model``) applies each deliberate test bug of ``model/faults.tsv`` to a copy in
-the output folder and checks that it is caught. rumur comes from the Debian
-package ``rumur``.
+limit of the specification. rumur comes from the Debian package ``rumur``.
+
+Three options of ``model/run.sh`` run checks that are not part of ``make
+model``, each into its own output folder given after the option:
+
+* ``--liveness`` runs the liveness copies of the pipeline and two-thread
+  models.
+* ``--two-slot`` runs the two-slot copy of the pipeline model.
+* ``--faults`` applies each deliberate test bug of ``model/faults.tsv`` to a
+  copy and checks that it is caught.
+
+Each copy is generated in the output folder from its model by the text
+changes listed in ``model/copies.tsv``, and a change whose old text is not
+found exactly once fails the run. The copies take the checks of ``make
+model`` without its time limit. A model or copy name after the output folder
+runs that one only.
 
 Micro-ops
 ---------
@@ -304,11 +316,11 @@ Properties
      - The same invariants, where a shadow bit may also name an unresolved
        read epoch
    * - No deadlock, everything completes
-     - Liveness (from every state all can complete), no state without a
-       successor
+     - Liveness (from every state all can complete once kills and flushes
+       stop), no state without a successor
      - No state without a successor, a 16-cycle watchdog on every path
-       once rename and the LSU stop holding back, and liveness in a copy run
-       by hand
+       once rename and the LSU stop holding back, and the same liveness in
+       the liveness copy
    * - Order of a port's slots
      - Not applicable
      - Assertion: one launch on each bus and one op in the EX (or ``A``)
@@ -345,7 +357,16 @@ and nothing from rename or the LSU. Every revert in the model comes from an
 event that is bounded per run (a miss, a forwarding replay, one bit flip, one
 kill), so every run drains into such a quiet state and a hang there fires
 the watchdog. A livelock that keeps records in flight without end is caught
-only by the liveness pass, which ``make model`` leaves out (see Results).
+only by the liveness pass of the liveness copy, which ``make model`` leaves
+out.
+
+The liveness pass of rumur checks that a state in which the property holds
+can be reached from every state. A flush ends the run in one step and can be requested in any
+state before the first, so the property held everywhere whatever the rest of
+the model did. Every liveness check therefore lets the environment stop
+killing and flushing at any point, after which the run must finish on its
+own. In the message model this also gives the deadlock check its meaning,
+because a state that can still flush always has a successor.
 
 The pipeline model has 28 cover points and the message model seven, on the
 collision corners that the test cases list. A cover point that is never
@@ -354,57 +375,100 @@ reached fails the run.
 Results
 -------
 
-Measured with ``/usr/bin/time make model`` on the 8-core machine while it was
-shared with other jobs (load average 24 to 62, memory full), with each
-verifier on one thread. Each verifier got far less than one core, so its wall
-time is a few times its CPU time, and the CPU time stands for one core. The
-whole run took 41 minutes 44 seconds, most of it in compiling the verifiers
-while memory was short.
+``make model`` with its default of every verifier on every core passed on a
+quiet 8-core machine in 1 minute 16 seconds, on the revision before the
+message model let kills and flushes stop (see Findings). The pipeline and
+two-thread models have not changed since.
 
 .. list-table::
    :header-rows: 1
 
    * - Model
      - States
-     - Rules fired
      - Wall
      - CPU
      - Result
    * - ``cancel_msg``
      - 714,458
-     - 3,594,175
-     - 379 s
-     - 71 s
-     - fail, past 300 s wall
+     - 19.6 s
+     - 74.1 s
+     - pass
    * - ``cancel_pipe``
      - 241,084
-     - 1,273,694
-     - 137 s
-     - 52 s
+     - 7.4 s
+     - 58.1 s
      - pass
    * - ``cancel_smt``
      - 274,715
-     - 1,552,661
-     - 148 s
-     - 97 s
+     - 14.4 s
+     - 111.0 s
      - pass
 
-The message model is unchanged and has not been cut. It failed the limit on
-wall time in that run only, with 71 s of CPU time. Once the load had fallen
-to between 5 and 38, ``MODEL_THREADS=2 make model`` passed in 2 minutes 34
-seconds with the same states: ``cancel_msg`` 46 s wall (68 s CPU),
-``cancel_pipe`` 32 s (52 s) and ``cancel_smt`` 49 s (98 s). The pipeline
-model before the cut had 1,677,320 states and took 403 s wall and 336 s of
-CPU time on one thread in the same session. ``make model`` runs every
-verifier on every core unless ``MODEL_THREADS`` says otherwise, and has not
-been run that way on this revision.
+On the current revision ``MODEL_THREADS=2 make model`` and the copies were
+run one at a time, with two threads each, on the same machine while it
+was shared with other jobs (load average 5 to 23). Wall times there depend
+on the load and are given for scale. The liveness pass runs on one thread
+after the search.
 
-A copy of the pipeline model with the message model's liveness property
-appended was run by hand on the revision before rule 17, and not again since.
-It passed with that revision's state count in 663 s (144 s of search, the
-rest in the liveness pass, which runs on one thread) under a load of 30 to
-37. That is past five minutes, so ``make model`` runs the pipeline model
-without it.
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Rules fired
+     - Wall
+     - CPU
+     - Result
+   * - ``cancel_msg`` (``MODEL_THREADS=2 make model``)
+     - 1,348,708
+     - 6,006,915
+     - 113 s
+     - 146 s
+     - pass
+   * - ``cancel_pipe`` (``MODEL_THREADS=2 make model``)
+     - 241,084
+     - 1,273,694
+     - 39 s
+     - 56 s
+     - pass
+   * - ``cancel_smt`` (``MODEL_THREADS=2 make model``)
+     - 274,715
+     - 1,552,661
+     - 68 s
+     - 99 s
+     - pass
+   * - Liveness copy of ``cancel_pipe`` (``model/run.sh --liveness``)
+     - 482,162
+     - 2,010,039
+     - 242 s
+     - 209 s
+     - pass
+   * - Liveness copy of ``cancel_smt`` (``model/run.sh --liveness``)
+     - 549,420
+     - 2,457,190
+     - 431 s
+     - 391 s
+     - pass
+   * - Two-slot copy of ``cancel_pipe`` (``model/run.sh --two-slot``)
+     - 443,122
+     - 2,299,695
+     - 84 s
+     - 104 s
+     - pass, all 28 cover points reached
+
+The liveness copies have about twice the states of their models, because
+every state can also be reached with kills and flushes stopped. Before that
+choice was added, the liveness copy of the pipeline model passed with exactly
+the model's 241,084 states in 64 s, and it still passed with a livelock
+planted (see Deliberate test bugs). The liveness copy of the two-thread model
+ran past five minutes on the shared machine, so the liveness copies stay
+outside ``make model``. ``MODEL_THREADS=2 make model`` took 4 minutes 10
+seconds in all, and no verifier went past 120 MB resident (sampled every two
+seconds).
+
+We have not run a liveness pass with two tracker slots, a two-slot copy of
+the two-thread model, or ``make model`` with every verifier on every core
+since the message model changed.
 
 Rules
 -----
@@ -545,6 +609,17 @@ other thread's epoch sibling (cover point reached), which costs that op one
 reissue, as the interface states. Rule 18 records how we read the cycle of
 that error.
 
+The liveness property and the deadlock check of the message model could not
+fail as first written, because the full flush was enabled in every state
+before the first and ended the run in one step. A copy of that revision in
+which ``K`` never executes passed with 711,288 states (``MODEL_THREADS=2``).
+Once the environment may stop killing and flushing, the same copy fails with
+a deadlock, and so does the deliberate bug that never sends the late launch
+of a corrected ALU op. The message model grew from 714,458 to 1,348,708
+states with that choice. The pipeline and two-thread models rely on the
+watchdog for a hang, which is an assertion on every path and was not
+affected, and their liveness copies take the same choice.
+
 The model of the previous revision found that a scrub whose read found the
 word clean left its holds set. Nothing waits for the scrub any more, so that
 case is gone, and its test cases now describe the corrected path.
@@ -566,21 +641,22 @@ no change to the states of the model.
 Deliberate test bugs
 --------------------
 
-These are deliberate test bugs, applied one at a time to a copy of a model by
-``model/run.sh --faults``. Each must make the copy fail with the listed
-message, or, where the table says equivalent, pass with exactly the states
-of the model, which shows that the changed line is never reached.
+These are deliberate test bugs, applied one at a time to a copy of a model or
+of a liveness copy by ``model/run.sh --faults``. Each must make the copy fail
+with the listed message, or, where the table says equivalent, pass with
+exactly the states of the model, which shows that the changed line is never
+reached.
 
-On the cut pipeline model every pipeline row was run (``model/run.sh
---faults``, the first nine rows on one thread under a load of 35 to 58, the
-other eight on two threads once the load had fallen to about 5). The 15
-rows with a message were caught with it, and both equivalent rows passed
-with exactly the model's 241,084 states. The five message-model rows were
-caught again on this revision, on two threads.
+On the current models every row was run in one pass (``MODEL_THREADS=2
+model/run.sh --faults``, 19 minutes under a load of 5 to 23). The 28 rows with
+a message were caught with it, and both equivalent rows passed with exactly
+the pipeline model's 241,084 states. Each livelock row ran to the end of the
+liveness pass, at 491,878 and 560,534 states. The pipeline livelock row
+passed, 245,942 states and no error, in a copy of the pipeline model with
+the liveness property but without the choice to stop kills and flushes.
 
-All five two-thread rows were caught (``model/run.sh --faults build/faults_smt
-cancel_smt``, one thread). The row that ignores every outcome in ``F + 1``
-was first listed with the shadow invariant as its message, and the search
+The row of the two-thread model that ignores every outcome in ``F + 1`` was
+first listed with the shadow invariant as its message, and the search
 stopped at "no lost wakeup" (4,298 states), because the other thread's hit
 in ``F + 1`` left its bit unconfirmed on a completed register. The table now
 names that message.
@@ -642,6 +718,10 @@ names that message.
    * - A kill at ``C`` or ``G`` spares ``K``, the youngest op
      - Kill
      - Live op takes the tag of a killed grant
+   * - The registered epoch error flag is never cleared (liveness copy of
+       the pipeline model)
+     - Livelock
+     - Liveness
    * - The LSU keeps offering the fill of a killed load (message model)
      - Unexpected message
      - Fill notice for a killed load
@@ -657,6 +737,9 @@ names that message.
    * - A corrected ALU op completes without its late launch (message model)
      - Lost wakeup
      - No lost wakeup
+   * - The late launch of a corrected ALU op is never sent (message model)
+     - Deadlock
+     - Deadlock
    * - The flush clears the other thread (two-thread model)
      - Flush isolation
      - A flush removes only its own thread
@@ -675,6 +758,10 @@ names that message.
        model)
      - Flush isolation
      - Tracker slot invariant
+   * - The registered epoch error flag of a thread is never cleared
+       (liveness copy of the two-thread model)
+     - Livelock
+     - Liveness
 
 What the models leave out
 -------------------------
@@ -727,31 +814,16 @@ What the models leave out
   dispatch are not modelled.
 * A delay of the other thread by a flush is not checked, only its reverts,
   squashes and losses.
-* ``make model`` leaves the liveness pass out of the pipeline model (see
-  Results).
-* The two-slot copy and the liveness copy have not been run since rule 17,
-  nor on the cut model.
+* ``make model`` leaves the liveness pass out of the pipeline and two-thread
+  models. It runs in their liveness copies.
+* The two-thread model runs one tracker slot and has no two-slot copy.
 
-Two-slot run
-------------
+Two-slot copy
+-------------
 
-A copy of the pipeline model with ``TRACK`` set to two and one more cover
-point (two loads selected in one cycle) was run by hand with the same
-options. The cover point of a load held off in a corrected load's ``A + 1``
-was taken out of the copy, because with two slots and two loads the budget
-never holds one load off for the other's second charge. It is not part of
-``make model``, and it was run on the revision before rule 17 and not since.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Copy
-     - States
-     - Rules fired
-     - Time
-     - Result
-   * - ``cancel_pipe``, two slots
-     - 2,687,648
-     - 15,327,366
-     - 151 s
-     - pass, all 25 cover points reached
+The two-slot copy sets ``TRACK`` to two, adds a cover point for two loads
+selected in one cycle and drops the cover point of a load held off in a
+corrected load's ``A + 1``, because with two slots and two loads the budget
+never holds one load off for the other's second charge. A copy that keeps
+that cover point fails on it alone, with the same 443,122 states. The copy
+has 28 cover points, and its result is given under Results.

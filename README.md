@@ -206,7 +206,9 @@ taken in the second cycle after resolution.
 | One-line RTL faults (deliberate test bugs) | 32 rows, 30 killed, `m028` waived as equivalent (proved by eqy in all four builds on release 1.0 and in the default build on this tree), `m050` waived as equivalent by a written argument that no tool has checked | `make mutants` |
 | Partition proofs, one thread (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
 | Partition proofs, two threads (4 entries, 4-bit tags, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
-| Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, and a two-thread pipeline model with a flush per thread | pass, 714,458, 241,084 and 274,715 states; 25 planted model faults caught, two more shown unreachable at exactly the pipeline model's states | `make model` |
+| Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, and a two-thread pipeline model with a flush per thread | pass, 1,348,708, 241,084 and 274,715 states with two threads a verifier (4 min 10 s on a shared machine) | `MODEL_THREADS=2 make model` |
+| Protocol model copies outside `make model`: liveness of the pipeline and two-thread models, and the pipeline model with two tracker slots | pass, 482,162, 549,420 and 443,122 states | `model/run.sh --liveness`, `model/run.sh --two-slot` |
+| Planted protocol model faults (deliberate test bugs) | 28 caught, two more shown unreachable at exactly the pipeline model's states | `model/run.sh --faults` |
 | Full-size default build, synthesis at 2.5 ns, second and last attempt on this tree | 649,523 cells, netlist worst slack −420.9 ps (2,178 of 61,514 endpoints failing), layout estimate slack +3.2 ps | `make synth` |
 | Full-size default build after global placement, resizing and detailed placement, layout build's config and SDC | 805,556 cells after repair; setup slack −96.6 ps at the slow corner (15 endpoints failing, total −486.0 ps) and +921.0 ps at the fast corner, with the reset release timed; 4.5 minutes alone on an eight-core machine, 6.0 GB peak | `make pnr-place PNR_BUILD=default` |
 | Layout build, synthesis at 2.5 ns, two threads, on this tree | 255,344 cells, netlist worst slack −300.7 ps (189 of 29,173 endpoints failing), layout estimate slack +3.2 ps | `make synth SYNTH_BUILD=pnr` |
@@ -370,14 +372,14 @@ Each item that has a test or check is also listed where it lives
 - The hold slack of the layout build at the fast corner was +19.0 ps on
   release 1.0, on the path from the RC to the EX stage register of the
   store-data port.
-- `make model` passed in 2 min 34 s with two threads for each verifier
-  (`MODEL_THREADS=2`) on a lightly loaded machine. With its default, every
-  verifier on every core, it was only run on a heavily loaded machine, where
-  the message model took 379 s of wall time (71 s of CPU) and the target
-  failed on its five-minute limit. The pipeline model is cut down to stay
-  within the limit, and `doc/protocol_model.rst` lists what each model leaves
-  out. The liveness copy and the two-slot copy of the pipeline model were not
-  run again after the cut.
+- `make model` with its default of every verifier on every core passed in
+  1 min 16 s on a quiet machine, before the message model let kills and
+  flushes stop, which its liveness and deadlock checks need and which nearly
+  doubled its states. The current models were run with two threads a
+  verifier only (`MODEL_THREADS=2`). The pipeline model is cut down to stay
+  within the five-minute limit, and `doc/protocol_model.rst` lists what each
+  model leaves out. The liveness passes of the pipeline and two-thread models
+  and the two-slot copy of the pipeline model run outside `make model`.
 - Every simulator run but the `_xinit` tests starts the design from a random
   two-state value, so checks for unknown values fire only in those tests.
 - The two-thread logic has not been through the layout or the mutant table.
