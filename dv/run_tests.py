@@ -15,6 +15,7 @@ from pathlib import Path
 
 BUILDS = ("default", "min", "max")
 UNIT_BUILD = "unit"
+UNIT_BUILDS = (UNIT_BUILD,) + tuple(f"{UNIT_BUILD}-{build}" for build in BUILDS)
 TEMPLATES = ("batch", "top_row", "unit_row", "top_build", "unit_build", "top_start", "unit_start")
 
 # A top-level test whose name ends so starts from unknown values, without the
@@ -40,7 +41,14 @@ class Run:
 
     @property
     def is_unit(self):
-        return self.build == UNIT_BUILD
+        return self.build in UNIT_BUILDS
+
+    # A unit row without a build takes the configuration of its tb.f, and one
+    # that names a build takes the unit's tb_<build>.f.
+    @property
+    def unit_list(self):
+        named = self.build[len(UNIT_BUILD) + 1:] if self.is_unit else ""
+        return f"dv/unit/{self.test}/tb_{named}.f" if named else f"dv/unit/{self.test}/tb.f"
 
     @property
     def group(self):
@@ -103,12 +111,19 @@ def read_lists(lists, regress=False):
     return list(dict.fromkeys(tests)), units, known
 
 
+def unit_build(build):
+    return f"{UNIT_BUILD}-{build}" if build else UNIT_BUILD
+
+
 def read_unitlist(path):
     runs = []
     for number, words in read_rows(path, 2):
-        if len(words) != 2:
-            raise ListError(f"{path}:{number}: expected '<unit> <seed>'")
-        runs.append(Run(words[0], parse_seed(path, number, words[1]), UNIT_BUILD))
+        if len(words) not in (2, 3):
+            raise ListError(f"{path}:{number}: expected '<unit> <seed> [<build>]'")
+        build = words[2] if len(words) == 3 else ""
+        if build and build not in BUILDS:
+            raise ListError(f"{path}:{number}: unknown build '{build}'")
+        runs.append(Run(words[0], parse_seed(path, number, words[1]), unit_build(build)))
     return runs
 
 
@@ -116,7 +131,7 @@ def read_known_issues(path):
     known = {}
     for number, words in read_rows(path, 4, 4):
         test, seed, build, reason = words
-        if build not in BUILDS + (UNIT_BUILD,):
+        if build not in BUILDS + UNIT_BUILDS:
             raise ListError(f"{path}:{number}: unknown build '{build}'")
         known[Run(test, parse_seed(path, number, seed), build)] = reason.strip()
     return known
@@ -127,13 +142,14 @@ def select_runs(args, tests, units):
     if args.test:
         unit_names = {run.test for run in units}
         top_names = {run.test for run in tests}
-        as_unit = args.test in unit_names and args.test not in top_names and not args.params
+        as_unit = args.test in unit_names and args.test not in top_names
         pool = units if as_unit else tests
-        build = UNIT_BUILD if as_unit else (args.params or "default")
+        build = unit_build(args.params) if as_unit else (args.params or "default")
         if args.seed is not None:
             seed = args.seed
         else:
-            seeds = [run.seed for run in pool if run.test == args.test]
+            seeds = [run.seed for run in pool if run.test == args.test and run.build == build]
+            seeds += [run.seed for run in pool if run.test == args.test]
             seed = seeds[0] if seeds else 1
         return [Run(args.test, seed, build)]
 
@@ -155,6 +171,7 @@ def expand(template, run):
         "{unit}": run.test,
         "{seed}": str(run.seed),
         "{build}": run.build,
+        "{unit_list}": run.unit_list,
     }
     words = []
     for word in shlex.split(template):

@@ -9,7 +9,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
 import run_tests  # noqa: E402
-from run_tests import ListError, UNIT_BUILD  # noqa: E402
+from run_tests import ListError  # noqa: E402
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import summary  # noqa: E402
@@ -28,7 +28,7 @@ def expand(template, values):
 
 
 def model_dir(out, run):
-    name = f"unit_{run.test}" if run.is_unit else run.build
+    name = f"{run.build}_{run.test}" if run.is_unit else run.build
     return out / "obj" / name
 
 
@@ -40,7 +40,7 @@ def build(run, templates, root, out, jobs, timeout):
     directory = model_dir(out, run)
     directory.mkdir(parents=True, exist_ok=True)
     template = templates["unit_build" if run.is_unit else "top_build"]
-    values = {"build": run.build, "unit": run.test, "dir": directory, "jobs": jobs}
+    values = {"build": run.build, "unit": run.test, "unit_list": run.unit_list, "dir": directory, "jobs": jobs}
     log = out / "logs" / f"build_{directory.name}.log"
     code, seconds = run_tests.execute(expand(template, values), log, root, timeout)
     if code is None:
@@ -73,10 +73,9 @@ def simulate(run, templates, root, out, timeout):
 def run_all(runs, templates, root, out, jobs, timeout, build_timeout, report):
     groups = {}
     for run in runs:
-        key = (UNIT_BUILD, run.test) if run.is_unit else (run.build, "")
-        groups.setdefault(key, []).append(run)
+        groups.setdefault(run.group, []).append(run)
 
-    top_groups = sum(1 for key in groups if key[0] != UNIT_BUILD)
+    top_groups = sum(1 for members in groups.values() if not members[0].is_unit)
     top_jobs = max(2, jobs // max(1, top_groups))
 
     verdicts = {}
@@ -84,7 +83,7 @@ def run_all(runs, templates, root, out, jobs, timeout, build_timeout, report):
             concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as runners:
         pending = {}
         for key, members in groups.items():
-            build_jobs = 2 if key[0] == UNIT_BUILD else top_jobs
+            build_jobs = 2 if members[0].is_unit else top_jobs
             future = builders.submit(build, members[0], templates, root, out, build_jobs, build_timeout)
             pending[future] = ("build", key)
 
@@ -97,7 +96,7 @@ def run_all(runs, templates, root, out, jobs, timeout, build_timeout, report):
                     report(item, verdicts[item])
                     continue
                 error, seconds = future.result()
-                label = f"unit {item[1]}" if item[0] == UNIT_BUILD else item[0]
+                label = f"{item[0]} {item[1]}" if groups[item][0].is_unit else item[0]
                 print(f"{'BUILT' if not error else 'BUILD-ERROR':<12} {label:<40} {seconds:7.1f} s"
                       + (f"  {error}" if error else ""), flush=True)
                 for run in groups[item]:
