@@ -40,7 +40,7 @@ SIM_BATCH = $(SIMULATOR) batch --plain -j {jobs} --timeout {timeout} --compile-t
 
 SIM_TOP_ROW  = $(SIM_OPTIONS) -f rtl/build_{build}.f -f rtl/rn_checkers.f -f dv/tb.f tools/rn_start_state.sv \
                --top rn_tb --top rn_start_state --seed {seed} +SEED={seed} +TEST={test}
-SIM_UNIT_ROW = $(SIM_OPTIONS) -f dv/unit/{unit}/tb.f tools/rn_start_state.sv \
+SIM_UNIT_ROW = $(SIM_OPTIONS) -f {unit_list} tools/rn_start_state.sv \
                --top rn_{unit}_tb --top rn_start_state --seed {seed} +SEED={seed} +TEST={unit}
 
 # Random start state of the design, added to every row but the X-start tests.
@@ -58,7 +58,7 @@ SIM_UNIT_START = --two-state=random --two-state-module rn_{unit} --redraw-fast +
 # design module is elaborated as a second top because a start-state module
 # that matches nothing is ignored without a word.
 SIM_TOP_BUILD  = $(SIMULATE) --lint-only -f rtl/build_{build}.f -f rtl/rn_checkers.f -f dv/tb.f --top rn_tb --top $(TOP)
-SIM_UNIT_BUILD = $(SIMULATE) --lint-only -f dv/unit/{unit}/tb.f --top rn_{unit}_tb --top rn_{unit}
+SIM_UNIT_BUILD = $(SIMULATE) --lint-only -f {unit_list} --top rn_{unit}_tb --top rn_{unit}
 
 # SYNTHESIS
 # Slow-corner RVT cells of the ASAP7 platform of OpenROAD-flow-scripts, whose
@@ -151,7 +151,7 @@ COV_OPTIONS := --binary --timing --assert --coverage-line --coverage-user \
 COV_TOP_BUILD  = $(COVERAGE) $(COV_OPTIONS) -j {jobs} -Mdir {dir} --top-module rn_tb \
                  -f rtl/build_{build}.f -f rtl/rn_checkers.f -f dv/tb.f dv/coverage/rn_cover_points.sv
 COV_UNIT_BUILD = $(COVERAGE) $(COV_OPTIONS) -j {jobs} -Mdir {dir} --top-module rn_{unit}_tb \
-                 -f dv/unit/{unit}/tb.f
+                 -f {unit_list}
 
 # Every variable starts random, which stands for the random start state of
 # the simulator runs. The X-start tests also start random here, because a
