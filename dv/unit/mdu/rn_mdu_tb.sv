@@ -1312,6 +1312,12 @@ module rn_mdu_tb;
       "corrected flushed in RR",
       "corrected flushed in RC",
       "corrected flushed in EX",
+      "flushed R1 multiply writes",
+      "reset"
+  };
+
+  // Cases of a flush of one thread beside the other, which need two threads
+  string thread_cases[$] = '{
       "plain thread flushed in SC",
       "plain thread flushed in RR",
       "plain thread flushed in EX",
@@ -1325,7 +1331,6 @@ module rn_mdu_tb;
       "corrected thread flushed in RC",
       "corrected thread flushed in EX",
       "corrected thread flushed in EX2",
-      "flushed R1 multiply writes",
       "multiply of the other thread completes in a flush cycle",
       "divide of the other thread completes in a flush cycle",
       "flushed corrected grant leaves the divider slot",
@@ -1337,8 +1342,7 @@ module rn_mdu_tb;
       "store data thread flushed in EX",
       "store data thread flushed in R1",
       "store data of the other thread sent in a flush cycle",
-      "store data of the other thread completes in a flush cycle",
-      "reset"
+      "store data of the other thread completes in a flush cycle"
   };
 
   // WATCHDOG
@@ -1516,6 +1520,11 @@ module rn_mdu_tb;
     if (!seen.exists(div_uops[i].name())) fail({"never completed: ", div_uops[i].name()});
     foreach (required_cases[i]) begin
       if (!seen.exists(required_cases[i])) fail({"case not reached: ", required_cases[i]});
+    end
+    if (NUM_THREADS > 1) begin
+      foreach (thread_cases[i]) begin
+        if (!seen.exists(thread_cases[i])) fail({"case not reached: ", thread_cases[i]});
+      end
     end
     foreach (seen[name]) $display("  %s: %0d", name, seen[name]);
 
