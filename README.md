@@ -102,6 +102,24 @@ random state drawn from its seed. The runs go to the simulator as one batch,
 which compiles each build once for the random start and once for the X
 start.
 
+A unit testbench runs in the build that the define of its `tb.f` names,
+which is the max build for dispatch and the default build for the others. A
+row of `dv/tests/unitlist` can name another build in a third column, and then
+runs from the unit's `tb_<build>.f`. The unit rows are:
+
+| Unit testbench | Seeds in the build of `tb.f` | Seeds in the min build (one thread) |
+|---|---|---|
+| `dispatch` | 1, 2 (max) | 1 (listed) |
+| `sched_part` | 1, 2 (default) | 1, 2 |
+| `agu` | 1, 2 (default) | 1, 2 |
+| `alu` | 1, 2 (default) | 1 (listed) |
+| `mdu` | 1, 2 (default) | 1, 2 |
+| `prf` | 1, 2 (default) | none |
+| `recover` | 1 (default) | none |
+
+A unit row runs alone as `make test TEST=agu SEED=1`, and with `PARAMS=min`
+it runs in that build instead.
+
 The long random tests run three seeds in each build in `make test`, which is
 the CI list. `make regress` runs the same lists plus `dv/tests/regresslist`,
 which holds the other seeds of the mixed stress tests:
@@ -145,7 +163,15 @@ about 79 minutes. The test step ran beside two synthesis runs. The coverage
 step of the full run stopped on the signal name of one cover point. Coverage
 then ran alone after that fix in 714 s and 79.4 CPU minutes, and again after
 a fix to the stress test's error count, beside a few short test runs at its
-start, in the 870 s and 101.3 CPU minutes counted above.
+start, in the 870 s and 101.3 CPU minutes counted above. The eight one-thread
+unit rows came after these measurements. All 21 unit rows, run alone in one
+batch on two jobs, took 48 s of wall time and 2.0 CPU minutes (`make test`
+on a copy of this tree with the top-level list left empty). `make coverage`
+runs them too but has not been run whole since. Its script was run on copies
+of this tree that listed only the one-thread rows of one unit at a time: the
+rows of `sched_part`, `agu` and `mdu` pass in the coverage build, the two
+listed rows fail as listed, and the five added unit models took 44 s (`agu`)
+to 513 s (`mdu`) each to build on two jobs of a loaded machine.
 The tools behind each target, their
 versions and notes on them are in `tools/README.rst`.
 
@@ -403,8 +429,16 @@ Each item that has a test or check is also listed where it lives
 - The stress tests hold a few flipped registers at a time, so the scrub
   queue never comes near its bound there, and a register that the queue
   loses goes unseen if it is written again before the bound runs out.
-- The unit testbenches of dispatch, the partition and the address ports run
-  the default build in the test list. Their one-thread runs were made by hand.
+- The one-thread rows of the dispatch and ALU unit testbenches fail and are
+  listed. The dispatch testbench models the rename and dispatch front of two
+  threads only and stops at time 0 in the min build. The ALU testbench drives
+  ALU port 3, write ports 0 to 6 and register tags up to 189, which the min
+  build (two ALU ports, 128 registers) does not have. The one-thread build of
+  dispatch and the ALU ports is therefore tested only at the top level.
+- The register-file and recovery testbenches have no one-thread row. Run once
+  in the min build outside the lists, the recovery testbench passed seeds 1
+  and 2, and the register-file testbench failed both, because its scrub queue
+  case uses register 150, which the min build's 128 registers do not hold.
 - Mutant `m050` (the turn flop of dispatch loading without `choice_valid`)
   is waived as equivalent on a reading of `rtl/rn_dispatch.sv`. No
   equivalence tool was run on it.
