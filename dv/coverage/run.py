@@ -68,18 +68,21 @@ def simulate(run, templates, root, out, timeout):
 
 
 # SCHEDULING
-# Every model is built at once, with the compile jobs shared out, and each
-# model's runs start as soon as it is ready.
+# The top-level models are built first, with the compile jobs shared out,
+# and the unit models follow, at most one model a job (four on a smaller
+# machine) at a time to bound the memory of the compiles. Each model's runs
+# start as soon as it is ready.
 def run_all(runs, templates, root, out, jobs, timeout, build_timeout, report):
     groups = {}
     for run in runs:
         groups.setdefault(run.group, []).append(run)
 
+    groups = dict(sorted(groups.items(), key=lambda item: item[1][0].is_unit))
     top_groups = sum(1 for members in groups.values() if not members[0].is_unit)
     top_jobs = max(2, jobs // max(1, top_groups))
 
     verdicts = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(groups)) as builders, \
+    with concurrent.futures.ThreadPoolExecutor(max_workers=min(len(groups), max(4, jobs))) as builders, \
             concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as runners:
         pending = {}
         for key, members in groups.items():
