@@ -5,19 +5,20 @@ module rn_std_chk
     input logic clk,
     input logic rst_n,
 
-    input thread_vec_t        rob_all_flush,
-    input br_mask_t           rcv_all_kill_mask,
-    input sel_t               prt_std_sel,
-    input logic               pld_std_rd_perr,
-    input xdata_t             byp_std_operand,
-    input logic               byp_std_use_rf,
-    input ecc_flag_t          prf_std_ecc,
-    input xdata_t             prf_std_fixed_data,
-    input std_data_t          std_lsu_data,
-    input cmp_t               std_rob_cmp,
-    input ent_release_t [1:0] std_prt_release,
-    input ent_revert_t  [1:0] std_prt_revert,
-    input err_event_t         std_all_err,
+    input thread_vec_t              rob_all_flush,
+    input br_mask_t                 rcv_all_kill_mask,
+    input sel_t                     prt_std_sel,
+    input logic                     pld_std_rd_perr,
+    input xdata_t                   byp_std_operand,
+    input logic                     byp_std_use_rf,
+    input ecc_flag_t                prf_std_ecc,
+    input xdata_t                   prf_std_fixed_data,
+    input std_data_t                std_lsu_data,
+    input cmp_t                     std_rob_cmp,
+    input ent_release_t       [1:0] std_prt_release,
+    input ent_revert_t        [1:0] std_prt_revert,
+    input err_event_t               std_all_err,
+    input scrub_notice_pair_t       prf_std_scrub_notice,
 
     input logic     valid_rr,
     input logic     fix_rr,
@@ -26,6 +27,7 @@ module rn_std_chk
     input logic     fix_ex,
     input logic     load_r1,
     input br_mask_t br_mask_r1,
+    input preg_t    src_tag_r1,
     input thread_t  thread_r1,
     input thread_t  thread_rr,
     input thread_t  thread_rc,
@@ -97,12 +99,20 @@ module rn_std_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !(std_prt_release[0].valid && std_prt_revert[0].valid));
 
-  // A revert is always an ECC replay of source 1 and reports its error
+  // A revert is always an ECC replay of source 1 and reports its error. Source 1 gets no
+  // fix bit when the scrub wrote its register in the revert cycle or the one before,
+  // because the op read the flip that the scrub corrected and reissues on the normal path.
+  logic src_scrubbed_r1;
+
+  assign src_scrubbed_r1 =
+      (prf_std_scrub_notice[0].valid && prf_std_scrub_notice[0].tag == src_tag_r1) ||
+      (prf_std_scrub_notice[1].valid && prf_std_scrub_notice[1].tag == src_tag_r1);
+
   a_revert_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-    std_prt_revert[0].valid |-> std_prt_revert[0].fix == 2'b01 && std_all_err.valid &&
-      std_all_err.kind == ERR_ECC_SINGLE && std_all_err.replay &&
-      std_all_err.single_valid == 2'b01);
+    std_prt_revert[0].valid |-> std_prt_revert[0].fix == (src_scrubbed_r1 ? 2'b00 : 2'b01) &&
+      std_all_err.valid && std_all_err.kind == ERR_ECC_SINGLE && std_all_err.replay &&
+      std_all_err.single_valid == 2'b01 && std_all_err.single_tag[0] == src_tag_r1);
   a_replay_reverts :
   assert property (@(posedge clk) disable iff (!rst_n)
     std_all_err.valid && std_all_err.replay |-> std_prt_revert[0].valid);
@@ -159,31 +169,33 @@ module rn_std_chk
 endmodule
 
 bind rn_std rn_std_chk u_std_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .rob_all_flush     (rob_all_flush),
-    .rcv_all_kill_mask (rcv_all_kill_mask),
-    .prt_std_sel       (prt_std_sel),
-    .pld_std_rd_perr   (pld_std_rd_perr),
-    .byp_std_operand   (byp_std_operand),
-    .byp_std_use_rf    (byp_std_use_rf),
-    .prf_std_ecc       (prf_std_ecc),
-    .prf_std_fixed_data(prf_std_fixed_data),
-    .std_lsu_data      (std_lsu_data),
-    .std_rob_cmp       (std_rob_cmp),
-    .std_prt_release   (std_prt_release),
-    .std_prt_revert    (std_prt_revert),
-    .std_all_err       (std_all_err),
-    .valid_rr          (valid_rr_q),
-    .fix_rr            (rec_rr_q.fix),
-    .valid_rc          (valid_rc_q),
-    .fix_rc            (rec_rc_q.fix),
-    .fix_ex            (rec_ex_q.fix),
-    .load_r1           (load_r1),
-    .br_mask_r1        (rec_r1_q.br_mask),
-    .thread_r1         (rec_r1_q.thread),
-    .thread_rr         (rec_rr_q.thread),
-    .thread_rc         (rec_rc_q.thread),
-    .valid_ex          (valid_ex_q),
-    .thread_ex         (rec_ex_q.thread)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .rob_all_flush       (rob_all_flush),
+    .rcv_all_kill_mask   (rcv_all_kill_mask),
+    .prt_std_sel         (prt_std_sel),
+    .pld_std_rd_perr     (pld_std_rd_perr),
+    .byp_std_operand     (byp_std_operand),
+    .byp_std_use_rf      (byp_std_use_rf),
+    .prf_std_ecc         (prf_std_ecc),
+    .prf_std_fixed_data  (prf_std_fixed_data),
+    .std_lsu_data        (std_lsu_data),
+    .std_rob_cmp         (std_rob_cmp),
+    .std_prt_release     (std_prt_release),
+    .std_prt_revert      (std_prt_revert),
+    .std_all_err         (std_all_err),
+    .prf_std_scrub_notice(prf_std_scrub_notice),
+    .valid_rr            (valid_rr_q),
+    .fix_rr              (rec_rr_q.fix),
+    .valid_rc            (valid_rc_q),
+    .fix_rc              (rec_rc_q.fix),
+    .fix_ex              (rec_ex_q.fix),
+    .load_r1             (load_r1),
+    .br_mask_r1          (rec_r1_q.br_mask),
+    .src_tag_r1          (rec_r1_q.src_tag),
+    .thread_r1           (rec_r1_q.thread),
+    .thread_rr           (rec_rr_q.thread),
+    .thread_rc           (rec_rc_q.thread),
+    .valid_ex            (valid_ex_q),
+    .thread_ex           (rec_ex_q.thread)
 );
