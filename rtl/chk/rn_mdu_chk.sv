@@ -33,27 +33,29 @@ module rn_mdu_chk
     input slot_claim_t                 div_slot_held,
     input logic                        div_slot_taken,
 
-    input logic         [2:0] mul_live,
-    input thread_t            div_thread,
-    input thread_t            rr_thread,
-    input thread_t            rc_thread,
-    input thread_t            ex_thread,
-    input thread_t      [2:0] mul_thread,
-    input thread_t            r1_thread,
-    input thread_t            revert_thread,
-    input logic               div_last,
-    input logic               div_launch,
-    input logic               div_busy,
-    input logic               div_start,
-    input bus_t               mdu_all_bus,
-    input tag_valid_t         mdu_all_wb_ex,
-    input wb_t                mdu_all_wb_r1,
-    input wb_t                mdu_all_wb_r2,
-    input cmp_t               mdu_rob_cmp,
-    input ent_release_t [1:0] mdu_prt_release,
-    input ent_revert_t  [1:0] mdu_prt_revert,
-    input port_open_t         mdu_prt_open,
-    input err_event_t         mdu_all_err
+    input logic               [2:0] mul_live,
+    input thread_t                  div_thread,
+    input thread_t                  rr_thread,
+    input thread_t                  rc_thread,
+    input thread_t                  ex_thread,
+    input thread_t            [2:0] mul_thread,
+    input thread_t                  r1_thread,
+    input thread_t                  revert_thread,
+    input logic                     div_last,
+    input logic                     div_launch,
+    input logic                     div_busy,
+    input logic                     div_start,
+    input bus_t                     mdu_all_bus,
+    input tag_valid_t               mdu_all_wb_ex,
+    input wb_t                      mdu_all_wb_r1,
+    input wb_t                      mdu_all_wb_r2,
+    input cmp_t                     mdu_rob_cmp,
+    input ent_release_t       [1:0] mdu_prt_release,
+    input ent_revert_t        [1:0] mdu_prt_revert,
+    input port_open_t               mdu_prt_open,
+    input err_event_t               mdu_all_err,
+    input scrub_notice_pair_t       prf_mdu_scrub_notice,
+    input preg_t              [1:0] revert_src_tag
 );
 
   logic quiet;
@@ -275,6 +277,23 @@ module rn_mdu_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !mdu_prt_release[1].valid && !mdu_prt_revert[1].valid);
 
+  // A revert sets the fix bit of each source found flipped in EX, except a source whose
+  // register the scrub wrote in the revert cycle or the one before.
+  logic [1:0] revert_scrubbed;
+
+  for (genvar s = 0; s < 2; s++) begin : g_scrubbed
+    assign revert_scrubbed[s] = (prf_mdu_scrub_notice[0].valid &&
+                                 prf_mdu_scrub_notice[0].tag == revert_src_tag[s]) ||
+        (prf_mdu_scrub_notice[1].valid && prf_mdu_scrub_notice[1].tag == revert_src_tag[s]);
+  end
+
+  a_revert_fix :
+  assert property (@(posedge clk) disable iff (!rst_n) mdu_prt_revert[0].valid |-> $past(
+      ex_src_single
+  ) != 2'b00 && mdu_prt_revert[0].fix == ($past(
+      ex_src_single
+  ) & ~revert_scrubbed));
+
   a_mcheck_writes_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
     mdu_rob_cmp.valid && mdu_rob_cmp.mcheck |-> mdu_rob_cmp.data == '0);
@@ -296,10 +315,11 @@ endmodule
 
 bind rn_mdu rn_mdu_chk u_mdu_chk (
     .*,
-    .rr_thread    (rr_q.thread),
-    .rc_thread    (rc_q.thread),
-    .ex_thread    (ex_ctl_q.thread),
-    .mul_thread   ({mul_q[2].thread, mul_q[1].thread, mul_q[0].thread}),
-    .r1_thread    (r1_q.thread),
-    .revert_thread(revert_q.thread)
+    .rr_thread     (rr_q.thread),
+    .rc_thread     (rc_q.thread),
+    .ex_thread     (ex_ctl_q.thread),
+    .mul_thread    ({mul_q[2].thread, mul_q[1].thread, mul_q[0].thread}),
+    .r1_thread     (r1_q.thread),
+    .revert_thread (revert_q.thread),
+    .revert_src_tag(revert_q.src_tag)
 );
