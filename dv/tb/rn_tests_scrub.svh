@@ -1001,6 +1001,142 @@ class rn_test_scrub_rewrite extends rn_test_scrub_base;
   endfunction
 endclass
 
+// A READ OF THE FLIP JUST BEFORE THE SCRUB WRITES IT
+// A finder reads flipped register P on its own port and starts the scrub
+// of P. A reader of P on the port under test follows it after a gap that
+// sweeps the reader's execute cycle E across the scrub's write W. Where W
+// is E or E + 1 the reader reverts without a fix bit and moves by four
+// cycles, where W is later it takes the corrected path and moves by five,
+// and where W is earlier it reads the clean word. E comes from the clean
+// run and W from the scrub's end.
+class rn_test_scrub_revert extends rn_test_scrub_base;
+  localparam int KINDS = 4;
+  localparam string KIND_NAMES[KINDS] = '{"store data", "ALU op", "load base", "multiply"};
+  localparam int GAPS = 8;
+
+  int offsets[KINDS][int];  // rounds by W less E
+
+  function new(rn_env env);
+    super.new(env);
+    figure_name = "scrub_revert_delay_cycles";
+    for (int kind = 0; kind < KINDS; kind++) begin
+      must_reach($sformatf("%s reads the flip in W - 1", KIND_NAMES[kind]));
+      must_reach($sformatf("%s reads the flip in W - 2", KIND_NAMES[kind]));
+    end
+  endfunction
+
+  // The store-data reader is the second micro-op of its store
+  function int reader_index(int kind);
+    return kind == 0 ? 1 : 0;
+  endfunction
+
+  // An ALU reader gets a store-data finder, so that the finder's corrected
+  // select never holds the reader's partition back.
+  function void kind_round(int kind, int gap, bit flipped, rn_corr_pair pair,
+                           ref rn_instr finder, ref rn_instr reader);
+    wait_idle();
+    group_end();
+    if (kind == 1) begin
+      finder = store(UOP_SD, 1, 5, 32'd0);
+      add_item(pair, flipped, finder, 0, DELAY_BOUND);
+    end else begin
+      finder = op(UOP_XOR, 10, 5, 2);
+      add_item(pair, flipped, finder, DELAY_BOUND);
+    end
+    group_end();
+    if (gap > 0) wait_cycles(gap);
+    case (kind)
+      0: reader = store(UOP_SD, 1, 5, 32'd64);
+      1: reader = op_imm(UOP_ADD, 12, 5, 32'd3);
+      2: begin
+        reader = op_imm(UOP_LD, 12, 5, 32'd8);
+        reader.outcome = OUTCOME_HIT;
+        reader.fill_other = 0;
+      end
+      default: reader = op(UOP_MUL, 12, 5, 2);
+    endcase
+    add_item(pair, flipped, reader, kind == 0 ? 0 : LATE_ANY, LATE_ANY);
+    group_end();
+    if (flipped) void'(flip_on(finder, 1, single_mask(), 0, kind == 1 ? 1 : 0));
+  endfunction
+
+  task run_round(int kind, int gap);
+    rn_corr_pair pair = new_pair($sformatf("%s, gap %0d", KIND_NAMES[kind], gap));
+    rn_instr clean_finder;
+    rn_instr clean_reader;
+    rn_instr dirty_finder;
+    rn_instr dirty_reader;
+    rn_flip flip;
+    rn_uop clean;
+    rn_uop dirty;
+    scrub_result_e result;
+    int clean_origin;
+    int dirty_origin;
+    int execute;
+    int write;
+    int late;
+
+    set_register(1, 64'h0000_0000_6000_0000 + 64'(256 * gap));
+    load_values(2, 2);
+    load_values(5, 5);
+    kind_round(kind, gap, 1'b0, pair, clean_finder, clean_reader);
+    kind_round(kind, gap, 1'b1, pair, dirty_finder, dirty_reader);
+    flip = flips[$];
+    settle();
+    compare_pair(pair);
+    if (!done(clean_reader) || !done(dirty_reader) || !flip.done) return;
+
+    // The reader's first execute cycle in the flipped run, and the scrub's write
+    clean = uop_of(clean_reader, reader_index(kind));
+    dirty = uop_of(dirty_reader, reader_index(kind));
+    clean_origin = uop_of(pair.clean[0]).dispatch_cycle;
+    dirty_origin = uop_of(pair.dirty[0]).dispatch_cycle;
+    execute = select_cycle(clean) + 2 - clean_origin + dirty_origin;
+    write = scrub_end(flip.tag, dirty_origin, result);
+    if (write < 0 || result != SCRUB_CORRECTED) begin
+      book.error($sformatf("%s: no corrected scrub of register %0d seen (end %0d, %s)", pair.what,
+                           flip.tag, write, result.name()));
+      return;
+    end
+
+    // The reader reissues without the correction when W is E or E + 1
+    if (write - execute < 0) late = 0;
+    else if (write - execute <= 1) late = DELAY_BOUND - 1;
+    else late = DELAY_BOUND;
+    compare_uop({pair.what, ", reader"}, clean, dirty, clean_origin, dirty_origin, late);
+    if (late == DELAY_BOUND && dirty.completed && clean.completed
+        && dirty.complete_cycle - dirty_origin - (clean.complete_cycle - clean_origin) != late)
+      book.error($sformatf("%s: reader completes %0d cycles later than in the clean run, expected %0d",
+                           pair.what, dirty.complete_cycle - dirty_origin
+                           - (clean.complete_cycle - clean_origin), late));
+    corrected += write - execute >= 0 ? 2 : 1;
+    check_counters(pair.what);
+    if (!offsets[kind].exists(write - execute)) offsets[kind][write-execute] = 0;
+    offsets[kind][write-execute]++;
+    note_reached($sformatf("%s reads the flip in W - 1", KIND_NAMES[kind]), write - execute == 0);
+    note_reached($sformatf("%s reads the flip in W - 2", KIND_NAMES[kind]), write - execute == 1);
+    book.note($sformatf("%s: E %0d, W %0d, reader %0d cycles late", pair.what, execute, write,
+                        late));
+  endtask
+
+  virtual task body();
+    for (int kind = 0; kind < KINDS; kind++)
+      for (int gap = 0; gap < GAPS && !env.stopped(); gap++) run_round(kind, gap);
+    check_counters("after every kind");
+    require_flips_done();
+  endtask
+
+  virtual function void final_check();
+    for (int kind = 0; kind < KINDS; kind++) begin
+      string seen = "";
+      foreach (offsets[kind][offset])
+        seen = {seen, $sformatf(" [%0d: %0d]", offset, offsets[kind][offset])};
+      $display("RN_INFO %s rounds by W less E:%s", KIND_NAMES[kind], seen);
+    end
+    super.final_check();
+  endfunction
+endclass
+
 function automatic rn_test create_scrub_test(string name, rn_env env);
   case (name)
     "ecc_count_timing": begin
@@ -1021,6 +1157,10 @@ function automatic rn_test create_scrub_test(string name, rn_env env);
     end
     "scrub_rewrite": begin
       rn_test_scrub_rewrite test = new(env);
+      return test;
+    end
+    "scrub_revert": begin
+      rn_test_scrub_revert test = new(env);
       return test;
     end
     default: return null;
