@@ -359,7 +359,10 @@ covers it. Test names are runs of ``make test``.
      - A revert sets no fix bit for a source whose register the scrub wrote
        in the revert cycle or the cycle before.
      - ``ecc_corr_ports`` and ``ecc_bound_replay`` (5 cycles for a
-       corrected load replayed by forwarding)
+       corrected load replayed by forwarding), ``scrub_revert`` (readers
+       on the store-data, ALU, load and multiply ports in each cycle around
+       the scrub write, 4 cycles late in the two cycles before it), checkers
+       of every port
    * - 40
      - The scrub drop term for a normal write in the scrub's own write cycle
        comes from a late valid, and would reach the forward select of every
