@@ -375,10 +375,9 @@ reached fails the run.
 Results
 -------
 
-``make model`` with its default of every verifier on every core passed on a
-quiet 8-core machine in 1 minute 16 seconds, on the revision before the
-message model let kills and flushes stop (see Findings). The pipeline and
-two-thread models have not changed since.
+``make model`` with its default of every verifier on every core passed on
+the current revision in 2 minutes 10 seconds, on an 8-core machine at a load
+average of 5 to 10 from other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -389,20 +388,24 @@ two-thread models have not changed since.
      - CPU
      - Result
    * - ``cancel_msg``
-     - 714,458
-     - 19.6 s
-     - 74.1 s
+     - 1,348,708
+     - 56.2 s
+     - 138.7 s
      - pass
    * - ``cancel_pipe``
      - 241,084
-     - 7.4 s
-     - 58.1 s
+     - 18.8 s
+     - 53.9 s
      - pass
    * - ``cancel_smt``
      - 274,715
-     - 14.4 s
-     - 111.0 s
+     - 27.5 s
+     - 100.0 s
      - pass
+
+Before the message model let kills and flushes stop (see Findings), the same
+target passed on a quiet machine in 1 minute 16 seconds, with the message
+model at 714,458 states in 19.6 s.
 
 On the current revision ``MODEL_THREADS=2 make model`` and the copies were
 run one at a time, with two threads each, on the same machine while it
@@ -466,9 +469,8 @@ outside ``make model``. ``MODEL_THREADS=2 make model`` took 4 minutes 10
 seconds in all, and no verifier went past 120 MB resident (sampled every two
 seconds).
 
-We have not run a liveness pass with two tracker slots, a two-slot copy of
-the two-thread model, or ``make model`` with every verifier on every core
-since the message model changed.
+We have not run a liveness pass with two tracker slots or a two-slot copy of
+the two-thread model.
 
 Rules
 -----

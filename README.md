@@ -236,7 +236,7 @@ taken in the second cycle after resolution.
 | One-line RTL faults (deliberate test bugs) | 32 rows, 30 killed, `m028` waived as equivalent (proved by eqy in all four builds on release 1.0 and in the default build on this tree), `m050` waived as equivalent by a written argument that no tool has checked | `make mutants` |
 | Partition proofs, one thread (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
 | Partition proofs, two threads (4 entries, 4-bit tags, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
-| Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, and a two-thread pipeline model with a flush per thread | pass, 1,348,708, 241,084 and 274,715 states with two threads a verifier (4 min 10 s on a shared machine) | `MODEL_THREADS=2 make model` |
+| Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, and a two-thread pipeline model with a flush per thread | pass, 1,348,708, 241,084 and 274,715 states, 2 min 10 s with every verifier on every core of a shared eight-core machine | `make model` |
 | Protocol model copies outside `make model`: liveness of the pipeline and two-thread models, and the pipeline model with two tracker slots | pass, 482,162, 549,420 and 443,122 states | `model/run.sh --liveness`, `model/run.sh --two-slot` |
 | Planted protocol model faults (deliberate test bugs) | 28 caught, two more shown unreachable at exactly the pipeline model's states | `model/run.sh --faults` |
 | Full-size default build, synthesis at 2.5 ns, second and last attempt on this tree | 649,523 cells, netlist worst slack −420.9 ps (2,178 of 61,514 endpoints failing), layout estimate slack +3.2 ps | `make synth` |
@@ -409,14 +409,11 @@ Each item that has a test or check is also listed where it lives
   the tests that use the register-file backdoor cannot run on a netlist.
 - The hold slack of the layout build at the fast corner is +20.0 ps with two
   threads (+19.0 ps on release 1.0), the thinnest margin of its sign-off.
-- `make model` with its default of every verifier on every core passed in
-  1 min 16 s on a quiet machine, before the message model let kills and
-  flushes stop, which its liveness and deadlock checks need and which nearly
-  doubled its states. The current models were run with two threads a
-  verifier only (`MODEL_THREADS=2`). The pipeline model is cut down to stay
-  within the five-minute limit, and `doc/protocol_model.rst` lists what each
-  model leaves out. The liveness passes of the pipeline and two-thread models
-  and the two-slot copy of the pipeline model run outside `make model`.
+- The pipeline model is cut down to stay within the five-minute limit of
+  `make model`, and `doc/protocol_model.rst` lists what each model leaves
+  out. The liveness passes of the pipeline and two-thread models and the
+  two-slot copy of the pipeline model run outside `make model`, because the
+  liveness pass of the two-thread model took 431 s.
 - Every simulator run but the `_xinit` tests starts the design from a random
   two-state value, so checks for unknown values fire only in those tests.
 - The two-thread logic has not been through the layout or the mutant table.
