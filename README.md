@@ -376,10 +376,6 @@ Each item that has a test or check is also listed where it lives
   granted before the other thread's became ready. The consumers of the two
   threads therefore become ready in the same cycle or one apart, and the
   rounds never see them further apart.
-- In the coverage build, whose random draws differ from the simulator's,
-  every `smt_stress` row of the default and max builds failed until the test
-  took the error kind from a temporary, since that build mishandled the
-  nested conditional it was formed in. They pass in both builds now.
 - A plain op in the partition of a corrected op can lose up to two select
   cycles without an error of its own, because of the cycle after a corrected
   grant that only fix-bit entries may use. The partition's issue bound counts
@@ -390,19 +386,6 @@ Each item that has a test or check is also listed where it lives
   no later multiply can take, because a multiply reserves the slot six cycles
   after its own select. `kill_select` checks the give-back through the slot
   table, and the MDU unit testbench has the divider take the slot.
-- The MDU unit testbench also runs the store-data port (`rn_std`), and its
-  store-data mismatch (seed 2 with the random sequence shifted by an empty
-  procedural block, and seed 19 unshifted) was the testbench's fault. Its
-  take-back phase aimed a kill at a divide after the clear of that cycle had
-  been drawn, so one tag could be killed and cleared at once, which recovery
-  never does. A store-data grant with that tag, killed in its select cycle,
-  then reached RR with the tag already cleared and was sent. The testbench
-  now keeps the clear off the killed tag. Seeds 4, 5, 7 and 18 never reached
-  a corrected multiply of a flushed thread leaving a divide's slot, and the
-  take-back phase now flushes the other thread at times to reach it. Seeds 1
-  to 20 pass in the simulator, as they are and shifted by an empty block or
-  by one more random draw, and in the coverage build as they are. The test
-  list runs seeds 1 to 5 and 19.
 - The equivalence checks of `make pnr` leave registers free and take an
   unknown value in the RTL as any value. The netlist simulations run without
   timing, on the synthesized netlist only. `reset_traffic` has no flush, and
