@@ -224,6 +224,7 @@ class rn_error_model;
     count_high[0] += event_record.corrected_extra;
     count_high[1] += event_record.uncorrected_extra;
     if (event_record.corrected > 0) note_kind(ERR_ECC_SINGLE, event_record.definite);
+    else if (event_record.corrected_extra > 0) note_kind(ERR_ECC_SINGLE, 1'b0);
     if (event_record.uncorrected > 0) note_kind(ERR_ECC_DOUBLE, event_record.definite);
     if (event_record.parity > 0) note_kind(ERR_PARITY, event_record.definite);
     since_clear.push_back(event_record);

@@ -16,6 +16,8 @@ class rn_stress_flip;
   bit late;
   bit released;
   int thread;
+  int reader_count;  // micro-ops added to read it
+  int scrub_seen = -1;  // first cycle the array held the clean word again
 endclass
 
 // A micro-op whose error the model predicts
@@ -66,6 +68,10 @@ endclass
 //   error, and one CNT_PARITY when its payload was flipped, and it completes
 //   with mcheck exactly when it had a double-bit or parity error. A single-bit
 //   error alone costs it five cycles and no machine check.
+// - A read from the scrub's write cycle on finds the clean word. When one flip
+//   has several readers (the two halves of a store), a reader that completes
+//   after the scrub is seen in the array may have read it clean, so its count
+//   of that register is a range and its delay is not checked.
 // - A reader with a double-bit error gets no fix bit, so it runs on the plain
 //   path every time, and each run counts its double-bit error and any
 //   single-bit register not yet scrubbed. It runs again when another ALU op
@@ -332,7 +338,8 @@ class rn_test_stress extends rn_test;
   function void check_delay(rn_stress_reader reader, rn_uop uop);
     int earliest;
     int seen;
-    if (reader.corrected() == 0) return;
+    if (reader.corrected() == 0 || unsure_flips(reader, uop.complete_cycle + 1) == reader.corrected())
+      return;
     if (uop.is_load() || uop.is_sta()) begin
       earliest = uop.dispatch_cycle + 10;
       seen = uop.last_lsu_request;
@@ -353,9 +360,24 @@ class rn_test_stress extends rn_test;
                  ));
   endfunction
 
+  // A flip read by several micro-ops, such as both halves of a store, is
+  // scrubbed after the first of them finds it. A reader that may have read
+  // it from the scrub's write cycle on finds the clean word and counts
+  // nothing, so the model gives that register a range for this reader.
+  function int unsure_flips(rn_stress_reader reader, int latest);
+    int count = 0;
+    foreach (reader.sources[s]) begin
+      rn_stress_flip flip = reader.sources[s];
+      if (flip == null || flip.double_bit || s == 1 && reader.sources[0] == flip) continue;
+      if (flip.reader_count > 1 && flip.scrub_seen >= 0 && flip.scrub_seen <= latest) count++;
+    end
+    return count;
+  endfunction
+
   function void record(rn_stress_reader reader, rn_uop uop, bit definite, int latest);
     rn_error_event event_record = new();
     int earliest = uop.dispatch_cycle + 4;
+    int unsure = unsure_flips(reader, latest);
     bit same_kind;
     event_record.definite = definite;
     event_record.latest = latest;
@@ -380,6 +402,8 @@ class rn_test_stress extends rn_test;
       event_record.uncorrected_extra = reruns;
       event_record.corrected_extra = event_record.corrected * reruns;
     end
+    event_record.corrected -= unsure;
+    event_record.corrected_extra += unsure;
     event_record.parity = reader.parity ? 1 : 0;
     event_record.kind = reader.parity ? ERR_PARITY : event_record.uncorrected > 0 ? ERR_ECC_DOUBLE
                                                                                 : ERR_ECC_SINGLE;
@@ -420,7 +444,11 @@ class rn_test_stress extends rn_test;
       event_record.masks.push_back(flip.mask);
     end
     event_record.earliest = earliest;
-    if (event_record.corrected + event_record.uncorrected + event_record.parity > 0)
+    if (unsure > 0) cases["second reader of a flip after its scrub"]++;
+    if (event_record.corrected + event_record.uncorrected + event_record.parity == 0)
+      event_record.definite = 1'b0;
+    if (event_record.corrected + event_record.uncorrected + event_record.parity
+        + event_record.corrected_extra > 0)
       model.add(event_record);
   endfunction
 
@@ -466,7 +494,10 @@ class rn_test_stress extends rn_test;
   function void release_flip(rn_stress_flip flip, int cycle, bit scrubbed);
     flip.released = 1'b1;
     if (!flip.in_flight) hot[flip.tag] = 1'b0;
-    if (scrubbed) return;
+    if (scrubbed) begin
+      flip.scrub_seen = cycle;
+      return;
+    end
     if (!flip.in_flight && flip.read) scrub_quiet[flip.tag] = cycle + STALE_SCRUB_CYCLES;
   endfunction
 
@@ -910,6 +941,8 @@ class rn_test_stress extends rn_test;
       reader.sources[s].has_reader = 1'b1;
       reader.sources[s].read = 1'b1;
     end
+    if (first != null) first.reader_count++;
+    if (second != null && second != first) second.reader_count++;
     readers.push_back(reader);
     if (reader.mcheck()) poisoners.push_back(reader);
     return reader;
