@@ -575,6 +575,10 @@ for. A new correctable error that it finds on another register is counted,
 and that register is scrubbed, but it causes no further reissue, because the
 corrected path corrects every operand it reads.
 
+A read of a register in the cycle its scrub writes the array, or later, finds
+the corrected word. Such a read counts nothing, also when another micro-op
+(the other half of the same store, for example) found that flip before it.
+
 Where requests meet
 -------------------
 
