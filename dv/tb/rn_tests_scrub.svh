@@ -1013,6 +1013,8 @@ class rn_test_scrub_revert extends rn_test_scrub_base;
   localparam int KINDS = 4;
   localparam string KIND_NAMES[KINDS] = '{"store data", "ALU op", "load base", "multiply"};
   localparam int GAPS = 8;
+  localparam string BOTH_HALVES = "store data half reads the flip of its own base from W on";
+  localparam int STORE_ROUNDS = 3;
 
   int offsets[KINDS][int];  // rounds by W less E
 
@@ -1023,6 +1025,7 @@ class rn_test_scrub_revert extends rn_test_scrub_base;
       must_reach($sformatf("%s reads the flip in W - 1", KIND_NAMES[kind]));
       must_reach($sformatf("%s reads the flip in W - 2", KIND_NAMES[kind]));
     end
+    must_reach(BOTH_HALVES);
   endfunction
 
   // The store-data reader is the second micro-op of its store
@@ -1119,9 +1122,67 @@ class rn_test_scrub_revert extends rn_test_scrub_base;
                         late));
   endtask
 
+  // One store reads one flipped register as base and as data. Older stores
+  // whose bases wait for a divide fill the store-data partition, so the
+  // address half finds the flip at once and the data half reads later. A
+  // data half that reads from the scrub's write on counts nothing.
+  task both_halves_run(bit flipped, output rn_instr first, output rn_instr item);
+    wait_idle();
+    group_end();
+    first = op(UOP_DIVU, 3, 1, 4);
+    group_end();
+    for (int i = 0; i < STD_ENTRIES - 1; i++) begin
+      void'(store(UOP_SD, 3, 2, 32'(8 * i)));
+      if (i % 3 == 2) group_end();
+    end
+    item = store(UOP_SD, 5, 5, 32'd0);
+    group_end();
+    if (flipped) void'(flip_on(item, 1, single_mask()));
+    settle();
+  endtask
+
+  task store_round(int round);
+    string what = $sformatf("store with one flipped register on both halves, round %0d", round);
+    rn_instr clean_first;
+    rn_instr dirty_first;
+    rn_instr clean_item;
+    rn_instr dirty_item;
+    rn_flip flip;
+    scrub_result_e result;
+    int clean_origin;
+    int dirty_origin;
+    int execute;
+    int write;
+
+    set_register(1, 64'h0000_0000_6800_0000 + 64'(1024 * round));
+    set_register(4, 64'd1);
+    set_register(5, 64'h0000_0000_6900_0000 + 64'(1024 * round));
+    load_values(2, 2);
+    both_halves_run(1'b0, clean_first, clean_item);
+    both_halves_run(1'b1, dirty_first, dirty_item);
+    flip = flips[$];
+    if (!done(clean_item) || !done(dirty_item) || !flip.done) return;
+
+    // The data half's execute cycle in the flipped run, placed by the clean run
+    clean_origin = uop_of(clean_first).dispatch_cycle;
+    dirty_origin = uop_of(dirty_first).dispatch_cycle;
+    execute = select_cycle(uop_of(clean_item, 1)) + 2 - clean_origin + dirty_origin;
+    write = scrub_end(flip.tag, dirty_origin, result);
+    if (write < 0 || result != SCRUB_CORRECTED) begin
+      book.error($sformatf("%s: no corrected scrub of register %0d seen (end %0d, %s)", what,
+                           flip.tag, write, result.name()));
+      return;
+    end
+    corrected += write - execute >= 0 ? 2 : 1;
+    check_counters(what);
+    note_reached(BOTH_HALVES, write - execute < 0);
+    book.note($sformatf("%s: data half E %0d, W %0d", what, execute, write));
+  endtask
+
   virtual task body();
     for (int kind = 0; kind < KINDS; kind++)
       for (int gap = 0; gap < GAPS && !env.stopped(); gap++) run_round(kind, gap);
+    for (int round = 0; round < STORE_ROUNDS && !env.stopped(); round++) store_round(round);
     check_counters("after every kind");
     require_flips_done();
   endtask
