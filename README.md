@@ -430,6 +430,14 @@ Each item that has a test or check is also listed where it lives
   thread's op older. The corrected-path rounds place the flush from a run
   without it and cannot see RC at the ports, and one of their four RC rounds
   does not reach the RC cover point.
+- When two micro-ops of a store read one flipped register and the second
+  reads it in or after the scrub's write cycle, the stress tests' model
+  cannot tell which half counted, so it takes that register as 0 or 1 in
+  `CNT_CORR` and skips the five-cycle check of that reader (13 to 48 such
+  reads a row in the test list, against 359 to 830 exact ones).
+  `scrub_revert` checks that case exactly, and in the min build its read
+  lands one cycle after the scrub's write, so a change to dispatch or
+  store-data timing could leave the case unreached there.
 - The stress tests hold a few flipped registers at a time, so the scrub
   queue never comes near its bound there, and a register that the queue
   loses goes unseen if it is written again before the bound runs out.
