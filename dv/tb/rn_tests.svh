@@ -1092,7 +1092,7 @@ function automatic rn_test create_test(string name, rn_env env);
     // TWO-THREAD TESTS
     "smt_fair_select", "smt_corr_bound", "smt_div_bound", "smt_reserve_stall", "smt_reserve_zero",
         "smt_reserve_apb", "smt_chain_other", "smt_chain_flush", "smt_flush_position",
-        "smt_flush_beside", "smt_reg_reuse":
+        "smt_flush_beside", "smt_reg_reuse", "smt_flush_slot":
     return create_smt_test(name, env);
     default: return create_load_test(name, env);
   endcase

@@ -1760,6 +1760,116 @@ class rn_test_smt_reg_reuse extends rn_smt_test;
   endfunction
 endclass
 
+// WRITE SLOT OF A FLUSHED MULTIPLY
+// Thread 0 sends one multiply after a burst of thread 1's ALU ops and is
+// flushed at every offset from its dispatch through its completion.
+// No other multiply or divide is in flight, so the flushed multiply's slot
+// must be given back and the MDU write-slot table must be empty from F + 2
+// for as long as that slot could stay reserved. The table is read through
+// u_dut.u_wbsched.wbs_mdu_slot_busy.
+class rn_test_smt_flush_slot extends rn_smt_test;
+  localparam int PROBE_FROM = 2;
+  localparam int PROBE_TO = MUL_SLOT_OFS + 1;
+
+  rn_instr anchor;
+  int anchor_offset;
+  int flush_offset;  // of the current run, from the multiply's dispatch
+  int flush_cycle = -1;
+  int select_offset = -1;  // from dispatch, in the run without a flush
+  int rounds;
+  int probes;
+
+  function new(rn_env env);
+    super.new(env);
+  endfunction
+
+  virtual function void cycle_hook(int cycle);
+    rn_uop uop;
+    super.cycle_hook(cycle);
+    if (flush_cycle >= 0 && cycle >= flush_cycle + PROBE_FROM && cycle <= flush_cycle + PROBE_TO)
+      check_table(cycle);
+    if (anchor == null || anchor_offset <= 0) return;
+    uop = anchor.first();
+    if (uop == null || !uop.dispatched || uop.dispatch_cycle != cycle) return;
+    flush_cycle = cycle + anchor_offset;
+    env.robs[0].flush_at.push_back(flush_cycle);
+    anchor_offset = 0;
+  endfunction
+
+  function void check_table(int cycle);
+    logic [WBS_SLOTS-1:0] busy = env.backdoor.mdu_slot_busy();
+    probes++;
+    if (busy != '0)
+      book.error($sformatf("flush %0d cycles after the multiply's dispatch: MDU write slots %b busy in F + %0d",
+                           flush_offset, busy, cycle - flush_cycle));
+  endfunction
+
+  // One run. An offset of zero runs without a flush.
+  task run_once(int offset, output rn_instr mine);
+    both_idle();
+    use_thread(1);
+    for (int i = 0; i < 24; i++) void'(op_imm(UOP_ADD, 10 + i % 16, 2, 32'(i)));
+    wait_idle();
+    use_thread(0);
+    wait_cycles(4);
+    mine = op(UOP_MUL, 6, 2, 3);
+    group_end();
+    wait_idle();
+    anchor = mine;
+    anchor_offset = offset;
+    flush_offset = offset;
+    flush_cycle = -1;
+    env.run_until_idle();
+    while (flush_cycle >= 0 && env.cycle <= flush_cycle + PROBE_TO && !env.stopped()) env.step();
+    anchor = null;
+  endtask
+
+  virtual task run();
+    rn_instr clean;
+    rn_uop uop;
+    int span;
+
+    env.start($urandom_range(8, 3));
+    if (book.stop) return;
+    both_registers(2, random_value());
+    both_registers(3, random_value());
+
+    run_once(0, clean);
+    if (book.stop || !done(clean)) return;
+    uop = clean.first();
+    select_offset = select_of(uop) - uop.dispatch_cycle;
+    span = uop.complete_cycle - uop.dispatch_cycle;
+    book.note($sformatf("multiply selected %0d cycles after dispatch", select_offset));
+
+    for (int offset = 1; offset <= span + 1; offset++) begin
+      rn_instr mine;
+      int seen = probes;
+      run_once(offset, mine);
+      if (book.stop) return;
+      rounds++;
+      uop = mine.first();
+      if (flush_cycle < 0) book.error($sformatf("flush %0d cycles after dispatch was not scheduled", offset));
+      else if (probes - seen != PROBE_TO - PROBE_FROM + 1)
+        book.error($sformatf("flush %0d cycles after dispatch: %0d probes of the table", offset, probes - seen));
+      if (uop != null && uop.completed && uop.complete_cycle >= flush_cycle)
+        book.error($sformatf("flush %0d cycles after dispatch: the multiply completes in %0d, flush in %0d",
+                             offset, uop.complete_cycle, flush_cycle));
+      if (uop != null && !uop.completed && !uop.flushed)
+        book.error($sformatf("flush %0d cycles after dispatch: the multiply neither completed nor flushed",
+                             offset));
+    end
+    env.run_until_idle();
+    env.figure("smt_flush_slot_rounds", real'(rounds), "rounds");
+    env.figure("smt_flush_slot_select_offset", real'(select_offset), "cycles");
+    // The partitions see the flush one cycle after its request
+    require(select_offset >= 2 && select_offset <= span, "a flush request in the cycle before the multiply's select");
+  endtask
+
+  virtual function void final_check();
+    env.check_no_leaks();
+  endfunction
+endclass
+
 function automatic rn_test create_smt_test(string name, rn_env env);
   case (name)
     "smt_fair_select": begin
@@ -1804,6 +1914,10 @@ function automatic rn_test create_smt_test(string name, rn_env env);
     end
     "smt_reg_reuse": begin
       rn_test_smt_reg_reuse test = new(env);
+      return test;
+    end
+    "smt_flush_slot": begin
+      rn_test_smt_flush_slot test = new(env);
       return test;
     end
     default: return null;
