@@ -146,6 +146,10 @@ step of the full run stopped on the signal name of one cover point. Coverage
 then ran alone after that fix in 714 s and 79.4 CPU minutes, and again after
 a fix to the stress test's error count, beside a few short test runs at its
 start, in the 870 s and 101.3 CPU minutes counted above.
+The mutant table has since gained six rows on the two-thread logic, and the
+test list six `smt_flush_slot` rows of 5 to 7 s each (`make test`).
+`make mutants` alone with `JOBS=2` on the shared machine then took 198 s
+and 6.5 CPU minutes. Neither step was timed again on eight cores.
 The tools behind each target, their
 versions and notes on them are in `tools/README.rst`.
 
@@ -201,9 +205,10 @@ taken in the second cycle after resolution.
 | Dispatch reserve changed over APB while both threads run, a thread holding its limit in 12 to 18 partitions (default) and 6 to 8 (max) | pass, default and max | `make test` (`smt_reserve_apb`) |
 | Flush of one thread in each pipeline position of each port type (58 to 60 positions a run, corrected-path ops in RC among them) with the other thread's work beside it, and in the cycle of and after a kill, clear, cancel, confirm, fill notice, corrected-path op, divide completion and error event of the other thread, all 16 branch tags in use at the end | pass, default and max | `make test` (`smt_flush_position`, `smt_flush_beside`) |
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
+| A multiply of one thread flushed at every offset from its dispatch through one cycle past its completion, the MDU write-slot table empty from `F + 2` to `F + 7` of each flush | pass, default and max | `make test` (`smt_flush_slot`) |
 | Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | the three seeds of each build in the test list pass on this tree. The further seeds of `smt_stress` passed on the tree before it, with errors on thread 0 only | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
 | Line and branch coverage of `rtl/` | 99.8% of lines (2,227 of 2,231), 99.5% of branches (792 of 796), all 56 cover points of the test plan hit | `make coverage` |
-| One-line RTL faults (deliberate test bugs) | 32 rows, 30 killed, `m028` waived as equivalent (proved by eqy in all four builds on release 1.0 and in the default build on this tree), `m050` waived as equivalent by a written argument that no tool has checked | `make mutants` |
+| One-line RTL faults (deliberate test bugs), six of the rows on the two-thread logic | 38 rows, 35 killed, `m028` and `m050` waived as equivalent on eqy proofs (`m028` in all four builds on release 1.0 and in the default build on this tree, `m050` in all four builds on this tree), `m051` survived (equivalent by reasoning, see the known issues) | `make mutants` |
 | Partition proofs, one thread (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
 | Partition proofs, two threads (4 entries, 4-bit tags, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
 | Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, and a two-thread pipeline model with a flush per thread | pass, 714,458, 241,084 and 274,715 states; 25 planted model faults caught, two more shown unreachable at exactly the pipeline model's states | `make model` |
@@ -380,7 +385,7 @@ Each item that has a test or check is also listed where it lives
   run again after the cut.
 - Every simulator run but the `_xinit` tests starts the design from a random
   two-state value, so checks for unknown values fire only in those tests.
-- The two-thread logic has not been through the layout or the mutant table.
+- The two-thread logic has not been through the layout.
 - In a partition of eight entries the reserve is two, and a group of six ALU
   ops puts three in each ALU partition, so the reserve does not keep such a
   group of one thread moving while the other thread fills the ALU partitions
@@ -404,9 +409,25 @@ Each item that has a test or check is also listed where it lives
   requirement and its count has not been investigated.
 - The unit testbenches of dispatch, the partition and the address ports run
   the default build in the test list. Their one-thread runs were made by hand.
-- Mutant `m050` (the turn flop of dispatch loading without `choice_valid`)
-  is waived as equivalent on a reading of `rtl/rn_dispatch.sv`. No
-  equivalence tool was run on it.
+- `make mutants` fails on `m051`, which survives and is not waived. The
+  mutant makes a partition grant count as dropped only when it is both
+  flushed and cancelled. We hold it equivalent in the cluster by reasoning,
+  not by a tool. A partition never grants an entry whose thread is flushed.
+  Outside the ALU partitions a grant's select shadow never meets the cancel,
+  because a cancelled bus wakes nothing and a cancelled source is not ready.
+  The ALU partitions hold no multiplies, and their ports do not read the
+  multiply fields of a grant. A partition alone shows the difference for a
+  multiply entry in an ALU-class partition, so no proof of one unit covers
+  it, and the table allows two waivers, which `m028` and `m050` take. It
+  survived `sched_part` seeds 1 and 2 and `smt_flush_slot` seed 1.
+- For the same reasons the `flushed`, `mul_plain_drop` and `mul_fix_drop`
+  fields of a grant are low wherever they are read (found by reading
+  `rtl/rn_sched_part.sv`, not by a probe). No multiply is flushed or
+  cancelled in its own select cycle, so the give-back in that cycle that
+  the microarchitecture notes describe never happens, and the flushed term
+  of the load fill chain in `rtl/rn_wbsched.sv` never acts. A multiply
+  granted in the request cycle of its flush gives its slot back from RR,
+  and `smt_flush_slot` finds the table empty from `F + 2`.
 - Not built yet: a floating-point partition, fused macro-op entries, a
   pre-scheduler for dependents of long-latency ops, and early register
   release, which the requirements list as later work.
