@@ -1762,7 +1762,7 @@ endclass
 
 // WRITE SLOT OF A FLUSHED MULTIPLY
 // Thread 0 sends one multiply after a burst of thread 1's ALU ops and is
-// flushed at every offset from its dispatch through its completion.
+// flushed at every offset from its dispatch to the cycle after its completion.
 // No other multiply or divide is in flight, so the flushed multiply's slot
 // must be given back and the MDU write-slot table must be empty from F + 2
 // for as long as that slot could stay reserved. The table is read through
