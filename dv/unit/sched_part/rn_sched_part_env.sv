@@ -157,7 +157,13 @@ module rn_sched_part_env
     op_kind_t kind;
     kind = '0;
     unique case (PART_CLASS)
-      CLASS_ALU: kind.is_pc = 1'(chance(30));
+      // A few multiplies go to the ALU class too, which steering never does,
+      // because only there can a grant be cancelled in its own select cycle,
+      // and the grant's multiply terms are formed in every class.
+      CLASS_ALU: begin
+        kind.is_pc  = 1'(chance(30));
+        kind.is_mul = !kind.is_pc && 1'(chance(10));
+      end
       CLASS_MDU: begin
         int pick;
         pick = $urandom % 3;
