@@ -260,13 +260,12 @@ equivalence checks took 221 s (synthesized netlist) and 304 s (routed
 netlist), and the two netlist simulations 4 s and 98 s. `make synth`, `make pnr`,
 `make pnr-flow` and `make model` run outside CI.
 
-This tree is release 1.0 with two hardware threads added, and the ID
-register reads 1.1 (`0x524E0101`). The full-size synthesis and placement, the
-synthesis of the layout build, the partition proofs and the protocol models
-were run on this tree with two threads. The routed layout rows were measured
-on release 1.0 with one thread and have not been run with two threads. The
-tree misses these requirement figures, each listed under the known issues
-with its best figure:
+This tree is release 1.1: release 1.0 with two-way SMT, per-thread flush
+and fair select, and the ID register reads 1.1 (`0x524E0101`). The rows above
+were measured on this tree, with two threads in the default, max and layout
+builds, except where a row says otherwise. The RTL was laid out again by the formatter after the layout run,
+which changed white space only. Release 1.1 misses these requirement figures,
+each listed under the known issues with its best figure:
 
 - The 2.5 ns clock in the synthesized netlist of the full-size default
   build: best worst slack −420.9 ps, layout estimate +3.2 ps (`make synth`).
@@ -276,6 +275,9 @@ with its best figure:
 - The five-cycle bound of a corrected error, for a held-back reader of one
   of several registers found with errors in one cycle: 9 cycles
   (`make test`, `ecc_bound_queued`).
+- The five-minute limit of a protocol model, for the liveness pass of the
+  two-thread pipeline model: 431 s on a shared machine
+  (`model/run.sh --liveness`), which therefore runs outside `make model`.
 
 ### Two-thread cover points
 
