@@ -122,12 +122,12 @@ it runs in that build instead.
 
 The long random tests run three seeds in each build in `make test`, which is
 the CI list. `make regress` runs the same lists plus `dv/tests/regresslist`,
-which holds the other seeds of the mixed stress tests:
+which holds the other seeds of the mixed stress tests and the seeds of a wider sweep (31 to 70) that once failed:
 
 | Test | Seeds in `make test` | Further seeds in `make regress` |
 |---|---|---|
-| `stress` | 1 to 3 in default, min and max | 4 to 10 in default, min and max |
-| `smt_stress` | 1 to 3 (default), 11 to 13 (min), 21 to 23 (max) | 4 to 10 (default), 14 to 20 (min), 24 to 30 (max) |
+| `stress` | 1 to 3 in default, min and max | 4 to 10 in default, min and max, and 39 and 61 in max |
+| `smt_stress` | 1 to 3 (default), 11 to 13 (min), 21 to 23 (max) | 4 to 10 and 33 (default), 14 to 20 (min), 24 to 30, 34, 48 and 62 (max) |
 | `random`, `smt_random`, `smt_flush_random` | all, three in each build | none |
 
 Both targets take `TEST`, `SEED` and `PARAMS` alike and honour
