@@ -231,7 +231,7 @@ taken in the second cycle after resolution.
 | A reader on the store-data, ALU, load and multiply ports whose execute cycle falls in each cycle from three before to four after the scrub's write of its flipped register, found first by another port | pass in default, min and max, every port four cycles late where the write falls in its execute cycle or the next, five where it falls later, on time where it falls earlier | `make test` (`scrub_revert`) |
 | A store whose address half finds a flip on its base while older stores hold its data half back, so that the data half reads the same register in the scrub's write cycle or later | pass in default, min and max, CNT_CORR counting the register once, for the address half only | `make test` (`scrub_revert`) |
 | Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | seeds 1 to 3 of each build pass on this tree (`make test`). All 10 passed on the tree before it, where the test list ran them all | `make test` (`stress`), `make regress` for seeds 4 to 10 |
-| Seeds 31 to 60 of `stress`, `smt_stress`, `random`, `smt_random` and `smt_flush_random` in default, min and max, and 61 to 70 of the stress tests in default and max (490 runs) | 482 passed on the tree before the fixes of this release. The eight failures were the store-data checker's revert rule (six seeds), the stress model's count of a store's second reader (two seeds) and seed 39's missing case. With the fixes, the failing seeds pass but seed 39, which is listed | the test runner on a list of these seeds |
+| Seeds 31 to 60 of `stress`, `smt_stress`, `random`, `smt_random` and `smt_flush_random` in default, min and max, and 61 to 70 of the stress tests in default and max (490 runs) | 482 passed on the tree before the fixes of this release. The eight failures were the store-data checker's revert rule (five seeds), the stress model's count of a store's second reader (two seeds) and seed 39's missing case. With the fixes, each failing seed but 39 passes when run alone, and 39 is listed | the test runner's batch on a list of these seeds, then `make test TEST=… SEED=… PARAMS=…` for each failing seed |
 | Two-thread select: every grant the oldest eligible op of either thread, issue bound per op, in a partition of each kind | pass, default and max, 3 seeds each, every round with consumers waiting on grants of the other thread | `make test` (`smt_fair_select`) |
 | Dispatch reserve changed over APB while both threads run, a thread holding its limit in 12 to 18 partitions (default) and 6 to 8 (max) | pass, default and max | `make test` (`smt_reserve_apb`) |
 | Flush of one thread in each pipeline position of each port type (58 to 60 positions a run, corrected-path ops in RC among them) with the other thread's work beside it, and in the cycle of and after a kill, clear, cancel, confirm, fill notice, corrected-path op, divide completion and error event of the other thread, all 16 branch tags in use at the end | pass, default and max | `make test` (`smt_flush_position`, `smt_flush_beside`) |
