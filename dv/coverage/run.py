@@ -130,7 +130,9 @@ def main():
     # Coverage takes the runs of make test and leaves out the further seeds of
     # dv/tests/regresslist. Those draw more stress runs from the same
     # generators as the three seeds a build kept here, and they are the
-    # longest runs of the list.
+    # longest runs of the list. The unit rows named for another build are
+    # left out too, because each needs a model of its own and the min build
+    # of the whole cluster already runs that logic.
     try:
         tests, units, known = run_tests.read_lists(lists)
         exclusions = summary.read_exclusions(exclusions_path)
@@ -138,6 +140,7 @@ def main():
         print(f"error: {error}", file=sys.stderr)
         return 2
 
+    units = [run for run in units if run.build == run_tests.UNIT_BUILD]
     runs = list(dict.fromkeys(units + tests))
     if not runs:
         print("error: the test lists hold no run", file=sys.stderr)
