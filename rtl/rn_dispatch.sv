@@ -266,9 +266,13 @@ module rn_dispatch
         other_ds2 = (ds2_thread_credit_q == thread_of(!thread_t'(t))) ? promised : 0;
         need = int'(park_need_q[p]);
 
-        // Partition inputs on the left, the small dispatch terms on the right
-        claim = park_here && (need > 0) && (other_count <= part_entries(p) - other_ds2 - need) &&
-            (own_count - other_count - reserve >= other_ds2 + need - own_ds2 - part_entries(p));
+        // Partition inputs on the left, the small dispatch terms on the right. While
+        // a group is parked, a DS2 group holding credit is of the turn's thread,
+        // because the turn passes to the other thread only in a cycle that takes the
+        // parked group or leaves DS2 without credit. The claim therefore leaves out
+        // the other thread's DS2 entries.
+        claim = park_here && (need > 0) && (other_count <= part_entries(p) - need) &&
+            (own_count - other_count - reserve >= need - own_ds2 - part_entries(p));
 
         for (int n = 0; n < Width; n++) begin
           covers_by_turn[t][p][n] = free >= promised + n + 1;

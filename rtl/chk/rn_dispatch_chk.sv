@@ -39,7 +39,11 @@ module rn_dispatch_chk
     input part_idx_t [DISPATCH_WIDTH-1:0] ds1_part,
     input logic [NUM_PARTS-1:0][$clog2(DISPATCH_WIDTH+1)-1:0] ds2_promised_q,
     input logic [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] ds2_pick_used_q,
-    input thread_t ds2_slot_thread_q
+    input thread_t ds2_slot_thread_q,
+    input logic park_here,
+    input logic [NUM_PARTS-1:0] ds2_idle_credit_q,
+    input thread_t ds2_thread_credit_q,
+    input thread_t turn_credit_q
 );
 
   localparam int Width = DISPATCH_WIDTH;
@@ -140,6 +144,17 @@ module rn_dispatch_chk
   end else begin : g_park_unused
     a_park_empty :
     assert property (@(posedge clk) disable iff (!rst_n) !park_present);
+  end
+
+  // While a group is parked, a DS2 group holding credit is of the turn's
+  // thread, which the claim test relies on.
+  if (NUM_THREADS > 1) begin : g_claim_credit
+    for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
+      a_claim_credit_own :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        park_here && !ds2_idle_credit_q[p] && ds2_promised_q[p] != '0 |->
+          ds2_thread_credit_q == turn_credit_q);
+    end
   end
 
   // HANDSHAKE
@@ -520,5 +535,9 @@ bind rn_dispatch rn_dispatch_chk u_dispatch_chk (
     .ds1_part            (ds1_part),
     .ds2_promised_q      (ds2_promised_q),
     .ds2_pick_used_q     (ds2_pick_used_q),
-    .ds2_slot_thread_q   (ds2_slot_thread_q)
+    .ds2_slot_thread_q   (ds2_slot_thread_q),
+    .park_here           (park_here),
+    .ds2_idle_credit_q   (ds2_idle_credit_q),
+    .ds2_thread_credit_q (ds2_thread_credit_q),
+    .turn_credit_q       (turn_credit_q)
 );
