@@ -750,7 +750,11 @@ register therefore always holds the thread not in DS1, and order within each
 thread is kept. When a group parks its needs per partition are stored. While
 the parked group would fit beside its own thread's entries, the other thread
 must leave that many entries free in those partitions, so small groups of the
-other thread cannot starve it. A parked group takes DS1 again when it would
+other thread cannot starve it. The entries promised to a group in DS2 are
+always those of the thread in DS1 while a group is parked, because the turn
+passes to the other thread only in a cycle that takes the parked group or
+leaves DS2 without credit, so this claim counts no DS2 entries of the parked
+group's thread. The dispatch checker asserts it. A parked group takes DS1 again when it would
 pass now, or when the other thread has nothing waiting, so a thread stuck on a
 miss does not take every other DS1 cycle. The check result only sets valid
 bits and a few control flops, so no data register waits on it. With one

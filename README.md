@@ -264,9 +264,11 @@ netlist), and the two netlist simulations 4 s and 98 s. `make synth`, `make pnr`
 This tree is release 1.1: release 1.0 with two-way SMT, per-thread flush
 and fair select, and the ID register reads 1.1 (`0x524E0101`). The rows above
 were measured on this tree, with two threads in the default, max and layout
-builds, except where a row says otherwise. The RTL was laid out again by the formatter after the layout run,
-which changed white space only. Release 1.1 misses these requirement figures,
-each listed under the known issues with its best figure:
+builds, except where a row says otherwise. The full-size synthesis and
+placement rows were measured before the last change to dispatch, which took
+two always-zero terms out of the claim test, and were not run again. Release
+1.1 misses these requirement figures, each listed under the known issues with
+its best figure:
 
 - The 2.5 ns clock in the synthesized netlist of the full-size default
   build: best worst slack −420.9 ps, layout estimate +3.2 ps (`make synth`).
