@@ -248,8 +248,8 @@ taken in the second cycle after resolution.
 | Planted protocol model faults (deliberate test bugs) | 28 caught, two more shown unreachable at exactly the pipeline model's states | `model/run.sh --faults` |
 | Full-size default build, synthesis at 2.5 ns, second and last attempt on this tree | 649,523 cells, netlist worst slack −420.9 ps (2,178 of 61,514 endpoints failing), layout estimate slack +3.2 ps | `make synth` |
 | Full-size default build after global placement, resizing and detailed placement, layout build's config and SDC | 805,556 cells after repair; setup slack −96.6 ps at the slow corner (15 endpoints failing, total −486.0 ps) and +921.0 ps at the fast corner, with the reset release timed; 4.5 minutes alone on an eight-core machine, 6.0 GB peak | `make pnr-place PNR_BUILD=default` |
-| Layout build, synthesis at 2.5 ns, two threads, on this tree | 255,344 cells, netlist worst slack −300.7 ps (189 of 29,173 endpoints failing), layout estimate slack +3.2 ps | `make synth SYNTH_BUILD=pnr`, `make pnr` |
-| Layout build (2 ALU partitions, 8 entries, 96 registers), two threads, run whole on this tree | 321,623 cells, every net routed, 0 router DRC violations, setup slack +151.6 ps (slow) and +917.5 ps (fast), hold slack +49.0 ps (slow) and +20.0 ps (fast) | `make pnr` |
+| Layout build, synthesis at 2.5 ns, two threads, on this tree | 254,616 cells, netlist worst slack −315.6 ps (578 of 29,173 endpoints failing), layout estimate slack +6.9 ps | `make pnr` |
+| Layout build (2 ALU partitions, 8 entries, 96 registers), two threads, run whole on this tree | 318,681 cells, every net routed, 0 router DRC violations, setup slack +207.7 ps (slow) and +906.2 ps (fast), hold slack +58.0 ps (slow) and +18.7 ps (fast) | `make pnr` |
 | Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both | `make pnr` |
 | Layout build, synthesized netlist in the simulator | `reset_traffic` from X passes with every control output known, `alu_chain` passes | `make pnr` |
 
@@ -401,7 +401,7 @@ Each item that has a test or check is also listed where it lives
   unknown value in the RTL as any value. The netlist simulations run without
   timing, on the synthesized netlist only. `reset_traffic` has no flush, and
   the tests that use the register-file backdoor cannot run on a netlist.
-- The hold slack of the layout build at the fast corner is +20.0 ps with two
+- The hold slack of the layout build at the fast corner is +18.7 ps with two
   threads (+19.0 ps on release 1.0), the thinnest margin of its sign-off.
 - The pipeline model is cut down to stay within the five-minute limit of
   `make model`, and `doc/protocol_model.rst` lists what each model leaves
