@@ -154,28 +154,16 @@ does not fail the target either. Other targets:
 `make mutants` and `make coverage`, and prints the wall time and the CPU
 time of each step and their totals. It must finish within 30 minutes on
 eight cores, and its CPU time within what two cores finish in 90 minutes.
-CI time of this tree, measured step by step on eight cores with an empty
-HOME on its final RTL: lint 115 s, elab 5 s, test 412 s, formal 151 s,
-mutants 68 s and coverage 870 s, 27.0 minutes in all before the package
-installation, and 157.4 minutes of summed CPU time (lint 3.0, elab 0.2, test
-40.4, formal 8.5, mutants 4.1, coverage 101.3), which two cores finish in
-about 79 minutes. The test step ran beside two synthesis runs. The coverage
-step of the full run stopped on the signal name of one cover point. Coverage
-then ran alone after that fix in 714 s and 79.4 CPU minutes, and again after
-a fix to the stress test's error count, beside a few short test runs at its
-start, in the 870 s and 101.3 CPU minutes counted above. The eight one-thread
-unit rows came after these measurements. All 21 unit rows, run alone in one
-batch on two jobs, took 48 s of wall time and 2.0 CPU minutes (`make test`
-on a copy of this tree with the top-level list left empty). `make coverage`
-runs them too but has not been run whole since. Its script was run on copies
-of this tree that listed only the one-thread rows of one unit at a time: the
-rows of `sched_part`, `agu` and `mdu` pass in the coverage build, the two
-listed rows fail as listed, and the five added unit models took 44 s (`agu`)
-to 513 s (`mdu`) each to build on two jobs of a loaded machine.
-The mutant table has since gained six rows on the two-thread logic, and the
-test list six `smt_flush_slot` rows of 5 to 7 s each (`make test`).
-`make mutants` alone with `JOBS=2` on the shared machine then took 198 s
-and 6.5 CPU minutes. Neither step was timed again on eight cores.
+CI time of this tree, from one `.ci/run` of its final RTL on eight cores
+with an empty HOME, with `make pnr` running beside it for the whole run:
+lint 78 s, elab 6 s, test 456 s, formal 188 s, mutants 79 s and coverage
+1,035 s, 30.7 minutes in all before the package installation, and 167.8
+minutes of summed CPU time (lint 3.2, elab 0.2, test 44.4, formal 9.5,
+mutants 6.5, coverage 104.0), which two cores finish in about 84 minutes.
+The wall time was not measured with the machine to itself, and beside the
+layout run it is over the 30-minute limit (listed under the known issues). Coverage leaves out the
+one-thread unit rows, which `make test` runs, because each needs a model of
+its own and the min build of the cluster covers their logic.
 The tools behind each target, their
 versions and notes on them are in `tools/README.rst`.
 
@@ -239,7 +227,7 @@ taken in the second cycle after resolution.
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
 | A multiply of one thread flushed at every offset from its dispatch through one cycle past its completion, the MDU write-slot table empty from `F + 2` to `F + 7` of each flush | pass, default and max | `make test` (`smt_flush_slot`) |
 | Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | the three seeds of each build in the test list pass on this tree. The further seeds of `smt_stress` passed on the tree before it, with errors on thread 0 only | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
-| Line and branch coverage of `rtl/` | 99.8% of lines (2,227 of 2,231), 99.5% of branches (792 of 796), all 56 cover points of the test plan hit | `make coverage` |
+| Line and branch coverage of `rtl/` | 99.8% of lines (2,231 of 2,235), 99.5% of branches (792 of 796), all 56 cover points of the test plan hit | `make coverage` |
 | One-line RTL faults (deliberate test bugs), six of the rows on the two-thread logic | 38 rows, 36 killed, `m028` and `m050` waived as equivalent on eqy proofs (`m028` in all four builds on release 1.0 and in the default build on this tree, `m050` in all four builds on this tree), `m051` killed by the partition testbench with multiplies in an ALU-class partition (see the known issues). `m053` left when the formatter moved its line and `m057` when its always-zero term left the claim test, and `m058` was drawn in their place | `make mutants` |
 | Partition proofs, one thread (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
 | Partition proofs, two threads (4 entries, 4-bit tags, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
@@ -256,9 +244,9 @@ taken in the second cycle after resolution.
 Lint, elaboration, the unit testbenches, every top-level test, the proofs,
 the mutants and coverage run in CI. `make pnr` ran the layout build whole,
 without the unit-by-unit fallback, on the final RTL of this tree with two
-threads, in 36 minutes on an eight-core machine shared with test runs. Its
-equivalence checks took 221 s (synthesized netlist) and 304 s (routed
-netlist), and the two netlist simulations 4 s and 98 s. `make synth`, `make pnr`,
+threads, in 31 minutes on an eight-core machine that ran `.ci/run` beside it.
+Its equivalence checks took 201 s (synthesized netlist) and 659 s (routed
+netlist), and the two netlist simulations 5 s and 117 s. `make synth`, `make pnr`,
 `make pnr-flow` and `make model` run outside CI.
 
 This tree is release 1.1: release 1.0 with two-way SMT, per-thread flush
@@ -480,6 +468,11 @@ Each item that has a test or check is also listed where it lives
   of the load fill chain in `rtl/rn_wbsched.sv` never acts. A multiply
   granted in the request cycle of its flush gives its slot back from RR,
   and `smt_flush_slot` finds the table empty from `F + 2`.
+- `.ci/run` took 30.7 minutes on eight cores on this tree, over its
+  30-minute limit, in its one run, which had `make pnr` running beside it
+  for the whole run. Its time alone on eight cores was not measured. The
+  summed CPU time, 167.8 minutes, is within what two cores finish in 90
+  minutes.
 - Not built yet: a floating-point partition, fused macro-op entries, a
   pre-scheduler for dependents of long-latency ops, and early register
   release, which the requirements list as later work.
