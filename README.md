@@ -154,14 +154,13 @@ does not fail the target either. Other targets:
 `make mutants` and `make coverage`, and prints the wall time and the CPU
 time of each step and their totals. It must finish within 30 minutes on
 eight cores, and its CPU time within what two cores finish in 90 minutes.
-CI time of this tree, from one `.ci/run` of its final RTL on eight cores
-with an empty HOME, with `make pnr` running beside it for the whole run:
-lint 78 s, elab 6 s, test 456 s, formal 188 s, mutants 79 s and coverage
-1,035 s, 30.7 minutes in all before the package installation, and 167.8
-minutes of summed CPU time (lint 3.2, elab 0.2, test 44.4, formal 9.5,
-mutants 6.5, coverage 104.0), which two cores finish in about 84 minutes.
-The wall time was not measured with the machine to itself, and beside the
-layout run it is over the 30-minute limit (listed under the known issues). Coverage leaves out the
+CI time of this tree, from one `.ci/run` of its final RTL alone on eight
+cores with an empty HOME: lint 78 s, elab 5 s, test 419 s, formal 159 s,
+mutants 97 s and coverage 889 s, 27.5 minutes in all before the package
+installation, and 172.1 minutes of summed CPU time (lint 3.4, elab 0.2, test
+49.7, formal 9.1, mutants 7.5, coverage 102.2), which two cores finish in
+about 86 minutes. An earlier run of the same RTL beside `make pnr` took 30.7
+minutes. Coverage leaves out the
 one-thread unit rows, which `make test` runs, because each needs a model of
 its own and the min build of the cluster covers their logic.
 The tools behind each target, their
@@ -469,11 +468,6 @@ Each item that has a test or check is also listed where it lives
   of the load fill chain in `rtl/rn_wbsched.sv` never acts. A multiply
   granted in the request cycle of its flush gives its slot back from RR,
   and `smt_flush_slot` finds the table empty from `F + 2`.
-- `.ci/run` took 30.7 minutes on eight cores on this tree, over its
-  30-minute limit, in its one run, which had `make pnr` running beside it
-  for the whole run. Its time alone on eight cores was not measured. The
-  summed CPU time, 167.8 minutes, is within what two cores finish in 90
-  minutes.
 - Not built yet: a floating-point partition, fused macro-op entries, a
   pre-scheduler for dependents of long-latency ops, and early register
   release, which the requirements list as later work.
