@@ -547,7 +547,12 @@ taken from the bypass are not checked.
   resolution and kill or clear, its LSU request and its store data. The
   bound holds however many registers with errors are found in one cycle and
   however many micro-ops of one partition read a flipped register, because
-  every read port corrects its own words.
+  every read port corrects its own words. The delay of a micro-op is taken on
+  its own, as the cycles between its completion and the cycle in which it
+  would have completed had the word it read been clean, every other event of
+  the run unchanged. When several registers are found in one cycle, each
+  reader is delayed by its own error alone, and a reader that reads a second
+  flipped register in the same read pays for both at once.
 * The one exception is a micro-op whose execute cycle ``E`` found the error
   when the scrub writes the corrected word of that register into the array
   at the end of ``E`` or ``E + 1``. It reissues without the correction and
@@ -557,6 +562,19 @@ taken from the bypass are not checked.
   replay, a kill, a flush), but never again by a correctable error. Once the
   scrub has written the register, such a reissue takes no more time than the
   same reissue without the error.
+* A micro-op that a cancel removes after its register read, in register
+  read or in execute, still has the words it read checked. The cancel may be
+  a load miss or forwarding replay in its shadow, or the epoch cancel of an
+  error that an older ALU micro-op found. A correctable error found by such a
+  check is counted and its register scrubbed like any other, and the
+  micro-op reissues through the correction when its sources are ready again.
+  The correction adds one cycle to that reissue, and the micro-op may wait one
+  more cycle for it, so it completes at most two cycles later than its
+  reissue would have without the error. If it is selected again in the very
+  cycle after the cancel (a fill notice for its load taken in the cancel
+  cycle), its reissue reads the register again and finds the error itself,
+  which costs five cycles as above. A double-bit or parity finding of such a
+  check has no effect, because the reissue finds it again.
 * A double-bit error completes the micro-op with ``mcheck``, also on the
   reissue.
 * A payload parity error (flip through ``g_part[p].u_payload.u_ram.mem[entry]``)
@@ -574,6 +592,14 @@ after a correctable error does not count again the registers it was reissued
 for. A new correctable error that it finds on another register is counted,
 and that register is scrubbed, but it causes no further reissue, because the
 corrected path corrects every operand it reads.
+
+The check of a micro-op that a cancel removes counts each register it finds
+with a correctable error once, in the cycle a live micro-op's check of the
+same read would have counted it. When that micro-op is selected again in the
+cycle after the cancel, its check counts nothing, and the reissue counts the
+error when it finds it. A micro-op on the corrected path that a cancel
+removes counts nothing, and its reissue counts a new error as above. A check
+removed by a kill or a flush of its thread counts nothing.
 
 A read of a register in the cycle its scrub writes the array, or later, finds
 the corrected word. Such a read counts nothing, also when another micro-op

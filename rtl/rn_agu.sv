@@ -52,6 +52,7 @@ module rn_agu
     output port_open_t         agu_prt_open,
     output ent_release_t [1:0] agu_prt_release,
     output ent_revert_t  [1:0] agu_prt_revert,
+    output ent_hold_t          agu_prt_hold,
     output err_event_t         agu_all_err
 );
 
@@ -808,5 +809,7 @@ module rn_agu
     lsu_agu_rsp.thread,
     lsu_agu_fill_data.valid
   };
+
+  assign agu_prt_hold = '0;
 
 endmodule

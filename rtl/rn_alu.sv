@@ -39,6 +39,7 @@ module rn_alu
     output port_open_t         alu_prt_open,
     output ent_release_t [1:0] alu_prt_release,
     output ent_revert_t  [1:0] alu_prt_revert,
+    output ent_hold_t          alu_prt_hold,
     output err_event_t         alu_all_err
 );
 
@@ -579,5 +580,7 @@ module rn_alu
           load_open: 1'b0,
           any_open: 1'b1
       };
+
+  assign alu_prt_hold = '0;
 
 endmodule

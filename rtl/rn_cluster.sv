@@ -83,6 +83,7 @@ module rn_cluster
   port_open_t         [       NUM_PARTS-1:0]                     port_prt_open;
   ent_release_t       [       NUM_PARTS-1:0][               1:0] port_prt_release;
   ent_revert_t        [       NUM_PARTS-1:0][               1:0] port_prt_revert;
+  ent_hold_t          [       NUM_PARTS-1:0]                     port_prt_hold;
   ent_idx_t           [       NUM_PARTS-1:0]                     port_pld_rd_idx;
   payload_t           [       NUM_PARTS-1:0]                     pld_port_rd_data;
   logic               [       NUM_PARTS-1:0]                     pld_port_rd_perr;
@@ -212,6 +213,7 @@ module rn_cluster
         .port_prt_open       (port_prt_open[p]),
         .port_prt_release    (port_prt_release[p]),
         .port_prt_revert     (port_prt_revert[p]),
+        .port_prt_hold       (port_prt_hold[p]),
         .prf_prt_scrub_notice(prf_all_scrub_notice[0]),
         .prt_port_sel        (prt_port_sel[p]),
         .prt_bus_launch      (prt_bus_launch[p]),
@@ -268,6 +270,7 @@ module rn_cluster
           .alu_prt_open        (port_prt_open[a]),
           .alu_prt_release     (port_prt_release[a]),
           .alu_prt_revert      (port_prt_revert[a]),
+          .alu_prt_hold        (port_prt_hold[a]),
           .alu_all_err         (port_all_err[a])
       );
     end else begin : g_plain
@@ -306,6 +309,7 @@ module rn_cluster
           .alu_prt_open        (port_prt_open[a]),
           .alu_prt_release     (port_prt_release[a]),
           .alu_prt_revert      (port_prt_revert[a]),
+          .alu_prt_hold        (port_prt_hold[a]),
           .alu_all_err         (port_all_err[a])
       );
     end
@@ -348,6 +352,7 @@ module rn_cluster
       .mdu_prt_open        (port_prt_open[PART_MDU]),
       .mdu_prt_release     (port_prt_release[PART_MDU]),
       .mdu_prt_revert      (port_prt_revert[PART_MDU]),
+      .mdu_prt_hold        (port_prt_hold[PART_MDU]),
       .mdu_all_err         (port_all_err[PART_MDU])
   );
 
@@ -422,6 +427,7 @@ module rn_cluster
         .agu_prt_open        (port_prt_open[Part]),
         .agu_prt_release     (port_prt_release[Part]),
         .agu_prt_revert      (port_prt_revert[Part]),
+        .agu_prt_hold        (port_prt_hold[Part]),
         .agu_all_err         (port_all_err[Part])
     );
   end
@@ -451,6 +457,7 @@ module rn_cluster
       .std_prt_open        (port_prt_open[PART_STD]),
       .std_prt_release     (port_prt_release[PART_STD]),
       .std_prt_revert      (port_prt_revert[PART_STD]),
+      .std_prt_hold        (port_prt_hold[PART_STD]),
       .std_all_err         (port_all_err[PART_STD])
   );
 

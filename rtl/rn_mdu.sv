@@ -38,6 +38,7 @@ module rn_mdu
     output port_open_t         mdu_prt_open,
     output ent_release_t [1:0] mdu_prt_release,
     output ent_revert_t  [1:0] mdu_prt_revert,
+    output ent_hold_t          mdu_prt_hold,
     output err_event_t         mdu_all_err
 );
 
@@ -777,5 +778,7 @@ module rn_mdu
       !(rc_valid_q && rc_q.is_div) && !(ex_valid_q && ex_is_div);
   assign mdu_prt_open.load_open = 1'b0;
   assign mdu_prt_open.any_open = 1'b0;
+
+  assign mdu_prt_hold = '0;
 
 endmodule

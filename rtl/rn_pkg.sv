@@ -353,6 +353,13 @@ package rn_pkg;
     logic [1:0] fix;  // per source, reissue on the corrected path
   } ent_revert_t;
 
+  // Entry whose squashed check sets fix bits in this cycle, kept out of select
+  // until they are written. Driven from the port's R1 flops.
+  typedef struct packed {
+    logic valid;
+    ent_idx_t idx;
+  } ent_hold_t;
+
   // REGISTER STATUS
   typedef struct packed {
     logic ready;

@@ -24,6 +24,7 @@ module rn_sched_part
     input port_open_t          port_prt_open,
     input ent_release_t  [1:0] port_prt_release,
     input ent_revert_t   [1:0] port_prt_revert,
+    input ent_hold_t           port_prt_hold,
     input scrub_notice_t       prf_prt_scrub_notice,
 
     output sel_t prt_port_sel,

@@ -30,6 +30,7 @@ module rn_std
     output port_open_t         std_prt_open,
     output ent_release_t [1:0] std_prt_release,
     output ent_revert_t  [1:0] std_prt_revert,
+    output ent_hold_t          std_prt_hold,
     output err_event_t         std_all_err
 );
 
@@ -357,5 +358,7 @@ module rn_std
     std_prt_open          = '0;
     std_prt_open.any_open = 1'b1;
   end
+
+  assign std_prt_hold = '0;
 
 endmodule
