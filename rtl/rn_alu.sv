@@ -173,7 +173,9 @@ module rn_alu
       };
 
   // The grant may be killed in its own select cycle. RR drops it one cycle
-  // later, so that the kill compare stays off the partition's pick.
+  // later, so that the kill compare stays off the partition's pick. A
+  // partition never grants an entry of a flushed thread or one whose shadow
+  // meets the cancel of the select cycle, so RR tests neither.
   rn_port_stage #(
       .REC_W       ($bits(op_rec_t)),
       .LATE_KILL   (1'b1),
@@ -187,7 +189,7 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_alu_sel.valid),
-      .prev_squash       (prt_alu_sel.flushed || prt_alu_sel.cancelled),
+      .prev_squash       (1'b0),
       .prev_thread       (rr_d.thread),
       .prev_rec          (rr_d),
       .stage_load        (rr_load),
@@ -195,10 +197,15 @@ module rn_alu
       .stage_rec_q       (rr_q)
   );
 
-  // The write-slot terms of a grant serve the MDU port only
-  logic [2:0] sel_unused;
+  // The flush, cancel and write-slot fields of a grant are low on the ALU
+  // partitions, and the port reads none of them.
+  logic [4:0] sel_unused;
   assign sel_unused = {
-    prt_alu_sel.mul_plain_drop, prt_alu_sel.mul_fix_drop, prt_alu_sel.mul_fix_kept
+    prt_alu_sel.flushed,
+    prt_alu_sel.cancelled,
+    prt_alu_sel.mul_plain_drop,
+    prt_alu_sel.mul_fix_drop,
+    prt_alu_sel.mul_fix_kept
   };
 
   // PC READ

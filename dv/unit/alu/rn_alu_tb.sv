@@ -89,7 +89,6 @@ module rn_alu_tb;
   shadow_t                   rpl_all_confirm;
 
   sel_t                      sel                [NumDut];
-  sel_t                      sel_in             [NumDut];  // with the flush and cancel of the grant
   ent_idx_t                  pld_idx            [NumDut];
   payload_t                  pld_data           [NumDut];
   logic                      pld_perr           [NumDut];
@@ -124,23 +123,7 @@ module rn_alu_tb;
 
   always #5 clk = !clk;
 
-  // The partition marks a grant of a flushed thread or with a cancelled shadow
-  function automatic sel_t marked(sel_t grant, thread_vec_t flush, shadow_t cancel);
-    sel_t result = grant;
-    result.flushed   = flush[thread_of(grant.thread)];
-    result.cancelled = (grant.shadow & cancel) != '0;
-    result.mul_plain_drop = grant.valid && grant.kind.is_mul && !grant.fix &&
-        (result.flushed || result.cancelled);
-    result.mul_fix_drop = grant.valid && grant.kind.is_mul && grant.fix &&
-        (result.flushed || result.cancelled);
-    result.mul_fix_kept = grant.valid && grant.kind.is_mul && grant.fix && !result.flushed;
-    return result;
-  endfunction
-
   for (genvar d = 0; d < NumDut; d++) begin : g_dut
-    // Continuous assignments add no process, so the random sequence of the test stays as it was
-    assign sel_in[d] = marked(sel[d], rob_all_flush, rpl_all_cancel);
-
     rn_alu #(
         .ALU_ID    (AluId[d]),
         .HAS_BRANCH(d == 0)
@@ -152,7 +135,7 @@ module rn_alu_tb;
         .rcv_all_clear_mask(rcv_all_clear_mask),
         .rpl_all_cancel    (rpl_all_cancel),
         .rpl_all_confirm   (rpl_all_confirm),
-        .prt_alu_sel       (sel_in[d]),
+        .prt_alu_sel       (sel[d]),
         .alu_pld_rd_idx    (pld_idx[d]),
         .pld_alu_rd_data   (pld_data[d]),
         .pld_alu_rd_perr   (pld_perr[d]),
@@ -531,9 +514,7 @@ module rn_alu_tb;
   int fix_uop_done[uop_e];
   int seen[string];
   string required_cases[$] = '{
-      "SC flush",
       "SC kill",
-      "SC cancel",
       "RR flush",
       "RR kill",
       "RR cancel",
@@ -579,7 +560,7 @@ module rn_alu_tb;
       "reset"
   };
 
-  string stage_names[5] = '{"SC", "RR", "RC", "EX", "R1"};
+  string stage_names[4] = '{"RR", "RC", "EX", "R1"};
   string other_cases[$] = '{
       "completes",
       "writes",
@@ -671,6 +652,13 @@ module rn_alu_tb;
       end
       pipe[d][StSc] = empty_op();
       if (take) pipe[d][StSc] = new_op(d, fix);
+
+      // A partition never grants an entry of a flushed thread or one whose
+      // shadow meets the cancel of the select cycle.
+      if (take && (flushed(pipe[d][StSc]) || |(pipe[d][StSc].shadow & rpl_all_cancel))) begin
+        pipe[d][StSc] = empty_op();
+        take = 1'b0;
+      end
       sel_fix_q[d] = take && fix;
 
       // Producers of the new op: R2 results enter EX now, R1 results next cycle
