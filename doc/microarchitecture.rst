@@ -137,6 +137,27 @@ one more, the operand that RC corrected (see ECC and parity). Each 16-bit slice
 of an operand has its own copy of the registered choice, so that no choice
 flop drives a whole word.
 
+The loop from an ALU's R1 result through its own operand mux and adder back
+into R1 is the longest path of EX after placement, so we keep its wires short
+and its load light:
+
+* Each ALU port registers its R1 result, tag and write valid once more for
+  every group of readers: one copy for each ALU port, the port's own
+  included, one for the MDU operands and one for the AGU and store-data
+  operands. The copy for the port's own operands drives those two operands
+  and nothing else. The write record itself feeds the register-file write
+  port, R2, the completion and the port's own RC mux. The copies carry the
+  keep attribute, and the cancel of the R1 cycle is applied to each valid
+  behind its flop, as for the write.
+* In every slice of an ALU operand the own R1 term is ANDed with its select
+  and ORed with the rest of the mux at the last level. The rest is kept as
+  one net through synthesis, so that the own term is never folded into its
+  tree. Sources added to the mux later, such as the results of a
+  floating-point port, join the rest and stay off the loop.
+* The selects stay registered at the end of RR as before, and only the
+  source of each R1 term changes, so the operand is the same as if every
+  reader took the write record.
+
 After the operand mux, an ALU's EX holds one 64-bit prefix adder for add,
 subtract and the set-less-than compares, one right shifter and an AND-OR
 result select. We decode every select from the payload on the way into EX and
@@ -548,7 +569,10 @@ cycles, because the engine has one port.
   gave it the fix bit is not named again, so one flip read by one consumer
   counts once.
 * An ALU or store-data port reports its errors in R1 in one event (an ALU
-  registers it at the end of EX). The event names every source register with
+  registers it at the end of EX). The ALU registers the tags and syndromes of
+  both sources and one bit that says which is logged, and picks the logged
+  register behind the flops, so that the syndrome flags of EX drive that bit
+  and not the select of a whole tag and syndrome. The event names every source register with
   a single-bit error, also beside a double-bit or parity error, and names a
   register read by both sources once. Its kind is the worst error found. It
   logs the first source with a double-bit error, or else the first named

@@ -2,8 +2,9 @@
 module rn_alu
   import rn_pkg::*;
 #(
-    parameter int   ALU_ID     = 0,
-    parameter logic HAS_BRANCH = 1'b1
+    parameter int   ALU_ID        = 0,
+    parameter logic HAS_BRANCH    = 1'b1,
+    parameter int   NUM_R1_COPIES = NUM_ALU + 2  // R1 copies for the readers of the bypass
 ) (
     input logic clk,
     input logic rst_n,
@@ -31,10 +32,11 @@ module rn_alu
     input  pc_rsp_t    fe_alu_pc_rsp,
     output br_result_t alu_rcv_result,
 
-    output tag_valid_t alu_all_wb_ex,
-    output wb_t        alu_all_wb_r1,
-    output wb_t        alu_all_wb_r2,
-    output cmp_t       alu_rob_cmp,
+    output tag_valid_t                     alu_all_wb_ex,
+    output wb_t                            alu_all_wb_r1,
+    output wb_t        [NUM_R1_COPIES-1:0] alu_byp_r1_copy,
+    output wb_t                            alu_all_wb_r2,
+    output cmp_t                           alu_rob_cmp,
 
     output port_open_t         alu_prt_open,
     output ent_release_t [1:0] alu_prt_release,
@@ -86,6 +88,21 @@ module rn_alu
     br_mask_t br_mask;
     shadow_t  shadow;
   } r1_ctl_t;
+
+  // Error event as registered at the end of EX. The logged register is taken
+  // from the two sources behind the flops, so that the late flags select one
+  // bit here and not the whole tag and syndrome.
+  typedef struct packed {
+    err_kind_e   kind;
+    logic        replay;
+    logic        log_src;       // source of the logged register
+    ent_idx_t    idx;
+    rob_idx_t    rob_idx;
+    logic [1:0]  single_valid;
+    preg_t [1:0] src_tag;
+    ecc_t [1:0]  syndrome;
+    thread_t     thread;
+  } err_field_t;
 
   typedef struct packed {
     logic        replay;   // single-bit operand error, reverted instead of completed
@@ -144,6 +161,9 @@ module rn_alu
   r1_rec_t          r1_q;
   logic             r1_load;
   logic             ex_load;
+  xdata_t           r1_result_next;
+  logic             r1_write_next;
+  logic             r1_cancelled;
   logic             r1_flushed;
   logic             r1_squash;
   logic             r1_complete;
@@ -153,9 +173,10 @@ module rn_alu
   logic             r2_valid_q;
   preg_t            r2_tag_q;
   xdata_t           r2_data_q;
-  err_event_t       err_d;
+  logic             err_valid_d;
+  err_field_t       err_d;
   logic             err_valid_q;
-  err_event_t       err_data_q;
+  err_field_t       err_q;
 
   // SELECT INTO RR
   assign rr_d = '{
@@ -413,6 +434,8 @@ module rn_alu
       .stage_rec_q       (r1_ctl_q)
   );
 
+  assign r1_result_next = ex_mcheck ? '0 : ex_alu_result;
+
   // The data flops load on every valid EX record, so that the late cancel and kill
   // reach only the valid flops of R1, the branch result and the error event.
   always_ff @(posedge clk) begin
@@ -420,10 +443,39 @@ module rn_alu
       r1_q.replay <= ex_replay;
       r1_q.fix    <= ex_revert_fix;
       r1_q.mcheck <= ex_mcheck;
-      r1_q.result <= ex_mcheck ? '0 : ex_alu_result;
+      r1_q.result <= r1_result_next;
 
       r1_q.src_tag <= {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
     end
+  end
+
+  // R1 COPIES FOR THE BYPASS
+  // Each reader group of the bypass takes its own copy of the R1 record, so
+  // that the copy feeding this port's own operands drives nothing else. keep
+  // stops synthesis from merging the copies. Each copy equals the write record
+  // below, and the cancel of the R1 cycle is applied behind the flops as there.
+  (* keep *)logic   [NUM_R1_COPIES-1:0] r1_copy_write_q;  // write before the cancel
+  (* keep *)preg_t  [NUM_R1_COPIES-1:0] r1_copy_tag_q;
+  (* keep *)xdata_t [NUM_R1_COPIES-1:0] r1_copy_data_q;
+
+  assign r1_write_next = r1_load && !ex_replay && (ex_ctl_q.dest_tag != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r1_copy_write_q <= '0;
+    else r1_copy_write_q <= {NUM_R1_COPIES{r1_write_next}};
+  end
+
+  always_ff @(posedge clk) begin
+    if (ex_valid_q) begin
+      r1_copy_tag_q  <= {NUM_R1_COPIES{ex_ctl_q.dest_tag}};
+      r1_copy_data_q <= {NUM_R1_COPIES{r1_result_next}};
+    end
+  end
+
+  for (genvar k = 0; k < NUM_R1_COPIES; k++) begin : g_r1_copy
+    assign alu_byp_r1_copy[k].valid = r1_copy_write_q[k] && !r1_cancelled;
+    assign alu_byp_r1_copy[k].tag   = r1_copy_tag_q[k];
+    assign alu_byp_r1_copy[k].data  = r1_copy_data_q[k];
   end
 
   // BRANCH OUTCOME
@@ -482,45 +534,54 @@ module rn_alu
   end
 
   // ERROR EVENT
+  assign err_valid_d = ex_live && (ex_mcheck || (|ex_single_named));
+
   always_comb begin
-    err_d       = '0;
-    err_d.valid = ex_live && (ex_mcheck || (|ex_single_named));
     if (ex_q.perr) err_d.kind = ERR_PARITY;
     else if (|ex_src_double) err_d.kind = ERR_ECC_DOUBLE;
     else err_d.kind = ERR_ECC_SINGLE;
-    err_d.replay          = ex_replay;
-    err_d.part            = PortIdx;
-    err_d.idx             = ex_ctl_q.idx;
-    err_d.rob_idx         = ex_ctl_q.rob_idx;
-    err_d.tag             = ex_q.perr ? '0 : (ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag);
-    err_d.syndrome        = ex_q.perr ? '0 : ex_src_syndrome[ex_err_src];
-    err_d.single_valid    = ex_single_named;
-    err_d.single_tag      = {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
-    err_d.single_syndrome = ex_src_syndrome;
-    err_d.thread          = ex_ctl_q.thread;
+    err_d.replay       = ex_replay;
+    err_d.log_src      = ex_err_src;
+    err_d.idx          = ex_ctl_q.idx;
+    err_d.rob_idx      = ex_ctl_q.rob_idx;
+    err_d.single_valid = ex_single_named;
+    err_d.src_tag      = {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
+    err_d.syndrome     = ex_src_syndrome;
+    err_d.thread       = ex_ctl_q.thread;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) err_valid_q <= 1'b0;
-    else err_valid_q <= err_d.valid;
+    else err_valid_q <= err_valid_d;
   end
 
   always_ff @(posedge clk) begin
-    if (ex_valid_q) err_data_q <= err_d;
+    if (ex_valid_q) err_q <= err_d;
   end
 
+  // A parity event logs no register.
   always_comb begin
-    alu_all_err       = err_data_q;
-    alu_all_err.valid = err_valid_q;
+    alu_all_err                 = '0;
+    alu_all_err.valid           = err_valid_q;
+    alu_all_err.kind            = err_q.kind;
+    alu_all_err.replay          = err_q.replay;
+    alu_all_err.part            = PortIdx;
+    alu_all_err.idx             = err_q.idx;
+    alu_all_err.rob_idx         = err_q.rob_idx;
+    alu_all_err.single_valid    = err_q.single_valid;
+    alu_all_err.single_tag      = err_q.src_tag;
+    alu_all_err.single_syndrome = err_q.syndrome;
+    alu_all_err.thread          = err_q.thread;
+    if (err_q.kind != ERR_PARITY) begin
+      alu_all_err.tag      = err_q.src_tag[err_q.log_src];
+      alu_all_err.syndrome = err_q.syndrome[err_q.log_src];
+    end
   end
 
   // R1 WRITE, COMPLETION AND RELEASE
   assign r1_flushed = thread_flushed(rob_all_flush, r1_ctl_q.thread);
-  assign r1_squash = r1_flushed || br_killed(
-      r1_ctl_q.br_mask, rcv_all_kill_mask
-  ) || shadow_hit(
-      r1_ctl_q.shadow, rpl_all_cancel
-  );
+  assign r1_cancelled = shadow_hit(r1_ctl_q.shadow, rpl_all_cancel);
+  assign r1_squash = r1_flushed || br_killed(r1_ctl_q.br_mask, rcv_all_kill_mask) || r1_cancelled;
   assign r1_complete = r1_valid_q && !r1_squash && !r1_q.replay;
 
   // The replayed op sees the cancel of its own epoch in this cycle, so the
@@ -533,9 +594,8 @@ module rn_alu
   // the kill stays off the register-file write enables. Rename cannot hand
   // its register out again before the next cycle. A cancelled read epoch
   // still stops the write, because the op reissues and writes again.
-  assign alu_all_wb_r1.valid = r1_valid_q && !r1_q.replay && !shadow_hit(
-      r1_ctl_q.shadow, rpl_all_cancel
-  ) && (r1_ctl_q.dest_tag != '0);
+  assign alu_all_wb_r1.valid = r1_valid_q && !r1_q.replay && !r1_cancelled &&
+      (r1_ctl_q.dest_tag != '0);
   assign alu_all_wb_r1.tag = r1_ctl_q.dest_tag;
   assign alu_all_wb_r1.data = r1_q.result;
 

@@ -43,6 +43,10 @@ module rn_cluster
     output logic                  cls_irq
 );
 
+  // Each ALU R1 record has a copy per ALU port, one for the MDU and one for the
+  // AGU and store-data ports.
+  localparam int NumR1Copies = NUM_ALU + 2;
+
   // GLOBAL CONTROL
   thread_vec_t        [NUM_FLUSH_COPIES-1:0]                     fls_all_flush;
   thread_vec_t        [   NUM_ENT_FLUSH-1:0]                     fls_ent_flush;
@@ -62,6 +66,7 @@ module rn_cluster
   bus_t               [  NUM_BUS_COPIES-1:0][       NUM_BUS-1:0] wkup_bus;
   tag_valid_t         [          NUM_WR-1:0]                     wb_ex;
   wb_t                [          NUM_WR-1:0]                     wb_r1;
+  wb_t                [         NUM_ALU-1:0][   NumR1Copies-1:0] alu_byp_r1_copy;
   wb_t                [          NUM_WR-1:0]                     wb_r2;
 
   // DISPATCH AND PARTITIONS
@@ -239,8 +244,9 @@ module rn_cluster
   for (genvar a = 0; a < NUM_ALU; a++) begin : g_alu
     if (a < NUM_BR_ALU) begin : g_branch
       rn_alu #(
-          .ALU_ID    (a),
-          .HAS_BRANCH(1'b1)
+          .ALU_ID       (a),
+          .HAS_BRANCH   (1'b1),
+          .NUM_R1_COPIES(NumR1Copies)
       ) u_alu (
           .clk                 (clk),
           .rst_n               (rst_n),
@@ -265,6 +271,7 @@ module rn_cluster
           .alu_rcv_result      (alu_rcv_result[a]),
           .alu_all_wb_ex       (wb_ex[a]),
           .alu_all_wb_r1       (wb_r1[a]),
+          .alu_byp_r1_copy     (alu_byp_r1_copy[a]),
           .alu_all_wb_r2       (wb_r2[a]),
           .alu_rob_cmp         (int_rob_cmp[a]),
           .alu_prt_open        (port_prt_open[a]),
@@ -278,8 +285,9 @@ module rn_cluster
       br_result_t alu_rcv_result_unused;
 
       rn_alu #(
-          .ALU_ID    (a),
-          .HAS_BRANCH(1'b0)
+          .ALU_ID       (a),
+          .HAS_BRANCH   (1'b0),
+          .NUM_R1_COPIES(NumR1Copies)
       ) u_alu (
           .clk                 (clk),
           .rst_n               (rst_n),
@@ -304,6 +312,7 @@ module rn_cluster
           .alu_rcv_result      (alu_rcv_result_unused),
           .alu_all_wb_ex       (wb_ex[a]),
           .alu_all_wb_r1       (wb_r1[a]),
+          .alu_byp_r1_copy     (alu_byp_r1_copy[a]),
           .alu_all_wb_r2       (wb_r2[a]),
           .alu_rob_cmp         (int_rob_cmp[a]),
           .alu_prt_open        (port_prt_open[a]),
@@ -482,13 +491,17 @@ module rn_cluster
   // Only the ALU ports take their corrected operand from the bypass.
   assign port_byp_fix[NUM_RD-1:2*NUM_ALU] = '0;
 
-  rn_bypass u_bypass (
+  rn_bypass #(
+      .ALU_R1_COPIES(1'b1),
+      .NUM_R1_COPIES(NumR1Copies)
+  ) u_bypass (
       .clk               (clk),
       .rst_n             (rst_n),
       .port_byp_rd_req   (port_prf_rd_req),
       .port_byp_fix      (port_byp_fix),
       .wb_ex             (wb_ex),
       .wb_r1             (wb_r1),
+      .alu_byp_r1_copy   (alu_byp_r1_copy),
       .wb_r2             (wb_r2),
       .prf_byp_rd_data   (prf_byp_rd_data),
       .prf_byp_fixed_data(prf_port_fixed_data),

@@ -2,7 +2,8 @@
 module rn_alu_chk
   import rn_pkg::*;
 #(
-    parameter logic HAS_BRANCH = 1'b1
+    parameter logic HAS_BRANCH    = 1'b1,
+    parameter int   NUM_R1_COPIES = NUM_ALU + 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,6 +27,8 @@ module rn_alu_chk
     input err_event_t               alu_all_err,
     input scrub_notice_pair_t       prf_alu_scrub_notice,
     input preg_t              [1:0] r1_src_tag,
+
+    input wb_t [NUM_R1_COPIES-1:0] alu_byp_r1_copy,
 
     input logic ex_from_rr,
     input logic ex_from_rc,
@@ -252,6 +255,27 @@ module rn_alu_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     alu_rob_cmp.valid && alu_rob_cmp.mcheck |-> alu_rob_cmp.data == '0);
 
+  // R1 COPIES
+  // Every copy equals the write record from the first EX record on, when the
+  // data flops of both have loaded.
+  logic r1_loaded_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r1_loaded_q <= 1'b0;
+    else if (ex_valid_q) r1_loaded_q <= 1'b1;
+  end
+
+  for (genvar k = 0; k < NUM_R1_COPIES; k++) begin : g_r1_copy
+    a_copy_valid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alu_byp_r1_copy[k].valid == alu_all_wb_r1.valid);
+
+    a_copy_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      r1_loaded_q |-> alu_byp_r1_copy[k].tag == alu_all_wb_r1.tag &&
+        alu_byp_r1_copy[k].data == alu_all_wb_r1.data);
+  end
+
   // BRANCH RESULTS
   if (!HAS_BRANCH) begin : g_no_branch
     a_branch_only_on_branch_alu :
@@ -366,7 +390,8 @@ module rn_alu_chk
 endmodule
 
 bind rn_alu rn_alu_chk #(
-    .HAS_BRANCH(HAS_BRANCH)
+    .HAS_BRANCH   (HAS_BRANCH),
+    .NUM_R1_COPIES(NUM_R1_COPIES)
 ) u_alu_chk (
     .*,
     .ex_fix     (ex_ctl_q.fix),

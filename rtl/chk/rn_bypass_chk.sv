@@ -1,16 +1,49 @@
 // Assertions on operand selection.
 module rn_bypass_chk
   import rn_pkg::*;
-(
+#(
+    parameter bit ALU_R1_COPIES = 1'b0,
+    parameter int NUM_R1_COPIES = NUM_ALU + 2
+) (
     input logic clk,
     input logic rst_n,
 
-    input tag_valid_t [NUM_WR-1:0]                         wb_ex,
-    input logic       [NUM_RD-1:0][2*NUM_WR:0]             choice_ex,
-    input logic       [NUM_RD-1:0][2*NUM_WR:0]             choice_rc,
-    input logic       [NUM_RD-1:0][       3:0][2*NUM_WR:0] choice_ex_q,
-    input logic       [NUM_RD-1:0][       3:0]             fix_ex_copy_q
+    input tag_valid_t [ NUM_WR-1:0]                                wb_ex,
+    input wb_t        [ NUM_WR-1:0]                                wb_r1,
+    input wb_t        [NUM_ALU-1:0][NUM_R1_COPIES-1:0]             alu_byp_r1_copy,
+    input wb_t        [ NUM_WR-1:0]                                wb_r2,
+    input xdata_t     [ NUM_RD-1:0]                                prf_byp_rd_data,
+    input xdata_t     [ NUM_RD-1:0]                                fix_operand_q,
+    input xdata_t     [ NUM_RD-1:0]                                byp_port_operand,
+    input logic       [ NUM_RD-1:0][       2*NUM_WR:0]             choice_ex,
+    input logic       [ NUM_RD-1:0][       2*NUM_WR:0]             choice_rc,
+    input logic       [ NUM_RD-1:0][              3:0][2*NUM_WR:0] choice_ex_q,
+    input logic       [ NUM_RD-1:0][              3:0]             fix_ex_copy_q
 );
+
+  // Choice fields, in the order of the bypass's choice record
+  function automatic logic from_r1(logic [2*NUM_WR:0] choice, int w);
+    return choice[NUM_WR+1+w];
+  endfunction
+
+  function automatic logic from_r2(logic [2*NUM_WR:0] choice, int w);
+    return choice[1+w];
+  endfunction
+
+  // EX operand rebuilt from the choice and the write records themselves, not
+  // from their copies
+  xdata_t [NUM_RD-1:0] operand_expected;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RD; r++) begin
+      operand_expected[r] = choice_ex[r][0] ? prf_byp_rd_data[r] : '0;
+      for (int w = 0; w < NUM_WR; w++) begin
+        if (from_r1(choice_ex[r], w)) operand_expected[r] |= wb_r1[w].data;
+        if (from_r2(choice_ex[r], w)) operand_expected[r] |= wb_r2[w].data;
+      end
+      if (fix_ex_copy_q[r][0]) operand_expected[r] |= fix_operand_q[r];
+    end
+  end
 
   for (genvar r = 0; r < NUM_RD; r++) begin : g_operand
     // Each operand takes at most one source, also with the corrected operand
@@ -22,11 +55,28 @@ module rn_bypass_chk
     a_one_source_rc :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(choice_rc[r]));
 
+    // The copies and the own R1 term at the last level give the operand of the write records
+    a_operand_as_chosen :
+    assert property (@(posedge clk) disable iff (!rst_n) byp_port_operand[r] == operand_expected[r]);
+
     // The slice copies of the EX choice always agree
     for (genvar s = 1; s < 4; s++) begin : g_copy
       a_copies_agree :
       assert property (@(posedge clk) disable iff (!rst_n)
         choice_ex_q[r][s] == choice_ex_q[r][0] && fix_ex_copy_q[r][s] == fix_ex_copy_q[r][0]);
+    end
+  end
+
+  // Every ALU copy equals the write record it was taken from. The data is
+  // compared while the record is valid, which is when a choice can take it.
+  if (ALU_R1_COPIES) begin : g_copies
+    for (genvar a = 0; a < NUM_ALU; a++) begin : g_alu
+      for (genvar k = 0; k < NUM_R1_COPIES; k++) begin : g_copy
+        a_copy_equal :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          alu_byp_r1_copy[a][k].valid == wb_r1[a].valid && (!wb_r1[a].valid ||
+            alu_byp_r1_copy[a][k].tag == wb_r1[a].tag && alu_byp_r1_copy[a][k].data == wb_r1[a].data));
+      end
     end
   end
 
@@ -41,12 +91,21 @@ module rn_bypass_chk
 
 endmodule
 
-bind rn_bypass rn_bypass_chk u_bypass_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .wb_ex        (wb_ex),
-    .choice_ex    (choice_ex),
-    .choice_rc    (choice_rc),
-    .choice_ex_q  (choice_ex_q),
-    .fix_ex_copy_q(fix_ex_copy_q)
+bind rn_bypass rn_bypass_chk #(
+    .ALU_R1_COPIES(ALU_R1_COPIES),
+    .NUM_R1_COPIES(NUM_R1_COPIES)
+) u_bypass_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .wb_ex           (wb_ex),
+    .wb_r1           (wb_r1),
+    .alu_byp_r1_copy (alu_byp_r1_copy),
+    .wb_r2           (wb_r2),
+    .prf_byp_rd_data (prf_byp_rd_data),
+    .fix_operand_q   (fix_operand_q),
+    .byp_port_operand(byp_port_operand),
+    .choice_ex       (choice_ex),
+    .choice_rc       (choice_rc),
+    .choice_ex_q     (choice_ex_q),
+    .fix_ex_copy_q   (fix_ex_copy_q)
 );

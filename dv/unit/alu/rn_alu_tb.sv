@@ -6,6 +6,7 @@ module rn_alu_tb;
   localparam int Cycles = 20000;
   localparam int ResetCycle = 9000;
   localparam int WatchdogCycles = Cycles + 1000;
+  localparam int NumR1Copies = NUM_ALU + 2;
   localparam int Stages = 6;  // SC, RR, RC, EX, R1, R2
   localparam int StSc = 0;
   localparam int StRr = 1;
@@ -103,6 +104,7 @@ module rn_alu_tb;
   br_result_t                br_result          [NumDut];
   tag_valid_t                wb_ex              [NumDut];
   wb_t                       wb_r1              [NumDut];
+  wb_t          [NumR1Copies-1:0] r1_copy         [NumDut];
   wb_t                       wb_r2              [NumDut];
   cmp_t                      cmp                [NumDut];
   port_open_t                port_open          [NumDut];
@@ -115,6 +117,7 @@ module rn_alu_tb;
   logic         [NUM_RD-1:0] byp_rd_fix;
   tag_valid_t   [NUM_WR-1:0] byp_wb_ex;
   wb_t          [NUM_WR-1:0] byp_wb_r1;
+  wb_t          [NUM_ALU-1:0][NumR1Copies-1:0] byp_r1_copy;
   wb_t          [NUM_WR-1:0] byp_wb_r2;
   xdata_t       [NUM_RD-1:0] prf_rd_data;
   xdata_t       [NUM_RD-1:0] prf_fixed_data;
@@ -125,8 +128,9 @@ module rn_alu_tb;
 
   for (genvar d = 0; d < NumDut; d++) begin : g_dut
     rn_alu #(
-        .ALU_ID    (AluId[d]),
-        .HAS_BRANCH(d == 0)
+        .ALU_ID       (AluId[d]),
+        .HAS_BRANCH   (d == 0),
+        .NUM_R1_COPIES(NumR1Copies)
     ) u_alu (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -151,6 +155,7 @@ module rn_alu_tb;
         .alu_rcv_result    (br_result[d]),
         .alu_all_wb_ex     (wb_ex[d]),
         .alu_all_wb_r1     (wb_r1[d]),
+        .alu_byp_r1_copy   (r1_copy[d]),
         .alu_all_wb_r2     (wb_r2[d]),
         .alu_rob_cmp       (cmp[d]),
         .alu_prt_open      (port_open[d]),
@@ -177,13 +182,19 @@ module rn_alu_tb;
     end
   end
 
-  rn_bypass u_bypass (
+  // The ALU write ports bring their R1 copies as in the cluster. The model
+  // drives every copy of a port with that port's R1.
+  rn_bypass #(
+      .ALU_R1_COPIES(1'b1),
+      .NUM_R1_COPIES(NumR1Copies)
+  ) u_bypass (
       .clk               (clk),
       .rst_n             (rst_n),
       .port_byp_rd_req   (byp_rd_req),
       .port_byp_fix      (byp_rd_fix),
       .wb_ex             (byp_wb_ex),
       .wb_r1             (byp_wb_r1),
+      .alu_byp_r1_copy   (byp_r1_copy),
       .wb_r2             (byp_wb_r2),
       .prf_byp_rd_data   (prf_rd_data),
       .prf_byp_fixed_data(prf_fixed_data),
@@ -741,6 +752,7 @@ module rn_alu_tb;
       byp_wb_ex[w].tag   = slot_ex[w].tag;
       byp_wb_r1[w]       = '{valid: slot_r1[w].valid, tag: slot_r1[w].tag, data: slot_r1[w].data};
       byp_wb_r2[w]       = '{valid: slot_r2[w].valid, tag: slot_r2[w].tag, data: slot_r2[w].data};
+      if (w < NUM_ALU) byp_r1_copy[w] = {NumR1Copies{byp_wb_r1[w]}};
     end
     for (int r = 0; r < NUM_RD; r++) begin
       if (r / 2 != AluId[0] && r / 2 != AluId[1]) begin
@@ -848,6 +860,12 @@ module rn_alu_tb;
               r1
           ))))
         fail($sformatf("alu%0d wb_r1 fields", d));
+      for (int k = 0; k < NumR1Copies; k++) begin
+        if (r1_copy[d][k].valid !== r1_writes(r1)) fail($sformatf("alu%0d R1 copy %0d valid", d, k));
+        if (r1_copy[d][k].valid && (r1_copy[d][k].tag !== r1.dest_tag ||
+                                    r1_copy[d][k].data !== (op_mcheck(r1) ? '0 : ref_result(r1))))
+          fail($sformatf("alu%0d R1 copy %0d fields", d, k));
+      end
       if (r1_writes(r1) && !r1_done) seen[{"R1 ", death_cause(r1), " write"}]++;
       if (r1_in && r1.dest_tag != 0 && !op_replay(r1) && |(r1.shadow & rpl_all_cancel))
         seen["R1 cancel no write"]++;
