@@ -15,19 +15,44 @@ module rn_alu_tb;
   localparam int StR1 = 4;
   localparam int StR2 = 5;
 
-  localparam int AluId[NumDut] = '{0, 3};
+  localparam int AluId[NumDut] = '{0, NUM_ALU - 1};
 
-  // Write ports that carry the producers of each source, and ports with unrelated results
-  localparam int SrcPort[NumDut][2] = '{'{1, 2}, '{4, 5}};
-  localparam int NumNoise = 3;
-  localparam int NoisePort[NumNoise] = '{0, 3, 6};
+  // Write ports that carry the producers of each source, and ports with
+  // unrelated results. With seven write ports the sources come from ports that
+  // no DUT owns. With five, each DUT's own write port carries its first
+  // source, so that the bypass selects its own R1 term as well.
+  localparam int NumNoise = NUM_WR - 2 * NumDut;
+
+  function automatic int src_port(int d, int s);
+    if (NUM_WR >= 7) return (d == 0) ? 1 + s : 4 + s;
+    return (s == 0) ? AluId[d] : 2 + d;
+  endfunction
+
+  function automatic int noise_port(int n);
+    int found = 0;
+    for (int w = 0; w < NUM_WR; w++) begin
+      bit source = 1'b0;
+      for (int d = 0; d < NumDut; d++) begin
+        for (int s = 0; s < 2; s++) if (src_port(d, s) == w) source = 1'b1;
+      end
+      if (!source) begin
+        if (found == n) return w;
+        found++;
+      end
+    end
+    return -1;
+  endfunction
 
   // Register tags by use, so that a register-file source never meets a bypass hit
-  localparam int RfTagLast = 63;
-  localparam int BypTagFirst = 64;
-  localparam int BypTagCount = 96;
-  localparam int NoiseTagFirst = 160;
+  localparam int RfTagLast = NUM_PREGS / 3 - 1;
+  localparam int BypTagFirst = NUM_PREGS / 3;
+  localparam int BypTagCount = NUM_PREGS / 2;
+  localparam int NoiseTagFirst = BypTagFirst + BypTagCount;
   localparam int NoiseTagCount = 10;
+
+  if (NUM_WR < 2 * NumDut + 1 || NoiseTagFirst + NumNoise * NoiseTagCount > NUM_PREGS) begin : g_fit
+    $error("rn_alu_tb: the build has too few write ports or registers");
+  end
 
   // Where a source comes from
   localparam bit [1:0] KindNone = 2'd0;  // tag 0
@@ -463,7 +488,7 @@ module rn_alu_tb;
 
     // Source kinds and tags
     for (int s = 0; s < 2; s++) begin
-      int w = SrcPort[d][s];
+      int w = src_port(d, s);
       int choice = two_singles ? 1 : $urandom_range(0, 7);
       if (choice == 0 || (op.uop inside {UOP_AUIPC, UOP_JAL}) || (s == 1 && op.use_imm)) begin
         op.kind[s] = KindNone;
@@ -675,7 +700,7 @@ module rn_alu_tb;
       // Producers of the new op: R2 results enter EX now, R1 results next cycle
       for (int s = 0; s < 2; s++) begin
         op_t sc = pipe[d][StSc];
-        int  w = SrcPort[d][s];
+        int  w = src_port(d, s);
         if (!sc.valid || (s == 1 && sc.mirror)) continue;
         if (sc.kind[s] == KindR2) slot_ex[w] = '{valid: 1'b1, tag: sc.tag[s], data: sc.src[s]};
         if (sc.kind[s] == KindR1)
@@ -737,7 +762,7 @@ module rn_alu_tb;
 
     // Unrelated results on the other write ports
     for (int n = 0; n < NumNoise; n++) begin
-      int w = NoisePort[n];
+      int w = noise_port(n);
       slot_ex[w] = '0;
       if ($urandom_range(0, 1) == 0) begin
         slot_ex[w].valid = 1'b1;

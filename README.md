@@ -112,7 +112,7 @@ runs from the unit's `tb_<build>.f`. The unit rows are:
 | `dispatch` | 1, 2 (max) | 1 (listed) |
 | `sched_part` | 1, 2 (default) | 1, 2 |
 | `agu` | 1, 2 (default) | 1, 2 |
-| `alu` | 1, 2 (default) | 1 (listed) |
+| `alu` | 1, 2 (default) | 1, 2 |
 | `mdu` | 1, 2 (default) | 1, 2 |
 | `prf` | 1, 2 (default) | none |
 | `recover` | 1 (default) | none |
@@ -444,12 +444,10 @@ Each item that has a test or check is also listed where it lives
 - The stress tests hold a few flipped registers at a time, so the scrub
   queue never comes near its bound there, and a register that the queue
   loses goes unseen if it is written again before the bound runs out.
-- The one-thread rows of the dispatch and ALU unit testbenches fail and are
-  listed. The dispatch testbench models the rename and dispatch front of two
-  threads only and stops at time 0 in the min build. The ALU testbench drives
-  ALU port 3, write ports 0 to 6 and register tags up to 189, which the min
-  build (two ALU ports, 128 registers) does not have. The one-thread build of
-  dispatch and the ALU ports is therefore tested only at the top level.
+- The one-thread row of the dispatch unit testbench fails and is listed. The
+  testbench models the rename and dispatch front of two threads only and
+  stops at time 0 in the min build, so the one-thread build of dispatch is
+  tested only at the top level.
 - The register-file and recovery testbenches have no one-thread row. Run once
   in the min build outside the lists, the recovery testbench passed seeds 1
   and 2, and the register-file testbench failed both, because its scrub queue
