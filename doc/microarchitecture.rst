@@ -676,6 +676,41 @@ cycles, because the engine has one port.
   machine-check flag, writes zero, sends nothing to the LSU and resolves no
   branch.
 
+ALU check of a removed op
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A plain ALU op that a cancel removes after its register read still has its
+register-file words checked, so that its reissue takes the corrected path
+when one of them is flipped.
+
+* An RR record squashed by the cancel of cycle ``c``, and not by a kill or
+  flush, enters EX in ``c + 1`` as a check-only record. An EX record squashed
+  by the cancel of ``c`` becomes one on its way into R1. The record keeps its
+  index, source tags, thread, branch mask and ROB index, and the bypass
+  choice registered in RR tells the check which sources came from the
+  register file.
+* A check-only record sends no early tag, writes nothing, completes,
+  releases and resolves nothing, and uses no PC. Kill and flush drop it in
+  every stage. A corrected op gets no check record, because its reissue
+  corrects every word it reads.
+* The check follows the rules of a live op: register-file sources with a
+  real tag only, and the single-bit flags of the EX syndrome. Only a record
+  that found a single-bit error moves into R1. Double-bit and parity
+  findings are left to the reissue.
+* In R1 the port reverts the entry on revert channel 1 with the fix bit of
+  each flipped source, holds the entry (``alu_prt_hold``) and reports an
+  event of kind ``ERR_ECC_SINGLE`` with ``replay`` clear. The event names the
+  flipped registers and logs the first of them, and it cancels no read
+  epoch, because every consumer of the op's broadcast is in the same cancel.
+  Kill and flush of the R1 cycle gate the revert only, and the scrub guard
+  of a live revert applies to its fix bits.
+* All three drop when RR holds a new grant of the same entry, which a fill
+  notice taken in the cancel cycle allows. The reissue then finds the error
+  itself. The port compares the index of the check record with that of the
+  RR record, both from flops. It takes the RR record whether or not the kill
+  of its select cycle dropped it, because that kill drops the check record
+  as well.
+
 Branches, kill and flush
 ------------------------
 

@@ -106,7 +106,7 @@ module rn_alu
 
   typedef struct packed {
     logic        replay;   // single-bit operand error, reverted instead of completed
-    logic [1:0]  fix;
+    logic [1:0]  fix;      // sources with a single-bit error alone
     preg_t [1:0] src_tag;
     logic        mcheck;
     xdata_t      result;
@@ -145,7 +145,6 @@ module rn_alu
   logic             ex_mcheck;
   logic             ex_replay;
   logic             ex_err_src;  // source of the logged register
-  logic       [1:0] ex_revert_fix;
   pc_rsp_t          ex_pc_next;
   xdata_t           ex_link_next;
   xdata_t           ex_imm;
@@ -177,6 +176,19 @@ module rn_alu
   err_field_t       err_d;
   logic             err_valid_q;
   err_field_t       err_q;
+
+  // Check-only records of plain ops that a cancel removed after their read
+  logic             rr_granted_q;  // RR holds a grant, killed in its select cycle or not
+  ent_idx_t         rr_grant_idx_q;  // its index, apart from the payload read index
+  logic             ex_check_q;  // check-only record in EX, squashed in RR
+  logic             ex_cancelled;
+  logic             ex_check;
+  logic             r1_check_q;  // check-only record in R1 that found a single-bit error
+  ent_idx_t         r1_check_idx_q;
+  thread_t          r1_check_thread_q;
+  br_mask_t         r1_check_mask_q;
+  logic             r1_regrant;
+  logic             r1_check_live;
 
   // SELECT INTO RR
   assign rr_d = '{
@@ -228,6 +240,17 @@ module rn_alu
     prt_alu_sel.mul_fix_drop,
     prt_alu_sel.mul_fix_kept
   };
+
+  // The grant once more for the compare of a check record in R1, so that the
+  // compare does not wait on the heavily loaded payload read index
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rr_granted_q <= 1'b0;
+    else rr_granted_q <= prt_alu_sel.valid;
+  end
+
+  always_ff @(posedge clk) begin
+    rr_grant_idx_q <= prt_alu_sel.idx;
+  end
 
   // PC READ
   // A grant killed in its select cycle still asks, and its answer is not used.
@@ -303,6 +326,23 @@ module rn_alu
       .stage_valid_q     (ex_valid_q),
       .stage_rec_q       (ex_ctl_q)
   );
+
+  // SQUASHED CHECK
+  // A plain RR record that a cancel squashes still takes its register-file
+  // words through the check. It enters EX as a check-only record, which
+  // executes nothing (ex_valid_q stays low). Kill and flush drop it as they
+  // drop any record. A corrected op takes no check record.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ex_check_q <= 1'b0;
+    else
+      ex_check_q <= ex_from_rr && shadow_hit(
+          rr_q.shadow, rpl_all_cancel
+      ) && !thread_flushed(
+          rob_all_flush, rr_q.thread
+      ) && !br_killed(
+          rr_q.br_mask, rcv_all_kill_mask
+      );
+  end
 
   // PC plus 4 is formed on the way into EX, because the adder would otherwise
   // lengthen EX for no operand.
@@ -388,7 +428,6 @@ module rn_alu
   assign ex_mcheck = ex_q.perr || (|ex_src_double);
   assign ex_single_only = ex_src_single & ~ex_src_double;
   assign ex_replay = !ex_ctl_q.fix && !ex_mcheck && (|ex_single_only);
-  assign ex_revert_fix = ex_replay ? ex_single_only : 2'b00;
 
   // Both sources on one register name it once.
   assign ex_same_reg = ex_ctl_q.src1_tag == ex_ctl_q.src2_tag;
@@ -396,7 +435,34 @@ module rn_alu
   assign ex_single_named[0] = ex_single_new[0];
   assign ex_single_named[1] = ex_single_new[1] && !(ex_single_only[0] && ex_same_reg);
 
-  assign ex_err_src = (|ex_src_double) ? !ex_src_double[0] : !ex_single_named[0];
+  // A check-only record logs its first named single-bit source, since its
+  // double-bit and parity findings are left to the reissue.
+  assign ex_err_src = ((|ex_src_double) && !ex_check) ? !ex_src_double[0] : !ex_single_named[0];
+
+  // CHECK-ONLY RECORD
+  // A plain EX record that a cancel squashes keeps its check and becomes a
+  // check-only record on the way into R1, as does one that came in from RR.
+  // Only a record that found a single-bit error moves on.
+  assign ex_cancelled = shadow_hit(ex_ctl_q.shadow, rpl_all_cancel);
+  assign ex_check = (ex_check_q || (ex_valid_q && !ex_ctl_q.fix && ex_cancelled)) &&
+      !thread_flushed(
+      rob_all_flush, ex_ctl_q.thread
+  ) && !br_killed(
+      ex_ctl_q.br_mask, rcv_all_kill_mask
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r1_check_q <= 1'b0;
+    else r1_check_q <= ex_check && (|ex_single_only);
+  end
+
+  always_ff @(posedge clk) begin
+    if (ex_valid_q || ex_check_q) begin
+      r1_check_idx_q    <= ex_ctl_q.idx;
+      r1_check_thread_q <= ex_ctl_q.thread;
+      r1_check_mask_q   <= br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
+    end
+  end
 
   // EARLY TAG FOR THE BYPASS
   // Kill, flush and cancel stay off this tag. A consumer that matches a dying
@@ -437,14 +503,19 @@ module rn_alu
   assign r1_result_next = ex_mcheck ? '0 : ex_alu_result;
 
   // The data flops load on every valid EX record, so that the late cancel and kill
-  // reach only the valid flops of R1, the branch result and the error event.
+  // reach only the valid flops of R1, the branch result and the error event. The
+  // fix bits and source tags serve a check-only record too.
   always_ff @(posedge clk) begin
     if (ex_valid_q) begin
       r1_q.replay <= ex_replay;
-      r1_q.fix    <= ex_revert_fix;
       r1_q.mcheck <= ex_mcheck;
       r1_q.result <= r1_result_next;
+    end
+  end
 
+  always_ff @(posedge clk) begin
+    if (ex_valid_q || ex_check_q) begin
+      r1_q.fix     <= ex_single_only;
       r1_q.src_tag <= {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
     end
   end
@@ -536,11 +607,15 @@ module rn_alu
   // ERROR EVENT
   assign err_valid_d = ex_live && (ex_mcheck || (|ex_single_named));
 
+  // The event of a check-only record reports its single-bit sources alone and
+  // cancels no read epoch, because every consumer of the op's broadcast is in
+  // the same cancel.
   always_comb begin
-    if (ex_q.perr) err_d.kind = ERR_PARITY;
+    if (ex_check) err_d.kind = ERR_ECC_SINGLE;
+    else if (ex_q.perr) err_d.kind = ERR_PARITY;
     else if (|ex_src_double) err_d.kind = ERR_ECC_DOUBLE;
     else err_d.kind = ERR_ECC_SINGLE;
-    err_d.replay       = ex_replay;
+    err_d.replay       = ex_replay && !ex_check;
     err_d.log_src      = ex_err_src;
     err_d.idx          = ex_ctl_q.idx;
     err_d.rob_idx      = ex_ctl_q.rob_idx;
@@ -556,13 +631,13 @@ module rn_alu
   end
 
   always_ff @(posedge clk) begin
-    if (ex_valid_q) err_q <= err_d;
+    if (ex_valid_q || ex_check_q) err_q <= err_d;
   end
 
   // A parity event logs no register.
   always_comb begin
     alu_all_err                 = '0;
-    alu_all_err.valid           = err_valid_q;
+    alu_all_err.valid           = err_valid_q || r1_check_live;
     alu_all_err.kind            = err_q.kind;
     alu_all_err.replay          = err_q.replay;
     alu_all_err.part            = PortIdx;
@@ -620,7 +695,29 @@ module rn_alu
   assign alu_prt_revert[0].valid = r1_revert;
   assign alu_prt_revert[0].idx = r1_ctl_q.idx;
   assign alu_prt_revert[0].fix = r1_revert_fix;
-  assign alu_prt_revert[1] = '0;
+
+  // CHECK-ONLY RECORD IN R1
+  // The revert, the hold and the error event of a check all drop when the
+  // entry was granted again in the cycle after its cancel, which a fill notice
+  // taken in the cancel cycle allows. The reissue then reads the register and
+  // finds the error itself. RR holds only one grant, so the compare is of the
+  // index alone, and both sides come from flops.
+  assign r1_regrant = rr_granted_q && (rr_grant_idx_q == r1_check_idx_q);
+  assign r1_check_live = r1_check_q && !r1_regrant;
+
+  // The hold keeps the entry out of this cycle's pick, so that it is not
+  // selected before the revert writes its fix bits at the end of the cycle.
+  // Kill and flush stay off it, because a killed entry's grant is harmless.
+  assign alu_prt_hold.valid = r1_check_live;
+  assign alu_prt_hold.idx = r1_check_idx_q;
+
+  assign alu_prt_revert[1].valid = r1_check_live && !thread_flushed(
+      rob_all_flush, r1_check_thread_q
+  ) && !br_killed(
+      r1_check_mask_q, rcv_all_kill_mask
+  );
+  assign alu_prt_revert[1].idx = r1_check_idx_q;
+  assign alu_prt_revert[1].fix = r1_revert_fix;
 
   // R2 BYPASS STAGE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -648,6 +745,5 @@ module rn_alu
           any_open: 1'b1
       };
 
-  assign alu_prt_hold = '0;
 
 endmodule

@@ -24,11 +24,19 @@ module rn_alu_chk
     input br_result_t               alu_rcv_result,
     input ent_release_t       [1:0] alu_prt_release,
     input ent_revert_t        [1:0] alu_prt_revert,
+    input ent_hold_t                alu_prt_hold,
     input err_event_t               alu_all_err,
     input scrub_notice_pair_t       prf_alu_scrub_notice,
     input preg_t              [1:0] r1_src_tag,
 
     input wb_t [NUM_R1_COPIES-1:0] alu_byp_r1_copy,
+
+    // Read flags and sources of the EX record, for the check of a removed op
+    input logic      [1:0] byp_alu_use_rf,
+    input ecc_flag_t [1:0] prf_alu_ecc,
+    input preg_t           ex_src1_tag,
+    input preg_t           ex_src2_tag,
+    input logic            ex_use_imm,
 
     input logic ex_from_rr,
     input logic ex_from_rc,
@@ -66,6 +74,8 @@ module rn_alu_chk
     logic       present;  // granted, live or not
     logic       valid;
     logic       gone;     // its thread was flushed while it was in flight
+    logic       check;    // check-only: plain, removed by a cancel after its read
+    ent_idx_t   idx;
     logic       fix;
     logic [1:0] src_fix;
     thread_t    thread;
@@ -103,11 +113,29 @@ module rn_alu_chk
     return next;
   endfunction
 
+  // A plain record in RR or EX that a cancel removes, and no kill or flush,
+  // goes on as a check-only record, and so does one already checking.
+  function automatic logic turns_check(track_t rec);
+    return rec.present && !rec.fix && (rec.check || (rec.valid && (|(rec.shadow & rpl_all_cancel)))) &&
+        !own_flush(rec.thread) && !(|(rec.mask & rcv_all_kill_mask));
+  endfunction
+
+  // Single-bit findings of the EX check, from the read flags of the port
+  logic [1:0] ex_rf_source;
+  logic       ex_found_single;
+
+  assign ex_rf_source[0] = byp_alu_use_rf[0] && (ex_src1_tag != '0);
+  assign ex_rf_source[1] = byp_alu_use_rf[1] && (ex_src2_tag != '0) && !ex_use_imm;
+  assign ex_found_single = |(ex_rf_source & {prf_alu_ecc[1].single_bit, prf_alu_ecc[0].single_bit} &
+                             ~{prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit});
+
   always_comb begin
     track_rr_in = '{
         present: prt_alu_sel.valid,
         valid: prt_alu_sel.valid,
         gone: 1'b0,
+        check: 1'b0,
+        idx: prt_alu_sel.idx,
         fix: prt_alu_sel.fix,
         src_fix: prt_alu_sel.fix ? prt_alu_sel.src_fix : 2'b00,
         thread: thread_of(prt_alu_sel.thread),
@@ -116,6 +144,7 @@ module rn_alu_chk
     };
     track_rc_in = track_rr_q;
     track_rc_in.present = track_rr_q.present && track_rr_q.fix;
+    track_rc_in.check = 1'b0;
     track_rc_in.valid = track_rr_q.valid && track_rr_q.fix;
     track_ex_in = track_rc_q.present ? track_rc_q : track_rr_q;
     track_ex_in.present = track_rc_q.present || (track_rr_q.present && !track_rr_q.fix);
@@ -129,10 +158,12 @@ module rn_alu_chk
       track_ex_q <= '0;
       track_r1_q <= '0;
     end else begin
-      track_rr_q <= track_next(track_rr_in);
-      track_rc_q <= track_next(track_rc_in);
-      track_ex_q <= track_next(track_ex_in);
-      track_r1_q <= track_next(track_ex_q);
+      track_rr_q       <= track_next(track_rr_in);
+      track_rc_q       <= track_next(track_rc_in);
+      track_ex_q       <= track_next(track_ex_in);
+      track_ex_q.check <= turns_check(track_ex_in);
+      track_r1_q       <= track_next(track_ex_q);
+      track_r1_q.check <= turns_check(track_ex_q) && ex_found_single;
     end
   end
 
@@ -185,7 +216,60 @@ module rn_alu_chk
       alu_all_err.tag == '0 && alu_all_err.syndrome == '0);
 
   a_event_has_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) alu_all_err.valid |-> track_r1_q.valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_all_err.valid |-> track_r1_q.valid || track_r1_q.check);
+
+  // SQUASHED CHECK
+  // A check-only record in R1 that found a single-bit error holds its entry,
+  // reverts it with fix bits on channel 1 unless it is killed or flushed, and
+  // reports the registers without a replay. All three drop when RR holds a
+  // new grant of the same entry.
+  logic r1_regrant;
+  logic r1_check_due;
+
+  assign r1_regrant   = track_rr_q.present && (track_rr_q.idx == track_r1_q.idx);
+  assign r1_check_due = track_r1_q.check && !r1_regrant;
+
+  a_check_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) alu_prt_hold.valid == r1_check_due);
+
+  a_check_hold_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_prt_hold.valid |-> alu_prt_hold.idx == track_r1_q.idx);
+
+  a_check_reverts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_prt_revert[1].valid == (r1_check_due && !own_flush(
+      track_r1_q.thread
+  ) && !(|(track_r1_q.mask & rcv_all_kill_mask))));
+
+  a_check_revert_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_prt_revert[1].valid |-> alu_prt_revert[1].idx == track_r1_q.idx);
+
+  a_check_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r1_check_due |-> alu_all_err.valid && !alu_all_err.replay &&
+      alu_all_err.kind == ERR_ECC_SINGLE && alu_all_err.single_valid != 2'b00 &&
+      alu_all_err.idx == track_r1_q.idx);
+
+  a_check_regrant_drops :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_r1_q.check && r1_regrant |-> !alu_all_err.valid && !alu_prt_revert[1].valid);
+
+  // A check-only record executes nothing.
+  a_check_no_early_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) track_ex_q.check |-> !alu_all_wb_ex.valid);
+
+  a_check_no_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    track_r1_q.check |-> !alu_all_wb_r1.valid && !alu_rob_cmp.valid && !alu_rcv_result.valid &&
+      !alu_prt_release[0].valid && !alu_prt_revert[0].valid);
+
+  // A corrected op takes no check record.
+  a_check_plain_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_prt_hold.valid || alu_prt_revert[1].valid |-> !track_r1_q.fix);
 
   // CORRECTED PATH
   // RC holds only corrected grants, and EX takes at most one op per cycle.
@@ -230,6 +314,14 @@ module rn_alu_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     alu_prt_revert[0].valid |-> (alu_prt_revert[0].fix & r1_scrubbed) == 2'b00);
 
+  a_check_revert_names_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_prt_revert[1].valid |-> (alu_prt_revert[1].fix | r1_scrubbed) != 2'b00);
+
+  a_check_revert_not_scrubbed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_prt_revert[1].valid |-> (alu_prt_revert[1].fix & r1_scrubbed) == 2'b00);
+
   // RELEASE AND WRITE FOLLOW COMPLETION
   a_release_with_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -247,9 +339,8 @@ module rn_alu_chk
     alu_all_wb_r1.valid |-> track_r1_q.valid && !(|(track_r1_q.shadow & rpl_all_cancel)) &&
       alu_all_wb_r1.tag != '0 && !alu_prt_revert[0].valid);
 
-  a_channel_one_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    !alu_prt_release[1].valid && !alu_prt_revert[1].valid);
+  a_release_channel_one_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !alu_prt_release[1].valid);
 
   a_mcheck_writes_zero :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -320,7 +411,8 @@ module rn_alu_chk
 
   a_flushed_no_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alu_rob_cmp.valid || alu_prt_release[0].valid || alu_prt_revert[0].valid |-> !track_r1_q.gone);
+    alu_rob_cmp.valid || alu_prt_release[0].valid || alu_prt_revert[0].valid ||
+      alu_prt_revert[1].valid || alu_prt_hold.valid |-> !track_r1_q.gone);
 
   a_flushed_no_resolution :
   assert property (@(posedge clk) disable iff (!rst_n) alu_rcv_result.valid |-> !track_r1_q.gone);
@@ -383,6 +475,8 @@ module rn_alu_chk
         alu_all_err.valid,
         alu_prt_release[0].valid,
         alu_prt_revert[0].valid,
+        alu_prt_revert[1].valid,
+        alu_prt_hold.valid,
         alu_byp_fix
       }
   ));
@@ -395,6 +489,9 @@ bind rn_alu rn_alu_chk #(
 ) u_alu_chk (
     .*,
     .ex_fix     (ex_ctl_q.fix),
+    .ex_src1_tag(ex_ctl_q.src1_tag),
+    .ex_src2_tag(ex_ctl_q.src2_tag),
+    .ex_use_imm (ex_q.payload.use_imm),
     .r1_src_tag (r1_q.src_tag),
     .ex_br_owner(ex_q.payload.br_owner),
     .ex_perr    (ex_q.perr),

@@ -64,6 +64,8 @@ module rn_alu_tb;
   typedef struct {
     bit            valid;
     bit            alive;
+    bit            check;       // plain op removed by a cancel after its read, still checked
+    bit            check_in_rr;  // removed in RR, else in EX
     bit            fix;
     bit [1:0]      src_fix;     // sources whose flip sent the op to the corrected path
     uop_e          uop;
@@ -135,6 +137,7 @@ module rn_alu_tb;
   port_open_t                port_open          [NumDut];
   ent_release_t [       1:0] release_ch         [NumDut];
   ent_revert_t  [       1:0] revert_ch          [NumDut];
+  ent_hold_t                 hold_ch            [NumDut];
   err_event_t                err                [NumDut];
 
   // Bypass ports
@@ -186,6 +189,7 @@ module rn_alu_tb;
         .alu_prt_open      (port_open[d]),
         .alu_prt_release   (release_ch[d]),
         .alu_prt_revert    (revert_ch[d]),
+        .alu_prt_hold      (hold_ch[d]),
         .alu_all_err       (err[d])
     );
 
@@ -381,6 +385,27 @@ module rn_alu_tb;
     return event_d;
   endfunction
 
+  // A check-only record acts on its single-bit sources alone, logs the first
+  // of them and cancels no read epoch.
+  function automatic bit [1:0] check_found(op_t op);
+    return checked_sources(op) & op.single_bit & ~op.double_bit;
+  endfunction
+
+  function automatic err_event_t expected_check_event(op_t op);
+    err_event_t event_d = '0;
+    bit [1:0] named = named_sources(op);
+    int logged = named[0] ? 0 : 1;
+    event_d.kind         = ERR_ECC_SINGLE;
+    event_d.tag          = op.tag[logged];
+    event_d.syndrome     = op.syndrome[logged];
+    event_d.single_valid = named;
+    for (int s = 0; s < 2; s++) begin
+      event_d.single_tag[s]      = op.tag[s];
+      event_d.single_syndrome[s] = op.syndrome[s];
+    end
+    return event_d;
+  endfunction
+
   // STIMULUS
   localparam xdata_t Edge[12] = '{
       64'd0,
@@ -426,7 +451,7 @@ module rn_alu_tb;
 
   // Register-file word of one source: the flip model gives the data as read
   // and as corrected. A flip in a check bit leaves the data as it is.
-  function automatic op_t flip_source(op_t op, int s, bit fix, bit force_single);
+  function automatic op_t flip_source(op_t op, int s, bit fix, bit force_single, bit force_double);
     int position;
     int other;
     op.single_bit[s] = 1'b0;
@@ -434,11 +459,11 @@ module rn_alu_tb;
     op.syndrome[s]   = ecc_t'($urandom);
     op.raw[s]        = op.src[s];
     op.fixed[s]      = op.src[s];
-    if (force_single || $urandom_range(0, fix ? 1 : 5) == 0) begin
+    if (!force_double && (force_single || $urandom_range(0, fix ? 1 : 5) == 0)) begin
       op.single_bit[s] = 1'b1;
       position = $urandom_range(0, WORD_W - 1);
       if (position < XLEN) op.raw[s][position] = !op.raw[s][position];
-    end else if ($urandom_range(0, 29) == 0) begin
+    end else if (force_double || $urandom_range(0, 29) == 0) begin
       op.double_bit[s] = 1'b1;
       position = $urandom_range(0, XLEN - 1);
       do other = $urandom_range(0, XLEN - 1); while (other == position);
@@ -474,6 +499,8 @@ module rn_alu_tb;
     op_t op;
     bit  pc_op = (d == 0) && ($urandom_range(0, 2) == 0);
     bit  two_singles = ($urandom_range(0, 39) == 0);  // both sources flipped, often with parity
+    bit  double_first = !two_singles && ($urandom_range(0, 39) == 0);  // double, then single
+    bit  two_flips = two_singles || double_first;
     op = empty_op();
     op.valid = 1'b1;
     op.alive = 1'b1;
@@ -484,12 +511,12 @@ module rn_alu_tb;
     op.use_imm = $urandom_range(0, 1);
     op.imm = ($urandom_range(0, 1) == 0) ? 32'(Edge[$urandom_range(0, 11)]) : $urandom;
     if (op.uop == UOP_JALR) op.use_imm = 1'b1;
-    if (is_branch(op.uop) || (two_singles && op.uop != UOP_JALR)) op.use_imm = 1'b0;
+    if (is_branch(op.uop) || (two_flips && op.uop != UOP_JALR)) op.use_imm = 1'b0;
 
     // Source kinds and tags
     for (int s = 0; s < 2; s++) begin
       int w = src_port(d, s);
-      int choice = two_singles ? 1 : $urandom_range(0, 7);
+      int choice = two_flips ? 1 : $urandom_range(0, 7);
       if (choice == 0 || (op.uop inside {UOP_AUIPC, UOP_JAL}) || (s == 1 && op.use_imm)) begin
         op.kind[s] = KindNone;
       end else if (choice < 5) begin
@@ -511,7 +538,8 @@ module rn_alu_tb;
     end
 
     for (int s = 0; s < 2; s++) begin
-      if (op.kind[s] == KindRf) op = flip_source(op, s, fix && op.src_fix[s], two_singles);
+      if (op.kind[s] == KindRf)
+        op = flip_source(op, s, fix && op.src_fix[s], two_flips, double_first && s == 0);
       else op = stale_source(op, s);
     end
 
@@ -593,6 +621,12 @@ module rn_alu_tb;
       "fix branch killed in RC",
       "fix ERR_ECC_DOUBLE",
       "fix ERR_PARITY",
+      "check squashed in RR",
+      "check squashed in EX",
+      "check entry granted again",
+      "check killed or flushed in R1",
+      "check two sources",
+      "check beside double or parity",
       "reset"
   };
 
@@ -641,8 +675,29 @@ module rn_alu_tb;
     shadow_t  cancel = '0;
     shadow_t  confirm = '0;
     if ($urandom_range(0, 14) == 0) kill[$urandom_range(0, BR_MASK_W-1)] = 1'b1;
+    // Now and then a check-only record in R1 is killed
+    for (int d = 0; d < NumDut; d++) begin
+      op_t r1 = pipe[d][StR1];
+      if (r1.valid && r1.check && r1.br_mask != '0 && $urandom_range(0, 3) == 0) begin
+        int bit_index;
+        do bit_index = $urandom_range(0, BR_MASK_W - 1); while (!r1.br_mask[bit_index]);
+        kill[bit_index] = 1'b1;
+      end
+    end
     if ($urandom_range(0, 5) == 0) clear = br_mask_t'($urandom) & ~kill;
     if ($urandom_range(0, 9) == 0) cancel[$urandom_range(0, SHADOW_W-1)] = 1'b1;
+    // Now and then a plain op that read a flipped register is cancelled in RR or EX
+    for (int d = 0; d < NumDut; d++) begin
+      for (int stage = StRr; stage <= StEx; stage += StEx - StRr) begin
+        op_t op = pipe[d][stage];
+        if (op.valid && op.alive && !op.fix && op.shadow != '0 &&
+            (checked_sources(op) & op.single_bit) != 2'b00 && $urandom_range(0, 5) == 0) begin
+          int bit_index;
+          do bit_index = $urandom_range(0, SHADOW_W - 1); while (!op.shadow[bit_index]);
+          cancel[bit_index] = 1'b1;
+        end
+      end
+    end
     if ($urandom_range(0, 3) == 0) confirm = shadow_t'($urandom) & ~cancel;
     rob_all_flush = '0;
     if ($urandom_range(0, 79) == 0) rob_all_flush = '1;
@@ -688,6 +743,10 @@ module rn_alu_tb;
       end
       pipe[d][StSc] = empty_op();
       if (take) pipe[d][StSc] = new_op(d, fix);
+
+      // Now and then the entry of a check-only record in EX is granted again
+      if (take && !fix && pipe[d][StEx].check && $urandom_range(0, 1) == 0)
+        pipe[d][StSc].idx = pipe[d][StEx].idx;
 
       // A partition never grants an entry of a flushed thread or one whose
       // shadow meets the cancel of the select cycle.
@@ -805,6 +864,10 @@ module rn_alu_tb;
       ) && !flushed(
           r1
       ) && !(|(r1.br_mask & rcv_all_kill_mask));
+      bit r1_check = r1.valid && r1.check && (check_found(r1) != 2'b00);
+      bit r1_regrant = rr.valid && (rr.idx == r1.idx);
+      bit r1_check_due = r1_check && !r1_regrant;
+      bit r1_check_revert = r1_check_due && !flushed(r1) && !(|(r1.br_mask & rcv_all_kill_mask));
       bit exp_br;
       bit exp_err;
       err_event_t exp_event;
@@ -904,7 +967,23 @@ module rn_alu_tb;
         seen["revert"]++;
         if (flipped == 2'b11) seen["revert both sources"]++;
       end
-      if (release_ch[d][1].valid || revert_ch[d][1].valid) fail($sformatf("alu%0d channel 1", d));
+      if (release_ch[d][1].valid) fail($sformatf("alu%0d release channel 1", d));
+
+      // Check-only record, dropped when RR holds a new grant of its entry
+      if (r1_check_due !== hold_ch[d].valid || (r1_check_due && hold_ch[d].idx !== r1.idx))
+        fail($sformatf("alu%0d hold of a check", d));
+      if (revert_ch[d][1].valid !== r1_check_revert) fail($sformatf("alu%0d check revert valid", d));
+      if (r1_check_revert && (revert_ch[d][1].idx !== r1.idx || revert_ch[d][1].fix !== check_found(
+              r1
+          )))
+        fail($sformatf("alu%0d check revert fields", d));
+      if (r1_check) begin
+        seen[r1.check_in_rr ? "check squashed in RR" : "check squashed in EX"]++;
+        if (r1_regrant) seen["check entry granted again"]++;
+        if (r1_check_due && !r1_check_revert) seen["check killed or flushed in R1"]++;
+        if (check_found(r1) == 2'b11) seen["check two sources"]++;
+        if (op_mcheck(r1)) seen["check beside double or parity"]++;
+      end
       if (r1_in && dies(r1)) seen[{"R1 ", death_cause(r1)}]++;
 
       exp_br = d == 0 && r1_in && r1.br_owner && !op_mcheck(r1) && !op_replay(r1);
@@ -934,17 +1013,18 @@ module rn_alu_tb;
         if (r1.fix) seen[{"fix ", name}]++;
       end
 
-      exp_err = r1_in && op_event(r1);
+      exp_err = (r1_in && op_event(r1)) || r1_check_due;
       if (err[d].valid !== exp_err) begin
-        fail($sformatf("alu%0d error event valid (fix %0b)", d, r1.fix));
+        fail($sformatf("alu%0d error event valid (fix %0b check %0b)", d, r1.fix, r1.check));
       end else if (exp_err) begin
-        exp_event = expected_event(r1);
+        exp_event = r1_check_due ? expected_check_event(r1) : expected_event(r1);
         if (err[d].kind !== exp_event.kind || err[d].idx !== r1.idx ||
             err[d].rob_idx !== r1.rob_idx || err[d].part !== part_idx_t'(AluId[d]))
           fail($sformatf("alu%0d error event fields", d));
-        if (!r1.perr && (err[d].tag !== exp_event.tag || err[d].syndrome !== exp_event.syndrome))
+        if ((!r1.perr || r1_check_due) &&
+            (err[d].tag !== exp_event.tag || err[d].syndrome !== exp_event.syndrome))
           fail($sformatf("alu%0d error event register", d));
-        if (r1.perr && (err[d].tag !== '0 || err[d].syndrome !== '0))
+        if (r1.perr && !r1_check_due && (err[d].tag !== '0 || err[d].syndrome !== '0))
           fail($sformatf("alu%0d parity event names a register", d));
         if (err[d].replay !== exp_event.replay)
           fail($sformatf("alu%0d error event replay (fix %0b)", d, r1.fix));
@@ -1038,7 +1118,8 @@ module rn_alu_tb;
 
       // Nothing of a flushed thread after its flush
       if ((cmp[d].valid || wb_r1[d].valid || br_result[d].valid || err[d].valid ||
-           release_ch[d][0].valid || revert_ch[d][0].valid) && gone(
+           release_ch[d][0].valid || revert_ch[d][0].valid || revert_ch[d][1].valid ||
+           hold_ch[d].valid) && gone(
               r1
           ))
         fail($sformatf("alu%0d R1 output of thread %0d after its flush", d, r1.thread));
@@ -1095,6 +1176,18 @@ module rn_alu_tb;
     return op;
   endfunction
 
+  // Out of RR and EX a plain op that a cancel alone removes goes on as a
+  // check-only record, and a check-only record goes on unless it is killed or flushed.
+  function automatic op_t pass_checked(op_t op, bit in_rr);
+    bit kept = op.valid && !op.fix && !flushed(op) && !(|(op.br_mask & rcv_all_kill_mask));
+    bit removed = kept && op.alive && |(op.shadow & rpl_all_cancel);
+    bit check = kept && (op.check || removed);
+    op = pass_stage(op);
+    if (removed) op.check_in_rr = in_rr;
+    op.check = check;
+    return op;
+  endfunction
+
   task automatic advance();
     for (int d = 0; d < NumDut; d++) begin
       op_t sc = pipe[d][StSc];
@@ -1108,9 +1201,9 @@ module rn_alu_tb;
       r1.wrote = r1_writes(r1);
       r1.wdata = op_mcheck(r1) ? '0 : ref_result(r1);
       pipe[d][StR2] = r1;
-      pipe[d][StR1] = pass_stage(ex);
+      pipe[d][StR1] = pass_checked(ex, 1'b0);
       if (rc.valid) pipe[d][StEx] = pass_stage(rc);
-      else if (rr.valid && !rr.fix) pipe[d][StEx] = pass_stage(rr);
+      else if (rr.valid && !rr.fix) pipe[d][StEx] = pass_checked(rr, 1'b1);
       else pipe[d][StEx] = empty_op();
       pipe[d][StRc] = (rr.valid && rr.fix) ? pass_stage(rr) : empty_op();
       pipe[d][StRr] = pass_stage(sc);
