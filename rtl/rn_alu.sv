@@ -457,11 +457,9 @@ module rn_alu
   end
 
   always_ff @(posedge clk) begin
-    if (ex_valid_q || ex_check_q) begin
-      r1_check_idx_q    <= ex_ctl_q.idx;
-      r1_check_thread_q <= ex_ctl_q.thread;
-      r1_check_mask_q   <= br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
-    end
+    r1_check_idx_q    <= ex_ctl_q.idx;
+    r1_check_thread_q <= ex_ctl_q.thread;
+    r1_check_mask_q   <= br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
   end
 
   // EARLY TAG FOR THE BYPASS
@@ -502,22 +500,16 @@ module rn_alu
 
   assign r1_result_next = ex_mcheck ? '0 : ex_alu_result;
 
-  // The data flops load on every valid EX record, so that the late cancel and kill
-  // reach only the valid flops of R1, the branch result and the error event. The
-  // fix bits and source tags serve a check-only record too.
+  // The R1 data flops load in every cycle and are read only beside a valid R1
+  // record, so that the late cancel and kill reach only the valid flops of R1,
+  // the branch result and the error event, and no enable spans the result and
+  // its copies. The fix bits and source tags serve a check-only record too.
   always_ff @(posedge clk) begin
-    if (ex_valid_q) begin
-      r1_q.replay <= ex_replay;
-      r1_q.mcheck <= ex_mcheck;
-      r1_q.result <= r1_result_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ex_valid_q || ex_check_q) begin
-      r1_q.fix     <= ex_single_only;
-      r1_q.src_tag <= {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
-    end
+    r1_q.replay  <= ex_replay;
+    r1_q.mcheck  <= ex_mcheck;
+    r1_q.result  <= r1_result_next;
+    r1_q.fix     <= ex_single_only;
+    r1_q.src_tag <= {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
   end
 
   // R1 COPIES FOR THE BYPASS
@@ -536,11 +528,13 @@ module rn_alu
     else r1_copy_write_q <= {NUM_R1_COPIES{r1_write_next}};
   end
 
+  // The tag copies load with the R1 record, which holds the write tag.
   always_ff @(posedge clk) begin
-    if (ex_valid_q) begin
-      r1_copy_tag_q  <= {NUM_R1_COPIES{ex_ctl_q.dest_tag}};
-      r1_copy_data_q <= {NUM_R1_COPIES{r1_result_next}};
-    end
+    if (ex_valid_q) r1_copy_tag_q <= {NUM_R1_COPIES{ex_ctl_q.dest_tag}};
+  end
+
+  always_ff @(posedge clk) begin
+    r1_copy_data_q <= {NUM_R1_COPIES{r1_result_next}};
   end
 
   for (genvar k = 0; k < NUM_R1_COPIES; k++) begin : g_r1_copy
@@ -631,7 +625,7 @@ module rn_alu
   end
 
   always_ff @(posedge clk) begin
-    if (ex_valid_q || ex_check_q) err_q <= err_d;
+    err_q <= err_d;
   end
 
   // A parity event logs no register.
