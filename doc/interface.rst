@@ -555,15 +555,17 @@ taken from the bypass are not checked.
   flipped register in the same read pays for both at once.
 * The one exception is a micro-op whose execute cycle ``E`` found the error
   when the scrub writes the corrected word of that register into the array
-  at the end of ``E`` or ``E + 1``. It reissues without the correction and
-  its events move by four cycles instead of five.
+  at the end of ``E``, ``E + 1`` or ``E + 2``. It reissues without the
+  correction and its events move by four cycles instead of five.
 * A micro-op that reissues after a correctable error may be delayed further
   for other reasons like any micro-op (a load miss in its shadow, a forwarding
   replay, a kill, a flush), but never again by a correctable error. Once the
   scrub has written the register, such a reissue takes no more time than the
   same reissue without the error.
-* A micro-op that a cancel removes after its register read, in register
-  read or in execute, still has the words it read checked. The cancel may be
+* An ALU or MDU micro-op that a cancel removes after its register read, in
+  register read or in execute, still has the words it read checked. (The
+  source of a load, store address or store data removed so is always taken
+  from the bypass, so it has no register-file word to check.) The cancel may be
   a load miss or forwarding replay in its shadow, or the epoch cancel of an
   error that an older ALU micro-op found. A correctable error found by such a
   check is counted and its register scrubbed like any other, and the
@@ -595,7 +597,8 @@ corrected path corrects every operand it reads.
 
 The check of a micro-op that a cancel removes counts each register it finds
 with a correctable error once, in the cycle a live micro-op's check of the
-same read would have counted it. When that micro-op is selected again in the
+same read would have counted it. Every micro-op that names a register counts
+it once, so two readers of one flipped register count two. When that micro-op is selected again in the
 cycle after the cancel, its check counts nothing, and the reissue counts the
 error when it finds it. A micro-op on the corrected path that a cancel
 removes counts nothing, and its reissue counts a new error as above. A check

@@ -233,7 +233,12 @@ scrub's write.
 A micro-op reports the errors of its operand reads when it is still in the
 cluster at the end of its execute cycle, that is, not killed, flushed or
 cancelled by then. A kill or flush in ``E + 1`` does not take the report back.
-A micro-op removed earlier reports nothing, and its registers are scrubbed
+An ALU or MDU micro-op that a cancel removed in register read or in execute
+still reports the single-bit errors of its reads, in the same cycle as if it
+had not been removed, with the replay bit clear. It reports nothing when it
+was selected again in the cycle after the cancel, because the reissue then
+reports them, and nothing for a double-bit or parity finding. A micro-op
+removed by a kill or flush reports nothing, and its registers are scrubbed
 only if another micro-op finds them.
 
 An event has one kind and names every source register in which it found a
@@ -259,9 +264,10 @@ once for every micro-op that finds it on the normal path before its scrub
 lands. A micro-op that reissues on the corrected path does not count again
 the registers it was reissued for, so one flip read by one consumer counts
 once. A single-bit error that it finds on its other source is new, and is
-counted and scrubbed. A micro-op that is reissued for another reason (a
-cancelled read epoch, a load miss in its shadow) before it was given the
-corrected path takes the normal path again and counts the register again.
+counted and scrubbed. A micro-op whose read a cancel removed and which
+reported a register is reissued on the corrected path in the same way and
+does not count it again. The count is one for every micro-op that names the
+register, so two micro-ops that read one flipped register count two.
 
 ``cls_irq`` is high while any ``STATUS`` kind bit is set together with its
 ``CTRL`` enable. It follows the registers without delay, so it rises in the
