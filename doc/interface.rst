@@ -577,9 +577,9 @@ taken from the bypass are not checked.
   cycle), its reissue reads the register again and finds the error itself,
   which costs five cycles as above. A double-bit or parity finding of such a
   check has no effect, because the reissue finds it again.
-* A dependent of the micro-op that found the error can read the same
-  flipped register. It is removed by that micro-op's epoch cancel or by the
-  cancel that follows its revert, and reissues after its producer. It is five
+* A dependent of an ALU micro-op that found the error can read the same
+  flipped register. It is removed by that micro-op's epoch cancel and
+  reissues after its producer. It is five
   cycles late when the scrub writes the register by the cycle of its
   reissue's select, and six when the scrub comes later, which happens when
   two or three registers are found in one cycle. The six-cycle case misses
