@@ -563,9 +563,12 @@ taken from the bypass are not checked.
   scrub has written the register, such a reissue takes no more time than the
   same reissue without the error.
 * An ALU or MDU micro-op that a cancel removes after its register read, in
-  register read or in execute, still has the words it read checked. (The
-  source of a load, store address or store data removed so is always taken
-  from the bypass, so it has no register-file word to check.) The cancel may be
+  register read or in execute, still has the words of its final sources
+  checked. A source is final when it was not woken speculatively, that is,
+  its shadow was empty when the micro-op was selected. A speculative source
+  is either taken from the bypass or not yet written by its producer, so its
+  word is not checked, and the one source of a load, store address or store
+  data removed so is always speculative. The cancel may be
   a load miss or forwarding replay in its shadow, or the epoch cancel of an
   error that an older ALU micro-op found. A correctable error found by such a
   check is counted and its register scrubbed like any other, and the
