@@ -430,6 +430,28 @@ module rn_sched_part_fv_props
                    prt_port_sel.shadow == (entry_shadow[prt_port_sel.idx] |
                    ((IS_ALU && !prt_port_sel.fix) ? (shadow_t'(rpl_prt_epoch) << EPOCH_LSB) : '0)));
 
+  // GRANT FLAGS
+  // Only the read epoch that a plain ALU grant adds can meet the cancel.
+  logic epoch_cancelled;
+
+  assign epoch_cancelled = IS_ALU &&
+      (((shadow_t'(rpl_prt_epoch) << EPOCH_LSB) & rpl_all_cancel) != '0);
+
+  a_grant_not_flushed :
+  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid || !prt_port_sel.flushed);
+
+  a_grant_not_cancelled :
+  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid || epoch_cancelled ||
+                   !prt_port_sel.cancelled);
+
+  a_grant_no_mul_drop :
+  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid || epoch_cancelled ||
+                   (!prt_port_sel.mul_plain_drop && !prt_port_sel.mul_fix_drop));
+
+  a_grant_mul_fix_kept :
+  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
+                   prt_port_sel.mul_fix_kept == (prt_port_sel.kind.is_mul && prt_port_sel.fix));
+
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_epoch
     a_corrected_no_epoch :
     assert property (@(posedge clk) !rst_n || !corrected_q[i] || ent_own_epoch_q[i] == '0);

@@ -195,6 +195,13 @@ module rn_replay_chk
       rpl_prt_epoch, 3
   ));
 
+  // The epoch of a select cycle is cancelled three cycles later, so never the current
+  // one. A plain ALU grant adds the current epoch to its shadow, and its port does not
+  // test that shadow against the cancel of the select cycle.
+  a_cancel_not_current :
+  assert property (@(posedge clk) disable iff (!rst_n) (rpl_all_cancel[SHADOW_W-1:EPOCH_LSB] &
+                                                        rpl_prt_epoch) == '0);
+
   // EPOCH CANCEL
   // An error seen by an op of a thread flushed on its own cancels no epoch.
   logic alu_replay;

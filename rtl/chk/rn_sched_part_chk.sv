@@ -270,6 +270,45 @@ module rn_sched_part_chk
         "partition %0d: entry %0d granted over an older eligible entry", PART_ID, prt_port_sel.idx
     );
 
+  // GRANT FLAGS
+  // A grant never belongs to a flushed thread and its select shadow never meets the
+  // cancel, so the flags the ports once tested stay low. The read epoch that a plain
+  // ALU grant adds is the one exception the partition alone cannot rule out, and the
+  // tracker never cancels the current epoch, because it cancels an epoch three
+  // cycles after its select cycle.
+  logic epoch_cancelled;
+
+  assign epoch_cancelled = IS_ALU && shadow_hit(
+      shadow_t'(rpl_prt_epoch) << EPOCH_LSB, rpl_all_cancel
+  );
+
+  a_cancel_not_read_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) !shadow_hit(
+      shadow_t'(rpl_prt_epoch) << EPOCH_LSB, rpl_all_cancel
+  ))
+  else $error("partition %0d: cancel names the current read epoch", PART_ID);
+
+  a_grant_not_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n) prt_port_sel.valid |-> !prt_port_sel.flushed)
+  else $error("partition %0d: grant of entry %0d of a flushed thread", PART_ID, prt_port_sel.idx);
+
+  a_grant_not_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prt_port_sel.valid && !epoch_cancelled |-> !prt_port_sel.cancelled)
+  else $error("partition %0d: grant of entry %0d under a cancel", PART_ID, prt_port_sel.idx);
+
+  a_grant_no_mul_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prt_port_sel.valid && !epoch_cancelled |->
+      !prt_port_sel.mul_plain_drop && !prt_port_sel.mul_fix_drop)
+  else $error("partition %0d: grant of entry %0d gives its slot back", PART_ID, prt_port_sel.idx);
+
+  a_grant_mul_fix_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prt_port_sel.valid |->
+      prt_port_sel.mul_fix_kept == (prt_port_sel.kind.is_mul && prt_port_sel.fix))
+  else $error("partition %0d: corrected multiply flag of entry %0d", PART_ID, prt_port_sel.idx);
+
   // Age alone orders the threads, so a grant may pass a younger entry of the
   // other thread and never an older one.
   logic [NUM_ENTRIES-1:0] younger_other_eligible;

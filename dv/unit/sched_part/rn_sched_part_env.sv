@@ -230,7 +230,14 @@ module rn_sched_part_env
     end
 
     // speculation
-    if (chance(cancel_rate)) in.cancel = shadow_t'(1) << ($urandom % SHADOW_W);
+    // The tracker cancels the epoch of a select cycle three cycles later, so a cancel
+    // never names the current epoch. A draw of that bit takes the epoch due instead.
+    if (chance(cancel_rate)) begin
+      in.cancel = shadow_t'(1) << ($urandom % SHADOW_W);
+      if ((in.cancel & (shadow_t'(in.epoch) << EPOCH_LSB)) != '0) begin
+        in.cancel = shadow_t'(epoch_t'(1 << ((cycle_count + 1) % NUM_EPOCHS))) << EPOCH_LSB;
+      end
+    end
     if (chance(40)) in.confirm = shadow_t'($urandom) & ~in.cancel;
 
     // branches and flush
