@@ -303,21 +303,24 @@ RAM write enable in that cycle.
 * A kill and a cancel that meet on one entry free it. The kill wins over the
   revert to waiting.
 
-The ports would otherwise test the granted record against the flush and the
-cancel after the pick. The partition forms these terms for every entry beside
-the pick instead, and muxes them by the one-hot grant like the other fields:
+A grant never belongs to a thread flushed in its select cycle, and its select
+shadow never meets that cycle's cancel, so no port tests either after the pick:
 
-* ``flushed``: the entry's thread is flushed.
-* ``cancelled``: its select shadow meets this cycle's cancel.
-* ``mul_plain_drop`` and ``mul_fix_drop``: a plain or corrected multiply that
-  is flushed or cancelled, which gives its write slot back at once.
-* ``mul_fix_kept``: a corrected multiply of a thread not flushed, which may
-  take the divider's far claim.
+* Eligibility leaves out an entry whose thread is flushed and an entry whose
+  shadow at the start of the cycle meets the cancel.
+* A bus whose shadow meets the cancel wakes nobody, and a source that the
+  cancel hits loses its shadow, so the shadow a source brings to the grant
+  misses the cancel.
+* A plain ALU grant adds the current read epoch. ``rn_replay`` cancels the
+  epoch of ``S`` in ``S + 3``, and with four epochs that is never the
+  current one.
 
-The grant stage of every port (``SQUASH_AHEAD`` of ``rn_port_stage``), the
-multiply give-back, the divider claim, the load fill chain of ``rn_wbsched``
-and the tracker budget take them from the grant, so only the record mux and
-the stage load follow the pick.
+The grant fields ``flushed``, ``cancelled``, ``mul_plain_drop`` and
+``mul_fix_drop`` are therefore held low. ``mul_fix_kept`` marks a corrected
+multiply, which may take the divider's far claim. The partition checker
+asserts these facts in simulation, and ``make formal`` proves them on the
+partition for every proved class. The ALU proof leaves the current epoch out,
+because its cancel is a free input.
 
 No two dispatch slots name one entry, so the write slots are merged by AND-OR
 and not by a mux chain in slot order. Dispatch writes free entries only, so

@@ -224,7 +224,7 @@ module rn_replay
   // for every count of them and the selects choose one pair.
   //
   // A flushed thread's loads never take a slot, so their charges are dropped in the flush
-  // cycle, together with its selects of that cycle, which the ports drop in RR.
+  // cycle. The partition grants no entry of a thread in its flush cycle.
   logic [1:0] load_sel;  // loads selected now, corrected ones included
   logic [1:0] fix_sel;
   thread_t [1:0] sel_thread;
@@ -242,8 +242,7 @@ module rn_replay
   always_comb begin
     for (int g = 0; g < 2; g++) begin
       sel_thread[g] = thread_of(prt_rpl_agu_sel[g].thread);
-      load_sel[g] = prt_rpl_agu_sel[g].valid && prt_rpl_agu_sel[g].kind.is_load &&
-          !prt_rpl_agu_sel[g].flushed;
+      load_sel[g] = prt_rpl_agu_sel[g].valid && prt_rpl_agu_sel[g].kind.is_load;
       fix_sel[g] = load_sel[g] && prt_rpl_agu_sel[g].fix;
     end
   end

@@ -265,14 +265,12 @@ module rn_sched_part
 
   // GRANT MUX
   // The launch kind of an ALU grant is a mux of flop bits like the fix flag, so the
-  // bus valid needs no tag compare after the mux. The flush of the entry's thread,
-  // the cancel test of its select shadow and the multiply terms of the write-slot
-  // give-back are formed per entry beside the pick and muxed the same way, so that
-  // the ports test none of them after the grant.
+  // bus valid needs no tag compare after the mux. A grant is never of a flushed thread
+  // and its select shadow never meets the cancel, because eligibility and wakeup rule
+  // both out, so the ports need no test of either after the grant. The read epoch of a
+  // plain ALU grant is the current one, which the tracker never cancels.
   sel_t                   sel_sc;
   logic [NUM_ENTRIES-1:0] ent_has_dest;
-  logic [NUM_ENTRIES-1:0] ent_sel_cancelled;
-  logic [NUM_ENTRIES-1:0] ent_sel_dropped;
   logic                   sel_launch_plain;
   logic                   sel_launch_late;
 
@@ -283,8 +281,6 @@ module rn_sched_part
     sel_launch_late  = 1'b0;
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       ent_has_dest[i] = ent_fixed_q[i].dest_tag != '0;
-      ent_sel_cancelled[i] = shadow_hit(ent_shadow_sel[i], rpl_all_cancel);
-      ent_sel_dropped[i] = ent_thread_flush[i] | ent_sel_cancelled[i];
       if (ent_grant_sc[i]) begin
         sel_sc.idx = sel_sc.idx | ENT_IDX_W'(i);
         sel_sc.src1_tag = sel_sc.src1_tag | src_tag_q[i][0];
@@ -298,14 +294,7 @@ module rn_sched_part
         sel_sc.fix = sel_sc.fix | ent_fix[i];
         sel_sc.src_fix = sel_sc.src_fix | src_fix_q[i];
         sel_sc.thread = sel_sc.thread | ent_thread_q[i];
-        sel_sc.flushed = sel_sc.flushed | ent_thread_flush[i];
-        sel_sc.cancelled = sel_sc.cancelled | ent_sel_cancelled[i];
-        sel_sc.mul_plain_drop = sel_sc.mul_plain_drop |
-            (ent_fixed_q[i].kind.is_mul & ~ent_fix[i] & ent_sel_dropped[i]);
-        sel_sc.mul_fix_drop = sel_sc.mul_fix_drop |
-            (ent_fixed_q[i].kind.is_mul & ent_fix[i] & ent_sel_dropped[i]);
-        sel_sc.mul_fix_kept = sel_sc.mul_fix_kept |
-            (ent_fixed_q[i].kind.is_mul & ent_fix[i] & ~ent_thread_flush[i]);
+        sel_sc.mul_fix_kept = sel_sc.mul_fix_kept | (ent_fixed_q[i].kind.is_mul & ent_fix[i]);
         sel_launch_plain = sel_launch_plain | (ent_has_dest[i] & ~ent_fix[i]);
         sel_launch_late = sel_launch_late | (ent_has_dest[i] & ent_fix[i]);
       end

@@ -113,13 +113,16 @@ module rn_std
           shadow: prt_std_sel.shadow
       };
 
-  // Store data has one source and no destination
-  logic [2*PREG_W+$bits(op_kind_t)+3:0] sel_unused;
+  // Store data has one source and no destination. A grant is never of a flushed
+  // thread or under the cancel of its select cycle, so its flags are not read.
+  logic [2*PREG_W+$bits(op_kind_t)+5:0] sel_unused;
   assign sel_unused = {
     prt_std_sel.src2_tag,
     prt_std_sel.dest_tag,
     prt_std_sel.kind,
     prt_std_sel.src_fix[1],
+    prt_std_sel.flushed,
+    prt_std_sel.cancelled,
     prt_std_sel.mul_plain_drop,
     prt_std_sel.mul_fix_drop,
     prt_std_sel.mul_fix_kept
@@ -142,7 +145,7 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_std_sel.valid),
-      .prev_squash       (prt_std_sel.flushed || prt_std_sel.cancelled),
+      .prev_squash       (1'b0),
       .prev_thread       (rec_sc.thread),
       .prev_rec          (rec_sc),
       .stage_load        (load_rr),

@@ -82,13 +82,9 @@ module rn_wbsched
         plain_load ? sel_thread : load_thread_q[port][0],
         sel_thread
       };
-      // The grant's own flush comes with it from the partition
-      if (prt_wbs_agu_sel[port].flushed) age_d[0] = 1'b0;
-      if (plain_load ? prt_wbs_agu_sel[port].flushed : thread_flushed(
-              rob_all_flush, load_thread_q[port][0]
-          )) begin
-        age_d[1] = 1'b0;
-      end
+      // The partition grants no entry of a thread in its flush cycle, so only
+      // the loads already in the chain take the flush.
+      if (!plain_load && thread_flushed(rob_all_flush, load_thread_q[port][0])) age_d[1] = 1'b0;
       for (int step = 2; step < LoadBusDelay; step++) begin
         if (thread_flushed(rob_all_flush, thread_d[step])) age_d[step] = 1'b0;
       end

@@ -431,22 +431,20 @@ module rn_sched_part_fv_props
                    ((IS_ALU && !prt_port_sel.fix) ? (shadow_t'(rpl_prt_epoch) << EPOCH_LSB) : '0)));
 
   // GRANT FLAGS
-  // Only the read epoch that a plain ALU grant adds can meet the cancel.
+  // A grant is never of a flushed thread, and only the read epoch that a plain ALU
+  // grant adds can meet the cancel. The cluster never cancels the current epoch.
   logic epoch_cancelled;
 
   assign epoch_cancelled = IS_ALU &&
       (((shadow_t'(rpl_prt_epoch) << EPOCH_LSB) & rpl_all_cancel) != '0);
 
-  a_grant_not_flushed :
-  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid || !prt_port_sel.flushed);
+  a_grant_thread_live :
+  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
+                   !thread_flushed(rob_all_flush, prt_port_sel.thread));
 
-  a_grant_not_cancelled :
+  a_grant_shadow_live :
   assert property (@(posedge clk) !rst_n || !prt_port_sel.valid || epoch_cancelled ||
-                   !prt_port_sel.cancelled);
-
-  a_grant_no_mul_drop :
-  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid || epoch_cancelled ||
-                   (!prt_port_sel.mul_plain_drop && !prt_port_sel.mul_fix_drop));
+                   ((prt_port_sel.shadow & rpl_all_cancel) == '0));
 
   a_grant_mul_fix_kept :
   assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||

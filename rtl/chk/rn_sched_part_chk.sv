@@ -272,36 +272,26 @@ module rn_sched_part_chk
 
   // GRANT FLAGS
   // A grant never belongs to a flushed thread and its select shadow never meets the
-  // cancel, so the flags the ports once tested stay low. The read epoch that a plain
-  // ALU grant adds is the one exception the partition alone cannot rule out, and the
-  // tracker never cancels the current epoch, because it cancels an epoch three
-  // cycles after its select cycle.
-  logic epoch_cancelled;
-
-  assign epoch_cancelled = IS_ALU && shadow_hit(
-      shadow_t'(rpl_prt_epoch) << EPOCH_LSB, rpl_all_cancel
-  );
-
+  // cancel, so the ports test neither after the grant. The read epoch that a plain ALU
+  // grant adds is the current one, which the tracker never cancels, because it cancels
+  // an epoch three cycles after its select cycle.
   a_cancel_not_read_epoch :
   assert property (@(posedge clk) disable iff (!rst_n) !shadow_hit(
       shadow_t'(rpl_prt_epoch) << EPOCH_LSB, rpl_all_cancel
   ))
   else $error("partition %0d: cancel names the current read epoch", PART_ID);
 
-  a_grant_not_flushed :
-  assert property (@(posedge clk) disable iff (!rst_n) prt_port_sel.valid |-> !prt_port_sel.flushed)
+  a_grant_thread_live :
+  assert property (@(posedge clk) disable iff (!rst_n) prt_port_sel.valid |-> !thread_flushed(
+      rob_all_flush, prt_port_sel.thread
+  ))
   else $error("partition %0d: grant of entry %0d of a flushed thread", PART_ID, prt_port_sel.idx);
 
-  a_grant_not_cancelled :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prt_port_sel.valid && !epoch_cancelled |-> !prt_port_sel.cancelled)
+  a_grant_shadow_live :
+  assert property (@(posedge clk) disable iff (!rst_n) prt_port_sel.valid |-> !shadow_hit(
+      prt_port_sel.shadow, rpl_all_cancel
+  ))
   else $error("partition %0d: grant of entry %0d under a cancel", PART_ID, prt_port_sel.idx);
-
-  a_grant_no_mul_drop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prt_port_sel.valid && !epoch_cancelled |->
-      !prt_port_sel.mul_plain_drop && !prt_port_sel.mul_fix_drop)
-  else $error("partition %0d: grant of entry %0d gives its slot back", PART_ID, prt_port_sel.idx);
 
   a_grant_mul_fix_kept :
   assert property (@(posedge clk) disable iff (!rst_n)

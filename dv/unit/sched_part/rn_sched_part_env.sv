@@ -158,8 +158,7 @@ module rn_sched_part_env
     kind = '0;
     unique case (PART_CLASS)
       // A few multiplies go to the ALU class too, which steering never does,
-      // because only there can a grant be cancelled in its own select cycle,
-      // and the grant's multiply terms are formed in every class.
+      // because the grant's multiply term is formed in every class.
       CLASS_ALU: begin
         kind.is_pc  = 1'(chance(30));
         kind.is_mul = !kind.is_pc && 1'(chance(10));

@@ -228,13 +228,7 @@ package rn_sched_part_tb_pkg;
         end
         expected.kind = kind[pick];
         expected.thread = thread[pick];
-        expected.flushed = in.flush[thread[pick]];
-        expected.cancelled = (expected.shadow & in.cancel) != '0;
-        expected.mul_plain_drop = kind[pick].is_mul && !expected.fix &&
-            (expected.flushed || expected.cancelled);
-        expected.mul_fix_drop = kind[pick].is_mul && expected.fix &&
-            (expected.flushed || expected.cancelled);
-        expected.mul_fix_kept = kind[pick].is_mul && expected.fix && !expected.flushed;
+        expected.mul_fix_kept = kind[pick].is_mul && expected.fix;
         for (int i = 0; i < num_entries; i++) begin
           if (eligible[i] && i != pick) events.waits_behind_older++;
           if (eligible[i] && i != pick && thread[i] != thread[pick]) begin
