@@ -270,15 +270,34 @@ ROB index stay on the CAM side because the broadcast needs the tag in SC and
 because a payload parity error must not redirect a write or a completion.
 
 An entry is eligible when both sources are ready, it is not issued, its
-shadow is not hit by this cycle's cancel, it is not flushed, and its port
-condition is open. The port conditions are a free write slot for a multiply,
-an idle divider for a divide, and tracker budget with no pending fill for a
-load. The age matrix picks the oldest eligible entry. Select sets issued, and
+shadow is not hit by this cycle's cancel, it is not flushed, it is not held,
+and its port condition is open. The port conditions are a free write slot for
+a multiply, an idle divider for a divide, and tracker budget with no pending
+fill for a load. The age matrix picks the oldest eligible entry. Select sets issued, and
 the entry is freed only at completion, on a kill or on a flush. An entry with a
 fix bit is granted on the corrected path, and in the cycle after such a grant
 the partition grants only entries with fix bits. That restriction is a
 registered bit in the eligibility term, so the wakeup-select loop keeps its
 length. The grant carries the fix bit of each source (``src_fix``) to the port.
+
+A port holds an entry (``port_prt_hold``) in the cycle it writes the fix bits
+found by the check of an op that a cancel removed after its register read.
+The cancel has already sent the entry back to waiting, so without the hold it
+could be granted on the plain path before its fix bits land. The hold is a
+decode of the port's flops and adds one AND term per entry beside the CAM
+compare. It names a valid entry that is not issued, which the partition
+checker asserts, and a held entry counts as not eligible in the issue bound.
+
+The scrub write notice of cycle ``W`` acts on the pick of ``W`` as well. A
+source whose register the scrub writes in ``W`` counts as plain in that pick,
+for eligibility, the port condition, the grant's ``fix`` and ``src_fix``, the
+read epoch and the launch kind, and its fix bit is cleared at the end of
+``W``. An entry granted in ``W`` reads in ``W + 1`` and finds the written
+word. This keeps a dependent of the erring op that reads the same flipped
+register off the corrected path. The erring op's late launch wakes that
+dependent in the cycle the scrub writes a lone register, and the dependent
+then stays within five cycles. The notice comes from flops, so its tag
+compare sits beside the CAM compare and the loop gets no deeper.
 
 The kill of the current cycle is not part of eligibility, because the branch
 result, the mask compare on every entry and the pick do not fit in one cycle
@@ -613,12 +632,11 @@ cycles, because the engine has one port.
   own read port forwards the same way, so a register found again just before
   its scrub writes is read clean and not written twice.
 * The scrub write of ``W`` is also a notice to every partition. Each source
-  that names the register clears its fix bit at the end of ``W``, and a later
-  reissue of its entry takes the normal path, because every read from ``W``
-  on sees the clean word. The notice wins over a revert with a fix bit for
-  that source in ``W``, whose op read the word before ``W``. The compare only
-  feeds the next state of the fix bits, which reach eligibility from flops,
-  so the wakeup-select loop keeps its length. A scrub that finds a double-bit
+  that names the register counts as plain in the pick of ``W`` and clears
+  its fix bit at the end of ``W``, so a grant in ``W`` or later takes the
+  normal path, because every read from ``W + 1`` on sees the clean word
+  (see Scheduler partition). The notice wins over a revert with a fix bit
+  for that source in ``W``, whose op read the word before ``W``. A scrub that finds a double-bit
   word, or that a normal write drops in its read or check cycle, sends no
   notice. A corrected load with a forwarding replay thus reissues on the
   normal path and completes five cycles late in all for a lone register

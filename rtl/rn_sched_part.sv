@@ -130,10 +130,14 @@ module rn_sched_part
     end
   end
 
-  // SCRUB NOTICE
-  // A scrub write of a source's register clears its fix bit at the end of the cycle. The
-  // compare feeds only the next state of the fix bits, never this cycle's pick.
+  // SCRUB NOTICE AND HOLD
+  // A scrub write of a source's register clears its fix bit at the end of the cycle, and
+  // the source counts as plain in this cycle's pick already, because its read in the next
+  // cycle finds the written word. The notice and the hold come from flops, so their
+  // compares sit beside the CAM compare and add no depth to the wakeup-select loop.
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_scrubbed;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_sc;  // fix bits that this cycle's pick sees
+  logic [NUM_ENTRIES-1:0]              ent_held;
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
@@ -141,6 +145,8 @@ module rn_sched_part
         src_scrubbed[i][s] = prf_prt_scrub_notice.valid &&
             (prf_prt_scrub_notice.tag == src_tag_q[i][s]);
       end
+      src_fix_sc[i] = src_fix_q[i] & ~src_scrubbed[i];
+      ent_held[i]   = port_prt_hold.valid && (int'(port_prt_hold.idx) == i);
     end
   end
 
@@ -187,10 +193,10 @@ module rn_sched_part
 
   // ELIGIBILITY
   // The cancel test takes the shadows held at the start of the cycle, own epoch included.
-  // The fix bits and the closed cycle after a corrected grant come from flops, so they
-  // add one AND term and no depth to the wakeup-select loop. The kill of this cycle is
-  // left out because it arrives too late for the pick. A killed entry can still be
-  // granted, and its port drops it in RR.
+  // The fix bits, the closed cycle after a corrected grant and the hold of an entry whose
+  // fix bits are written in this cycle add one AND term each and no depth to the
+  // wakeup-select loop. The kill of this cycle is left out because it arrives too late
+  // for the pick. A killed entry can still be granted, and its port drops it in RR.
   logic    [NUM_ENTRIES-1:0] ent_fix;
   logic    [NUM_ENTRIES-1:0] ent_cancel;
   logic    [NUM_ENTRIES-1:0] ent_killed;
@@ -203,7 +209,7 @@ module rn_sched_part
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      ent_fix[i] = |src_fix_q[i];
+      ent_fix[i] = |src_fix_sc[i];
       ent_path_open[i] = ent_fix[i] | ~fix_only_q;
       ent_shadow_start[i] = src_shadow_q[i][0] | src_shadow_q[i][1];
       ent_shadow_start[i][EPOCH_LSB+:NUM_EPOCHS] =
@@ -234,7 +240,7 @@ module rn_sched_part
       endcase
 
       ent_eligible_sc[i] = ent_valid_q[i] & ~ent_issued_q[i] & (&src_ready_sc[i]) &
-          ent_path_open[i] & ~ent_cancel[i] & ~ent_flush[i] & ent_port_open[i];
+          ent_path_open[i] & ~ent_cancel[i] & ~ent_flush[i] & ent_port_open[i] & ~ent_held[i];
 
       // A plain ALU op adds this cycle's read epoch, a corrected one adds none
       ent_shadow_sc[i] = src_shadow_sc[i][0] | src_shadow_sc[i][1];
@@ -292,7 +298,7 @@ module rn_sched_part
         sel_sc.shadow = sel_sc.shadow | ent_shadow_sel[i];
         sel_sc.kind = sel_sc.kind | ent_fixed_q[i].kind;
         sel_sc.fix = sel_sc.fix | ent_fix[i];
-        sel_sc.src_fix = sel_sc.src_fix | src_fix_q[i];
+        sel_sc.src_fix = sel_sc.src_fix | src_fix_sc[i];
         sel_sc.thread = sel_sc.thread | ent_thread_q[i];
         sel_sc.mul_fix_kept = sel_sc.mul_fix_kept | (ent_fixed_q[i].kind.is_mul & ent_fix[i]);
         sel_launch_plain = sel_launch_plain | (ent_has_dest[i] & ~ent_fix[i]);

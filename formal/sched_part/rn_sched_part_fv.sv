@@ -16,6 +16,7 @@ module rn_sched_part_fv
     input port_open_t                        port_prt_open,
     input ent_release_t [               1:0] port_prt_release,
     input ent_revert_t  [               1:0] port_prt_revert,
+    input ent_hold_t                         port_prt_hold,
     input scrub_notice_t                     prf_prt_scrub_notice
 );
 
@@ -55,6 +56,7 @@ module rn_sched_part_fv
       .port_prt_open     (port_prt_open),
       .port_prt_release  (port_prt_release),
       .port_prt_revert   (port_prt_revert),
+      .port_prt_hold     (port_prt_hold),
       .prf_prt_scrub_notice(prf_prt_scrub_notice),
       .prt_port_sel      (prt_port_sel),
       .prt_bus_launch    (prt_bus_launch),
@@ -67,7 +69,7 @@ module rn_sched_part_fv
   // ENVIRONMENT
   // Dispatch writes only free entries, each at most once a cycle. The ports
   // release and revert only valid entries, and two ports never release one
-  // entry in the same cycle.
+  // entry in the same cycle. The hold is free: it only takes eligibility away.
   always_comb begin
     for (int k = 0; k < DISPATCH_WIDTH; k++) begin
       assume (!dsp_prt_write[k].valid ||
@@ -127,6 +129,7 @@ module rn_sched_part_fv_props
     input port_open_t                        port_prt_open,
     input ent_release_t [               1:0] port_prt_release,
     input ent_revert_t  [               1:0] port_prt_revert,
+    input ent_hold_t                         port_prt_hold,
     input scrub_notice_t                     prf_prt_scrub_notice,
     input sel_t                              prt_port_sel,
     input bus_t                              prt_bus_launch,
@@ -173,6 +176,7 @@ module rn_sched_part_fv_props
   logic [NUM_ENTRIES-1:0]      reverted;
   logic [NUM_ENTRIES-1:0][1:0] revert_fix;
   logic [NUM_ENTRIES-1:0][1:0] scrubbed;
+  logic [NUM_ENTRIES-1:0]      held;
   logic [NUM_ENTRIES-1:0]      killed;
   logic [NUM_ENTRIES-1:0]      cancel_hit;
   logic [NUM_ENTRIES-1:0]      grant;
@@ -207,6 +211,7 @@ module rn_sched_part_fv_props
       cancel_hit[i] = ((src_shadow_q[i][0] | src_shadow_q[i][1] |
                         (shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB)) & rpl_all_cancel) != '0;
       grant[i] = prt_port_sel.valid && int'(prt_port_sel.idx) == i;
+      held[i] = port_prt_hold.valid && int'(port_prt_hold.idx) == i;
     end
   end
 
@@ -216,6 +221,7 @@ module rn_sched_part_fv_props
   logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_q;
   op_kind_t [NUM_ENTRIES-1:0]                  kind_q;
   logic     [NUM_ENTRIES-1:0][1:0]             fix_q;
+  logic     [NUM_ENTRIES-1:0][1:0]             fix_now;  // as this cycle's pick sees them
   logic     [NUM_ENTRIES-1:0]                  outstanding_q;
   logic     [NUM_ENTRIES-1:0]                  released_q;
   logic     [NUM_ENTRIES-1:0]                  keep_q;  // valid and not leaving
@@ -225,6 +231,11 @@ module rn_sched_part_fv_props
   logic     [NUM_ENTRIES-1:0]                  corrected_q;  // granted on the corrected path
   logic                                        closed_q;
   logic                                        late_q;
+
+  // A scrub write of a source's register makes the source plain in the write cycle's pick
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) fix_now[i] = fix_q[i] & ~scrubbed[i];
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -312,7 +323,7 @@ module rn_sched_part_fv_props
         entry_shadow[i] = entry_shadow[i] | source_shadow[i][s];
       end
       if (PART_CLASS == CLASS_MDU && kind_q[i].is_mul) begin
-        port_open = (|fix_q[i]) ? port_prt_open.mul_fix_open : port_prt_open.mul_open;
+        port_open = (|fix_now[i]) ? port_prt_open.mul_fix_open : port_prt_open.mul_open;
       end else if (PART_CLASS == CLASS_MDU && kind_q[i].is_div) begin
         port_open = port_prt_open.div_open;
       end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load) begin
@@ -321,9 +332,9 @@ module rn_sched_part_fv_props
         port_open = port_prt_open.any_open;
       end
       candidate[i] = valid[i] && !outstanding_q[i];
-      // The kill of the cycle does not gate select.
-      eligible[i] = candidate[i] && ready_now[0] && ready_now[1] && ((|fix_q[i]) || !closed_q) &&
-          !cancel_hit[i] && !flushed[i] && port_open;
+      // The kill of the cycle does not gate select. A held entry is not eligible.
+      eligible[i] = candidate[i] && ready_now[0] && ready_now[1] &&
+          ((|fix_now[i]) || !closed_q) && !cancel_hit[i] && !flushed[i] && port_open && !held[i];
     end
   end
 
@@ -382,7 +393,7 @@ module rn_sched_part_fv_props
             !released[i];
         if (grant[i]) begin
           next_issued_q[i] <= 1'b1;
-          next_epoch_q[i]  <= (IS_ALU && !(|fix_q[i])) ? rpl_prt_epoch : '0;
+          next_epoch_q[i]  <= (IS_ALU && !(|fix_now[i])) ? rpl_prt_epoch : '0;
         end else if (cancel_hit[i] || reverted[i]) begin
           next_issued_q[i] <= 1'b0;
           next_epoch_q[i]  <= '0;
@@ -414,11 +425,15 @@ module rn_sched_part_fv_props
 
   a_fix_flag :
   assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
-                   prt_port_sel.fix == (|fix_q[prt_port_sel.idx]));
+                   prt_port_sel.fix == (|fix_now[prt_port_sel.idx]));
 
   a_src_fix :
   assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
-                   prt_port_sel.src_fix == fix_q[prt_port_sel.idx]);
+                   prt_port_sel.src_fix == fix_now[prt_port_sel.idx]);
+
+  a_hold_not_granted :
+  assert property (@(posedge clk) !rst_n || !port_prt_hold.valid || !prt_port_sel.valid ||
+                   prt_port_sel.idx != port_prt_hold.idx);
 
   a_closed_cycle :
   assert property (@(posedge clk) !rst_n || !closed_q || !prt_port_sel.valid || prt_port_sel.fix);
@@ -577,6 +592,7 @@ bind rn_sched_part rn_sched_part_fv_props #(
     .port_prt_open     (port_prt_open),
     .port_prt_release  (port_prt_release),
     .port_prt_revert   (port_prt_revert),
+    .port_prt_hold     (port_prt_hold),
     .prf_prt_scrub_notice(prf_prt_scrub_notice),
     .prt_port_sel      (prt_port_sel),
     .prt_bus_launch    (prt_bus_launch),

@@ -20,6 +20,7 @@ module rn_sched_part_chk
     input port_open_t                         port_prt_open,
     input ent_release_t  [               1:0] port_prt_release,
     input ent_revert_t   [               1:0] port_prt_revert,
+    input ent_hold_t                          port_prt_hold,
     input scrub_notice_t                      prf_prt_scrub_notice,
 
     input sel_t                   prt_port_sel,
@@ -79,6 +80,7 @@ module rn_sched_part_chk
   logic [NUM_ENTRIES-1:0]      reverted;
   logic [NUM_ENTRIES-1:0][1:0] revert_fix;
   logic [NUM_ENTRIES-1:0][1:0] scrubbed;  // source register written by the scrub
+  logic [NUM_ENTRIES-1:0]      held;
   logic [NUM_ENTRIES-1:0]      killed;
   logic [NUM_ENTRIES-1:0]      cancel_hit;
   logic [NUM_ENTRIES-1:0]      grant;
@@ -117,17 +119,24 @@ module rn_sched_part_chk
         rpl_all_cancel
       );
       grant[i] = prt_port_sel.valid && int'(prt_port_sel.idx) == i;
+      held[i] = port_prt_hold.valid && int'(port_prt_hold.idx) == i;
     end
   end
 
   // FIX BITS AND GRANTS, TRACKED FROM THE PORTS
   // A fix bit lives from its revert until the scrub writes its register or the entry is
-  // freed or written. A scrub write in the revert cycle wins. A grant is outstanding until
-  // a revert or a cancel hit sends the entry back to waiting.
+  // freed or written. A scrub write in the revert cycle wins, and the pick of the scrub's
+  // write cycle already takes the source as plain. A grant is outstanding until a revert
+  // or a cancel hit sends the entry back to waiting.
   logic [NUM_ENTRIES-1:0][1:0] fix_q;
+  logic [NUM_ENTRIES-1:0][1:0] fix_now;  // as this cycle's pick sees them
   logic [NUM_ENTRIES-1:0]      outstanding_q;
   logic [NUM_ENTRIES-1:0]      released_q;
   logic                        closed_q;  // the last grant took the corrected path
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) fix_now[i] = fix_q[i] & ~scrubbed[i];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -153,7 +162,7 @@ module rn_sched_part_chk
   end
 
   // ELIGIBILITY AND SELECT SHADOW, RECOMPUTED
-  // The kill of the cycle is not part of eligibility.
+  // The kill of the cycle is not part of eligibility. A held entry is not eligible.
   logic [NUM_ENTRIES-1:0] eligible;
   shadow_t [NUM_ENTRIES-1:0] entry_shadow;  // after this cycle's wakeup, cancel and confirm
   logic [NUM_ENTRIES-1:0][1:0] source_ready;
@@ -189,7 +198,7 @@ module rn_sched_part_chk
         else source_shadow[i][s] = '0;
         entry_shadow[i] |= source_shadow[i][s];
       end
-      has_fix = |fix_q[i];
+      has_fix = |fix_now[i];
       if (PART_CLASS == CLASS_MDU && kind_q[i].is_mul) begin
         port_open = has_fix ? port_prt_open.mul_fix_open : port_prt_open.mul_open;
       end else if (PART_CLASS == CLASS_MDU && kind_q[i].is_div) begin
@@ -200,7 +209,7 @@ module rn_sched_part_chk
         port_open = port_prt_open.any_open;
       end
       eligible[i] = ent_valid_q[i] && !outstanding_q[i] && ready_now[0] && ready_now[1] &&
-          (has_fix || !closed_q) && !cancel_hit[i] && !flushed[i] && port_open;
+          (has_fix || !closed_q) && !cancel_hit[i] && !flushed[i] && port_open && !held[i];
     end
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       older_eligible_count[i] = 0;
@@ -326,27 +335,49 @@ module rn_sched_part_chk
   // CORRECTED PATH
   a_fix_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prt_port_sel.valid |-> prt_port_sel.fix == (|fix_q[prt_port_sel.idx]))
+      prt_port_sel.valid |-> prt_port_sel.fix == (|fix_now[prt_port_sel.idx]))
   else
     $error(
         "partition %0d: grant of entry %0d has fix %b, fix bits %b",
         PART_ID,
         prt_port_sel.idx,
         prt_port_sel.fix,
-        fix_q[prt_port_sel.idx]
+        fix_now[prt_port_sel.idx]
     );
 
   a_src_fix :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prt_port_sel.valid |-> prt_port_sel.src_fix == fix_q[prt_port_sel.idx])
+      prt_port_sel.valid |-> prt_port_sel.src_fix == fix_now[prt_port_sel.idx])
   else
     $error(
         "partition %0d: grant of entry %0d has source fix %b, fix bits %b",
         PART_ID,
         prt_port_sel.idx,
         prt_port_sel.src_fix,
-        fix_q[prt_port_sel.idx]
+        fix_now[prt_port_sel.idx]
     );
+
+  // HOLD
+  // The port holds an entry in the cycle it writes the fix bits of a squashed check,
+  // which is a valid entry that the cancel has already sent back to waiting.
+  a_hold_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_prt_hold.valid |->
+      int'(port_prt_hold.idx) < NUM_ENTRIES && ent_valid_q[port_prt_hold.idx] &&
+      !ent_issued_q[port_prt_hold.idx])
+  else
+    $error("partition %0d: hold of entry %0d, which is free or issued", PART_ID, port_prt_hold.idx);
+
+  a_hold_not_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_prt_hold.valid |-> !(prt_port_sel.valid && prt_port_sel.idx == port_prt_hold.idx))
+  else $error("partition %0d: held entry %0d granted", PART_ID, port_prt_hold.idx);
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_hold
+    c_held_eligible :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        held[i] && ent_valid_q[i] && !outstanding_q[i] && (&source_ready[i]) && !cancel_hit[i]);
+  end
 
   // A valid entry holds the fix bits of the model, so a scrub notice clears exactly the
   // bits of the sources that name its register.
@@ -381,9 +412,10 @@ module rn_sched_part_chk
         released[i] |-> ent_valid_q[i] && outstanding_q[i] && !released_q[i] && !double_release[i])
     else $error("partition %0d: entry %0d released without an outstanding grant", PART_ID, i);
 
+    // The revert of a squashed check names an entry already back to waiting, and holds it
     a_revert_granted :
     assert property (@(posedge clk) disable iff (!rst_n)
-        reverted[i] |-> ent_valid_q[i] && outstanding_q[i])
+        reverted[i] |-> ent_valid_q[i] && (outstanding_q[i] || held[i]))
     else $error("partition %0d: entry %0d reverted without an outstanding grant", PART_ID, i);
 
     a_never_dropped :
@@ -433,7 +465,7 @@ module rn_sched_part_chk
           !released[i];
       if (grant[i]) begin
         next_issued[i] = 1'b1;
-        next_epoch[i]  = (IS_ALU && !(|fix_q[i])) ? rpl_prt_epoch : '0;
+        next_epoch[i]  = (IS_ALU && !(|fix_now[i])) ? rpl_prt_epoch : '0;
       end else if (cancel_hit[i] || reverted[i]) begin
         next_issued[i] = 1'b0;
         next_epoch[i]  = '0;
@@ -684,6 +716,7 @@ bind rn_sched_part rn_sched_part_chk #(
     .port_prt_open       (port_prt_open),
     .port_prt_release    (port_prt_release),
     .port_prt_revert     (port_prt_revert),
+    .port_prt_hold       (port_prt_hold),
     .prf_prt_scrub_notice(prf_prt_scrub_notice),
     .prt_port_sel        (prt_port_sel),
     .prt_bus_launch      (prt_bus_launch),

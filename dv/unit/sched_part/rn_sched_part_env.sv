@@ -53,7 +53,8 @@ module rn_sched_part_env
       .port_prt_open     (dut_in.open),
       .port_prt_release  (dut_in.rel),
       .port_prt_revert   (dut_in.revert),
-      .prf_prt_scrub_notice('0),
+      .port_prt_hold     (dut_in.hold),
+      .prf_prt_scrub_notice(dut_in.scrub),
       .prt_port_sel      (prt_port_sel),
       .prt_bus_launch    (prt_bus_launch),
       .prt_bus_launch_copy(prt_bus_launch_copy),
@@ -196,17 +197,20 @@ module rn_sched_part_env
   // One cycle of random traffic, shaped by the model state at the start of the cycle
   function automatic part_in_t random_in(int write_rate, int cancel_rate);
     part_in_t in;
-    int       free_list  [$];
-    int       issued_list[$];
+    int       free_list   [$];
+    int       issued_list [$];
+    int       waiting_list[$];
     int       writes;
     in = idle_in();
 
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       if (!model.valid[i]) free_list.push_back(i);
       else if (model.issued[i]) issued_list.push_back(i);
+      else waiting_list.push_back(i);
     end
     free_list.shuffle();
     issued_list.shuffle();
+    waiting_list.shuffle();
 
     // dispatch
     writes = chance(write_rate) ? 1 + ($urandom % DISPATCH_WIDTH) : 0;
@@ -271,6 +275,35 @@ module rn_sched_part_env
         for (int s = 0; s < 2; s++) begin
           in.revert[c].fix[s] = model.tag[victim][s] != '0 && chance(40);
         end
+      end
+    end
+
+    // A port holds a waiting entry in the cycle it writes the fix bits of a squashed
+    // check, and the hold may also come alone when that revert is dropped.
+    if (waiting_list.size() > 0 && chance(8)) begin
+      int held;
+      held = waiting_list.pop_front();
+      in.hold.valid = 1'b1;
+      in.hold.idx = ent_idx_t'(held);
+      if (!in.revert[1].valid && chance(60)) begin
+        in.revert[1].valid = 1'b1;
+        in.revert[1].idx = ent_idx_t'(held);
+        for (int s = 0; s < 2; s++) in.revert[1].fix[s] = model.tag[held][s] != '0 && chance(70);
+      end
+    end
+
+    // scrub write of a register, never register zero, often one that a fix bit names
+    if (chance(8)) begin
+      int fixed_tags[$];
+      for (int i = 0; i < NUM_ENTRIES; i++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (model.valid[i] && model.fix[i][s]) fixed_tags.push_back(int'(model.tag[i][s]));
+        end
+      end
+      in.scrub.valid = 1'b1;
+      in.scrub.tag   = pool_tag();
+      if (fixed_tags.size() > 0 && chance(60)) begin
+        in.scrub.tag = preg_t'(fixed_tags[$urandom % fixed_tags.size()]);
       end
     end
     return in;
@@ -515,6 +548,77 @@ module rn_sched_part_env
     cycle_expect(idle_in(), "corrected D in the closed cycle", 1'b1, 3, 1'b1);
     cycle_expect(idle_in(), "closed again", 1'b0, 0);
     cycle_expect(idle_in(), "plain E", 1'b1, 5);
+  endtask
+
+  // A held entry sits out its cycle while a younger one is granted. The hold of an
+  // entry that a cancel sent back to waiting comes with the revert that writes its
+  // fix bits, and the entry takes the corrected path in the next cycle.
+  task automatic directed_hold();
+    part_in_t in;
+    empty_partition();
+    in = idle_in();
+    in.open.any_open = 1'b0;
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(2);
+    in.write[0].ent = ready_entry(DIRECTED_TAG + 90);
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 91;
+    in.write[0].ent.src1.shadow = shadow_t'(1) << 3;
+    in.write[1].valid = 1'b1;
+    in.write[1].idx = ent_idx_t'(6);
+    in.write[1].ent = ready_entry(DIRECTED_TAG + 92);
+    step(in);
+    in = idle_in();
+    in.hold = '{valid: 1'b1, idx: ent_idx_t'(2)};
+    cycle_expect(in, "held older entry passed over", 1'b1, 6);
+    cycle_expect(idle_in(), "older entry after its hold", 1'b1, 2);
+    in = idle_in();
+    in.cancel = shadow_t'(1) << 3;
+    cycle_expect(in, "cancel sends it back", 1'b0, 0);
+    in = idle_in();
+    in.bus[BUS_LD1] = '{valid: 1'b1, tag: DIRECTED_TAG + 91, shadow: '0};
+    in.hold = '{valid: 1'b1, idx: ent_idx_t'(2)};
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(2), fix: 2'b01};
+    cycle_expect(in, "ready and held while its fix bit is written", 1'b0, 0);
+    cycle_expect(idle_in(), "corrected after the hold", 1'b1, 2, 1'b1);
+    if (last_sel.src_fix !== 2'b01) fail($sformatf("source fix %b after the hold", last_sel.src_fix));
+  endtask
+
+  // A scrub write of a source's register makes the source plain in the pick of the
+  // write cycle, and clears its fix bit at the end of it.
+  task automatic directed_scrub();
+    part_in_t in;
+    empty_partition();
+    in = idle_in();
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(3);
+    in.write[0].ent = ready_entry(DIRECTED_TAG + 100);
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 101;
+    in.write[0].ent.src2.tag = DIRECTED_TAG + 102;
+    step(in);
+    cycle_expect(idle_in(), "plain issue", 1'b1, 3);
+    in = idle_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(3), fix: 2'b11};
+    cycle_expect(in, "revert with two fix bits", 1'b0, 0);
+    in = idle_in();
+    in.scrub = '{valid: 1'b1, tag: DIRECTED_TAG + 101};
+    cycle_expect(in, "one source scrubbed in the grant cycle", 1'b1, 3, 1'b1);
+    if (last_sel.src_fix !== 2'b10) fail($sformatf("source fix %b, expected 10", last_sel.src_fix));
+    in = idle_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(3), fix: 2'b00};
+    cycle_expect(in, "plain revert", 1'b0, 0);
+    in = idle_in();
+    in.scrub = '{valid: 1'b1, tag: DIRECTED_TAG + 102};
+    cycle_expect(in, "last fixed source scrubbed in the grant cycle", 1'b1, 3, 1'b0);
+    if (last_sel.src_fix !== 2'b00) fail($sformatf("source fix %b, expected 00", last_sel.src_fix));
+    if (IS_ALU && last_sel.shadow !==
+        shadow_t'(epoch_t'(1 << ((cycle_count - 1) % NUM_EPOCHS))) << EPOCH_LSB) begin
+      fail($sformatf("plain grant after the scrub has shadow %h, not the read epoch",
+                     last_sel.shadow));
+    end
+    in = idle_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(3), fix: 2'b00};
+    cycle_expect(in, "plain revert", 1'b0, 0);
+    cycle_expect(idle_in(), "fix bits gone after the scrub", 1'b1, 3, 1'b0);
   endtask
 
   // A corrected ALU grant launches its tag one cycle late, with that cycle's
@@ -821,6 +925,8 @@ module rn_sched_part_env
     directed_kill_grant();
     if (PART_CLASS == CLASS_MDU) directed_mul_fix();
     directed_fix();
+    directed_hold();
+    directed_scrub();
     if (NUM_THREADS > 1) begin
       directed_thread_flush(0);
       directed_thread_flush(1);

@@ -14,6 +14,8 @@ package rn_sched_part_tb_pkg;
     port_open_t                      open;
     ent_release_t [1:0]              rel;
     ent_revert_t [1:0]               revert;
+    ent_hold_t                       hold;
+    scrub_notice_t                   scrub;
   } part_in_t;
 
   // Corrected grant held for its late launch
@@ -72,6 +74,12 @@ package rn_sched_part_tb_pkg;
     int flush_other_revert;
     int flush_other_late;    // late launch of the other thread in a one-thread flush cycle
     int grant_over_other[2]; // grant of a thread with an eligible entry of the other one waiting
+    int hold_blocked;        // held entry that would have been eligible
+    int hold_revert;         // hold beside the revert that writes the entry's fix bits
+    int hold_granted_next;   // held entry granted in the next cycle
+    int scrub_plain;         // grant on the plain path because the scrub wrote its fixed source
+    int scrub_partial;       // corrected grant with one of two fix bits cleared by the scrub
+    int scrub_cleared;       // fix bit cleared by a scrub notice
   } part_events_t;
 
   class rn_sched_part_model;
@@ -100,10 +108,12 @@ package rn_sched_part_tb_pkg;
     bit launch_late;  // the launch on the bus is a late one
     late_rec_t late;
     bit closed;  // the last grant took the corrected path
+    int held_last;  // entry held in the last cycle, -1 for none
 
     // results of evaluate()
     bit eligible[MAX_ENTRIES];
     bit ready_now[MAX_ENTRIES][2];
+    bit fix_now[MAX_ENTRIES][2];  // fix bits as this cycle's pick sees them
     shadow_t shadow_now[MAX_ENTRIES][2];
     bit hit[MAX_ENTRIES];
     bit woken_any[MAX_ENTRIES];
@@ -136,6 +146,7 @@ package rn_sched_part_tb_pkg;
       launch_late = 0;
       late        = '0;
       closed      = 0;
+      held_last   = -1;
       next_age    = 0;
     endfunction
 
@@ -152,9 +163,22 @@ package rn_sched_part_tb_pkg;
       return fix[i][0] || fix[i][1];
     endfunction
 
+    // A source whose register the scrub writes in this cycle is plain for the pick
+    function bit scrubbed(int i, int s, part_in_t in);
+      return in.scrub.valid && in.scrub.tag == tag[i][s];
+    endfunction
+
+    function bit has_fix_now(int i);
+      return fix_now[i][0] || fix_now[i][1];
+    endfunction
+
+    function bit held(int i, part_in_t in);
+      return in.hold.valid && int'(in.hold.idx) == i;
+    endfunction
+
     function bit port_ok(int i, port_open_t open);
       if (part_class == CLASS_MDU && kind[i].is_mul) begin
-        return has_fix(i) ? open.mul_fix_open : open.mul_open;
+        return has_fix_now(i) ? open.mul_fix_open : open.mul_open;
       end
       if (part_class == CLASS_MDU && kind[i].is_div) return open.div_open;
       if (part_class == CLASS_AGU && kind[i].is_load) return open.load_open;
@@ -169,6 +193,7 @@ package rn_sched_part_tb_pkg;
         shadow_t start;
         bit      waiting_ready;
         woken_any[i] = 0;
+        for (int s = 0; s < 2; s++) fix_now[i][s] = fix[i][s] && !scrubbed(i, s, in);
         for (int s = 0; s < 2; s++) begin
           bit      woken;
           shadow_t bus_shadow;
@@ -201,10 +226,16 @@ package rn_sched_part_tb_pkg;
         // the kill of this cycle does not gate select
         waiting_ready = valid[i] && !issued[i] && ready_now[i][0] && ready_now[i][1] && !hit[i] &&
             !flushed(i, in);
-        eligible[i] = waiting_ready && port_ok(i, in.open) && (has_fix(i) || !closed);
+        eligible[i] = waiting_ready && port_ok(i, in.open) && (has_fix_now(i) || !closed) &&
+            !held(i, in);
         if (waiting_ready && !port_ok(i, in.open)) events.port_blocked++;
-        if (waiting_ready && port_ok(i, in.open) && !has_fix(i) && closed) events.closed_blocked++;
-        if (part_class == CLASS_MDU && waiting_ready && kind[i].is_mul && has_fix(i)) begin
+        if (waiting_ready && port_ok(i, in.open) && !has_fix_now(i) && closed) begin
+          events.closed_blocked++;
+        end
+        if (waiting_ready && port_ok(i, in.open) && (has_fix_now(i) || !closed) && held(i, in)) begin
+          events.hold_blocked++;
+        end
+        if (part_class == CLASS_MDU && waiting_ready && kind[i].is_mul && has_fix_now(i)) begin
           if (in.open.mul_open && !in.open.mul_fix_open) events.mul_fix_blocked++;
         end
         if (eligible[i] && (pick < 0 || age[i] < age[pick])) pick = i;
@@ -221,8 +252,8 @@ package rn_sched_part_tb_pkg;
         expected.part     = part[pick];
         expected.br_mask  = mask[pick];
         expected.shadow   = shadow_now[pick][0] | shadow_now[pick][1];
-        expected.fix      = has_fix(pick);
-        expected.src_fix  = {fix[pick][1], fix[pick][0]};
+        expected.fix      = has_fix_now(pick);
+        expected.src_fix  = {fix_now[pick][1], fix_now[pick][0]};
         if (part_class == CLASS_ALU && !expected.fix) begin
           expected.shadow |= shadow_t'(in.epoch) << EPOCH_LSB;
         end
@@ -237,6 +268,9 @@ package rn_sched_part_tb_pkg;
         end
         if (one_thread_flush(in)) events.flush_other_grant++;
         if ((mask[pick] & in.kill) != '0) events.killed_grants++;
+        if (has_fix(pick) && !expected.fix) events.scrub_plain++;
+        if (expected.fix && expected.src_fix != {fix[pick][1], fix[pick][0]}) events.scrub_partial++;
+        if (pick == held_last) events.hold_granted_next++;
         if (expected.fix) begin
           events.fix_grants++;
           if (closed) events.fix_back_to_back++;
@@ -254,6 +288,7 @@ package rn_sched_part_tb_pkg;
       writes = 0;
       if (in.flush != '0) events.flushes++;
       if (one_thread_flush(in)) events.flushes_one++;
+      held_last = in.hold.valid ? int'(in.hold.idx) : -1;
       for (int i = 0; i < num_entries; i++) begin
         bit granted;
         bit reverted;
@@ -327,6 +362,7 @@ package rn_sched_part_tb_pkg;
             if (valid[i] && ready[i][s] && !ready_now[i][s]) events.cancel_ready++;
           end
           if (valid[i] && reverted) events.reverts++;
+          if (valid[i] && reverted && held(i, in) && fix_set != '0) events.hold_revert++;
           if (valid[i] && reverted && fix_set == '0 && has_fix(i)) events.fix_kept++;
           if (valid[i] && one_thread_flush(in)) begin
             if ((mask[i] & in.kill) != '0) events.flush_other_kill++;
@@ -341,8 +377,8 @@ package rn_sched_part_tb_pkg;
           valid[i] = valid[i] && (mask[i] & in.kill) == '0 && !released;
           if (granted) begin
             issued[i] = 1;
-            own[i]    = (part_class == CLASS_ALU && !has_fix(i)) ? in.epoch : '0;
-            if (has_fix(i)) fix_granted[i] = 1;
+            own[i]    = (part_class == CLASS_ALU && !has_fix_now(i)) ? in.epoch : '0;
+            if (has_fix_now(i)) fix_granted[i] = 1;
           end else if (hit[i] || reverted) begin
             issued[i] = 0;
             own[i]    = '0;
@@ -351,7 +387,8 @@ package rn_sched_part_tb_pkg;
           end
           mask[i] = mask[i] & ~in.clear;
           for (int s = 0; s < 2; s++) begin
-            fix[i][s]    = valid[i] && (fix[i][s] || fix_set[s]);
+            if (valid[i] && fix[i][s] && scrubbed(i, s, in)) events.scrub_cleared++;
+            fix[i][s]    = valid[i] && (fix[i][s] || fix_set[s]) && !scrubbed(i, s, in);
             ready[i][s]  = ready_now[i][s];
             shadow[i][s] = shadow_now[i][s];
           end

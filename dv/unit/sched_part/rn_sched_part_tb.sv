@@ -179,6 +179,10 @@ module rn_sched_part_tb;
     $display("  %0d wakeups, %0d grants, %0d releases, %0d reverts, %0d late launches",
              ev.flush_other_wake, ev.flush_other_grant, ev.flush_other_release,
              ev.flush_other_revert, ev.flush_other_late);
+    $display("  %0d holds that blocked (%0d beside a revert with fix, %0d granted next),",
+             ev.hold_blocked, ev.hold_revert, ev.hold_granted_next);
+    $display("  %0d scrub notices clearing a fix bit, %0d grants made plain, %0d made partly plain",
+             ev.scrub_cleared, ev.scrub_plain, ev.scrub_partial);
   endtask
 
   // Every case the stimulus must reach in a run, checked by name at the end
@@ -213,6 +217,12 @@ module rn_sched_part_tb;
     if (ev.killed_grants == 0) missing = {missing, " killed_grants"};
     if (ev.writes_killed == 0) missing = {missing, " writes_killed"};
     if (ev.kill_with_cancel == 0) missing = {missing, " kill_with_cancel"};
+    if (ev.hold_blocked == 0) missing = {missing, " hold_blocked"};
+    if (ev.hold_revert == 0) missing = {missing, " hold_revert"};
+    if (ev.hold_granted_next == 0) missing = {missing, " hold_granted_next"};
+    if (ev.scrub_cleared == 0) missing = {missing, " scrub_cleared"};
+    if (ev.scrub_plain == 0) missing = {missing, " scrub_plain"};
+    if (ev.scrub_partial == 0) missing = {missing, " scrub_partial"};
     if (NUM_THREADS > 1) begin
       if (ev.thread_writes[0] == 0 || ev.thread_writes[1] == 0) begin
         missing = {missing, " thread_writes"};
