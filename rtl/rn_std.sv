@@ -362,6 +362,7 @@ module rn_std
     std_prt_open.any_open = 1'b1;
   end
 
+  // A squashed record's read is bypassed or precedes its producer's write, so none is held
   assign std_prt_hold = '0;
 
 endmodule
