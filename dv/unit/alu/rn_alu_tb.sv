@@ -6,6 +6,7 @@ module rn_alu_tb;
   localparam int Cycles = 20000;
   localparam int ResetCycle = 9000;
   localparam int WatchdogCycles = Cycles + 1000;
+  localparam int NumR1Copies = NUM_ALU + 2;
   localparam int Stages = 6;  // SC, RR, RC, EX, R1, R2
   localparam int StSc = 0;
   localparam int StRr = 1;
@@ -14,19 +15,44 @@ module rn_alu_tb;
   localparam int StR1 = 4;
   localparam int StR2 = 5;
 
-  localparam int AluId[NumDut] = '{0, 3};
+  localparam int AluId[NumDut] = '{0, NUM_ALU - 1};
 
-  // Write ports that carry the producers of each source, and ports with unrelated results
-  localparam int SrcPort[NumDut][2] = '{'{1, 2}, '{4, 5}};
-  localparam int NumNoise = 3;
-  localparam int NoisePort[NumNoise] = '{0, 3, 6};
+  // Write ports that carry the producers of each source, and ports with
+  // unrelated results. With seven write ports the sources come from ports that
+  // no DUT owns. With five, each DUT's own write port carries its first
+  // source, so that the bypass selects its own R1 term as well.
+  localparam int NumNoise = NUM_WR - 2 * NumDut;
+
+  function automatic int src_port(int d, int s);
+    if (NUM_WR >= 7) return (d == 0) ? 1 + s : 4 + s;
+    return (s == 0) ? AluId[d] : 2 + d;
+  endfunction
+
+  function automatic int noise_port(int n);
+    int found = 0;
+    for (int w = 0; w < NUM_WR; w++) begin
+      bit source = 1'b0;
+      for (int d = 0; d < NumDut; d++) begin
+        for (int s = 0; s < 2; s++) if (src_port(d, s) == w) source = 1'b1;
+      end
+      if (!source) begin
+        if (found == n) return w;
+        found++;
+      end
+    end
+    return -1;
+  endfunction
 
   // Register tags by use, so that a register-file source never meets a bypass hit
-  localparam int RfTagLast = 63;
-  localparam int BypTagFirst = 64;
-  localparam int BypTagCount = 96;
-  localparam int NoiseTagFirst = 160;
+  localparam int RfTagLast = NUM_PREGS / 3 - 1;
+  localparam int BypTagFirst = NUM_PREGS / 3;
+  localparam int BypTagCount = NUM_PREGS / 2;
+  localparam int NoiseTagFirst = BypTagFirst + BypTagCount;
   localparam int NoiseTagCount = 10;
+
+  if (NUM_WR < 2 * NumDut + 1 || NoiseTagFirst + NumNoise * NoiseTagCount > NUM_PREGS) begin : g_fit
+    $error("rn_alu_tb: the build has too few write ports or registers");
+  end
 
   // Where a source comes from
   localparam bit [1:0] KindNone = 2'd0;  // tag 0
@@ -89,7 +115,6 @@ module rn_alu_tb;
   shadow_t                   rpl_all_confirm;
 
   sel_t                      sel                [NumDut];
-  sel_t                      sel_in             [NumDut];  // with the flush and cancel of the grant
   ent_idx_t                  pld_idx            [NumDut];
   payload_t                  pld_data           [NumDut];
   logic                      pld_perr           [NumDut];
@@ -104,6 +129,7 @@ module rn_alu_tb;
   br_result_t                br_result          [NumDut];
   tag_valid_t                wb_ex              [NumDut];
   wb_t                       wb_r1              [NumDut];
+  wb_t          [NumR1Copies-1:0] r1_copy         [NumDut];
   wb_t                       wb_r2              [NumDut];
   cmp_t                      cmp                [NumDut];
   port_open_t                port_open          [NumDut];
@@ -116,6 +142,7 @@ module rn_alu_tb;
   logic         [NUM_RD-1:0] byp_rd_fix;
   tag_valid_t   [NUM_WR-1:0] byp_wb_ex;
   wb_t          [NUM_WR-1:0] byp_wb_r1;
+  wb_t          [NUM_ALU-1:0][NumR1Copies-1:0] byp_r1_copy;
   wb_t          [NUM_WR-1:0] byp_wb_r2;
   xdata_t       [NUM_RD-1:0] prf_rd_data;
   xdata_t       [NUM_RD-1:0] prf_fixed_data;
@@ -124,26 +151,11 @@ module rn_alu_tb;
 
   always #5 clk = !clk;
 
-  // The partition marks a grant of a flushed thread or with a cancelled shadow
-  function automatic sel_t marked(sel_t grant, thread_vec_t flush, shadow_t cancel);
-    sel_t result = grant;
-    result.flushed   = flush[thread_of(grant.thread)];
-    result.cancelled = (grant.shadow & cancel) != '0;
-    result.mul_plain_drop = grant.valid && grant.kind.is_mul && !grant.fix &&
-        (result.flushed || result.cancelled);
-    result.mul_fix_drop = grant.valid && grant.kind.is_mul && grant.fix &&
-        (result.flushed || result.cancelled);
-    result.mul_fix_kept = grant.valid && grant.kind.is_mul && grant.fix && !result.flushed;
-    return result;
-  endfunction
-
   for (genvar d = 0; d < NumDut; d++) begin : g_dut
-    // Continuous assignments add no process, so the random sequence of the test stays as it was
-    assign sel_in[d] = marked(sel[d], rob_all_flush, rpl_all_cancel);
-
     rn_alu #(
-        .ALU_ID    (AluId[d]),
-        .HAS_BRANCH(d == 0)
+        .ALU_ID       (AluId[d]),
+        .HAS_BRANCH   (d == 0),
+        .NUM_R1_COPIES(NumR1Copies)
     ) u_alu (
         .clk               (clk),
         .rst_n             (rst_n),
@@ -152,7 +164,7 @@ module rn_alu_tb;
         .rcv_all_clear_mask(rcv_all_clear_mask),
         .rpl_all_cancel    (rpl_all_cancel),
         .rpl_all_confirm   (rpl_all_confirm),
-        .prt_alu_sel       (sel_in[d]),
+        .prt_alu_sel       (sel[d]),
         .alu_pld_rd_idx    (pld_idx[d]),
         .pld_alu_rd_data   (pld_data[d]),
         .pld_alu_rd_perr   (pld_perr[d]),
@@ -168,6 +180,7 @@ module rn_alu_tb;
         .alu_rcv_result    (br_result[d]),
         .alu_all_wb_ex     (wb_ex[d]),
         .alu_all_wb_r1     (wb_r1[d]),
+        .alu_byp_r1_copy   (r1_copy[d]),
         .alu_all_wb_r2     (wb_r2[d]),
         .alu_rob_cmp       (cmp[d]),
         .alu_prt_open      (port_open[d]),
@@ -194,13 +207,19 @@ module rn_alu_tb;
     end
   end
 
-  rn_bypass u_bypass (
+  // The ALU write ports bring their R1 copies as in the cluster. The model
+  // drives every copy of a port with that port's R1.
+  rn_bypass #(
+      .ALU_R1_COPIES(1'b1),
+      .NUM_R1_COPIES(NumR1Copies)
+  ) u_bypass (
       .clk               (clk),
       .rst_n             (rst_n),
       .port_byp_rd_req   (byp_rd_req),
       .port_byp_fix      (byp_rd_fix),
       .wb_ex             (byp_wb_ex),
       .wb_r1             (byp_wb_r1),
+      .alu_byp_r1_copy   (byp_r1_copy),
       .wb_r2             (byp_wb_r2),
       .prf_byp_rd_data   (prf_rd_data),
       .prf_byp_fixed_data(prf_fixed_data),
@@ -469,7 +488,7 @@ module rn_alu_tb;
 
     // Source kinds and tags
     for (int s = 0; s < 2; s++) begin
-      int w = SrcPort[d][s];
+      int w = src_port(d, s);
       int choice = two_singles ? 1 : $urandom_range(0, 7);
       if (choice == 0 || (op.uop inside {UOP_AUIPC, UOP_JAL}) || (s == 1 && op.use_imm)) begin
         op.kind[s] = KindNone;
@@ -531,9 +550,7 @@ module rn_alu_tb;
   int fix_uop_done[uop_e];
   int seen[string];
   string required_cases[$] = '{
-      "SC flush",
       "SC kill",
-      "SC cancel",
       "RR flush",
       "RR kill",
       "RR cancel",
@@ -579,7 +596,7 @@ module rn_alu_tb;
       "reset"
   };
 
-  string stage_names[5] = '{"SC", "RR", "RC", "EX", "R1"};
+  string stage_names[4] = '{"RR", "RC", "EX", "R1"};
   string other_cases[$] = '{
       "completes",
       "writes",
@@ -671,12 +688,19 @@ module rn_alu_tb;
       end
       pipe[d][StSc] = empty_op();
       if (take) pipe[d][StSc] = new_op(d, fix);
+
+      // A partition never grants an entry of a flushed thread or one whose
+      // shadow meets the cancel of the select cycle.
+      if (take && (flushed(pipe[d][StSc]) || |(pipe[d][StSc].shadow & rpl_all_cancel))) begin
+        pipe[d][StSc] = empty_op();
+        take = 1'b0;
+      end
       sel_fix_q[d] = take && fix;
 
       // Producers of the new op: R2 results enter EX now, R1 results next cycle
       for (int s = 0; s < 2; s++) begin
         op_t sc = pipe[d][StSc];
-        int  w = SrcPort[d][s];
+        int  w = src_port(d, s);
         if (!sc.valid || (s == 1 && sc.mirror)) continue;
         if (sc.kind[s] == KindR2) slot_ex[w] = '{valid: 1'b1, tag: sc.tag[s], data: sc.src[s]};
         if (sc.kind[s] == KindR1)
@@ -738,7 +762,7 @@ module rn_alu_tb;
 
     // Unrelated results on the other write ports
     for (int n = 0; n < NumNoise; n++) begin
-      int w = NoisePort[n];
+      int w = noise_port(n);
       slot_ex[w] = '0;
       if ($urandom_range(0, 1) == 0) begin
         slot_ex[w].valid = 1'b1;
@@ -753,6 +777,7 @@ module rn_alu_tb;
       byp_wb_ex[w].tag   = slot_ex[w].tag;
       byp_wb_r1[w]       = '{valid: slot_r1[w].valid, tag: slot_r1[w].tag, data: slot_r1[w].data};
       byp_wb_r2[w]       = '{valid: slot_r2[w].valid, tag: slot_r2[w].tag, data: slot_r2[w].data};
+      if (w < NUM_ALU) byp_r1_copy[w] = {NumR1Copies{byp_wb_r1[w]}};
     end
     for (int r = 0; r < NUM_RD; r++) begin
       if (r / 2 != AluId[0] && r / 2 != AluId[1]) begin
@@ -860,6 +885,12 @@ module rn_alu_tb;
               r1
           ))))
         fail($sformatf("alu%0d wb_r1 fields", d));
+      for (int k = 0; k < NumR1Copies; k++) begin
+        if (r1_copy[d][k].valid !== r1_writes(r1)) fail($sformatf("alu%0d R1 copy %0d valid", d, k));
+        if (r1_copy[d][k].valid && (r1_copy[d][k].tag !== r1.dest_tag ||
+                                    r1_copy[d][k].data !== (op_mcheck(r1) ? '0 : ref_result(r1))))
+          fail($sformatf("alu%0d R1 copy %0d fields", d, k));
+      end
       if (r1_writes(r1) && !r1_done) seen[{"R1 ", death_cause(r1), " write"}]++;
       if (r1_in && r1.dest_tag != 0 && !op_replay(r1) && |(r1.shadow & rpl_all_cancel))
         seen["R1 cancel no write"]++;
