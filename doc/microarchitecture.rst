@@ -448,10 +448,12 @@ not write. The load ports keep the same kind of table for hits and fills.
 The MDU partition may grant an entry that is killed in the same cycle, because
 the kill mask does not gate its pick. RR registers that kill and drops the
 grant one cycle later, before it reads anything. A multiply dropped so gives
-its slot back from RR, one cycle later than one dropped by a flush or a cancel
-in its select cycle. A divide dropped so never reaches the divider, and the
+its slot back from RR. A divide dropped so never reaches the divider, and the
 divider is free again in the next cycle. RC and EX apply the kill of their own
-cycle as before.
+cycle as before. The kill is the only squash that a grant can meet in its
+select cycle, because the partition grants no entry of a flushed thread and
+none whose shadow meets the cancel of that cycle. RR therefore takes every
+grant, and no slot is given back in the select cycle.
 
 Within its own cycle a kill only clears valid bits and suppresses the
 completion. The write enable of the MDU write port and the enables of every

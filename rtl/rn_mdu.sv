@@ -264,7 +264,9 @@ module rn_mdu
       };
 
   // The grant stage takes the kill of the select cycle one cycle late, so
-  // that the kill compare stays off the partition's pick.
+  // that the kill compare stays off the partition's pick. The partition
+  // grants no entry of a flushed thread or with a cancelled shadow, so the
+  // grant needs no squash of its own.
   rn_port_stage #(
       .REC_W       ($bits(op_rec_t)),
       .LATE_KILL   (1'b1),
@@ -278,7 +280,7 @@ module rn_mdu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_mdu_sel.valid),
-      .prev_squash       (prt_mdu_sel.flushed || prt_mdu_sel.cancelled),
+      .prev_squash       (1'b0),
       .prev_thread       (rr_d.thread),
       .prev_rec          (rr_d),
       .stage_load        (rr_load),
@@ -724,9 +726,8 @@ module rn_mdu
 
   // WRITE-SLOT GIVE-BACK
   // A multiply that dies before R1 and a killed divide free their reserved
-  // slot, by its offset in this cycle. A grant that does not enter RR frees
-  // the slot reserved for it in this cycle, and one dropped in RR by the kill
-  // of its select cycle frees it one cycle later.
+  // slot, by its offset in this cycle. A grant dropped in RR by the kill of
+  // its select cycle frees it one cycle after the reservation.
   assign rr_mul = rr_valid_q && !rr_q.is_div;
   assign rc_mul = rc_valid_q && !rc_q.is_div;
 
@@ -746,9 +747,6 @@ module rn_mdu
 
   always_comb begin
     slot_free = '0;
-    slot_free[MUL_SLOT_OFS] |= prt_mdu_sel.mul_plain_drop;
-    slot_free[MUL_FIX_SLOT_OFS] |= prt_mdu_sel.mul_fix_drop &&
-        !(prt_mdu_sel.flushed && div_fix_slot);
     slot_free[RrSlotOfs] |= rr_mul && !rr_fix && rr_dead;
     slot_free[RrFixSlotOfs] |= rr_mul && rr_fix && rr_dead;
     slot_free[RrSlotOfs] |= rr_dropped_mul && !rr_fix;
@@ -765,9 +763,7 @@ module rn_mdu
 
   // PORT CONDITIONS
   // A corrected multiply may take the slot seven cycles ahead from the
-  // divider, which holds it only through a far claim. A grant of a thread
-  // flushed in this cycle leaves the claim alone, so that it cannot move the
-  // other thread's divide to a later slot.
+  // divider, which holds it only through a far claim.
   assign div_fix_slot = div_slot_held.valid &&
       (div_slot_held.offset == WBS_OFS_W'(MUL_FIX_SLOT_OFS));
   assign div_slot_taken = prt_mdu_sel.mul_fix_kept && div_fix_slot;
@@ -780,5 +776,15 @@ module rn_mdu
   assign mdu_prt_open.any_open = 1'b0;
 
   assign mdu_prt_hold = '0;
+
+  // UNUSED INPUTS
+  // The partition grants no entry of a flushed thread or with a cancelled shadow.
+  logic unused_sel;
+  assign unused_sel = ^{
+    prt_mdu_sel.flushed,
+    prt_mdu_sel.cancelled,
+    prt_mdu_sel.mul_plain_drop,
+    prt_mdu_sel.mul_fix_drop
+  };
 
 endmodule

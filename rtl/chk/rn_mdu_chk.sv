@@ -7,6 +7,7 @@ module rn_mdu_chk
 
     input thread_vec_t rob_all_flush,
     input br_mask_t    rcv_all_kill_mask,
+    input shadow_t     rpl_all_cancel,
 
     input sel_t                        prt_mdu_sel,
     input logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy,
@@ -181,6 +182,15 @@ module rn_mdu_chk
     prt_mdu_sel.valid && prt_mdu_sel.fix && prt_mdu_sel.kind.is_mul |->
         !wbs_mdu_slot_busy[MUL_FIX_SLOT_OFS] ||
         (div_slot_held.valid && (div_slot_held.offset == WBS_OFS_W'(MUL_FIX_SLOT_OFS))));
+
+  // The partition tests the flush and the cancel beside its pick, so the port
+  // takes every grant into RR without a squash of its own.
+  a_grant_not_squashed :
+  assert property (@(posedge clk) disable iff (!rst_n) prt_mdu_sel.valid |-> !thread_flushed(
+      rob_all_flush, thread_of(prt_mdu_sel.thread)
+  ) && !shadow_hit(
+      prt_mdu_sel.shadow, rpl_all_cancel
+  ));
 
   a_grant_kind :
   assert property (@(posedge clk) disable iff (!rst_n)

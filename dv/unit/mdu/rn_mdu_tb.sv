@@ -104,36 +104,36 @@ module rn_mdu_tb;
   always #5 clk = !clk;
 
   rn_mdu u_mdu (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .rob_all_flush     (rob_all_flush),
-      .rcv_all_kill_mask (rcv_all_kill_mask),
-      .rcv_all_clear_mask(rcv_all_clear_mask),
-      .rpl_all_cancel    (rpl_all_cancel),
-      .rpl_all_confirm   (rpl_all_confirm),
-      .prt_mdu_sel       (sel_in),
-      .mdu_pld_rd_idx    (pld_idx),
-      .pld_mdu_rd_data   (pld_data),
-      .pld_mdu_rd_perr   (pld_perr),
-      .mdu_prf_rd_req    (rd_req),
-      .byp_mdu_operand   (operand),
-      .byp_mdu_use_rf    (use_rf),
-      .prf_mdu_ecc       (ecc),
-      .prf_mdu_syndrome  (syndrome),
-      .prf_mdu_fixed_data(fixed_data),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rob_all_flush       (rob_all_flush),
+      .rcv_all_kill_mask   (rcv_all_kill_mask),
+      .rcv_all_clear_mask  (rcv_all_clear_mask),
+      .rpl_all_cancel      (rpl_all_cancel),
+      .rpl_all_confirm     (rpl_all_confirm),
+      .prt_mdu_sel         (sel_in),
+      .mdu_pld_rd_idx      (pld_idx),
+      .pld_mdu_rd_data     (pld_data),
+      .pld_mdu_rd_perr     (pld_perr),
+      .mdu_prf_rd_req      (rd_req),
+      .byp_mdu_operand     (operand),
+      .byp_mdu_use_rf      (use_rf),
+      .prf_mdu_ecc         (ecc),
+      .prf_mdu_syndrome    (syndrome),
+      .prf_mdu_fixed_data  (fixed_data),
       .prf_mdu_scrub_notice('0),
-      .wbs_mdu_slot_busy (slot_busy),
-      .mdu_wbs_div_claim (div_claim),
-      .mdu_wbs_slot_free (slot_free),
-      .mdu_all_bus       (bus),
-      .mdu_all_wb_ex     (wb_ex),
-      .mdu_all_wb_r1     (wb_r1),
-      .mdu_all_wb_r2     (wb_r2),
-      .mdu_rob_cmp       (cmp),
-      .mdu_prt_open      (port_open),
-      .mdu_prt_release   (release_ch),
-      .mdu_prt_revert    (revert_ch),
-      .mdu_all_err       (err)
+      .wbs_mdu_slot_busy   (slot_busy),
+      .mdu_wbs_div_claim   (div_claim),
+      .mdu_wbs_slot_free   (slot_free),
+      .mdu_all_bus         (bus),
+      .mdu_all_wb_ex       (wb_ex),
+      .mdu_all_wb_r1       (wb_r1),
+      .mdu_all_wb_r2       (wb_r2),
+      .mdu_rob_cmp         (cmp),
+      .mdu_prt_open        (port_open),
+      .mdu_prt_release     (release_ch),
+      .mdu_prt_revert      (revert_ch),
+      .mdu_all_err         (err)
   );
 
   rn_wbsched u_wbsched (
@@ -149,68 +149,64 @@ module rn_mdu_tb;
   );
 
   // STORE-DATA PORT
-  sel_t                         std_sel;
-  sel_t                         std_sel_in;
-  ent_idx_t                     std_pld_idx;
-  payload_t                     std_pld_data;
-  logic                         std_pld_perr;
-  rd_req_t                      std_rd_req;
-  xdata_t                       std_operand;
-  logic                         std_use_rf;
-  ecc_flag_t                    std_ecc;
-  ecc_t                         std_syndrome;
-  xdata_t                       std_fixed_data;
-  std_data_t                    std_data;
-  cmp_t                         std_cmp;
-  port_open_t                   std_open;
-  ent_release_t [          1:0] std_release;
-  ent_revert_t  [          1:0] std_revert;
-  err_event_t                   std_err;
+  sel_t               std_sel;
+  sel_t               std_sel_in;
+  ent_idx_t           std_pld_idx;
+  payload_t           std_pld_data;
+  logic               std_pld_perr;
+  rd_req_t            std_rd_req;
+  xdata_t             std_operand;
+  logic               std_use_rf;
+  ecc_flag_t          std_ecc;
+  ecc_t               std_syndrome;
+  xdata_t             std_fixed_data;
+  std_data_t          std_data;
+  cmp_t               std_cmp;
+  port_open_t         std_open;
+  ent_release_t [1:0] std_release;
+  ent_revert_t  [1:0] std_revert;
+  err_event_t         std_err;
 
-  // The partition marks a grant of a flushed thread or with a cancelled shadow
-  function automatic sel_t marked(sel_t grant, thread_vec_t flush, shadow_t cancel);
+  // The partition grants no entry of a flushed thread or with a cancelled shadow, and
+  // the stimulus below keeps to that, so a grant carries only the corrected-path term of
+  // a multiply beside its record.
+  function automatic sel_t marked(sel_t grant);
     sel_t result = grant;
-    result.flushed   = flush[thread_of(grant.thread)];
-    result.cancelled = (grant.shadow & cancel) != '0;
-    result.mul_plain_drop = grant.valid && grant.kind.is_mul && !grant.fix &&
-        (result.flushed || result.cancelled);
-    result.mul_fix_drop = grant.valid && grant.kind.is_mul && grant.fix &&
-        (result.flushed || result.cancelled);
-    result.mul_fix_kept = grant.valid && grant.kind.is_mul && grant.fix && !result.flushed;
+    result.mul_fix_kept = grant.valid && grant.kind.is_mul && grant.fix;
     return result;
   endfunction
 
   // Continuous assignments add no process, so the random sequence of the test stays as it was
-  assign sel_in        = marked(sel, rob_all_flush, rpl_all_cancel);
-  assign agu_sel_in[0] = marked(agu_sel[0], rob_all_flush, rpl_all_cancel);
-  assign agu_sel_in[1] = marked(agu_sel[1], rob_all_flush, rpl_all_cancel);
-  assign std_sel_in    = marked(std_sel, rob_all_flush, rpl_all_cancel);
+  assign sel_in        = marked(sel);
+  assign agu_sel_in[0] = marked(agu_sel[0]);
+  assign agu_sel_in[1] = marked(agu_sel[1]);
+  assign std_sel_in    = marked(std_sel);
 
   rn_std u_std (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .rob_all_flush     (rob_all_flush),
-      .rcv_all_kill_mask (rcv_all_kill_mask),
-      .rcv_all_clear_mask(rcv_all_clear_mask),
-      .rpl_all_cancel    (rpl_all_cancel),
-      .rpl_all_confirm   (rpl_all_confirm),
-      .prt_std_sel       (std_sel_in),
-      .std_pld_rd_idx    (std_pld_idx),
-      .pld_std_rd_data   (std_pld_data),
-      .pld_std_rd_perr   (std_pld_perr),
-      .std_prf_rd_req    (std_rd_req),
-      .byp_std_operand   (std_operand),
-      .byp_std_use_rf    (std_use_rf),
-      .prf_std_ecc       (std_ecc),
-      .prf_std_syndrome  (std_syndrome),
-      .prf_std_fixed_data(std_fixed_data),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rob_all_flush       (rob_all_flush),
+      .rcv_all_kill_mask   (rcv_all_kill_mask),
+      .rcv_all_clear_mask  (rcv_all_clear_mask),
+      .rpl_all_cancel      (rpl_all_cancel),
+      .rpl_all_confirm     (rpl_all_confirm),
+      .prt_std_sel         (std_sel_in),
+      .std_pld_rd_idx      (std_pld_idx),
+      .pld_std_rd_data     (std_pld_data),
+      .pld_std_rd_perr     (std_pld_perr),
+      .std_prf_rd_req      (std_rd_req),
+      .byp_std_operand     (std_operand),
+      .byp_std_use_rf      (std_use_rf),
+      .prf_std_ecc         (std_ecc),
+      .prf_std_syndrome    (std_syndrome),
+      .prf_std_fixed_data  (std_fixed_data),
       .prf_std_scrub_notice('0),
-      .std_lsu_data      (std_data),
-      .std_rob_cmp       (std_cmp),
-      .std_prt_open      (std_open),
-      .std_prt_release   (std_release),
-      .std_prt_revert    (std_revert),
-      .std_all_err       (std_err)
+      .std_lsu_data        (std_data),
+      .std_rob_cmp         (std_cmp),
+      .std_prt_open        (std_open),
+      .std_prt_release     (std_release),
+      .std_prt_revert      (std_revert),
+      .std_all_err         (std_err)
   );
 
   // REFERENCE SEMANTICS
@@ -545,7 +541,8 @@ module rn_mdu_tb;
     if (age == 1) return "RR";
     if (op.fix && age == 2) return "RC";
     if (age == ex_age(op)) return "EX";
-    if (!op.is_div) return (age == mul_r1_age(op)) ? "R1" : $sformatf("EX%0d", age - ex_age(op) + 1);
+    if (!op.is_div)
+      return (age == mul_r1_age(op)) ? "R1" : $sformatf("EX%0d", age - ex_age(op) + 1);
     if (op.claim_slot == now_cycle()) return "R1";
     return (u_mdu.u_div.state_q == u_mdu.u_div.DIV_HOLD) ? "the divider holding" :
         "the divider busy";
@@ -608,16 +605,19 @@ module rn_mdu_tb;
 
     // After a corrected grant the partition grants only another corrected op
     if (std_last_fix && !fix) grant = 1'b0;
+    if (all_flushed(rob_all_flush)) grant = 1'b0;
     std_sel = '0;
     if (grant) begin
       op.fix = fix;
       op.thread = thread_t'((NUM_THREADS > 1) ? $urandom_range(0, 1) : 0);
+      if (op_flushed(op.thread)) op.thread = !op.thread;
       op.idx = ent_idx_t'($urandom_range(0, STD_ENTRIES - 1));
       op.rob_idx = rob_idx_t'($urandom);
       op.part = $urandom_range(0, 1);
       op.src_tag = preg_t'($urandom_range(1, NUM_PREGS - 1));
       op.br_mask = br_mask_t'($urandom) & br_mask_t'($urandom) & br_mask_t'($urandom);
       op.shadow = shadow_t'($urandom) & shadow_t'($urandom) & shadow_t'($urandom);
+      op.shadow &= ~rpl_all_cancel;
       op.data = pick_value();
       op.from_rf = $urandom_range(0, 1);
       op.sel_cycle = now;
@@ -637,10 +637,11 @@ module rn_mdu_tb;
 
     // The read results of RR arrive in the next cycle, EX for a plain op and RC for a
     // corrected one.
-    foreach (std_flight[i]) if (now - std_flight[i].sel_cycle == 2) begin
-      reader  = std_flight[i];
-      reading = 1'b1;
-    end
+    foreach (std_flight[i])
+      if (now - std_flight[i].sel_cycle == 2) begin
+        reader  = std_flight[i];
+        reading = 1'b1;
+      end
     std_pld_data = '0;
     std_pld_data.imm = $urandom;
     std_pld_perr = 1'b0;
@@ -728,8 +729,8 @@ module rn_mdu_tb;
   task automatic drive_controls(int now);
     br_mask_t kill = kill_next;
     br_mask_t clear = '0;
-    shadow_t  cancel = '0;
-    shadow_t  confirm = '0;
+    shadow_t cancel = '0;
+    shadow_t confirm = '0;
     bit       random_kills = phase inside {
         PH_RANDOM, PH_FIX, PH_GIVE_BACK, PH_ERROR_MIX, PH_THREAD_FLUSH
     };
@@ -764,7 +765,7 @@ module rn_mdu_tb;
     clear &= ~kill;
     rob_all_flush = flush_next;
     // Sometimes flush the other thread as a corrected multiply may take a divide's
-    // slot, so that a flushed corrected grant has to leave the slot to the divide
+    // slot, so that the multiply of the divide's own thread takes it in the flush cycle
     if (phase == PH_TAKE_BACK && NUM_THREADS > 1 && owned_by_divide(
             now + MUL_FIX_SLOT_OFS
         ) && $urandom_range(
@@ -822,8 +823,16 @@ module rn_mdu_tb;
       div_pick = 1'b0;
       mul_pick = 1'b1;
     end
+    if (all_flushed(rob_all_flush)) begin
+      div_pick = 1'b0;
+      mul_pick = 1'b0;
+    end
     if (div_pick || mul_pick) begin
       op = new_op(div_pick, fix_pick, now);
+      // Like the partition, grant only an op of a thread not flushed now and
+      // whose shadow misses this cycle's cancel.
+      if (op_flushed(op.thread)) op.thread = !op.thread;
+      op.shadow &= ~rpl_all_cancel;
       if (phase == PH_TAKE_BACK) op.br_mask &= ~rcv_all_kill_mask;
       if (phase == PH_SELECT_KILL && $urandom_range(0, 1) == 0) op.br_mask |= rcv_all_kill_mask;
       flight.push_back(op);
@@ -897,6 +906,8 @@ module rn_mdu_tb;
       agu_sel[port].kind.is_load = $urandom_range(0, 1);
       agu_sel[port].fix = agu_fix_last[port] || $urandom_range(0, 3) == 0;
       agu_sel[port].thread = thread_t'((NUM_THREADS > 1) ? $urandom_range(0, 1) : 0);
+      if (all_flushed(rob_all_flush)) agu_sel[port].valid = 1'b0;
+      if (op_flushed(agu_sel[port].thread)) agu_sel[port].thread = !agu_sel[port].thread;
       load_thread_hist[port][now] = agu_sel[port].thread;
       agu_fix_last[port] = agu_sel[port].valid && agu_sel[port].fix;
       load_sel_hist[port][now]   = agu_sel[port].valid && agu_sel[port].kind.is_load &&
@@ -918,8 +929,9 @@ module rn_mdu_tb;
     preg_t tags[2] = '{op.src1_tag, op.src2_tag};
 
     if (!err.valid || err.kind !== kind || err.idx !== op.idx || err.rob_idx !== op.rob_idx ||
-        err.part !== part_idx_t'(PART_MDU) || err.replay !== op_replay(op) ||
-        err.thread !== op.thread)
+        err.part !== part_idx_t'(PART_MDU) || err.replay !== op_replay(
+            op
+        ) || err.thread !== op.thread)
       fail($sformatf("error event of %s", op.uop.name()));
     else if (op.perr && (err.tag !== '0 || err.syndrome !== '0))
       fail("parity event names a register");
@@ -973,13 +985,17 @@ module rn_mdu_tb;
 
     // A load is in A+1 three cycles after a plain select and four after a corrected one
     for (int port = 0; port < 2; port++) begin
-      bit plain_a1 = load_sel_hist[port].exists(now - 3) && load_sel_hist[port][now-3] &&
-          last_flush[load_thread_hist[port][now-3]] < now - 3;
-      bit fix_a1 = fix_load_hist[port].exists(now - 4) && fix_load_hist[port][now-4] &&
-          last_flush[load_thread_hist[port][now-4]] < now - 4;
-      bit opened = (load_sel_hist[port].exists(now - 3) && load_sel_hist[port][now-3] &&
-                    !plain_a1) || (fix_load_hist[port].exists(now - 4) &&
-                                   fix_load_hist[port][now-4] && !fix_a1);
+      bit plain_a1 = load_sel_hist[port].exists(
+          now - 3
+      ) && load_sel_hist[port][now-3] && last_flush[load_thread_hist[port][now-3]] < now - 3;
+      bit fix_a1 = fix_load_hist[port].exists(
+          now - 4
+      ) && fix_load_hist[port][now-4] && last_flush[load_thread_hist[port][now-4]] < now - 4;
+      bit opened = (load_sel_hist[port].exists(
+          now - 3
+      ) && load_sel_hist[port][now-3] && !plain_a1) || (fix_load_hist[port].exists(
+          now - 4
+      ) && fix_load_hist[port][now-4] && !fix_a1);
       bit kept = NUM_THREADS > 1 &&
           ((plain_a1 && last_flush[!load_thread_hist[port][now-3]] >= now - 3) ||
            (fix_a1 && last_flush[!load_thread_hist[port][now-4]] >= now - 4));
@@ -1069,8 +1085,9 @@ module rn_mdu_tb;
         bus_expected = 1'b1;
         if (!bus.valid || bus.tag !== div_op.dest_tag) fail("divide broadcast");
       end
-      if (div_slot >= 0 && now == div_slot - 1 && div_op.dest_tag != 0 &&
-          !op_flushed(div_op.thread)) begin
+      if (div_slot >= 0 && now == div_slot - 1 && div_op.dest_tag != 0 && !op_flushed(
+              div_op.thread
+          )) begin
         wb_ex_expected = 1'b1;
         if (!wb_ex.valid || wb_ex.tag !== div_op.dest_tag) fail("divide wb_ex");
       end
@@ -1187,7 +1204,8 @@ module rn_mdu_tb;
       reserved[slot] = flight[claim_owner].id;
       flight[claim_owner].claim_slot = slot;
       if (mul_given_back.exists(slot)) seen["divider claims a multiply's given-back slot"]++;
-      if (drop_given_back.exists(slot)) seen["divider claims the slot of a multiply dropped in RR"]++;
+      if (drop_given_back.exists(slot))
+        seen["divider claims the slot of a multiply dropped in RR"]++;
       if (div_claim.offset >= FarClaimOfs) begin
         seen["divider far claim"]++;
         if (phase == PH_FAR_KILL && flight[claim_owner].br_mask != '0) begin
@@ -1197,9 +1215,7 @@ module rn_mdu_tb;
         end
       end
     end
-    // A grant of a flushed thread reserves and gives back in the same cycle,
-    // and leaves a divider claim where it is.
-    if (sel.valid && sel.kind.is_mul && !op_flushed(sel.thread)) begin
+    if (sel.valid && sel.kind.is_mul) begin
       int slot = now + (sel.fix ? MUL_FIX_SLOT_OFS : MUL_SLOT_OFS);
       int id = flight[$].id;
       if (sel.fix && owned_by_divide(slot)) begin
@@ -1210,15 +1226,14 @@ module rn_mdu_tb;
           end
         end
         seen["corrected multiply takes a divider slot"]++;
+        if (rob_all_flush != '0)
+          seen["corrected multiply takes a divider slot as the other thread is flushed"]++;
       end
       if (div_given_back.exists(slot)) seen["multiply takes a killed divide's slot"]++;
       if (drop_cycle == now - 1) seen["multiply granted after a dropped multiply"]++;
       reserved[slot] = id;
     end
     if (sel.valid && sel.kind.is_div) div_ids[flight[$].id] = 1'b1;
-    if (sel.valid && sel.kind.is_mul && sel.fix && op_flushed(sel.thread) &&
-        owned_by_divide(now + MUL_FIX_SLOT_OFS) && !all_flushed(rob_all_flush))
-      seen["flushed corrected grant leaves the divider slot"]++;
     if (all_flushed(rob_all_flush)) reserved.delete();
     for (int t = 0; t < NUM_THREADS; t++) if (rob_all_flush[t]) last_flush[t] = now;
 
@@ -1230,14 +1245,22 @@ module rn_mdu_tb;
       if (op.is_div) finished = op_replay(op) ? age == ex_age(op) + 1 : (op.claim_slot == now);
       else finished = op_replay(op) ? age == ex_age(op) + 1 : age == mul_r1_age(op);
       if (dies_now(op, now)) begin
-        string cause = !op_flushed(op.thread) ? (killed_now(op) ? "killed" : "cancelled") :
-            (all_flushed(rob_all_flush) ? "flushed" : "thread flushed");
+        string cause = !op_flushed(
+            op.thread
+        ) ? (killed_now(
+            op
+        ) ? "killed" : "cancelled") : (all_flushed(
+            rob_all_flush
+        ) ? "flushed" : "thread flushed");
         string path = op.fix ? "corrected" : "plain";
         op.alive = 1'b0;
         // The grant stage drops a grant killed in its select cycle one cycle
         // later, and only then gives its slot back.
-        if (age == 0 && !op_flushed(op.thread) && killed_now(op) &&
-            !(|(op.shadow & rpl_all_cancel))) begin
+        if (age == 0 && !op_flushed(
+                op.thread
+            ) && killed_now(
+                op
+            ) && !(|(op.shadow & rpl_all_cancel))) begin
           late_give_back.push_back(op);
           seen[op.is_div ? "divide killed in its select cycle" :
               "multiply killed in its select cycle"]++;
@@ -1246,9 +1269,7 @@ module rn_mdu_tb;
           give_back(op, now);
         end
         if (age <= ex_age(op) || cause == "thread flushed")
-          seen[$sformatf(
-              "%s %s in %s", path, cause, stage_name(op, age)
-          )]++;
+          seen[$sformatf("%s %s in %s", path, cause, stage_name(op, age))]++;
         if (op.is_div) seen[age>ex_age(op)+1?"divide killed in flight" : "divide squashed early"]++;
         else if (age > ex_age(op)) seen["multiply killed in the multiplier"]++;
         if (op.is_div) div_pending = 1'b0;
@@ -1333,7 +1354,6 @@ module rn_mdu_tb;
 
   // Cases of a flush of one thread beside the other, which need two threads
   string thread_cases[$] = '{
-      "plain thread flushed in SC",
       "plain thread flushed in RR",
       "plain thread flushed in EX",
       "plain thread flushed in EX2",
@@ -1348,10 +1368,9 @@ module rn_mdu_tb;
       "corrected thread flushed in EX2",
       "multiply of the other thread completes in a flush cycle",
       "divide of the other thread completes in a flush cycle",
-      "flushed corrected grant leaves the divider slot",
+      "corrected multiply takes a divider slot as the other thread is flushed",
       "load keeps its fill block across the other thread's flush",
       "fill opened by a one-thread flush",
-      "store data thread flushed in SC",
       "store data thread flushed in RR",
       "store data thread flushed in RC",
       "store data thread flushed in EX",
@@ -1389,7 +1408,7 @@ module rn_mdu_tb;
     std_sel = '0;
     std_flight.delete();
     std_last_fix = 1'b0;
-    last_flush = '{default: -100};
+    last_flush   = '{default: -100};
     flight.delete();
     reserved.delete();
     late_give_back.delete();
