@@ -391,10 +391,11 @@ file. The op then sends nothing and takes no tracker slot, although the load
 budget has already charged it, as it charges a squashed load. RC and EX take
 the kill of the cycle in which they load, like every other port stage.
 
-The AGU's RR stage does not test the cancel of the select cycle. The
-partition grants no entry whose shadow at the start of the cycle meets that
-cancel, and wakes no source from a bus whose shadow meets it, so the shadow of
-an AGU grant never meets it. The AGU checker asserts this. An ALU grant adds
+The AGU's RR stage tests neither the flush nor the cancel of the select
+cycle. The partition grants no entry of a flushed thread and no entry whose
+shadow at the start of the cycle meets that cancel, and wakes no source from a
+bus whose shadow meets it, so neither can remove an AGU grant. The AGU checker
+asserts both. An ALU grant adds
 the read epoch of its select cycle to its shadow, which that cancel may name,
 so the ALU's RR keeps the test. The store-data RR stage loads its record
 every cycle and uses it only while valid, which keeps the grant off the

@@ -172,9 +172,10 @@ module rn_agu
   end
 
   // Select does not wait for the kill of its own cycle, so RR drops a grant killed in SC.
-  // The cancel of the select cycle needs no test here, because the partition grants
-  // no entry whose shadow meets it and wakes no source from a bus whose shadow does.
-  // Leaving it out keeps the cancel off the end of the wakeup-select loop.
+  // The flush and cancel of the select cycle need no test here, because the partition
+  // grants no entry of a flushed thread, no entry whose shadow meets the cancel, and
+  // wakes no source from a bus whose shadow does. Leaving them out keeps both off the
+  // end of the wakeup-select loop.
   rn_port_stage #(
       .REC_W       ($bits(issue_rec_t)),
       .LATE_KILL   (1'b1),
@@ -189,7 +190,7 @@ module rn_agu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_agu_sel.valid),
-      .prev_squash       (prt_agu_sel.flushed),
+      .prev_squash       (1'b0),
       .prev_thread       (sel_rec.thread),
       .prev_rec          (sel_rec),
       .stage_load        (sel_live),
@@ -798,9 +799,6 @@ module rn_agu
     prt_agu_sel.kind.is_mul,
     prt_agu_sel.kind.is_div,
     prt_agu_sel.kind.is_pc,
-    prt_agu_sel.cancelled,
-    prt_agu_sel.mul_plain_drop,
-    prt_agu_sel.mul_fix_drop,
     prt_agu_sel.mul_fix_kept,
     pld_agu_rd_data.use_imm,
     pld_agu_rd_data.br_owner,

@@ -220,10 +220,15 @@ module rn_agu_chk
       prt_agu_sel.br_mask, rcv_all_kill_mask
   ) |=> !rr_valid);
 
-  // RR takes no cancel of the select cycle
+  // RR takes no flush or cancel of the select cycle
   a_grant_clear_of_cancel :
   assert property (@(posedge clk) disable iff (!rst_n) prt_agu_sel.valid |-> !shadow_hit(
       prt_agu_sel.shadow, rpl_all_cancel
+  ));
+
+  a_grant_not_flushed :
+  assert property (@(posedge clk) disable iff (!rst_n) prt_agu_sel.valid |-> !thread_flushed(
+      rob_all_flush, prt_agu_sel.thread
   ));
 
   // CORRECTED PATH

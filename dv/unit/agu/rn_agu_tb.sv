@@ -165,25 +165,6 @@ module rn_agu_tb;
   shadow_t rpl_all_confirm;
   epoch_t rpl_prt_epoch;
   sel_t [NumPorts-1:0] prt_sel;
-  sel_t [NumPorts-1:0] prt_sel_in;  // with the flush and cancel of the grant
-
-  // The partition marks a grant of a flushed thread or with a cancelled shadow.
-  // Continuous assignments add no process, so the random sequence of the test stays as it was.
-  function automatic sel_t marked(sel_t grant, thread_vec_t flush, shadow_t cancel);
-    sel_t result = grant;
-    result.flushed   = flush[thread_of(grant.thread)];
-    result.cancelled = (grant.shadow & cancel) != '0;
-    result.mul_plain_drop = grant.valid && grant.kind.is_mul && !grant.fix &&
-        (result.flushed || result.cancelled);
-    result.mul_fix_drop = grant.valid && grant.kind.is_mul && grant.fix &&
-        (result.flushed || result.cancelled);
-    result.mul_fix_kept = grant.valid && grant.kind.is_mul && grant.fix && !result.flushed;
-    return result;
-  endfunction
-
-  for (genvar p = 0; p < NumPorts; p++) begin : g_marked
-    assign prt_sel_in[p] = marked(prt_sel[p], rob_all_flush, rpl_all_cancel);
-  end
   ent_idx_t [NumPorts-1:0] pld_rd_idx;
   payload_t [NumPorts-1:0] pld_rd_data;
   logic [NumPorts-1:0] pld_rd_perr;
@@ -263,7 +244,7 @@ module rn_agu_tb;
         .rcv_all_clear_mask (rcv_all_clear_mask),
         .rpl_all_cancel     (rpl_all_cancel),
         .rpl_all_confirm    (rpl_all_confirm),
-        .prt_agu_sel        (prt_sel_in[g]),
+        .prt_agu_sel        (prt_sel[g]),
         .agu_pld_rd_idx     (pld_rd_idx[g]),
         .pld_agu_rd_data    (pld_rd_data[g]),
         .pld_agu_rd_perr    (pld_rd_perr[g]),
@@ -307,7 +288,7 @@ module rn_agu_tb;
       .rcv_all_clear_mask(rcv_all_clear_mask),
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
-      .prt_std_sel       (prt_sel_in[PortStd]),
+      .prt_std_sel       (prt_sel[PortStd]),
       .std_pld_rd_idx    (pld_rd_idx[PortStd]),
       .pld_std_rd_data   (pld_rd_data[PortStd]),
       .pld_std_rd_perr   (pld_rd_perr[PortStd]),
@@ -336,7 +317,7 @@ module rn_agu_tb;
       .clk                (clk),
       .rst_n              (rst_n),
       .rob_all_flush      (rob_all_flush),
-      .prt_rpl_agu_sel    (prt_sel_in[1:0]),
+      .prt_rpl_agu_sel    (prt_sel[1:0]),
       .agu_rpl_slot_req   (agu_rpl_slot_req),
       .agu_rpl_slot_thread(agu_rpl_slot_thread),
       .rpl_agu_slot_grant (rpl_agu_slot_grant),
@@ -987,6 +968,8 @@ module rn_agu_tb;
         id = waitq[p][i];
         is_load = ops[id].kind == KIND_LOAD;
         if (ops[id].ready_cycle > cycle) continue;
+        // The partition grants no entry of a thread flushed in this cycle.
+        if (op_flushed(id)) continue;
         // The partition may grant an entry killed in this cycle, and the port drops it in RR.
         if (br_killed(ops[id].mask, kill_now) && $urandom_range(0, 1) == 0) continue;
         // The cycle after a corrected grant takes only another corrected op
@@ -1001,8 +984,6 @@ module rn_agu_tb;
         if (ops[id].shadow != '0) hit_cover($sformatf("%sshadowed_select", path_prefix(id)));
         if (ops[id].fix && ops[id].replayed) hit_cover("fix_reissue_after_forward");
         if (fix_only) hit_cover("fix_back_to_back");
-        // A grant of a thread in its flush cycle is dropped in RR and charges nothing.
-        if (op_flushed(id)) hit_cover($sformatf("%s_granted_in_flush", op_kind(id)));
         ops[id].state = OP_PIPE;
         ops[id].sel_cycle = cycle;
         ops[id].live = 1'b1;
@@ -1011,6 +992,7 @@ module rn_agu_tb;
         start_attempt(id);
         waitq[p].delete(i);
         active.push_back(id);
+        prt_sel[p] = '0;
         prt_sel[p].valid = 1'b1;
         prt_sel[p].idx = ops[id].idx;
         prt_sel[p].src1_tag = ops[id].base_tag;
@@ -1025,7 +1007,7 @@ module rn_agu_tb;
         prt_sel[p].src_fix = {1'b0, ops[id].fix && ops[id].base_fix};
         prt_sel[p].thread = ops[id].thread;
         last_grant_fix[p] = ops[id].fix;
-        if (is_load && !op_flushed(id)) begin
+        if (is_load) begin
           int a1;
           int t;
           t = int'(thread_of(ops[id].thread));
@@ -2353,7 +2335,6 @@ module rn_agu_tb;
       required.push_back("slot_kept_beside_flush");
       required.push_back("epoch_cancel_of_flushed_thread");
       required.push_back("epoch_cancel_beside_flush");
-      required.push_back("load_granted_in_flush");
       for (int a = 1; a <= 6; a++) begin
         string stage;
         stage = (a == 1) ? "rr" : (a == 2) ? "ex" : $sformatf("age%0d", a);
