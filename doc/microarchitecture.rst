@@ -415,6 +415,13 @@ else to shorten the paths from the kill mask:
   Its completion is dropped and R2 does not keep it.
 * A fill notice takes the kill of the cycle in which it is taken.
 
+The port is built as two modules. ``rn_agu`` holds the address stages (RR, RC,
+EX with the address adder and the LSU request, and the store completion and
+error event in ``A + 1``). Its submodule ``rn_agu_load`` holds the load
+pipeline from the tracker slot in ``A + 1`` to R2, with the fill notice and
+the answer to a load that was not sent. The two pass one record, the load in
+``A + 1``, whether it was sent or not.
+
 The error event of an AGU op is raised in ``A + 1``, also when the op is
 killed or flushed in that cycle, so that every register found with a
 correctable error is counted and scrubbed. The event names the base as source

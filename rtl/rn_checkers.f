@@ -1,5 +1,6 @@
 rtl/chk/rn_age_matrix_chk.sv
 rtl/chk/rn_agu_chk.sv
+rtl/chk/rn_agu_load_chk.sv
 rtl/chk/rn_alu_chk.sv
 rtl/chk/rn_bypass_chk.sv
 rtl/chk/rn_cluster_chk.sv

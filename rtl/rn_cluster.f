@@ -20,6 +20,8 @@ rtl/rn_mul.sv
 rtl/rn_div.sv
 rtl/rn_mdu.sv
 rtl/rn_wbsched.sv
+rtl/rn_agu_pkg.sv
+rtl/rn_agu_load.sv
 rtl/rn_agu.sv
 rtl/rn_std.sv
 rtl/rn_prf_array.sv

@@ -6,10 +6,9 @@ module rn_agu_chk
     input logic rst_n,
 
     input thread_vec_t rob_all_flush,
-    input thread_vec_t rob_agu_flush_now,
-    input br_mask_t rcv_all_kill_mask,
-    input shadow_t rpl_all_cancel,
-    input shadow_t rpl_all_confirm,
+    input br_mask_t    rcv_all_kill_mask,
+    input shadow_t     rpl_all_cancel,
+    input shadow_t     rpl_all_confirm,
 
     input sel_t      prt_agu_sel,
     input logic      pld_agu_rd_perr,
@@ -18,17 +17,8 @@ module rn_agu_chk
 
     input lsu_req_t                 agu_lsu_req,
     input lsu_rsp_t                 lsu_agu_rsp,
-    input fill_notice_t             lsu_agu_fill_notice,
-    input logic                     agu_lsu_fill_ready,
-    input fill_data_t               lsu_agu_fill_data,
-    input logic                     wbs_agu_fill_open,
-    input logic                     prf_agu_init_done,
     input logic                     agu_rpl_slot_req,
     input thread_t                  agu_rpl_slot_thread,
-    input ld_slot_grant_t           rpl_agu_slot_grant,
-    input bus_t                     agu_all_bus,
-    input wb_t                      agu_all_wb_r1,
-    input cmp_t                     agu_rob_ld_cmp,
     input cmp_t                     agu_rob_sta_cmp,
     input ent_revert_t        [1:0] agu_prt_revert,
     input err_event_t               agu_all_err,
@@ -44,34 +34,11 @@ module rn_agu_chk
     input logic     ex_base_fix,
     input logic     ex_is_load,
     input shadow_t  ex_shadow,
-    input thread_t  ex_thread,
     input logic     addr_valid,
-    input logic     addr_is_load,
     input logic     addr_live,
     input br_mask_t addr_br_mask,
-    input thread_t  addr_thread,
-    input logic     load3_valid,
-    input logic     load3_mcheck,
-    input thread_t  load3_thread,
-    input logic     fill_take,
-    input logic     fill2_valid,
-    input logic     fill2_live,
-    input thread_t  fill2_thread,
-    input logic     load_launch,
-    input logic     fill_launch,
-    input logic     result_valid,
-    input logic     result_from_fill,
-    input br_mask_t result_br_mask,
-    input shadow_t  result_shadow,
-    input logic     result_hit,
-    input thread_t  result_thread
+    input thread_t  addr_thread
 );
-
-  thread_t notice_thread;
-  logic    notice_flushed;
-
-  assign notice_thread  = thread_of(lsu_agu_fill_notice.thread);
-  assign notice_flushed = thread_flushed(rob_all_flush | rob_agu_flush_now, notice_thread);
 
   // LSU OUTCOMES
   a_outcome_has_request :
@@ -139,56 +106,7 @@ module rn_agu_chk
       flush_recent, agu_rob_sta_cmp.thread, 3
   ));
 
-  a_flushed_no_load_completion :
-  assert property (@(posedge clk) disable iff (!rst_n) agu_rob_ld_cmp.valid |-> !flushed_within(
-      flush_recent, agu_rob_ld_cmp.thread, result_from_fill ? 3 : 6
-  ));
 
-  a_flushed_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n) agu_all_wb_r1.valid |-> !flushed_within(
-      flush_recent, result_thread, result_from_fill ? 3 : 6
-  ));
-
-  // Launch kind and thread of the bus in the next cycle
-  logic    launch_load_q;
-  logic    launch_fill_q;
-  thread_t launch_thread_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      launch_load_q   <= 1'b0;
-      launch_fill_q   <= 1'b0;
-      launch_thread_q <= 1'b0;
-    end else begin
-      launch_load_q   <= load_launch;
-      launch_fill_q   <= fill_launch && !load_launch;
-      launch_thread_q <= load_launch ? addr_thread : notice_thread;
-    end
-  end
-
-  a_bus_launch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agu_all_bus.valid == (launch_load_q || launch_fill_q));
-
-  a_flushed_no_load_launch :
-  assert property (@(posedge clk) disable iff (!rst_n) launch_load_q |-> !flushed_within(
-      flush_recent, launch_thread_q, 4
-  ));
-
-  a_flushed_no_fill_launch :
-  assert property (@(posedge clk) disable iff (!rst_n) launch_fill_q |-> !flushed_within(
-      flush_recent, launch_thread_q, 1
-  ));
-
-  // The LSU answers a load killed after its request, and the port uses that answer.
-  a_outcome_consumed :
-  assert property (@(posedge clk) disable iff (!rst_n) load3_valid && !thread_flushed(
-      rob_all_flush, load3_thread
-  ) && !load3_mcheck |-> lsu_agu_rsp.valid);
-
-  a_outcome_known :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_agu_rsp.valid |-> lsu_agu_rsp.outcome inside {LD_HIT, LD_MISS, LD_REPLAY});
 
   // SHADOW AND SLOT
   a_inherited_shadow_resolved :
@@ -196,23 +114,8 @@ module rn_agu_chk
       ex_shadow, rpl_all_confirm
   ) == '0);
 
-  a_slot_granted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rpl_slot_req |-> rpl_agu_slot_grant.valid);
 
-  a_own_cancel_matches_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && !result_from_fill && !thread_flushed(
-      rob_all_flush, result_thread
-  ) && (result_shadow != '0) |-> shadow_hit(
-      result_shadow, rpl_all_cancel
-  ) == !result_hit);
 
-  a_bus_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agu_all_bus.valid |-> agu_all_bus.tag != '0 && $onehot0(
-      agu_all_bus.shadow
-  ));
 
   // LATE KILL
   a_grant_killed_in_select :
@@ -284,9 +187,6 @@ module rn_agu_chk
   a_event_has_record :
   assert property (@(posedge clk) disable iff (!rst_n) agu_all_err.valid |-> addr_valid);
 
-  a_forward_replay_keeps_fix :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agu_prt_revert[0].valid |-> agu_prt_revert[0].fix == 2'b00);
 
   // A corrected load takes its slot as a load selected one cycle after it.
   a_slot_after_address :
@@ -340,51 +240,13 @@ module rn_agu_chk
       pld_agu_rd_perr, 2
   ) |-> agu_lsu_req.valid);
 
-  // FILL NOTICE
-  a_fill_taken_when_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fill_take |-> wbs_agu_fill_open && prf_agu_init_done && !notice_flushed);
 
-  // A load in A+1 owns the bus, plain or corrected, live or not.
-  a_fill_not_with_load :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> !(addr_valid && addr_is_load));
 
-  a_fill_ready_in_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) notice_flushed |-> !agu_lsu_fill_ready);
 
-  // Ready of a notice whose thread is not flushed does not see the flush.
-  a_fill_ready_other_thread :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !notice_flushed |-> agu_lsu_fill_ready == (wbs_agu_fill_open && prf_agu_init_done));
 
-  a_port_results_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) !(load3_valid && fill2_valid));
 
-  a_fill_data_present :
-  assert property (@(posedge clk) disable iff (!rst_n) fill2_valid && !thread_flushed(
-      rob_all_flush, fill2_thread
-  ) |-> lsu_agu_fill_data.valid);
 
-  a_notice_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lsu_agu_fill_notice.valid && !agu_lsu_fill_ready && !notice_flushed && !br_killed(
-      lsu_agu_fill_notice.br_mask, rcv_all_kill_mask
-  ) |=> lsu_agu_fill_notice.valid && $stable(
-      lsu_agu_fill_notice.dest_tag
-  ) && $stable(
-      lsu_agu_fill_notice.rob_idx
-  ));
 
-  // COMPLETIONS
-  a_no_squashed_load_completion :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rob_ld_cmp.valid |-> result_valid && !thread_flushed(
-      rob_all_flush, result_thread
-  ) && !br_killed(
-      result_br_mask, rcv_all_kill_mask
-  ) && !shadow_hit(
-      result_shadow, rpl_all_cancel
-  ));
 
   a_no_squashed_store_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -394,22 +256,8 @@ module rn_agu_chk
       addr_br_mask, rcv_all_kill_mask
   ));
 
-  // A write may go ahead in the cycle its load is killed or flushed, and then only completes
-  // when neither happens.
-  a_write_from_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agu_all_wb_r1.valid |-> result_valid && result_hit && agu_all_wb_r1.tag != '0);
 
-  a_write_completes :
-  assert property (@(posedge clk) disable iff (!rst_n) agu_all_wb_r1.valid && !thread_flushed(
-      rob_all_flush, result_thread
-  ) && !br_killed(
-      result_br_mask, rcv_all_kill_mask
-  ) |-> agu_rob_ld_cmp.valid);
 
-  a_completion_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agu_rob_ld_cmp.valid && agu_rob_ld_cmp.dest_tag != '0 |-> agu_all_wb_r1.valid);
 
 endmodule
 
@@ -417,7 +265,6 @@ bind rn_agu rn_agu_chk u_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .rob_all_flush       (rob_all_flush),
-    .rob_agu_flush_now   (rob_agu_flush_now),
     .rcv_all_kill_mask   (rcv_all_kill_mask),
     .rpl_all_cancel      (rpl_all_cancel),
     .rpl_all_confirm     (rpl_all_confirm),
@@ -427,17 +274,8 @@ bind rn_agu rn_agu_chk u_chk (
     .prf_agu_ecc         (prf_agu_ecc),
     .agu_lsu_req         (agu_lsu_req),
     .lsu_agu_rsp         (lsu_agu_rsp),
-    .lsu_agu_fill_notice (lsu_agu_fill_notice),
-    .agu_lsu_fill_ready  (agu_lsu_fill_ready),
-    .lsu_agu_fill_data   (lsu_agu_fill_data),
-    .wbs_agu_fill_open   (wbs_agu_fill_open),
-    .prf_agu_init_done   (prf_agu_init_done),
     .agu_rpl_slot_req    (agu_rpl_slot_req),
     .agu_rpl_slot_thread (agu_rpl_slot_thread),
-    .rpl_agu_slot_grant  (rpl_agu_slot_grant),
-    .agu_all_bus         (agu_all_bus),
-    .agu_all_wb_r1       (agu_all_wb_r1),
-    .agu_rob_ld_cmp      (agu_rob_ld_cmp),
     .agu_rob_sta_cmp     (agu_rob_sta_cmp),
     .agu_prt_revert      (agu_prt_revert),
     .agu_all_err         (agu_all_err),
@@ -452,25 +290,8 @@ bind rn_agu rn_agu_chk u_chk (
     .ex_base_fix         (ex_issue_q.base_fix),
     .ex_is_load          (ex_issue_q.is_load),
     .ex_shadow           (ex_issue_q.shadow),
-    .ex_thread           (ex_issue_q.thread),
     .addr_valid          (addr_valid_q),
-    .addr_is_load        (addr_q.is_load),
     .addr_live           (addr_live),
     .addr_br_mask        (addr_q.br_mask),
-    .addr_thread         (addr_q.thread),
-    .load3_valid         (load3_valid_q),
-    .load3_mcheck        (load3_q.mcheck),
-    .load3_thread        (load3_q.thread),
-    .fill_take           (fill_take),
-    .fill2_valid         (fill2_valid_q),
-    .fill2_live          (fill2_live),
-    .fill2_thread        (fill2_q.thread),
-    .load_launch         (load_launch),
-    .fill_launch         (fill_launch),
-    .result_valid        (result_valid_q),
-    .result_from_fill    (result_q.from_fill),
-    .result_br_mask      (result_q.br_mask),
-    .result_shadow       (result_q.shadow),
-    .result_hit          (result_q.outcome == LD_HIT),
-    .result_thread       (result_q.thread)
+    .addr_thread         (addr_q.thread)
 );

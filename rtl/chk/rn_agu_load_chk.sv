@@ -1,0 +1,259 @@
+// Assertions on the load pipeline of an address-generation port.
+module rn_agu_load_chk
+  import rn_pkg::*;
+  import rn_agu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input thread_vec_t rob_all_flush,
+    input thread_vec_t rob_agu_flush_now,
+    input br_mask_t    rcv_all_kill_mask,
+    input shadow_t     rpl_all_cancel,
+
+    input logic      load_valid_a1,
+    input agu_load_t load_a1,
+
+    input lsu_rsp_t       lsu_agu_rsp,
+    input fill_notice_t   lsu_agu_fill_notice,
+    input logic           agu_lsu_fill_ready,
+    input fill_data_t     lsu_agu_fill_data,
+    input logic           wbs_agu_fill_open,
+    input logic           prf_agu_init_done,
+    input logic           agu_rpl_slot_req,
+    input ld_slot_grant_t rpl_agu_slot_grant,
+    input bus_t           agu_all_bus,
+    input wb_t            agu_all_wb_r1,
+    input cmp_t           agu_rob_ld_cmp,
+    input ent_revert_t    agu_prt_revert,
+
+    input logic     load3_valid,
+    input logic     load3_mcheck,
+    input thread_t  load3_thread,
+    input logic     fill_take,
+    input logic     fill2_valid,
+    input thread_t  fill2_thread,
+    input logic     load_launch,
+    input logic     fill_launch,
+    input logic     result_valid,
+    input logic     result_from_fill,
+    input br_mask_t result_br_mask,
+    input shadow_t  result_shadow,
+    input logic     result_hit,
+    input thread_t  result_thread
+);
+
+  thread_t notice_thread;
+  logic    notice_flushed;
+
+  assign notice_thread  = thread_of(lsu_agu_fill_notice.thread);
+  assign notice_flushed = thread_flushed(rob_all_flush | rob_agu_flush_now, notice_thread);
+
+  // AFTER A FLUSH
+  // Bit k of a thread's history is its registered flush k+1 cycles ago. The
+  // earliest new work of a thread after its flush cycle f+1 is a select in f+2 and
+  // a notice taken in f+2, so each output below stays quiet for that thread until
+  // such work could reach it.
+  logic [NUM_THREADS-1:0][6:0] flush_hist_q;
+  logic [NUM_THREADS-1:0][7:0] flush_recent;  // bit k: flushed within the last k cycles
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_hist_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        flush_hist_q[t] <= {flush_hist_q[t][5:0], rob_all_flush[t]};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      flush_recent[t][0] = 1'b0;
+      for (int k = 1; k < 8; k++) flush_recent[t][k] = flush_recent[t][k-1] || flush_hist_q[t][k-1];
+    end
+  end
+
+  // Flushed between one and the given number of cycles ago. The history is an argument,
+  // so that assertions sample it.
+  function automatic logic flushed_within(logic [NUM_THREADS-1:0][7:0] recent, thread_t thread,
+                                          int cycles);
+    return recent[thread_of(thread)][cycles];
+  endfunction
+
+  a_flushed_no_load_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) agu_rob_ld_cmp.valid |-> !flushed_within(
+      flush_recent, agu_rob_ld_cmp.thread, result_from_fill ? 3 : 6
+  ));
+
+  a_flushed_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) agu_all_wb_r1.valid |-> !flushed_within(
+      flush_recent, result_thread, result_from_fill ? 3 : 6
+  ));
+
+  // Launch kind and thread of the bus in the next cycle
+  logic    launch_load_q;
+  logic    launch_fill_q;
+  thread_t launch_thread_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_load_q   <= 1'b0;
+      launch_fill_q   <= 1'b0;
+      launch_thread_q <= 1'b0;
+    end else begin
+      launch_load_q   <= load_launch;
+      launch_fill_q   <= fill_launch && !load_launch;
+      launch_thread_q <= load_launch ? load_a1.thread : notice_thread;
+    end
+  end
+
+  a_bus_launch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_all_bus.valid == (launch_load_q || launch_fill_q));
+
+  a_flushed_no_load_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) launch_load_q |-> !flushed_within(
+      flush_recent, launch_thread_q, 4
+  ));
+
+  a_flushed_no_fill_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) launch_fill_q |-> !flushed_within(
+      flush_recent, launch_thread_q, 1
+  ));
+
+  // LSU OUTCOMES
+  // The LSU answers a load killed after its request, and the port uses that answer.
+  a_outcome_consumed :
+  assert property (@(posedge clk) disable iff (!rst_n) load3_valid && !thread_flushed(
+      rob_all_flush, load3_thread
+  ) && !load3_mcheck |-> lsu_agu_rsp.valid);
+
+  a_outcome_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_agu_rsp.valid |-> lsu_agu_rsp.outcome inside {LD_HIT, LD_MISS, LD_REPLAY});
+
+  // SHADOW AND SLOT
+  a_slot_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_rpl_slot_req |-> rpl_agu_slot_grant.valid);
+
+  a_own_cancel_matches_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && !result_from_fill && !thread_flushed(
+      rob_all_flush, result_thread
+  ) && (result_shadow != '0) |-> shadow_hit(
+      result_shadow, rpl_all_cancel
+  ) == !result_hit);
+
+  a_bus_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_all_bus.valid |-> agu_all_bus.tag != '0 && $onehot0(
+      agu_all_bus.shadow
+  ));
+
+  a_forward_replay_keeps_fix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_prt_revert.valid |-> agu_prt_revert.fix == 2'b00);
+
+  // FILL NOTICE
+  a_fill_taken_when_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_take |-> wbs_agu_fill_open && prf_agu_init_done && !notice_flushed);
+
+  // A load in A+1 owns the bus, plain or corrected, live or not.
+  a_fill_not_with_load :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> !load_valid_a1);
+
+  a_fill_ready_in_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) notice_flushed |-> !agu_lsu_fill_ready);
+
+  // Ready of a notice whose thread is not flushed does not see the flush.
+  a_fill_ready_other_thread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !notice_flushed |-> agu_lsu_fill_ready == (wbs_agu_fill_open && prf_agu_init_done));
+
+  a_port_results_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(load3_valid && fill2_valid));
+
+  a_fill_data_present :
+  assert property (@(posedge clk) disable iff (!rst_n) fill2_valid && !thread_flushed(
+      rob_all_flush, fill2_thread
+  ) |-> lsu_agu_fill_data.valid);
+
+  a_notice_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_agu_fill_notice.valid && !agu_lsu_fill_ready && !notice_flushed && !br_killed(
+      lsu_agu_fill_notice.br_mask, rcv_all_kill_mask
+  ) |=> lsu_agu_fill_notice.valid && $stable(
+      lsu_agu_fill_notice.dest_tag
+  ) && $stable(
+      lsu_agu_fill_notice.rob_idx
+  ));
+
+  // COMPLETIONS
+  a_no_squashed_load_completion :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_rob_ld_cmp.valid |-> result_valid && !thread_flushed(
+      rob_all_flush, result_thread
+  ) && !br_killed(
+      result_br_mask, rcv_all_kill_mask
+  ) && !shadow_hit(
+      result_shadow, rpl_all_cancel
+  ));
+
+  // A write may go ahead in the cycle its load is killed or flushed, and then only completes
+  // when neither happens.
+  a_write_from_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_all_wb_r1.valid |-> result_valid && result_hit && agu_all_wb_r1.tag != '0);
+
+  a_write_completes :
+  assert property (@(posedge clk) disable iff (!rst_n) agu_all_wb_r1.valid && !thread_flushed(
+      rob_all_flush, result_thread
+  ) && !br_killed(
+      result_br_mask, rcv_all_kill_mask
+  ) |-> agu_rob_ld_cmp.valid);
+
+  a_completion_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_rob_ld_cmp.valid && agu_rob_ld_cmp.dest_tag != '0 |-> agu_all_wb_r1.valid);
+
+endmodule
+
+bind rn_agu_load rn_agu_load_chk u_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .rob_all_flush      (rob_all_flush),
+    .rob_agu_flush_now  (rob_agu_flush_now),
+    .rcv_all_kill_mask  (rcv_all_kill_mask),
+    .rpl_all_cancel     (rpl_all_cancel),
+    .load_valid_a1      (load_valid_a1),
+    .load_a1            (load_a1),
+    .lsu_agu_rsp        (lsu_agu_rsp),
+    .lsu_agu_fill_notice(lsu_agu_fill_notice),
+    .agu_lsu_fill_ready (agu_lsu_fill_ready),
+    .lsu_agu_fill_data  (lsu_agu_fill_data),
+    .wbs_agu_fill_open  (wbs_agu_fill_open),
+    .prf_agu_init_done  (prf_agu_init_done),
+    .agu_rpl_slot_req   (agu_rpl_slot_req),
+    .rpl_agu_slot_grant (rpl_agu_slot_grant),
+    .agu_all_bus        (agu_all_bus),
+    .agu_all_wb_r1      (agu_all_wb_r1),
+    .agu_rob_ld_cmp     (agu_rob_ld_cmp),
+    .agu_prt_revert     (agu_prt_revert),
+    .load3_valid        (load3_valid_q),
+    .load3_mcheck       (load3_q.mcheck),
+    .load3_thread       (load3_q.thread),
+    .fill_take          (fill_take),
+    .fill2_valid        (fill2_valid_q),
+    .fill2_thread       (fill2_q.thread),
+    .load_launch        (load_launch),
+    .fill_launch        (fill_launch),
+    .result_valid       (result_valid_q),
+    .result_from_fill   (result_q.from_fill),
+    .result_br_mask     (result_q.br_mask),
+    .result_shadow      (result_q.shadow),
+    .result_hit         (result_q.outcome == LD_HIT),
+    .result_thread      (result_q.thread)
+);
