@@ -227,13 +227,13 @@ module rn_cover_points
           if ((w == BUS_LD0) || (w == BUS_LD1)) replayed_load_q[write_port[w].tag] <= 1'b0;
         end
       end
-      if (g_agu[0].u_agu.result_live && !g_agu[0].u_agu.result_q.from_fill &&
-          (g_agu[0].u_agu.result_q.outcome != LD_HIT)) begin
-        replayed_load_q[g_agu[0].u_agu.result_q.dest_tag] <= 1'b1;
+      if (g_agu[0].u_agu.u_load.result_live && !g_agu[0].u_agu.u_load.result_q.from_fill &&
+          (g_agu[0].u_agu.u_load.result_q.outcome != LD_HIT)) begin
+        replayed_load_q[g_agu[0].u_agu.u_load.result_q.dest_tag] <= 1'b1;
       end
-      if (g_agu[1].u_agu.result_live && !g_agu[1].u_agu.result_q.from_fill &&
-          (g_agu[1].u_agu.result_q.outcome != LD_HIT)) begin
-        replayed_load_q[g_agu[1].u_agu.result_q.dest_tag] <= 1'b1;
+      if (g_agu[1].u_agu.u_load.result_live && !g_agu[1].u_agu.u_load.result_q.from_fill &&
+          (g_agu[1].u_agu.u_load.result_q.outcome != LD_HIT)) begin
+        replayed_load_q[g_agu[1].u_agu.u_load.result_q.dest_tag] <= 1'b1;
       end
     end
   end
@@ -700,8 +700,8 @@ module rn_cover_points
         agu_position[g][s] = spot_flushed(held[s], held_thread_q[s]);
       end
       agu_position[g][StageR1] = spot_flushed(
-          g_agu[g].u_agu.result_valid_q && !g_agu[g].u_agu.result_q.from_fill,
-          g_agu[g].u_agu.result_q.thread);
+          g_agu[g].u_agu.u_load.result_valid_q && !g_agu[g].u_agu.u_load.result_q.from_fill,
+          g_agu[g].u_agu.u_load.result_q.thread);
     end
   end
 
