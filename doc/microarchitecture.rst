@@ -422,6 +422,14 @@ pipeline from the tracker slot in ``A + 1`` to R2, with the fill notice and
 the answer to a load that was not sent. The two pass one record, the load in
 ``A + 1``, whether it was sent or not.
 
+The LSU request is an output in ``A`` and has only the output delay left
+after the address add, so nothing follows the adder on its way out. A
+corrected op takes its base from the bypass, which corrects the word in RC,
+registers it and folds it into its EX mux as one more term, as for the ALU
+ports. No base mux sits ahead of the adder. The request valid meets the
+register-file flags of a plain op at its last gate, after every term formed
+from flops.
+
 The error event of an AGU op is raised in ``A + 1``, also when the op is
 killed or flushed in that cycle, so that every register found with a
 correctable error is counted and scrubbed. The event names the base as source

@@ -25,7 +25,7 @@ module rn_agu
     input  logic               byp_agu_use_rf,
     input  ecc_flag_t          prf_agu_ecc,
     input  ecc_t               prf_agu_syndrome,
-    input  xdata_t             prf_agu_fixed_data,
+    output logic               agu_byp_fix,           // the read in RR is for a corrected op
     input  scrub_notice_pair_t prf_agu_scrub_notice,
     input  logic               prf_agu_init_done,
 
@@ -83,12 +83,11 @@ module rn_agu
     logic             perr;
   } exec_rec_t;
 
-  // Base of a corrected op and its read flags, registered at the end of RC
+  // Read flags of a corrected op, registered at the end of RC
   typedef struct packed {
-    logic   single_bit;
-    logic   double_bit;
-    ecc_t   syndrome;
-    xdata_t base;
+    logic single_bit;
+    logic double_bit;
+    ecc_t syndrome;
   } fixed_rec_t;
 
   typedef struct packed {
@@ -169,6 +168,7 @@ module rn_agu
   assign agu_pld_rd_idx       = rr_q.idx;
   assign agu_prf_rd_req.valid = rr_valid_q;
   assign agu_prf_rd_req.tag   = rr_q.base_tag;
+  assign agu_byp_fix          = rr_valid_q && rr_q.fix;
 
   always_comb begin
     rr_next.imm         = pld_agu_rd_data.imm;
@@ -208,15 +208,14 @@ module rn_agu
     end
   end
 
-  // RC: CORRECTED BASE
-  // The bypass choice made in RR applies here, with the R1 and R2 data of this cycle.
+  // RC: READ FLAGS
+  // The bypass corrects the base of a corrected op in RC and registers it for EX.
   fixed_rec_t rc_fixed;
 
   always_comb begin
     rc_fixed.single_bit = byp_agu_use_rf && prf_agu_ecc.single_bit;
     rc_fixed.double_bit = byp_agu_use_rf && prf_agu_ecc.double_bit;
     rc_fixed.syndrome   = prf_agu_syndrome;
-    rc_fixed.base       = byp_agu_use_rf ? prf_agu_fixed_data : byp_agu_operand;
   end
 
   // RR OR RC TO EX
@@ -261,16 +260,17 @@ module rn_agu
     end
   end
 
-  // EX: ADDRESS AND LSU REQUEST
+  // EX: ADDRESS
   logic      ex_killed;
   logic      ex_cancelled;
   logic      ex_live;
+  logic      ex_send_ready;
+  logic      ex_plain_flagged;
   logic      ex_single;
   logic      ex_double;
   logic      ex_replay;
   logic      ex_named;
   ecc_t      ex_syndrome;
-  xdata_t    ex_base;
   err_kind_e ex_err;
   xdata_t    ex_addr;
   br_mask_t  ex_br_mask;
@@ -282,8 +282,7 @@ module rn_agu
       rob_all_flush, ex_issue_q.thread
   );
 
-  // A corrected op takes its base and flags from RC.
-  assign ex_base = ex_issue_q.fix ? ex_fixed_q.base : byp_agu_operand;
+  // A corrected op takes its flags from RC, and the bypass gives it the corrected base.
   assign ex_syndrome = ex_issue_q.fix ? ex_fixed_q.syndrome : prf_agu_syndrome;
   assign ex_single = ex_issue_q.fix ? ex_fixed_q.single_bit :
       (byp_agu_use_rf && prf_agu_ecc.single_bit);
@@ -313,7 +312,7 @@ module rn_agu
   rn_adder #(
       .WIDTH(XLEN)
   ) u_addr (
-      .a        (ex_base),
+      .a        (byp_agu_operand),
       .b        ({{(XLEN - IMM_W) {ex_q.imm[IMM_W-1]}}, ex_q.imm}),
       .carry_in (1'b0),
       .sum      (ex_addr),
@@ -322,9 +321,16 @@ module rn_agu
 
   assign ex_br_mask = br_cleared(ex_issue_q.br_mask, rcv_all_clear_mask);
 
+  // LSU REQUEST
+  // The register-file flags of a plain op arrive last, so they meet the terms formed from
+  // flops only at the final gate. The request output follows the adder with nothing between.
+  assign ex_send_ready = ex_live && !ex_q.perr && !(ex_issue_q.fix && ex_fixed_q.double_bit);
+  assign ex_plain_flagged = !ex_issue_q.fix && byp_agu_use_rf &&
+      (prf_agu_ecc.single_bit || prf_agu_ecc.double_bit);
+
   always_comb begin
     agu_lsu_req             = '0;
-    agu_lsu_req.valid       = ex_live && !ex_double && !ex_q.perr && !ex_replay;
+    agu_lsu_req.valid       = ex_send_ready && !ex_plain_flagged;
     agu_lsu_req.is_load     = ex_issue_q.is_load;
     agu_lsu_req.rob_idx     = ex_issue_q.rob_idx;
     agu_lsu_req.dest_tag    = ex_issue_q.dest_tag;

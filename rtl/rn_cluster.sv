@@ -403,7 +403,7 @@ module rn_cluster
         .byp_agu_use_rf      (byp_port_use_rf[RD_AGU0+g]),
         .prf_agu_ecc         (prf_port_ecc[RD_AGU0+g]),
         .prf_agu_syndrome    (prf_port_syndrome[RD_AGU0+g]),
-        .prf_agu_fixed_data  (prf_port_fixed_data[RD_AGU0+g]),
+        .agu_byp_fix         (port_byp_fix[RD_AGU0+g]),
         .prf_agu_scrub_notice(prf_all_scrub_notice),
         .prf_agu_init_done   (prf_dsp_init_done),
         .agu_lsu_req         (int_lsu_req[g]),
@@ -479,8 +479,9 @@ module rn_cluster
       .prf_dsp_init_done   (prf_dsp_init_done)
   );
 
-  // Only the ALU ports take their corrected operand from the bypass.
-  assign port_byp_fix[NUM_RD-1:2*NUM_ALU] = '0;
+  // Only the ALU and AGU ports take their corrected operand from the bypass.
+  assign port_byp_fix[RD_AGU0-1:RD_MDU] = '0;
+  assign port_byp_fix[RD_STD] = '0;
 
   rn_bypass u_bypass (
       .clk               (clk),

@@ -205,6 +205,8 @@ module rn_agu_tb;
 
   // Bypass network
   rd_req_t [NUM_RD-1:0] byp_rd_req;
+  logic [NUM_RD-1:0] byp_fix;
+  logic [1:0] agu_byp_fix;
   tag_valid_t [NUM_WR-1:0] wb_ex;
   wb_t [NUM_WR-1:0] wb_r1;
   wb_t [NUM_WR-1:0] wb_r2;
@@ -253,7 +255,7 @@ module rn_agu_tb;
         .byp_agu_use_rf     (byp_use_rf[g]),
         .prf_agu_ecc        (prf_ecc[g]),
         .prf_agu_syndrome   (prf_syndrome[g]),
-        .prf_agu_fixed_data (prf_fixed[g]),
+        .agu_byp_fix        (agu_byp_fix[g]),
         .prf_agu_scrub_notice('0),
         .prf_agu_init_done  (prf_init_done),
         .agu_lsu_req        (agu_lsu_req[g]),
@@ -333,8 +335,12 @@ module rn_agu_tb;
 
   // BYPASS
   // Only the testbench write ports feed the bypass, so a load result never meets an operand.
-  // The AGU and STD ports select their corrected word themselves, so their fix input is low.
+  // The AGU ports take their corrected base from the bypass. The store-data port selects its
+  // corrected word itself, so its fix input is low.
   always_comb begin
+    byp_fix = '0;
+    byp_fix[RD_AGU0] = agu_byp_fix[0];
+    byp_fix[RD_AGU1] = agu_byp_fix[1];
     byp_rd_req = '0;
     byp_rd_req[RD_AGU0] = prf_rd_req[0];
     byp_rd_req[RD_AGU1] = prf_rd_req[1];
@@ -361,7 +367,7 @@ module rn_agu_tb;
       .clk               (clk),
       .rst_n             (rst_n),
       .port_byp_rd_req   (byp_rd_req),
-      .port_byp_fix      ('0),
+      .port_byp_fix      (byp_fix),
       .wb_ex             (wb_ex),
       .wb_r1             (wb_r1),
       .wb_r2             (wb_r2),
