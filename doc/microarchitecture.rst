@@ -434,10 +434,11 @@ file. The op then sends nothing and takes no tracker slot, although the load
 budget has already charged it, as it charges a squashed load. RC and EX take
 the kill of the cycle in which they load, like every other port stage.
 
-The AGU's RR stage does not test the cancel of the select cycle. The
-partition grants no entry whose shadow at the start of the cycle meets that
-cancel, and wakes no source from a bus whose shadow meets it, so the shadow of
-an AGU grant never meets it. The AGU checker asserts this. An ALU grant adds
+The AGU's RR stage tests neither the flush nor the cancel of the select
+cycle. The partition grants no entry of a flushed thread and no entry whose
+shadow at the start of the cycle meets that cancel, and wakes no source from a
+bus whose shadow meets it, so neither can remove an AGU grant. The AGU checker
+asserts both. An ALU grant adds
 the read epoch of its select cycle to its shadow, which that cancel may name,
 so the ALU's RR keeps the test. The store-data RR stage loads its record
 every cycle and uses it only while valid, which keeps the grant off the
@@ -456,6 +457,21 @@ else to shorten the paths from the kill mask:
   flushed in that cycle, because the register cannot have been reused yet.
   Its completion is dropped and R2 does not keep it.
 * A fill notice takes the kill of the cycle in which it is taken.
+
+The port is built as two modules. ``rn_agu`` holds the address stages (RR, RC,
+EX with the address adder and the LSU request, and the store completion and
+error event in ``A + 1``). Its submodule ``rn_agu_load`` holds the load
+pipeline from the tracker slot in ``A + 1`` to R2, with the fill notice and
+the answer to a load that was not sent. The two pass one record, the load in
+``A + 1``, whether it was sent or not.
+
+The LSU request is an output in ``A`` and has only the output delay left
+after the address add, so nothing follows the adder on its way out. A
+corrected op takes its base from the bypass, which corrects the word in RC,
+registers it and folds it into its EX mux as one more term, as for the ALU
+ports. No base mux sits ahead of the adder. The request valid meets the
+register-file flags of a plain op at its last gate, after every term formed
+from flops.
 
 The error event of an AGU op is raised in ``A + 1``, also when the op is
 killed or flushed in that cycle, so that every register found with a
