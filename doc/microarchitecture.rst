@@ -355,12 +355,17 @@ shadow never meets that cycle's cancel, so no port tests either after the pick:
   epoch of ``S`` in ``S + 3``, and with four epochs that is never the
   current one.
 
-The grant fields ``flushed``, ``cancelled``, ``mul_plain_drop`` and
-``mul_fix_drop`` are therefore held low. ``mul_fix_kept`` marks a corrected
-multiply, which may take the divider's far claim. The partition checker
-asserts these facts in simulation, and ``make formal`` proves them on the
-partition for every proved class. The ALU proof leaves the current epoch out,
-because its cancel is a free input.
+The grant stage of a port (``LATE_KILL`` of ``rn_port_stage``) therefore
+tests neither. The partition checker asserts these facts in simulation, and
+``make formal`` proves them on the partition for every proved class. The ALU
+proof leaves the current epoch out, because its cancel is a free input.
+
+Besides the record, the grant carries ``mul_fix_kept`` for a corrected
+multiply, which may take the divider's far claim, and ``src_spec``, one bit
+per source whose shadow after this cycle's confirm is not zero. The check of
+an op that a cancel removes after its register read leaves such a source
+alone. It came from the bypass, or its producer dropped its write and the
+register still holds a dead word.
 
 No two dispatch slots name one entry, so the write slots are merged by AND-OR
 and not by a mux chain in slot order. Dispatch writes free entries only, so
@@ -481,6 +486,26 @@ On the corrected path the base is not named when its fix bit is set, because
 that flip was counted when it was first found. A single-bit base error found
 there without the fix bit is named, and the op is neither reverted nor held
 back, so the request leaves with the corrected address.
+
+Store-data port
+---------------
+
+The store-data port reads its one source in RR and sends the word to the LSU
+at the end of EX, unless the record is squashed or killed or the read shows a
+register-file or payload parity error. The syndrome flags of EX gate the send
+directly, and the op completes in R1. A single-bit error on the plain path
+reverts the entry with the fix bit of its source, and the corrected reissue
+sends the word registered in RC.
+
+The port keeps no check of a record that a cancel removes after its register
+read, and its hold output is tied low. The one source of such a record is the
+speculative one. It comes from the bypass, which is not checked, or it takes
+the register-file choice because its producer dropped its write (a load that
+missed or replayed, or an ALU op squashed by its own epoch cancel). The
+register then holds a word that the producer has not written yet, and the
+reissue reads after that write, so a check could only find a flip in a dead
+word. The store-data checker covers such a register-file read of a squashed
+record, which the stress tests reach.
 
 Multiplier, divider and write slots
 -----------------------------------

@@ -143,7 +143,6 @@ module rn_agu
   rn_port_stage #(
       .REC_W       ($bits(issue_rec_t)),
       .LATE_KILL   (1'b1),
-      .SQUASH_AHEAD(1'b1),
       .ENTRY_CANCEL(1'b0)
   ) u_rr_stage (
       .clk               (clk),
@@ -154,7 +153,6 @@ module rn_agu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_agu_sel.valid),
-      .prev_squash       (1'b0),
       .prev_thread       (sel_rec.thread),
       .prev_rec          (sel_rec),
       .stage_load        (sel_live),
@@ -194,7 +192,6 @@ module rn_agu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (rr_valid_q && rr_q.fix),
-      .prev_squash       (1'b0),
       .prev_thread       (rr_q.thread),
       .prev_rec          (rr_q),
       .stage_load        (rc_load),
@@ -243,7 +240,6 @@ module rn_agu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_prev_valid),
-      .prev_squash       (1'b0),
       .prev_thread       (ex_prev_rec.thread),
       .prev_rec          (ex_prev_rec),
       .stage_load        (ex_load),
@@ -494,6 +490,7 @@ module rn_agu
     prt_agu_sel.kind.is_div,
     prt_agu_sel.kind.is_pc,
     prt_agu_sel.mul_fix_kept,
+    prt_agu_sel.src_spec,
     pld_agu_rd_data.use_imm,
     pld_agu_rd_data.br_owner,
     pld_agu_rd_data.br_tag

@@ -198,9 +198,8 @@ module rn_alu
   // partition never grants an entry of a flushed thread or one whose shadow
   // meets the cancel of the select cycle, so RR tests neither.
   rn_port_stage #(
-      .REC_W       ($bits(op_rec_t)),
-      .LATE_KILL   (1'b1),
-      .SQUASH_AHEAD(1'b1)
+      .REC_W    ($bits(op_rec_t)),
+      .LATE_KILL(1'b1)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -210,7 +209,6 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_alu_sel.valid),
-      .prev_squash       (1'b0),
       .prev_thread       (rr_d.thread),
       .prev_rec          (rr_d),
       .stage_load        (rr_load),
@@ -218,16 +216,10 @@ module rn_alu
       .stage_rec_q       (rr_q)
   );
 
-  // The flush, cancel and write-slot fields of a grant are low on the ALU
-  // partitions, and the port reads none of them.
-  logic [4:0] sel_unused;
-  assign sel_unused = {
-    prt_alu_sel.flushed,
-    prt_alu_sel.cancelled,
-    prt_alu_sel.mul_plain_drop,
-    prt_alu_sel.mul_fix_drop,
-    prt_alu_sel.mul_fix_kept
-  };
+  // The multiply field of a grant is low on the ALU partitions, and the
+  // speculative-source bits are not read yet.
+  logic [2:0] sel_unused;
+  assign sel_unused = {prt_alu_sel.src_spec, prt_alu_sel.mul_fix_kept};
 
   // PC READ
   // A grant killed in its select cycle still asks, and its answer is not used.
@@ -255,7 +247,6 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (rr_valid_q && rr_q.fix),
-      .prev_squash       (1'b0),
       .prev_thread       (rr_q.thread),
       .prev_rec          (rr_q),
       .stage_load        (rc_load),
@@ -296,7 +287,6 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_in_valid),
-      .prev_squash       (1'b0),
       .prev_thread       (ex_in_rec.thread),
       .prev_rec          (ex_in_rec),
       .stage_load        (ex_load),
@@ -426,7 +416,6 @@ module rn_alu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_valid_q),
-      .prev_squash       (1'b0),
       .prev_thread       (r1_d.thread),
       .prev_rec          (r1_d),
       .stage_load        (r1_load),

@@ -268,9 +268,8 @@ module rn_mdu
   // grants no entry of a flushed thread or with a cancelled shadow, so the
   // grant needs no squash of its own.
   rn_port_stage #(
-      .REC_W       ($bits(op_rec_t)),
-      .LATE_KILL   (1'b1),
-      .SQUASH_AHEAD(1'b1)
+      .REC_W    ($bits(op_rec_t)),
+      .LATE_KILL(1'b1)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -280,7 +279,6 @@ module rn_mdu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_mdu_sel.valid),
-      .prev_squash       (1'b0),
       .prev_thread       (rr_d.thread),
       .prev_rec          (rr_d),
       .stage_load        (rr_load),
@@ -321,7 +319,6 @@ module rn_mdu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (rr_valid_q && rr_fix),
-      .prev_squash       (1'b0),
       .prev_thread       (rr_q.thread),
       .prev_rec          (rr_q),
       .stage_load        (unused_rc_load),
@@ -370,7 +367,6 @@ module rn_mdu
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_in_valid),
-      .prev_squash       (1'b0),
       .prev_thread       (ex_in_rec.thread),
       .prev_rec          (ex_in_rec),
       .stage_load        (unused_ex_load),
@@ -778,13 +774,8 @@ module rn_mdu
   assign mdu_prt_hold = '0;
 
   // UNUSED INPUTS
-  // The partition grants no entry of a flushed thread or with a cancelled shadow.
+  // The speculative-source bits of a grant are not read yet.
   logic unused_sel;
-  assign unused_sel = ^{
-    prt_mdu_sel.flushed,
-    prt_mdu_sel.cancelled,
-    prt_mdu_sel.mul_plain_drop,
-    prt_mdu_sel.mul_fix_drop
-  };
+  assign unused_sel = ^prt_mdu_sel.src_spec;
 
 endmodule

@@ -324,12 +324,9 @@ package rn_pkg;
     op_kind_t kind;
     logic fix;  // corrected path, RC stage between RR and EX
     logic [1:0] src_fix;  // per source, the flip that sent it there, already counted
+    logic [1:0] src_spec;  // per source, woken under a shadow not yet resolved
     thread_t thread;
-    logic flushed;  // its thread is flushed in this cycle
-    logic cancelled;  // its shadow meets this cycle's cancel
-    logic mul_plain_drop;  // plain multiply, flushed or cancelled
-    logic mul_fix_drop;  // corrected multiply, flushed or cancelled
-    logic mul_fix_kept;  // corrected multiply of a thread not flushed
+    logic mul_fix_kept;  // corrected multiply
   } sel_t;
 
   // Port conditions that gate select

@@ -5,8 +5,7 @@ module rn_port_stage
     parameter int REC_W = BR_MASK_W + SHADOW_W + 1,
     parameter bit LATE_KILL = 1'b0,  // grant stage: kill of the load cycle applied from a flop copy
     parameter bit ENTRY_CANCEL = 1'b1,  // drop a record whose shadow meets the cancel of its load cycle
-    parameter bit LOAD_ALWAYS = 1'b0,  // record flops load every cycle, valid or not
-    parameter bit SQUASH_AHEAD = 1'b0  // grant stage: flush and cancel come as prev_squash
+    parameter bit LOAD_ALWAYS = 1'b0  // record flops load every cycle, valid or not
 ) (
     input logic clk,
     input logic rst_n,
@@ -18,7 +17,6 @@ module rn_port_stage
     input shadow_t rpl_all_confirm,
 
     input logic prev_valid,
-    input logic prev_squash,  // flushed or cancelled, found per entry before the pick
     input thread_t prev_thread,  // flush of this thread drops the record
     input logic [REC_W-1:0] prev_rec,  // ends with the branch mask, then the shadow
 
@@ -43,28 +41,25 @@ module rn_port_stage
   // A grant stage leaves the kill off its load, so that the kill compare does not
   // follow the partition's pick. The kill of the load cycle is registered and drops
   // the record here one cycle later, before it reads, sends or reserves anything.
-  // The flush and cancel of a grant are tested by the partition for every entry
-  // beside the pick and arrive muxed like the record.
+  // A grant stage tests no flush or cancel, because the partition grants no entry of
+  // a flushed thread and none whose select shadow meets the cancel.
   logic entry_killed;
   logic entry_squashed;
 
   assign prev = prev_rec;
   assign entry_killed = !LATE_KILL && br_killed(prev.br_mask, rcv_all_kill_mask);
 
-  if (SQUASH_AHEAD) begin : g_squash_ahead
+  if (LATE_KILL) begin : g_grant_entry
     logic unused_inputs;
 
-    assign entry_squashed = prev_squash;
+    assign entry_squashed = 1'b0;
     assign unused_inputs  = ^{rob_all_flush, prev_thread, rpl_all_cancel};
-  end else begin : g_squash_here
-    logic unused_inputs;
-
+  end else begin : g_squash_entry
     assign entry_squashed = thread_flushed(
         rob_all_flush, prev_thread
     ) || (ENTRY_CANCEL && shadow_hit(
         prev.shadow, rpl_all_cancel
     ));
-    assign unused_inputs = prev_squash;
   end
 
   assign stage_load = prev_valid && !entry_squashed && !entry_killed;

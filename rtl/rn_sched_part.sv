@@ -274,11 +274,13 @@ module rn_sched_part
   // bus valid needs no tag compare after the mux. A grant is never of a flushed thread
   // and its select shadow never meets the cancel, because eligibility and wakeup rule
   // both out, so the ports need no test of either after the grant. The read epoch of a
-  // plain ALU grant is the current one, which the tracker never cancels.
-  sel_t                   sel_sc;
-  logic [NUM_ENTRIES-1:0] ent_has_dest;
-  logic                   sel_launch_plain;
-  logic                   sel_launch_late;
+  // plain ALU grant is the current one, which the tracker never cancels. A source whose
+  // shadow is not yet resolved is marked, because a squashed check must leave its word.
+  sel_t                                sel_sc;
+  logic [NUM_ENTRIES-1:0]              ent_has_dest;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_spec_sc;  // shadow left after this cycle's confirm
+  logic                                sel_launch_plain;
+  logic                                sel_launch_late;
 
   always_comb begin
     sel_sc           = '0;
@@ -287,6 +289,7 @@ module rn_sched_part
     sel_launch_late  = 1'b0;
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       ent_has_dest[i] = ent_fixed_q[i].dest_tag != '0;
+      for (int s = 0; s < NUM_SRC; s++) src_spec_sc[i][s] = src_shadow_sc[i][s] != '0;
       if (ent_grant_sc[i]) begin
         sel_sc.idx = sel_sc.idx | ENT_IDX_W'(i);
         sel_sc.src1_tag = sel_sc.src1_tag | src_tag_q[i][0];
@@ -299,6 +302,7 @@ module rn_sched_part
         sel_sc.kind = sel_sc.kind | ent_fixed_q[i].kind;
         sel_sc.fix = sel_sc.fix | ent_fix[i];
         sel_sc.src_fix = sel_sc.src_fix | src_fix_sc[i];
+        sel_sc.src_spec = sel_sc.src_spec | src_spec_sc[i];
         sel_sc.thread = sel_sc.thread | ent_thread_q[i];
         sel_sc.mul_fix_kept = sel_sc.mul_fix_kept | (ent_fixed_q[i].kind.is_mul & ent_fix[i]);
         sel_launch_plain = sel_launch_plain | (ent_has_dest[i] & ~ent_fix[i]);

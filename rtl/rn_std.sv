@@ -113,18 +113,14 @@ module rn_std
           shadow: prt_std_sel.shadow
       };
 
-  // Store data has one source and no destination. A grant is never of a flushed
-  // thread or under the cancel of its select cycle, so its flags are not read.
-  logic [2*PREG_W+$bits(op_kind_t)+5:0] sel_unused;
+  // Store data has one source and no destination, and keeps no check of a squashed read
+  logic [2*PREG_W+$bits(op_kind_t)+3:0] sel_unused;
   assign sel_unused = {
     prt_std_sel.src2_tag,
     prt_std_sel.dest_tag,
     prt_std_sel.kind,
     prt_std_sel.src_fix[1],
-    prt_std_sel.flushed,
-    prt_std_sel.cancelled,
-    prt_std_sel.mul_plain_drop,
-    prt_std_sel.mul_fix_drop,
+    prt_std_sel.src_spec,
     prt_std_sel.mul_fix_kept
   };
 
@@ -132,10 +128,9 @@ module rn_std
   // record loads every cycle, which keeps the grant off its enables, and is read
   // only while the stage is valid.
   rn_port_stage #(
-      .REC_W       ($bits(std_rec_t)),
-      .LATE_KILL   (1'b1),
-      .SQUASH_AHEAD(1'b1),
-      .LOAD_ALWAYS (1'b1)
+      .REC_W      ($bits(std_rec_t)),
+      .LATE_KILL  (1'b1),
+      .LOAD_ALWAYS(1'b1)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -145,7 +140,6 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_std_sel.valid),
-      .prev_squash       (1'b0),
       .prev_thread       (rec_sc.thread),
       .prev_rec          (rec_sc),
       .stage_load        (load_rr),
@@ -174,7 +168,6 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (valid_rr_q && rec_rr_q.fix),
-      .prev_squash       (1'b0),
       .prev_thread       (rec_rr_q.thread),
       .prev_rec          (rec_rr_q),
       .stage_load        (load_rc),
@@ -203,7 +196,6 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (valid_to_ex),
-      .prev_squash       (1'b0),
       .prev_thread       (rec_to_ex.thread),
       .prev_rec          (rec_to_ex),
       .stage_load        (load_ex),
@@ -248,7 +240,6 @@ module rn_std
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (valid_ex_q),
-      .prev_squash       (1'b0),
       .prev_thread       (rec_to_r1.thread),
       .prev_rec          (rec_to_r1),
       .stage_load        (load_r1),
@@ -362,7 +353,7 @@ module rn_std
     std_prt_open.any_open = 1'b1;
   end
 
-  // A squashed record's read is bypassed or precedes its producer's write, so none is held
+  // A squashed record's one source is bypassed or not yet written, so none is held
   assign std_prt_hold = '0;
 
 endmodule

@@ -461,6 +461,11 @@ module rn_sched_part_fv_props
   assert property (@(posedge clk) !rst_n || !prt_port_sel.valid || epoch_cancelled ||
                    ((prt_port_sel.shadow & rpl_all_cancel) == '0));
 
+  a_grant_src_spec :
+  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
+                   prt_port_sel.src_spec == {source_shadow[prt_port_sel.idx][1] != '0,
+                                             source_shadow[prt_port_sel.idx][0] != '0});
+
   a_grant_mul_fix_kept :
   assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
                    prt_port_sel.mul_fix_kept == (prt_port_sel.kind.is_mul && prt_port_sel.fix));

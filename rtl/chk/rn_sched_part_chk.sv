@@ -302,6 +302,19 @@ module rn_sched_part_chk
   ))
   else $error("partition %0d: grant of entry %0d under a cancel", PART_ID, prt_port_sel.idx);
 
+  a_grant_src_spec :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prt_port_sel.valid |-> prt_port_sel.src_spec == {
+      source_shadow[prt_port_sel.idx][1] != '0, source_shadow[prt_port_sel.idx][0] != '0
+  })
+  else
+    $error(
+        "partition %0d: grant of entry %0d marks sources %b speculative",
+        PART_ID,
+        prt_port_sel.idx,
+        prt_port_sel.src_spec
+    );
+
   a_grant_mul_fix_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
       prt_port_sel.valid |->

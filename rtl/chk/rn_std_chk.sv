@@ -7,6 +7,7 @@ module rn_std_chk
 
     input thread_vec_t              rob_all_flush,
     input br_mask_t                 rcv_all_kill_mask,
+    input shadow_t                  rpl_all_cancel,
     input sel_t                     prt_std_sel,
     input logic                     pld_std_rd_perr,
     input xdata_t                   byp_std_operand,
@@ -32,7 +33,9 @@ module rn_std_chk
     input thread_t  thread_rr,
     input thread_t  thread_rc,
     input logic     valid_ex,
-    input thread_t  thread_ex
+    input thread_t  thread_ex,
+    input shadow_t  shadow_rr,
+    input shadow_t  shadow_ex
 );
 
   // Data from a register with an error never leaves. A plain op reads its flags in EX and
@@ -161,6 +164,19 @@ module rn_std_chk
           !(valid_ex && thread_ex == thread_t'(thread)));
   end
 
+  // SQUASHED READS
+  // The one source of a record that a cancel squashes after its read is the speculative
+  // one. It takes the register-file choice when its producer dropped its write, and the
+  // word it reads is then a dead one, so the port keeps no check of it.
+  c_rr_cancel_rf_read :
+  cover property (@(posedge clk) disable iff (!rst_n) valid_rr && shadow_hit(
+      shadow_rr, rpl_all_cancel
+  ) ##1 byp_std_use_rf);
+  c_ex_cancel_rf_read :
+  cover property (@(posedge clk) disable iff (!rst_n) valid_ex && !fix_ex && shadow_hit(
+      shadow_ex, rpl_all_cancel
+  ) && byp_std_use_rf);
+
   // Channel 1 is never used
   a_channel_one_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -173,6 +189,7 @@ bind rn_std rn_std_chk u_std_chk (
     .rst_n               (rst_n),
     .rob_all_flush       (rob_all_flush),
     .rcv_all_kill_mask   (rcv_all_kill_mask),
+    .rpl_all_cancel      (rpl_all_cancel),
     .prt_std_sel         (prt_std_sel),
     .pld_std_rd_perr     (pld_std_rd_perr),
     .byp_std_operand     (byp_std_operand),
@@ -197,5 +214,7 @@ bind rn_std rn_std_chk u_std_chk (
     .thread_rr           (rec_rr_q.thread),
     .thread_rc           (rec_rc_q.thread),
     .valid_ex            (valid_ex_q),
-    .thread_ex           (rec_ex_q.thread)
+    .thread_ex           (rec_ex_q.thread),
+    .shadow_rr           (rec_rr_q.shadow),
+    .shadow_ex           (rec_ex_q.shadow)
 );

@@ -254,6 +254,7 @@ package rn_sched_part_tb_pkg;
         expected.shadow   = shadow_now[pick][0] | shadow_now[pick][1];
         expected.fix      = has_fix_now(pick);
         expected.src_fix  = {fix_now[pick][1], fix_now[pick][0]};
+        expected.src_spec = {shadow_now[pick][1] != '0, shadow_now[pick][0] != '0};
         if (part_class == CLASS_ALU && !expected.fix) begin
           expected.shadow |= shadow_t'(in.epoch) << EPOCH_LSB;
         end
