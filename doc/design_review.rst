@@ -15,7 +15,8 @@ The detailed two-thread rules of the specification, and then the dispatch
 front that one of its findings called for, were reviewed before their RTL
 (rows 28 to 37). The change that forwards the scrub's write to the
 read ports and clears fix bits when the scrub has written was reviewed before
-its RTL (rows 38 to 41). The
+its RTL (rows 38 to 41). The rule that checks the reads of an op removed by a
+cancel, with its entry hold, was reviewed before its RTL (rows 42 to 47). The
 kill change held up in every case worked through, because a launch of a killed
 op reaches the CAMs and the register status by the next cycle, and a reused tag
 cannot reach the second dispatch stage before the cycle after that. The
@@ -380,9 +381,71 @@ covers it. Test names are runs of ``make test``.
        served later reads the flipped word and pays the corrected path on
        top of its hold.
      - Serious
-     - Not fixed. No cheap rule meets it with one scrub port. Listed as a
-       known miss with its figure.
-     - ``ecc_bound_queued`` (9 cycles, listed)
+     - Fixed by the check of row 42, which gives the reader its fix bit
+       before it reissues, so it no longer waits for the scrub.
+     - ``ecc_bound_queued``
+   * - 42
+     - The dependent of a clean epoch sibling reads one of several registers
+       found in one cycle and is squashed by the epoch cancel in register
+       read or execute. It reverts without any check, reads the flipped word
+       again before the scrub reaches it, and is nine cycles late.
+     - Serious
+     - An ALU or MDU micro-op that a cancel removes in register read or
+       execute still has the words of its final sources checked. A
+       correctable error sends a revert with fix bits and an error event
+       (counted and queued, no epoch cancel), and the port holds the entry out
+       of the pick in that cycle, so it is not selected before the bits are
+       written. A check whose entry was granted again in the cycle after the
+       cancel is dropped, and the reissue finds the error itself.
+     - ``ecc_bound_queued``, ``ecc_held_back``, checkers of the ALU and MDU
+       ports and the partition, partition proofs with the hold
+   * - 43
+     - The erring ALU op's own dependent reads the same flipped register and
+       is squashed in execute by the epoch cancel. With a fix bit it is woken
+       by the late launch in ``S + 6`` and takes the corrected path, six
+       cycles late, where without the rule the scrub's write in ``S + 6``
+       gave five.
+     - Serious
+     - A source whose register the scrub writes in the cycle of the pick
+       counts as plain in that pick, so the dependent reissues on the plain
+       path and reads the written word. When its register is one of two or
+       three found in one cycle and its scrub comes in ``S + 7`` or later,
+       it is still six cycles late. Writing the corrected word back through
+       the idle write port of the squashed op would meet that case. It
+       needs a correction in front of every ALU write port and was not built.
+       The miss is a known issue.
+     - ``ecc_held_back`` (its dependent cases, the later scrub listed),
+       ``scrub_revert`` (a write two cycles after execute, now four cycles)
+   * - 44
+     - One flip read by the erring op and by its squashed dependent is
+       counted by both, and the plan left the unit of the counter open.
+     - Minor
+     - The specification states the unit: one count for every micro-op that
+       names the register, as for several readers before.
+     - ``ecc_held_back``, ``ecc_count_timing``
+   * - 45
+     - A load, store address or store data removed by a cancel after its
+       read takes its one source speculatively, from the bypass or as a word
+       its producer has not written yet, so a check record there could only
+       find a flip in a dead word. The same holds for the speculative source
+       of a two-source op.
+     - Minor
+     - The check covers only sources that were final when the op was
+       selected (the grant's ``src_spec`` bits), and the one-source ports
+       build no check. Their checkers cover the register-file read of such a
+       record.
+     - Checkers of the AGU and store-data ports, ``stress``
+   * - 46
+     - The floating-point port was not in the rule's port list.
+     - Minor
+     - The FP port takes the same rule with a fix bit per source when it is
+       built.
+     - None yet, the FP port is not built
+   * - 47
+     - The check record carried no ROB index for the first-error log.
+     - Minor
+     - The record carries it.
+     - ``ecc_held_back`` (log fields checked)
 
 The failing cases of rows 18 and 22 cannot be built at the ports of the
 cluster as it stands. An entry gets its fix bits in R1 of an op that
