@@ -438,11 +438,8 @@ The AGU's RR stage tests neither the flush nor the cancel of the select
 cycle. The partition grants no entry of a flushed thread and no entry whose
 shadow at the start of the cycle meets that cancel, and wakes no source from a
 bus whose shadow meets it, so neither can remove an AGU grant. The AGU checker
-asserts both. An ALU grant adds
-the read epoch of its select cycle to its shadow, which that cancel may name,
-so the ALU's RR keeps the test. The store-data RR stage loads its record
-every cycle and uses it only while valid, which keeps the grant off the
-record's enables.
+asserts both. The store-data RR stage loads its record every cycle and uses it
+only while valid, which keeps the grant off the record's enables.
 
 Inside its own cycle a kill only clears valid bits and suppresses the
 completions, releases and LSU requests of the AGU. We keep it off everything
@@ -481,6 +478,17 @@ On the corrected path the base is not named when its fix bit is set, because
 that flip was counted when it was first found. A single-bit base error found
 there without the fix bit is named, and the op is neither reverted nor held
 back, so the request leaves with the corrected address.
+
+A load or store address that a cancel squashes in RR or EX gets no check
+record and never holds its entry. Its one base carries the shadow that the
+cancel meets, so the producer of that base is a missed or replayed load or an
+op squashed by the same cancel. The base is then taken from the bypass or, when
+that producer never reached the bypass, from a register-file word that the
+producer has not written yet. The reissue waits for the producer's new result
+and takes it from the bypass or after its write, so a flip in the word that
+the squashed record read never matters. The AGU checker covers a squashed
+record that chose the register file (``c_squashed_rr_reads_rf``,
+``c_squashed_ex_reads_rf``).
 
 Multiplier, divider and write slots
 -----------------------------------

@@ -499,6 +499,7 @@ module rn_agu
     pld_agu_rd_data.br_tag
   };
 
+  // A squashed record's base is bypassed or read before its producer's write, so none is held
   assign agu_prt_hold = '0;
 
 endmodule

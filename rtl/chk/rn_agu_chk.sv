@@ -27,8 +27,10 @@ module rn_agu_chk
 
     input logic     rr_valid,
     input logic     rr_fix,
+    input shadow_t  rr_shadow,
     input logic     rc_valid,
     input logic     rc_fix,
+    input logic     ex_valid,
     input logic     ex_live,
     input logic     ex_fix,
     input logic     ex_base_fix,
@@ -215,6 +217,21 @@ module rn_agu_chk
       rob_all_flush, addr_thread
   ));
 
+  // SQUASHED RECORDS
+  // The one base of a record that a cancel squashes is speculative. It is read from the
+  // register file when its producer, a missed load or an op squashed by the same cancel,
+  // never reached the bypass, and then the word is one that producer has not written yet.
+  // The choice of a read in RR shows in the next cycle.
+  c_squashed_rr_reads_rf :
+  cover property (@(posedge clk) disable iff (!rst_n) rr_valid && !rr_fix && shadow_hit(
+      rr_shadow, rpl_all_cancel
+  ) ##1 byp_agu_use_rf);
+
+  c_squashed_ex_reads_rf :
+  cover property (@(posedge clk) disable iff (!rst_n) ex_valid && !ex_fix && shadow_hit(
+      ex_shadow, rpl_all_cancel
+  ) && byp_agu_use_rf);
+
   // ERROR GATES
   // Checked from the port inputs: a plain op reads its flags in EX and its parity in RR,
   // a corrected op its flags in RC and its parity two cycles before EX.
@@ -283,8 +300,10 @@ bind rn_agu rn_agu_chk u_chk (
     .addr_base_tag       (addr_q.base_tag),
     .rr_valid            (rr_valid_q),
     .rr_fix              (rr_q.fix),
+    .rr_shadow           (rr_q.shadow),
     .rc_valid            (rc_valid_q),
     .rc_fix              (rc_q.fix),
+    .ex_valid            (ex_valid_q),
     .ex_live             (ex_live),
     .ex_fix              (ex_issue_q.fix),
     .ex_base_fix         (ex_issue_q.base_fix),

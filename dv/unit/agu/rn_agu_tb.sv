@@ -144,6 +144,14 @@ module rn_agu_tb;
     ent_idx_t     pld_idx;
   } std_expect_t;
 
+  // Register-file read of an attempt squashed in RR, whose flags arrive in the next cycle
+  typedef struct {
+    bit     valid;
+    src_e   src;
+    ecc_e   ecc;
+    xdata_t base;
+  } read_t;
+
   // A result on one testbench write port: tag in its last execute cycle, then R1 and R2
   typedef struct {
     bit     valid;
@@ -207,6 +215,7 @@ module rn_agu_tb;
   rd_req_t [NUM_RD-1:0] byp_rd_req;
   logic [NUM_RD-1:0] byp_fix;
   logic [1:0] agu_byp_fix;
+  ent_hold_t [1:0] agu_hold;
   tag_valid_t [NUM_WR-1:0] wb_ex;
   wb_t [NUM_WR-1:0] wb_r1;
   wb_t [NUM_WR-1:0] wb_r2;
@@ -278,6 +287,7 @@ module rn_agu_tb;
         .agu_prt_open       (port_open[g]),
         .agu_prt_release    (port_release[g]),
         .agu_prt_revert     (port_revert[g]),
+        .agu_prt_hold       (agu_hold[g]),
         .agu_all_err        (port_err[PART_AGU0+g])
     );
   end
@@ -394,6 +404,7 @@ module rn_agu_tb;
   bit tag_busy[NUM_PREGS];
   int tag_free_at[NUM_PREGS];
   producer_t producers[NumProducers][ProducerWindow];
+  read_t squashed_read[NumPorts];
 
   int slot_hold_until[NUM_LD_TRACK];
   shadow_t m_slot_cancel_next;
@@ -951,6 +962,10 @@ module rn_agu_tb;
           // The scrub of the register may not have landed yet
           if (roll < 45) ops[id].ecc = ECC_SINGLE;
           else if (roll < 55) ops[id].ecc = ECC_DOUBLE;
+        end else if (ops[id].err_on && ops[id].shadow != '0) begin
+          // More flips under a shadow, so that squashed records meet them
+          if (roll < 30) ops[id].ecc = ECC_SINGLE;
+          else if (roll < 34) ops[id].ecc = ECC_DOUBLE;
         end else if (ops[id].err_on) begin
           if (roll < 6) ops[id].ecc = ECC_SINGLE;
           else if (roll < 8) ops[id].ecc = ECC_DOUBLE;
@@ -1070,7 +1085,21 @@ module rn_agu_tb;
     end
   endtask
 
-  // Register-file read results, one cycle after RR: EX of a plain op, RC of a corrected one
+  // A register-file word with the flips of its attempt, and the word after correction
+  function automatic void drive_rf_read(int p, ecc_e ecc, xdata_t base);
+    int bit_a;
+    int bit_b;
+    bit_a = $urandom_range(0, XLEN - 1);
+    bit_b = (bit_a + $urandom_range(1, XLEN - 1)) % XLEN;
+    prf_ecc[p] = '{single_bit: ecc == ECC_SINGLE, double_bit: ecc == ECC_DOUBLE};
+    prf_raw[p] = base;
+    if (ecc != ECC_NONE) prf_raw[p][bit_a] = !prf_raw[p][bit_a];
+    if (ecc == ECC_DOUBLE) prf_raw[p][bit_b] = !prf_raw[p][bit_b];
+    if (ecc != ECC_DOUBLE) prf_fixed[p] = base;
+  endfunction
+
+  // Register-file read results, one cycle after RR: EX of a plain op, RC of a corrected one.
+  // An attempt squashed in RR still gets the flags of its read, which the port must ignore.
   task automatic drive_operands();
     drive_producers();
     for (int p = 0; p < NumPorts; p++) begin
@@ -1097,21 +1126,11 @@ module rn_agu_tb;
       prf_ecc[p] = ecc_flag_t'($urandom_range(0, 3));
       if (id >= 0) begin
         ops[id].syndrome = prf_syndrome[p];
-        if (ops[id].src == SRC_RF) begin
-          int bit_a;
-          int bit_b;
-          bit_a = $urandom_range(0, XLEN - 1);
-          bit_b = (bit_a + $urandom_range(1, XLEN - 1)) % XLEN;
-          prf_ecc[p] = '{
-              single_bit: ops[id].ecc == ECC_SINGLE,
-              double_bit: ops[id].ecc == ECC_DOUBLE
-          };
-          prf_raw[p] = ops[id].base;
-          if (ops[id].ecc != ECC_NONE) prf_raw[p][bit_a] = !prf_raw[p][bit_a];
-          if (ops[id].ecc == ECC_DOUBLE) prf_raw[p][bit_b] = !prf_raw[p][bit_b];
-          if (ops[id].ecc != ECC_DOUBLE) prf_fixed[p] = ops[id].base;
-        end
+        if (ops[id].src == SRC_RF) drive_rf_read(p, ops[id].ecc, ops[id].base);
+      end else if (squashed_read[p].valid && squashed_read[p].src == SRC_RF) begin
+        drive_rf_read(p, squashed_read[p].ecc, squashed_read[p].base);
       end
+      squashed_read[p].valid = 1'b0;
     end
   endtask
 
@@ -1675,6 +1694,7 @@ module rn_agu_tb;
       check_struct("rd_req", p, prf_rd_req[p].valid ? prf_rd_req[p] : '0, exp[p].rd_req);
       if (exp[p].rd_req.valid) check_struct("pld_idx", p, pld_rd_idx[p], exp[p].pld_idx);
       if (port_open[p].any_open !== 1'b1) fail($sformatf("port %0d any_open low", p));
+      check_struct("hold", p, agu_hold[p].valid ? agu_hold[p] : '0, '0);
 
       if (exp[p].ld_cmp.valid && exp[p].ld_cmp.mcheck) hit_cover("load_mcheck");
       if (exp[p].sta_cmp.valid && exp[p].sta_cmp.mcheck) hit_cover("store_mcheck");
@@ -1785,6 +1805,20 @@ module rn_agu_tb;
           end else if (age <= ex && squashed) begin
             hit_cover($sformatf("%s%s_cancel_%s", path_prefix(id), op_kind(id), stage_name(id, age)
                       ));
+            if (age == 1) begin
+              squashed_read[ops[id].port] = '{
+                  valid: 1'b1,
+                  src: ops[id].src,
+                  ecc: ops[id].ecc,
+                  base: ops[id].base
+              };
+            end
+            // A plain address op squashed with a flipped register-file base sends, reverts,
+            // holds and reports nothing.
+            if (!ops[id].fix && ops[id].kind != KIND_DATA && ops[id].src == SRC_RF &&
+                ops[id].ecc == ECC_SINGLE && (age == 1 || age == ex)) begin
+              hit_cover($sformatf("%s_cancel_%s_flipped", op_kind(id), stage_name(id, age)));
+            end
             if (one_thread_flush()) hit_cover("cancel_beside_flush");
             requeue(id, $urandom_range(0, 3));
           end else if (age == ex + 1) begin
@@ -1966,6 +2000,7 @@ module rn_agu_tb;
     for (int p = 0; p < NumPorts; p++) begin
       waitq[p] = {};
       last_grant_fix[p] = 1'b0;
+      squashed_read[p].valid = 1'b0;
       for (int e = 0; e < MAX_ENTRIES; e++) entry_busy[p][e] = 1'b0;
     end
     for (int p = 0; p < 2; p++) begin
@@ -2240,6 +2275,10 @@ module rn_agu_tb;
       // plain path
       "load_cancel_rr",
       "load_cancel_ex",
+      "load_cancel_rr_flipped",
+      "load_cancel_ex_flipped",
+      "store_cancel_rr_flipped",
+      "store_cancel_ex_flipped",
       "data_cancel_rr",
       "data_cancel_ex",
       "src_r1_load",
