@@ -547,12 +547,16 @@ taken from the bypass are not checked.
   resolution and kill or clear, its LSU request and its store data. The
   bound holds however many registers with errors are found in one cycle and
   however many micro-ops of one partition read a flipped register, because
-  every read port corrects its own words. The delay of a micro-op is taken on
-  its own, as the cycles between its completion and the cycle in which it
-  would have completed had the word it read been clean, every other event of
-  the run unchanged. When several registers are found in one cycle, each
-  reader is delayed by its own error alone, and a reader that reads a second
-  flipped register in the same read pays for both at once.
+  every read port corrects its own words. The delay of a micro-op is the
+  number of cycles between its completion and its completion in the same run
+  with every flipped word clean. The bound covers every micro-op that reads a
+  flipped register and every micro-op reissued because of such an error (an
+  epoch sibling, a dependent of either), however many registers are found in
+  one cycle, when the micro-op and the producers it waits for read one
+  flipped register among them. A micro-op that reads both words of one read
+  flipped pays once. Where two flipped registers lie on one chain of
+  dependent micro-ops in flight, the later one is delayed by both, and the
+  bound is not stated for it.
 * The one exception is a micro-op whose execute cycle ``E`` found the error
   when the scrub writes the corrected word of that register into the array
   at the end of ``E``, ``E + 1`` or ``E + 2``. It reissues without the
