@@ -260,6 +260,20 @@ Kill and clear are applied to a group as it is taken from rename and in every
 cycle it spends in a holding register, the park register or DS1. In DS2 they reach only the
 valid bits and branch masks that the partitions store.
 
+``rn_dispatch`` keeps the DS1 capture, the holding registers, the choice of
+the next group, the credits, the source readiness and the entry and payload
+writes. Two modules sit inside it:
+
+* ``rn_dispatch_steer`` steers the DS1 group, checks its credit and ranks its
+  ops per partition.
+* ``rn_dispatch_pick`` holds the free-entry pickers, the promise counts, the
+  DS2 write selects, the reserve and claim thresholds and the park register.
+
+The records that pass between them (promise, write select, check copies and
+the chosen group) are packed structs of ``rn_dispatch_pkg``. The split adds
+no logic and no flop. The flops of the picks, promises, write selects and
+park register are named under ``u_dispatch.u_pick``.
+
 Scheduler partition
 -------------------
 

@@ -4,6 +4,7 @@ rtl/chk/rn_alu_chk.sv
 rtl/chk/rn_bypass_chk.sv
 rtl/chk/rn_cluster_chk.sv
 rtl/chk/rn_dispatch_chk.sv
+rtl/chk/rn_dispatch_pick_chk.sv
 rtl/chk/rn_mdu_chk.sv
 rtl/chk/rn_prf_chk.sv
 rtl/chk/rn_recover_chk.sv

@@ -5,7 +5,9 @@ rtl/rn_age_matrix.sv
 rtl/rn_ram_flop.sv
 rtl/rn_secded_enc.sv
 rtl/rn_secded_dec.sv
+rtl/rn_dispatch_pkg.sv
 rtl/rn_dispatch_steer.sv
+rtl/rn_dispatch_pick.sv
 rtl/rn_dispatch.sv
 rtl/rn_regstat.sv
 rtl/rn_sched_part.sv

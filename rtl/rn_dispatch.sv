@@ -1,6 +1,7 @@
-// Dispatch: steering, credits, free-entry pick, source readiness and entry write.
+// Dispatch: DS1 capture, holding registers, credits, source readiness and entry writes.
 module rn_dispatch
   import rn_pkg::*;
+  import rn_dispatch_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -33,79 +34,25 @@ module rn_dispatch
 );
 
   localparam int Width = DISPATCH_WIDTH;
-  localparam int CountW = $clog2(DISPATCH_WIDTH + 1);
   localparam int CreditW = ENT_IDX_W + 1;
   localparam bit TwoThreads = NUM_THREADS > 1;
 
-  typedef logic [CountW-1:0] count_t;
   typedef logic [CreditW-1:0] credit_t;
 
-  // Index of a thread in the per-thread vectors, zero in a one-thread build
-  function automatic int thread_index(thread_t thread);
-    return TwoThreads ? int'(thread) : 0;
-  endfunction
-
-  // Per-thread picks by a loop over constant indices, so that no read can pass
-  // the end of a one-entry array in the one-thread build.
-  function automatic ent_count_t count_pick(ent_count_t [NUM_THREADS-1:0] counts, thread_t thread);
-    count_pick = '0;
-    for (int t = 0; t < NUM_THREADS; t++) if (thread_t'(t) == thread) count_pick = counts[t];
-  endfunction
-
-  function automatic logic bit_pick(logic [NUM_THREADS-1:0] bits, thread_t thread);
-    bit_pick = 1'b0;
-    for (int t = 0; t < NUM_THREADS; t++) if (thread_t'(t) == thread) bit_pick = bits[t];
-  endfunction
-
-  function automatic dsp_group_t group_pick(dsp_group_t [NUM_THREADS-1:0] groups, thread_t thread);
-    group_pick = '0;
-    for (int t = 0; t < NUM_THREADS; t++) if (thread_t'(t) == thread) group_pick = groups[t];
-  endfunction
-
-  // Count of a thermometer code (bit n set when the count exceeds n)
-  function automatic count_t therm_count(logic [Width-1:0] therm);
-    count_t count;
-    count = '0;
-    for (int n = 1; n <= Width; n++) begin
-      if (therm[n-1] && ((n == Width) || !therm[n])) count = count | count_t'(n);
-    end
-    return count;
-  endfunction
-
-  // Kill drops slots and clear drops mask bits, in every cycle a group is seen.
-  function automatic dsp_group_t group_masked(dsp_group_t group, br_mask_t kill, br_mask_t clear);
-    dsp_group_t result;
-    result = group;
-    for (int i = 0; i < Width; i++) begin
-      result[i].valid   = group[i].valid && !br_killed(group[i].br_mask, kill);
-      result[i].br_mask = br_cleared(group[i].br_mask, clear);
-    end
-    return result;
-  endfunction
-
-  function automatic logic group_present(dsp_group_t group);
-    logic present;
-    present = 1'b0;
-    for (int i = 0; i < Width; i++) present = present | group[i].valid;
-    return present;
-  endfunction
-
   // STAGE REGISTERS AND THEIR VIEWS
-  dsp_group_t                 ds1_slot_q;
-  dsp_group_t                 ds2_slot_q;
-  logic                       recirc_q;  // the DS2 slot holds the stalled DS1 group
-  logic       [    Width-1:0] recirc_op_q;  // the same for each valid op, to select its data
-  logic                       ds2_idle_q;  // the DS2 slot holds a group that did not move
-  part_idx_t  [    Width-1:0] ds2_part_q;
-  dsp_group_t                 ds1_group;
-  dsp_group_t                 ds2_group;
+  dsp_group_t             ds1_slot_q;
+  dsp_group_t             ds2_slot_q;
+  logic                   recirc_q;  // the DS2 slot holds the stalled DS1 group
+  logic       [Width-1:0] recirc_op_q;  // the same for each valid op, to select its data
+  logic                   ds2_idle_q;  // the DS2 slot holds a group that did not move
+  part_idx_t  [Width-1:0] ds2_part_q;
+  dsp_group_t             ds1_group;
+  dsp_group_t             ds2_group;
 
-  // Copies of the recirculation and idle bits keep the fan-out of each small,
-  // one per partition for its picks and one per op for the fields that steering
-  // does not read. The keep attribute stops synthesis from merging the copies.
-  (* keep *)logic       [NUM_PARTS-1:0] ds2_idle_part_q;
-  (* keep *)logic       [NUM_PARTS-1:0] ds2_idle_credit_q;
-  (* keep *)logic       [    Width-1:0] recirc_data_q;
+  // A copy of the recirculation bit per op selects the fields that steering
+  // does not read, which keeps the fan-out of each small. The keep attribute
+  // stops synthesis from merging the copies.
+  (* keep *)logic       [Width-1:0] recirc_data_q;
 
   // Steering reads a recirculating group from a copy of the fields it needs.
   // The DS2 slot itself drives the writes into every partition and payload,
@@ -172,16 +119,18 @@ module rn_dispatch
 
   // WAITING GROUPS
   // Each thread has a holding register for a group taken while it could not
-  // enter DS1. The park register takes a failed DS1 group so that the other
-  // thread can have DS1, and it only ever holds the thread not in DS1.
+  // enter DS1. The park register of the pick module takes a failed DS1 group
+  // so that the other thread can have DS1.
   dsp_group_t [NUM_THREADS-1:0] hold_q;
-  dsp_group_t                   park_q;
-  thread_t                      park_thread_q;
   logic       [NUM_THREADS-1:0] hold_present;
   logic       [NUM_THREADS-1:0] hold_here;  // present and not flushed
   logic       [NUM_THREADS-1:0] offer_here;  // rename's group of the thread is taken
+  dsp_group_t                   park_q;
+  thread_t                      park_thread_q;
+  dsp_count_t [  NUM_PARTS-1:0] park_need_q;
   logic                         park_present;
-  logic                         park_here;
+  logic                         park_here;  // present and not flushed
+  logic                         park_ready;  // the parked group would pass now
 
   // Ready for a thread is a function of flops only, so rename knows before it
   // offers which thread may be sent.
@@ -201,107 +150,22 @@ module rn_dispatch
     end
   end
 
-  assign park_present = TwoThreads && group_present(park_q);
-  assign park_here = park_present && !thread_flushed(rob_all_flush, park_thread_q);
-
   // CREDITS
-  // The entries promised to the DS2 group are counted per partition as the group
-  // leaves DS1, so that the credits start from flops. The count leaves out ops
-  // killed on the way or flushed, and is void when the group did not move.
-  // A DS2 group dropped by a flush of its thread keeps its promise and its picks
-  // for that one cycle. This costs the other thread's DS1 group some credit but
-  // keeps the flush off the pickers.
-  count_t  [NUM_PARTS-1:0] ds2_promised_q;
-  count_t  [NUM_PARTS-1:0] ds2_promised_d;
-  credit_t [NUM_PARTS-1:0] part_credit;
+  // A partition's credit is its free entries less those promised to the DS2
+  // group, both from flops. The reserve and claim thresholds come from the
+  // pick module.
+  dsp_promise_t [NUM_PARTS-1:0]            ds2_promise;
+  credit_t      [NUM_PARTS-1:0]            part_credit;
+  logic         [NUM_PARTS-1:0][Width-1:0] reserve_covers;
 
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
       part_credit[p] = prt_dsp_free_count[p];
-      if (!ds2_idle_credit_q[p]) begin
-        part_credit[p] = prt_dsp_free_count[p] - credit_t'(ds2_promised_q[p]);
+      if (!ds2_promise[p].idle) begin
+        part_credit[p] = prt_dsp_free_count[p] - credit_t'(ds2_promise[p].count);
       end
     end
   end
-
-  // RESERVE AND CLAIM
-  // A thread holds its entries and what its DS2 group was promised. A group may
-  // not take what the other thread's reserve still owes it, nor, while the other
-  // thread's parked group would fit beside its own entries, what that group
-  // needs. The parked group is let back into DS1 early when it would pass now.
-  // Each floored difference is split into two plain compares, with the
-  // partition counts on one side and the small dispatch terms on the other.
-  // They are worked out for either thread in DS1 and chosen by a copy of the
-  // turn flop at the end, so that no subtract chain or turn fan-out sits in
-  // front of the steering or the choice of the next group.
-  count_t  [  NUM_PARTS-1:0]                           park_need_q;
-  logic    [  NUM_PARTS-1:0][    Width-1:0]            reserve_covers;
-  logic    [  NUM_PARTS-1:0]                           park_fits;
-  logic                                                park_ready;
-  logic    [NUM_THREADS-1:0][NUM_PARTS-1:0][Width-1:0] covers_by_turn;
-  logic    [NUM_THREADS-1:0][NUM_PARTS-1:0]            fits_by_turn;
-  (* keep *)thread_t                                             turn_credit_q;
-  (* keep *)thread_t                                             ds2_thread_credit_q;
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      for (int p = 0; p < NUM_PARTS; p++) begin
-        int   free;
-        int   reserve;
-        int   promised;
-        int   own_count;
-        int   other_count;
-        int   own_ds2;
-        int   other_ds2;
-        int   need;
-        logic claim;
-
-        free = int'(prt_dsp_free_count[p]);
-        reserve = (int'(rcv_dsp_reserve) < part_reserve_max(p)) ? int'(rcv_dsp_reserve) :
-            part_reserve_max(p);
-        promised = ds2_idle_credit_q[p] ? 0 : int'(ds2_promised_q[p]);
-        own_count = int'(prt_dsp_thread_count[p][t]);
-        other_count = int'(count_pick(prt_dsp_thread_count[p], thread_of(!thread_t'(t))));
-        own_ds2 = (ds2_thread_credit_q == thread_t'(t)) ? promised : 0;
-        other_ds2 = (ds2_thread_credit_q == thread_of(!thread_t'(t))) ? promised : 0;
-        need = int'(park_need_q[p]);
-
-        // Partition inputs on the left, the small dispatch terms on the right. While
-        // a group is parked, a DS2 group holding credit is of the turn's thread,
-        // because the turn passes to the other thread only in a cycle that takes the
-        // parked group or leaves DS2 without credit. The claim therefore leaves out
-        // the other thread's DS2 entries.
-        claim = park_here && (need > 0) && (other_count <= part_entries(p) - need) &&
-            (own_count - other_count - reserve >= need - own_ds2 - part_entries(p));
-
-        for (int n = 0; n < Width; n++) begin
-          covers_by_turn[t][p][n] = free >= promised + n + 1;
-          if (TwoThreads) begin
-            covers_by_turn[t][p][n] = covers_by_turn[t][p][n]
-                                      && (free + other_count - reserve
-                                          >= promised - other_ds2 + n + 1)
-                                      && (!claim || (free >= promised + need + n + 1));
-          end
-        end
-        fits_by_turn[t][p] = (need == 0)
-                             || ((free >= promised + need)
-                                 && (free + own_count - reserve >= promised - own_ds2 + need));
-      end
-    end
-  end
-
-  always_comb begin
-    reserve_covers = '0;
-    park_fits = '0;
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      if (thread_of(turn_credit_q) == thread_t'(t)) begin
-        reserve_covers = covers_by_turn[t];
-        park_fits = fits_by_turn[t];
-      end
-    end
-  end
-
-  assign park_ready = &park_fits;
 
   // NEXT DS1 GROUP
   // The choice is made from flops and rename's offer, and the late check result
@@ -419,7 +283,7 @@ module rn_dispatch
   // and ranks each among them.
   logic  [    Width-1:0]                       ds1_live;
   logic  [NUM_PARTS-1:0][Width-1:0]            ds1_live_need;
-  logic  [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds2_rank_sel_d;
+  logic  [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds1_rank_sel;
   uop_e  [    Width-1:0]                       ds1_uop;
   preg_t [    Width-1:0][      1:0]            ds1_src_tag;
   preg_t [    Width-1:0]                       ds1_dest_tag;
@@ -452,7 +316,7 @@ module rn_dispatch
       .ds1_part      (ds1_part),
       .ds1_credit_ok (ds1_credit_ok),
       .ds1_live_need (ds1_live_need),
-      .ds1_rank_sel  (ds2_rank_sel_d)
+      .ds1_rank_sel  (ds1_rank_sel)
   );
 
 
@@ -485,7 +349,6 @@ module rn_dispatch
   dsp_group_t                  ds1_slot_d;
   dsp_group_t                  ds2_slot_d;
   thread_t                     turn_d;
-  thread_t                     turn_credit_d;
 
   for (genvar c = 0; c < FailCopies; c++) begin : g_fail
     assign ds1_fail_copy[c] = ds1_occupied && !ds1_credit_ok && !thread_flushed(
@@ -497,7 +360,6 @@ module rn_dispatch
   assign ds1_slot_load = ds1_load_copy[FailSlot];
   assign recirc_d      = ds1_fail_copy[FailRecirc] && !park_possible;
   assign turn_d        = (ds1_slot_load && choice_valid) ? choice_thread : turn_q;
-  assign turn_credit_d = (ds1_load_copy[FailTurn] && choice_valid) ? choice_thread : turn_credit_q;
 
   always_comb begin
     ds1_slot_d = group_masked(choice_group, rcv_all_kill_mask, rcv_all_clear_mask);
@@ -516,9 +378,7 @@ module rn_dispatch
       recirc_op_q <= '0;
       ds2_idle_q <= 1'b0;
       turn_q <= 1'b0;
-      turn_credit_q <= 1'b0;
       turn_fail_q <= '0;
-      ds2_thread_credit_q <= 1'b0;
       ds2_slot_thread_q <= 1'b0;
     end else begin
       ds1_slot_q <= ds1_slot_d;
@@ -526,14 +386,12 @@ module rn_dispatch
       recirc_q <= recirc_d;
       ds2_idle_q <= ds1_fail_copy[FailRecirc];
       turn_q <= thread_of(turn_d);
-      turn_credit_q <= thread_of(turn_credit_d);
       for (int c = 0; c < FailCopies; c++) begin
         if (ds1_load_copy[c] && choice_valid) begin
           turn_fail_q[c] <= thread_of(choice_thread);
         end
       end
-      ds2_thread_credit_q <= ds1_thread;
-      ds2_slot_thread_q   <= ds1_thread;
+      ds2_slot_thread_q <= ds1_thread;
       for (int i = 0; i < Width; i++) begin
         recirc_op_q[i] <= recirc_d && ds2_slot_d[i].valid;
       end
@@ -542,10 +400,8 @@ module rn_dispatch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ds2_idle_part_q   <= '0;
-      ds2_idle_credit_q <= '0;
-      recirc_data_q     <= '0;
-      ds2_steer_q       <= '0;
+      recirc_data_q <= '0;
+      ds2_steer_q   <= '0;
     end else begin
       for (int i = 0; i < Width; i++) begin
         ds2_steer_q[i].valid    <= ds2_slot_d[i].valid;
@@ -553,11 +409,7 @@ module rn_dispatch
         ds2_steer_q[i].src1_tag <= ds2_slot_d[i].src1_tag;
         ds2_steer_q[i].src2_tag <= ds2_slot_d[i].src2_tag;
         ds2_steer_q[i].dest_tag <= ds2_slot_d[i].dest_tag;
-      end
-      ds2_idle_part_q   <= {NUM_PARTS{ds1_fail_copy[FailPick]}};
-      ds2_idle_credit_q <= {NUM_PARTS{ds1_fail_copy[FailCredit]}};
-      for (int i = 0; i < Width; i++) begin
-        recirc_data_q[i] <= recirc_d && ds2_slot_d[i].valid;
+        recirc_data_q[i]        <= recirc_d && ds2_slot_d[i].valid;
       end
     end
   end
@@ -596,47 +448,49 @@ module rn_dispatch
     end
   end
 
-  // PARK REGISTER
-  // When the other thread may take DS1, the park register is either empty or
-  // its group is the one leaving, so it takes the DS1 group as data and keeps it
-  // if the check fails. The needs of that group are kept for the claim.
-  dsp_group_t                 park_d;
-  thread_t                    park_thread_d;
-  count_t     [NUM_PARTS-1:0] park_need_d;
+  // PICKS, RESERVE AND PARK
+  dsp_check_t                  ds1_check;
+  dsp_choice_t                 ds1_choice;
+  dsp_select_t [NUM_PARTS-1:0] ds2_select;
+  logic        [    Width-1:0] ds2_pick_ok;
 
-  always_comb begin
-    if (park_possible) begin
-      park_d        = ds2_slot_d;
-      park_thread_d = ds1_thread;
-      park_need_d   = ds2_promised_d;
-      for (int i = 0; i < Width; i++) begin
-        park_d[i].valid = ds2_slot_d[i].valid && ds1_fail_copy[FailPark];
-      end
-    end else begin
-      park_d        = group_masked(park_q, rcv_all_kill_mask, rcv_all_clear_mask);
-      park_thread_d = park_thread_q;
-      park_need_d   = park_need_q;
-      for (int i = 0; i < Width; i++) begin
-        park_d[i].valid = park_d[i].valid && park_here
-                          && !(ds1_load_copy[FailTurn] && choice_valid && choice_park);
-      end
-    end
-    if (!TwoThreads) begin
-      for (int i = 0; i < Width; i++) park_d[i].valid = 1'b0;
-    end
-  end
+  assign ds1_check.fail_pick   = ds1_fail_copy[FailPick];
+  assign ds1_check.fail_credit = ds1_fail_copy[FailCredit];
+  assign ds1_check.fail_write  = ds1_fail_copy[FailWrite];
+  assign ds1_check.fail_park   = ds1_fail_copy[FailPark];
+  assign ds1_check.load_turn   = ds1_load_copy[FailTurn];
+  assign ds1_choice.valid      = choice_valid;
+  assign ds1_choice.thread     = choice_thread;
+  assign ds1_choice.park       = choice_park;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      park_q        <= '0;
-      park_thread_q <= 1'b0;
-      park_need_q   <= '0;
-    end else begin
-      park_q        <= park_d;
-      park_thread_q <= thread_of(park_thread_d);
-      park_need_q   <= park_need_d;
-    end
-  end
+  rn_dispatch_pick u_pick (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rob_all_flush       (rob_all_flush),
+      .rcv_all_kill_mask   (rcv_all_kill_mask),
+      .rcv_all_clear_mask  (rcv_all_clear_mask),
+      .prt_dsp_valid_vec   (prt_dsp_valid_vec),
+      .prt_dsp_free_count  (prt_dsp_free_count),
+      .prt_dsp_thread_count(prt_dsp_thread_count),
+      .rcv_dsp_reserve     (rcv_dsp_reserve),
+      .ds1_thread          (ds1_thread),
+      .ds1_live_need       (ds1_live_need),
+      .ds1_rank_sel        (ds1_rank_sel),
+      .ds1_check           (ds1_check),
+      .ds1_choice          (ds1_choice),
+      .park_possible       (park_possible),
+      .ds2_slot_d          (ds2_slot_d),
+      .reserve_covers      (reserve_covers),
+      .ds2_promise         (ds2_promise),
+      .ds2_select          (ds2_select),
+      .ds2_pick_ok         (ds2_pick_ok),
+      .park_q              (park_q),
+      .park_thread_q       (park_thread_q),
+      .park_need_q         (park_need_q),
+      .park_present        (park_present),
+      .park_here           (park_here),
+      .park_ready          (park_ready)
+  );
 
   // DS1 PARTITION AND DS3 REGISTERS
   // Like the group itself, its partitions are kept beside the new read in every
@@ -665,164 +519,12 @@ module rn_dispatch
     end
   end
 
-  // DS1 FREE-ENTRY PICK
-  // The picks are made one stage early, from the valid vectors at the start of
-  // the cycle less the entries that the DS2 group writes at its end. Entries
-  // freed at the end of this cycle are left to the next group, which the credit
-  // check already assumes. A group that did not move writes nothing, so each
-  // partition also picks from the valid vector alone, and the idle bit
-  // chooses between the two at the end instead of gating every free bit.
-  logic     [NUM_PARTS-1:0][      Width-1:0]                  part_pick_valid;
-  ent_idx_t [NUM_PARTS-1:0][      Width-1:0]                  part_pick_idx;
-  logic     [NUM_PARTS-1:0][      Width-1:0][MAX_ENTRIES-1:0] part_pick_onehot;
-  logic     [NUM_PARTS-1:0][      Width-1:0]                  ds2_pick_valid_q;
-  ent_idx_t [NUM_PARTS-1:0][      Width-1:0]                  ds2_pick_idx_q;
-  logic     [NUM_PARTS-1:0][      Width-1:0][MAX_ENTRIES-1:0] ds2_pick_onehot_q;
-  logic     [NUM_PARTS-1:0][      Width-1:0]                  ds2_pick_used_q;
-  logic     [NUM_PARTS-1:0][MAX_ENTRIES-1:0]                  ds2_taken_moved;
-
-  // A DS2 group that moved takes the first picks of each partition, as many as
-  // it was promised there. The picks are kept one-hot and the promise as a
-  // thermometer, so that the taken vector is one AND-OR level after flops.
-  always_comb begin
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      ds2_taken_moved[p] = '0;
-      for (int k = 0; k < Width; k++) begin
-        ds2_taken_moved[p] = ds2_taken_moved[p] |
-            (ds2_pick_onehot_q[p][k] & {MAX_ENTRIES{ds2_pick_used_q[p][k]}});
-      end
-    end
-  end
-
-  for (genvar p = 0; p < NUM_PARTS; p++) begin : g_pick
-    localparam int Entries = part_entries(p);
-
-    logic [Entries-1:0] free_moved;
-    logic [Entries-1:0] free_recirc;
-    logic [Width-1:0] valid_moved;
-    logic [Width-1:0] valid_recirc;
-    ent_idx_t [Width-1:0] idx_moved;
-    ent_idx_t [Width-1:0] idx_recirc;
-    logic [Width-1:0][Entries-1:0] onehot_moved;
-    logic [Width-1:0][Entries-1:0] onehot_recirc;
-
-    assign free_moved  = ~prt_dsp_valid_vec[p][Entries-1:0] & ~ds2_taken_moved[p][Entries-1:0];
-    assign free_recirc = ~prt_dsp_valid_vec[p][Entries-1:0];
-
-    rn_prefix_pick #(
-        .NUM_ENTRIES(Entries),
-        .NUM_PICKS  (Width),
-        .IDX_W      (ENT_IDX_W)
-    ) u_pick (
-        .free_vec   (free_moved),
-        .pick_valid (valid_moved),
-        .pick_onehot(onehot_moved),
-        .pick_idx   (idx_moved)
-    );
-
-    rn_prefix_pick #(
-        .NUM_ENTRIES(Entries),
-        .NUM_PICKS  (Width),
-        .IDX_W      (ENT_IDX_W)
-    ) u_pick_recirc (
-        .free_vec   (free_recirc),
-        .pick_valid (valid_recirc),
-        .pick_onehot(onehot_recirc),
-        .pick_idx   (idx_recirc)
-    );
-
-    assign part_pick_valid[p] = ds2_idle_part_q[p] ? valid_recirc : valid_moved;
-    assign part_pick_idx[p]   = ds2_idle_part_q[p] ? idx_recirc : idx_moved;
-
-    for (genvar k = 0; k < Width; k++) begin : g_onehot
-      logic [Entries-1:0] onehot;
-      assign onehot = ds2_idle_part_q[p] ? onehot_recirc[k] : onehot_moved[k];
-      if (Entries < MAX_ENTRIES) begin : g_pad
-        assign part_pick_onehot[p][k] = {{(MAX_ENTRIES - Entries) {1'b0}}, onehot};
-      end else begin : g_full
-        assign part_pick_onehot[p][k] = onehot;
-      end
-    end
-  end
-
-  // DS2 PROMISES
-  // The thermometer count is the pick-used vector as it stands, and the binary
-  // count is two gate levels after it instead of an adder after the steering.
-  always_comb begin
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      ds2_promised_d[p] = therm_count(ds1_live_need[p]);
-    end
-  end
-
+  // DS2 PARTITIONS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ds2_part_q     <= '0;
-      ds2_promised_q <= '0;
+      ds2_part_q <= '0;
     end else begin
-      ds2_part_q     <= ds1_part;
-      ds2_promised_q <= ds2_promised_d;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    ds2_pick_valid_q  <= part_pick_valid;
-    ds2_pick_idx_q    <= part_pick_idx;
-    ds2_pick_onehot_q <= part_pick_onehot;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ds2_pick_used_q <= '0;
-    end else begin
-      ds2_pick_used_q <= ds1_live_need;
-    end
-  end
-
-  // DS2 WRITE SELECTS
-  // The rank of each op among the ops of its partition is registered one-hot,
-  // one set of flops per partition. Each partition's write valid and index
-  // then come from its own flops and not from the shared partition field,
-  // whose fan-out to every write decoder was too slow. The idle bit is copied
-  // per partition for the same reason.
-  logic [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds2_rank_sel_q;  // partition, op, pick
-  (* keep *) logic [NUM_PARTS-1:0] ds2_idle_write_q;
-
-  // Each partition takes the thread of its writes from a copy of its own. The
-  // partition's thread counts and age matrix decode it, and one flop for all of
-  // them was too slow.
-  (* keep *) thread_t [NUM_PARTS-1:0] ds2_thread_part_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ds2_rank_sel_q    <= '0;
-      ds2_idle_write_q  <= '0;
-      ds2_thread_part_q <= '0;
-    end else begin
-      ds2_rank_sel_q    <= ds2_rank_sel_d;
-      ds2_idle_write_q  <= {NUM_PARTS{ds1_fail_copy[FailWrite]}};
-      ds2_thread_part_q <= {NUM_PARTS{ds1_thread}};
-    end
-  end
-
-  // DS2 ENTRY INDEX
-  logic     [NUM_PARTS-1:0][Width-1:0] ds2_part_write;
-  ent_idx_t [NUM_PARTS-1:0][Width-1:0] ds2_entry_idx;
-  logic     [    Width-1:0]            ds2_pick_ok;
-
-  always_comb begin
-    ds2_pick_ok = '0;
-    for (int p = 0; p < NUM_PARTS; p++) begin
-      for (int i = 0; i < Width; i++) begin
-        ds2_part_write[p][i] = (|ds2_rank_sel_q[p][i]) && !ds2_idle_write_q[p] &&
-            !thread_flushed(rob_all_flush, ds2_thread_part_q[p]);
-        ds2_entry_idx[p][i] = '0;
-        for (int k = 0; k < Width; k++) begin
-          if (ds2_rank_sel_q[p][i][k]) begin
-            ds2_entry_idx[p][i] = ds2_entry_idx[p][i] | ds2_pick_idx_q[p][k];
-            ds2_pick_ok[i] = ds2_pick_ok[i] | ds2_pick_valid_q[p][k];
-          end
-        end
-      end
+      ds2_part_q <= ds1_part;
     end
   end
 
@@ -925,12 +627,12 @@ module rn_dispatch
 
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int i = 0; i < Width; i++) begin
-        dsp_prt_write[p][i].valid = ds2_part_write[p][i];
-        dsp_prt_write[p][i].idx = ds2_entry_idx[p][i];
+        dsp_prt_write[p][i].valid = ds2_select[p].write[i];
+        dsp_prt_write[p][i].idx = ds2_select[p].idx[i];
         dsp_prt_write[p][i].ent = ds2_entry[i];
-        dsp_prt_write[p][i].ent.thread = thread_of(ds2_thread_part_q[p]);
+        dsp_prt_write[p][i].ent.thread = thread_of(ds2_select[p].thread);
         dsp_pld_write[p][i].valid = dsp_prt_write[p][i].valid;
-        dsp_pld_write[p][i].idx = ds2_entry_idx[p][i];
+        dsp_pld_write[p][i].idx = ds2_select[p].idx[i];
         dsp_pld_write[p][i].data = ds2_payload[i];
       end
     end

@@ -1,6 +1,7 @@
-// Bound checker of dispatch: handshake, whole-group moves, threads, park, reserve and entry writes.
+// Bound checker of dispatch: handshake, whole-group moves, threads, park return, reserve and writes.
 module rn_dispatch_chk
   import rn_pkg::*;
+  import rn_dispatch_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -21,29 +22,23 @@ module rn_dispatch_chk
     input ent_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_prt_write,
     input pld_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_pld_write,
 
-    input dsp_group_t [NUM_THREADS-1:0] hold_q,
-    input dsp_group_t park_q,
-    input thread_t park_thread_q,
-    input logic [NUM_PARTS-1:0][$clog2(DISPATCH_WIDTH+1)-1:0] park_need_q,
-    input logic park_ready,
-    input thread_t turn_q,
-    input dsp_group_t ds1_slot_q,
-    input dsp_group_t ds1_group,
-    input dsp_group_t ds2_group,
-    input part_idx_t [DISPATCH_WIDTH-1:0] ds2_part_q,
-    input logic [DISPATCH_WIDTH-1:0] ds2_write,
-    input logic [DISPATCH_WIDTH-1:0] ds2_pick_ok,
-    input logic [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0][MAX_ENTRIES-1:0] part_pick_onehot,
-    input logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] ds2_taken_moved,
-    input logic ds2_idle_q,
-    input part_idx_t [DISPATCH_WIDTH-1:0] ds1_part,
-    input logic [NUM_PARTS-1:0][$clog2(DISPATCH_WIDTH+1)-1:0] ds2_promised_q,
-    input logic [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] ds2_pick_used_q,
-    input thread_t ds2_slot_thread_q,
-    input logic park_here,
-    input logic [NUM_PARTS-1:0] ds2_idle_credit_q,
-    input thread_t ds2_thread_credit_q,
-    input thread_t turn_credit_q
+    input dsp_group_t   [   NUM_THREADS-1:0] hold_q,
+    input dsp_group_t                        park_q,
+    input thread_t                           park_thread_q,
+    input dsp_count_t   [     NUM_PARTS-1:0] park_need_q,
+    input logic                              park_ready,
+    input thread_t                           turn_q,
+    input dsp_group_t                        ds1_slot_q,
+    input dsp_group_t                        ds1_group,
+    input dsp_group_t                        ds2_group,
+    input part_idx_t    [DISPATCH_WIDTH-1:0] ds2_part_q,
+    input logic         [DISPATCH_WIDTH-1:0] ds2_write,
+    input logic         [DISPATCH_WIDTH-1:0] ds2_pick_ok,
+    input dsp_select_t  [     NUM_PARTS-1:0] ds2_select,
+    input logic                              ds2_idle_q,
+    input part_idx_t    [DISPATCH_WIDTH-1:0] ds1_part,
+    input dsp_promise_t [     NUM_PARTS-1:0] ds2_promise,
+    input thread_t                           ds2_slot_thread_q
 );
 
   localparam int Width = DISPATCH_WIDTH;
@@ -65,11 +60,6 @@ module rn_dispatch_chk
     end
     return 1'b1;
   endfunction
-
-  // Entries that the DS2 group writes, as the pick sees them
-  logic [NUM_PARTS-1:0][MAX_ENTRIES-1:0] ds2_taken;
-
-  assign ds2_taken = ds2_idle_q ? '0 : ds2_taken_moved;
 
   logic [Width-1:0] ds1_valid;
   logic [Width-1:0] ds1_survivor;
@@ -124,9 +114,6 @@ module rn_dispatch_chk
     assert property (@(posedge clk) disable iff (!rst_n) group_of_thread(hold_q[t], thread_t'(t)));
   end
 
-  a_park_one_thread :
-  assert property (@(posedge clk) disable iff (!rst_n) group_of_thread(park_q, park_thread_q));
-
   a_ds1_one_thread :
   assert property (@(posedge clk) disable iff (!rst_n) group_of_thread(ds1_group, ds1_thread));
 
@@ -134,28 +121,6 @@ module rn_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n) group_of_thread(
       ds2_group, ds2_slot_thread_q
   ));
-
-  // The park register and DS1 never hold the same thread, and with one thread
-  // the park register stays empty.
-  if (NUM_THREADS > 1) begin : g_park_thread
-    a_park_other_thread :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      park_present |-> park_thread_q != ds1_thread);
-  end else begin : g_park_unused
-    a_park_empty :
-    assert property (@(posedge clk) disable iff (!rst_n) !park_present);
-  end
-
-  // While a group is parked, a DS2 group holding credit is of the turn's
-  // thread, which the claim test relies on.
-  if (NUM_THREADS > 1) begin : g_claim_credit
-    for (genvar p = 0; p < NUM_PARTS; p++) begin : g_part
-      a_claim_credit_own :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        park_here && !ds2_idle_credit_q[p] && ds2_promised_q[p] != '0 |->
-          ds2_thread_credit_q == turn_credit_q);
-    end
-  end
 
   // HANDSHAKE
   // Each ready bit is a function of flops: the init and registered flush inputs
@@ -401,16 +366,10 @@ module rn_dispatch_chk
     a_promise_kept :
     assert property (@(posedge clk) disable iff (!rst_n) promised <= int'(prt_dsp_free_count[p]));
 
-    // PROMISE BOOKKEEPING
-    // The promise counts the ops of the DS2 group that survived to DS2, and
-    // the picks it takes are its first picks.
+    // The promise counts the ops of the DS2 group that survived to DS2.
     a_promise_counted :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !ds2_idle_q |-> int'(ds2_promised_q[p]) == promised);
-
-    a_promise_picks :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ds2_pick_used_q[p] == Width'((1 << int'(ds2_promised_q[p])) - 1));
+      !ds2_idle_q |-> int'(ds2_promise[p].count) == promised);
 
     // Valid entries of both threads and free entries make up the partition.
     int held_total;
@@ -437,6 +396,11 @@ module rn_dispatch_chk
           p
       )));
 
+      a_write_selected :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (dsp_prt_write[p][i].valid == ds2_select[p].write[i])
+        && (!dsp_prt_write[p][i].valid || (dsp_prt_write[p][i].idx == ds2_select[p].idx[i])));
+
       a_payload_with_entry :
       assert property (@(posedge clk) disable iff (!rst_n)
         (dsp_pld_write[p][i].valid == dsp_prt_write[p][i].valid)
@@ -460,41 +424,6 @@ module rn_dispatch_chk
         assert property (@(posedge clk) disable iff (!rst_n)
           !(dsp_prt_write[p][i].valid && dsp_prt_write[p][j].valid
             && (dsp_prt_write[p][i].idx == dsp_prt_write[p][j].idx)));
-      end
-    end
-
-    // The entries kept from the next pick are exactly those the DS2 group writes.
-    logic [MAX_ENTRIES-1:0] written_entries;
-
-    always_comb begin
-      written_entries = '0;
-      for (int i = 0; i < Width; i++) begin
-        if (dsp_prt_write[p][i].valid) written_entries[dsp_prt_write[p][i].idx] = 1'b1;
-      end
-    end
-
-    a_taken_written :
-    assert property (@(posedge clk) disable iff (!rst_n) !thread_flushed(
-        rob_all_flush, ds2_slot_thread_q
-    ) |-> ds2_taken[p] == written_entries);
-
-    // The picks of one partition are free entries and distinct.
-    for (genvar k = 0; k < Width; k++) begin : g_pick
-      a_pick_free :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        (part_pick_onehot[p][k] & prt_dsp_valid_vec[p]) == '0);
-
-      a_pick_not_taken :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        (part_pick_onehot[p][k] & ds2_taken[p]) == '0);
-
-      a_pick_onehot :
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(part_pick_onehot[p][k]));
-
-      for (genvar m = k + 1; m < Width; m++) begin : g_pair
-        a_picks_distinct :
-        assert property (@(posedge clk) disable iff (!rst_n)
-          (part_pick_onehot[p][k] & part_pick_onehot[p][m]) == '0);
       end
     end
   end
@@ -529,15 +458,9 @@ bind rn_dispatch rn_dispatch_chk u_dispatch_chk (
     .ds2_part_q          (ds2_part_q),
     .ds2_write           (ds2_write),
     .ds2_pick_ok         (ds2_pick_ok),
-    .part_pick_onehot    (part_pick_onehot),
-    .ds2_taken_moved     (ds2_taken_moved),
+    .ds2_select          (ds2_select),
     .ds2_idle_q          (ds2_idle_q),
     .ds1_part            (ds1_part),
-    .ds2_promised_q      (ds2_promised_q),
-    .ds2_pick_used_q     (ds2_pick_used_q),
-    .ds2_slot_thread_q   (ds2_slot_thread_q),
-    .park_here           (park_here),
-    .ds2_idle_credit_q   (ds2_idle_credit_q),
-    .ds2_thread_credit_q (ds2_thread_credit_q),
-    .turn_credit_q       (turn_credit_q)
+    .ds2_promise         (ds2_promise),
+    .ds2_slot_thread_q   (ds2_slot_thread_q)
 );
