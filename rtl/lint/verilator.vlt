@@ -11,10 +11,11 @@ lint_off -rule UNUSEDPARAM -file "*/rn_sched_part.sv" -match "*PART_ID*"
 // nothing while reset is asserted.
 lint_off -rule UNUSEDSIGNAL -file "*/rn_payload.sv" -match "*rst_n*"
 
-// rn_dispatch: the one-hot picks and the pick-valid bit per op are read only
-// by the bound checker, which proves every written op had a free entry.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_dispatch.sv" -match "*part_pick_onehot*"
+// rn_dispatch: the pick-valid bit per op and the needs of the parked group
+// are read only by the bound checker, which proves every written op had a free
+// entry and recomputes the claim.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_dispatch.sv" -match "*ds2_pick_ok*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_dispatch.sv" -match "*park_need_q*"
 
 // rn_mdu: the MDU payload holds no immediate or branch fields that the port uses, only the op.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_mdu.sv" -match "*'pld_mdu_rd_data'*"
