@@ -1,8 +1,9 @@
-// Unit testbench of dispatch with the register status and the free-entry pickers, on two threads.
+// Unit testbench of dispatch with the register status and the free-entry pickers, on one or two threads.
 module rn_dispatch_tb;
   import rn_pkg::*;
 
   localparam int Width = DISPATCH_WIDTH;
+  localparam bit TwoThreads = NUM_THREADS > 1;
   localparam int Cycles = 20000;
   localparam int WatchdogCycles = Cycles + 2000;
   localparam int StallLimit = 3000;
@@ -157,8 +158,30 @@ module rn_dispatch_tb;
     COV_RESERVE_DS2_HELD,
     COV_RESERVE_ZERO_FULL,
     COV_STARVE_PASS,
+    COV_RESERVE_IGNORED,
+    COV_THREAD_BIT_IGNORED,
     COV_LAST
   } cover_e;
+
+  // Cover points that only one of the builds can reach. The second thread
+  // brings the park register, the turn rule, the reserve and the flush of one
+  // thread. With one thread the reserve field and the thread bits of rename
+  // are ignored instead.
+  function automatic bit cover_applies(cover_e point);
+    case (point)
+      COV_HOLD_BOTH, COV_OFFER_SWITCHED, COV_THREAD1_WRITE, COV_THREAD_SWITCH, COV_TURN_EMPTY,
+      COV_FLUSH_ONE, COV_FLUSH_OTHER_WRITES, COV_FLUSH_OTHER_MOVES, COV_FLUSH_OTHER_STUCK,
+      COV_FLUSH_HOLD_KEPT, COV_FLUSH_ONE_KILL, COV_FLUSH_ONE_CANCEL, COV_FLUSH_REN_KEPT, COV_PARK,
+      COV_PARK_SWAP, COV_PARK_RETURN_PASS, COV_PARK_RETURN_ALONE, COV_PARK_WAITS, COV_PARK_KILLED,
+      COV_PARK_KILL_PART, COV_PARK_CLEAR, COV_PARK_FLUSH, COV_PARK_OTHER_FLUSH,
+      COV_PARK_FLUSH_REQUEST, COV_PARK_FAILS_AGAIN, COV_CLAIM_STALL, COV_OTHER_STREAMS,
+      COV_RESERVE_STALL, COV_RESERVE_CLAMPED, COV_RESERVE_HELD_OFFSET, COV_RESERVE_DS2_HELD,
+      COV_STARVE_PASS:
+      return TwoThreads;
+      COV_RESERVE_IGNORED, COV_THREAD_BIT_IGNORED: return !TwoThreads;
+      default: return 1'b1;
+    endcase
+  endfunction
 
   int                         cover_count     [ COV_LAST];
 
@@ -233,9 +256,10 @@ module rn_dispatch_tb;
     return 1'b0;
   endfunction
 
-  // A flush bit per thread, as the ROB gives it
+  // A flush bit per thread, as the ROB gives it. The model keeps two thread
+  // slots, and the second is never used in the one-thread build.
   function automatic bit flushed(thread_vec_t flush, int thread);
-    return flush[thread] == 1'b1;
+    return (thread < NUM_THREADS) && (flush[thread] == 1'b1);
   endfunction
 
   function automatic dsp_group_t apply_masks(dsp_group_t group, br_mask_t kill, br_mask_t clear);
@@ -255,9 +279,11 @@ module rn_dispatch_tb;
   int reserve_value;  // the APB field, as rn_recover drives it
 
   // A partition's reserve: the field, capped so that two reserves fit in the
-  // partition and one thread can still take a whole group into it
+  // partition and one thread can still take a whole group into it. With one
+  // thread there is no reserve, whatever the field holds.
   function automatic int reserve_of(int p);
     int reserve = reserve_value;
+    if (!TwoThreads) return 0;
     if (reserve > part_entries(p) / 2) reserve = part_entries(p) / 2;
     if (reserve > part_entries(p) - Width) reserve = part_entries(p) - Width;
     return reserve;
@@ -423,6 +449,9 @@ module rn_dispatch_tb;
         if (need[p] > 0 && reserve_value == 0 && credit[p] == need[p]) begin
           cover_count[COV_RESERVE_ZERO_FULL]++;
         end
+        if (!TwoThreads && need[p] > 0 && reserve_value > 0 && credit[p] == need[p]) begin
+          cover_count[COV_RESERVE_IGNORED]++;
+        end
 
         // the parked group against its own reserve rule, from the same state
         keep_park_other = reserve - held[1-ref_park_thread];
@@ -526,6 +555,12 @@ module rn_dispatch_tb;
     return mask;
   endfunction
 
+  // The thread bit of a valid slot. With one thread rename may drive either
+  // value, which dispatch ignores.
+  function automatic thread_t slot_thread(int thread);
+    return TwoThreads ? thread_t'(thread) : thread_t'($urandom_range(1));
+  endfunction
+
   // The thread bits of empty slots are random, because only valid slots name
   // the thread of a group.
   function automatic dsp_group_t random_group(int thread, mix_e mix);
@@ -543,7 +578,7 @@ module rn_dispatch_tb;
       for (int i = 0; i < Width; i++) begin
         if (mix == MIX_FEW_MUL && i >= muls) break;
         group[i].valid = 1'b1;
-        group[i].thread = thread_t'(thread);
+        group[i].thread = slot_thread(thread);
         group[i].uop = UOP_MUL;
         group[i].br_mask = random_mask() | shadow;
         group[i].rob_idx = rob_idx_t'(next_rob[thread]);
@@ -571,7 +606,7 @@ module rn_dispatch_tb;
       end
       if ($urandom_range(99) < 10) continue;
       group[i].valid = 1'b1;
-      group[i].thread = thread_t'(thread);
+      group[i].thread = slot_thread(thread);
       group[i].imm = $urandom();
       group[i].br_mask = random_mask() | shadow;
       group[i].rob_idx = rob_idx_t'(next_rob[thread]);
@@ -668,6 +703,8 @@ module rn_dispatch_tb;
       thread_bias = (choice == 0) ? 50 : (choice == 1) ? 10 : (choice == 2) ? 90 : 0;
       choice = $urandom_range(19);
       mode = (cycle < 1000 || choice < 14) ? MODE_MIXED : (choice < 17) ? MODE_STARVE : MODE_BLOCK;
+      // Both stress mixes set one thread against the other.
+      if (!TwoThreads) mode = MODE_MIXED;
       ren_mix[0] = MIX_ANY;
       ren_mix[1] = MIX_ANY;
       mdu_frozen = 1'b0;
@@ -696,7 +733,7 @@ module rn_dispatch_tb;
     // refused group stays its thread's next one, and rename may offer the other
     // thread's group instead. A group of a flushed thread is dropped in F+1.
     if (ren_offer && ren_taken) ren_has[ren_group_thread] = 1'b0;
-    for (int t = 0; t < 2; t++) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
       if (!ren_has[t]) continue;
       if (flushed(flush_request, t)) begin
         ren_has[t] = 1'b0;
@@ -706,7 +743,7 @@ module rn_dispatch_tb;
       ren_pending[t] = apply_masks(ren_pending[t], rcv_all_kill_mask, rcv_all_clear_mask);
       if (!group_busy(ren_pending[t])) ren_has[t] = 1'b0;
     end
-    for (int t = 0; t < 2; t++) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
       if (!ren_has[t] && $urandom_range(99) < 85) begin
         ren_pending[t] = random_group(t, ren_mix[t]);
         ren_has[t] = group_busy(ren_pending[t]);
@@ -719,10 +756,14 @@ module rn_dispatch_tb;
         ready_now[t] = prf_dsp_init_done && (rst_n ? flush_request : '0) == '0 &&
             !group_busy(ref_hold[t]);
       end
-      pick = ($urandom_range(99) < thread_bias) ? 1 : 0;
-      if (!ren_has[pick]) pick = 1 - pick;
-      if (ren_has[1-pick] && !ready_now[pick] && ready_now[1-pick] && $urandom_range(99) < 80) begin
-        pick = 1 - pick;
+      pick = 0;
+      if (TwoThreads) begin
+        pick = ($urandom_range(99) < thread_bias) ? 1 : 0;
+        if (!ren_has[pick]) pick = 1 - pick;
+        if (ren_has[1-pick] && !ready_now[pick] && ready_now[1-pick]
+            && $urandom_range(99) < 80) begin
+          pick = 1 - pick;
+        end
       end
       ren_offer = ren_has[pick] && $urandom_range(99) < 92;
       if (ren_offer) begin
@@ -764,11 +805,12 @@ module rn_dispatch_tb;
     flush_request = '0;
     if (rst_n && mode == MODE_MIXED && $urandom_range(149) == 0) begin
       int choice = $urandom_range(3);
-      flush_request = (choice == 0) ? 2'b11 : (choice == 1) ? 2'b10 : 2'b01;
+      flush_request = thread_vec_t'((choice == 0) ? 2'b11 : (choice == 1) ? 2'b10 : 2'b01);
+      if (!TwoThreads) flush_request = '1;
     end
 
     if (block_flush && rst_n) begin
-      flush_request[1] = 1'b1;
+      flush_request = flush_request | thread_vec_t'(2'b10);
       block_flush = 1'b0;
     end
 
@@ -913,7 +955,7 @@ module rn_dispatch_tb;
     // steering, credit and the handshake
     busy1 = group_busy(ref_ds1);
     steer_model();
-    for (int t = 0; t < 2; t++) begin
+    for (int t = 0; t < NUM_THREADS; t++) begin
       expect_ready[t] = prf_dsp_init_done && (rob_all_flush == '0) && !group_busy(ref_hold[t]);
       if (dsp_ren_ready[t] !== expect_ready[t]) begin
         fail($sformatf("dsp_ren_ready[%0d] %b, expected %b", t, dsp_ren_ready[t], expect_ready[t]));
@@ -1058,6 +1100,7 @@ module rn_dispatch_tb;
         // and its register allocation. Only the partition leaves the entry free.
         if (flushed(rob_all_flush, ref_ds2_thread)) continue;
         if ((ref_ds2[i].br_mask & rcv_all_kill_mask) != '0) cover_count[COV_KILL_DS2]++;
+        if (!TwoThreads && ref_ds2[i].thread == 1'b1) cover_count[COV_THREAD_BIT_IGNORED]++;
         if (found < 0) begin
           fail($sformatf("model: no free entry in partition %0d for DS2 slot %0d", p, i));
           continue;
@@ -1347,9 +1390,9 @@ module rn_dispatch_tb;
 
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
 
-    // The model and stimulus are written for two threads.
-    if (NUM_THREADS != 2) begin
-      $display("RN_TEST FAIL dispatch built with %0d threads, expected 2", NUM_THREADS);
+    // The model has two thread slots, and the one-thread build uses the first.
+    if (NUM_THREADS > 2) begin
+      $display("RN_TEST FAIL dispatch built with %0d threads, expected 1 or 2", NUM_THREADS);
       $fatal(1, "thread count");
     end
 
@@ -1398,16 +1441,25 @@ module rn_dispatch_tb;
     for (int m = 0; m < 3; m++) begin
       mode_e shown;
       shown = mode_e'(m);
-      $display("longest wait with work %s: thread 0 %0d, thread 1 %0d cycles", shown.name(),
-               thread_idle_max[0][m], thread_idle_max[1][m]);
+      if (TwoThreads) begin
+        $display("longest wait with work %s: thread 0 %0d, thread 1 %0d cycles", shown.name(),
+                 thread_idle_max[0][m], thread_idle_max[1][m]);
+      end else if (shown == MODE_MIXED) begin
+        $display("longest wait with work %s: %0d cycles", shown.name(), thread_idle_max[0][m]);
+      end
     end
 
     missing = "";
     for (int c = 0; c < COV_LAST; c++) begin
       cover_e point;
       point = cover_e'(c);
-      $display("cover %s %0d", point.name(), cover_count[c]);
-      if (cover_count[c] == 0) missing = {missing, " ", point.name()};
+      if (!cover_applies(point)) begin
+        $display("cover %s %0d, not required with %0d threads", point.name(), cover_count[c],
+                 NUM_THREADS);
+      end else begin
+        $display("cover %s %0d", point.name(), cover_count[c]);
+        if (cover_count[c] == 0) missing = {missing, " ", point.name()};
+      end
     end
 
     if (errors != 0) begin
