@@ -810,12 +810,12 @@ module rn_prf_tb;
 
     // A parity error with two single-bit sources queues both, and a corrected-path flip
     // without replay queues its source. A register named twice is scrubbed once.
-    tags = '{90, 12, 150, 33};
+    tags = '{NUM_PREGS / 2, 12, NUM_PREGS - NUM_PREGS / 4, 33};
     foreach (tags[k]) flip_bit(tags[k], $urandom_range(WORD_W - 1));
     @(negedge clk);
-    queue_err[PART_STD] = single_event(PART_STD, 90, 12, ERR_PARITY, 1'b0);
-    queue_err[PART_MDU] = single_event(PART_MDU, 150, 0, ERR_ECC_SINGLE, 1'b0);
-    queue_err[0] = single_event(0, 33, 90, ERR_ECC_SINGLE, 1'b1);
+    queue_err[PART_STD] = single_event(PART_STD, tags[0], tags[1], ERR_PARITY, 1'b0);
+    queue_err[PART_MDU] = single_event(PART_MDU, tags[2], 0, ERR_ECC_SINGLE, 1'b0);
+    queue_err[0] = single_event(0, tags[3], tags[0], ERR_ECC_SINGLE, 1'b1);
     #1;
     if (queue_cancel[SHADOW_W-1:EPOCH_LSB] == '0) fail("queue: ALU replay did not cancel");
     queue_drain(tags, '{}, "queue, two sources and a corrected-path flip");
@@ -841,9 +841,13 @@ module rn_prf_tb;
     queue_err[1] = single_event(1, 70, 90, ERR_ECC_SINGLE, 1'b0);
     queue_drain(tags, '{}, "queue, wrap below the last register sent");
 
-    // Flushes while registers wait: every one is still scrubbed afterwards
+    // Flushes while registers wait: every one is still scrubbed afterwards. Each
+    // partition names one register in the upper half of the file and one low in
+    // the lower half.
     tags = '{};
-    for (int k = 0; k < 2 * NUM_PARTS; k++) tags.push_back(100 + 3 * k - (k % 2) * 90);
+    for (int k = 0; k < 2 * NUM_PARTS; k++) begin
+      tags.push_back((k % 2 == 0) ? NUM_PREGS / 2 + 3 * k : 10 + 3 * k);
+    end
     foreach (tags[k]) flip_bit(tags[k], $urandom_range(WORD_W - 1));
     @(negedge clk);
     for (int p = 0; p < NUM_PARTS; p++) begin
@@ -854,7 +858,9 @@ module rn_prf_tb;
 
     // The same with flushes of the last thread alone
     tags = '{};
-    for (int k = 0; k < 2 * NUM_PARTS; k++) tags.push_back(101 + 3 * k - (k % 2) * 90);
+    for (int k = 0; k < 2 * NUM_PARTS; k++) begin
+      tags.push_back((k % 2 == 0) ? NUM_PREGS / 2 + 1 + 3 * k : 11 + 3 * k);
+    end
     foreach (tags[k]) flip_bit(tags[k], $urandom_range(WORD_W - 1));
     @(negedge clk);
     for (int p = 0; p < NUM_PARTS; p++) begin
