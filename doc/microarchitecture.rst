@@ -779,10 +779,13 @@ when one of them is flipped.
   releases and resolves nothing, and uses no PC. Kill and flush drop it in
   every stage. A corrected op gets no check record, because its reissue
   corrects every word it reads.
-* The check follows the rules of a live op: register-file sources with a
-  real tag only, and the single-bit flags of the EX syndrome. Only a record
-  that found a single-bit error moves into R1. Double-bit and parity
-  findings are left to the reissue.
+* The check follows the rules of a live op (register-file sources with a
+  real tag only, and the single-bit flags of the EX syndrome), and it takes
+  only the sources whose ``src_spec`` bit of the grant is clear. A source
+  woken under a shadow that was not yet resolved is on the bypass or read a
+  word that its producer has not written, so a flip in it is of no use to
+  the reissue. Only a record that found a single-bit error moves into R1.
+  Double-bit and parity findings are left to the reissue.
 * In R1 the port reverts the entry on revert channel 1 with the fix bit of
   each flipped source, holds the entry (``alu_prt_hold``) and reports an
   event of kind ``ERR_ECC_SINGLE`` with ``replay`` clear. The event names the
@@ -790,12 +793,15 @@ when one of them is flipped.
   epoch, because every consumer of the op's broadcast is in the same cancel.
   Kill and flush of the R1 cycle gate the revert only, and the scrub guard
   of a live revert applies to its fix bits.
-* All three drop when RR holds a new grant of the same entry, which a fill
-  notice taken in the cancel cycle allows. The reissue then finds the error
-  itself. The port compares the index of the check record with that of the
-  RR record, both from flops. It takes the RR record whether or not the kill
-  of its select cycle dropped it, because that kill drops the check record
-  as well.
+* All three drop when the entry is granted again in the cycle the check
+  record spends in EX, which a fill notice taken in the cancel cycle allows.
+  The reissue then finds the error itself. The port compares the grant with
+  the index of the EX record and registers the result with the check, so
+  that the hold and the event valid leave R1 straight from flops. The epoch
+  cancel of ``rn_replay`` is formed from the event valid in its own cycle
+  and reaches every entry's eligibility, so no compare may sit behind those
+  flops. The grant counts whether or not the kill of its select cycle drops
+  it, because that kill drops the check record as well.
 
 Branches, kill and flush
 ------------------------

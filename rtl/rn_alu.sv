@@ -56,6 +56,7 @@ module rn_alu
     logic       part;
     logic       fix;       // corrected path, through RC
     logic [1:0] src_fix;   // sources whose flip sent the op to the corrected path
+    logic [1:0] src_spec;  // sources woken under a shadow not yet resolved
     thread_t    thread;
     br_mask_t   br_mask;
     shadow_t    shadow;
@@ -178,8 +179,6 @@ module rn_alu
   err_field_t       err_q;
 
   // Check-only records of plain ops that a cancel removed after their read
-  logic             rr_granted_q;  // RR holds a grant, killed in its select cycle or not
-  ent_idx_t         rr_grant_idx_q;  // its index, apart from the payload read index
   logic             ex_check_q;  // check-only record in EX, squashed in RR
   logic             ex_cancelled;
   logic             ex_check;
@@ -187,8 +186,10 @@ module rn_alu
   ent_idx_t         r1_check_idx_q;
   thread_t          r1_check_thread_q;
   br_mask_t         r1_check_mask_q;
-  logic             r1_regrant;
-  logic             r1_check_live;
+  logic             ex_regrant;
+  logic       [1:0] ex_check_single;
+  logic       [1:0] ex_check_named;
+  logic       [1:0] r1_check_fix_q;
 
   // SELECT INTO RR
   assign rr_d = '{
@@ -200,6 +201,7 @@ module rn_alu
           part: prt_alu_sel.part,
           fix: prt_alu_sel.fix,
           src_fix: prt_alu_sel.fix ? prt_alu_sel.src_fix : 2'b00,
+          src_spec: prt_alu_sel.src_spec,
           thread: thread_of(prt_alu_sel.thread),
           br_mask: prt_alu_sel.br_mask,
           shadow: prt_alu_sel.shadow
@@ -228,21 +230,9 @@ module rn_alu
       .stage_rec_q       (rr_q)
   );
 
-  // The multiply field of a grant is low on the ALU partitions, and the
-  // speculative-source bits are not read yet.
-  logic [2:0] sel_unused;
-  assign sel_unused = {prt_alu_sel.src_spec, prt_alu_sel.mul_fix_kept};
-
-  // The grant once more for the compare of a check record in R1, so that the
-  // compare does not wait on the heavily loaded payload read index
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rr_granted_q <= 1'b0;
-    else rr_granted_q <= prt_alu_sel.valid;
-  end
-
-  always_ff @(posedge clk) begin
-    rr_grant_idx_q <= prt_alu_sel.idx;
-  end
+  // The multiply field of a grant is low on the ALU partitions.
+  logic sel_unused;
+  assign sel_unused = prt_alu_sel.mul_fix_kept;
 
   // PC READ
   // A grant killed in its select cycle still asks, and its answer is not used.
@@ -427,12 +417,19 @@ module rn_alu
 
   // A check-only record logs its first named single-bit source, since its
   // double-bit and parity findings are left to the reissue.
-  assign ex_err_src = ((|ex_src_double) && !ex_check) ? !ex_src_double[0] : !ex_single_named[0];
+  assign ex_err_src = ex_check ? !ex_check_named[0] :
+      ((|ex_src_double) ? !ex_src_double[0] : !ex_single_named[0]);
 
   // CHECK-ONLY RECORD
   // A plain EX record that a cancel squashes keeps its check and becomes a
   // check-only record on the way into R1, as does one that came in from RR.
-  // Only a record that found a single-bit error moves on.
+  // It checks only the sources that were final at its grant. A source woken
+  // under a shadow not yet resolved is on the bypass, or it read a word that
+  // its producer has not written, whose flip is of no use to the reissue.
+  assign ex_check_single = ex_single_only & ~ex_ctl_q.src_spec;
+  assign ex_check_named[0] = ex_check_single[0];
+  assign ex_check_named[1] = ex_check_single[1] && !(ex_check_single[0] && ex_same_reg);
+
   assign ex_cancelled = shadow_hit(ex_ctl_q.shadow, rpl_all_cancel);
   assign ex_check = (ex_check_q || (ex_valid_q && !ex_ctl_q.fix && ex_cancelled)) &&
       !thread_flushed(
@@ -441,15 +438,23 @@ module rn_alu
       ex_ctl_q.br_mask, rcv_all_kill_mask
   );
 
+  // Only a record that found a single-bit error moves on, and it drops when
+  // its entry is granted again in this cycle, which a fill notice taken in the
+  // cancel cycle allows. The reissue then reads the register and finds the
+  // error itself. The compare sits behind the pick, so that the revert, the
+  // hold and the error event all leave R1 straight from flops.
+  assign ex_regrant = prt_alu_sel.valid && (prt_alu_sel.idx == ex_ctl_q.idx);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) r1_check_q <= 1'b0;
-    else r1_check_q <= ex_check && (|ex_single_only);
+    else r1_check_q <= ex_check && (|ex_check_single) && !ex_regrant;
   end
 
   always_ff @(posedge clk) begin
     r1_check_idx_q    <= ex_ctl_q.idx;
     r1_check_thread_q <= ex_ctl_q.thread;
     r1_check_mask_q   <= br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
+    r1_check_fix_q    <= ex_check_single;
   end
 
   // EARLY TAG FOR THE BYPASS
@@ -588,7 +593,8 @@ module rn_alu
   end
 
   // ERROR EVENT
-  assign err_valid_d = ex_live && (ex_mcheck || (|ex_single_named));
+  assign err_valid_d = (ex_live && (ex_mcheck || (|ex_single_named))) ||
+      (ex_check && (|ex_check_single) && !ex_regrant);
 
   // The event of a check-only record reports its single-bit sources alone and
   // cancels no read epoch, because every consumer of the op's broadcast is in
@@ -602,7 +608,7 @@ module rn_alu
     err_d.log_src      = ex_err_src;
     err_d.idx          = ex_ctl_q.idx;
     err_d.rob_idx      = ex_ctl_q.rob_idx;
-    err_d.single_valid = ex_single_named;
+    err_d.single_valid = ex_check ? ex_check_named : ex_single_named;
     err_d.src_tag      = {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
     err_d.syndrome     = ex_src_syndrome;
     err_d.thread       = ex_ctl_q.thread;
@@ -620,7 +626,7 @@ module rn_alu
   // A parity event logs no register.
   always_comb begin
     alu_all_err                 = '0;
-    alu_all_err.valid           = err_valid_q || r1_check_live;
+    alu_all_err.valid           = err_valid_q;
     alu_all_err.kind            = err_q.kind;
     alu_all_err.replay          = err_q.replay;
     alu_all_err.part            = PortIdx;
@@ -680,27 +686,24 @@ module rn_alu
   assign alu_prt_revert[0].fix = r1_revert_fix;
 
   // CHECK-ONLY RECORD IN R1
-  // The revert, the hold and the error event of a check all drop when the
-  // entry was granted again in the cycle after its cancel, which a fill notice
-  // taken in the cancel cycle allows. The reissue then reads the register and
-  // finds the error itself. RR holds only one grant, so the compare is of the
-  // index alone, and both sides come from flops.
-  assign r1_regrant = rr_granted_q && (rr_grant_idx_q == r1_check_idx_q);
-  assign r1_check_live = r1_check_q && !r1_regrant;
-
   // The hold keeps the entry out of this cycle's pick, so that it is not
   // selected before the revert writes its fix bits at the end of the cycle.
   // Kill and flush stay off it, because a killed entry's grant is harmless.
-  assign alu_prt_hold.valid = r1_check_live;
+  assign alu_prt_hold.valid = r1_check_q;
   assign alu_prt_hold.idx = r1_check_idx_q;
 
-  assign alu_prt_revert[1].valid = r1_check_live && !thread_flushed(
+  for (genvar s = 0; s < 2; s++) begin : g_check_fix
+    assign alu_prt_revert[1].fix[s] = r1_check_fix_q[s] && !scrub_wrote(
+        prf_alu_scrub_notice, r1_q.src_tag[s]
+    );
+  end
+
+  assign alu_prt_revert[1].valid = r1_check_q && !thread_flushed(
       rob_all_flush, r1_check_thread_q
   ) && !br_killed(
       r1_check_mask_q, rcv_all_kill_mask
   );
   assign alu_prt_revert[1].idx = r1_check_idx_q;
-  assign alu_prt_revert[1].fix = r1_revert_fix;
 
   // R2 BYPASS STAGE
   always_ff @(posedge clk or negedge rst_n) begin

@@ -71,13 +71,14 @@ module rn_alu_chk
   // whether it must reach R1. A grant moves on after it dies, with valid low,
   // so that a flush of its thread is still known in the later stages.
   typedef struct packed {
-    logic       present;  // granted, live or not
+    logic       present;   // granted, live or not
     logic       valid;
-    logic       gone;     // its thread was flushed while it was in flight
-    logic       check;    // check-only: plain, removed by a cancel after its read
+    logic       gone;      // its thread was flushed while it was in flight
+    logic       check;     // check-only: plain, removed by a cancel after its read
     ent_idx_t   idx;
     logic       fix;
     logic [1:0] src_fix;
+    logic [1:0] src_spec;
     thread_t    thread;
     br_mask_t   mask;
     shadow_t    shadow;
@@ -120,13 +121,15 @@ module rn_alu_chk
         !own_flush(rec.thread) && !(|(rec.mask & rcv_all_kill_mask));
   endfunction
 
-  // Single-bit findings of the EX check, from the read flags of the port
+  // Single-bit findings of the EX check on sources final at the grant, from
+  // the read flags of the port
   logic [1:0] ex_rf_source;
   logic       ex_found_single;
 
   assign ex_rf_source[0] = byp_alu_use_rf[0] && (ex_src1_tag != '0);
   assign ex_rf_source[1] = byp_alu_use_rf[1] && (ex_src2_tag != '0) && !ex_use_imm;
-  assign ex_found_single = |(ex_rf_source & {prf_alu_ecc[1].single_bit, prf_alu_ecc[0].single_bit} &
+  assign ex_found_single = |(ex_rf_source & ~track_ex_q.src_spec &
+                             {prf_alu_ecc[1].single_bit, prf_alu_ecc[0].single_bit} &
                              ~{prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit});
 
   always_comb begin
@@ -138,6 +141,7 @@ module rn_alu_chk
         idx: prt_alu_sel.idx,
         fix: prt_alu_sel.fix,
         src_fix: prt_alu_sel.fix ? prt_alu_sel.src_fix : 2'b00,
+        src_spec: prt_alu_sel.src_spec,
         thread: thread_of(prt_alu_sel.thread),
         mask: prt_alu_sel.br_mask,
         shadow: prt_alu_sel.shadow
@@ -252,6 +256,12 @@ module rn_alu_chk
     r1_check_due |-> alu_all_err.valid && !alu_all_err.replay &&
       alu_all_err.kind == ERR_ECC_SINGLE && alu_all_err.single_valid != 2'b00 &&
       alu_all_err.idx == track_r1_q.idx);
+
+  // A check names no source that was woken under an unresolved shadow.
+  a_check_final_sources :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    r1_check_due |-> (alu_prt_revert[1].fix & track_r1_q.src_spec) == 2'b00 &&
+      (alu_all_err.single_valid & track_r1_q.src_spec) == 2'b00);
 
   a_check_regrant_drops :
   assert property (@(posedge clk) disable iff (!rst_n)

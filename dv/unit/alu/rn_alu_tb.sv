@@ -68,6 +68,7 @@ module rn_alu_tb;
     bit            check_in_rr;  // removed in RR, else in EX
     bit            fix;
     bit [1:0]      src_fix;     // sources whose flip sent the op to the corrected path
+    bit [1:0]      src_spec;    // sources woken under an unresolved shadow, left out of a check
     uop_e          uop;
     bit            use_imm;
     bit [31:0]     imm;
@@ -388,12 +389,13 @@ module rn_alu_tb;
   // A check-only record acts on its single-bit sources alone, logs the first
   // of them and cancels no read epoch.
   function automatic bit [1:0] check_found(op_t op);
-    return checked_sources(op) & op.single_bit & ~op.double_bit;
+    return checked_sources(op) & ~op.src_spec & op.single_bit & ~op.double_bit;
   endfunction
 
   function automatic err_event_t expected_check_event(op_t op);
     err_event_t event_d = '0;
-    bit [1:0] named = named_sources(op);
+    bit [1:0] found = check_found(op);
+    bit [1:0] named = {found[1] && !(found[0] && op.tag[0] == op.tag[1]), found[0]};
     int logged = named[0] ? 0 : 1;
     event_d.kind         = ERR_ECC_SINGLE;
     event_d.tag          = op.tag[logged];
@@ -570,6 +572,8 @@ module rn_alu_tb;
     op.pred      = ($urandom_range(0, 1) == 0) ? ref_next_pc(op) : {$urandom, $urandom};
     if ($urandom_range(0, 5) == 0) op.pred = op.pc + 64'd4;
     op.perr = ($urandom_range(0, two_singles ? 1 : 39) == 0);
+    for (int s = 0; s < 2; s++) op.src_spec[s] = op.kind[s] != KindNone && $urandom_range(0, 3) == 0;
+    if (op.mirror) op.src_spec[1] = op.src_spec[0];
     return op;
   endfunction
 
@@ -627,6 +631,7 @@ module rn_alu_tb;
       "check killed or flushed in R1",
       "check two sources",
       "check beside double or parity",
+      "check leaves out a speculative source",
       "reset"
   };
 
@@ -779,6 +784,7 @@ module rn_alu_tb;
       sel[d].kind.is_pc = uop_is_pc(pipe[d][StSc].uop);
       sel[d].fix        = pipe[d][StSc].fix;
       sel[d].src_fix    = pipe[d][StSc].src_fix;
+      sel[d].src_spec   = pipe[d][StSc].src_spec;
       sel[d].thread     = pipe[d][StSc].thread;
 
       // Payload and PC answer in RR, random when RR is empty
@@ -983,6 +989,9 @@ module rn_alu_tb;
         if (r1_check_due && !r1_check_revert) seen["check killed or flushed in R1"]++;
         if (check_found(r1) == 2'b11) seen["check two sources"]++;
         if (op_mcheck(r1)) seen["check beside double or parity"]++;
+      end
+      if (r1.valid && r1.check && (checked_sources(r1) & r1.src_spec & r1.single_bit) != 2'b00) begin
+        seen["check leaves out a speculative source"]++;
       end
       if (r1_in && dies(r1)) seen[{"R1 ", death_cause(r1)}]++;
 
