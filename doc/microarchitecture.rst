@@ -479,6 +479,20 @@ in the same cycle as its claim needs the earliest slot three cycles ahead and
 that slot free, so the launch tests exactly that and does not wait for the
 claim's choice of slot.
 
+The port is split in two under ``rn_mdu``, at the op leaving its operand
+check in EX:
+
+* ``rn_mdu_issue`` holds RR, RC and the EX record with its operand check, the
+  revert, the error event and the give-back of slots held in those stages.
+* ``rn_mdu_exec`` holds the multiplier stages, the divider, the broadcast, R1,
+  R2, the completion and the give-back of slots held behind EX.
+
+The record between them (``mdu_ex_t`` in ``rn_mdu_pkg``) carries the op's
+control fields, its decoded variant, both operands, the machine-check flag,
+the kill of its EX cycle and the multiply and divide starts. ``rn_mdu`` itself
+merges the two give-back vectors and forms the port conditions, including the
+take of a far divider claim by a corrected multiply.
+
 MDU error events
 ~~~~~~~~~~~~~~~~
 

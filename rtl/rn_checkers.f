@@ -5,6 +5,8 @@ rtl/chk/rn_bypass_chk.sv
 rtl/chk/rn_cluster_chk.sv
 rtl/chk/rn_dispatch_chk.sv
 rtl/chk/rn_mdu_chk.sv
+rtl/chk/rn_mdu_issue_chk.sv
+rtl/chk/rn_mdu_exec_chk.sv
 rtl/chk/rn_prf_chk.sv
 rtl/chk/rn_recover_chk.sv
 rtl/chk/rn_regstat_chk.sv

@@ -18,6 +18,9 @@ rtl/rn_alu.sv
 rtl/rn_csa_tree.sv
 rtl/rn_mul.sv
 rtl/rn_div.sv
+rtl/rn_mdu_pkg.sv
+rtl/rn_mdu_issue.sv
+rtl/rn_mdu_exec.sv
 rtl/rn_mdu.sv
 rtl/rn_wbsched.sv
 rtl/rn_agu.sv

@@ -544,7 +544,7 @@ module rn_mdu_tb;
     if (!op.is_div)
       return (age == mul_r1_age(op)) ? "R1" : $sformatf("EX%0d", age - ex_age(op) + 1);
     if (op.claim_slot == now_cycle()) return "R1";
-    return (u_mdu.u_div.state_q == u_mdu.u_div.DIV_HOLD) ? "the divider holding" :
+    return (u_mdu.u_exec.u_div.state_q == u_mdu.u_exec.u_div.DIV_HOLD) ? "the divider holding" :
         "the divider busy";
   endfunction
 

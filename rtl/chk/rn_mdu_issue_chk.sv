@@ -1,0 +1,133 @@
+// Assertions on the register read and operand check of the MDU port.
+module rn_mdu_issue_chk
+  import rn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input thread_vec_t rob_all_flush,
+    input shadow_t     rpl_all_cancel,
+
+    input sel_t                     prt_mdu_sel,
+    input logic                     rr_valid_q,
+    input logic                     rr_plain,
+    input logic                     rr_mul,
+    input logic                     rr_dropped,
+    input logic                     rc_valid_q,
+    input logic                     ex_valid_q,
+    input logic                     ex_fix,
+    input logic                     ex_replay,
+    input logic               [1:0] ex_src_single,
+    input logic               [1:0] ex_src_fix,
+    input err_event_t               err_d,
+    input thread_t                  rr_thread,
+    input thread_t                  rc_thread,
+    input thread_t                  ex_thread,
+    input thread_t                  revert_thread,
+    input preg_t              [1:0] revert_src_tag,
+    input ent_revert_t        [1:0] mdu_prt_revert,
+    input err_event_t               mdu_all_err,
+    input scrub_notice_pair_t       prf_mdu_scrub_notice
+);
+
+  // GRANT
+  // The partition tests the flush and the cancel beside its pick, so the port
+  // takes every grant into RR without a squash of its own.
+  a_grant_not_squashed :
+  assert property (@(posedge clk) disable iff (!rst_n) prt_mdu_sel.valid |-> !thread_flushed(
+      rob_all_flush, thread_of(prt_mdu_sel.thread)
+  ) && !shadow_hit(
+      prt_mdu_sel.shadow, rpl_all_cancel
+  ));
+
+  a_grant_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    prt_mdu_sel.valid |-> prt_mdu_sel.kind.is_mul != prt_mdu_sel.kind.is_div);
+
+  a_dropped_grant_reads_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rr_dropped |-> !rr_valid_q && !rr_plain && !rr_mul);
+
+  // FLUSHED THREAD
+  // Nothing of a flushed thread is left after the cycle of the flush.
+  for (genvar thread = 0; thread < NUM_THREADS; thread++) begin : g_thread
+    logic gone_q;  // flushed, and no grant of this thread since
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) gone_q <= 1'b0;
+      else if (rob_all_flush[thread]) gone_q <= 1'b1;
+      else if (prt_mdu_sel.valid && thread_of(prt_mdu_sel.thread) == thread_t'(thread))
+        gone_q <= 1'b0;
+    end
+
+    a_flushed_no_record :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gone_q |-> !(rr_valid_q && rr_thread == thread_t'(thread)) &&
+          !(rc_valid_q && rc_thread == thread_t'(thread)) &&
+          !(ex_valid_q && ex_thread == thread_t'(thread)));
+
+    a_flushed_no_output :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      gone_q |-> !(mdu_prt_revert[0].valid && revert_thread == thread_t'(thread)) &&
+          !(mdu_all_err.valid && mdu_all_err.thread == thread_t'(thread)));
+  end
+
+  // CORRECTED PATH
+  a_one_op_into_ex :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rr_plain && rc_valid_q));
+
+  a_fix_never_replays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ex_valid_q && ex_fix |-> !ex_replay && (ex_src_single == '0));
+
+  a_fix_no_replay_event :
+  assert property (@(posedge clk) disable iff (!rst_n) err_d.valid && ex_fix |-> !err_d.replay);
+
+  a_fix_source_named_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_d.valid && ex_fix |-> (err_d.single_valid & ex_src_fix) == '0);
+
+  a_single_event_names_source :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_d.valid && err_d.kind == ERR_ECC_SINGLE |-> err_d.single_valid != '0);
+
+  a_replay_only_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_d.valid && err_d.replay |-> err_d.kind == ERR_ECC_SINGLE);
+
+  // REVERT
+  // A revert sets the fix bit of each source found flipped in EX, except a source whose
+  // register the scrub wrote in the revert cycle or the one before.
+  logic [1:0] revert_scrubbed;
+
+  for (genvar s = 0; s < 2; s++) begin : g_scrubbed
+    assign revert_scrubbed[s] = (prf_mdu_scrub_notice[0].valid &&
+                                 prf_mdu_scrub_notice[0].tag == revert_src_tag[s]) ||
+        (prf_mdu_scrub_notice[1].valid && prf_mdu_scrub_notice[1].tag == revert_src_tag[s]);
+  end
+
+  a_revert_fix :
+  assert property (@(posedge clk) disable iff (!rst_n) mdu_prt_revert[0].valid |-> $past(
+      ex_src_single
+  ) != 2'b00 && mdu_prt_revert[0].fix == ($past(
+      ex_src_single
+  ) & ~revert_scrubbed));
+
+  a_revert_channel_one_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !mdu_prt_revert[1].valid);
+
+  a_known_control :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {mdu_prt_revert[0].valid, mdu_all_err.valid}
+  ));
+
+endmodule
+
+bind rn_mdu_issue rn_mdu_issue_chk u_mdu_issue_chk (
+    .*,
+    .rr_thread     (rr_q.thread),
+    .rc_thread     (rc_q.thread),
+    .ex_thread     (ex_ctl_q.thread),
+    .revert_thread (revert_q.thread),
+    .revert_src_tag(revert_q.src_tag)
+);
