@@ -137,6 +137,27 @@ one more, the operand that RC corrected (see ECC and parity). Each 16-bit slice
 of an operand has its own copy of the registered choice, so that no choice
 flop drives a whole word.
 
+The loop from an ALU's R1 result through its own operand mux and adder back
+into R1 is the longest path of EX after placement, so we keep its wires short
+and its load light:
+
+* Each ALU port registers its R1 result, tag and write valid once more for
+  every group of readers: one copy for each ALU port, the port's own
+  included, one for the MDU operands and one for the AGU and store-data
+  operands. The copy for the port's own operands drives those two operands
+  and nothing else. The write record itself feeds the register-file write
+  port, R2, the completion and the port's own RC mux. The copies carry the
+  keep attribute, and the cancel of the R1 cycle is applied to each valid
+  behind its flop, as for the write.
+* In every slice of an ALU operand the own R1 term is ANDed with its select
+  and ORed with the rest of the mux at the last level. The rest is kept as
+  one net through synthesis, so that the own term is never folded into its
+  tree. Sources added to the mux later, such as the results of a
+  floating-point port, join the rest and stay off the loop.
+* The selects stay registered at the end of RR as before, and only the
+  source of each R1 term changes, so the operand is the same as if every
+  reader took the write record.
+
 After the operand mux, an ALU's EX holds one 64-bit prefix adder for add,
 subtract and the set-less-than compares, one right shifter and an AND-OR
 result select. We decode every select from the payload on the way into EX and
@@ -270,15 +291,34 @@ ROB index stay on the CAM side because the broadcast needs the tag in SC and
 because a payload parity error must not redirect a write or a completion.
 
 An entry is eligible when both sources are ready, it is not issued, its
-shadow is not hit by this cycle's cancel, it is not flushed, and its port
-condition is open. The port conditions are a free write slot for a multiply,
-an idle divider for a divide, and tracker budget with no pending fill for a
-load. The age matrix picks the oldest eligible entry. Select sets issued, and
+shadow is not hit by this cycle's cancel, it is not flushed, it is not held,
+and its port condition is open. The port conditions are a free write slot for
+a multiply, an idle divider for a divide, and tracker budget with no pending
+fill for a load. The age matrix picks the oldest eligible entry. Select sets issued, and
 the entry is freed only at completion, on a kill or on a flush. An entry with a
 fix bit is granted on the corrected path, and in the cycle after such a grant
 the partition grants only entries with fix bits. That restriction is a
 registered bit in the eligibility term, so the wakeup-select loop keeps its
 length. The grant carries the fix bit of each source (``src_fix``) to the port.
+
+A port holds an entry (``port_prt_hold``) in the cycle it writes the fix bits
+found by the check of an op that a cancel removed after its register read.
+The cancel has already sent the entry back to waiting, so without the hold it
+could be granted on the plain path before its fix bits land. The hold is a
+decode of the port's flops and adds one AND term per entry beside the CAM
+compare. It names a valid entry that is not issued, which the partition
+checker asserts, and a held entry counts as not eligible in the issue bound.
+
+The scrub write notice of cycle ``W`` acts on the pick of ``W`` as well. A
+source whose register the scrub writes in ``W`` counts as plain in that pick,
+for eligibility, the port condition, the grant's ``fix`` and ``src_fix``, the
+read epoch and the launch kind, and its fix bit is cleared at the end of
+``W``. An entry granted in ``W`` reads in ``W + 1`` and finds the written
+word. This keeps a dependent of the erring op that reads the same flipped
+register off the corrected path. The erring op's late launch wakes that
+dependent in the cycle the scrub writes a lone register, and the dependent
+then stays within five cycles. The notice comes from flops, so its tag
+compare sits beside the CAM compare and the loop gets no deeper.
 
 The kill of the current cycle is not part of eligibility, because the branch
 result, the mask compare on every entry and the pick do not fit in one cycle
@@ -303,21 +343,24 @@ RAM write enable in that cycle.
 * A kill and a cancel that meet on one entry free it. The kill wins over the
   revert to waiting.
 
-The ports would otherwise test the granted record against the flush and the
-cancel after the pick. The partition forms these terms for every entry beside
-the pick instead, and muxes them by the one-hot grant like the other fields:
+A grant never belongs to a thread flushed in its select cycle, and its select
+shadow never meets that cycle's cancel, so no port tests either after the pick:
 
-* ``flushed``: the entry's thread is flushed.
-* ``cancelled``: its select shadow meets this cycle's cancel.
-* ``mul_plain_drop`` and ``mul_fix_drop``: a plain or corrected multiply that
-  is flushed or cancelled, which gives its write slot back at once.
-* ``mul_fix_kept``: a corrected multiply of a thread not flushed, which may
-  take the divider's far claim.
+* Eligibility leaves out an entry whose thread is flushed and an entry whose
+  shadow at the start of the cycle meets the cancel.
+* A bus whose shadow meets the cancel wakes nobody, and a source that the
+  cancel hits loses its shadow, so the shadow a source brings to the grant
+  misses the cancel.
+* A plain ALU grant adds the current read epoch. ``rn_replay`` cancels the
+  epoch of ``S`` in ``S + 3``, and with four epochs that is never the
+  current one.
 
-The grant stage of every port (``SQUASH_AHEAD`` of ``rn_port_stage``), the
-multiply give-back, the divider claim, the load fill chain of ``rn_wbsched``
-and the tracker budget take them from the grant, so only the record mux and
-the stage load follow the pick.
+The grant fields ``flushed``, ``cancelled``, ``mul_plain_drop`` and
+``mul_fix_drop`` are therefore held low. ``mul_fix_kept`` marks a corrected
+multiply, which may take the divider's far claim. The partition checker
+asserts these facts in simulation, and ``make formal`` proves them on the
+partition for every proved class. The ALU proof leaves the current epoch out,
+because its cancel is a free input.
 
 No two dispatch slots name one entry, so the write slots are merged by AND-OR
 and not by a mux chain in slot order. Dispatch writes free entries only, so
@@ -391,10 +434,11 @@ file. The op then sends nothing and takes no tracker slot, although the load
 budget has already charged it, as it charges a squashed load. RC and EX take
 the kill of the cycle in which they load, like every other port stage.
 
-The AGU's RR stage does not test the cancel of the select cycle. The
-partition grants no entry whose shadow at the start of the cycle meets that
-cancel, and wakes no source from a bus whose shadow meets it, so the shadow of
-an AGU grant never meets it. The AGU checker asserts this. An ALU grant adds
+The AGU's RR stage tests neither the flush nor the cancel of the select
+cycle. The partition grants no entry of a flushed thread and no entry whose
+shadow at the start of the cycle meets that cancel, and wakes no source from a
+bus whose shadow meets it, so neither can remove an AGU grant. The AGU checker
+asserts both. An ALU grant adds
 the read epoch of its select cycle to its shadow, which that cancel may name,
 so the ALU's RR keeps the test. The store-data RR stage loads its record
 every cycle and uses it only while valid, which keeps the grant off the
@@ -413,6 +457,21 @@ else to shorten the paths from the kill mask:
   flushed in that cycle, because the register cannot have been reused yet.
   Its completion is dropped and R2 does not keep it.
 * A fill notice takes the kill of the cycle in which it is taken.
+
+The port is built as two modules. ``rn_agu`` holds the address stages (RR, RC,
+EX with the address adder and the LSU request, and the store completion and
+error event in ``A + 1``). Its submodule ``rn_agu_load`` holds the load
+pipeline from the tracker slot in ``A + 1`` to R2, with the fill notice and
+the answer to a load that was not sent. The two pass one record, the load in
+``A + 1``, whether it was sent or not.
+
+The LSU request is an output in ``A`` and has only the output delay left
+after the address add, so nothing follows the adder on its way out. A
+corrected op takes its base from the bypass, which corrects the word in RC,
+registers it and folds it into its EX mux as one more term, as for the ALU
+ports. No base mux sits ahead of the adder. The request valid meets the
+register-file flags of a plain op at its last gate, after every term formed
+from flops.
 
 The error event of an AGU op is raised in ``A + 1``, also when the op is
 killed or flushed in that cycle, so that every register found with a
@@ -564,7 +623,10 @@ cycles, because the engine has one port.
   gave it the fix bit is not named again, so one flip read by one consumer
   counts once.
 * An ALU or store-data port reports its errors in R1 in one event (an ALU
-  registers it at the end of EX). The event names every source register with
+  registers it at the end of EX). The ALU registers the tags and syndromes of
+  both sources and one bit that says which is logged, and picks the logged
+  register behind the flops, so that the syndrome flags of EX drive that bit
+  and not the select of a whole tag and syndrome. The event names every source register with
   a single-bit error, also beside a double-bit or parity error, and names a
   register read by both sources once. Its kind is the worst error found. It
   logs the first source with a double-bit error, or else the first named
@@ -626,12 +688,11 @@ cycles, because the engine has one port.
   own read port forwards the same way, so a register found again just before
   its scrub writes is read clean and not written twice.
 * The scrub write of ``W`` is also a notice to every partition. Each source
-  that names the register clears its fix bit at the end of ``W``, and a later
-  reissue of its entry takes the normal path, because every read from ``W``
-  on sees the clean word. The notice wins over a revert with a fix bit for
-  that source in ``W``, whose op read the word before ``W``. The compare only
-  feeds the next state of the fix bits, which reach eligibility from flops,
-  so the wakeup-select loop keeps its length. A scrub that finds a double-bit
+  that names the register counts as plain in the pick of ``W`` and clears
+  its fix bit at the end of ``W``, so a grant in ``W`` or later takes the
+  normal path, because every read from ``W + 1`` on sees the clean word
+  (see Scheduler partition). The notice wins over a revert with a fix bit
+  for that source in ``W``, whose op read the word before ``W``. A scrub that finds a double-bit
   word, or that a normal write drops in its read or check cycle, sends no
   notice. A corrected load with a forwarding replay thus reissues on the
   normal path and completes five cycles late in all for a lone register
