@@ -16,8 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/rn_payload.sv" -match "*rst_n*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_dispatch.sv" -match "*part_pick_onehot*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_dispatch.sv" -match "*ds2_pick_ok*"
 
-// rn_mdu: the MDU payload holds no immediate or branch fields that the port uses, only the op.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_mdu.sv" -match "*'pld_mdu_rd_data'*"
 // rn_wbsched: only the valid and kind bits of a grant place a reservation.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_wbsched.sv" -match "*'prt_wbs_*_sel'*"
 // rn_wbsched: bit 0 of the give-back names the slot in R1 now, which leaves the table anyway.
@@ -26,9 +24,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_wbsched.sv" -match "*'mdu_wbs_slot_fr
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/rn_alu_chk.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/rn_mdu_chk.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/rn_wbsched_chk.sv"
-// rn_alu, rn_mdu, rn_wbsched: the bound checker uses the reset in disable iff, which reads as a synchronous use.
+// rn_alu, rn_wbsched: the bound checker uses the reset in disable iff, which reads as a synchronous use.
 lint_off -rule SYNCASYNCNET -file "*rtl/rn_alu.sv" -match "*'rst_n'*"
-lint_off -rule SYNCASYNCNET -file "*rtl/rn_mdu.sv" -match "*'rst_n'*"
 lint_off -rule SYNCASYNCNET -file "*rtl/rn_wbsched.sv" -match "*'rst_n'*"
 
 // rn_agu, rn_replay checkers: each checker takes whole interface structs and reads a few fields.
@@ -48,10 +45,9 @@ lint_off -rule UNUSEDPARAM -file "*rtl/rn_pkg.sv"
 // outputs of the MDU, AGU and STD partitions are left unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_cluster.sv" -match "*prt_bus_launch*"
 
-// rn_alu, rn_mdu, rn_agu, rn_std: RR holds no payload of the port's own, so
+// rn_alu, rn_agu, rn_std: RR holds no payload of the port's own, so
 // the load enable of its stage register is not read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_alu.sv" -match "*'rr_load'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_mdu.sv" -match "*'rr_load'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_agu.sv" -match "*'sel_live'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_std.sv" -match "*'load_rr'*"
 
