@@ -355,12 +355,17 @@ shadow never meets that cycle's cancel, so no port tests either after the pick:
   epoch of ``S`` in ``S + 3``, and with four epochs that is never the
   current one.
 
-The grant fields ``flushed``, ``cancelled``, ``mul_plain_drop`` and
-``mul_fix_drop`` are therefore held low. ``mul_fix_kept`` marks a corrected
-multiply, which may take the divider's far claim. The partition checker
-asserts these facts in simulation, and ``make formal`` proves them on the
-partition for every proved class. The ALU proof leaves the current epoch out,
-because its cancel is a free input.
+The grant stage of a port (``LATE_KILL`` of ``rn_port_stage``) therefore
+tests neither. The partition checker asserts these facts in simulation, and
+``make formal`` proves them on the partition for every proved class. The ALU
+proof leaves the current epoch out, because its cancel is a free input.
+
+Besides the record, the grant carries ``mul_fix_kept`` for a corrected
+multiply, which may take the divider's far claim, and ``src_spec``, one bit
+per source whose shadow after this cycle's confirm is not zero. The check of
+an op that a cancel removes after its register read leaves such a source
+alone. It came from the bypass, or its producer dropped its write and the
+register still holds a dead word.
 
 No two dispatch slots name one entry, so the write slots are merged by AND-OR
 and not by a mux chain in slot order. Dispatch writes free entries only, so
@@ -438,11 +443,8 @@ The AGU's RR stage tests neither the flush nor the cancel of the select
 cycle. The partition grants no entry of a flushed thread and no entry whose
 shadow at the start of the cycle meets that cancel, and wakes no source from a
 bus whose shadow meets it, so neither can remove an AGU grant. The AGU checker
-asserts both. An ALU grant adds
-the read epoch of its select cycle to its shadow, which that cancel may name,
-so the ALU's RR keeps the test. The store-data RR stage loads its record
-every cycle and uses it only while valid, which keeps the grant off the
-record's enables.
+asserts both. The store-data RR stage loads its record every cycle and uses it
+only while valid, which keeps the grant off the record's enables.
 
 Inside its own cycle a kill only clears valid bits and suppresses the
 completions, releases and LSU requests of the AGU. We keep it off everything
@@ -481,6 +483,37 @@ On the corrected path the base is not named when its fix bit is set, because
 that flip was counted when it was first found. A single-bit base error found
 there without the fix bit is named, and the op is neither reverted nor held
 back, so the request leaves with the corrected address.
+
+A load or store address that a cancel squashes in RR or EX gets no check
+record and never holds its entry. Its one base carries the shadow that the
+cancel meets, so the producer of that base is a missed or replayed load or an
+op squashed by the same cancel. The base is then taken from the bypass or, when
+that producer never reached the bypass, from a register-file word that the
+producer has not written yet. The reissue waits for the producer's new result
+and takes it from the bypass or after its write, so a flip in the word that
+the squashed record read never matters. The AGU checker covers a squashed
+record that chose the register file (``c_squashed_rr_reads_rf``,
+``c_squashed_ex_reads_rf``).
+
+Store-data port
+---------------
+
+The store-data port reads its one source in RR and sends the word to the LSU
+at the end of EX, unless the record is squashed or killed or the read shows a
+register-file or payload parity error. The syndrome flags of EX gate the send
+directly, and the op completes in R1. A single-bit error on the plain path
+reverts the entry with the fix bit of its source, and the corrected reissue
+sends the word registered in RC.
+
+The port keeps no check of a record that a cancel removes after its register
+read, and its hold output is tied low. The one source of such a record is the
+speculative one. It comes from the bypass, which is not checked, or it takes
+the register-file choice because its producer dropped its write (a load that
+missed or replayed, or an ALU op squashed by its own epoch cancel). The
+register then holds a word that the producer has not written yet, and the
+reissue reads after that write, so a check could only find a flip in a dead
+word. The store-data checker covers such a register-file read of a squashed
+record, which the stress tests reach.
 
 Multiplier, divider and write slots
 -----------------------------------

@@ -174,9 +174,8 @@ module rn_mdu_issue
   // grants no entry of a flushed thread or with a cancelled shadow, so the
   // grant needs no squash of its own.
   rn_port_stage #(
-      .REC_W       ($bits(op_rec_t)),
-      .LATE_KILL   (1'b1),
-      .SQUASH_AHEAD(1'b1)
+      .REC_W    ($bits(op_rec_t)),
+      .LATE_KILL(1'b1)
   ) u_rr_stage (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -186,7 +185,6 @@ module rn_mdu_issue
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (prt_mdu_sel.valid),
-      .prev_squash       (1'b0),
       .prev_thread       (rr_d.thread),
       .prev_rec          (rr_d),
       .stage_load        (rr_load),
@@ -227,7 +225,6 @@ module rn_mdu_issue
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (rr_valid_q && rr_fix),
-      .prev_squash       (1'b0),
       .prev_thread       (rr_q.thread),
       .prev_rec          (rr_q),
       .stage_load        (unused_rc_load),
@@ -276,7 +273,6 @@ module rn_mdu_issue
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
       .prev_valid        (ex_in_valid),
-      .prev_squash       (1'b0),
       .prev_thread       (ex_in_rec.thread),
       .prev_rec          (ex_in_rec),
       .stage_load        (unused_ex_load),
@@ -465,15 +461,11 @@ module rn_mdu_issue
       (ex_valid_q && ex_is_div);
 
   // UNUSED INPUTS
-  // The partition grants no entry of a flushed thread or with a cancelled
-  // shadow, and rn_mdu forms the take of the divider's claim. The port uses
-  // only the op of its payload.
+  // rn_mdu forms the take of the divider's claim, the speculative-source bits
+  // of a grant are not read yet, and the port uses only the op of its payload.
   logic unused_inputs;
   assign unused_inputs = ^{
-    prt_mdu_sel.flushed,
-    prt_mdu_sel.cancelled,
-    prt_mdu_sel.mul_plain_drop,
-    prt_mdu_sel.mul_fix_drop,
+    prt_mdu_sel.src_spec,
     prt_mdu_sel.mul_fix_kept,
     pld_mdu_rd_data.use_imm,
     pld_mdu_rd_data.imm,
