@@ -575,7 +575,8 @@ The port is split in two under ``rn_mdu``, at the op leaving its operand
 check in EX:
 
 * ``rn_mdu_issue`` holds RR, RC and the EX record with its operand check, the
-  revert, the error event and the give-back of slots held in those stages.
+  check of a removed op, the revert, the hold, the error event and the
+  give-back of slots held in those stages.
 * ``rn_mdu_exec`` holds the multiplier stages, the divider, the broadcast, R1,
   R2, the completion and the give-back of slots held behind EX.
 
@@ -603,6 +604,37 @@ or else the first single-bit source, and a parity error logs none.
   fix bit is clear. It is counted and scrubbed, and the op completes with
   the corrected value without a replay. A source with its fix bit set was
   counted when its flip was first found and is not named again.
+
+Check of a removed MDU op
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A plain multiply or divide that a cancel removes after its register read
+still has its words checked, so that its entry gets its fix bits before it
+can be granted again. A kill or a flush of its thread drops the check at every
+stage, like any record. A corrected-path op gets no check.
+
+* An op removed in RR moves into EX as a check-only record. It loads the EX
+  fields like a live op but leaves the EX valid low, so it reserves nothing,
+  enters neither the multiplier nor the divider, and broadcasts and completes
+  nothing. Its multiply slot is given back from RR as before.
+* An op removed in EX keeps the check of that cycle.
+* The check looks only at register-file sources with a real tag whose
+  ``src_spec`` bit is clear. A speculative source is bypassed or holds a word
+  that its producer has not written yet. A removed op always has a
+  speculative source, and two sources that name one register were woken
+  together, so the check finds at most one register. Double-bit and parity
+  findings are left to the reissue.
+* In the cycle after the check, where a live op's revert would leave, a
+  single-bit finding sends a revert with the fix bit of that source (gated by
+  kill, flush and the scrub notice like any revert), holds the entry on
+  ``mdu_prt_hold`` and sends an ``ERR_ECC_SINGLE`` event with ``replay`` low
+  that names the register. All three leave straight from flops.
+* When the partition grants the same entry again in the EX cycle of a
+  check-only record (a fill notice of its load taken with the cancel), the
+  check is dropped before its flops, and the reissue finds the flip itself.
+  The compare takes the grant index ahead of the flops rather than the RR
+  record behind them, because the hold feeds the partition's pick and the
+  event feeds the scrub queue, and neither should wait for a compare.
 
 ECC and parity
 --------------

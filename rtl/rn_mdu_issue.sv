@@ -48,6 +48,7 @@ module rn_mdu_issue
     logic       is_div;
     logic       fix;       // corrected path
     logic [1:0] src_fix;   // flipped sources already counted
+    logic [1:0] src_spec;  // woken under a shadow not yet resolved
     thread_t    thread;
     br_mask_t   br_mask;
     shadow_t    shadow;
@@ -146,7 +147,18 @@ module rn_mdu_issue
   logic                        mul_start;
   logic                        div_start;
 
+  logic                        rr_cancelled;
+  logic                        check_load;
+  logic                        check_valid_q;  // check-only record in EX
+  logic                        ex_cancelled;
+  logic                        ex_check_mode;
+  logic                        ex_check;
+  logic        [          1:0] check_single;
+  logic                        check_regrant;
+  logic                        check_found;
+
   logic                        revert_valid_q;
+  logic                        hold_valid_q;
   revert_rec_t                 revert_q;
   err_event_t                  err_d;
   logic                        err_valid_q;
@@ -164,6 +176,7 @@ module rn_mdu_issue
           is_div: prt_mdu_sel.kind.is_div,
           fix: prt_mdu_sel.fix,
           src_fix: prt_mdu_sel.src_fix,
+          src_spec: prt_mdu_sel.src_spec,
           thread: thread_of(prt_mdu_sel.thread),
           br_mask: prt_mdu_sel.br_mask,
           shadow: prt_mdu_sel.shadow
@@ -200,6 +213,20 @@ module rn_mdu_issue
 
   assign rr_dropped = rr_taken_q && !rr_valid_q;
   assign rr_dropped_mul = rr_dropped && !rr_q.is_div;
+
+  // CHECK-ONLY RECORD
+  // A plain op that a cancel removes in RR still moves into EX, where its
+  // register-file words are checked and nothing else is done. Kill and flush
+  // drop it like any record. The EX fields load from RR as for a live op.
+  assign rr_cancelled = shadow_hit(rr_q.shadow, rpl_all_cancel);
+  assign check_load = rr_plain && rr_cancelled && !rr_flushed && !br_killed(
+      rr_q.br_mask, rcv_all_kill_mask
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) check_valid_q <= 1'b0;
+    else check_valid_q <= check_load;
+  end
 
   // RR READS
   assign mdu_pld_rd_idx = rr_q.idx;
@@ -322,7 +349,7 @@ module rn_mdu_issue
 
   assign ex_err_src = ex_mcheck ? !ex_src_double[0] : !ex_single_named[0];
   assign ex_err_found = ex_mcheck || (|ex_single_named);
-  assign ex_err_load = ex_valid_q && ex_err_found;
+  assign ex_err_load = (ex_valid_q || check_valid_q) && ex_err_found;
 
   // The payload may be corrupt under a parity error, so the op kind comes
   // from the CAM-side kind bit and the payload only picks the variant.
@@ -331,6 +358,24 @@ module rn_mdu_issue
 
   assign mul_start = ex_live && ex_is_mul && !ex_replay;
   assign div_start = ex_run && ex_is_div && !ex_replay;
+
+  // CHECK OF A SQUASHED OP
+  // A check-only record, or a plain op that a cancel removes in EX, checks
+  // only the sources that were final at its select. A speculative source is
+  // bypassed or reads a word that its producer has not written yet.
+  assign ex_cancelled = ex_valid_q && shadow_hit(ex_ctl_q.shadow, rpl_all_cancel);
+  assign ex_check_mode = check_valid_q || ex_cancelled;
+  assign ex_check = ex_check_mode && !ex_fix && !ex_flushed && !ex_killed;
+  // A removed op has a speculative source, and two sources that name one
+  // register are woken together, so at most one source is checked.
+  assign check_single = ex_src_single & ~ex_ctl_q.src_spec;
+
+  // The entry can be granted again in the cycle after an RR squash, when the
+  // fill notice of its load came with the cancel. That reissue reads the
+  // register again and finds the flip itself, so the check is dropped here,
+  // ahead of the flops, and its revert, hold and event leave from flops.
+  assign check_regrant = prt_mdu_sel.valid && (prt_mdu_sel.idx == ex_ctl_q.idx);
+  assign check_found = ex_check && (|check_single) && !check_regrant;
 
   // TO THE EXECUTE UNITS
   always_comb begin
@@ -351,18 +396,26 @@ module rn_mdu_issue
   end
 
   // REVERT ON A SINGLE-BIT ERROR
-  // Only a plain op replays, and each flipped source gets its fix bit.
+  // Only a plain op replays, and each flipped source gets its fix bit. The
+  // check of a squashed op reverts its entry, which the cancel has already
+  // sent back to waiting, and holds it out of this cycle's pick so that the
+  // fix bits are written before it can be granted.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) revert_valid_q <= 1'b0;
-    else revert_valid_q <= ex_live && ex_replay;
+    if (!rst_n) begin
+      revert_valid_q <= 1'b0;
+      hold_valid_q   <= 1'b0;
+    end else begin
+      revert_valid_q <= (ex_live && ex_replay) || check_found;
+      hold_valid_q   <= check_found;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (ex_valid_q) begin
+    if (ex_valid_q || check_valid_q) begin
       revert_q.idx     <= ex_ctl_q.idx;
       revert_q.thread  <= ex_ctl_q.thread;
       revert_q.br_mask <= br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
-      revert_q.hold    <= ex_src_single;
+      revert_q.hold    <= ex_check_mode ? check_single : ex_src_single;
       revert_q.src_tag <= {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
     end
   end
@@ -386,22 +439,34 @@ module rn_mdu_issue
   assign mdu_prt_revert[0].fix = revert_fix;
   assign mdu_prt_revert[1] = '0;
 
-  assign mdu_prt_hold = '0;
+  assign mdu_prt_hold.valid = hold_valid_q;
+  assign mdu_prt_hold.idx = revert_q.idx;
 
   // ERROR EVENT
   // The logged register is the uncorrectable one, or else the first single-bit
-  // source named. A parity error logs no register.
+  // source named. A parity error logs no register. A check names its flipped
+  // final sources and no uncorrectable finding, which the reissue finds again,
+  // and cancels no epoch, because every consumer of the op is in the same cancel.
   always_comb begin
     err_d = '0;
-    err_d.valid = ex_run && ex_err_found && !ex_killed;
-    err_d.kind = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
-    err_d.replay = ex_replay;
+    if (ex_check_mode) begin
+      err_d.valid = check_found;
+      err_d.kind = ERR_ECC_SINGLE;
+      err_d.replay = 1'b0;
+      err_d.tag = check_single[0] ? ex_ctl_q.src1_tag : ex_ctl_q.src2_tag;
+      err_d.syndrome = ex_syndrome[!check_single[0]];
+      err_d.single_valid = check_single;
+    end else begin
+      err_d.valid = ex_run && ex_err_found && !ex_killed;
+      err_d.kind = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
+      err_d.replay = ex_replay;
+      err_d.tag = ex_q.perr ? '0 : (ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag);
+      err_d.syndrome = ex_q.perr ? '0 : ex_syndrome[ex_err_src];
+      err_d.single_valid = ex_single_named;
+    end
     err_d.part = PortIdx;
     err_d.idx = ex_ctl_q.idx;
     err_d.rob_idx = ex_ctl_q.rob_idx;
-    err_d.tag = ex_q.perr ? '0 : (ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag);
-    err_d.syndrome = ex_q.perr ? '0 : ex_syndrome[ex_err_src];
-    err_d.single_valid = ex_single_named;
     err_d.single_tag[0] = ex_ctl_q.src1_tag;
     err_d.single_tag[1] = ex_ctl_q.src2_tag;
     err_d.single_syndrome[0] = ex_syndrome[0];
@@ -461,11 +526,10 @@ module rn_mdu_issue
       (ex_valid_q && ex_is_div);
 
   // UNUSED INPUTS
-  // rn_mdu forms the take of the divider's claim, the speculative-source bits
-  // of a grant are not read yet, and the port uses only the op of its payload.
+  // rn_mdu forms the take of the divider's claim, and the port uses only the
+  // op of its payload.
   logic unused_inputs;
   assign unused_inputs = ^{
-    prt_mdu_sel.src_spec,
     prt_mdu_sel.mul_fix_kept,
     pld_mdu_rd_data.use_imm,
     pld_mdu_rd_data.imm,

@@ -1,6 +1,7 @@
 // Assertions on the register read and operand check of the MDU port.
 module rn_mdu_issue_chk
   import rn_pkg::*;
+  import rn_mdu_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -27,7 +28,22 @@ module rn_mdu_issue_chk
     input preg_t              [1:0] revert_src_tag,
     input ent_revert_t        [1:0] mdu_prt_revert,
     input err_event_t               mdu_all_err,
-    input scrub_notice_pair_t       prf_mdu_scrub_notice
+    input scrub_notice_pair_t       prf_mdu_scrub_notice,
+
+    input logic            check_valid_q,
+    input logic            ex_check_mode,
+    input logic            ex_check,
+    input logic      [1:0] check_single,
+    input logic            ex_live,
+    input logic            ex_killed,
+    input logic            ex_flushed,
+    input mdu_ex_t         iss_exe_op_ex,
+    input ent_hold_t       mdu_prt_hold,
+    input ent_idx_t        rr_idx,
+    input shadow_t         rr_shadow,
+    input shadow_t         ex_shadow,
+    input logic      [1:0] ex_src_spec,
+    input preg_t     [1:0] ex_src_tag
 );
 
   // GRANT
@@ -106,19 +122,88 @@ module rn_mdu_issue_chk
         (prf_mdu_scrub_notice[1].valid && prf_mdu_scrub_notice[1].tag == revert_src_tag[s]);
   end
 
+  logic [1:0] revert_found;
+
+  assign revert_found = ex_check_mode ? check_single : ex_src_single;
+
   a_revert_fix :
   assert property (@(posedge clk) disable iff (!rst_n) mdu_prt_revert[0].valid |-> $past(
-      ex_src_single
+      revert_found
   ) != 2'b00 && mdu_prt_revert[0].fix == ($past(
-      ex_src_single
+      revert_found
   ) & ~revert_scrubbed));
+
+  // Every revert is the replay of the op in EX a cycle before, or the revert
+  // of a squashed check beside the hold of its entry.
+  a_revert_live_or_held :
+  assert property (@(posedge clk) disable iff (!rst_n) mdu_prt_revert[0].valid |-> $past(
+      ex_live && ex_replay
+  ) || (mdu_prt_hold.valid && (mdu_prt_hold.idx == mdu_prt_revert[0].idx)));
+
+  // CHECK OF A SQUASHED OP
+  // A check-only record executes nothing.
+  a_check_nothing_executed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_valid_q |-> !iss_exe_op_ex.valid && !iss_exe_op_ex.mul_start &&
+        !iss_exe_op_ex.div_start);
+
+  // A removed op always has a speculative source, and the check looks at the
+  // final ones only, so it finds at most one register.
+  a_check_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) ex_check |-> $onehot0(
+      ~ex_src_spec & {ex_src_tag[1] != '0, ex_src_tag[0] != '0}
+  ));
+
+  // A hold follows an op removed by a cancel in EX one cycle before, or in
+  // RR two cycles before, and never a corrected-path op.
+  a_hold_after_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n) mdu_prt_hold.valid |-> $past(
+      ex_valid_q && shadow_hit(ex_shadow, rpl_all_cancel)
+  ) || $past(
+      rr_valid_q && rr_plain && shadow_hit(rr_shadow, rpl_all_cancel), 2
+  ));
+
+  a_hold_plain_only :
+  assert property (@(posedge clk) disable iff (!rst_n) mdu_prt_hold.valid |-> !$past(ex_fix));
+
+  a_hold_not_killed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ex_check_mode && (ex_killed || ex_flushed) |=> !mdu_prt_hold.valid);
+
+  // The event of a check names only final sources and cancels no epoch.
+  a_hold_with_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mdu_prt_hold.valid |-> mdu_all_err.valid && (mdu_all_err.idx == mdu_prt_hold.idx) &&
+        (mdu_all_err.kind == ERR_ECC_SINGLE) && !mdu_all_err.replay &&
+        (mdu_all_err.single_valid != 2'b00) && ((mdu_all_err.single_valid & $past(
+      ex_src_spec
+  )) == 2'b00));
+
+  // A reissue granted in the cycle after an RR squash finds the flip itself,
+  // so no hold names the entry that RR holds now.
+  a_hold_not_in_rr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mdu_prt_hold.valid |-> !(rr_valid_q && (rr_idx == mdu_prt_hold.idx)));
+
+  a_hold_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    mdu_prt_hold.valid |=> !(mdu_prt_hold.valid && (mdu_prt_hold.idx == $past(
+      mdu_prt_hold.idx
+  ))));
+
+  c_check_from_rr :
+  cover property (@(posedge clk) disable iff (!rst_n) check_valid_q ##1 mdu_prt_hold.valid);
+
+  c_check_from_ex :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    ex_valid_q && ex_check ##1 mdu_prt_hold.valid);
 
   a_revert_channel_one_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !mdu_prt_revert[1].valid);
 
   a_known_control :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {mdu_prt_revert[0].valid, mdu_all_err.valid}
+      {mdu_prt_revert[0].valid, mdu_prt_hold.valid, mdu_all_err.valid}
   ));
 
 endmodule
@@ -129,5 +214,10 @@ bind rn_mdu_issue rn_mdu_issue_chk u_mdu_issue_chk (
     .rc_thread     (rc_q.thread),
     .ex_thread     (ex_ctl_q.thread),
     .revert_thread (revert_q.thread),
-    .revert_src_tag(revert_q.src_tag)
+    .revert_src_tag(revert_q.src_tag),
+    .rr_idx        (rr_q.idx),
+    .rr_shadow     (rr_q.shadow),
+    .ex_shadow     (ex_ctl_q.shadow),
+    .ex_src_spec   (ex_ctl_q.src_spec),
+    .ex_src_tag    ({ex_ctl_q.src2_tag, ex_ctl_q.src1_tag})
 );

@@ -20,6 +20,7 @@ module rn_mdu_tb;
     PH_DIV_FLUSH,
     PH_SELECT_KILL,
     PH_ERROR_MIX,
+    PH_CHECK,
     PH_THREAD_FLUSH
   } phase_e;
 
@@ -38,12 +39,12 @@ module rn_mdu_tb;
     int            id;
     bit            is_div;
     bit            fix;
-    bit [1:0]      src_fix;      // corrected op: sources whose flip sent it there
+    bit [1:0]      src_fix;        // corrected op: sources whose flip sent it there
     uop_e          uop;
     xdata_t        src1;
     xdata_t        src2;
-    xdata_t        raw[2];       // register-file word as read, flipped bits included
-    xdata_t        stale[2];     // unrelated data on the inputs the op must not use
+    xdata_t        raw[2];         // register-file word as read, flipped bits included
+    xdata_t        stale[2];       // unrelated data on the inputs the op must not use
     src_e from[2];
     preg_t         src1_tag;
     preg_t         src2_tag;
@@ -58,8 +59,11 @@ module rn_mdu_tb;
     bit [1:0]      double_bit;
     ecc_t          syndrome[2];
     int            sel_cycle;
-    int            claim_slot;   // absolute R1 cycle claimed by a divide
+    int            claim_slot;     // absolute R1 cycle claimed by a divide
     thread_t       thread;
+    bit [1:0]      src_spec;       // woken under a shadow not yet resolved
+    int            check_cycle;    // cycle of the revert, hold and event of a check
+    bit            check_from_rr;
   } op_t;
 
   logic                         clk = 1'b0;
@@ -96,6 +100,7 @@ module rn_mdu_tb;
   ent_release_t [          1:0] release_ch;
   ent_revert_t  [          1:0] revert_ch;
   err_event_t                   err;
+  ent_hold_t                    hold;
   sel_t         [          1:0] agu_sel;
   sel_t                         sel_in;  // grants as the partition marks them
   sel_t         [          1:0] agu_sel_in;
@@ -133,6 +138,7 @@ module rn_mdu_tb;
       .mdu_prt_open        (port_open),
       .mdu_prt_release     (release_ch),
       .mdu_prt_revert      (revert_ch),
+      .mdu_prt_hold        (hold),
       .mdu_all_err         (err)
   );
 
@@ -394,6 +400,19 @@ module rn_mdu_tb;
     return result;
   endfunction
 
+  // A source is speculative when it was woken under a shadow still open at
+  // select, so an op with a shadow has at least one such source. Two sources
+  // that name one register were woken together.
+  function automatic bit [1:0] pick_spec(op_t op);
+    bit [1:0] spec;
+    bit [1:0] real_tag = {op.src2_tag != '0, op.src1_tag != '0};
+    if (op.shadow == '0) return 2'b00;
+    spec = 2'($urandom_range(0, 3)) & real_tag;
+    if (spec == 2'b00) spec = real_tag[0] ? 2'b01 : real_tag;
+    if (op.src1_tag == op.src2_tag) spec = real_tag;
+    return spec;
+  endfunction
+
   function automatic op_t new_op(bit is_div, bit fix, int now);
     op_t op;
     op = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
@@ -490,6 +509,8 @@ module rn_mdu_tb;
 
   // MODEL STATE
   op_t flight[$];
+  op_t checks[$];  // plain ops removed by a cancel in RR or EX, whose check is still to come
+  sel_t prev_sel;  // grant of the cycle before
   int reserved[int];  // owner id of each absolute R1 cycle held in the write-slot table
   bit div_ids[int];
   bit mul_given_back[int];  // slots given back by a multiply
@@ -732,7 +753,7 @@ module rn_mdu_tb;
     shadow_t cancel = '0;
     shadow_t confirm = '0;
     bit       random_kills = phase inside {
-        PH_RANDOM, PH_FIX, PH_GIVE_BACK, PH_ERROR_MIX, PH_THREAD_FLUSH
+        PH_RANDOM, PH_FIX, PH_GIVE_BACK, PH_ERROR_MIX, PH_CHECK, PH_THREAD_FLUSH
     };
     if (random_kills && $urandom_range(1, kill_rate) == 1)
       kill[$urandom_range(0, BR_MASK_W-1)] = 1'b1;
@@ -740,6 +761,30 @@ module rn_mdu_tb;
       kill[$urandom_range(0, BR_MASK_W-1)] = 1'b1;
     if ($urandom_range(0, 5) == 0) clear = br_mask_t'($urandom) & ~kill;
     if ($urandom_range(1, cancel_rate) == 1) cancel[$urandom_range(0, SHADOW_W-1)] = 1'b1;
+    // Cancel plain ops in RR and EX on purpose, so that their checks run
+    if (phase == PH_CHECK && $urandom_range(0, 1) == 0) begin
+      foreach (flight[i]) begin
+        int age = now - flight[i].sel_cycle;
+        if (flight[i].alive && !flight[i].fix && age inside {1, 2} && flight[i].shadow != '0 &&
+            $urandom_range(
+                0, 1
+            ) == 0) begin
+          for (int bit_index = 0; bit_index < SHADOW_W; bit_index++) begin
+            if (flight[i].shadow[bit_index]) cancel = shadow_t'(1) << bit_index;
+          end
+        end
+      end
+    end
+    // Sometimes kill a check in the cycle of its revert
+    if (phase == PH_CHECK && $urandom_range(0, 2) == 0) begin
+      foreach (checks[i]) begin
+        if (checks[i].check_cycle == now && checks[i].br_mask != '0) begin
+          for (int bit_index = 0; bit_index < BR_MASK_W; bit_index++) begin
+            if (checks[i].br_mask[bit_index]) kill = br_mask_t'(1) << bit_index;
+          end
+        end
+      end
+    end
     // Every inherited bit resolves by EX, so no cancel meets store data in R1
     foreach (std_flight[i]) begin
       if (now - std_flight[i].sel_cycle == std_ex_age(std_flight[i]) + 1)
@@ -803,9 +848,12 @@ module rn_mdu_tb;
     op_t rr = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
     op_t op2 = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
     op_t op = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
-    bit  mul_pick = 1'b0;
-    bit  div_pick = 1'b0;
-    bit  fix_pick;
+    bit mul_pick = 1'b0;
+    bit div_pick = 1'b0;
+    bit fix_pick;
+    bit [MDU_ENTRIES-1:0] entry_busy = '0;
+
+    prev_sel = sel;
 
     // A run of corrected grants ends when the partition has no more entries with fix bits.
     take_back_wanted = owned_by_divide(now + MUL_FIX_SLOT_OFS);
@@ -823,16 +871,24 @@ module rn_mdu_tb;
       div_pick = 1'b0;
       mul_pick = 1'b1;
     end
-    if (all_flushed(rob_all_flush)) begin
+    // An entry in flight is issued, so the grant takes another one
+    foreach (flight[i]) if (flight[i].alive) entry_busy[flight[i].idx] = 1'b1;
+    if (all_flushed(rob_all_flush) || &entry_busy) begin
       div_pick = 1'b0;
       mul_pick = 1'b0;
     end
     if (div_pick || mul_pick) begin
       op = new_op(div_pick, fix_pick, now);
+      while (entry_busy[op.idx]) op.idx = ent_idx_t'((int'(op.idx) + 1) % MDU_ENTRIES);
       // Like the partition, grant only an op of a thread not flushed now and
       // whose shadow misses this cycle's cancel.
       if (op_flushed(op.thread)) op.thread = !op.thread;
       op.shadow &= ~rpl_all_cancel;
+      op.src_spec = pick_spec(op);
+      // Sometimes grant again the entry of a check-only record now in EX
+      if (phase == PH_CHECK && !op.fix && $urandom_range(0, 1) == 0) begin
+        foreach (checks[i]) if (checks[i].sel_cycle == now - 2) op.idx = checks[i].idx;
+      end
       if (phase == PH_TAKE_BACK) op.br_mask &= ~rcv_all_kill_mask;
       if (phase == PH_SELECT_KILL && $urandom_range(0, 1) == 0) op.br_mask |= rcv_all_kill_mask;
       flight.push_back(op);
@@ -854,13 +910,16 @@ module rn_mdu_tb;
     sel.kind.is_div = op.valid && op.is_div;
     sel.fix         = op.valid && op.fix;
     sel.src_fix     = op.valid ? op.src_fix : 2'b00;
+    sel.src_spec    = op.valid ? op.src_spec : 2'b00;
     sel.thread      = op.thread;
 
-    // Payload of the op in RR, anything otherwise
+    // Payload of the op in RR, anything otherwise. A check-only record in EX
+    // takes the words of its own read.
     foreach (flight[i]) begin
       if (flight[i].sel_cycle == now - 1) rr = flight[i];
       if (flight[i].sel_cycle == now - 2) op2 = flight[i];
     end
+    foreach (checks[i]) if (checks[i].sel_cycle == now - 2) op2 = checks[i];
     pld_data     = '0;
     pld_data.imm = $urandom;
     if (rr.valid) begin
@@ -958,6 +1017,35 @@ module rn_mdu_tb;
     else seen[kind.name()]++;
   endtask
 
+  // Final register-file sources that a check record finds flipped
+  function automatic bit [1:0] check_sources(op_t op);
+    return rf_sources(op) & op.single_bit & ~op.src_spec;
+  endfunction
+
+  task automatic check_check_event(op_t op, bit [1:0] found);
+    bit [1:0] named = found;
+    preg_t tags[2] = '{op.src1_tag, op.src2_tag};
+    int first;
+    if (named[0] && op.src1_tag == op.src2_tag) named[1] = 1'b0;
+    first = named[0] ? 0 : 1;
+    if (!err.valid || err.kind !== ERR_ECC_SINGLE || err.replay !== 1'b0 || err.idx !== op.idx ||
+        err.rob_idx !== op.rob_idx || err.part !== part_idx_t'(PART_MDU) ||
+        err.thread !== op.thread)
+      fail($sformatf("check event of %s", op.uop.name()));
+    else if (err.tag !== tags[first] || err.syndrome !== op.syndrome[first])
+      fail("check event register");
+    if (err.single_valid !== named) begin
+      fail($sformatf("check event single sources %b, expected %b", err.single_valid, named));
+    end else begin
+      for (int src = 0; src < 2; src++) begin
+        if (named[src] && (err.single_tag[src] !== tags[src] ||
+                           err.single_syndrome[src] !== op.syndrome[src]))
+          fail($sformatf("check event single source %0d", src + 1));
+      end
+    end
+    if (op.perr) seen["check finds a flip beside a parity error"]++;
+  endtask
+
   task automatic check_outputs(int now);
     bit       bus_expected = 1'b0;
     bit       wb_ex_expected = 1'b0;
@@ -968,8 +1056,42 @@ module rn_mdu_tb;
     ent_idx_t release_idx = '0;
     bit       revert_expected = 1'b0;
     bit       err_expected = 1'b0;
+    bit       hold_expected = 1'b0;
+    ent_idx_t hold_idx = '0;
     bit       fix_open_expected;
     claim_owner = -1;
+
+    // Checks of ops removed by a cancel, due where a live op's revert would be
+    foreach (checks[i]) begin
+      op_t op = checks[i];
+      bit [1:0] found = check_sources(op);
+      bit regrant = prev_sel.valid && prev_sel.idx == op.idx;
+      string name = {
+        op.is_div ? "divide" : "multiply", " check from ", op.check_from_rr ? "RR" : "EX"
+      };
+      if (op.check_cycle != now) continue;
+      if (|(rf_sources(op) & op.single_bit & op.src_spec))
+        seen["check leaves a flipped speculative source alone"]++;
+      if (|(rf_sources(op) & op.double_bit & ~op.src_spec))
+        seen["check ignores a double-bit final source"]++;
+      if (found == 2'b00) continue;
+      if (regrant) begin
+        seen["check dropped for the entry granted again"]++;
+        continue;
+      end
+      seen[{name, " finds a flip"}]++;
+      hold_expected = 1'b1;
+      hold_idx = op.idx;
+      err_expected = 1'b1;
+      check_check_event(op, found);
+      if (killed_now(op)) begin
+        seen["check revert killed in its cycle"]++;
+      end else begin
+        revert_expected = 1'b1;
+        if (!revert_ch[0].valid || revert_ch[0].idx !== op.idx || revert_ch[0].fix !== found)
+          fail("check revert");
+      end
+    end
 
     // Write-slot table against its own model
     for (int ofs = 0; ofs < WBS_SLOTS; ofs++) begin
@@ -1156,6 +1278,7 @@ module rn_mdu_tb;
         ))))
       fail("wb_r2");
     if (revert_ch[0].valid !== revert_expected) fail("revert valid");
+    if (hold.valid !== hold_expected || (hold_expected && hold.idx !== hold_idx)) fail("hold");
     if (err.valid !== err_expected) fail("error event valid");
     if (release_ch[1].valid || revert_ch[1].valid) fail("channel 1");
     if (port_open.any_open || port_open.load_open) fail("port conditions");
@@ -1186,8 +1309,22 @@ module rn_mdu_tb;
 
   task automatic advance(int now);
     op_t kept[$];
-    int  old [$];
+    op_t kept_checks[$];
+    op_t new_checks[$];
+    int old[$];
     r2_expect = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
+
+    // A check-only record is dropped in EX by a kill or flush, like any record
+    foreach (checks[i]) begin
+      op_t op = checks[i];
+      if (op.check_cycle <= now) continue;
+      if (killed_now(op)) begin
+        seen["check record killed in EX"]++;
+        continue;
+      end
+      op.br_mask &= ~rcv_all_clear_mask;
+      kept_checks.push_back(op);
+    end
 
     // Grants killed in their select cycle give their slot back from RR
     foreach (late_give_back[i]) begin
@@ -1273,6 +1410,16 @@ module rn_mdu_tb;
         if (op.is_div) seen[age>ex_age(op)+1?"divide killed in flight" : "divide squashed early"]++;
         else if (age > ex_age(op)) seen["multiply killed in the multiplier"]++;
         if (op.is_div) div_pending = 1'b0;
+        // A plain op removed by a cancel in RR or EX keeps its check
+        if (cause == "cancelled" && !op.fix && age inside {1, ex_age(op)}) begin
+          op.check_cycle   = op.sel_cycle + ex_age(op) + 1;
+          op.check_from_rr = age == 1;
+          op.br_mask &= ~rcv_all_clear_mask;
+          new_checks.push_back(op);
+          seen[{op.is_div?"divide" : "multiply", " check from ", stage_name(op, age)}]++;
+        end
+        if (cause == "cancelled" && op.fix && age == ex_age(op) && |single_sources(op))
+          seen["corrected op cancelled in EX beside a flip"]++;
         continue;
       end
       // A replayed op gives its slot back in EX and leaves the divider free
@@ -1293,6 +1440,7 @@ module rn_mdu_tb;
       kept.push_back(op);
     end
     flight = kept;
+    checks = {kept_checks, new_checks};
 
     foreach (reserved[slot]) if (slot <= now) old.push_back(slot);
     foreach (old[i]) reserved.delete(old[i]);
@@ -1349,6 +1497,21 @@ module rn_mdu_tb;
       "corrected flushed in RC",
       "corrected flushed in EX",
       "flushed R1 multiply writes",
+      "multiply check from RR",
+      "multiply check from EX",
+      "divide check from RR",
+      "divide check from EX",
+      "multiply check from RR finds a flip",
+      "multiply check from EX finds a flip",
+      "divide check from RR finds a flip",
+      "divide check from EX finds a flip",
+      "check dropped for the entry granted again",
+      "check revert killed in its cycle",
+      "check record killed in EX",
+      "check leaves a flipped speculative source alone",
+      "check ignores a double-bit final source",
+      "check finds a flip beside a parity error",
+      "corrected op cancelled in EX beside a flip",
       "reset"
   };
 
@@ -1410,6 +1573,8 @@ module rn_mdu_tb;
     std_last_fix = 1'b0;
     last_flush   = '{default: -100};
     flight.delete();
+    checks.delete();
+    prev_sel = '0;
     reserved.delete();
     late_give_back.delete();
     load_sel_hist[0].delete();
@@ -1509,6 +1674,15 @@ module rn_mdu_tb;
     fix_rate = 50;
     error_rate = 1;
     for (int step = 0; step < 3000; step++) run_cycle(60, 20);
+    drain();
+
+    // Plain ops removed by a cancel in RR and EX with flipped registers
+    phase = PH_CHECK;
+    fix_rate = 20;
+    error_rate = 6;
+    for (int step = 0; step < 4000; step++) run_cycle(60, 30);
+    for (int step = 0; step < 4000; step++) run_cycle(20, 100);
+    error_rate = 1;
     drain();
 
     // Kill and flush of a divide in flight
