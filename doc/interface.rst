@@ -552,11 +552,16 @@ taken from the bypass are not checked.
   with every flipped word clean. The bound covers every micro-op that reads a
   flipped register and every micro-op reissued because of such an error (an
   epoch sibling, a dependent of either), however many registers are found in
-  one cycle, when the micro-op and the producers it waits for read one
-  flipped register among them. A micro-op that reads both words of one read
-  flipped pays once. Where two flipped registers lie on one chain of
-  dependent micro-ops in flight, the later one is delayed by both, and the
-  bound is not stated for it.
+  one cycle. A micro-op whose two sources are flipped pays once. Two cases
+  are delayed past the bound, and are known issues. Both need two or three
+  registers found in one cycle, so that the scrub of the micro-op's own
+  register comes after its read. One is a micro-op that first reads its
+  flipped register after the revert that another error caused (held back by
+  port contention or by a second source), which is delayed by that revert
+  and then by its own error, six cycles in all. The other is the dependent of
+  an erring ALU micro-op described below. Where two flipped registers lie on
+  one chain of dependent micro-ops, the later micro-op is delayed by both,
+  and the bound is not stated for it.
 * The one exception is a micro-op whose execute cycle ``E`` found the error
   when the scrub writes the corrected word of that register into the array
   at the end of ``E``, ``E + 1`` or ``E + 2``. It reissues without the
