@@ -118,11 +118,13 @@ pnr-flow:
 	$(PNR_SYNTHESIS)
 	$(PNR_FLOW)
 
-# The same flow stopped after global placement, resizing and detailed
-# placement, with no clock tree or routing, for builds too large to route here.
+# The same flow stopped after global placement, resizing, detailed placement
+# and the stock timing repair that follows placement, with the reset release
+# timed before that repair, and with no clock tree or routing, for builds too
+# large to route here.
 pnr-place:
 	$(PNR_SYNTHESIS)
-	$(call PNR_RUN,$(PNR_DIR),$(PNR_BUILD)) place > $(PNR_DIR)/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/flow.log; exit 1; }
+	$(call PNR_RUN,$(PNR_DIR),$(PNR_BUILD)) place_repair_timing > $(PNR_DIR)/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/flow.log; exit 1; }
 	$(PYTHON) syn/pnr/placed.py $(PNR_DIR)
 
 # COVERAGE

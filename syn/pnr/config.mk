@@ -23,4 +23,10 @@ export PLACE_DENSITY     = 0.55
 # HOOKS
 export POST_DETAIL_PLACE_TCL = $(RN_SYN_DIR)/pnr/place_report.tcl
 export PRE_CTS_TCL           = $(RN_SYN_DIR)/pnr/reset_timing.tcl
+
+# The timing repair after placement runs only for builds that stop there. It
+# repairs the reset release as well, as the repair after the clock tree does
+# in the full flow, and the placed figures are written again after it.
+export PRE_REPAIR_TIMING_POST_PLACE_TCL  = $(RN_SYN_DIR)/pnr/reset_timing.tcl
+export POST_REPAIR_TIMING_POST_PLACE_TCL = $(RN_SYN_DIR)/pnr/place_report.tcl
 export POST_FINAL_REPORT_TCL = $(RN_SYN_DIR)/pnr/signoff_report.tcl

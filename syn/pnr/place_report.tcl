@@ -1,7 +1,7 @@
 # PLACED FIGURES
-# Written after detailed placement, from the parasitics that placement
-# estimates. The flow times rst_n only from the clock tree on, so the setup
-# slack is given both without and with the reset release.
+# Written after detailed placement, and again after the timing repair of a
+# build that stops at placement, from the parasitics that placement
+# estimates. The setup slack is given both without and with the reset release.
 source $::env(RN_SYN_DIR)/pnr/logic_cells.tcl
 
 set report [open $::env(REPORTS_DIR)/placed.txt w]
@@ -9,6 +9,8 @@ set block [ord::get_db_block]
 
 puts $report "cells [logic_cell_count $block]"
 
+# Data paths first, with the reset left untimed as in synthesis
+set_false_path -from [get_ports rst_n]
 foreach corner $::env(CORNERS) {
   puts $report "setup_wns_data_$corner [worst_slack -max -corner $corner]"
 }
