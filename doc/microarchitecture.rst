@@ -334,6 +334,16 @@ dependent in the cycle the scrub writes a lone register, and the dependent
 then stays within five cycles. The notice comes from flops, so its tag
 compare sits beside the CAM compare and the loop gets no deeper.
 
+A notice takes the fix bit of a source at most once per dispatch write. A
+bit per source (``src_scrubbed_once``) is set when a notice clears a fix bit,
+in the pick or at the end of the cycle, and later notices leave that source
+alone, so a flip found again keeps its fix bit and the op completes on the
+corrected path. We need this for progress. A bit that flips again after every
+scrub would otherwise find the op on the plain path each time, because its
+revert with the fix bit can meet the next scrub of the register in its select
+cycle, and the op would never complete. The bit is a flop that masks the
+notice compare, so it adds no depth to the loop.
+
 The kill of the current cycle is not part of eligibility, because the branch
 result, the mask compare on every entry and the pick do not fit in one cycle
 together. The flush copy from ``rn_flush`` is a flop and still gates

@@ -56,6 +56,7 @@ module rn_sched_part
   preg_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_tag_q;
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_q;
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_q;  // reissue on the corrected path
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_scrubbed_once_q;  // a scrub notice took its fix bit
   shadow_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_q;  // zero while not ready
   logic fix_only_q;  // last grant took the corrected path
 
@@ -65,6 +66,7 @@ module rn_sched_part
   br_mask_t [NUM_ENTRIES-1:0] ent_br_mask_d;
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_d;
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_d;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_scrubbed_once_d;
   shadow_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_d;
   logic [NUM_ENTRIES-1:0] ent_state_en;
   logic [NUM_ENTRIES-1:0] ent_thread_flush;  // its thread flushed
@@ -135,6 +137,9 @@ module rn_sched_part
   // the source counts as plain in this cycle's pick already, because its read in the next
   // cycle finds the written word. The notice and the hold come from flops, so their
   // compares sit beside the CAM compare and add no depth to the wakeup-select loop.
+  // A notice takes the fix bit of a source only once per dispatch write. A bit that
+  // flips again after every scrub would otherwise send the entry back to the plain path
+  // each time the next scrub lands in its select cycle, and it would never complete.
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_scrubbed;
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_sc;  // fix bits that this cycle's pick sees
   logic [NUM_ENTRIES-1:0]              ent_held;
@@ -143,7 +148,7 @@ module rn_sched_part
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       for (int s = 0; s < NUM_SRC; s++) begin
         src_scrubbed[i][s] = prf_prt_scrub_notice.valid &&
-            (prf_prt_scrub_notice.tag == src_tag_q[i][s]);
+            (prf_prt_scrub_notice.tag == src_tag_q[i][s]) && !src_scrubbed_once_q[i][s];
       end
       src_fix_sc[i] = src_fix_q[i] & ~src_scrubbed[i];
       ent_held[i]   = port_prt_hold.valid && (int'(port_prt_hold.idx) == i);
@@ -365,11 +370,15 @@ module rn_sched_part
       end
 
       // Fix bits of a freed entry go stale and are cleared by its next write. The scrub
-      // notice wins over a revert of the same cycle, whose op read the word before it.
+      // notice that still applies wins over a revert of the same cycle, whose op read the
+      // word before it.
       if (dsp_write_en[i]) begin
-        src_fix_d[i] = '0;
+        src_fix_d[i]           = '0;
+        src_scrubbed_once_d[i] = '0;
       end else begin
         src_fix_d[i] = (src_fix_q[i] | revert_fix[i]) & ~src_scrubbed[i];
+        src_scrubbed_once_d[i] = src_scrubbed_once_q[i] |
+            ((src_fix_q[i] | revert_fix[i]) & src_scrubbed[i]);
       end
 
       // sources
@@ -391,21 +400,23 @@ module rn_sched_part
   // ENTRY REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ent_valid_q     <= '0;
-      ent_issued_q    <= '0;
-      ent_own_epoch_q <= '0;
-      src_ready_q     <= '0;
-      src_fix_q       <= '0;
-      src_shadow_q    <= '0;
+      ent_valid_q         <= '0;
+      ent_issued_q        <= '0;
+      ent_own_epoch_q     <= '0;
+      src_ready_q         <= '0;
+      src_fix_q           <= '0;
+      src_scrubbed_once_q <= '0;
+      src_shadow_q        <= '0;
     end else begin
       for (int i = 0; i < NUM_ENTRIES; i++) begin
         if (ent_state_en[i]) begin
-          ent_valid_q[i]     <= ent_valid_d[i];
-          ent_issued_q[i]    <= ent_issued_d[i];
-          ent_own_epoch_q[i] <= ent_own_epoch_d[i];
-          src_ready_q[i]     <= src_ready_d[i];
-          src_fix_q[i]       <= src_fix_d[i];
-          src_shadow_q[i]    <= src_shadow_d[i];
+          ent_valid_q[i]         <= ent_valid_d[i];
+          ent_issued_q[i]        <= ent_issued_d[i];
+          ent_own_epoch_q[i]     <= ent_own_epoch_d[i];
+          src_ready_q[i]         <= src_ready_d[i];
+          src_fix_q[i]           <= src_fix_d[i];
+          src_scrubbed_once_q[i] <= src_scrubbed_once_d[i];
+          src_shadow_q[i]        <= src_shadow_d[i];
         end
       end
     end

@@ -222,6 +222,8 @@ module rn_sched_part_fv_props
   op_kind_t [NUM_ENTRIES-1:0]                  kind_q;
   logic     [NUM_ENTRIES-1:0][1:0]             fix_q;
   logic     [NUM_ENTRIES-1:0][1:0]             fix_now;  // as this cycle's pick sees them
+  logic     [NUM_ENTRIES-1:0][1:0]             once_q;  // a notice has taken a fix bit
+  logic     [NUM_ENTRIES-1:0][1:0]             notice_takes;  // the notice applies to the source
   logic     [NUM_ENTRIES-1:0]                  outstanding_q;
   logic     [NUM_ENTRIES-1:0]                  released_q;
   logic     [NUM_ENTRIES-1:0]                  keep_q;  // valid and not leaving
@@ -232,9 +234,13 @@ module rn_sched_part_fv_props
   logic                                        closed_q;
   logic                                        late_q;
 
-  // A scrub write of a source's register makes the source plain in the write cycle's pick
+  // A scrub write of a source's register makes the source plain in the write cycle's pick,
+  // once per source and write
   always_comb begin
-    for (int i = 0; i < NUM_ENTRIES; i++) fix_now[i] = fix_q[i] & ~scrubbed[i];
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      notice_takes[i] = scrubbed[i] & ~once_q[i];
+      fix_now[i] = fix_q[i] & ~notice_takes[i];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -242,6 +248,7 @@ module rn_sched_part_fv_props
       older_q       <= '0;
       kind_q        <= '0;
       fix_q         <= '0;
+      once_q        <= '0;
       outstanding_q <= '0;
       released_q    <= '0;
       keep_q        <= '0;
@@ -270,9 +277,11 @@ module rn_sched_part_fv_props
       for (int i = 0; i < NUM_ENTRIES; i++) begin
         if (written[i] || (valid[i] && (flushed[i] || killed[i] || released[i]))) begin
           fix_q[i]         <= 1'b0;
+          once_q[i]        <= 1'b0;
           outstanding_q[i] <= 1'b0;
         end else begin
-          fix_q[i] <= (fix_q[i] | revert_fix[i]) & ~scrubbed[i];
+          fix_q[i] <= (fix_q[i] | revert_fix[i]) & ~notice_takes[i];
+          once_q[i] <= once_q[i] | ((fix_q[i] | revert_fix[i]) & notice_takes[i]);
           if (grant[i]) outstanding_q[i] <= 1'b1;
           else if (reverted[i] || cancel_hit[i]) outstanding_q[i] <= 1'b0;
         end

@@ -36,7 +36,8 @@ module rn_sched_part_chk
     input preg_t    [NUM_ENTRIES-1:0][1:0] src_tag_q,
     input logic     [NUM_ENTRIES-1:0][1:0] src_ready_q,
     input shadow_t  [NUM_ENTRIES-1:0][1:0] src_shadow_q,
-    input logic     [NUM_ENTRIES-1:0][1:0] src_fix_q
+    input logic     [NUM_ENTRIES-1:0][1:0] src_fix_q,
+    input logic     [NUM_ENTRIES-1:0][1:0] src_scrubbed_once_q
 );
 
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
@@ -126,21 +127,28 @@ module rn_sched_part_chk
   // FIX BITS AND GRANTS, TRACKED FROM THE PORTS
   // A fix bit lives from its revert until the scrub writes its register or the entry is
   // freed or written. A scrub write in the revert cycle wins, and the pick of the scrub's
-  // write cycle already takes the source as plain. A grant is outstanding until a revert
-  // or a cancel hit sends the entry back to waiting.
+  // write cycle already takes the source as plain. Each source loses a fix bit to a
+  // scrub at most once per write, and later notices leave it. A grant is outstanding
+  // until a revert or a cancel hit sends the entry back to waiting.
   logic [NUM_ENTRIES-1:0][1:0] fix_q;
   logic [NUM_ENTRIES-1:0][1:0] fix_now;  // as this cycle's pick sees them
+  logic [NUM_ENTRIES-1:0][1:0] once_q;  // a notice has taken a fix bit of the source
+  logic [NUM_ENTRIES-1:0][1:0] notice_takes;  // this cycle's notice applies to the source
   logic [NUM_ENTRIES-1:0]      outstanding_q;
   logic [NUM_ENTRIES-1:0]      released_q;
   logic                        closed_q;  // the last grant took the corrected path
 
   always_comb begin
-    for (int i = 0; i < NUM_ENTRIES; i++) fix_now[i] = fix_q[i] & ~scrubbed[i];
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      notice_takes[i] = scrubbed[i] & ~once_q[i];
+      fix_now[i] = fix_q[i] & ~notice_takes[i];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fix_q         <= '0;
+      once_q        <= '0;
       outstanding_q <= '0;
       released_q    <= '0;
       closed_q      <= 1'b0;
@@ -149,9 +157,11 @@ module rn_sched_part_chk
       for (int i = 0; i < NUM_ENTRIES; i++) begin
         if (written[i] || (ent_valid_q[i] && (flushed[i] || killed[i] || released[i]))) begin
           fix_q[i]         <= '0;
+          once_q[i]        <= '0;
           outstanding_q[i] <= 1'b0;
         end else begin
-          fix_q[i] <= (fix_q[i] | revert_fix[i]) & ~scrubbed[i];
+          fix_q[i]  <= (fix_q[i] | revert_fix[i]) & ~notice_takes[i];
+          once_q[i] <= once_q[i] | ((fix_q[i] | revert_fix[i]) & notice_takes[i]);
           if (grant[i]) outstanding_q[i] <= 1'b1;
           else if (reverted[i] || cancel_hit[i]) outstanding_q[i] <= 1'b0;
         end
@@ -405,6 +415,38 @@ module rn_sched_part_chk
           src_fix_q[i],
           fix_q[i]
       );
+  end
+
+  // A scrub makes a source plain at most once per micro-op. A flip found again after it
+  // keeps its fix bit, so the entry completes on the corrected path.
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_scrub_once
+    a_scrubbed_once_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ent_valid_q[i] |-> src_scrubbed_once_q[i] == once_q[i])
+    else
+      $error(
+          "partition %0d: entry %0d holds scrubbed-once bits %b, expected %b",
+          PART_ID,
+          i,
+          src_scrubbed_once_q[i],
+          once_q[i]
+      );
+
+    for (genvar s = 0; s < 2; s++) begin : g_src
+      a_scrubbed_once_keeps_fix :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ent_valid_q[i] && src_scrubbed_once_q[i][s] && src_fix_q[i][s] |=>
+          !ent_valid_q[i] || src_fix_q[i][s])
+      else $error("partition %0d: entry %0d source %0d lost a fix bit twice", PART_ID, i, s);
+
+      c_scrubbed_revert_fix :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          ent_valid_q[i] && reverted[i] && revert_fix[i][s] && once_q[i][s]);
+
+      c_scrubbed_notice_left :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          ent_valid_q[i] && fix_q[i][s] && scrubbed[i][s] && once_q[i][s]);
+    end
   end
 
   a_closed_cycle :
@@ -742,5 +784,6 @@ bind rn_sched_part rn_sched_part_chk #(
     .src_tag_q           (src_tag_q),
     .src_ready_q         (src_ready_q),
     .src_shadow_q        (src_shadow_q),
-    .src_fix_q           (src_fix_q)
+    .src_fix_q           (src_fix_q),
+    .src_scrubbed_once_q (src_scrubbed_once_q)
 );

@@ -619,6 +619,51 @@ module rn_sched_part_env
     in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(3), fix: 2'b00};
     cycle_expect(in, "plain revert", 1'b0, 0);
     cycle_expect(idle_in(), "fix bits gone after the scrub", 1'b1, 3, 1'b0);
+
+    // Both registers flip again after their scrubs. Each source has lost its fix bit to a
+    // scrub once, so later notices on its register leave the new fix bit alone.
+    in = idle_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(3), fix: 2'b11};
+    cycle_expect(in, "revert with both fix bits again", 1'b0, 0);
+    in = idle_in();
+    in.scrub = '{valid: 1'b1, tag: DIRECTED_TAG + 101};
+    cycle_expect(in, "second scrub in the grant cycle keeps the fix bit", 1'b1, 3, 1'b1);
+    if (last_sel.src_fix !== 2'b11) fail($sformatf("source fix %b, expected 11", last_sel.src_fix));
+    in = idle_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(3), fix: 2'b00};
+    in.scrub = '{valid: 1'b1, tag: DIRECTED_TAG + 102};
+    cycle_expect(in, "plain revert beside a second scrub", 1'b0, 0);
+    cycle_expect(idle_in(), "fix bits kept after the second scrubs", 1'b1, 3, 1'b1);
+    if (last_sel.src_fix !== 2'b11) fail($sformatf("source fix %b, expected 11", last_sel.src_fix));
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(3)};
+    cycle_expect(in, "release", 1'b0, 0);
+
+    // A notice in the revert cycle takes the new fix bit at once and counts as the one
+    // use. A rewrite of the entry starts again.
+    for (int round = 0; round < 2; round++) begin
+      in = idle_in();
+      in.write[0].valid = 1'b1;
+      in.write[0].idx = ent_idx_t'(3);
+      in.write[0].ent = ready_entry(DIRECTED_TAG + 103);
+      in.write[0].ent.src1.tag = DIRECTED_TAG + 104;
+      cycle_expect(in, "write", 1'b0, 0);
+      cycle_expect(idle_in(), "plain issue", 1'b1, 3);
+      in = idle_in();
+      in.revert[1] = '{valid: 1'b1, idx: ent_idx_t'(3), fix: 2'b01};
+      in.scrub = '{valid: 1'b1, tag: DIRECTED_TAG + 104};
+      cycle_expect(in, "revert beside the scrub", 1'b0, 0);
+      cycle_expect(idle_in(), "plain after the scrub won", 1'b1, 3, 1'b0);
+      in = idle_in();
+      in.revert[1] = '{valid: 1'b1, idx: ent_idx_t'(3), fix: 2'b01};
+      cycle_expect(in, "revert with the fix bit again", 1'b0, 0);
+      in = idle_in();
+      in.scrub = '{valid: 1'b1, tag: DIRECTED_TAG + 104};
+      cycle_expect(in, "corrected beside a second scrub", 1'b1, 3, 1'b1);
+      in = idle_in();
+      in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(3)};
+      cycle_expect(in, "release", 1'b0, 0);
+    end
   endtask
 
   // A corrected ALU grant launches its tag one cycle late, with that cycle's

@@ -80,6 +80,8 @@ package rn_sched_part_tb_pkg;
     int scrub_plain;         // grant on the plain path because the scrub wrote its fixed source
     int scrub_partial;       // corrected grant with one of two fix bits cleared by the scrub
     int scrub_cleared;       // fix bit cleared by a scrub notice
+    int scrub_once_revert;   // revert with a fix bit that a notice took before
+    int scrub_once_left;     // later notice that left such a fix bit
   } part_events_t;
 
   class rn_sched_part_model;
@@ -95,6 +97,7 @@ package rn_sched_part_tb_pkg;
     preg_t tag[MAX_ENTRIES][2];
     bit ready[MAX_ENTRIES][2];
     bit fix[MAX_ENTRIES][2];
+    bit scrubbed_once[MAX_ENTRIES][2];  // a notice has taken the fix bit since the write
     bit fix_granted[MAX_ENTRIES];  // granted on the corrected path since written
     shadow_t shadow[MAX_ENTRIES][2];
     preg_t dest[MAX_ENTRIES];
@@ -139,6 +142,7 @@ package rn_sched_part_tb_pkg;
         for (int s = 0; s < 2; s++) begin
           ready[i][s]  = 0;
           fix[i][s]    = 0;
+          scrubbed_once[i][s] = 0;
           shadow[i][s] = '0;
         end
       end
@@ -163,9 +167,10 @@ package rn_sched_part_tb_pkg;
       return fix[i][0] || fix[i][1];
     endfunction
 
-    // A source whose register the scrub writes in this cycle is plain for the pick
+    // A source whose register the scrub writes in this cycle is plain for the pick, the
+    // first time only
     function bit scrubbed(int i, int s, part_in_t in);
-      return in.scrub.valid && in.scrub.tag == tag[i][s];
+      return in.scrub.valid && in.scrub.tag == tag[i][s] && !scrubbed_once[i][s];
     endfunction
 
     function bit has_fix_now(int i);
@@ -322,6 +327,7 @@ package rn_sched_part_tb_pkg;
             ready[i][s]  = 0;
             shadow[i][s] = '0;
             fix[i][s]    = 0;
+            scrubbed_once[i][s] = 0;
           end
         end else if (slot >= 0) begin
           ent_init_t e;
@@ -345,6 +351,8 @@ package rn_sched_part_tb_pkg;
           shadow[i][1]   = e.src2.ready ? e.src2.shadow : '0;
           fix[i][0]      = 0;
           fix[i][1]      = 0;
+          scrubbed_once[i][0] = 0;
+          scrubbed_once[i][1] = 0;
           dest[i]        = e.dest_tag;
           rob[i]         = e.rob_idx;
           part[i]        = e.part;
@@ -388,8 +396,18 @@ package rn_sched_part_tb_pkg;
           end
           mask[i] = mask[i] & ~in.clear;
           for (int s = 0; s < 2; s++) begin
-            if (valid[i] && fix[i][s] && scrubbed(i, s, in)) events.scrub_cleared++;
-            fix[i][s]    = valid[i] && (fix[i][s] || fix_set[s]) && !scrubbed(i, s, in);
+            bit fix_old;
+            bit taken;
+            fix_old = fix[i][s] || fix_set[s];
+            taken   = scrubbed(i, s, in);
+            if (valid[i] && fix[i][s] && taken) events.scrub_cleared++;
+            if (valid[i] && fix_set[s] && scrubbed_once[i][s]) events.scrub_once_revert++;
+            if (valid[i] && fix[i][s] && scrubbed_once[i][s] && in.scrub.valid &&
+                in.scrub.tag == tag[i][s]) begin
+              events.scrub_once_left++;
+            end
+            fix[i][s] = valid[i] && fix_old && !taken;
+            scrubbed_once[i][s] = valid[i] && (scrubbed_once[i][s] || (fix_old && taken));
             ready[i][s]  = ready_now[i][s];
             shadow[i][s] = shadow_now[i][s];
           end

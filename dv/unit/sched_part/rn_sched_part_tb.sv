@@ -183,6 +183,8 @@ module rn_sched_part_tb;
              ev.hold_blocked, ev.hold_revert, ev.hold_granted_next);
     $display("  %0d scrub notices clearing a fix bit, %0d grants made plain, %0d made partly plain",
              ev.scrub_cleared, ev.scrub_plain, ev.scrub_partial);
+    $display("  %0d reverts with a fix bit already taken by a scrub, %0d later notices left it",
+             ev.scrub_once_revert, ev.scrub_once_left);
   endtask
 
   // Every case the stimulus must reach in a run, checked by name at the end
@@ -223,6 +225,8 @@ module rn_sched_part_tb;
     if (ev.scrub_cleared == 0) missing = {missing, " scrub_cleared"};
     if (ev.scrub_plain == 0) missing = {missing, " scrub_plain"};
     if (ev.scrub_partial == 0) missing = {missing, " scrub_partial"};
+    if (ev.scrub_once_revert == 0) missing = {missing, " scrub_once_revert"};
+    if (ev.scrub_once_left == 0) missing = {missing, " scrub_once_left"};
     if (NUM_THREADS > 1) begin
       if (ev.thread_writes[0] == 0 || ev.thread_writes[1] == 0) begin
         missing = {missing, " thread_writes"};
