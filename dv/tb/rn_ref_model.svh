@@ -425,3 +425,80 @@ class rn_error_model;
     return 1'b1;
   endfunction
 endclass
+
+// CORRECTED-ERROR COUNT OF A DIRECTED CASE
+// Each operand check that found flipped registers, with how its micro-op
+// left the check. Cycles are relative to any origin the test chooses.
+typedef enum int {
+  CHECK_LIVE,               // at the end of its execute cycle, or squashed in R1
+  CHECK_REMOVED,            // plain path, removed by a cancel in RR or EX
+  CHECK_RESELECTED,         // removed in RR and selected again in the cycle after the cancel
+  CHECK_CORRECTED_REMOVED,  // corrected path, removed by a cancel
+  CHECK_KILLED              // removed by a kill or a flush of its thread
+} check_end_e;
+
+class rn_count_check;
+  int execute;
+  int registers;
+  check_end_e how;
+  string what;
+endclass
+
+// The rules of the interface for CNT_CORR:
+// - A check counts every flipped register it read before the scrub wrote it,
+//   except those its entry was reissued for on the corrected path.
+// - It counts at the end of its execute cycle plus two. A check removed in
+//   RR executes, for this purpose, in the cycle after its read.
+// - A removed plain check counts like a live one. A removed check whose
+//   micro-op is selected again in the cycle after the cancel, a removed
+//   corrected check and a killed or flushed one count nothing.
+class rn_count_model;
+  localparam int EVENT_LAG = 2;
+
+  rn_count_check checks[$];
+
+  function void clear();
+    checks.delete();
+  endfunction
+
+  // A read finds the flip when it comes before the scrub's write
+  static function bit finds(int read, int scrub_write);
+    return scrub_write < 0 || read < scrub_write;
+  endfunction
+
+  static function bit counts(check_end_e how);
+    return how inside {CHECK_LIVE, CHECK_REMOVED};
+  endfunction
+
+  function void check(int execute, int registers, check_end_e how, string what);
+    rn_count_check entry = new();
+    entry.execute = execute;
+    entry.registers = registers;
+    entry.how = how;
+    entry.what = what;
+    checks.push_back(entry);
+  endfunction
+
+  // The value an APB read with this access cycle returns
+  function int seen_at(int access);
+    int total = 0;
+    foreach (checks[i])
+    if (counts(checks[i].how) && checks[i].execute + EVENT_LAG < access)
+      total += checks[i].registers;
+    return total;
+  endfunction
+
+  function int total();
+    int sum = 0;
+    foreach (checks[i]) if (counts(checks[i].how)) sum += checks[i].registers;
+    return sum;
+  endfunction
+
+  function string describe();
+    string text = "";
+    foreach (checks[i])
+      text = {text, $sformatf(" [%s: E %0d, %0d, %s]", checks[i].what, checks[i].execute,
+                              checks[i].registers, checks[i].how.name())};
+    return text;
+  endfunction
+endclass

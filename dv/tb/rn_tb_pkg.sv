@@ -18,6 +18,7 @@ package rn_tb_pkg;
   `include "rn_tests_flush.svh"
   `include "rn_tests_corr.svh"
   `include "rn_tests_scrub.svh"
+  `include "rn_tests_held.svh"
   `include "rn_tests_stress.svh"
   `include "rn_tests_kill.svh"
   `include "rn_tests_smt_base.svh"

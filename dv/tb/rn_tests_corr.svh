@@ -12,6 +12,18 @@ class rn_corr_pair;
   int gap[$];
 endclass
 
+// A second bit flipped into a flipped register for a few cycles, so that
+// the scrub's read finds two bits and leaves the word as it is
+class rn_scrub_block;
+  rn_flip flip;
+  rn_instr load;  // cycles count from this load's first request
+  int from;  // first cycle the word holds both bits
+  int to;  // first cycle it holds one again
+  logic [WORD_W-1:0] mask;
+  bit added;
+  bit removed;
+endclass
+
 class rn_test_corr_base extends rn_test_ecc_base;
   localparam int LATE_ANY = -1;  // completes, no timing check
   localparam int LATE_SAME = -2;  // store data as late as its address
@@ -26,6 +38,8 @@ class rn_test_corr_base extends rn_test_ecc_base;
   string targets[$];  // cases the test must reach
   int worst_late = -1;
   string figure_name = "ecc_corrected_delay_cycles";
+  rn_count_model counts = new();
+  rn_scrub_block blocks[$];
 
   function new(rn_env env);
     super.new(env);
@@ -55,6 +69,39 @@ class rn_test_corr_base extends rn_test_ecc_base;
     if (load_window.size() > NUM_LD_TRACK)
       book.error($sformatf("%0d load requests in four cycles, more than the %0d tracker slots",
                            load_window.size(), NUM_LD_TRACK));
+    foreach (blocks[i]) step_block(blocks[i], cycle);
+  endfunction
+
+  // A backdoor change made in the hook of a cycle is read from the next one
+  function void step_block(rn_scrub_block block, int cycle);
+    int request = request_at(uop_of(block.load), 0);
+    if (request < 0 || !block.flip.done) return;
+    if (!block.added && cycle == request + block.from - 1) begin
+      env.backdoor.flip_prf_bits(block.flip.tag, block.mask);
+      block.added = 1'b1;
+      book.note($sformatf("second bit in register %0d mask %h", block.flip.tag, block.mask));
+    end else if (block.added && !block.removed && cycle == request + block.to - 1) begin
+      env.backdoor.flip_prf_bits(block.flip.tag, block.mask);
+      block.removed = 1'b1;
+    end
+  endfunction
+
+  function rn_scrub_block block_scrub(rn_flip flip, rn_instr load, int from, int to);
+    rn_scrub_block block = new();
+    block.flip = flip;
+    block.load = load;
+    block.from = from;
+    block.to = to;
+    do block.mask = single_mask(); while (block.mask == flip.mask);
+    flip.restore_check = 1'b0;
+    blocks.push_back(block);
+    return block;
+  endfunction
+
+  // The scrub that read both bits wrote nothing and counts one uncorrectable
+  // error, and the word keeps its first bit
+  function bit scrub_blocked(rn_scrub_block block);
+    return block.added && block.removed && !restored_at.exists(block.flip);
   endfunction
 
   function rn_uop uop_of(rn_instr item, int index = 0);
@@ -216,6 +263,14 @@ class rn_test_corr_base extends rn_test_ecc_base;
   endfunction
 
   // COUNTERS
+  task zero_count();
+    apb_write(CNT_CORR, '0);
+    apb_write(CNT_UNCORR, '0);
+    counts.clear();
+    corrected = 0;
+    uncorrected = 0;
+  endtask
+
   task check_counters(string what);
     logic [APB_DATA_W-1:0] data;
     apb_read(CNT_CORR, data);
@@ -228,6 +283,8 @@ class rn_test_corr_base extends rn_test_ecc_base;
 
   virtual function void final_check();
     string seen = "";
+    foreach (blocks[i])
+    if (!blocks[i].added || !blocks[i].removed) book.error("a second bit was never flipped and restored");
     foreach (reached[what]) seen = {seen, $sformatf(" [%s: %0d]", what, reached[what])};
     $display("RN_INFO cases reached%s", seen);
     foreach (targets[i]) require(reached[targets[i]] > 0, targets[i]);
@@ -1341,10 +1398,10 @@ endclass
 
 // CORRECTED OPS WITH A SPECULATIVE SOURCE
 // After its first error a consumer's sources are final, so an entry holds a
-// fix bit while it waits on a speculative source only when the error was
-// found in the cycle a cancel squashed the consumer in EX. Each case below
-// arranges that cycle and tells from the visible timing whether the second
-// issue ran on the corrected path.
+// fix bit while it waits on a speculative source only when its check found
+// the error in the cycle a cancel removed it. Each case below arranges that
+// cycle and tells from the visible timing whether the second issue ran on
+// the corrected path.
 class rn_test_ecc_corr_shadow extends rn_test_corr_base;
   localparam string MISS_RC = "corrected op cancelled in RC by its load's miss";
   localparam string MISS_LAUNCH = "corrected ALU op selected in the cycle before its load's miss";
@@ -1372,11 +1429,17 @@ class rn_test_ecc_corr_shadow extends rn_test_corr_base;
   endfunction
 
   // Load L misses on its last request. C reads the flipped register 5 and
-  // L. With a blocker, Z takes C's partition in the cycle the reissued L
-  // wakes C, so C is selected one cycle later, in the cycle before the miss.
+  // L. P writes register 5 in L's group and P2 copies it, so C follows P's
+  // partition and the blocker Z follows it through P2. With a blocker, Z
+  // takes C's partition in the cycle the reissued L wakes C, so C is
+  // selected one cycle later, in the cycle before the miss. A second bit in
+  // register 5 from A + 4 to A + 7 makes the scrub of this lone register
+  // read two bits and leave it, so C's fix bit stands until its reissues,
+  // which read one bit again.
   function void miss_round(int replays, int multiplies, int wait_count, bit flipped,
-                           rn_corr_pair pair, ref rn_instr load, ref rn_instr consumer,
-                           ref rn_instr blocker);
+                           logic [IMM_W-1:0] value, rn_corr_pair pair, ref rn_instr load,
+                           ref rn_instr consumer, ref rn_instr blocker,
+                           ref rn_scrub_block block);
     rn_instr item;
     wait_idle();
     group_end();
@@ -1394,8 +1457,10 @@ class rn_test_ecc_corr_shadow extends rn_test_corr_base;
     load.fill_latency = 6;
     load.fill_other = 0;
     add_item(pair, flipped, load, LATE_ANY);
+    add_item(pair, flipped, op_imm(UOP_ADD, 5, 0, value), LATE_ANY);
     if (multiplies > 0) begin
-      blocker = op(UOP_ADD, 13, 21, 8);
+      add_item(pair, flipped, op_imm(UOP_ADD, 4, 5, 32'd0), LATE_ANY);
+      blocker = op(UOP_ADD, 13, 4, 21);
       add_item(pair, flipped, blocker, LATE_ANY);
     end
     consumer = op(UOP_ADD, 10, 5, 9);
@@ -1407,7 +1472,7 @@ class rn_test_ecc_corr_shadow extends rn_test_corr_base;
     group_end();
     slot_reuse(pair, flipped);
     group_end();
-    if (flipped) void'(flip_on(consumer, 1, single_mask()));
+    if (flipped) block = block_scrub(flip_on(consumer, 1, single_mask()), load, 4, 8);
   endfunction
 
   task run_miss(int replays, int multiplies, int wait_count);
@@ -1415,18 +1480,16 @@ class rn_test_ecc_corr_shadow extends rn_test_corr_base;
                                            replays, multiplies, wait_count));
     rn_instr clean_load, clean_consumer, clean_blocker;
     rn_instr dirty_load, dirty_consumer, dirty_blocker;
+    rn_scrub_block block;
     int fill;
     int last_request;
     bit had_fix;
-    set_register(5, random_value());
-    wait_idle();
-    set_register(8, random_value());
-    wait_idle();
+    logic [IMM_W-1:0] value = $urandom();
     load_values(6, 6);
-    miss_round(replays, multiplies, wait_count, 1'b0, pair, clean_load, clean_consumer,
-               clean_blocker);
-    miss_round(replays, multiplies, wait_count, 1'b1, pair, dirty_load, dirty_consumer,
-               dirty_blocker);
+    miss_round(replays, multiplies, wait_count, 1'b0, value, pair, clean_load, clean_consumer,
+               clean_blocker, block);
+    miss_round(replays, multiplies, wait_count, 1'b1, value, pair, dirty_load, dirty_consumer,
+               dirty_blocker, block);
     settle();
     compare_pair(pair);
     if (!done(clean_consumer) || !done(dirty_consumer) || !done(dirty_load)) return;
@@ -1454,6 +1517,7 @@ class rn_test_ecc_corr_shadow extends rn_test_corr_base;
                            pair.what, uop_of(dirty_consumer).complete_cycle - fill));
     endcase
     corrected++;
+    uncorrected += int'(scrub_blocked(block));
     if (replays > 0 && multiplies == 0) note_reached(MISS_RC, had_fix);
     if (dirty_blocker != null && done(dirty_blocker)) begin
       rn_uop blocker = uop_of(dirty_blocker);
@@ -1463,28 +1527,24 @@ class rn_test_ecc_corr_shadow extends rn_test_corr_base;
   endtask
 
   // P reads the flipped register 5 and C reads P and the flipped register
-  // 7. P's error cancels its epoch in the cycle C finds its own error in EX.
-  // P's late launch wakes C, and with the blocker Z, woken by a multiply in
-  // the same cycle, C is selected one cycle later.
+  // 7. P's error cancels its epoch in the cycle C finds its own error, and
+  // P's late launch wakes C. Alone, C is in EX at the cancel and takes P
+  // from R1 in RC. With the blocker Z, an older dependent of P, C is in RR
+  // at the cancel, and Z takes the cycle P's late launch wakes both, so C
+  // takes P from R2.
   function void bypass_round(bit second_stage, bit flipped, rn_corr_pair pair,
                              ref rn_instr producer, ref rn_instr consumer, ref rn_instr blocker);
     rn_instr item;
     wait_idle();
     group_end();
     blocker = null;
-    if (second_stage) begin
-      add_item(pair, flipped, op(UOP_MUL, 21, 6, 2), LATE_ANY);
-      group_end();
-      wait_cycles(1);
-    end
     producer = op(UOP_ADD, 10, 5, 8);
     add_item(pair, flipped, producer, LATE_ANY);
     if (second_stage) begin
-      add_item(pair, flipped, op(UOP_MUL, 22, 21, 2), LATE_ANY);
-      blocker = op(UOP_ADD, 13, 22, 8);
+      blocker = op_imm(UOP_ADD, 13, 10, 32'd7);
       add_item(pair, flipped, blocker, LATE_ANY);
     end
-    consumer = op(UOP_ADD, 11, 7, 10);
+    consumer = op(UOP_ADD, 11, 10, 7);
     add_item(pair, flipped, consumer, LATE_ANY);
     item = op_imm(UOP_XOR, 12, 11, 32'd5);
     add_item(pair, flipped, item, LATE_ANY);
@@ -1492,7 +1552,7 @@ class rn_test_ecc_corr_shadow extends rn_test_corr_base;
     group_end();
     if (!flipped) return;
     void'(flip_on(producer, 1, single_mask()));
-    void'(flip_on(consumer, 1, single_mask()));
+    void'(flip_on(consumer, 2, single_mask()));
   endfunction
 
   task run_bypass(bit second_stage);
@@ -1562,7 +1622,7 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
 
   string kind;
   int worst = -1;
-  int queued_registers;
+  int worst_total = -1;  // against the clean run, with the revert of X's error in it
 
   function new(rn_env env, string kind);
     super.new(env);
@@ -1585,9 +1645,11 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
   // the same cycle, so X's error cancels Q's epoch. Every source is loaded,
   // so no op follows an ALU producer's partition. D waits on Q and reads
   // the register given by reader. With queued set, X reads two flipped
-  // registers and a multiply M reads a third one in the same cycle.
-  function void reader_round(bit queued, int reader, bit flipped, ref rn_instr x, ref rn_instr q,
-                             ref rn_instr m, ref rn_instr d);
+  // registers and a multiply M reads a third one in the same cycle. The run
+  // is clean (0), has every flip but D's register (1), or every flip (2).
+  function void reader_round(bit queued, int reader, int run, ref rn_instr x, ref rn_instr q,
+                             ref rn_instr m, ref rn_instr d, ref rn_flip reader_flip);
+    reader_flip = null;
     wait_idle();
     group_end();
     x = queued ? op(UOP_ADD, 10, 5, 6) : op_imm(UOP_ADD, 10, 5, 32'd1);
@@ -1596,32 +1658,43 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
     d = op(UOP_ADD, 12, 11, reader);
     void'(op_imm(UOP_ADD, 13, 12, 32'd1));
     group_end();
-    if (!flipped) return;
-    void'(flip_on(x, 1, single_mask()));
-    if (queued) begin
-      void'(flip_on(x, 2, single_mask()));
-      void'(flip_on(m, 1, single_mask()));
+    if (run == 0) return;
+    for (int register = 5; register <= (queued ? 7 : 5); register++) begin
+      rn_flip flip;
+      if (run == 1 && register == reader) continue;
+      if (register == 7) flip = flip_on(m, 1, single_mask());
+      else flip = flip_on(x, register - 4, single_mask());
+      if (register == reader) reader_flip = flip;
     end
   endfunction
 
+  // The delay of D is taken against the run in which only its own register
+  // is clean. For a sibling reader that is the clean run.
   task run_reader(bit queued, int reader, int round);
     rn_instr clean_x, clean_q, clean_m, clean_d;
+    rn_instr base_x, base_q, base_m, base_d;
     rn_instr dirty_x, dirty_q, dirty_m, dirty_d;
+    rn_flip unused;
+    rn_flip reader_flip;
     string what = $sformatf("%s, round %0d, reader of register %0d", queued ? QUEUED : SIBLING,
                             round, reader);
     rn_uop x;
     rn_uop q;
     bit shape;
+    int select;
+    int write;
+    bit read_before;
     load_values(5, 8);
-    reader_round(queued, reader, 1'b0, clean_x, clean_q, clean_m, clean_d);
-    reader_round(queued, reader, 1'b1, dirty_x, dirty_q, dirty_m, dirty_d);
+    reader_round(queued, reader, 0, clean_x, clean_q, clean_m, clean_d, unused);
     settle();
-    if (!done(clean_x) || !done(clean_q) || !done(clean_d) || !done(dirty_d)) return;
+    if (!done(clean_x) || !done(clean_q) || !done(clean_d)) return;
 
     // The shape holds when the clean run selects X and Q together on two
-    // ALU ports, M with them, and D right after Q
+    // ALU ports, M with them, and D right after Q, so that D is in EX at
+    // the epoch cancel
     x = uop_of(clean_x);
     q = uop_of(clean_q);
+    select = select_cycle(x) - x.dispatch_cycle;
     shape = select_cycle(x) == select_cycle(q) && x.complete_channel != q.complete_channel
         && uop_of(clean_d).complete_cycle == q.complete_cycle + 1;
     if (queued) shape &= done(clean_m) && select_cycle(uop_of(clean_m)) == select_cycle(x);
@@ -1629,10 +1702,40 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
                         rn_rob::channel_name(x.complete_channel),
                         rn_rob::channel_name(q.complete_channel)));
     if (!shape) return;
-    note_reached(queued ? QUEUED : SIBLING);
-    void'(delay_of(clean_x, dirty_x, {what, ", erring op X"}, DELAY_BOUND));
-    void'(delay_of(clean_q, dirty_q, {what, ", sibling Q"}, DELAY_BOUND));
-    measure(clean_d, dirty_d, {what, ", dependent D"});
+    if (queued) begin
+      reader_round(queued, reader, 1, base_x, base_q, base_m, base_d, unused);
+      settle();
+    end else begin
+      base_x = clean_x;
+      base_q = clean_q;
+      base_d = clean_d;
+    end
+
+    zero_count();
+    reader_round(queued, reader, 2, dirty_x, dirty_q, dirty_m, dirty_d, reader_flip);
+    settle();
+    if (!done(dirty_x) || !done(dirty_d) || reader_flip == null || !reader_flip.done) return;
+    write = restored_at.exists(reader_flip) ? restored_at[reader_flip]
+                                             - uop_of(dirty_x).dispatch_cycle : -1;
+    read_before = rn_count_model::finds(select + 2, write);
+
+    // X and M count in their EX, and D's check, removed by the cancel in its
+    // EX, counts its register once
+    counts.check(select + 2, queued ? 2 : 1, CHECK_LIVE, "X");
+    if (queued) counts.check(select + 2, 1, CHECK_LIVE, "M");
+    counts.check(select + 3, int'(read_before), CHECK_REMOVED, "D");
+    corrected = counts.total();
+    check_counters(what);
+
+    note_reached(queued ? QUEUED : SIBLING, read_before);
+    void'(delay_of(base_x, dirty_x, {what, ", erring op X"}, DELAY_BOUND));
+    void'(delay_of(base_q, dirty_q, {what, ", sibling Q"}, DELAY_BOUND));
+    measure(base_d, dirty_d, {what, ", dependent D"});
+    if (queued) begin
+      int total = delay_of(clean_d, dirty_d, {what, ", dependent D against the clean run"},
+                           2 * DELAY_BOUND);
+      if (total > worst_total) worst_total = total;
+    end
   endtask
 
   // FORWARDING REPLAY
@@ -1677,9 +1780,15 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
 
   // MISS AFTER THE CORRECTED ISSUE
   // C reads the flipped register 5 and load L, which replays and then
-  // misses. The case is reached when C reissues on the corrected path after
-  // the fill, which shows as completion five cycles after the fill notice.
-  function void miss_round(int replays, bit flipped, ref rn_instr load, ref rn_instr consumer);
+  // misses. C is in EX at the first cancel, so its check sets the fix bit.
+  // A lone register's scrub would write it back before L's reissue wakes C
+  // again, so a second bit is held in the word over the scrub's read, in
+  // A + 4 to A + 7, and C's next read, in A + 8 after a fill or in A + 10
+  // after L's reissue, finds one bit again. The case is reached when C
+  // reissues on the corrected path after the fill, five cycles after the
+  // fill notice, since a corrected issue in between leaves its fix bit set.
+  function void miss_round(int replays, bit flipped, ref rn_instr load, ref rn_instr consumer,
+                           ref rn_scrub_block block);
     wait_idle();
     group_end();
     load = op_imm(UOP_LD, 9, 1, 32'd64);
@@ -1690,23 +1799,39 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
     consumer = op(UOP_ADD, 10, 5, 9);
     void'(op_imm(UOP_ADD, 11, 10, 32'd1));
     group_end();
-    if (flipped) void'(flip_on(consumer, 1, single_mask()));
+    if (flipped) block = block_scrub(flip_on(consumer, 1, single_mask()), load, 4, 8);
   endfunction
 
   task run_miss(int replays);
     rn_instr clean_load, clean_consumer, dirty_load, dirty_consumer;
+    rn_scrub_block block;
     string what = $sformatf("%s, %0d replays", MISS, replays);
     int fill;
+    int parity;
     set_register(1, 64'h0000_0000_5000_0000);
     load_values(5, 5);
-    miss_round(replays, 1'b0, clean_load, clean_consumer);
-    miss_round(replays, 1'b1, dirty_load, dirty_consumer);
+    env.run_until_idle();
+    parity = env.cycle % 2;
+    miss_round(replays, 1'b0, clean_load, clean_consumer, block);
     settle();
-    if (!done(dirty_load) || !done(dirty_consumer)) return;
+    zero_count();
+    while (env.cycle % 2 != parity) env.step();
+    miss_round(replays, 1'b1, dirty_load, dirty_consumer, block);
+    settle();
+    if (!done(dirty_load) || !done(dirty_consumer) || !done(clean_consumer)) return;
+
+    // C's check at the first cancel counts register 5 once, and the scrub
+    // that read both bits counts one uncorrectable error
+    counts.check(request_at(uop_of(dirty_load), 0) + 4, 1, CHECK_REMOVED, "C");
+    corrected = counts.total();
+    uncorrected = int'(scrub_blocked(block));
+    check_counters(what);
+
     fill = uop_of(dirty_load).fill_taken_cycle;
     book.note($sformatf("%s: consumer completes %0d cycles after the fill notice", what,
                         uop_of(dirty_consumer).complete_cycle - fill));
-    note_reached(MISS, fill >= 0 && uop_of(dirty_consumer).complete_cycle == fill + 5);
+    note_reached(MISS, replays > 0 && fill >= 0
+                 && uop_of(dirty_consumer).complete_cycle == fill + 5);
     measure(clean_consumer, dirty_consumer, {what, ", consumer"});
   endtask
 
@@ -1728,6 +1853,9 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
     super.final_check();
     if (worst >= 0) env.figure($sformatf("ecc_bound_%s_delay_cycles", kind), real'(worst), "cycles");
     else book.error("no delay measured");
+    if (worst_total >= 0)
+      env.figure($sformatf("ecc_bound_%s_delay_with_revert_cycles", kind), real'(worst_total),
+                 "cycles");
   endfunction
 endclass
 

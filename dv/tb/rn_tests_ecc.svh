@@ -30,6 +30,7 @@ class rn_test_ecc_base extends rn_test;
 
   rn_flip flips[$];
   rn_payload_flip payload_flips[$];
+  int restored_at[rn_flip];  // first cycle a flipped word is back to its clean value
   rn_instr replay_once[$];  // replayed on the first request, hit afterwards
   int worst_delay = -1;
   int mcheck_seen[NUM_CMP];
@@ -147,6 +148,12 @@ class rn_test_ecc_base extends rn_test;
     end
     for (int channel = 0; channel < NUM_CMP; channel++)
     if (env.sample_cmp[channel].valid && env.sample_cmp[channel].mcheck) mcheck_seen[channel]++;
+
+    // The word read in the hook of a cycle holds the writes of that cycle
+    foreach (flips[i])
+    if (!env.in_reset && flips[i].done && !flips[i].checked && !restored_at.exists(flips[i])
+        && env.backdoor.read_prf(flips[i].tag) === flips[i].old_word)
+      restored_at[flips[i]] = cycle;
     start_timed_reads(cycle);
   endfunction
 

@@ -14,7 +14,6 @@ class rn_test_scrub_base extends rn_test_corr_base;
   scrub_result_e done_result[int][$];
   int written_at[int][$];
   int parity;
-  int restored_at[rn_flip];  // first cycle a flipped word is back to its clean value
 
   function new(rn_env env);
     super.new(env);
@@ -51,10 +50,6 @@ class rn_test_scrub_base extends rn_test_corr_base;
       wb_t write = env.backdoor.prf_write(port);
       if (write.valid === 1'b1) written_at[int'(write.tag)].push_back(cycle);
     end
-    foreach (flips[i])
-    if (flips[i].done && !flips[i].checked && !restored_at.exists(flips[i])
-        && env.backdoor.read_prf(flips[i].tag) === flips[i].old_word)
-      restored_at[flips[i]] = cycle;
   endfunction
 
   // The word read in the hook of a cycle holds the writes of that cycle, so
@@ -1224,6 +1219,6 @@ function automatic rn_test create_scrub_test(string name, rn_env env);
       rn_test_scrub_revert test = new(env);
       return test;
     end
-    default: return null;
+    default: return create_held_test(name, env);
   endcase
 endfunction

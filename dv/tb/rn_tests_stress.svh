@@ -79,9 +79,10 @@ endclass
 //   epoch. An ALU reader of a double-bit register therefore runs once per PC
 //   request if it is a PC op, and otherwise once plus at most once for each
 //   single-bit ALU reader of its episode. A run that a cancel in its shadow
-//   removes before the end of its EX counts nothing, so every run past the
-//   first may count or not. Its single-bit registers count on the first run and may count on
-//   the others.
+//   removes after its read counts its single-bit registers and not its
+//   double-bit one, and one removed before its read counts nothing, so
+//   every run past the first may count either or not. Its single-bit
+//   registers count on the first run and may count on the others.
 // - A reader removed after dispatch may have counted or not, so the model
 //   takes a range, and the log may hold it or not.
 // - An error of execute cycle E is counted at the end of E + 2, which is
@@ -396,9 +397,9 @@ class rn_test_stress extends rn_test;
               && !readers[i].mcheck() && readers[i].corrected() > 0)
             reruns++;
         end
-      // A run cancelled before the end of its EX, by a load miss or a read
-      // epoch in its shadow, reports nothing, so every run past the first may
-      // count or not.
+      // A run cancelled by a load miss or a read epoch in its shadow reports
+      // no double-bit error, and its single-bit registers only when it had
+      // read them, so every run past the first may count or not.
       event_record.uncorrected_extra = reruns;
       event_record.corrected_extra = event_record.corrected * reruns;
     end
