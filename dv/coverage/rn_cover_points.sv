@@ -26,7 +26,8 @@ module rn_cover_points
     input logic        [          1:0]         cls_lsu_fill_ready,
     input lsu_req_t    [          1:0]         int_lsu_req,
     input std_data_t                           int_lsu_std,
-    input sel_t        [NUM_PARTS-1:0]         prt_port_sel
+    input sel_t        [NUM_PARTS-1:0]         prt_port_sel,
+    input ent_hold_t   [NUM_PARTS-1:0]         port_prt_hold
 );
 
   localparam int Width = DISPATCH_WIDTH;
@@ -841,6 +842,266 @@ module rn_cover_points
     end
   end
 
+  // CHECKS OF OPS REMOVED AFTER THEIR READ
+  // A port holds an entry in R1 of a removed check that found an error. The
+  // entry was granted three cycles before, and the cancel came one cycle
+  // before the hold for a record in EX and two for one in RR. Error events
+  // of the erring op come in the cancel cycle, so they tell how many
+  // registers were found with it.
+  localparam int GrantDepth = 3;
+  localparam int CountW = $clog2(2 * NUM_PARTS + 1);
+
+  sel_t [GrantDepth:1][NUM_PARTS-1:0] grant_q;
+  logic [2:1]                         epoch_cancel_q;
+  logic [2:1]                         load_miss_q;
+  logic [2:1]                         fill_taken_q;
+  logic [2:1][CountW-1:0]             named_q;
+  logic                               epoch_cancel_now;
+  logic                               load_miss_now;
+  logic                               fill_taken_now;
+  logic [CountW-1:0]                  named_now;
+
+  always_comb begin
+    epoch_cancel_now = |cancel[SHADOW_W-1:EPOCH_LSB];
+    load_miss_now    = |miss_cancel;
+    fill_taken_now   = 1'b0;
+    for (int g = 0; g < 2; g++) begin
+      fill_taken_now = fill_taken_now || (lsu_cls_fill_notice[g].valid && cls_lsu_fill_ready[g]);
+    end
+    named_now = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int s = 0; s < 2; s++) begin
+        named_now += CountW'(port_error[p].valid && port_error[p].single_valid[s]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_q        <= '0;
+      epoch_cancel_q <= '0;
+      load_miss_q    <= '0;
+      fill_taken_q   <= '0;
+      named_q        <= '0;
+    end else begin
+      grant_q[1] <= prt_port_sel;
+      for (int k = 2; k <= GrantDepth; k++) grant_q[k] <= grant_q[k-1];
+      epoch_cancel_q <= {epoch_cancel_q[1], epoch_cancel_now};
+      load_miss_q    <= {load_miss_q[1], load_miss_now};
+      fill_taken_q   <= {fill_taken_q[1], fill_taken_now};
+      named_q        <= {named_q[1], named_now};
+    end
+  end
+
+  logic [NUM_PARTS-1:0] held_after_read;
+  logic                 removed_epoch_ex;
+  logic                 removed_epoch_rr;
+  logic                 removed_epoch_two;
+  logic                 removed_epoch_three;
+  logic                 removed_miss_ex;
+  logic                 removed_miss_rr;
+  logic                 removed_miss_fill_now;
+
+  always_comb begin
+    removed_epoch_ex      = 1'b0;
+    removed_epoch_rr      = 1'b0;
+    removed_epoch_two     = 1'b0;
+    removed_epoch_three   = 1'b0;
+    removed_miss_ex       = 1'b0;
+    removed_miss_rr       = 1'b0;
+    removed_miss_fill_now = 1'b0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      held_after_read[p] = port_prt_hold[p].valid && grant_q[3][p].valid && !grant_q[3][p].fix &&
+          (grant_q[3][p].idx == port_prt_hold[p].idx);
+      if (held_after_read[p] && epoch_cancel_q[1]) begin
+        removed_epoch_ex    = 1'b1;
+        removed_epoch_two   = removed_epoch_two || (named_q[1] == CountW'(2));
+        removed_epoch_three = removed_epoch_three || (named_q[1] >= CountW'(3));
+      end
+      if (held_after_read[p] && epoch_cancel_q[2] && !epoch_cancel_q[1]) begin
+        removed_epoch_rr    = 1'b1;
+        removed_epoch_two   = removed_epoch_two || (named_q[2] == CountW'(2));
+        removed_epoch_three = removed_epoch_three || (named_q[2] >= CountW'(3));
+      end
+      if (held_after_read[p] && load_miss_q[1]) begin
+        removed_miss_ex       = 1'b1;
+        removed_miss_fill_now = removed_miss_fill_now || fill_taken_q[1];
+      end
+      if (held_after_read[p] && load_miss_q[2] && !load_miss_q[1]) begin
+        removed_miss_rr       = 1'b1;
+        removed_miss_fill_now = removed_miss_fill_now || fill_taken_q[2];
+      end
+    end
+  end
+
+  // An entry whose RR record the miss removed is granted again in the next
+  // cycle, after a fill notice taken with the cancel, and its reissue reports
+  // the error itself on the normal path three cycles later.
+  logic [3:1][NUM_PARTS-1:0] reselect_q;
+  ent_idx_t [3:1][NUM_PARTS-1:0] reselect_idx_q;
+  logic [NUM_PARTS-1:0] reselect_now;
+  logic                 reselected_after_miss;
+
+  always_comb begin
+    reselected_after_miss = 1'b0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      reselect_now[p] = prt_port_sel[p].valid && !prt_port_sel[p].fix && grant_q[2][p].valid &&
+          !grant_q[2][p].fix && (grant_q[2][p].idx == prt_port_sel[p].idx) && load_miss_q[1] &&
+          fill_taken_q[1];
+      reselected_after_miss = reselected_after_miss || (reselect_q[3][p] && port_error[p].valid &&
+          port_error[p].replay && (port_error[p].idx == reselect_idx_q[3][p]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reselect_q     <= '0;
+      reselect_idx_q <= '0;
+    end else begin
+      reselect_q[1] <= reselect_now;
+      for (int p = 0; p < NUM_PARTS; p++) reselect_idx_q[1][p] <= prt_port_sel[p].idx;
+      for (int k = 2; k <= 3; k++) begin
+        reselect_q[k]     <= reselect_q[k-1];
+        reselect_idx_q[k] <= reselect_idx_q[k-1];
+      end
+    end
+  end
+
+  // A reader on the normal path finds a register that an error event named
+  // in an epoch cancel cycle, reading it in RR after the cancel. A normal
+  // write of the register ends the watch.
+  localparam int AgeW = 4;
+  localparam int AgeLimit = 12;
+
+  logic [NUM_PREGS-1:0]           named_at_cancel_q;
+  logic [NUM_PREGS-1:0][AgeW-1:0] named_age_q;
+  logic [NUM_PREGS-1:0]           named_next;
+  logic [NUM_PREGS-1:0][AgeW-1:0] age_next;
+  logic                           reader_after_revert;
+
+  always_comb begin
+    for (int r = 0; r < NUM_PREGS; r++) begin
+      named_next[r] = named_at_cancel_q[r] && (int'(named_age_q[r]) < AgeLimit);
+      age_next[r]   = named_next[r] ? named_age_q[r] + AgeW'(1) : '0;
+    end
+    for (int w = 0; w < NUM_WR; w++) begin
+      if (write_port[w].valid) named_next[write_port[w].tag] = 1'b0;
+    end
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (epoch_cancel_now && port_error[p].valid && port_error[p].single_valid[s]) begin
+          named_next[port_error[p].single_tag[s]] = 1'b1;
+          age_next[port_error[p].single_tag[s]]   = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      named_at_cancel_q <= '0;
+      named_age_q       <= '0;
+    end else begin
+      named_at_cancel_q <= named_next;
+      named_age_q       <= age_next;
+    end
+  end
+
+  always_comb begin
+    reader_after_revert = 1'b0;
+    for (int p = 0; p < NUM_ALU; p++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (port_error[p].valid && port_error[p].replay && port_error[p].single_valid[s] &&
+            named_at_cancel_q[port_error[p].single_tag[s]] &&
+            (int'(named_age_q[port_error[p].single_tag[s]]) >= 2)) begin
+          reader_after_revert = 1'b1;
+        end
+      end
+    end
+  end
+
+  // CORRECTED ISSUES IN A LOAD'S SHADOW
+  // A grant on the corrected path whose shadow the miss cancel meets in its
+  // RR or RC cycle. For an ALU grant the RR cycle is the one of its late
+  // launch, and a load broadcast that takes one of the cancelled slots in
+  // that cycle or the three after reuses the slot. A corrected grant takes
+  // a source from R1 in RC when its producer writes two cycles after the
+  // grant, and from R2 when it writes one cycle after.
+  shadow_t    cancel_q;
+  logic       corrected_miss_rr;
+  logic       corrected_miss_rc;
+  logic       corrected_launch_miss;
+  logic       corrected_from_r1;
+  logic       corrected_from_r2;
+  shadow_t    launch_slots_now;
+  shadow_t    launch_slots_q;
+  logic [1:0] launch_age_q;
+  logic       launch_slot_reused;
+
+  always_comb begin
+    corrected_miss_rr     = 1'b0;
+    corrected_miss_rc     = 1'b0;
+    corrected_launch_miss = 1'b0;
+    corrected_from_r1     = 1'b0;
+    corrected_from_r2     = 1'b0;
+    launch_slots_now      = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (grant_q[1][p].valid && grant_q[1][p].fix &&
+          shadow_hit(grant_q[1][p].shadow, miss_cancel)) begin
+        corrected_miss_rr = 1'b1;
+        if (p < NUM_ALU) begin
+          corrected_launch_miss = 1'b1;
+          launch_slots_now      = launch_slots_now | (grant_q[1][p].shadow & miss_cancel);
+        end
+      end
+      if (grant_q[2][p].valid && grant_q[2][p].fix &&
+          shadow_hit(grant_q[2][p].shadow, miss_cancel) &&
+          !shadow_hit(grant_q[2][p].shadow, cancel_q)) begin
+        corrected_miss_rc = 1'b1;
+      end
+      for (int w = 0; w < NUM_WR; w++) begin
+        if (write_port[w].valid && (write_port[w].tag != '0)) begin
+          if (grant_q[2][p].valid && grant_q[2][p].fix &&
+              ((grant_q[2][p].src1_tag == write_port[w].tag) ||
+               (grant_q[2][p].src2_tag == write_port[w].tag))) begin
+            corrected_from_r1 = 1'b1;
+          end
+          if (grant_q[1][p].valid && grant_q[1][p].fix &&
+              ((grant_q[1][p].src1_tag == write_port[w].tag) ||
+               (grant_q[1][p].src2_tag == write_port[w].tag))) begin
+            corrected_from_r2 = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q       <= '0;
+      launch_slots_q <= '0;
+      launch_age_q   <= '0;
+    end else begin
+      cancel_q <= cancel;
+      if (launch_slots_now != '0) begin
+        launch_slots_q <= launch_slots_now;
+        launch_age_q   <= 2'd3;
+      end else if (launch_age_q != 2'd0) begin
+        launch_age_q <= launch_age_q - 2'd1;
+      end else begin
+        launch_slots_q <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    launch_slot_reused = 1'b0;
+    for (int g = 0; g < 2; g++) begin
+      launch_slot_reused = launch_slot_reused || (bus[BUS_LD0+g].valid &&
+          ((bus[BUS_LD0+g].shadow & (launch_slots_q | launch_slots_now)) != '0));
+    end
+  end
+
   // COVER POINTS
   c_dispatch_meets_broadcast :
   cover property (@(posedge clk) disable iff (!rst_n) dispatch_meets_broadcast);
@@ -1013,6 +1274,51 @@ module rn_cover_points
 
   c_smt_flush_beside_error :
   cover property (@(posedge clk) disable iff (!rst_n) event_beside_flush[EventError]);
+
+  c_removed_check_epoch_ex :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_epoch_ex);
+
+  c_removed_check_epoch_rr :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_epoch_rr);
+
+  c_removed_check_epoch_two_regs :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_epoch_two);
+
+  c_removed_check_epoch_three_regs :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_epoch_three);
+
+  c_removed_check_miss_ex :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_miss_ex);
+
+  c_removed_check_miss_rr :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_miss_rr);
+
+  c_removed_check_fill_in_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_miss_fill_now);
+
+  c_reselected_after_miss_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) reselected_after_miss);
+
+  c_reader_after_epoch_revert :
+  cover property (@(posedge clk) disable iff (!rst_n) reader_after_revert);
+
+  c_corrected_cancelled_in_rr :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected_miss_rr);
+
+  c_corrected_cancelled_in_rc :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected_miss_rc);
+
+  c_corrected_launch_in_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected_launch_miss);
+
+  c_corrected_launch_slot_reused :
+  cover property (@(posedge clk) disable iff (!rst_n) launch_slot_reused);
+
+  c_corrected_other_source_r1 :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected_from_r1);
+
+  c_corrected_other_source_r2 :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected_from_r2);
 
 endmodule
 
