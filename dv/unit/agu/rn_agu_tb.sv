@@ -144,6 +144,14 @@ module rn_agu_tb;
     ent_idx_t     pld_idx;
   } std_expect_t;
 
+  // Register-file read of an attempt squashed in RR, whose flags arrive in the next cycle
+  typedef struct {
+    bit     valid;
+    src_e   src;
+    ecc_e   ecc;
+    xdata_t base;
+  } read_t;
+
   // A result on one testbench write port: tag in its last execute cycle, then R1 and R2
   typedef struct {
     bit     valid;
@@ -165,25 +173,6 @@ module rn_agu_tb;
   shadow_t rpl_all_confirm;
   epoch_t rpl_prt_epoch;
   sel_t [NumPorts-1:0] prt_sel;
-  sel_t [NumPorts-1:0] prt_sel_in;  // with the flush and cancel of the grant
-
-  // The partition marks a grant of a flushed thread or with a cancelled shadow.
-  // Continuous assignments add no process, so the random sequence of the test stays as it was.
-  function automatic sel_t marked(sel_t grant, thread_vec_t flush, shadow_t cancel);
-    sel_t result = grant;
-    result.flushed   = flush[thread_of(grant.thread)];
-    result.cancelled = (grant.shadow & cancel) != '0;
-    result.mul_plain_drop = grant.valid && grant.kind.is_mul && !grant.fix &&
-        (result.flushed || result.cancelled);
-    result.mul_fix_drop = grant.valid && grant.kind.is_mul && grant.fix &&
-        (result.flushed || result.cancelled);
-    result.mul_fix_kept = grant.valid && grant.kind.is_mul && grant.fix && !result.flushed;
-    return result;
-  endfunction
-
-  for (genvar p = 0; p < NumPorts; p++) begin : g_marked
-    assign prt_sel_in[p] = marked(prt_sel[p], rob_all_flush, rpl_all_cancel);
-  end
   ent_idx_t [NumPorts-1:0] pld_rd_idx;
   payload_t [NumPorts-1:0] pld_rd_data;
   logic [NumPorts-1:0] pld_rd_perr;
@@ -224,6 +213,9 @@ module rn_agu_tb;
 
   // Bypass network
   rd_req_t [NUM_RD-1:0] byp_rd_req;
+  logic [NUM_RD-1:0] byp_fix;
+  logic [1:0] agu_byp_fix;
+  ent_hold_t [1:0] agu_hold;
   tag_valid_t [NUM_WR-1:0] wb_ex;
   wb_t [NUM_WR-1:0] wb_r1;
   wb_t [NUM_WR-1:0] wb_r2;
@@ -263,7 +255,7 @@ module rn_agu_tb;
         .rcv_all_clear_mask (rcv_all_clear_mask),
         .rpl_all_cancel     (rpl_all_cancel),
         .rpl_all_confirm    (rpl_all_confirm),
-        .prt_agu_sel        (prt_sel_in[g]),
+        .prt_agu_sel        (prt_sel[g]),
         .agu_pld_rd_idx     (pld_rd_idx[g]),
         .pld_agu_rd_data    (pld_rd_data[g]),
         .pld_agu_rd_perr    (pld_rd_perr[g]),
@@ -272,7 +264,7 @@ module rn_agu_tb;
         .byp_agu_use_rf     (byp_use_rf[g]),
         .prf_agu_ecc        (prf_ecc[g]),
         .prf_agu_syndrome   (prf_syndrome[g]),
-        .prf_agu_fixed_data (prf_fixed[g]),
+        .agu_byp_fix        (agu_byp_fix[g]),
         .prf_agu_scrub_notice('0),
         .prf_agu_init_done  (prf_init_done),
         .agu_lsu_req        (agu_lsu_req[g]),
@@ -295,6 +287,7 @@ module rn_agu_tb;
         .agu_prt_open       (port_open[g]),
         .agu_prt_release    (port_release[g]),
         .agu_prt_revert     (port_revert[g]),
+        .agu_prt_hold       (agu_hold[g]),
         .agu_all_err        (port_err[PART_AGU0+g])
     );
   end
@@ -307,7 +300,7 @@ module rn_agu_tb;
       .rcv_all_clear_mask(rcv_all_clear_mask),
       .rpl_all_cancel    (rpl_all_cancel),
       .rpl_all_confirm   (rpl_all_confirm),
-      .prt_std_sel       (prt_sel_in[PortStd]),
+      .prt_std_sel       (prt_sel[PortStd]),
       .std_pld_rd_idx    (pld_rd_idx[PortStd]),
       .pld_std_rd_data   (pld_rd_data[PortStd]),
       .pld_std_rd_perr   (pld_rd_perr[PortStd]),
@@ -336,7 +329,7 @@ module rn_agu_tb;
       .clk                (clk),
       .rst_n              (rst_n),
       .rob_all_flush      (rob_all_flush),
-      .prt_rpl_agu_sel    (prt_sel_in[1:0]),
+      .prt_rpl_agu_sel    (prt_sel[1:0]),
       .agu_rpl_slot_req   (agu_rpl_slot_req),
       .agu_rpl_slot_thread(agu_rpl_slot_thread),
       .rpl_agu_slot_grant (rpl_agu_slot_grant),
@@ -352,8 +345,12 @@ module rn_agu_tb;
 
   // BYPASS
   // Only the testbench write ports feed the bypass, so a load result never meets an operand.
-  // The AGU and STD ports select their corrected word themselves, so their fix input is low.
+  // The AGU ports take their corrected base from the bypass. The store-data port selects its
+  // corrected word itself, so its fix input is low.
   always_comb begin
+    byp_fix = '0;
+    byp_fix[RD_AGU0] = agu_byp_fix[0];
+    byp_fix[RD_AGU1] = agu_byp_fix[1];
     byp_rd_req = '0;
     byp_rd_req[RD_AGU0] = prf_rd_req[0];
     byp_rd_req[RD_AGU1] = prf_rd_req[1];
@@ -380,7 +377,7 @@ module rn_agu_tb;
       .clk               (clk),
       .rst_n             (rst_n),
       .port_byp_rd_req   (byp_rd_req),
-      .port_byp_fix      ('0),
+      .port_byp_fix      (byp_fix),
       .wb_ex             (wb_ex),
       .wb_r1             (wb_r1),
       .wb_r2             (wb_r2),
@@ -407,6 +404,7 @@ module rn_agu_tb;
   bit tag_busy[NUM_PREGS];
   int tag_free_at[NUM_PREGS];
   producer_t producers[NumProducers][ProducerWindow];
+  read_t squashed_read[NumPorts];
 
   int slot_hold_until[NUM_LD_TRACK];
   shadow_t m_slot_cancel_next;
@@ -964,6 +962,10 @@ module rn_agu_tb;
           // The scrub of the register may not have landed yet
           if (roll < 45) ops[id].ecc = ECC_SINGLE;
           else if (roll < 55) ops[id].ecc = ECC_DOUBLE;
+        end else if (ops[id].err_on && ops[id].shadow != '0) begin
+          // More flips under a shadow, so that squashed records meet them
+          if (roll < 30) ops[id].ecc = ECC_SINGLE;
+          else if (roll < 34) ops[id].ecc = ECC_DOUBLE;
         end else if (ops[id].err_on) begin
           if (roll < 6) ops[id].ecc = ECC_SINGLE;
           else if (roll < 8) ops[id].ecc = ECC_DOUBLE;
@@ -987,6 +989,8 @@ module rn_agu_tb;
         id = waitq[p][i];
         is_load = ops[id].kind == KIND_LOAD;
         if (ops[id].ready_cycle > cycle) continue;
+        // The partition grants no entry of a thread flushed in this cycle.
+        if (op_flushed(id)) continue;
         // The partition may grant an entry killed in this cycle, and the port drops it in RR.
         if (br_killed(ops[id].mask, kill_now) && $urandom_range(0, 1) == 0) continue;
         // The cycle after a corrected grant takes only another corrected op
@@ -1001,8 +1005,6 @@ module rn_agu_tb;
         if (ops[id].shadow != '0) hit_cover($sformatf("%sshadowed_select", path_prefix(id)));
         if (ops[id].fix && ops[id].replayed) hit_cover("fix_reissue_after_forward");
         if (fix_only) hit_cover("fix_back_to_back");
-        // A grant of a thread in its flush cycle is dropped in RR and charges nothing.
-        if (op_flushed(id)) hit_cover($sformatf("%s_granted_in_flush", op_kind(id)));
         ops[id].state = OP_PIPE;
         ops[id].sel_cycle = cycle;
         ops[id].live = 1'b1;
@@ -1011,6 +1013,7 @@ module rn_agu_tb;
         start_attempt(id);
         waitq[p].delete(i);
         active.push_back(id);
+        prt_sel[p] = '0;
         prt_sel[p].valid = 1'b1;
         prt_sel[p].idx = ops[id].idx;
         prt_sel[p].src1_tag = ops[id].base_tag;
@@ -1025,7 +1028,7 @@ module rn_agu_tb;
         prt_sel[p].src_fix = {1'b0, ops[id].fix && ops[id].base_fix};
         prt_sel[p].thread = ops[id].thread;
         last_grant_fix[p] = ops[id].fix;
-        if (is_load && !op_flushed(id)) begin
+        if (is_load) begin
           int a1;
           int t;
           t = int'(thread_of(ops[id].thread));
@@ -1082,7 +1085,21 @@ module rn_agu_tb;
     end
   endtask
 
-  // Register-file read results, one cycle after RR: EX of a plain op, RC of a corrected one
+  // A register-file word with the flips of its attempt, and the word after correction
+  function automatic void drive_rf_read(int p, ecc_e ecc, xdata_t base);
+    int bit_a;
+    int bit_b;
+    bit_a = $urandom_range(0, XLEN - 1);
+    bit_b = (bit_a + $urandom_range(1, XLEN - 1)) % XLEN;
+    prf_ecc[p] = '{single_bit: ecc == ECC_SINGLE, double_bit: ecc == ECC_DOUBLE};
+    prf_raw[p] = base;
+    if (ecc != ECC_NONE) prf_raw[p][bit_a] = !prf_raw[p][bit_a];
+    if (ecc == ECC_DOUBLE) prf_raw[p][bit_b] = !prf_raw[p][bit_b];
+    if (ecc != ECC_DOUBLE) prf_fixed[p] = base;
+  endfunction
+
+  // Register-file read results, one cycle after RR: EX of a plain op, RC of a corrected one.
+  // An attempt squashed in RR still gets the flags of its read, which the port must ignore.
   task automatic drive_operands();
     drive_producers();
     for (int p = 0; p < NumPorts; p++) begin
@@ -1109,21 +1126,11 @@ module rn_agu_tb;
       prf_ecc[p] = ecc_flag_t'($urandom_range(0, 3));
       if (id >= 0) begin
         ops[id].syndrome = prf_syndrome[p];
-        if (ops[id].src == SRC_RF) begin
-          int bit_a;
-          int bit_b;
-          bit_a = $urandom_range(0, XLEN - 1);
-          bit_b = (bit_a + $urandom_range(1, XLEN - 1)) % XLEN;
-          prf_ecc[p] = '{
-              single_bit: ops[id].ecc == ECC_SINGLE,
-              double_bit: ops[id].ecc == ECC_DOUBLE
-          };
-          prf_raw[p] = ops[id].base;
-          if (ops[id].ecc != ECC_NONE) prf_raw[p][bit_a] = !prf_raw[p][bit_a];
-          if (ops[id].ecc == ECC_DOUBLE) prf_raw[p][bit_b] = !prf_raw[p][bit_b];
-          if (ops[id].ecc != ECC_DOUBLE) prf_fixed[p] = ops[id].base;
-        end
+        if (ops[id].src == SRC_RF) drive_rf_read(p, ops[id].ecc, ops[id].base);
+      end else if (squashed_read[p].valid && squashed_read[p].src == SRC_RF) begin
+        drive_rf_read(p, squashed_read[p].ecc, squashed_read[p].base);
       end
+      squashed_read[p].valid = 1'b0;
     end
   endtask
 
@@ -1687,6 +1694,7 @@ module rn_agu_tb;
       check_struct("rd_req", p, prf_rd_req[p].valid ? prf_rd_req[p] : '0, exp[p].rd_req);
       if (exp[p].rd_req.valid) check_struct("pld_idx", p, pld_rd_idx[p], exp[p].pld_idx);
       if (port_open[p].any_open !== 1'b1) fail($sformatf("port %0d any_open low", p));
+      check_struct("hold", p, agu_hold[p].valid ? agu_hold[p] : '0, '0);
 
       if (exp[p].ld_cmp.valid && exp[p].ld_cmp.mcheck) hit_cover("load_mcheck");
       if (exp[p].sta_cmp.valid && exp[p].sta_cmp.mcheck) hit_cover("store_mcheck");
@@ -1797,6 +1805,20 @@ module rn_agu_tb;
           end else if (age <= ex && squashed) begin
             hit_cover($sformatf("%s%s_cancel_%s", path_prefix(id), op_kind(id), stage_name(id, age)
                       ));
+            if (age == 1) begin
+              squashed_read[ops[id].port] = '{
+                  valid: 1'b1,
+                  src: ops[id].src,
+                  ecc: ops[id].ecc,
+                  base: ops[id].base
+              };
+            end
+            // A plain address op squashed with a flipped register-file base sends, reverts,
+            // holds and reports nothing.
+            if (!ops[id].fix && ops[id].kind != KIND_DATA && ops[id].src == SRC_RF &&
+                ops[id].ecc == ECC_SINGLE && (age == 1 || age == ex)) begin
+              hit_cover($sformatf("%s_cancel_%s_flipped", op_kind(id), stage_name(id, age)));
+            end
             if (one_thread_flush()) hit_cover("cancel_beside_flush");
             requeue(id, $urandom_range(0, 3));
           end else if (age == ex + 1) begin
@@ -1978,6 +2000,7 @@ module rn_agu_tb;
     for (int p = 0; p < NumPorts; p++) begin
       waitq[p] = {};
       last_grant_fix[p] = 1'b0;
+      squashed_read[p].valid = 1'b0;
       for (int e = 0; e < MAX_ENTRIES; e++) entry_busy[p][e] = 1'b0;
     end
     for (int p = 0; p < 2; p++) begin
@@ -2252,6 +2275,10 @@ module rn_agu_tb;
       // plain path
       "load_cancel_rr",
       "load_cancel_ex",
+      "load_cancel_rr_flipped",
+      "load_cancel_ex_flipped",
+      "store_cancel_rr_flipped",
+      "store_cancel_ex_flipped",
       "data_cancel_rr",
       "data_cancel_ex",
       "src_r1_load",
@@ -2353,7 +2380,6 @@ module rn_agu_tb;
       required.push_back("slot_kept_beside_flush");
       required.push_back("epoch_cancel_of_flushed_thread");
       required.push_back("epoch_cancel_beside_flush");
-      required.push_back("load_granted_in_flush");
       for (int a = 1; a <= 6; a++) begin
         string stage;
         stage = (a == 1) ? "rr" : (a == 2) ? "ex" : $sformatf("age%0d", a);
