@@ -177,7 +177,7 @@ class rn_test_corr_base extends rn_test_ecc_base;
     dirty_at = dirty.complete_cycle - dirty_origin;
     if (late == DELAY_BOUND && dirty_at - clean_at > worst_late) worst_late = dirty_at - clean_at;
     // The interface allows four instead of five when the scrub has written the
-    // register by the end of the cycle after the error was found.
+    // register by the end of the second cycle after the error was found.
     if (late == DELAY_BOUND) begin
       if (!(dirty_at - clean_at inside {DELAY_BOUND - 1, DELAY_BOUND}))
         book.error($sformatf("%s: completes %0d cycles later than in the clean run, expected %0d or %0d",
@@ -1619,6 +1619,9 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
   localparam string QUEUED = "held-back reader of a register served from the scrub queue";
   localparam string REPLAY = "corrected load replayed by forwarding";
   localparam string MISS = "corrected op cancelled by a miss after its corrected issue";
+  localparam string DEPENDENT = "dependent of the erring op reading its flipped register";
+  localparam string DEPENDENT_QUEUED =
+      "dependent of the erring op reading its flipped register, %0d registers found";
 
   string kind;
   int worst = -1;
@@ -1631,6 +1634,11 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
       "sibling": must_reach(SIBLING);
       "queued": must_reach(QUEUED);
       "replay": must_reach(REPLAY);
+      "dependent": must_reach(DEPENDENT);
+      "dependent_queued": begin
+        must_reach($sformatf(DEPENDENT_QUEUED, 2));
+        must_reach($sformatf(DEPENDENT_QUEUED, 3));
+      end
       default: must_reach(MISS);
     endcase
   endfunction
@@ -1736,6 +1744,87 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
                            2 * DELAY_BOUND);
       if (total > worst_total) worst_total = total;
     end
+  endtask
+
+  // DEPENDENT OF THE ERRING OP
+  // X reads the flipped register 5 and W, which follows X to its partition,
+  // reads X and register 5. X's epoch cancel removes W in EX, and W waits
+  // for X's corrected late launch, which wakes it in S + 6. With found set
+  // to 2 or 3, a multiply M reads one or two more flipped registers in X's
+  // EX, so the scrub of register 5 comes later. W's delay is taken against
+  // the run with register 5 clean, in which X finds nothing.
+  function void dependent_round(int found, int run, ref rn_instr x, ref rn_instr w,
+                                ref rn_instr m, ref rn_flip reader_flip);
+    reader_flip = null;
+    wait_idle();
+    group_end();
+    x = op(UOP_ADD, 10, 5, 6);
+    w = op(UOP_ADD, 11, 10, 5);
+    m = found > 1 ? op(UOP_MUL, 14, 7, 8) : null;
+    void'(op_imm(UOP_ADD, 12, 11, 32'd1));
+    group_end();
+    if (run == 0) return;
+    if (run == 2) reader_flip = flip_on(x, 1, single_mask());
+    if (found > 1) void'(flip_on(m, 1, single_mask()));
+    if (found > 2) void'(flip_on(m, 2, single_mask()));
+  endfunction
+
+  task run_dependent(int found, int round);
+    rn_instr clean_x, clean_w, clean_m;
+    rn_instr base_x, base_w, base_m;
+    rn_instr dirty_x, dirty_w, dirty_m;
+    rn_flip unused;
+    rn_flip reader_flip;
+    string what = found > 1 ? $sformatf(DEPENDENT_QUEUED, found) : DEPENDENT;
+    int select;
+    int write;
+    int expected;
+    load_values(5, 8);
+    dependent_round(found, 0, clean_x, clean_w, clean_m, unused);
+    settle();
+    if (!done(clean_x) || !done(clean_w)) return;
+
+    // W is granted right after X on X's port, and M with X
+    select = select_cycle(uop_of(clean_x)) - uop_of(clean_x).dispatch_cycle;
+    if (select_cycle(uop_of(clean_w)) != select_cycle(uop_of(clean_x)) + 1
+        || uop_of(clean_w).complete_channel != uop_of(clean_x).complete_channel
+        || found > 1 && (!done(clean_m) || select_cycle(uop_of(clean_m)) != select_cycle(uop_of(
+        clean_x)))) begin
+      book.note($sformatf("%s, round %0d: shape not reached", what, round));
+      return;
+    end
+    if (found > 1) begin
+      dependent_round(found, 1, base_x, base_w, base_m, unused);
+      settle();
+    end else begin
+      base_x = clean_x;
+      base_w = clean_w;
+    end
+
+    zero_count();
+    dependent_round(found, 2, dirty_x, dirty_w, dirty_m, reader_flip);
+    settle();
+    if (!done(dirty_x) || !done(dirty_w) || reader_flip == null || !reader_flip.done) return;
+    write = restored_at.exists(reader_flip) ? restored_at[reader_flip]
+                                             - uop_of(dirty_x).dispatch_cycle : -1;
+
+    // X counts register 5 in its EX and W's check counts it again. M counts
+    // its own registers.
+    counts.check(select + 2, 1, CHECK_LIVE, "X");
+    counts.check(select + 3, int'(rn_count_model::finds(select + 2, write)), CHECK_REMOVED, "W");
+    if (found > 1) counts.check(select + 2, found - 1, CHECK_LIVE, "M");
+    corrected = counts.total();
+    check_counters({what, $sformatf(", round %0d", round)});
+
+    // W reissues in S + 6, on the normal path when the scrub has written
+    // register 5 by then and on the corrected path when it comes later
+    note_reached(what, write >= 0);
+    expected = write >= 0 && write <= select + 6 ? DELAY_BOUND : DELAY_BOUND + 1;
+    void'(delay_of(base_w, dirty_w, $sformatf("%s, round %0d, W", what, round), 2 * DELAY_BOUND,
+                   1'b0, expected));
+    measure(base_w, dirty_w, $sformatf("%s, round %0d, W", what, round));
+    book.note($sformatf("%s, round %0d: scrub writes in X's select plus %0d", what, round,
+                        write - select));
   endtask
 
   // FORWARDING REPLAY
@@ -1844,6 +1933,10 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
       for (int round = 0; round < 4; round++)
       for (int reader = 5; reader <= 7; reader++) run_reader(1'b1, reader, round);
       "replay": for (int variant = 0; variant < 4; variant++) run_replay(variant);
+      "dependent": for (int round = 0; round < 8; round++) run_dependent(1, round);
+      "dependent_queued":
+      for (int round = 0; round < 4; round++)
+      for (int found = 2; found <= 3; found++) run_dependent(found, round);
       default: for (int round = 0; round < 6; round++) run_miss(round % 3);
     endcase
     require_flips_done();
@@ -1889,7 +1982,8 @@ function automatic rn_test create_corr_test(string name, rn_env env);
       rn_test_ecc_corr_shadow test = new(env);
       return test;
     end
-    "ecc_bound_sibling", "ecc_bound_queued", "ecc_bound_replay", "ecc_bound_miss": begin
+    "ecc_bound_sibling", "ecc_bound_queued", "ecc_bound_replay", "ecc_bound_miss",
+        "ecc_bound_dependent", "ecc_bound_dependent_queued": begin
       rn_test_ecc_corr_bound test = new(env, name.substr(10, name.len() - 1));
       return test;
     end

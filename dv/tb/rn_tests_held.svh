@@ -247,7 +247,7 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
     if (position inside {AT_EX, AT_RR}) begin
       delay = delay_of(base["d"], dirty["d"], {what, ", reader D"}, REMOVED_BOUND);
     end else begin
-      int expected = !read_before ? 0 : (write - execute inside {0, 1} ? DELAY_BOUND - 1
+      int expected = !read_before ? 0 : (write - execute inside {[0 : 2]} ? DELAY_BOUND - 1
                                                                         : DELAY_BOUND);
       delay = delay_of(base["d"], dirty["d"], {what, ", reader D"}, DELAY_BOUND, 1'b0, expected);
     end
@@ -377,7 +377,7 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
     if (reselected) begin
       int execute = cancel + 3;
       int expected = !rn_count_model::finds(execute - 1, write) ? 0 :
-          (write - execute inside {0, 1} ? DELAY_BOUND - 1 : DELAY_BOUND);
+          (write - execute inside {[0 : 2]} ? DELAY_BOUND - 1 : DELAY_BOUND);
       delay = delay_of(base["c"], dirty["c"], {what, ", consumer C"}, DELAY_BOUND, 1'b0, expected);
     end else begin
       delay = delay_of(base["c"], dirty["c"], {what, ", consumer C"}, REMOVED_BOUND);

@@ -1000,10 +1000,10 @@ endclass
 // A finder reads flipped register P on its own port and starts the scrub
 // of P. A reader of P on the port under test follows it after a gap that
 // sweeps the reader's execute cycle E across the scrub's write W. Where W
-// is E or E + 1 the reader reverts without a fix bit and moves by four
-// cycles, where W is later it takes the corrected path and moves by five,
-// and where W is earlier it reads the clean word. E comes from the clean
-// run and W from the scrub's end.
+// is E, E + 1 or E + 2 the reader reissues on the normal path and moves by
+// four cycles, where W is later it takes the corrected path and moves by
+// five, and where W is earlier it reads the clean word. E comes from the
+// clean run and W from the scrub's end.
 class rn_test_scrub_revert extends rn_test_scrub_base;
   localparam int KINDS = 4;
   localparam string KIND_NAMES[KINDS] = '{"store data", "ALU op", "load base", "multiply"};
@@ -1019,6 +1019,7 @@ class rn_test_scrub_revert extends rn_test_scrub_base;
     for (int kind = 0; kind < KINDS; kind++) begin
       must_reach($sformatf("%s reads the flip in W - 1", KIND_NAMES[kind]));
       must_reach($sformatf("%s reads the flip in W - 2", KIND_NAMES[kind]));
+      must_reach($sformatf("%s reads the flip in W - 3", KIND_NAMES[kind]));
     end
     must_reach(BOTH_HALVES);
   endfunction
@@ -1097,9 +1098,9 @@ class rn_test_scrub_revert extends rn_test_scrub_base;
       return;
     end
 
-    // The reader reissues without the correction when W is E or E + 1
+    // The reader reissues without the correction when W is E, E + 1 or E + 2
     if (write - execute < 0) late = 0;
-    else if (write - execute <= 1) late = DELAY_BOUND - 1;
+    else if (write - execute <= 2) late = DELAY_BOUND - 1;
     else late = DELAY_BOUND;
     compare_uop({pair.what, ", reader"}, clean, dirty, clean_origin, dirty_origin, late);
     if (late == DELAY_BOUND && dirty.completed && clean.completed
@@ -1113,6 +1114,7 @@ class rn_test_scrub_revert extends rn_test_scrub_base;
     offsets[kind][write-execute]++;
     note_reached($sformatf("%s reads the flip in W - 1", KIND_NAMES[kind]), write - execute == 0);
     note_reached($sformatf("%s reads the flip in W - 2", KIND_NAMES[kind]), write - execute == 1);
+    note_reached($sformatf("%s reads the flip in W - 3", KIND_NAMES[kind]), write - execute == 2);
     book.note($sformatf("%s: E %0d, W %0d, reader %0d cycles late", pair.what, execute, write,
                         late));
   endtask
