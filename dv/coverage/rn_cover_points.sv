@@ -847,8 +847,9 @@ module rn_cover_points
   // entry was granted three cycles before, and the cancel came one cycle
   // before the hold for a record in EX and two for one in RR. Error events
   // of the erring op come in the cancel cycle, so they tell how many
-  // registers were found with it.
-  localparam int GrantDepth = 3;
+  // registers were found with it, and the erring op's own dependent is the
+  // one whose source is the destination of the op that reported the error.
+  localparam int GrantDepth = 4;
   localparam int CountW = $clog2(2 * NUM_PARTS + 1);
 
   sel_t [GrantDepth:1][NUM_PARTS-1:0] grant_q;
@@ -893,6 +894,21 @@ module rn_cover_points
     end
   end
 
+  logic     [NUM_ALU-1:0] error_replay_q;
+  ent_idx_t [NUM_ALU-1:0] error_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_replay_q <= '0;
+      error_idx_q    <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ALU; e++) begin
+        error_replay_q[e] <= port_error[e].valid && port_error[e].replay;
+        error_idx_q[e]    <= port_error[e].idx;
+      end
+    end
+  end
+
   logic [NUM_PARTS-1:0] held_after_read;
   logic                 removed_epoch_ex;
   logic                 removed_epoch_rr;
@@ -901,6 +917,7 @@ module rn_cover_points
   logic                 removed_miss_ex;
   logic                 removed_miss_rr;
   logic                 removed_miss_fill_now;
+  logic                 removed_dependent;
 
   always_comb begin
     removed_epoch_ex      = 1'b0;
@@ -910,9 +927,20 @@ module rn_cover_points
     removed_miss_ex       = 1'b0;
     removed_miss_rr       = 1'b0;
     removed_miss_fill_now = 1'b0;
+    removed_dependent     = 1'b0;
     for (int p = 0; p < NUM_PARTS; p++) begin
       held_after_read[p] = port_prt_hold[p].valid && grant_q[3][p].valid && !grant_q[3][p].fix &&
           (grant_q[3][p].idx == port_prt_hold[p].idx);
+      // The held entry waits on the erring op itself, granted a cycle before it
+      for (int e = 0; e < NUM_ALU; e++) begin
+        if (held_after_read[p] && epoch_cancel_q[1] && grant_q[4][e].valid &&
+            (grant_q[4][e].dest_tag != '0) && error_replay_q[e] &&
+            (error_idx_q[e] == grant_q[4][e].idx) &&
+            ((grant_q[3][p].src1_tag == grant_q[4][e].dest_tag) ||
+             (grant_q[3][p].src2_tag == grant_q[4][e].dest_tag))) begin
+          removed_dependent = 1'b1;
+        end
+      end
       if (held_after_read[p] && epoch_cancel_q[1]) begin
         removed_epoch_ex    = 1'b1;
         removed_epoch_two   = removed_epoch_two || (named_q[1] == CountW'(2));
@@ -1295,6 +1323,9 @@ module rn_cover_points
 
   c_removed_check_fill_in_cancel :
   cover property (@(posedge clk) disable iff (!rst_n) removed_miss_fill_now);
+
+  c_removed_dependent_of_erring_op :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_dependent);
 
   c_reselected_after_miss_cancel :
   cover property (@(posedge clk) disable iff (!rst_n) reselected_after_miss);
