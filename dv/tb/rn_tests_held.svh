@@ -33,8 +33,9 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
     figure_name = "";
     for (int position = AT_EX; position <= AT_SECOND; position++)
       for (int found = 2; found <= 3; found++) must_reach(epoch_case(position_e'(position), found));
-    for (int rr = 0; rr <= 1; rr++)
-      for (int fill = 0; fill <= 2; fill++) must_reach(miss_case(rr, fill));
+    for (int mdu = 0; mdu <= 1; mdu++)
+      for (int rr = 0; rr <= 1; rr++)
+        for (int fill = 0; fill <= 2; fill++) must_reach(miss_case(mdu, rr, fill));
   endfunction
 
   static function string epoch_case(position_e position, int found);
@@ -48,9 +49,9 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
     endcase
   endfunction
 
-  static function string miss_case(int rr, int fill);
-    return $sformatf("dependent of a missed load in %s at the cancel, fill notice %0d cycles after it",
-                     rr ? "RR" : "EX", fill);
+  static function string miss_case(bit mdu, bit rr, int fill);
+    return $sformatf("%s dependent of a missed load in %s at the cancel, fill notice %0d cycles after it",
+                     mdu ? "multiply" : "ALU", rr ? "RR" : "EX", fill);
   endfunction
 
   static function string figure_of(string kind);
@@ -263,11 +264,12 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
 
   // MISS CASES
   // Load L misses and C reads register 5 and L. P writes register 5 in the
-  // same group, so C follows P's partition, and the flip is made after P's
-  // write. C is selected in A + 2 and is in EX at the cancel in A + 4, or a
-  // hit in the same cycle as L wakes Z, which follows P through P2 and is
-  // older, and C is in RR.
-  function void miss_round(bit rr, int fill, bit flipped, logic [IMM_W-1:0] value,
+  // same group, so an ALU op C follows P's partition, and the flip is made
+  // after P's write. C is selected in A + 2 and is in EX at the cancel in
+  // A + 4, or a hit in the same cycle as L wakes Z, which is older and sits
+  // in C's partition (through P2 for an ALU op), and C is in RR. C and Z are
+  // ALU ops or multiplies.
+  function void miss_round(bit mdu, bit rr, int fill, bit flipped, logic [IMM_W-1:0] value,
                            ref rn_instr items[string], ref rn_flip flip);
     items.delete();
     flip = null;
@@ -284,17 +286,18 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
     items["p"] = op_imm(UOP_ADD, 5, 0, value);
     if (rr) begin
       items["p2"] = op_imm(UOP_ADD, 4, 5, 32'd0);
-      items["z"] = op(UOP_ADD, 13, 4, 19);
+      items["z"] = op(mdu ? UOP_MUL : UOP_ADD, 13, 4, 19);
     end
-    items["c"] = op(UOP_ADD, 10, 5, 9);
+    items["c"] = op(mdu ? UOP_MUL : UOP_ADD, 10, 5, 9);
     void'(op_imm(UOP_ADD, 11, 10, 32'd1));
     group_end();
     if (flipped) flip = flip_on(items["c"], 1, single_mask());
   endfunction
 
-  task run_miss(bit rr, int fill, int round);
-    string what = $sformatf("%s, round %0d", miss_case(rr, fill), round);
-    string kind = $sformatf("miss_%s_%s", rr ? "rr" : "ex", FILL_NAMES[fill]);
+  task run_miss(bit mdu, bit rr, int fill, int round);
+    string what = $sformatf("%s, round %0d", miss_case(mdu, rr, fill), round);
+    string kind = $sformatf("miss_%s%s_%s", mdu ? "mdu_" : "", rr ? "rr" : "ex", FILL_NAMES[fill]);
+    int latency = mdu ? 6 : 3;  // select to completion
     rn_instr base[string];
     rn_instr dirty[string];
     rn_flip unused;
@@ -314,7 +317,7 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
     env.run_until_idle();
     settle();
     parity = env.cycle % 2;
-    miss_round(rr, fill, 1'b0, value, base, unused);
+    miss_round(mdu, rr, fill, 1'b0, value, base, unused);
     settle();
     foreach (base[name]) if (!done(base[name])) return;
     load = uop_of(base["l"]);
@@ -329,7 +332,7 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
     // The clean run places the case: the fill notice where asked, C selected
     // in the cycle after it, and in the RR case Z on C's port in A + 2
     if (load.fill_taken_cycle - load.dispatch_cycle != cancel + fill
-        || consumer.complete_cycle != load.fill_taken_cycle + 4) begin
+        || consumer.complete_cycle != load.fill_taken_cycle + 1 + latency) begin
       book.note($sformatf("%s: shape not reached, fill %0d and C %0d after the request", what,
                           load.fill_taken_cycle - request_at(load, 0),
                           consumer.complete_cycle - request_at(load, 0)));
@@ -346,7 +349,7 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
     zero_count();
     reselected = rr && fill == 0;
     anchor = rr ? cancel + 1 : cancel;
-    miss_round(rr, fill, 1'b1, value, dirty, flip);
+    miss_round(mdu, rr, fill, 1'b1, value, dirty, flip);
     reads_from(dirty["l"], round % 2 ? '{anchor + 2, anchor + 4, anchor + 6}
                                      : '{anchor + 1, anchor + 3, anchor + 5});
     settle();
@@ -373,7 +376,7 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
     corrected = counts.total();
     check_counters(what);
 
-    note_reached(miss_case(rr, fill));
+    note_reached(miss_case(mdu, rr, fill));
     if (reselected) begin
       int execute = cancel + 3;
       int expected = !rn_count_model::finds(execute - 1, write) ? 0 :
@@ -394,8 +397,9 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
         for (int found = 2; found <= 3; found++)
           for (int reader = 5; reader < 5 + found && !env.stopped(); reader++)
             run_epoch(position_e'(position), found, reader, round);
-      for (int rr = 0; rr <= 1; rr++)
-        for (int fill = 0; fill <= 2 && !env.stopped(); fill++) run_miss(rr, fill, round);
+      for (int mdu = 0; mdu <= 1; mdu++)
+        for (int rr = 0; rr <= 1; rr++)
+          for (int fill = 0; fill <= 2 && !env.stopped(); fill++) run_miss(mdu, rr, fill, round);
     end
     require_flips_done();
   endtask
