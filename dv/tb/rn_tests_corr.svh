@@ -1625,7 +1625,7 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
 
   string kind;
   int worst = -1;
-  int worst_total = -1;  // against the clean run, with the revert of X's error in it
+  int worst_own = -1;  // against the run with only the reader's register clean
 
   function new(rn_env env, string kind);
     super.new(env);
@@ -1676,8 +1676,8 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
     end
   endfunction
 
-  // The delay of D is taken against the run in which only its own register
-  // is clean. For a sibling reader that is the clean run.
+  // The delay of D is taken against the clean run, and it is also shown
+  // against the run in which only its own register is clean.
   task run_reader(bit queued, int reader, int round);
     rn_instr clean_x, clean_q, clean_m, clean_d;
     rn_instr base_x, base_q, base_m, base_d;
@@ -1736,14 +1736,11 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
     check_counters(what);
 
     note_reached(queued ? QUEUED : SIBLING, read_before);
-    void'(delay_of(base_x, dirty_x, {what, ", erring op X"}, DELAY_BOUND));
-    void'(delay_of(base_q, dirty_q, {what, ", sibling Q"}, DELAY_BOUND));
-    measure(base_d, dirty_d, {what, ", dependent D"});
-    if (queued) begin
-      int total = delay_of(clean_d, dirty_d, {what, ", dependent D against the clean run"},
-                           2 * DELAY_BOUND);
-      if (total > worst_total) worst_total = total;
-    end
+    void'(delay_of(clean_x, dirty_x, {what, ", erring op X"}, DELAY_BOUND));
+    void'(delay_of(clean_q, dirty_q, {what, ", sibling Q"}, DELAY_BOUND));
+    measure(clean_d, dirty_d, {what, ", dependent D"});
+    if (queued && finish_cycle(dirty_d) - finish_cycle(base_d) > worst_own)
+      worst_own = finish_cycle(dirty_d) - finish_cycle(base_d);
   endtask
 
   // DEPENDENT OF THE ERRING OP
@@ -1751,8 +1748,8 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
   // reads X and register 5. X's epoch cancel removes W in EX, and W waits
   // for X's corrected late launch, which wakes it in S + 6. With found set
   // to 2 or 3, a multiply M reads one or two more flipped registers in X's
-  // EX, so the scrub of register 5 comes later. W's delay is taken against
-  // the run with register 5 clean, in which X finds nothing.
+  // EX, so the scrub of register 5 comes later. The run is clean (0) or has
+  // every flip (2).
   function void dependent_round(int found, int run, ref rn_instr x, ref rn_instr w,
                                 ref rn_instr m, ref rn_flip reader_flip);
     reader_flip = null;
@@ -1764,14 +1761,13 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
     void'(op_imm(UOP_ADD, 12, 11, 32'd1));
     group_end();
     if (run == 0) return;
-    if (run == 2) reader_flip = flip_on(x, 1, single_mask());
+    reader_flip = flip_on(x, 1, single_mask());
     if (found > 1) void'(flip_on(m, 1, single_mask()));
     if (found > 2) void'(flip_on(m, 2, single_mask()));
   endfunction
 
   task run_dependent(int found, int round);
     rn_instr clean_x, clean_w, clean_m;
-    rn_instr base_x, base_w, base_m;
     rn_instr dirty_x, dirty_w, dirty_m;
     rn_flip unused;
     rn_flip reader_flip;
@@ -1793,14 +1789,6 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
       book.note($sformatf("%s, round %0d: shape not reached", what, round));
       return;
     end
-    if (found > 1) begin
-      dependent_round(found, 1, base_x, base_w, base_m, unused);
-      settle();
-    end else begin
-      base_x = clean_x;
-      base_w = clean_w;
-    end
-
     zero_count();
     dependent_round(found, 2, dirty_x, dirty_w, dirty_m, reader_flip);
     settle();
@@ -1820,9 +1808,9 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
     // register 5 by then and on the corrected path when it comes later
     note_reached(what, write >= 0);
     expected = write >= 0 && write <= select + 6 ? DELAY_BOUND : DELAY_BOUND + 1;
-    void'(delay_of(base_w, dirty_w, $sformatf("%s, round %0d, W", what, round), 2 * DELAY_BOUND,
+    void'(delay_of(clean_w, dirty_w, $sformatf("%s, round %0d, W", what, round), 2 * DELAY_BOUND,
                    1'b0, expected));
-    measure(base_w, dirty_w, $sformatf("%s, round %0d, W", what, round));
+    measure(clean_w, dirty_w, $sformatf("%s, round %0d, W", what, round));
     book.note($sformatf("%s, round %0d: scrub writes in X's select plus %0d", what, round,
                         write - select));
   endtask
@@ -1946,9 +1934,8 @@ class rn_test_ecc_corr_bound extends rn_test_corr_base;
     super.final_check();
     if (worst >= 0) env.figure($sformatf("ecc_bound_%s_delay_cycles", kind), real'(worst), "cycles");
     else book.error("no delay measured");
-    if (worst_total >= 0)
-      env.figure($sformatf("ecc_bound_%s_delay_with_revert_cycles", kind), real'(worst_total),
-                 "cycles");
+    if (worst_own >= 0)
+      env.figure($sformatf("ecc_bound_%s_own_delay_cycles", kind), real'(worst_own), "cycles");
   endfunction
 endclass
 

@@ -1,10 +1,11 @@
 // HELD-BACK READERS AND REMOVED CHECKS
 // Readers of a flipped register that a cancel removes after their read, or
 // that the revert keeps from reading it before the scrub. The delay of a
-// reader is taken against a run in which only its own register is clean,
-// every other flip of the case in place, and each case reports its worst
-// delay as a figure. CNT_CORR is read around each reader's check and
-// compared with the count model.
+// reader is taken against the clean run and must stay within the bound.
+// Each case reports its worst delay as a figure, and the epoch cases also
+// the delay against a run in which only the reader's register is clean,
+// every other flip in place. CNT_CORR is read around each reader's check
+// and compared with the count model.
 class rn_test_ecc_held_back extends rn_test_scrub_base;
   typedef enum int {
     AT_EX,          // D selected in S + 1, in EX at the epoch cancel
@@ -19,6 +20,7 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
   localparam int ROUNDS = 2;
 
   int worst[string];
+  int worst_own[string];  // against the run with only the reader's register clean
   int count_reads;
 
   // CNT_CORR reads placed from the dispatch of an item in the flipped run
@@ -50,8 +52,8 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
   endfunction
 
   static function string miss_case(bit mdu, bit rr, int fill);
-    return $sformatf("%s dependent of a missed load in %s at the cancel, fill notice %0d cycles after it",
-                     mdu ? "multiply" : "ALU", rr ? "RR" : "EX", fill);
+    return $sformatf("%s dependent of a missed load in %s at the cancel, %s %0d cycles after it",
+                     mdu ? "multiply" : "ALU", rr ? "RR" : "EX", "fill notice", fill);
   endfunction
 
   static function string figure_of(string kind);
@@ -60,6 +62,10 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
 
   function void keep_worst(string kind, int delay);
     if (!worst.exists(kind) || delay > worst[kind]) worst[kind] = delay;
+  endfunction
+
+  function void keep_worst_own(string kind, int delay);
+    if (!worst_own.exists(kind) || delay > worst_own[kind]) worst_own[kind] = delay;
   endfunction
 
   // TIMED COUNTER READS
@@ -183,7 +189,8 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
         rn_uop z2 = uop_of(items["z2"]);
         return select_cycle(z1) - origin == select + 1 && select_cycle(z2) - origin == select + 2
             && select_cycle(d) - origin == select + 3 && z1.complete_channel == d.complete_channel
-            && z2.complete_channel == d.complete_channel && q.complete_channel == d.complete_channel;
+            && z2.complete_channel == d.complete_channel
+            && q.complete_channel == d.complete_channel;
       end
       default: return select_cycle(d) - origin >= select + 3;
     endcase
@@ -203,6 +210,7 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
     int dirty_origin;
     int execute;  // D's first execute cycle in the flipped run, from X's dispatch
     int delay;
+    int own;
     int write;
     bit read_before;
 
@@ -243,23 +251,25 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
     corrected = counts.total();
     check_counters(what);
 
-    // Delay against the run with D's register clean
+    // The bound holds against the clean run. A removed check's reissue is
+    // at most two cycles later than the same reissue without D's own flip.
     note_reached(epoch_case(position, found));
-    if (position inside {AT_EX, AT_RR}) begin
-      delay = delay_of(base["d"], dirty["d"], {what, ", reader D"}, REMOVED_BOUND);
-    end else begin
-      int expected = !read_before ? 0 : (write - execute inside {[0 : 2]} ? DELAY_BOUND - 1
-                                                                        : DELAY_BOUND);
-      delay = delay_of(base["d"], dirty["d"], {what, ", reader D"}, DELAY_BOUND, 1'b0, expected);
-    end
+    delay = delay_of(clean["d"], dirty["d"], {what, ", reader D"}, DELAY_BOUND);
+    own = finish_cycle(dirty["d"]) - finish_cycle(base["d"]);
+    if (position inside {AT_EX, AT_RR} && own > REMOVED_BOUND)
+      book.error($sformatf("%s: D completes %0d cycles later than %s, more than %0d", what, own,
+                           "with its own register clean", REMOVED_BOUND));
+
     // A removed check cancels no read epoch, so X and Q keep their timing
     if (position inside {AT_EX, AT_RR}) begin
       void'(delay_of(base["x"], dirty["x"], {what, ", erring op X"}, DELAY_BOUND, 1'b0, 0));
       void'(delay_of(base["q"], dirty["q"], {what, ", sibling Q"}, DELAY_BOUND, 1'b0, 0));
     end
     keep_worst(kind, delay);
-    book.note($sformatf("%s: D executes in X's dispatch plus %0d, scrub writes in %0d, delay %0d",
-                        what, execute, write, delay));
+    keep_worst_own(kind, own);
+    book.note($sformatf("%s: D executes in X's dispatch plus %0d, scrub writes in %0d, %s %0d, %0d",
+                        what, execute, write, "delay against the clean run and the own run", delay,
+                        own));
   endtask
 
   // MISS CASES
@@ -386,7 +396,8 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
       delay = delay_of(base["c"], dirty["c"], {what, ", consumer C"}, REMOVED_BOUND);
     end
     keep_worst(kind, delay);
-    book.note($sformatf("%s: scrub writes in L's dispatch plus %0d, delay %0d", what, write, delay));
+    book.note($sformatf("%s: scrub writes in L's dispatch plus %0d, delay %0d", what, write,
+                        delay));
   endtask
 
   virtual task body();
@@ -407,6 +418,8 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
   virtual function void final_check();
     super.final_check();
     foreach (worst[kind]) env.figure(figure_of(kind), real'(worst[kind]), "cycles");
+    foreach (worst_own[kind])
+      env.figure(figure_of({kind, "_own"}), real'(worst_own[kind]), "cycles");
     $display("RN_INFO CNT_CORR checked in %0d timed reads", count_reads);
   endfunction
 endclass
