@@ -1,6 +1,7 @@
 // HELD-BACK READERS AND REMOVED CHECKS
-// Readers of a flipped register that a cancel removes after their read, or
-// that the revert keeps from reading it before the scrub. The delay of a
+// Readers of a flipped register that a cancel removes after their read, or,
+// in ecc_held_back_after_revert, that the revert keeps from reading it
+// before the scrub. The delay of a
 // reader is taken against the clean run and must stay within the bound.
 // Each case reports its worst delay as a figure, and the epoch cases also
 // the delay against a run in which only the reader's register is clean,
@@ -19,6 +20,7 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
   localparam int REMOVED_BOUND = 2;  // a removed check's reissue, by the interface
   localparam int ROUNDS = 2;
 
+  bit after_revert;  // the readers that read after the revert, apart from the removed checks
   int worst[string];
   int worst_own[string];  // against the run with only the reader's register clean
   int count_reads;
@@ -30,14 +32,24 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
   int read_cycles[$];
   bit reads_placed;
 
-  function new(rn_env env);
+  function new(rn_env env, bit after_revert);
     super.new(env);
+    this.after_revert = after_revert;
     figure_name = "";
-    for (int position = AT_EX; position <= AT_SECOND; position++)
+    for (int position = first_position(); position <= last_position(); position++)
       for (int found = 2; found <= 3; found++) must_reach(epoch_case(position_e'(position), found));
-    for (int mdu = 0; mdu <= 1; mdu++)
-      for (int rr = 0; rr <= 1; rr++)
-        for (int fill = 0; fill <= 2; fill++) must_reach(miss_case(mdu, rr, fill));
+    if (!after_revert)
+      for (int mdu = 0; mdu <= 1; mdu++)
+        for (int rr = 0; rr <= 1; rr++)
+          for (int fill = 0; fill <= 2; fill++) must_reach(miss_case(mdu, rr, fill));
+  endfunction
+
+  function position_e first_position();
+    return after_revert ? AT_CONTENTION : AT_EX;
+  endfunction
+
+  function position_e last_position();
+    return after_revert ? AT_SECOND : AT_RR;
   endfunction
 
   static function string epoch_case(position_e position, int found);
@@ -404,13 +416,14 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
     set_register(2, random_value());
     wait_idle();
     for (int round = 0; round < ROUNDS && !env.stopped(); round++) begin
-      for (int position = AT_EX; position <= AT_SECOND; position++)
+      for (int position = first_position(); position <= last_position(); position++)
         for (int found = 2; found <= 3; found++)
           for (int reader = 5; reader < 5 + found && !env.stopped(); reader++)
             run_epoch(position_e'(position), found, reader, round);
-      for (int mdu = 0; mdu <= 1; mdu++)
-        for (int rr = 0; rr <= 1; rr++)
-          for (int fill = 0; fill <= 2 && !env.stopped(); fill++) run_miss(mdu, rr, fill, round);
+      if (!after_revert)
+        for (int mdu = 0; mdu <= 1; mdu++)
+          for (int rr = 0; rr <= 1; rr++)
+            for (int fill = 0; fill <= 2 && !env.stopped(); fill++) run_miss(mdu, rr, fill, round);
     end
     require_flips_done();
   endtask
@@ -426,8 +439,8 @@ endclass
 
 function automatic rn_test create_held_test(string name, rn_env env);
   case (name)
-    "ecc_held_back": begin
-      rn_test_ecc_held_back test = new(env);
+    "ecc_held_back", "ecc_held_back_after_revert": begin
+      rn_test_ecc_held_back test = new(env, name == "ecc_held_back_after_revert");
       return test;
     end
     default: return null;
