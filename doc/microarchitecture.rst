@@ -585,6 +585,21 @@ in the same cycle as its claim needs the earliest slot three cycles ahead and
 that slot free, so the launch tests exactly that and does not wait for the
 claim's choice of slot.
 
+The port is split in two under ``rn_mdu``, at the op leaving its operand
+check in EX:
+
+* ``rn_mdu_issue`` holds RR, RC and the EX record with its operand check, the
+  check of a removed op, the revert, the hold, the error event and the
+  give-back of slots held in those stages.
+* ``rn_mdu_exec`` holds the multiplier stages, the divider, the broadcast, R1,
+  R2, the completion and the give-back of slots held behind EX.
+
+The record between them (``mdu_ex_t`` in ``rn_mdu_pkg``) carries the op's
+control fields, its decoded variant, both operands, the machine-check flag,
+the kill of its EX cycle and the multiply and divide starts. ``rn_mdu`` itself
+merges the two give-back vectors and forms the port conditions, including the
+take of a far divider claim by a corrected multiply.
+
 MDU error events
 ~~~~~~~~~~~~~~~~
 
@@ -603,6 +618,37 @@ or else the first single-bit source, and a parity error logs none.
   fix bit is clear. It is counted and scrubbed, and the op completes with
   the corrected value without a replay. A source with its fix bit set was
   counted when its flip was first found and is not named again.
+
+Check of a removed MDU op
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A plain multiply or divide that a cancel removes after its register read
+still has its words checked, so that its entry gets its fix bits before it
+can be granted again. A kill or a flush of its thread drops the check at every
+stage, like any record. A corrected-path op gets no check.
+
+* An op removed in RR moves into EX as a check-only record. It loads the EX
+  fields like a live op but leaves the EX valid low, so it reserves nothing,
+  enters neither the multiplier nor the divider, and broadcasts and completes
+  nothing. Its multiply slot is given back from RR as before.
+* An op removed in EX keeps the check of that cycle.
+* The check looks only at register-file sources with a real tag whose
+  ``src_spec`` bit is clear. A speculative source is bypassed or holds a word
+  that its producer has not written yet. A removed op always has a
+  speculative source, and two sources that name one register were woken
+  together, so the check finds at most one register. Double-bit and parity
+  findings are left to the reissue.
+* In the cycle after the check, where a live op's revert would leave, a
+  single-bit finding sends a revert with the fix bit of that source (gated by
+  kill, flush and the scrub notice like any revert), holds the entry on
+  ``mdu_prt_hold`` and sends an ``ERR_ECC_SINGLE`` event with ``replay`` low
+  that names the register. All three leave straight from flops.
+* When the partition grants the same entry again in the EX cycle of a
+  check-only record (a fill notice of its load taken with the cancel), the
+  check is dropped before its flops, and the reissue finds the flip itself.
+  The compare takes the grant index ahead of the flops rather than the RR
+  record behind them, because the hold feeds the partition's pick and the
+  event feeds the scrub queue, and neither should wait for a compare.
 
 ECC and parity
 --------------
@@ -761,6 +807,47 @@ cycles, because the engine has one port.
 * A double-bit error or a payload parity error completes the op with the
   machine-check flag, writes zero, sends nothing to the LSU and resolves no
   branch.
+
+ALU check of a removed op
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A plain ALU op that a cancel removes after its register read still has its
+register-file words checked, so that its reissue takes the corrected path
+when one of them is flipped.
+
+* An RR record squashed by the cancel of cycle ``c``, and not by a kill or
+  flush, enters EX in ``c + 1`` as a check-only record. An EX record squashed
+  by the cancel of ``c`` becomes one on its way into R1. The record keeps its
+  index, source tags, thread, branch mask and ROB index, and the bypass
+  choice registered in RR tells the check which sources came from the
+  register file.
+* A check-only record sends no early tag, writes nothing, completes,
+  releases and resolves nothing, and uses no PC. Kill and flush drop it in
+  every stage. A corrected op gets no check record, because its reissue
+  corrects every word it reads.
+* The check follows the rules of a live op (register-file sources with a
+  real tag only, and the single-bit flags of the EX syndrome), and it takes
+  only the sources whose ``src_spec`` bit of the grant is clear. A source
+  woken under a shadow that was not yet resolved is on the bypass or read a
+  word that its producer has not written, so a flip in it is of no use to
+  the reissue. Only a record that found a single-bit error moves into R1.
+  Double-bit and parity findings are left to the reissue.
+* In R1 the port reverts the entry on revert channel 1 with the fix bit of
+  each flipped source, holds the entry (``alu_prt_hold``) and reports an
+  event of kind ``ERR_ECC_SINGLE`` with ``replay`` clear. The event names the
+  flipped registers and logs the first of them, and it cancels no read
+  epoch, because every consumer of the op's broadcast is in the same cancel.
+  Kill and flush of the R1 cycle gate the revert only, and the scrub guard
+  of a live revert applies to its fix bits.
+* All three drop when the entry is granted again in the cycle the check
+  record spends in EX, which a fill notice taken in the cancel cycle allows.
+  The reissue then finds the error itself. The port compares the grant with
+  the index of the EX record and registers the result with the check, so
+  that the hold and the event valid leave R1 straight from flops. The epoch
+  cancel of ``rn_replay`` is formed from the event valid in its own cycle
+  and reaches every entry's eligibility, so no compare may sit behind those
+  flops. The grant counts whether or not the kill of its select cycle drops
+  it, because that kill drops the check record as well.
 
 Branches, kill and flush
 ------------------------

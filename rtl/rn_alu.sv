@@ -56,6 +56,7 @@ module rn_alu
     logic       part;
     logic       fix;       // corrected path, through RC
     logic [1:0] src_fix;   // sources whose flip sent the op to the corrected path
+    logic [1:0] src_spec;  // sources woken under a shadow not yet resolved
     thread_t    thread;
     br_mask_t   br_mask;
     shadow_t    shadow;
@@ -106,7 +107,7 @@ module rn_alu
 
   typedef struct packed {
     logic        replay;   // single-bit operand error, reverted instead of completed
-    logic [1:0]  fix;
+    logic [1:0]  fix;      // sources with a single-bit error alone
     preg_t [1:0] src_tag;
     logic        mcheck;
     xdata_t      result;
@@ -145,7 +146,6 @@ module rn_alu
   logic             ex_mcheck;
   logic             ex_replay;
   logic             ex_err_src;  // source of the logged register
-  logic       [1:0] ex_revert_fix;
   pc_rsp_t          ex_pc_next;
   xdata_t           ex_link_next;
   xdata_t           ex_imm;
@@ -178,6 +178,19 @@ module rn_alu
   logic             err_valid_q;
   err_field_t       err_q;
 
+  // Check-only records of plain ops that a cancel removed after their read
+  logic             ex_check_q;  // check-only record in EX, squashed in RR
+  logic             ex_cancelled;
+  logic             ex_check;
+  logic             r1_check_q;  // check-only record in R1 that found a single-bit error
+  ent_idx_t         r1_check_idx_q;
+  thread_t          r1_check_thread_q;
+  br_mask_t         r1_check_mask_q;
+  logic             ex_regrant;
+  logic       [1:0] ex_check_single;
+  logic       [1:0] ex_check_named;
+  logic       [1:0] r1_check_fix_q;
+
   // SELECT INTO RR
   assign rr_d = '{
           idx: prt_alu_sel.idx,
@@ -188,6 +201,7 @@ module rn_alu
           part: prt_alu_sel.part,
           fix: prt_alu_sel.fix,
           src_fix: prt_alu_sel.fix ? prt_alu_sel.src_fix : 2'b00,
+          src_spec: prt_alu_sel.src_spec,
           thread: thread_of(prt_alu_sel.thread),
           br_mask: prt_alu_sel.br_mask,
           shadow: prt_alu_sel.shadow
@@ -216,10 +230,9 @@ module rn_alu
       .stage_rec_q       (rr_q)
   );
 
-  // The multiply field of a grant is low on the ALU partitions, and the
-  // speculative-source bits are not read yet.
-  logic [2:0] sel_unused;
-  assign sel_unused = {prt_alu_sel.src_spec, prt_alu_sel.mul_fix_kept};
+  // The multiply field of a grant is low on the ALU partitions.
+  logic sel_unused;
+  assign sel_unused = prt_alu_sel.mul_fix_kept;
 
   // PC READ
   // A grant killed in its select cycle still asks, and its answer is not used.
@@ -293,6 +306,23 @@ module rn_alu
       .stage_valid_q     (ex_valid_q),
       .stage_rec_q       (ex_ctl_q)
   );
+
+  // SQUASHED CHECK
+  // A plain RR record that a cancel squashes still takes its register-file
+  // words through the check. It enters EX as a check-only record, which
+  // executes nothing (ex_valid_q stays low). Kill and flush drop it as they
+  // drop any record. A corrected op takes no check record.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ex_check_q <= 1'b0;
+    else
+      ex_check_q <= ex_from_rr && shadow_hit(
+          rr_q.shadow, rpl_all_cancel
+      ) && !thread_flushed(
+          rob_all_flush, rr_q.thread
+      ) && !br_killed(
+          rr_q.br_mask, rcv_all_kill_mask
+      );
+  end
 
   // PC plus 4 is formed on the way into EX, because the adder would otherwise
   // lengthen EX for no operand.
@@ -378,7 +408,6 @@ module rn_alu
   assign ex_mcheck = ex_q.perr || (|ex_src_double);
   assign ex_single_only = ex_src_single & ~ex_src_double;
   assign ex_replay = !ex_ctl_q.fix && !ex_mcheck && (|ex_single_only);
-  assign ex_revert_fix = ex_replay ? ex_single_only : 2'b00;
 
   // Both sources on one register name it once.
   assign ex_same_reg = ex_ctl_q.src1_tag == ex_ctl_q.src2_tag;
@@ -386,7 +415,47 @@ module rn_alu
   assign ex_single_named[0] = ex_single_new[0];
   assign ex_single_named[1] = ex_single_new[1] && !(ex_single_only[0] && ex_same_reg);
 
-  assign ex_err_src = (|ex_src_double) ? !ex_src_double[0] : !ex_single_named[0];
+  // A check-only record logs its first named single-bit source, since its
+  // double-bit and parity findings are left to the reissue.
+  assign ex_err_src = ex_check ? !ex_check_named[0] :
+      ((|ex_src_double) ? !ex_src_double[0] : !ex_single_named[0]);
+
+  // CHECK-ONLY RECORD
+  // A plain EX record that a cancel squashes keeps its check and becomes a
+  // check-only record on the way into R1, as does one that came in from RR.
+  // It checks only the sources that were final at its grant. A source woken
+  // under a shadow not yet resolved is on the bypass, or it read a word that
+  // its producer has not written, whose flip is of no use to the reissue.
+  assign ex_check_single = ex_single_only & ~ex_ctl_q.src_spec;
+  assign ex_check_named[0] = ex_check_single[0];
+  assign ex_check_named[1] = ex_check_single[1] && !(ex_check_single[0] && ex_same_reg);
+
+  assign ex_cancelled = shadow_hit(ex_ctl_q.shadow, rpl_all_cancel);
+  assign ex_check = (ex_check_q || (ex_valid_q && !ex_ctl_q.fix && ex_cancelled)) &&
+      !thread_flushed(
+      rob_all_flush, ex_ctl_q.thread
+  ) && !br_killed(
+      ex_ctl_q.br_mask, rcv_all_kill_mask
+  );
+
+  // Only a record that found a single-bit error moves on, and it drops when
+  // its entry is granted again in this cycle, which a fill notice taken in the
+  // cancel cycle allows. The reissue then reads the register and finds the
+  // error itself. The compare sits behind the pick, so that the revert, the
+  // hold and the error event all leave R1 straight from flops.
+  assign ex_regrant = prt_alu_sel.valid && (prt_alu_sel.idx == ex_ctl_q.idx);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r1_check_q <= 1'b0;
+    else r1_check_q <= ex_check && (|ex_check_single) && !ex_regrant;
+  end
+
+  always_ff @(posedge clk) begin
+    r1_check_idx_q    <= ex_ctl_q.idx;
+    r1_check_thread_q <= ex_ctl_q.thread;
+    r1_check_mask_q   <= br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
+    r1_check_fix_q    <= ex_check_single;
+  end
 
   // EARLY TAG FOR THE BYPASS
   // Kill, flush and cancel stay off this tag. A consumer that matches a dying
@@ -425,17 +494,16 @@ module rn_alu
 
   assign r1_result_next = ex_mcheck ? '0 : ex_alu_result;
 
-  // The data flops load on every valid EX record, so that the late cancel and kill
-  // reach only the valid flops of R1, the branch result and the error event.
+  // The R1 data flops load in every cycle and are read only beside a valid R1
+  // record, so that the late cancel and kill reach only the valid flops of R1,
+  // the branch result and the error event, and no enable spans the result and
+  // its copies. The fix bits and source tags serve a check-only record too.
   always_ff @(posedge clk) begin
-    if (ex_valid_q) begin
-      r1_q.replay <= ex_replay;
-      r1_q.fix    <= ex_revert_fix;
-      r1_q.mcheck <= ex_mcheck;
-      r1_q.result <= r1_result_next;
-
-      r1_q.src_tag <= {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
-    end
+    r1_q.replay  <= ex_replay;
+    r1_q.mcheck  <= ex_mcheck;
+    r1_q.result  <= r1_result_next;
+    r1_q.fix     <= ex_single_only;
+    r1_q.src_tag <= {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
   end
 
   // R1 COPIES FOR THE BYPASS
@@ -454,11 +522,13 @@ module rn_alu
     else r1_copy_write_q <= {NUM_R1_COPIES{r1_write_next}};
   end
 
+  // The tag copies load with the R1 record, which holds the write tag.
   always_ff @(posedge clk) begin
-    if (ex_valid_q) begin
-      r1_copy_tag_q  <= {NUM_R1_COPIES{ex_ctl_q.dest_tag}};
-      r1_copy_data_q <= {NUM_R1_COPIES{r1_result_next}};
-    end
+    if (ex_valid_q) r1_copy_tag_q <= {NUM_R1_COPIES{ex_ctl_q.dest_tag}};
+  end
+
+  always_ff @(posedge clk) begin
+    r1_copy_data_q <= {NUM_R1_COPIES{r1_result_next}};
   end
 
   for (genvar k = 0; k < NUM_R1_COPIES; k++) begin : g_r1_copy
@@ -523,17 +593,22 @@ module rn_alu
   end
 
   // ERROR EVENT
-  assign err_valid_d = ex_live && (ex_mcheck || (|ex_single_named));
+  assign err_valid_d = (ex_live && (ex_mcheck || (|ex_single_named))) ||
+      (ex_check && (|ex_check_single) && !ex_regrant);
 
+  // The event of a check-only record reports its single-bit sources alone and
+  // cancels no read epoch, because every consumer of the op's broadcast is in
+  // the same cancel.
   always_comb begin
-    if (ex_q.perr) err_d.kind = ERR_PARITY;
+    if (ex_check) err_d.kind = ERR_ECC_SINGLE;
+    else if (ex_q.perr) err_d.kind = ERR_PARITY;
     else if (|ex_src_double) err_d.kind = ERR_ECC_DOUBLE;
     else err_d.kind = ERR_ECC_SINGLE;
-    err_d.replay       = ex_replay;
+    err_d.replay       = ex_replay && !ex_check;
     err_d.log_src      = ex_err_src;
     err_d.idx          = ex_ctl_q.idx;
     err_d.rob_idx      = ex_ctl_q.rob_idx;
-    err_d.single_valid = ex_single_named;
+    err_d.single_valid = ex_check ? ex_check_named : ex_single_named;
     err_d.src_tag      = {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
     err_d.syndrome     = ex_src_syndrome;
     err_d.thread       = ex_ctl_q.thread;
@@ -545,7 +620,7 @@ module rn_alu
   end
 
   always_ff @(posedge clk) begin
-    if (ex_valid_q) err_q <= err_d;
+    err_q <= err_d;
   end
 
   // A parity event logs no register.
@@ -609,7 +684,26 @@ module rn_alu
   assign alu_prt_revert[0].valid = r1_revert;
   assign alu_prt_revert[0].idx = r1_ctl_q.idx;
   assign alu_prt_revert[0].fix = r1_revert_fix;
-  assign alu_prt_revert[1] = '0;
+
+  // CHECK-ONLY RECORD IN R1
+  // The hold keeps the entry out of this cycle's pick, so that it is not
+  // selected before the revert writes its fix bits at the end of the cycle.
+  // Kill and flush stay off it, because a killed entry's grant is harmless.
+  assign alu_prt_hold.valid = r1_check_q;
+  assign alu_prt_hold.idx = r1_check_idx_q;
+
+  for (genvar s = 0; s < 2; s++) begin : g_check_fix
+    assign alu_prt_revert[1].fix[s] = r1_check_fix_q[s] && !scrub_wrote(
+        prf_alu_scrub_notice, r1_q.src_tag[s]
+    );
+  end
+
+  assign alu_prt_revert[1].valid = r1_check_q && !thread_flushed(
+      rob_all_flush, r1_check_thread_q
+  ) && !br_killed(
+      r1_check_mask_q, rcv_all_kill_mask
+  );
+  assign alu_prt_revert[1].idx = r1_check_idx_q;
 
   // R2 BYPASS STAGE
   always_ff @(posedge clk or negedge rst_n) begin
@@ -637,6 +731,5 @@ module rn_alu
           any_open: 1'b1
       };
 
-  assign alu_prt_hold = '0;
 
 endmodule
