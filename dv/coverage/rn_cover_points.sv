@@ -204,9 +204,9 @@ module rn_cover_points
 
   always_comb begin
     divide_slot_taken = 1'b0;
-    if (u_mdu.u_div.div_mdu_busy && !u_mdu.u_div.claimed_q &&
-        !u_mdu.u_div.dead && (int'(u_mdu.u_div.want_ofs) < WBS_SLOTS)) begin
-      divide_slot_taken = wbs_mdu_slot_busy[u_mdu.u_div.want_ofs];
+    if (u_mdu.u_exec.u_div.div_mdu_busy && !u_mdu.u_exec.u_div.claimed_q &&
+        !u_mdu.u_exec.u_div.dead && (int'(u_mdu.u_exec.u_div.want_ofs) < WBS_SLOTS)) begin
+      divide_slot_taken = wbs_mdu_slot_busy[u_mdu.u_exec.u_div.want_ofs];
     end
   end
 
@@ -336,14 +336,14 @@ module rn_cover_points
   logic     [FixKinds-1:0] fix_done;
   logic                    flush_q;
 
-  assign fix_start[FixMul] = u_mdu.mul_start && u_mdu.ex_fix;
-  assign fix_start[FixDiv] = u_mdu.div_start && u_mdu.ex_fix;
-  assign fix_start_rob[FixMul] = u_mdu.ex_ctl_q.rob_idx;
-  assign fix_start_rob[FixDiv] = u_mdu.ex_ctl_q.rob_idx;
-  assign fix_start_thread[FixMul] = u_mdu.ex_ctl_q.thread;
-  assign fix_start_thread[FixDiv] = u_mdu.ex_ctl_q.thread;
-  assign fix_start_mask[FixMul] = u_mdu.ex_ctl_q.br_mask;
-  assign fix_start_mask[FixDiv] = u_mdu.ex_ctl_q.br_mask;
+  assign fix_start[FixMul] = u_mdu.u_issue.mul_start && u_mdu.u_issue.ex_fix;
+  assign fix_start[FixDiv] = u_mdu.u_issue.div_start && u_mdu.u_issue.ex_fix;
+  assign fix_start_rob[FixMul] = u_mdu.u_issue.ex_ctl_q.rob_idx;
+  assign fix_start_rob[FixDiv] = u_mdu.u_issue.ex_ctl_q.rob_idx;
+  assign fix_start_thread[FixMul] = u_mdu.u_issue.ex_ctl_q.thread;
+  assign fix_start_thread[FixDiv] = u_mdu.u_issue.ex_ctl_q.thread;
+  assign fix_start_mask[FixMul] = u_mdu.u_issue.ex_ctl_q.br_mask;
+  assign fix_start_mask[FixDiv] = u_mdu.u_issue.ex_ctl_q.br_mask;
 
   for (genvar g = 0; g < 2; g++) begin : g_agu_fix
     logic agu_fix;
@@ -637,15 +637,15 @@ module rn_cover_points
   thread_t [NumStages-1:0] mdu_held_thread_q;
   logic    [NumStages-1:0] mdu_position;
 
-  assign mdu_offer[StageRr] = u_mdu.u_rr_stage.prev_valid;
-  assign mdu_offer[StageRc] = u_mdu.u_rc_stage.prev_valid;
-  assign mdu_offer[StageEx] = u_mdu.u_ex_stage.prev_valid;
-  assign mdu_offer_thread[StageRr] = u_mdu.u_rr_stage.prev_thread;
-  assign mdu_offer_thread[StageRc] = u_mdu.u_rc_stage.prev_thread;
-  assign mdu_offer_thread[StageEx] = u_mdu.u_ex_stage.prev_thread;
-  assign mdu_held[StageRr] = u_mdu.u_rr_stage.stage_valid_q;
-  assign mdu_held[StageRc] = u_mdu.u_rc_stage.stage_valid_q;
-  assign mdu_held[StageEx] = u_mdu.u_ex_stage.stage_valid_q;
+  assign mdu_offer[StageRr] = u_mdu.u_issue.u_rr_stage.prev_valid;
+  assign mdu_offer[StageRc] = u_mdu.u_issue.u_rc_stage.prev_valid;
+  assign mdu_offer[StageEx] = u_mdu.u_issue.u_ex_stage.prev_valid;
+  assign mdu_offer_thread[StageRr] = u_mdu.u_issue.u_rr_stage.prev_thread;
+  assign mdu_offer_thread[StageRc] = u_mdu.u_issue.u_rc_stage.prev_thread;
+  assign mdu_offer_thread[StageEx] = u_mdu.u_issue.u_ex_stage.prev_thread;
+  assign mdu_held[StageRr] = u_mdu.u_issue.u_rr_stage.stage_valid_q;
+  assign mdu_held[StageRc] = u_mdu.u_issue.u_rc_stage.stage_valid_q;
+  assign mdu_held[StageEx] = u_mdu.u_issue.u_ex_stage.stage_valid_q;
 
   always_ff @(posedge clk) begin
     for (int s = StageRr; s <= StageEx; s++) begin
@@ -659,10 +659,11 @@ module rn_cover_points
     for (int s = StageRr; s <= StageEx; s++) begin
       mdu_position[s] = spot_flushed(mdu_held[s], mdu_held_thread_q[s]);
     end
-    mdu_position[StageR1] = spot_flushed(u_mdu.r1_valid_q, u_mdu.r1_q.thread);
+    mdu_position[StageR1] = spot_flushed(u_mdu.u_exec.r1_valid_q, u_mdu.u_exec.r1_q.thread);
   end
 
-  assign divider_hit = spot_flushed(u_mdu.u_div.div_mdu_busy, u_mdu.u_div.div_mdu_thread);
+  assign divider_hit = spot_flushed(u_mdu.u_exec.u_div.div_mdu_busy,
+                                    u_mdu.u_exec.u_div.div_mdu_thread);
 
   // AGU ports, where R1 is the load result stage
   logic    [1:0][NumStages-1:0] agu_position;
@@ -825,8 +826,9 @@ module rn_cover_points
         thread_event[t][EventError] |= port_error[p].valid &&
             (int'(thread_of(port_error[p].thread)) == t);
       end
-      thread_event[t][EventDivide] = u_mdu.u_div.div_mdu_last && !u_mdu.u_div.div_mdu_dead &&
-          (int'(thread_of(u_mdu.u_div.div_mdu_thread)) == t);
+      thread_event[t][EventDivide] = u_mdu.u_exec.u_div.div_mdu_last &&
+          !u_mdu.u_exec.u_div.div_mdu_dead &&
+          (int'(thread_of(u_mdu.u_exec.u_div.div_mdu_thread)) == t);
     end
   end
 
