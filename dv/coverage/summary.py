@@ -63,6 +63,22 @@ COVER_POINTS = (
     "c_smt_flush_beside_corrected",
     "c_smt_flush_beside_divide",
     "c_smt_flush_beside_error",
+    "c_removed_check_epoch_ex",
+    "c_removed_check_epoch_rr",
+    "c_removed_check_epoch_two_regs",
+    "c_removed_check_epoch_three_regs",
+    "c_removed_check_miss_ex",
+    "c_removed_check_miss_rr",
+    "c_removed_check_fill_in_cancel",
+    "c_removed_dependent_of_erring_op",
+    "c_reselected_after_miss_cancel",
+    "c_reader_after_epoch_revert",
+    "c_corrected_cancelled_in_rr",
+    "c_corrected_cancelled_in_rc",
+    "c_corrected_launch_in_miss",
+    "c_corrected_launch_slot_reused",
+    "c_corrected_other_source_r1",
+    "c_corrected_other_source_r2",
 )
 
 # Verilator puts if and else outcomes and the arms of ?: in branch points. Case
