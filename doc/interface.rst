@@ -565,7 +565,11 @@ taken from the bypass are not checked.
 * The one exception is a micro-op whose execute cycle ``E`` found the error
   when the scrub writes the corrected word of that register into the array
   at the end of ``E``, ``E + 1`` or ``E + 2``. It reissues without the
-  correction and its events move by four cycles instead of five.
+  correction and its events move by four cycles instead of five. A scrub
+  sends a source of a micro-op back to the plain path in this way at most
+  once. When the register is found flipped again after its scrub (a bit that
+  flips back, as a stuck bit does), the micro-op keeps the correction for
+  that source and completes on the corrected path.
 * A micro-op that reissues after a correctable error may be delayed further
   for other reasons like any micro-op (a load miss in its shadow, a forwarding
   replay, a kill, a flush), but never again by a correctable error. Once the
