@@ -1195,6 +1195,106 @@ class rn_test_scrub_revert extends rn_test_scrub_base;
   endfunction
 endclass
 
+// A FLIP AGAIN AFTER EVERY SCRUB
+// A finder F reads the flipped registers P and Q, and a reader R of both
+// follows after a gap that sweeps R's execute cycle E across their scrub
+// writes. Whenever a scrub writes P or Q back, a new bit flips in it, until
+// R completes. A scrub sends a source of R back to the normal path at most
+// once, so R completes at most nine cycles late: four for the normal
+// reissue and five for the corrected one after its second find.
+class rn_test_scrub_reflip extends rn_test_scrub_base;
+  localparam int GAPS = 8;
+  localparam int ROUNDS = 2;
+  localparam int REFLIP_LIMIT = 8;  // new bits per register and round
+  localparam int REFLIP_BOUND = 2 * DELAY_BOUND - 1;
+  localparam string BOTH = "reader reverted in one scrub write and granted in the next";
+
+  rn_flip watched[$];
+  int reflips[rn_flip];
+  rn_instr reader_item;
+  int worst = -1;
+  int most_reflips;
+
+  function new(rn_env env);
+    super.new(env);
+    figure_name = "";
+    must_reach(BOTH);
+  endfunction
+
+  virtual function void cycle_hook(int cycle);
+    super.cycle_hook(cycle);
+    if (reader_item == null || uop_of(reader_item) == null || uop_of(reader_item).completed) return;
+    foreach (watched[i])
+    if (watched[i].done && reflips[watched[i]] < REFLIP_LIMIT
+        && env.backdoor.read_prf(watched[i].tag) === watched[i].old_word) begin
+      env.backdoor.flip_prf_bits(watched[i].tag, single_mask());
+      reflips[watched[i]]++;
+    end
+  endfunction
+
+  function void reflip_round(int gap, bit flipped, rn_corr_pair pair, ref rn_instr finder,
+                             ref rn_instr reader);
+    wait_idle();
+    group_end();
+    finder = op(UOP_XOR, 10, 5, 6);
+    add_item(pair, flipped, finder, LATE_ANY);
+    group_end();
+    if (gap > 0) wait_cycles(gap);
+    reader = op(UOP_ADD, 12, 5, 6);
+    add_item(pair, flipped, reader, LATE_ANY);
+    group_end();
+    if (!flipped) return;
+    watched.delete();
+    watched.push_back(flip_on(finder, 1, single_mask()));
+    watched.push_back(flip_on(finder, 2, single_mask()));
+    foreach (watched[i]) begin
+      watched[i].restore_check = 1'b0;
+      reflips[watched[i]] = 0;
+    end
+    reader_item = reader;
+  endfunction
+
+  task run_round(int gap, int round);
+    rn_corr_pair pair = new_pair($sformatf("gap %0d, round %0d", gap, round));
+    rn_instr clean_finder, clean_reader, dirty_finder, dirty_reader;
+    int execute;
+    int writes[$];
+    int delay;
+    load_values(5, 6);
+    reflip_round(gap, 1'b0, pair, clean_finder, clean_reader);
+    reflip_round(gap, 1'b1, pair, dirty_finder, dirty_reader);
+    settle();
+    reader_item = null;
+    compare_pair(pair);
+    if (!done(clean_reader) || !done(dirty_reader)) return;
+
+    // R's first execute cycle and the first scrub writes, from F's dispatch
+    execute = select_cycle(uop_of(clean_reader)) + 2 - uop_of(clean_finder).dispatch_cycle;
+    foreach (watched[i])
+    if (restored_at.exists(watched[i]))
+      writes.push_back(restored_at[watched[i]] - uop_of(dirty_finder).dispatch_cycle - execute);
+    note_reached(BOTH, writes.size() == 2 && (writes[0] == 1 && writes[1] == 2
+                                             || writes[0] == 2 && writes[1] == 1));
+    delay = delay_of(clean_reader, dirty_reader, {pair.what, ", reader R"}, REFLIP_BOUND);
+    if (delay > worst) worst = delay;
+    foreach (watched[i]) if (reflips[watched[i]] > most_reflips) most_reflips = reflips[watched[i]];
+    book.note($sformatf("%s: scrub writes %p after E, reader %0d cycles late", pair.what, writes,
+                        delay));
+  endtask
+
+  virtual task body();
+    for (int round = 0; round < ROUNDS && !env.stopped(); round++)
+      for (int gap = 0; gap < GAPS && !env.stopped(); gap++) run_round(gap, round);
+    require_flips_done();
+  endtask
+
+  virtual function void final_check();
+    super.final_check();
+    if (worst >= 0) env.figure("scrub_reflip_delay_cycles", real'(worst), "cycles");
+    $display("RN_INFO at most %0d new bits in one register of a round", most_reflips);
+  endfunction
+endclass
+
 function automatic rn_test create_scrub_test(string name, rn_env env);
   case (name)
     "ecc_count_timing": begin
@@ -1219,6 +1319,10 @@ function automatic rn_test create_scrub_test(string name, rn_env env);
     end
     "scrub_revert": begin
       rn_test_scrub_revert test = new(env);
+      return test;
+    end
+    "scrub_reflip": begin
+      rn_test_scrub_reflip test = new(env);
       return test;
     end
     default: return create_held_test(name, env);
