@@ -51,11 +51,16 @@ own.
 - 192 x 64-bit register file with Hsiao SECDED, 14 read ports, 7 write ports
   and a scrub port. A single-bit error is corrected in line: the micro-op
   reissues from its own entry through a correction stage (RC) and completes
-  at most five cycles late, however many errors are found at once. The scrub
-  engine cleans the array behind it, from a queue that keeps one entry per
-  register across flushes. A read in the cycle of the scrub's write takes the
-  written word, and an entry whose register the scrub has written reissues on
-  the plain path. Double-bit and payload parity errors complete with the
+  at most five cycles late, for one register or several found in one cycle,
+  with two listed cases at six (see the known issues). An ALU or MDU
+  micro-op that a cancel removes after its register read still has its final
+  sources checked, so it reissues through the correction instead of reading
+  the flipped word again. The scrub engine cleans the array behind it, from a
+  queue that keeps one entry per register across flushes. A read in the
+  cycle of the scrub's write takes the written word, and an entry whose
+  register the scrub has written reissues on the plain path, once per
+  source, so a bit that flips back after its scrub still ends on the
+  corrected path. Double-bit and payload parity errors complete with the
   machine-check flag.
 - Branch-mask kill and clear from two branch ALUs. Select does not wait for
   the kill of its own cycle: the port drops such a grant in register read,
@@ -109,12 +114,12 @@ runs from the unit's `tb_<build>.f`. The unit rows are:
 
 | Unit testbench | Seeds in the build of `tb.f` | Seeds in the min build (one thread) |
 |---|---|---|
-| `dispatch` | 1, 2 (max) | 1 (listed) |
+| `dispatch` | 1, 2 (max) | 1, 2 |
 | `sched_part` | 1, 2 (default) | 1, 2 |
 | `agu` | 1, 2 (default) | 1, 2 |
 | `alu` | 1, 2 (default) | 1, 2 |
 | `mdu` | 1, 2 (default) | 1, 2 |
-| `prf` | 1, 2 (default) | none |
+| `prf` | 1, 2 (default) | 1, 2 |
 | `recover` | 1 (default) | none |
 
 A unit row runs alone as `make test TEST=agu SEED=1`, and with `PARAMS=min`
@@ -137,17 +142,17 @@ does not fail the target either. Other targets:
 
 | Target | What it does |
 |---|---|
-| `make regress` | The test lists plus the further seeds of `dv/tests/regresslist` (outside CI) |
+| `make regress` | The test lists plus the further seeds of `dv/tests/regresslist`, then `make coverage` (outside CI) |
 | `make lint` | Lint and parse of every build, waivers in `rtl/lint/verilator.vlt`, and a check that every RTL and checker file keeps the formatter's layout |
 | `make elab` | Synthesis elaboration: no latch, loop, undriven or multiply driven net |
 | `make mutants` | The one-line RTL faults of `dv/mutants/table.tsv`, each on a copy |
 | `make model` | The protocol models (outside CI) |
-| `make coverage` | Line and branch coverage and the test plan's cover points, over the CI list |
+| `make coverage` | Line and branch coverage and the test plan's cover points, over the CI list (outside CI, run by `make regress`) |
 | `make formal` | Proofs of the scheduler partition at four entries |
 | `make synth` | Synthesis and timing of the full default build (outside CI) |
 | `make pnr` | Synthesis, place and route of the layout build, equivalence checks and netlist simulations (outside CI) |
 | `make synth SYNTH_BUILD=pnr` | The same for another build, here the layout build (outside CI) |
-| `make pnr-place PNR_BUILD=default` | Synthesis, then the stock flow through global placement, resizing and detailed placement, with the setup slack and worst paths after placement (outside CI) |
+| `make pnr-place PNR_BUILD=default` | Synthesis, then the stock flow through global placement, resizing, detailed placement and the timing repair after placement, with the setup slack and worst paths after that repair (outside CI) |
 | `make pnr-flow PNR_BUILD=default` | Synthesis, place and route of another build from the same config and SDC, without equivalence checks or netlist simulations (outside CI) |
 
 `.ci/run` runs `make lint`, `make elab`, `make test`, `make formal`,
@@ -351,24 +356,19 @@ Each item that has a test or check is also listed where it lives
   write-slot table meet the clock after placement. The same flow on the first
   attempt's netlist, run at low priority beside other jobs, met it with
   +38.6 ps. No clock tree or routing was run on the full-size build.
-- A held-back reader of one of several registers found with errors in one
-  cycle reads its register before the one scrub port has written it, and
-  pays the corrected path on top of its hold: 9 cycles late
-  (`ecc_bound_queued`, listed in all three builds). The same holds by
-  reasoning, with no test, for the dependent of a clean epoch sibling and
-  for a corrected load replayed by forwarding when the scrub queue is busy
-  with other registers (8 to 9 and 6 cycles). One scrub port writes one
-  register a cycle, and the design review found no cheap rule that meets the
-  bound here.
-- `ecc_bound_miss` fails in all three builds and is listed. A corrected op
-  cancelled by a miss after its corrected issue cannot be built at the ports,
-  for the reason given for `ecc_corr_shadow` below. The test measures a
-  consumer that finds the error on its plain issue after the fill instead (5
-  cycles).
-- `ecc_corr_shadow` fails in all three builds and is listed. Its cases
-  (design-review rows 18 and 22, and a corrected op whose other source comes
-  from R1 or R2) cannot be built at the ports, because an entry gets fix bits
-  only after every source it has is final. Its correctness checks pass.
+- Two cases miss the five-cycle bound of a corrected error by one cycle,
+  both only when two or three registers are found in one cycle, so that the
+  one scrub port writes the micro-op's own register after it reads it. A
+  reader that older ops of its partition or a second source keep out of
+  select until after the epoch revert of another error pays that revert and
+  then its own error, 6 cycles (`ecc_held_back_after_revert`, listed in all
+  three builds). The dependent of an erring ALU op that reads the same
+  flipped register is woken by the erring op's late launch and takes the
+  corrected path, 6 cycles (`ecc_bound_dependent_queued`, listed in all
+  three builds). Writing the corrected word back through the idle write
+  port of the squashed op would meet the second case and was not built. By
+  reasoning, with no test, a corrected load replayed by forwarding while the
+  scrub queue is busy with other registers is 6 cycles late too.
 - `smt_fair_select` has the testbench's rename take the two loads of each
   round back to back, ahead of every consumer, because with the thread
   chosen at random one thread's consumers could all go in between and be
@@ -398,7 +398,6 @@ Each item that has a test or check is also listed where it lives
   liveness pass of the two-thread model took 431 s.
 - Every simulator run but the `_xinit` tests starts the design from a random
   two-state value, so checks for unknown values fire only in those tests.
-- The two-thread logic has not been through the layout.
 - In a partition of eight entries the reserve is two, and a group of six ALU
   ops puts three in each ALU partition, so the reserve does not keep such a
   group of one thread moving while the other thread fills the ALU partitions
@@ -444,28 +443,8 @@ Each item that has a test or check is also listed where it lives
 - The stress tests hold a few flipped registers at a time, so the scrub
   queue never comes near its bound there, and a register that the queue
   loses goes unseen if it is written again before the bound runs out.
-- The one-thread row of the dispatch unit testbench fails and is listed. The
-  testbench models the rename and dispatch front of two threads only and
-  stops at time 0 in the min build, so the one-thread build of dispatch is
-  tested only at the top level.
-- The register-file and recovery testbenches have no one-thread row. Run once
-  in the min build outside the lists, the recovery testbench passed seeds 1
-  and 2, and the register-file testbench failed both, because its scrub queue
-  case uses register 150, which the min build's 128 registers do not hold.
-- `m051` makes a partition grant count as dropped only when it is both
-  flushed and cancelled. In the cluster it changes nothing, because a
-  partition never grants an entry whose thread is flushed, a grant outside
-  the ALU partitions never meets the cancel in its select cycle, and the ALU
-  partitions hold no multiplies. The partition testbench kills it by writing
-  a few multiplies into its ALU-class partition, which steering never does.
-- For the reasons given for `m051` the `flushed`, `mul_plain_drop` and `mul_fix_drop`
-  fields of a grant are low wherever they are read (found by reading
-  `rtl/rn_sched_part.sv`, not by a probe). No multiply is flushed or
-  cancelled in its own select cycle, so the give-back in that cycle that
-  the microarchitecture notes describe never happens, and the flushed term
-  of the load fill chain in `rtl/rn_wbsched.sv` never acts. A multiply
-  granted in the request cycle of its flush gives its slot back from RR,
-  and `smt_flush_slot` finds the table empty from `F + 2`.
+- The recovery testbench has no one-thread row. Run once in the min build
+  outside the lists on release 1.1, it passed seeds 1 and 2.
 - Not built yet: a floating-point partition, fused macro-op entries, a
   pre-scheduler for dependents of long-latency ops, and early register
   release, which the requirements list as later work.
