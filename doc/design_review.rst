@@ -178,8 +178,8 @@ covers it. Test names are runs of ``make test``.
      - Serious
      - The late launch applies the cancel and confirm of ``S' + 1`` and is
        dropped when the op is squashed.
-     - Unit ``sched_part``, ``make formal``, ``ecc_corr_shadow`` (case not
-       reachable at the ports, listed)
+     - Unit ``sched_part``, ``make formal``, ``ecc_corr_shadow`` (the late
+       launch in the miss cycle with the slot reused by a hitting load)
    * - 19
      - A corrected load on AGU1 oversubscribes the tracker with four slots.
      - Serious
@@ -447,11 +447,19 @@ covers it. Test names are runs of ``make test``.
      - The record carries it.
      - ``ecc_held_back`` (log fields checked)
 
-The failing cases of rows 18 and 22 cannot be built at the ports of the
-cluster as it stands. An entry gets its fix bits in R1 of an op that
-executed, and every bit that op inherited has resolved by its first EX cycle,
-so the sources of a corrected op are final and its shadow is empty when it is
-granted again. We kept both fixes, because they cost little and keep the
-corrected path safe against a later change of that rule. The partition's unit
-testbench and proof drive the late launch into a cancel, kill and flush
-directly, and the port testbenches cancel records in RC.
+The failing cases of rows 18 and 22 could not be built at the ports until
+the check of row 42. Before it an entry got its fix bits only in R1 of an op
+that executed, and every bit that op inherited had resolved by its first EX
+cycle, so the sources of a corrected op were final. An op removed by an epoch
+cancel now keeps its fix bit while it waits for a producer that reissues in a
+load's shadow, and ``ecc_corr_shadow`` reaches both cases at the ports. The
+partition's unit testbench and proof also drive the late launch into a
+cancel, kill and flush directly, and the port testbenches cancel records in
+RC.
+
+A test of this round, not the review, found one more fault. With a bit that
+flips back after each scrub (a stuck bit), the scrub notice of the pick sent
+an op with two flipped sources back to the plain path in every round, and it
+never completed (``ecc_scrub``). A scrub now sends a source back to the plain
+path at most once for each op, in the partition and at the ports
+(``scrub_reflip``, ``ecc_scrub``).
