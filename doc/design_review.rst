@@ -208,7 +208,7 @@ covers it. Test names are runs of ``make test``.
      - Minor
      - RC is a full stage record with shadow and branch mask.
      - Units ``alu``, ``mdu`` and ``agu`` (cancel in RC), ``ecc_corr_shadow``
-       (case not reachable at the ports, listed)
+       (a miss cancelling a corrected issue in RR and in RC)
    * - 23
      - With two threads, a thread priority in select holds back a corrected
        op of one thread behind younger eligible ops of the other, so it
