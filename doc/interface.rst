@@ -574,7 +574,8 @@ taken from the bypass are not checked.
   for other reasons like any micro-op (a load miss in its shadow, a forwarding
   replay, a kill, a flush), but never again by a correctable error. Once the
   scrub has written the register, such a reissue takes no more time than the
-  same reissue without the error.
+  same reissue without the error, unless the register is found flipped again
+  after the scrub, in which case it keeps the corrected path.
 * An ALU or MDU micro-op that a cancel removes after its register read, in
   register read or in execute, still has the words of its final sources
   checked. A source is final when it was not woken speculatively, that is,
