@@ -60,9 +60,11 @@ RUN_TESTS = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_
 test:
 	$(RUN_TESTS) --out $(OUT)/test
 
-# The test list plus the further seeds of the long random tests (outside CI).
+# The test list plus the further seeds of the long random tests, then
+# coverage, which left CI when the test list outgrew its time (outside CI).
 regress:
 	$(RUN_TESTS) --out $(OUT)/regress --regress
+	$(MAKE) --no-print-directory coverage
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --out $(OUT)/mutants --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_TEMPLATES)
@@ -118,11 +120,13 @@ pnr-flow:
 	$(PNR_SYNTHESIS)
 	$(PNR_FLOW)
 
-# The same flow stopped after global placement, resizing and detailed
-# placement, with no clock tree or routing, for builds too large to route here.
+# The same flow stopped after global placement, resizing, detailed placement
+# and the stock timing repair that follows placement, with the reset release
+# timed before that repair, and with no clock tree or routing, for builds too
+# large to route here.
 pnr-place:
 	$(PNR_SYNTHESIS)
-	$(call PNR_RUN,$(PNR_DIR),$(PNR_BUILD)) place > $(PNR_DIR)/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/flow.log; exit 1; }
+	$(call PNR_RUN,$(PNR_DIR),$(PNR_BUILD)) place_repair_timing > $(PNR_DIR)/flow.log 2>&1 || { tail -n 40 $(PNR_DIR)/flow.log; exit 1; }
 	$(PYTHON) syn/pnr/placed.py $(PNR_DIR)
 
 # COVERAGE

@@ -552,20 +552,30 @@ taken from the bypass are not checked.
   with every flipped word clean. The bound covers every micro-op that reads a
   flipped register and every micro-op reissued because of such an error (an
   epoch sibling, a dependent of either), however many registers are found in
-  one cycle, when the micro-op and the producers it waits for read one
-  flipped register among them. A micro-op that reads both words of one read
-  flipped pays once. Where two flipped registers lie on one chain of
-  dependent micro-ops in flight, the later one is delayed by both, and the
-  bound is not stated for it.
+  one cycle. A micro-op whose two sources are flipped pays once. Two cases
+  are delayed past the bound, and are known issues. Both need two or three
+  registers found in one cycle, so that the scrub of the micro-op's own
+  register comes after its read. One is a micro-op that first reads its
+  flipped register after the revert that another error caused (held back by
+  port contention or by a second source), which is delayed by that revert
+  and then by its own error, six cycles in all. The other is the dependent of
+  an erring ALU micro-op described below. Where two flipped registers lie on
+  one chain of dependent micro-ops, the later micro-op is delayed by both,
+  and the bound is not stated for it.
 * The one exception is a micro-op whose execute cycle ``E`` found the error
   when the scrub writes the corrected word of that register into the array
   at the end of ``E``, ``E + 1`` or ``E + 2``. It reissues without the
-  correction and its events move by four cycles instead of five.
+  correction and its events move by four cycles instead of five. A scrub
+  sends a source of a micro-op back to the plain path in this way at most
+  once. When the register is found flipped again after its scrub (a bit that
+  flips back, as a stuck bit does), the micro-op keeps the correction for
+  that source and completes on the corrected path.
 * A micro-op that reissues after a correctable error may be delayed further
   for other reasons like any micro-op (a load miss in its shadow, a forwarding
   replay, a kill, a flush), but never again by a correctable error. Once the
   scrub has written the register, such a reissue takes no more time than the
-  same reissue without the error.
+  same reissue without the error, unless the register is found flipped again
+  after the scrub, in which case it keeps the corrected path.
 * An ALU or MDU micro-op that a cancel removes after its register read, in
   register read or in execute, still has the words of its final sources
   checked. A source is final when it was not woken speculatively, that is,

@@ -26,7 +26,8 @@ module rn_cover_points
     input logic        [          1:0]         cls_lsu_fill_ready,
     input lsu_req_t    [          1:0]         int_lsu_req,
     input std_data_t                           int_lsu_std,
-    input sel_t        [NUM_PARTS-1:0]         prt_port_sel
+    input sel_t        [NUM_PARTS-1:0]         prt_port_sel,
+    input ent_hold_t   [NUM_PARTS-1:0]         port_prt_hold
 );
 
   localparam int Width = DISPATCH_WIDTH;
@@ -203,9 +204,9 @@ module rn_cover_points
 
   always_comb begin
     divide_slot_taken = 1'b0;
-    if (u_mdu.u_div.div_mdu_busy && !u_mdu.u_div.claimed_q &&
-        !u_mdu.u_div.dead && (int'(u_mdu.u_div.want_ofs) < WBS_SLOTS)) begin
-      divide_slot_taken = wbs_mdu_slot_busy[u_mdu.u_div.want_ofs];
+    if (u_mdu.u_exec.u_div.div_mdu_busy && !u_mdu.u_exec.u_div.claimed_q &&
+        !u_mdu.u_exec.u_div.dead && (int'(u_mdu.u_exec.u_div.want_ofs) < WBS_SLOTS)) begin
+      divide_slot_taken = wbs_mdu_slot_busy[u_mdu.u_exec.u_div.want_ofs];
     end
   end
 
@@ -335,14 +336,14 @@ module rn_cover_points
   logic     [FixKinds-1:0] fix_done;
   logic                    flush_q;
 
-  assign fix_start[FixMul] = u_mdu.mul_start && u_mdu.ex_fix;
-  assign fix_start[FixDiv] = u_mdu.div_start && u_mdu.ex_fix;
-  assign fix_start_rob[FixMul] = u_mdu.ex_ctl_q.rob_idx;
-  assign fix_start_rob[FixDiv] = u_mdu.ex_ctl_q.rob_idx;
-  assign fix_start_thread[FixMul] = u_mdu.ex_ctl_q.thread;
-  assign fix_start_thread[FixDiv] = u_mdu.ex_ctl_q.thread;
-  assign fix_start_mask[FixMul] = u_mdu.ex_ctl_q.br_mask;
-  assign fix_start_mask[FixDiv] = u_mdu.ex_ctl_q.br_mask;
+  assign fix_start[FixMul] = u_mdu.u_issue.mul_start && u_mdu.u_issue.ex_fix;
+  assign fix_start[FixDiv] = u_mdu.u_issue.div_start && u_mdu.u_issue.ex_fix;
+  assign fix_start_rob[FixMul] = u_mdu.u_issue.ex_ctl_q.rob_idx;
+  assign fix_start_rob[FixDiv] = u_mdu.u_issue.ex_ctl_q.rob_idx;
+  assign fix_start_thread[FixMul] = u_mdu.u_issue.ex_ctl_q.thread;
+  assign fix_start_thread[FixDiv] = u_mdu.u_issue.ex_ctl_q.thread;
+  assign fix_start_mask[FixMul] = u_mdu.u_issue.ex_ctl_q.br_mask;
+  assign fix_start_mask[FixDiv] = u_mdu.u_issue.ex_ctl_q.br_mask;
 
   for (genvar g = 0; g < 2; g++) begin : g_agu_fix
     logic agu_fix;
@@ -636,15 +637,15 @@ module rn_cover_points
   thread_t [NumStages-1:0] mdu_held_thread_q;
   logic    [NumStages-1:0] mdu_position;
 
-  assign mdu_offer[StageRr] = u_mdu.u_rr_stage.prev_valid;
-  assign mdu_offer[StageRc] = u_mdu.u_rc_stage.prev_valid;
-  assign mdu_offer[StageEx] = u_mdu.u_ex_stage.prev_valid;
-  assign mdu_offer_thread[StageRr] = u_mdu.u_rr_stage.prev_thread;
-  assign mdu_offer_thread[StageRc] = u_mdu.u_rc_stage.prev_thread;
-  assign mdu_offer_thread[StageEx] = u_mdu.u_ex_stage.prev_thread;
-  assign mdu_held[StageRr] = u_mdu.u_rr_stage.stage_valid_q;
-  assign mdu_held[StageRc] = u_mdu.u_rc_stage.stage_valid_q;
-  assign mdu_held[StageEx] = u_mdu.u_ex_stage.stage_valid_q;
+  assign mdu_offer[StageRr] = u_mdu.u_issue.u_rr_stage.prev_valid;
+  assign mdu_offer[StageRc] = u_mdu.u_issue.u_rc_stage.prev_valid;
+  assign mdu_offer[StageEx] = u_mdu.u_issue.u_ex_stage.prev_valid;
+  assign mdu_offer_thread[StageRr] = u_mdu.u_issue.u_rr_stage.prev_thread;
+  assign mdu_offer_thread[StageRc] = u_mdu.u_issue.u_rc_stage.prev_thread;
+  assign mdu_offer_thread[StageEx] = u_mdu.u_issue.u_ex_stage.prev_thread;
+  assign mdu_held[StageRr] = u_mdu.u_issue.u_rr_stage.stage_valid_q;
+  assign mdu_held[StageRc] = u_mdu.u_issue.u_rc_stage.stage_valid_q;
+  assign mdu_held[StageEx] = u_mdu.u_issue.u_ex_stage.stage_valid_q;
 
   always_ff @(posedge clk) begin
     for (int s = StageRr; s <= StageEx; s++) begin
@@ -658,10 +659,11 @@ module rn_cover_points
     for (int s = StageRr; s <= StageEx; s++) begin
       mdu_position[s] = spot_flushed(mdu_held[s], mdu_held_thread_q[s]);
     end
-    mdu_position[StageR1] = spot_flushed(u_mdu.r1_valid_q, u_mdu.r1_q.thread);
+    mdu_position[StageR1] = spot_flushed(u_mdu.u_exec.r1_valid_q, u_mdu.u_exec.r1_q.thread);
   end
 
-  assign divider_hit = spot_flushed(u_mdu.u_div.div_mdu_busy, u_mdu.u_div.div_mdu_thread);
+  assign divider_hit = spot_flushed(u_mdu.u_exec.u_div.div_mdu_busy,
+                                    u_mdu.u_exec.u_div.div_mdu_thread);
 
   // AGU ports, where R1 is the load result stage
   logic    [1:0][NumStages-1:0] agu_position;
@@ -824,8 +826,9 @@ module rn_cover_points
         thread_event[t][EventError] |= port_error[p].valid &&
             (int'(thread_of(port_error[p].thread)) == t);
       end
-      thread_event[t][EventDivide] = u_mdu.u_div.div_mdu_last && !u_mdu.u_div.div_mdu_dead &&
-          (int'(thread_of(u_mdu.u_div.div_mdu_thread)) == t);
+      thread_event[t][EventDivide] = u_mdu.u_exec.u_div.div_mdu_last &&
+          !u_mdu.u_exec.u_div.div_mdu_dead &&
+          (int'(thread_of(u_mdu.u_exec.u_div.div_mdu_thread)) == t);
     end
   end
 
@@ -838,6 +841,294 @@ module rn_cover_points
       if (one_flush_q && (int'(one_flush_thread_q) != t)) begin
         event_beside_flush |= thread_event[t];
       end
+    end
+  end
+
+  // CHECKS OF OPS REMOVED AFTER THEIR READ
+  // A port holds an entry in R1 of a removed check that found an error. The
+  // entry was granted three cycles before, and the cancel came one cycle
+  // before the hold for a record in EX and two for one in RR. Error events
+  // of the erring op come in the cancel cycle, so they tell how many
+  // registers were found with it, and the erring op's own dependent is the
+  // one whose source is the destination of the op that reported the error.
+  localparam int GrantDepth = 4;
+  localparam int CountW = $clog2(2 * NUM_PARTS + 1);
+
+  sel_t [GrantDepth:1][NUM_PARTS-1:0] grant_q;
+  logic [2:1]                         epoch_cancel_q;
+  logic [2:1]                         load_miss_q;
+  logic [2:1]                         fill_taken_q;
+  logic [2:1][CountW-1:0]             named_q;
+  logic                               epoch_cancel_now;
+  logic                               load_miss_now;
+  logic                               fill_taken_now;
+  logic [CountW-1:0]                  named_now;
+
+  always_comb begin
+    epoch_cancel_now = |cancel[SHADOW_W-1:EPOCH_LSB];
+    load_miss_now    = |miss_cancel;
+    fill_taken_now   = 1'b0;
+    for (int g = 0; g < 2; g++) begin
+      fill_taken_now = fill_taken_now || (lsu_cls_fill_notice[g].valid && cls_lsu_fill_ready[g]);
+    end
+    named_now = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int s = 0; s < 2; s++) begin
+        named_now += CountW'(port_error[p].valid && port_error[p].single_valid[s]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_q        <= '0;
+      epoch_cancel_q <= '0;
+      load_miss_q    <= '0;
+      fill_taken_q   <= '0;
+      named_q        <= '0;
+    end else begin
+      grant_q[1] <= prt_port_sel;
+      for (int k = 2; k <= GrantDepth; k++) grant_q[k] <= grant_q[k-1];
+      epoch_cancel_q <= {epoch_cancel_q[1], epoch_cancel_now};
+      load_miss_q    <= {load_miss_q[1], load_miss_now};
+      fill_taken_q   <= {fill_taken_q[1], fill_taken_now};
+      named_q        <= {named_q[1], named_now};
+    end
+  end
+
+  logic     [NUM_ALU-1:0] error_replay_q;
+  ent_idx_t [NUM_ALU-1:0] error_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_replay_q <= '0;
+      error_idx_q    <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ALU; e++) begin
+        error_replay_q[e] <= port_error[e].valid && port_error[e].replay;
+        error_idx_q[e]    <= port_error[e].idx;
+      end
+    end
+  end
+
+  logic [NUM_PARTS-1:0] held_after_read;
+  logic                 removed_epoch_ex;
+  logic                 removed_epoch_rr;
+  logic                 removed_epoch_two;
+  logic                 removed_epoch_three;
+  logic                 removed_miss_ex;
+  logic                 removed_miss_rr;
+  logic                 removed_miss_fill_now;
+  logic                 removed_dependent;
+
+  always_comb begin
+    removed_epoch_ex      = 1'b0;
+    removed_epoch_rr      = 1'b0;
+    removed_epoch_two     = 1'b0;
+    removed_epoch_three   = 1'b0;
+    removed_miss_ex       = 1'b0;
+    removed_miss_rr       = 1'b0;
+    removed_miss_fill_now = 1'b0;
+    removed_dependent     = 1'b0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      held_after_read[p] = port_prt_hold[p].valid && grant_q[3][p].valid && !grant_q[3][p].fix &&
+          (grant_q[3][p].idx == port_prt_hold[p].idx);
+      // The held entry waits on the erring op itself, granted a cycle before it
+      for (int e = 0; e < NUM_ALU; e++) begin
+        if (held_after_read[p] && epoch_cancel_q[1] && grant_q[4][e].valid &&
+            (grant_q[4][e].dest_tag != '0) && error_replay_q[e] &&
+            (error_idx_q[e] == grant_q[4][e].idx) &&
+            ((grant_q[3][p].src1_tag == grant_q[4][e].dest_tag) ||
+             (grant_q[3][p].src2_tag == grant_q[4][e].dest_tag))) begin
+          removed_dependent = 1'b1;
+        end
+      end
+      if (held_after_read[p] && epoch_cancel_q[1]) begin
+        removed_epoch_ex    = 1'b1;
+        removed_epoch_two   = removed_epoch_two || (named_q[1] == CountW'(2));
+        removed_epoch_three = removed_epoch_three || (named_q[1] >= CountW'(3));
+      end
+      if (held_after_read[p] && epoch_cancel_q[2] && !epoch_cancel_q[1]) begin
+        removed_epoch_rr    = 1'b1;
+        removed_epoch_two   = removed_epoch_two || (named_q[2] == CountW'(2));
+        removed_epoch_three = removed_epoch_three || (named_q[2] >= CountW'(3));
+      end
+      if (held_after_read[p] && load_miss_q[1]) begin
+        removed_miss_ex       = 1'b1;
+        removed_miss_fill_now = removed_miss_fill_now || fill_taken_q[1];
+      end
+      if (held_after_read[p] && load_miss_q[2] && !load_miss_q[1]) begin
+        removed_miss_rr       = 1'b1;
+        removed_miss_fill_now = removed_miss_fill_now || fill_taken_q[2];
+      end
+    end
+  end
+
+  // An entry whose RR record the miss removed is granted again in the next
+  // cycle, after a fill notice taken with the cancel, and its reissue reports
+  // the error itself on the normal path three cycles later.
+  logic [3:1][NUM_PARTS-1:0] reselect_q;
+  ent_idx_t [3:1][NUM_PARTS-1:0] reselect_idx_q;
+  logic [NUM_PARTS-1:0] reselect_now;
+  logic                 reselected_after_miss;
+
+  always_comb begin
+    reselected_after_miss = 1'b0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      reselect_now[p] = prt_port_sel[p].valid && !prt_port_sel[p].fix && grant_q[2][p].valid &&
+          !grant_q[2][p].fix && (grant_q[2][p].idx == prt_port_sel[p].idx) && load_miss_q[1] &&
+          fill_taken_q[1];
+      reselected_after_miss = reselected_after_miss || (reselect_q[3][p] && port_error[p].valid &&
+          port_error[p].replay && (port_error[p].idx == reselect_idx_q[3][p]));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reselect_q     <= '0;
+      reselect_idx_q <= '0;
+    end else begin
+      reselect_q[1] <= reselect_now;
+      for (int p = 0; p < NUM_PARTS; p++) reselect_idx_q[1][p] <= prt_port_sel[p].idx;
+      for (int k = 2; k <= 3; k++) begin
+        reselect_q[k]     <= reselect_q[k-1];
+        reselect_idx_q[k] <= reselect_idx_q[k-1];
+      end
+    end
+  end
+
+  // A reader on the normal path finds a register that an error event named
+  // in an epoch cancel cycle, reading it in RR after the cancel. A normal
+  // write of the register ends the watch.
+  localparam int AgeW = 4;
+  localparam int AgeLimit = 12;
+
+  logic [NUM_PREGS-1:0]           named_at_cancel_q;
+  logic [NUM_PREGS-1:0][AgeW-1:0] named_age_q;
+  logic [NUM_PREGS-1:0]           named_next;
+  logic [NUM_PREGS-1:0][AgeW-1:0] age_next;
+  logic                           reader_after_revert;
+
+  always_comb begin
+    for (int r = 0; r < NUM_PREGS; r++) begin
+      named_next[r] = named_at_cancel_q[r] && (int'(named_age_q[r]) < AgeLimit);
+      age_next[r]   = named_next[r] ? named_age_q[r] + AgeW'(1) : '0;
+    end
+    for (int w = 0; w < NUM_WR; w++) begin
+      if (write_port[w].valid) named_next[write_port[w].tag] = 1'b0;
+    end
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (epoch_cancel_now && port_error[p].valid && port_error[p].single_valid[s]) begin
+          named_next[port_error[p].single_tag[s]] = 1'b1;
+          age_next[port_error[p].single_tag[s]]   = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      named_at_cancel_q <= '0;
+      named_age_q       <= '0;
+    end else begin
+      named_at_cancel_q <= named_next;
+      named_age_q       <= age_next;
+    end
+  end
+
+  always_comb begin
+    reader_after_revert = 1'b0;
+    for (int p = 0; p < NUM_ALU; p++) begin
+      for (int s = 0; s < 2; s++) begin
+        if (port_error[p].valid && port_error[p].replay && port_error[p].single_valid[s] &&
+            named_at_cancel_q[port_error[p].single_tag[s]] &&
+            (int'(named_age_q[port_error[p].single_tag[s]]) >= 2)) begin
+          reader_after_revert = 1'b1;
+        end
+      end
+    end
+  end
+
+  // CORRECTED ISSUES IN A LOAD'S SHADOW
+  // A grant on the corrected path whose shadow the miss cancel meets in its
+  // RR or RC cycle. For an ALU grant the RR cycle is the one of its late
+  // launch, and a load broadcast that takes one of the cancelled slots in
+  // that cycle or the three after reuses the slot. A corrected grant takes
+  // a source from R1 in RC when its producer writes two cycles after the
+  // grant, and from R2 when it writes one cycle after.
+  shadow_t    cancel_q;
+  logic       corrected_miss_rr;
+  logic       corrected_miss_rc;
+  logic       corrected_launch_miss;
+  logic       corrected_from_r1;
+  logic       corrected_from_r2;
+  shadow_t    launch_slots_now;
+  shadow_t    launch_slots_q;
+  logic [1:0] launch_age_q;
+  logic       launch_slot_reused;
+
+  always_comb begin
+    corrected_miss_rr     = 1'b0;
+    corrected_miss_rc     = 1'b0;
+    corrected_launch_miss = 1'b0;
+    corrected_from_r1     = 1'b0;
+    corrected_from_r2     = 1'b0;
+    launch_slots_now      = '0;
+    for (int p = 0; p < NUM_PARTS; p++) begin
+      if (grant_q[1][p].valid && grant_q[1][p].fix &&
+          shadow_hit(grant_q[1][p].shadow, miss_cancel)) begin
+        corrected_miss_rr = 1'b1;
+        if (p < NUM_ALU) begin
+          corrected_launch_miss = 1'b1;
+          launch_slots_now      = launch_slots_now | (grant_q[1][p].shadow & miss_cancel);
+        end
+      end
+      if (grant_q[2][p].valid && grant_q[2][p].fix &&
+          shadow_hit(grant_q[2][p].shadow, miss_cancel) &&
+          !shadow_hit(grant_q[2][p].shadow, cancel_q)) begin
+        corrected_miss_rc = 1'b1;
+      end
+      for (int w = 0; w < NUM_WR; w++) begin
+        if (write_port[w].valid && (write_port[w].tag != '0)) begin
+          if (grant_q[2][p].valid && grant_q[2][p].fix &&
+              ((grant_q[2][p].src1_tag == write_port[w].tag) ||
+               (grant_q[2][p].src2_tag == write_port[w].tag))) begin
+            corrected_from_r1 = 1'b1;
+          end
+          if (grant_q[1][p].valid && grant_q[1][p].fix &&
+              ((grant_q[1][p].src1_tag == write_port[w].tag) ||
+               (grant_q[1][p].src2_tag == write_port[w].tag))) begin
+            corrected_from_r2 = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_q       <= '0;
+      launch_slots_q <= '0;
+      launch_age_q   <= '0;
+    end else begin
+      cancel_q <= cancel;
+      if (launch_slots_now != '0) begin
+        launch_slots_q <= launch_slots_now;
+        launch_age_q   <= 2'd3;
+      end else if (launch_age_q != 2'd0) begin
+        launch_age_q <= launch_age_q - 2'd1;
+      end else begin
+        launch_slots_q <= '0;
+      end
+    end
+  end
+
+  always_comb begin
+    launch_slot_reused = 1'b0;
+    for (int g = 0; g < 2; g++) begin
+      launch_slot_reused = launch_slot_reused || (bus[BUS_LD0+g].valid &&
+          ((bus[BUS_LD0+g].shadow & (launch_slots_q | launch_slots_now)) != '0));
     end
   end
 
@@ -1013,6 +1304,54 @@ module rn_cover_points
 
   c_smt_flush_beside_error :
   cover property (@(posedge clk) disable iff (!rst_n) event_beside_flush[EventError]);
+
+  c_removed_check_epoch_ex :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_epoch_ex);
+
+  c_removed_check_epoch_rr :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_epoch_rr);
+
+  c_removed_check_epoch_two_regs :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_epoch_two);
+
+  c_removed_check_epoch_three_regs :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_epoch_three);
+
+  c_removed_check_miss_ex :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_miss_ex);
+
+  c_removed_check_miss_rr :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_miss_rr);
+
+  c_removed_check_fill_in_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_miss_fill_now);
+
+  c_removed_dependent_of_erring_op :
+  cover property (@(posedge clk) disable iff (!rst_n) removed_dependent);
+
+  c_reselected_after_miss_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) reselected_after_miss);
+
+  c_reader_after_epoch_revert :
+  cover property (@(posedge clk) disable iff (!rst_n) reader_after_revert);
+
+  c_corrected_cancelled_in_rr :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected_miss_rr);
+
+  c_corrected_cancelled_in_rc :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected_miss_rc);
+
+  c_corrected_launch_in_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected_launch_miss);
+
+  c_corrected_launch_slot_reused :
+  cover property (@(posedge clk) disable iff (!rst_n) launch_slot_reused);
+
+  c_corrected_other_source_r1 :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected_from_r1);
+
+  c_corrected_other_source_r2 :
+  cover property (@(posedge clk) disable iff (!rst_n) corrected_from_r2);
 
 endmodule
 
