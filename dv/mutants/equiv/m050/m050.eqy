@@ -15,12 +15,16 @@ async2sync
 
 # These are formed again from the turn flop and the waiting flags in every
 # partition that reads them. As free cut points they would lose the tie between
-# the choice and the turn flop that the turn rule relies on.
+# the choice and the turn flop that the turn rule relies on. The flattened pick
+# module and the choice record name the same nets again.
 [match *]
 gold-nomatch ds1_thread
 gold-nomatch choice_valid
 gold-nomatch choice_thread
 gold-nomatch other_first
+gold-nomatch ds1_choice
+gold-nomatch u_pick.ds1_choice
+gold-nomatch u_pick.ds1_thread
 
 # One partition per signal instead of one per bit, so that the unit gives a few
 # hundred proofs instead of some 35,000
