@@ -334,15 +334,26 @@ dependent in the cycle the scrub writes a lone register, and the dependent
 then stays within five cycles. The notice comes from flops, so its tag
 compare sits beside the CAM compare and the loop gets no deeper.
 
-A notice takes the fix bit of a source at most once per dispatch write. A
-bit per source (``src_scrubbed_once``) is set when a notice clears a fix bit,
-in the pick or at the end of the cycle, and later notices leave that source
-alone, so a flip found again keeps its fix bit and the op completes on the
-corrected path. We need this for progress. A bit that flips again after every
-scrub would otherwise find the op on the plain path each time, because its
-revert with the fix bit can meet the next scrub of the register in its select
-cycle, and the op would never complete. The bit is a flop that masks the
-notice compare, so it adds no depth to the loop.
+A notice acts on a source at most once per dispatch write. A bit per source
+(``src_scrubbed_once``) is set when a notice names the source and either
+clears its fix bit, in the pick or at the end of the cycle, or finds the
+entry issued. Later notices leave that source alone, so a flip found again
+keeps its fix bit and the op completes on the corrected path. We need this
+for progress. A bit that flips again after every scrub (a stuck bit) would
+otherwise find the op on the plain path each time, and the op would never
+complete. Two rules can take the fix bit away:
+
+* the notice of the select cycle, when the revert with the fix bit meets the
+  next scrub of the register there
+* the port, which sets no fix bit for a source whose scrub wrote in the
+  revert cycle or the one before (see ECC and parity)
+
+The port acts while the entry is issued, before the partition sees the fix
+bit, which is why a notice that meets an issued entry is spent as well. The
+grant carries the bits (``src_scrubbed_once``) to the port, which leaves the
+fix bit of a spent source in place. The bits are flops in the partition and
+in the port records. The partition bit masks the notice compare, and the
+grant mux reads it like the other flop fields, so the loop gets no deeper.
 
 The kill of the current cycle is not part of eligibility, because the branch
 result, the mask compare on every entry and the pick do not fit in one cycle
@@ -705,7 +716,10 @@ cycles, because the engine has one port.
   or parity error still suppresses the LSU request, the store data and the
   resolution. Fix bits stay set until the scrub writes the register or the
   entry is freed, so an op cancelled for another reason before the scrub
-  reissues on the corrected path again.
+  reissues on the corrected path again. The scrub takes a fix bit away at
+  most once per source and dispatch write. After that the bit stays until
+  the entry is freed, because a register found flipped again after its scrub
+  may hold a stuck bit.
 * A corrected op that finds a single-bit error on a source without its fix
   bit names that register in its error event, so it is counted and scrubbed,
   and the op still completes with the corrected value. The source whose flip
@@ -798,6 +812,18 @@ cycles, because the engine has one port.
   registered tags of the last two scrub writes, and each port compares its
   source tags with them. An op reverted in ``W`` or ``W + 1`` therefore
   reissues on the normal path and executes four cycles late, not five.
+* The port drops a fix bit so only while the grant's ``src_scrubbed_once``
+  bit of that source is clear, and the partition spends that bit with the
+  notice of ``W - 1`` or ``W``, which finds the entry issued. Every later
+  grant of the entry keeps the fix bit of the source. Without this a stuck
+  bit in a lone register on the direct scrub path can loop. The plain
+  reissue reads the flip again, its revert comes four cycles after the last
+  one, and the scrub of the last event writes one cycle before it, so the
+  port would drop the fix bit every time. The check of a removed op reverts
+  an entry that is no longer issued, so its drop spends nothing, but a
+  repeat of it needs another cancel after the read. The port carries the
+  grant bits in its stage records beside the source tags, so the drop stays
+  a compare of flops.
 * A scrub is dropped when a normal port writes the register in ``r``,
   ``r + 1`` or ``r + 2``, since the register may have been freed and given to
   a new producer. The write in ``r + 2`` itself stops only the array write

@@ -69,8 +69,9 @@ module rn_agu
     rob_idx_t rob_idx;
     logic     part;
     logic     is_load;
-    logic     fix;       // corrected path, through RC
-    logic     base_fix;  // the base flip that sent it there, already counted
+    logic     fix;                 // corrected path, through RC
+    logic     base_fix;            // the base flip that sent it there, already counted
+    logic     base_scrubbed_once;  // keeps its fix bit past a scrub
     thread_t  thread;
     br_mask_t br_mask;
     shadow_t  shadow;
@@ -98,9 +99,10 @@ module rn_agu
     logic      part;
     br_mask_t  br_mask;
     logic      is_load;
-    err_kind_e err;       // logged kind
-    logic      replay;    // plain single-bit base error, the op reverts
-    logic      single;    // base named as a single-bit error
+    err_kind_e err;                 // logged kind
+    logic      replay;              // plain single-bit base error, the op reverts
+    logic      single;              // base named as a single-bit error
+    logic      base_scrubbed_once;
     ecc_t      syndrome;
     xdata_t    addr;
     thread_t   thread;
@@ -122,17 +124,18 @@ module rn_agu
   issue_rec_t rr_q;
 
   always_comb begin
-    sel_rec.idx      = prt_agu_sel.idx;
-    sel_rec.base_tag = prt_agu_sel.src1_tag;
-    sel_rec.dest_tag = prt_agu_sel.dest_tag;
-    sel_rec.rob_idx  = prt_agu_sel.rob_idx;
-    sel_rec.part     = prt_agu_sel.part;
-    sel_rec.is_load  = prt_agu_sel.kind.is_load;
-    sel_rec.fix      = prt_agu_sel.fix;
-    sel_rec.base_fix = prt_agu_sel.src_fix[0];
-    sel_rec.thread   = thread_of(prt_agu_sel.thread);
-    sel_rec.br_mask  = prt_agu_sel.br_mask;
-    sel_rec.shadow   = prt_agu_sel.shadow;
+    sel_rec.idx                = prt_agu_sel.idx;
+    sel_rec.base_tag           = prt_agu_sel.src1_tag;
+    sel_rec.dest_tag           = prt_agu_sel.dest_tag;
+    sel_rec.rob_idx            = prt_agu_sel.rob_idx;
+    sel_rec.part               = prt_agu_sel.part;
+    sel_rec.is_load            = prt_agu_sel.kind.is_load;
+    sel_rec.fix                = prt_agu_sel.fix;
+    sel_rec.base_fix           = prt_agu_sel.src_fix[0];
+    sel_rec.base_scrubbed_once = prt_agu_sel.src_scrubbed_once[0];
+    sel_rec.thread             = thread_of(prt_agu_sel.thread);
+    sel_rec.br_mask            = prt_agu_sel.br_mask;
+    sel_rec.shadow             = prt_agu_sel.shadow;
   end
 
   // Select does not wait for the kill of its own cycle, so RR drops a grant killed in SC.
@@ -339,20 +342,21 @@ module rn_agu
 
   // Inherited shadow bits are all resolved by the end of EX, so the record drops its shadow here.
   always_comb begin
-    ex_next          = '0;
-    ex_next.idx      = ex_issue_q.idx;
-    ex_next.base_tag = ex_issue_q.base_tag;
-    ex_next.dest_tag = ex_issue_q.dest_tag;
-    ex_next.rob_idx  = ex_issue_q.rob_idx;
-    ex_next.part     = ex_issue_q.part;
-    ex_next.br_mask  = ex_br_mask;
-    ex_next.is_load  = ex_issue_q.is_load;
-    ex_next.err      = ex_err;
-    ex_next.replay   = ex_replay;
-    ex_next.single   = ex_named;
-    ex_next.syndrome = ex_syndrome;
-    ex_next.addr     = ex_addr;
-    ex_next.thread   = ex_issue_q.thread;
+    ex_next                    = '0;
+    ex_next.idx                = ex_issue_q.idx;
+    ex_next.base_tag           = ex_issue_q.base_tag;
+    ex_next.dest_tag           = ex_issue_q.dest_tag;
+    ex_next.rob_idx            = ex_issue_q.rob_idx;
+    ex_next.part               = ex_issue_q.part;
+    ex_next.br_mask            = ex_br_mask;
+    ex_next.is_load            = ex_issue_q.is_load;
+    ex_next.err                = ex_err;
+    ex_next.replay             = ex_replay;
+    ex_next.single             = ex_named;
+    ex_next.base_scrubbed_once = ex_issue_q.base_scrubbed_once;
+    ex_next.syndrome           = ex_syndrome;
+    ex_next.addr               = ex_addr;
+    ex_next.thread             = ex_issue_q.thread;
   end
 
   logic      addr_valid_q;
@@ -469,7 +473,14 @@ module rn_agu
 
   // RELEASE AND REVERT
   // A base flip read in the two cycles before the scrub's write of its register is the one
-  // that the scrub corrected, so the op reissues on the normal path.
+  // that the scrub corrected, so the op reissues on the normal path. A base whose notice was
+  // spent keeps its fix bit, because a bit that flips back would bring the op here again.
+  logic addr_scrub_drop;
+
+  assign addr_scrub_drop = !addr_q.base_scrubbed_once && scrub_wrote(
+      prf_agu_scrub_notice, addr_q.base_tag
+  );
+
   always_comb begin
     agu_prt_release[0] = load_release;
     agu_prt_release[1].valid = sta_done;
@@ -478,7 +489,7 @@ module rn_agu
     agu_prt_revert[0] = load_revert;
     agu_prt_revert[1].valid = addr_live && addr_q.replay;
     agu_prt_revert[1].idx = addr_q.idx;
-    agu_prt_revert[1].fix = scrub_wrote(prf_agu_scrub_notice, addr_q.base_tag) ? 2'b00 : FixBase;
+    agu_prt_revert[1].fix = addr_scrub_drop ? 2'b00 : FixBase;
   end
 
   // UNUSED INPUTS
@@ -491,6 +502,7 @@ module rn_agu
     prt_agu_sel.kind.is_pc,
     prt_agu_sel.mul_fix_kept,
     prt_agu_sel.src_spec,
+    prt_agu_sel.src_scrubbed_once[1],
     pld_agu_rd_data.use_imm,
     pld_agu_rd_data.br_owner,
     pld_agu_rd_data.br_tag

@@ -54,9 +54,10 @@ module rn_alu
     preg_t      dest_tag;
     rob_idx_t   rob_idx;
     logic       part;
-    logic       fix;       // corrected path, through RC
-    logic [1:0] src_fix;   // sources whose flip sent the op to the corrected path
-    logic [1:0] src_spec;  // sources woken under a shadow not yet resolved
+    logic       fix;                // corrected path, through RC
+    logic [1:0] src_fix;            // sources whose flip sent the op to the corrected path
+    logic [1:0] src_spec;           // sources woken under a shadow not yet resolved
+    logic [1:0] src_scrubbed_once;  // sources that keep their fix bit past a scrub
     thread_t    thread;
     br_mask_t   br_mask;
     shadow_t    shadow;
@@ -106,8 +107,9 @@ module rn_alu
   } err_field_t;
 
   typedef struct packed {
-    logic        replay;   // single-bit operand error, reverted instead of completed
-    logic [1:0]  fix;      // sources with a single-bit error alone
+    logic        replay;             // single-bit operand error, reverted instead of completed
+    logic [1:0]  fix;                // sources with a single-bit error alone
+    logic [1:0]  src_scrubbed_once;
     preg_t [1:0] src_tag;
     logic        mcheck;
     xdata_t      result;
@@ -202,6 +204,7 @@ module rn_alu
           fix: prt_alu_sel.fix,
           src_fix: prt_alu_sel.fix ? prt_alu_sel.src_fix : 2'b00,
           src_spec: prt_alu_sel.src_spec,
+          src_scrubbed_once: prt_alu_sel.src_scrubbed_once,
           thread: thread_of(prt_alu_sel.thread),
           br_mask: prt_alu_sel.br_mask,
           shadow: prt_alu_sel.shadow
@@ -499,11 +502,12 @@ module rn_alu
   // the branch result and the error event, and no enable spans the result and
   // its copies. The fix bits and source tags serve a check-only record too.
   always_ff @(posedge clk) begin
-    r1_q.replay  <= ex_replay;
-    r1_q.mcheck  <= ex_mcheck;
-    r1_q.result  <= r1_result_next;
-    r1_q.fix     <= ex_single_only;
-    r1_q.src_tag <= {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
+    r1_q.replay            <= ex_replay;
+    r1_q.mcheck            <= ex_mcheck;
+    r1_q.result            <= r1_result_next;
+    r1_q.fix               <= ex_single_only;
+    r1_q.src_scrubbed_once <= ex_ctl_q.src_scrubbed_once;
+    r1_q.src_tag           <= {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
   end
 
   // R1 COPIES FOR THE BYPASS
@@ -676,9 +680,15 @@ module rn_alu
   assign alu_prt_release[1] = '0;
 
   // A flip read in the two cycles before the scrub wrote its register is the one the scrub
-  // corrected, so that source reissues on the normal path.
+  // corrected, so that source reissues on the normal path. A source whose notice was spent
+  // keeps its fix bit, because a bit that flips back would bring the op here again.
+  logic [1:0] r1_scrub_drop;
+
   for (genvar s = 0; s < 2; s++) begin : g_revert_fix
-    assign r1_revert_fix[s] = r1_q.fix[s] && !scrub_wrote(prf_alu_scrub_notice, r1_q.src_tag[s]);
+    assign r1_scrub_drop[s] = !r1_q.src_scrubbed_once[s] && scrub_wrote(
+        prf_alu_scrub_notice, r1_q.src_tag[s]
+    );
+    assign r1_revert_fix[s] = r1_q.fix[s] && !r1_scrub_drop[s];
   end
 
   assign alu_prt_revert[0].valid = r1_revert;
@@ -693,9 +703,7 @@ module rn_alu
   assign alu_prt_hold.idx = r1_check_idx_q;
 
   for (genvar s = 0; s < 2; s++) begin : g_check_fix
-    assign alu_prt_revert[1].fix[s] = r1_check_fix_q[s] && !scrub_wrote(
-        prf_alu_scrub_notice, r1_q.src_tag[s]
-    );
+    assign alu_prt_revert[1].fix[s] = r1_check_fix_q[s] && !r1_scrub_drop[s];
   end
 
   assign alu_prt_revert[1].valid = r1_check_q && !thread_flushed(

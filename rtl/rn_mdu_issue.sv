@@ -46,9 +46,10 @@ module rn_mdu_issue
     rob_idx_t   rob_idx;
     logic       part;
     logic       is_div;
-    logic       fix;       // corrected path
-    logic [1:0] src_fix;   // flipped sources already counted
-    logic [1:0] src_spec;  // woken under a shadow not yet resolved
+    logic       fix;                // corrected path
+    logic [1:0] src_fix;            // flipped sources already counted
+    logic [1:0] src_spec;           // woken under a shadow not yet resolved
+    logic [1:0] src_scrubbed_once;  // keep the fix bit past a scrub
     thread_t    thread;
     br_mask_t   br_mask;
     shadow_t    shadow;
@@ -72,6 +73,7 @@ module rn_mdu_issue
     thread_t    thread;
     br_mask_t   br_mask;
     logic [1:0] hold;
+    logic [1:0] src_scrubbed_once;
     preg_t [1:0] src_tag;
   } revert_rec_t;
 
@@ -177,6 +179,7 @@ module rn_mdu_issue
           fix: prt_mdu_sel.fix,
           src_fix: prt_mdu_sel.src_fix,
           src_spec: prt_mdu_sel.src_spec,
+          src_scrubbed_once: prt_mdu_sel.src_scrubbed_once,
           thread: thread_of(prt_mdu_sel.thread),
           br_mask: prt_mdu_sel.br_mask,
           shadow: prt_mdu_sel.shadow
@@ -412,22 +415,24 @@ module rn_mdu_issue
 
   always_ff @(posedge clk) begin
     if (ex_valid_q || check_valid_q) begin
-      revert_q.idx     <= ex_ctl_q.idx;
-      revert_q.thread  <= ex_ctl_q.thread;
-      revert_q.br_mask <= br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
-      revert_q.hold    <= ex_check_mode ? check_single : ex_src_single;
-      revert_q.src_tag <= {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
+      revert_q.idx               <= ex_ctl_q.idx;
+      revert_q.thread            <= ex_ctl_q.thread;
+      revert_q.br_mask           <= br_cleared(ex_ctl_q.br_mask, rcv_all_clear_mask);
+      revert_q.hold              <= ex_check_mode ? check_single : ex_src_single;
+      revert_q.src_scrubbed_once <= ex_ctl_q.src_scrubbed_once;
+      revert_q.src_tag           <= {ex_ctl_q.src2_tag, ex_ctl_q.src1_tag};
     end
   end
 
   // A flip read in the two cycles before the scrub's write of its register is the one that
-  // the scrub corrected, so that source reissues on the normal path.
+  // the scrub corrected, so that source reissues on the normal path. A source whose notice
+  // was spent keeps its fix bit, because a bit that flips back would bring the op here again.
   logic [1:0] revert_fix;
 
   for (genvar s = 0; s < 2; s++) begin : g_revert_fix
-    assign revert_fix[s] = revert_q.hold[s] && !scrub_wrote(
+    assign revert_fix[s] = revert_q.hold[s] && (revert_q.src_scrubbed_once[s] || !scrub_wrote(
         prf_mdu_scrub_notice, revert_q.src_tag[s]
-    );
+    ));
   end
 
   assign mdu_prt_revert[0].valid = revert_valid_q && !thread_flushed(

@@ -325,6 +325,7 @@ package rn_pkg;
     logic fix;  // corrected path, RC stage between RR and EX
     logic [1:0] src_fix;  // per source, the flip that sent it there, already counted
     logic [1:0] src_spec;  // per source, woken under a shadow not yet resolved
+    logic [1:0] src_scrubbed_once;  // per source, a scrub notice has acted on it
     thread_t thread;
     logic mul_fix_kept;  // corrected multiply
   } sel_t;

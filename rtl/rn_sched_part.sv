@@ -56,7 +56,7 @@ module rn_sched_part
   preg_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_tag_q;
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_q;
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_q;  // reissue on the corrected path
-  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_scrubbed_once_q;  // a scrub notice took its fix bit
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_scrubbed_once_q;  // a scrub notice has acted on it
   shadow_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_q;  // zero while not ready
   logic fix_only_q;  // last grant took the corrected path
 
@@ -137,9 +137,10 @@ module rn_sched_part
   // the source counts as plain in this cycle's pick already, because its read in the next
   // cycle finds the written word. The notice and the hold come from flops, so their
   // compares sit beside the CAM compare and add no depth to the wakeup-select loop.
-  // A notice takes the fix bit of a source only once per dispatch write. A bit that
+  // A notice acts on a source only once per dispatch write, by taking its fix bit or by
+  // meeting it in flight, where its port may drop that fix bit at the revert. A bit that
   // flips again after every scrub would otherwise send the entry back to the plain path
-  // each time the next scrub lands in its select cycle, and it would never complete.
+  // each time, and it would never complete.
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_scrubbed;
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_sc;  // fix bits that this cycle's pick sees
   logic [NUM_ENTRIES-1:0]              ent_held;
@@ -281,6 +282,7 @@ module rn_sched_part
   // both out, so the ports need no test of either after the grant. The read epoch of a
   // plain ALU grant is the current one, which the tracker never cancels. A source whose
   // shadow is not yet resolved is marked, because a squashed check must leave its word.
+  // The spent notice bits go with the grant from their flops.
   sel_t                                sel_sc;
   logic [NUM_ENTRIES-1:0]              ent_has_dest;
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_spec_sc;  // shadow left after this cycle's confirm
@@ -308,6 +310,7 @@ module rn_sched_part
         sel_sc.fix = sel_sc.fix | ent_fix[i];
         sel_sc.src_fix = sel_sc.src_fix | src_fix_sc[i];
         sel_sc.src_spec = sel_sc.src_spec | src_spec_sc[i];
+        sel_sc.src_scrubbed_once = sel_sc.src_scrubbed_once | src_scrubbed_once_q[i];
         sel_sc.thread = sel_sc.thread | ent_thread_q[i];
         sel_sc.mul_fix_kept = sel_sc.mul_fix_kept | (ent_fixed_q[i].kind.is_mul & ent_fix[i]);
         sel_launch_plain = sel_launch_plain | (ent_has_dest[i] & ~ent_fix[i]);
@@ -371,14 +374,16 @@ module rn_sched_part
 
       // Fix bits of a freed entry go stale and are cleared by its next write. The scrub
       // notice that still applies wins over a revert of the same cycle, whose op read the
-      // word before it.
+      // word before it. A notice that meets an issued entry is spent as well, because the
+      // port leaves out the fix bit of a source whose scrub wrote in its revert cycle or
+      // the one before, and the grant tells the port that it may do so once only.
       if (dsp_write_en[i]) begin
         src_fix_d[i]           = '0;
         src_scrubbed_once_d[i] = '0;
       end else begin
         src_fix_d[i] = (src_fix_q[i] | revert_fix[i]) & ~src_scrubbed[i];
         src_scrubbed_once_d[i] = src_scrubbed_once_q[i] |
-            ((src_fix_q[i] | revert_fix[i]) & src_scrubbed[i]);
+            ((src_fix_q[i] | revert_fix[i] | {NUM_SRC{ent_issued_q[i]}}) & src_scrubbed[i]);
       end
 
       // sources

@@ -40,8 +40,9 @@ module rn_std
     preg_t    src_tag;
     rob_idx_t rob_idx;
     logic     part;
-    logic     fix;      // corrected path, through RC
-    logic     src_fix;  // the flip that sent it there, already counted
+    logic     fix;                // corrected path, through RC
+    logic     src_fix;            // the flip that sent it there, already counted
+    logic     src_scrubbed_once;  // keeps its fix bit past a scrub
     thread_t  thread;
     br_mask_t br_mask;
     shadow_t  shadow;
@@ -51,6 +52,7 @@ module rn_std
   typedef struct packed {
     ent_idx_t idx;
     preg_t    src_tag;
+    logic     src_scrubbed_once;
     rob_idx_t rob_idx;
     logic     part;
     thread_t  thread;
@@ -108,18 +110,20 @@ module rn_std
           part: prt_std_sel.part,
           fix: prt_std_sel.fix,
           src_fix: prt_std_sel.fix && prt_std_sel.src_fix[0],
+          src_scrubbed_once: prt_std_sel.src_scrubbed_once[0],
           thread: thread_of(prt_std_sel.thread),
           br_mask: prt_std_sel.br_mask,
           shadow: prt_std_sel.shadow
       };
 
   // Store data has one source and no destination, and keeps no check of a squashed read
-  logic [2*PREG_W+$bits(op_kind_t)+3:0] sel_unused;
+  logic [2*PREG_W+$bits(op_kind_t)+4:0] sel_unused;
   assign sel_unused = {
     prt_std_sel.src2_tag,
     prt_std_sel.dest_tag,
     prt_std_sel.kind,
     prt_std_sel.src_fix[1],
+    prt_std_sel.src_scrubbed_once[1],
     prt_std_sel.src_spec,
     prt_std_sel.mul_fix_kept
   };
@@ -222,6 +226,7 @@ module rn_std
   assign rec_to_r1 = '{
           idx: rec_ex_q.idx,
           src_tag: rec_ex_q.src_tag,
+          src_scrubbed_once: rec_ex_q.src_scrubbed_once,
           rob_idx: rec_ex_q.rob_idx,
           part: rec_ex_q.part,
           thread: rec_ex_q.thread,
@@ -318,7 +323,14 @@ module rn_std
   end
 
   // A flip read in the two cycles before the scrub's write of its register is the one that
-  // the scrub corrected, so the op reissues on the normal path.
+  // the scrub corrected, so the op reissues on the normal path. A source whose notice was
+  // spent keeps its fix bit, because a bit that flips back would bring the op here again.
+  logic scrub_drop_r1;
+
+  assign scrub_drop_r1 = !rec_r1_q.src_scrubbed_once && scrub_wrote(
+      prf_std_scrub_notice, rec_r1_q.src_tag
+  );
+
   always_comb begin
     std_prt_release = '0;
     std_prt_release[0].valid = live_r1 && !replay_r1;
@@ -327,7 +339,7 @@ module rn_std
     std_prt_revert = '0;
     std_prt_revert[0].valid = live_r1 && replay_r1;
     std_prt_revert[0].idx = rec_r1_q.idx;
-    std_prt_revert[0].fix = scrub_wrote(prf_std_scrub_notice, rec_r1_q.src_tag) ? 2'b00 : FixSrc1;
+    std_prt_revert[0].fix = scrub_drop_r1 ? 2'b00 : FixSrc1;
   end
 
   // ERROR EVENT

@@ -222,7 +222,7 @@ module rn_sched_part_fv_props
   op_kind_t [NUM_ENTRIES-1:0]                  kind_q;
   logic     [NUM_ENTRIES-1:0][1:0]             fix_q;
   logic     [NUM_ENTRIES-1:0][1:0]             fix_now;  // as this cycle's pick sees them
-  logic     [NUM_ENTRIES-1:0][1:0]             once_q;  // a notice has taken a fix bit
+  logic     [NUM_ENTRIES-1:0][1:0]             once_q;  // a notice has acted on it
   logic     [NUM_ENTRIES-1:0][1:0]             notice_takes;  // the notice applies to the source
   logic     [NUM_ENTRIES-1:0]                  outstanding_q;
   logic     [NUM_ENTRIES-1:0]                  released_q;
@@ -281,7 +281,8 @@ module rn_sched_part_fv_props
           outstanding_q[i] <= 1'b0;
         end else begin
           fix_q[i] <= (fix_q[i] | revert_fix[i]) & ~notice_takes[i];
-          once_q[i] <= once_q[i] | ((fix_q[i] | revert_fix[i]) & notice_takes[i]);
+          once_q[i] <= once_q[i] |
+              ((fix_q[i] | revert_fix[i] | {2{outstanding_q[i]}}) & notice_takes[i]);
           if (grant[i]) outstanding_q[i] <= 1'b1;
           else if (reverted[i] || cancel_hit[i]) outstanding_q[i] <= 1'b0;
         end
@@ -474,6 +475,10 @@ module rn_sched_part_fv_props
   assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
                    prt_port_sel.src_spec == {source_shadow[prt_port_sel.idx][1] != '0,
                                              source_shadow[prt_port_sel.idx][0] != '0});
+
+  a_grant_scrubbed_once :
+  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
+                   prt_port_sel.src_scrubbed_once == once_q[prt_port_sel.idx]);
 
   a_grant_mul_fix_kept :
   assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||

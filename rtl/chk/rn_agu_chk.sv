@@ -150,12 +150,27 @@ module rn_agu_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(rc_valid && rr_valid && !rr_fix));
 
   // The base gets no fix bit when the scrub wrote its register in the revert cycle or the
-  // one before.
+  // one before, unless its grant marked the notice of the base as spent. No grant of an
+  // entry comes between its grant and its revert, so the last grant of each entry is kept.
+  localparam int NumIdx = 1 << ENT_IDX_W;
+
+  logic [NumIdx-1:0] grant_once_q;
   logic addr_base_scrubbed;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) grant_once_q <= '0;
+    else if (prt_agu_sel.valid) grant_once_q[prt_agu_sel.idx] <= prt_agu_sel.src_scrubbed_once[0];
+  end
+
   assign addr_base_scrubbed =
-      (prf_agu_scrub_notice[0].valid && prf_agu_scrub_notice[0].tag == addr_base_tag) ||
-      (prf_agu_scrub_notice[1].valid && prf_agu_scrub_notice[1].tag == addr_base_tag);
+      ((prf_agu_scrub_notice[0].valid && prf_agu_scrub_notice[0].tag == addr_base_tag) ||
+      (prf_agu_scrub_notice[1].valid && prf_agu_scrub_notice[1].tag == addr_base_tag)) &&
+      !grant_once_q[agu_prt_revert[1].idx];
+
+  a_revert_once_keeps_fix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_prt_revert[1].valid && grant_once_q[agu_prt_revert[1].idx] |->
+      agu_prt_revert[1].fix == 2'b01);
 
   a_no_fix_replay :
   assert property (@(posedge clk) disable iff (!rst_n) agu_prt_revert[1].valid |-> !$past(

@@ -71,14 +71,15 @@ module rn_alu_chk
   // whether it must reach R1. A grant moves on after it dies, with valid low,
   // so that a flush of its thread is still known in the later stages.
   typedef struct packed {
-    logic       present;   // granted, live or not
+    logic       present;            // granted, live or not
     logic       valid;
-    logic       gone;      // its thread was flushed while it was in flight
-    logic       check;     // check-only: plain, removed by a cancel after its read
+    logic       gone;               // its thread was flushed while it was in flight
+    logic       check;              // check-only: plain, removed by a cancel after its read
     ent_idx_t   idx;
     logic       fix;
     logic [1:0] src_fix;
     logic [1:0] src_spec;
+    logic [1:0] src_scrubbed_once;
     thread_t    thread;
     br_mask_t   mask;
     shadow_t    shadow;
@@ -124,13 +125,21 @@ module rn_alu_chk
   // Single-bit findings of the EX check on sources final at the grant, from
   // the read flags of the port
   logic [1:0] ex_rf_source;
+  logic [1:0] ex_found;  // single-bit alone on a register-file source
   logic       ex_found_single;
+  logic [1:0] r1_found_q;
+  logic [1:0] r1_check_found_q;
 
   assign ex_rf_source[0] = byp_alu_use_rf[0] && (ex_src1_tag != '0);
   assign ex_rf_source[1] = byp_alu_use_rf[1] && (ex_src2_tag != '0) && !ex_use_imm;
-  assign ex_found_single = |(ex_rf_source & ~track_ex_q.src_spec &
-                             {prf_alu_ecc[1].single_bit, prf_alu_ecc[0].single_bit} &
-                             ~{prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit});
+  assign ex_found = ex_rf_source & {prf_alu_ecc[1].single_bit, prf_alu_ecc[0].single_bit} &
+      ~{prf_alu_ecc[1].double_bit, prf_alu_ecc[0].double_bit};
+  assign ex_found_single = |(ex_found & ~track_ex_q.src_spec);
+
+  always_ff @(posedge clk) begin
+    r1_found_q       <= ex_found;
+    r1_check_found_q <= ex_found & ~track_ex_q.src_spec;
+  end
 
   always_comb begin
     track_rr_in = '{
@@ -142,6 +151,7 @@ module rn_alu_chk
         fix: prt_alu_sel.fix,
         src_fix: prt_alu_sel.fix ? prt_alu_sel.src_fix : 2'b00,
         src_spec: prt_alu_sel.src_spec,
+        src_scrubbed_once: prt_alu_sel.src_scrubbed_once,
         thread: thread_of(prt_alu_sel.thread),
         mask: prt_alu_sel.br_mask,
         shadow: prt_alu_sel.shadow
@@ -307,14 +317,39 @@ module rn_alu_chk
       (alu_all_err.single_valid & track_r1_q.src_fix) == 2'b00);
 
   // A revert names a flipped source, but sets no fix bit on a source whose register the
-  // scrub wrote in the revert cycle or the one before.
+  // scrub wrote in the revert cycle or the one before, unless the grant said that the
+  // notice of that source was spent. Such a source always keeps its fix bit.
   logic [1:0] r1_scrubbed;
 
   for (genvar s = 0; s < 2; s++) begin : g_scrubbed
-    assign r1_scrubbed[s] = (prf_alu_scrub_notice[0].valid &&
-                             prf_alu_scrub_notice[0].tag == r1_src_tag[s]) ||
-        (prf_alu_scrub_notice[1].valid && prf_alu_scrub_notice[1].tag == r1_src_tag[s]);
+    assign r1_scrubbed[s] = ((prf_alu_scrub_notice[0].valid &&
+                              prf_alu_scrub_notice[0].tag == r1_src_tag[s]) ||
+        (prf_alu_scrub_notice[1].valid && prf_alu_scrub_notice[1].tag == r1_src_tag[s])) &&
+        !track_r1_q.src_scrubbed_once[s];
   end
+
+  a_revert_fix_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_prt_revert[0].valid |-> alu_prt_revert[0].fix == (r1_found_q & ~r1_scrubbed));
+
+  a_check_revert_fix_found :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_prt_revert[1].valid |-> alu_prt_revert[1].fix == (r1_check_found_q & ~r1_scrubbed));
+
+  a_revert_once_keeps_fix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_prt_revert[0].valid |->
+      (r1_found_q & track_r1_q.src_scrubbed_once & ~alu_prt_revert[0].fix) == 2'b00);
+
+  a_check_revert_once_keeps_fix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_prt_revert[1].valid |->
+      (r1_check_found_q & track_r1_q.src_scrubbed_once & ~alu_prt_revert[1].fix) == 2'b00);
+
+  c_revert_once_in_scrub_window :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    alu_prt_revert[0].valid && (alu_prt_revert[0].fix & track_r1_q.src_scrubbed_once) != 2'b00 &&
+      (prf_alu_scrub_notice[0].valid || prf_alu_scrub_notice[1].valid));
 
   a_revert_names_source :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -113,13 +113,27 @@ module rn_mdu_issue_chk
 
   // REVERT
   // A revert sets the fix bit of each source found flipped in EX, except a source whose
-  // register the scrub wrote in the revert cycle or the one before.
+  // register the scrub wrote in the revert cycle or the one before and whose notice the
+  // grant did not mark as spent. No grant of an entry comes between the grant that a
+  // revert belongs to and the revert, so the last grant of each entry is kept here.
+  localparam int NumIdx = 1 << ENT_IDX_W;
+
+  logic [NumIdx-1:0][1:0] grant_once_q;
+  logic [1:0] revert_once;
   logic [1:0] revert_scrubbed;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) grant_once_q <= '0;
+    else if (prt_mdu_sel.valid) grant_once_q[prt_mdu_sel.idx] <= prt_mdu_sel.src_scrubbed_once;
+  end
+
+  assign revert_once = grant_once_q[mdu_prt_revert[0].idx];
+
   for (genvar s = 0; s < 2; s++) begin : g_scrubbed
-    assign revert_scrubbed[s] = (prf_mdu_scrub_notice[0].valid &&
-                                 prf_mdu_scrub_notice[0].tag == revert_src_tag[s]) ||
-        (prf_mdu_scrub_notice[1].valid && prf_mdu_scrub_notice[1].tag == revert_src_tag[s]);
+    assign revert_scrubbed[s] = ((prf_mdu_scrub_notice[0].valid &&
+                                  prf_mdu_scrub_notice[0].tag == revert_src_tag[s]) ||
+        (prf_mdu_scrub_notice[1].valid && prf_mdu_scrub_notice[1].tag == revert_src_tag[s])) &&
+        !revert_once[s];
   end
 
   logic [1:0] revert_found;
@@ -132,6 +146,11 @@ module rn_mdu_issue_chk
   ) != 2'b00 && mdu_prt_revert[0].fix == ($past(
       revert_found
   ) & ~revert_scrubbed));
+
+  a_revert_once_keeps_fix :
+  assert property (@(posedge clk) disable iff (!rst_n) mdu_prt_revert[0].valid |-> ($past(
+      revert_found
+  ) & revert_once & ~mdu_prt_revert[0].fix) == 2'b00);
 
   // Every revert is the replay of the op in EX a cycle before, or the revert
   // of a squashed check beside the hold of its entry.

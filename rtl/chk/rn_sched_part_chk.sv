@@ -127,12 +127,12 @@ module rn_sched_part_chk
   // FIX BITS AND GRANTS, TRACKED FROM THE PORTS
   // A fix bit lives from its revert until the scrub writes its register or the entry is
   // freed or written. A scrub write in the revert cycle wins, and the pick of the scrub's
-  // write cycle already takes the source as plain. Each source loses a fix bit to a
-  // scrub at most once per write, and later notices leave it. A grant is outstanding
-  // until a revert or a cancel hit sends the entry back to waiting.
+  // write cycle already takes the source as plain. Each source meets one notice per write
+  // that takes its fix bit or finds its grant outstanding, and later notices leave it. A
+  // grant is outstanding until a revert or a cancel hit sends the entry back to waiting.
   logic [NUM_ENTRIES-1:0][1:0] fix_q;
   logic [NUM_ENTRIES-1:0][1:0] fix_now;  // as this cycle's pick sees them
-  logic [NUM_ENTRIES-1:0][1:0] once_q;  // a notice has taken a fix bit of the source
+  logic [NUM_ENTRIES-1:0][1:0] once_q;  // a notice has acted on the source
   logic [NUM_ENTRIES-1:0][1:0] notice_takes;  // this cycle's notice applies to the source
   logic [NUM_ENTRIES-1:0]      outstanding_q;
   logic [NUM_ENTRIES-1:0]      released_q;
@@ -160,8 +160,9 @@ module rn_sched_part_chk
           once_q[i]        <= '0;
           outstanding_q[i] <= 1'b0;
         end else begin
-          fix_q[i]  <= (fix_q[i] | revert_fix[i]) & ~notice_takes[i];
-          once_q[i] <= once_q[i] | ((fix_q[i] | revert_fix[i]) & notice_takes[i]);
+          fix_q[i] <= (fix_q[i] | revert_fix[i]) & ~notice_takes[i];
+          once_q[i] <= once_q[i] |
+              ((fix_q[i] | revert_fix[i] | {2{outstanding_q[i]}}) & notice_takes[i]);
           if (grant[i]) outstanding_q[i] <= 1'b1;
           else if (reverted[i] || cancel_hit[i]) outstanding_q[i] <= 1'b0;
         end
@@ -311,6 +312,17 @@ module rn_sched_part_chk
       prt_port_sel.shadow, rpl_all_cancel
   ))
   else $error("partition %0d: grant of entry %0d under a cancel", PART_ID, prt_port_sel.idx);
+
+  a_grant_scrubbed_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prt_port_sel.valid |-> prt_port_sel.src_scrubbed_once == once_q[prt_port_sel.idx])
+  else
+    $error(
+        "partition %0d: grant of entry %0d marks spent notices %b",
+        PART_ID,
+        prt_port_sel.idx,
+        prt_port_sel.src_scrubbed_once
+    );
 
   a_grant_src_spec :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -105,11 +105,27 @@ module rn_std_chk
   // A revert is always an ECC replay of source 1 and reports its error. Source 1 gets no
   // fix bit when the scrub wrote its register in the revert cycle or the one before,
   // because the op read the flip that the scrub corrected and reissues on the normal path.
+  // A grant that marked the notice of its source as spent keeps the fix bit. No grant of
+  // an entry comes between its grant and its revert, so the last grant of each is kept.
+  localparam int NumIdx = 1 << ENT_IDX_W;
+
+  logic [NumIdx-1:0] grant_once_q;
   logic src_scrubbed_r1;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) grant_once_q <= '0;
+    else if (prt_std_sel.valid) grant_once_q[prt_std_sel.idx] <= prt_std_sel.src_scrubbed_once[0];
+  end
+
   assign src_scrubbed_r1 =
-      (prf_std_scrub_notice[0].valid && prf_std_scrub_notice[0].tag == src_tag_r1) ||
-      (prf_std_scrub_notice[1].valid && prf_std_scrub_notice[1].tag == src_tag_r1);
+      ((prf_std_scrub_notice[0].valid && prf_std_scrub_notice[0].tag == src_tag_r1) ||
+      (prf_std_scrub_notice[1].valid && prf_std_scrub_notice[1].tag == src_tag_r1)) &&
+      !grant_once_q[std_prt_revert[0].idx];
+
+  a_revert_once_keeps_fix :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    std_prt_revert[0].valid && grant_once_q[std_prt_revert[0].idx] |->
+      std_prt_revert[0].fix == 2'b01);
 
   a_revert_reported :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -69,6 +69,7 @@ module rn_alu_tb;
     bit            fix;
     bit [1:0]      src_fix;     // sources whose flip sent the op to the corrected path
     bit [1:0]      src_spec;    // sources woken under an unresolved shadow, left out of a check
+    bit [1:0]      src_once;    // sources whose scrub notice the partition has spent
     uop_e          uop;
     bit            use_imm;
     bit [31:0]     imm;
@@ -116,6 +117,7 @@ module rn_alu_tb;
   br_mask_t                  rcv_all_clear_mask;
   shadow_t                   rpl_all_cancel;
   shadow_t                   rpl_all_confirm;
+  scrub_notice_pair_t        scrub_notice;
 
   sel_t                      sel                [NumDut];
   ent_idx_t                  pld_idx            [NumDut];
@@ -178,7 +180,7 @@ module rn_alu_tb;
         .byp_alu_use_rf    (use_rf[d]),
         .prf_alu_ecc       (ecc[d]),
         .prf_alu_syndrome  (syndrome[d]),
-        .prf_alu_scrub_notice('0),
+        .prf_alu_scrub_notice(scrub_notice),
         .alu_fe_pc_req     (pc_req[d]),
         .fe_alu_pc_rsp     (pc_rsp[d]),
         .alu_rcv_result    (br_result[d]),
@@ -388,6 +390,20 @@ module rn_alu_tb;
 
   // A check-only record acts on its single-bit sources alone, logs the first
   // of them and cancels no read epoch.
+  // A revert leaves out the fix bit of a source whose register the scrub wrote in this
+  // cycle or the one before, unless the grant marked its notice as spent.
+  function automatic bit [1:0] scrub_named(op_t op);
+    bit [1:0] named = '0;
+    for (int s = 0; s < 2; s++) begin
+      for (int k = 0; k < 2; k++) named[s] |= scrub_notice[k].valid && scrub_notice[k].tag == op.tag[s];
+    end
+    return named;
+  endfunction
+
+  function automatic bit [1:0] scrub_dropped(op_t op);
+    return scrub_named(op) & ~op.src_once;
+  endfunction
+
   function automatic bit [1:0] check_found(op_t op);
     return checked_sources(op) & ~op.src_spec & op.single_bit & ~op.double_bit;
   endfunction
@@ -574,6 +590,8 @@ module rn_alu_tb;
     op.perr = ($urandom_range(0, two_singles ? 1 : 39) == 0);
     for (int s = 0; s < 2; s++) op.src_spec[s] = op.kind[s] != KindNone && $urandom_range(0, 3) == 0;
     if (op.mirror) op.src_spec[1] = op.src_spec[0];
+    for (int s = 0; s < 2; s++) op.src_once[s] = $urandom_range(0, 2) == 0;
+    if (op.mirror) op.src_once[1] = op.src_once[0];
     return op;
   endfunction
 
@@ -632,6 +650,10 @@ module rn_alu_tb;
       "check two sources",
       "check beside double or parity",
       "check leaves out a speculative source",
+      "revert drops a fix bit after its scrub",
+      "revert keeps a spent fix bit in the scrub write cycle",
+      "revert keeps a spent fix bit after the scrub write",
+      "check drops a fix bit after its scrub",
       "reset"
   };
 
@@ -704,6 +726,25 @@ module rn_alu_tb;
       end
     end
     if ($urandom_range(0, 3) == 0) confirm = shadow_t'($urandom) & ~cancel;
+
+    // Scrub writes of this cycle and the one before, now and then of a flipped source in R1
+    scrub_notice = '0;
+    for (int k = 0; k < 2; k++) begin
+      if ($urandom_range(0, 5) == 0) begin
+        scrub_notice[k].valid = 1'b1;
+        scrub_notice[k].tag   = preg_t'($urandom_range(1, RfTagLast));
+      end
+    end
+    for (int d = 0; d < NumDut; d++) begin
+      op_t r1 = pipe[d][StR1];
+      bit [1:0] flipped = checked_sources(r1) & r1.single_bit;
+      if (r1.valid && flipped != 2'b00 && $urandom_range(0, 1) == 0) begin
+        int s = flipped[0] && (!flipped[1] || $urandom_range(0, 1) == 0) ? 0 : 1;
+        int k = $urandom_range(0, 1);
+        scrub_notice[k].valid = 1'b1;
+        scrub_notice[k].tag   = r1.tag[s];
+      end
+    end
     rob_all_flush = '0;
     if ($urandom_range(0, 79) == 0) rob_all_flush = '1;
     else if (NUM_THREADS > 1 && $urandom_range(0, 29) == 0)
@@ -721,6 +762,7 @@ module rn_alu_tb;
     rcv_all_clear_mask = '0;
     rpl_all_cancel     = '0;
     rpl_all_confirm    = '0;
+    scrub_notice       = '0;
   endtask
 
   // PORT INPUTS
@@ -785,6 +827,7 @@ module rn_alu_tb;
       sel[d].fix        = pipe[d][StSc].fix;
       sel[d].src_fix    = pipe[d][StSc].src_fix;
       sel[d].src_spec   = pipe[d][StSc].src_spec;
+      sel[d].src_scrubbed_once = pipe[d][StSc].src_once;
       sel[d].thread     = pipe[d][StSc].thread;
 
       // Payload and PC answer in RR, random when RR is empty
@@ -968,10 +1011,21 @@ module rn_alu_tb;
       if (revert_ch[d][0].valid !== r1_revert) fail($sformatf("alu%0d revert valid", d));
       if (r1_revert) begin
         bit [1:0] flipped = (checked_sources(r1) & r1.single_bit);
-        if (revert_ch[d][0].idx !== r1.idx || revert_ch[d][0].fix !== flipped)
-          fail($sformatf("alu%0d revert fields", d));
+        bit [1:0] kept = flipped & ~scrub_dropped(r1);
+        if (revert_ch[d][0].idx !== r1.idx || revert_ch[d][0].fix !== kept)
+          fail($sformatf("alu%0d revert fields: fix %b, expected %b (flipped %b, spent %b)", d,
+                         revert_ch[d][0].fix, kept, flipped, r1.src_once));
         seen["revert"]++;
         if (flipped == 2'b11) seen["revert both sources"]++;
+        if (kept != flipped) seen["revert drops a fix bit after its scrub"]++;
+        for (int s = 0; s < 2; s++) begin
+          if (flipped[s] && r1.src_once[s] && scrub_notice[0].valid &&
+              scrub_notice[0].tag == r1.tag[s])
+            seen["revert keeps a spent fix bit in the scrub write cycle"]++;
+          if (flipped[s] && r1.src_once[s] && scrub_notice[1].valid &&
+              scrub_notice[1].tag == r1.tag[s])
+            seen["revert keeps a spent fix bit after the scrub write"]++;
+        end
       end
       if (release_ch[d][1].valid) fail($sformatf("alu%0d release channel 1", d));
 
@@ -979,10 +1033,13 @@ module rn_alu_tb;
       if (r1_check_due !== hold_ch[d].valid || (r1_check_due && hold_ch[d].idx !== r1.idx))
         fail($sformatf("alu%0d hold of a check", d));
       if (revert_ch[d][1].valid !== r1_check_revert) fail($sformatf("alu%0d check revert valid", d));
-      if (r1_check_revert && (revert_ch[d][1].idx !== r1.idx || revert_ch[d][1].fix !== check_found(
-              r1
-          )))
+      if (r1_check_revert && (revert_ch[d][1].idx !== r1.idx ||
+                              revert_ch[d][1].fix !== (check_found(r1) & ~scrub_dropped(r1))))
         fail($sformatf("alu%0d check revert fields", d));
+      if (r1_check_revert && (check_found(r1) & scrub_dropped(r1)) != 2'b00)
+        seen["check drops a fix bit after its scrub"]++;
+      if (r1_check_revert && (check_found(r1) & r1.src_once & scrub_named(r1)) != 2'b00)
+        seen["check keeps a spent fix bit after its scrub"]++;
       if (r1_check) begin
         seen[r1.check_in_rr ? "check squashed in RR" : "check squashed in EX"]++;
         if (r1_regrant) seen["check entry granted again"]++;

@@ -82,6 +82,7 @@ package rn_sched_part_tb_pkg;
     int scrub_cleared;       // fix bit cleared by a scrub notice
     int scrub_once_revert;   // revert with a fix bit that a notice took before
     int scrub_once_left;     // later notice that left such a fix bit
+    int scrub_in_flight;     // notice spent on a source without a fix bit while issued
   } part_events_t;
 
   class rn_sched_part_model;
@@ -260,6 +261,7 @@ package rn_sched_part_tb_pkg;
         expected.fix      = has_fix_now(pick);
         expected.src_fix  = {fix_now[pick][1], fix_now[pick][0]};
         expected.src_spec = {shadow_now[pick][1] != '0, shadow_now[pick][0] != '0};
+        expected.src_scrubbed_once = {scrubbed_once[pick][1], scrubbed_once[pick][0]};
         if (part_class == CLASS_ALU && !expected.fix) begin
           expected.shadow |= shadow_t'(in.epoch) << EPOCH_LSB;
         end
@@ -299,9 +301,11 @@ package rn_sched_part_tb_pkg;
         bit granted;
         bit reverted;
         bit released;
+        bit in_flight;  // issued at the start of the cycle
         bit [1:0] fix_set;
         int slot;
         granted  = expected.valid && int'(expected.idx) == i;
+        in_flight = valid[i] && issued[i];
         reverted = 0;
         released = 0;
         fix_set  = '0;
@@ -401,13 +405,15 @@ package rn_sched_part_tb_pkg;
             fix_old = fix[i][s] || fix_set[s];
             taken   = scrubbed(i, s, in);
             if (valid[i] && fix[i][s] && taken) events.scrub_cleared++;
+            if (in_flight && taken && !fix_old) events.scrub_in_flight++;
             if (valid[i] && fix_set[s] && scrubbed_once[i][s]) events.scrub_once_revert++;
             if (valid[i] && fix[i][s] && scrubbed_once[i][s] && in.scrub.valid &&
                 in.scrub.tag == tag[i][s]) begin
               events.scrub_once_left++;
             end
             fix[i][s] = valid[i] && fix_old && !taken;
-            scrubbed_once[i][s] = valid[i] && (scrubbed_once[i][s] || (fix_old && taken));
+            scrubbed_once[i][s] = valid[i] &&
+                (scrubbed_once[i][s] || ((fix_old || in_flight) && taken));
             ready[i][s]  = ready_now[i][s];
             shadow[i][s] = shadow_now[i][s];
           end

@@ -185,6 +185,7 @@ module rn_sched_part_tb;
              ev.scrub_cleared, ev.scrub_plain, ev.scrub_partial);
     $display("  %0d reverts with a fix bit already taken by a scrub, %0d later notices left it",
              ev.scrub_once_revert, ev.scrub_once_left);
+    $display("  %0d notices spent on an issued source without a fix bit", ev.scrub_in_flight);
   endtask
 
   // Every case the stimulus must reach in a run, checked by name at the end
@@ -227,6 +228,7 @@ module rn_sched_part_tb;
     if (ev.scrub_partial == 0) missing = {missing, " scrub_partial"};
     if (ev.scrub_once_revert == 0) missing = {missing, " scrub_once_revert"};
     if (ev.scrub_once_left == 0) missing = {missing, " scrub_once_left"};
+    if (ev.scrub_in_flight == 0) missing = {missing, " scrub_in_flight"};
     if (NUM_THREADS > 1) begin
       if (ev.thread_writes[0] == 0 || ev.thread_writes[1] == 0) begin
         missing = {missing, " thread_writes"};
