@@ -1295,6 +1295,98 @@ class rn_test_scrub_reflip extends rn_test_scrub_base;
   endfunction
 endclass
 
+// A STUCK BIT IN A LONE REGISTER
+// Two readers A and B of one register P, whose other source is x0, follow
+// each other after a gap that sweeps B's revert across the direct scrub
+// write of A's error. A new bit flips in P whenever a scrub writes it back,
+// until both complete. A completes on the corrected path. B may reissue
+// once on the normal path because of its scrub window, and then keeps its
+// fix bit, so it completes at most nine cycles late.
+class rn_test_scrub_reflip_lone extends rn_test_scrub_base;
+  localparam int FIRST_GAP = 1;
+  localparam int LAST_GAP = 6;
+  localparam int ROUNDS = 2;
+  localparam int REFLIP_LIMIT = 8;  // new bits per round
+  localparam int REFLIP_BOUND = 2 * DELAY_BOUND - 1;
+
+  rn_flip watched;
+  int reflips;
+  rn_instr first_item;
+  rn_instr second_item;
+  int worst_first = -1;
+  int worst_second = -1;
+
+  function new(rn_env env);
+    super.new(env);
+    figure_name = "";
+  endfunction
+
+  function bit readers_done();
+    return first_item == null || second_item == null ||
+        (uop_of(first_item) != null && uop_of(first_item).completed &&
+         uop_of(second_item) != null && uop_of(second_item).completed);
+  endfunction
+
+  virtual function void cycle_hook(int cycle);
+    super.cycle_hook(cycle);
+    if (watched == null || readers_done()) return;
+    if (watched.done && reflips < REFLIP_LIMIT &&
+        env.backdoor.read_prf(watched.tag) === watched.old_word) begin
+      env.backdoor.flip_prf_bits(watched.tag, single_mask());
+      reflips++;
+    end
+  endfunction
+
+  function void lone_round(int gap, bit flipped, rn_corr_pair pair, ref rn_instr first,
+                           ref rn_instr second);
+    wait_idle();
+    group_end();
+    first = op(UOP_XOR, 10, 5);
+    add_item(pair, flipped, first, LATE_ANY);
+    group_end();
+    if (gap > 0) wait_cycles(gap);
+    second = op(UOP_ADD, 12, 5);
+    add_item(pair, flipped, second, LATE_ANY);
+    group_end();
+    if (!flipped) return;
+    watched = flip_on(first, 1, single_mask());
+    watched.restore_check = 1'b0;
+    reflips = 0;
+    first_item = first;
+    second_item = second;
+  endfunction
+
+  task run_round(int gap, int round);
+    rn_corr_pair pair = new_pair($sformatf("gap %0d, round %0d", gap, round));
+    rn_instr clean_first, clean_second, dirty_first, dirty_second;
+    int delay;
+    load_values(5, 5);
+    lone_round(gap, 1'b0, pair, clean_first, clean_second);
+    lone_round(gap, 1'b1, pair, dirty_first, dirty_second);
+    settle();
+    first_item = null;
+    second_item = null;
+    compare_pair(pair);
+    delay = delay_of(clean_first, dirty_first, {pair.what, ", reader A"}, DELAY_BOUND);
+    if (delay > worst_first) worst_first = delay;
+    delay = delay_of(clean_second, dirty_second, {pair.what, ", reader B"}, REFLIP_BOUND);
+    if (delay > worst_second) worst_second = delay;
+  endtask
+
+  virtual task body();
+    for (int round = 0; round < ROUNDS && !env.stopped(); round++)
+      for (int gap = FIRST_GAP; gap <= LAST_GAP && !env.stopped(); gap++) run_round(gap, round);
+    require_flips_done();
+  endtask
+
+  virtual function void final_check();
+    super.final_check();
+    if (worst_first < 0 || worst_second < 0) book.error("no round measured both readers");
+    env.figure("scrub_reflip_lone_first_delay_cycles", real'(worst_first), "cycles");
+    env.figure("scrub_reflip_lone_second_delay_cycles", real'(worst_second), "cycles");
+  endfunction
+endclass
+
 function automatic rn_test create_scrub_test(string name, rn_env env);
   case (name)
     "ecc_count_timing": begin
@@ -1323,6 +1415,10 @@ function automatic rn_test create_scrub_test(string name, rn_env env);
     end
     "scrub_reflip": begin
       rn_test_scrub_reflip test = new(env);
+      return test;
+    end
+    "scrub_reflip_lone": begin
+      rn_test_scrub_reflip_lone test = new(env);
       return test;
     end
     default: return create_held_test(name, env);
