@@ -565,7 +565,9 @@ taken from the bypass are not checked.
 * The one exception is a micro-op whose execute cycle ``E`` found the error
   when the scrub writes the corrected word of that register into the array
   at the end of ``E``, ``E + 1`` or ``E + 2``. It reissues without the
-  correction and its events move by four cycles instead of five. A scrub
+  correction and its events move by four cycles instead of five, unless a
+  scrub of the same register has already sent that source back once while
+  the micro-op was in flight. A scrub
   sends a source of a micro-op back to the plain path in this way at most
   once. When the register is found flipped again after its scrub (a bit that
   flips back, as a stuck bit does), the micro-op keeps the correction for
