@@ -369,6 +369,15 @@ Each item that has a test or check is also listed where it lives
   port of the squashed op would meet the second case and was not built. By
   reasoning, with no test, a corrected load replayed by forwarding while the
   scrub queue is busy with other registers is 6 cycles late too.
+- A scrub sends a source of a micro-op back to the plain path at most once,
+  so a bit that flips back after each scrub ends on the corrected path
+  (`scrub_reflip`, `scrub_reflip_lone`). The check of a micro-op that a
+  cancel removed does not spend that once, because its entry is no longer
+  issued. Repeating it needs a new cancel after each read, so it cannot loop
+  by itself (found by reasoning, no test).
+- The MDU, AGU and store-data unit testbenches drive no scrub notices, so the
+  scrub-window rule of those ports and its once bit are checked by their
+  port checkers in the top-level runs only.
 - `smt_fair_select` has the testbench's rename take the two loads of each
   round back to back, ahead of every consumer, because with the thread
   chosen at random one thread's consumers could all go in between and be
