@@ -11,8 +11,9 @@ placement and repair, measured by ``make pnr-place PNR_BUILD=default`` from
 the layout build's config and SDC.
 
 We made two synthesis attempts on the two-thread design, each after a round
-of RTL changes. The tables list every unit with a failing endpoint and its
-worst path, with bit indexes folded.
+of RTL changes, and then one run on the final RTL of this tree, after the
+changes to the ALU's execute loop described below. The tables list every
+unit with a failing endpoint and its worst path, with bit indexes folded.
 
 Summary
 -------
@@ -40,6 +41,11 @@ Summary
      - −420.9
      - 2,178 of 61,514
      - +3.2
+   * - Final RTL of this tree
+     - 655,119
+     - −497.7
+     - 2,595 of 63,745
+     - +10.9
 
 First attempt
 -------------
@@ -265,41 +271,174 @@ the picker and from the recirculated group through the check. The layout
 estimate of both attempts is positive, because these nets are left to
 layout to buffer.
 
+Final RTL of this tree
+----------------------
+
+The placed second attempt missed by 96.6 ps in the execute loop of the ALU
+ports, with most of the worst path spent on buffers that carried ALU0's R1
+result to every port's bypass mux. We changed the following:
+
+* Each ALU port keeps kept copies of its R1 data, tag and write valid, one
+  per reader group (each ALU port, the MDU, the AGU and store-data ports).
+  The copy read by the port's own operands drives those two operands alone.
+* In every 16-bit slice of an operand mux the own R1 term joins at the last
+  level, and the other sources form one net ahead of it, so sources added
+  later stay off the own loop.
+* The logged register of an ALU error event is chosen after the event flops,
+  which takes a mux off the path into them.
+* An AGU op on the corrected path takes its base from the bypass like the ALU
+  ports, so no mux sits ahead of the address adder on the LSU request, and
+  the late register-file flags enter the request valid at its last gate.
+
+The same tree also gained the check of an op removed by a cancel and the
+entry hold, and lost the grant's flush, cancel and give-back fields. One
+``make synth`` ran on the final RTL, alone on an eight-core machine, in 3
+minutes 50 seconds with a peak of 5.6 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack (ps)
+     - From
+     - To
+   * - ``u_replay``
+     - −497.7
+     - ``u_replay.request_bit_q[*]``
+     - ``u_replay.request_bit_q[*]``
+   * - ``u_wbsched``
+     - −459.7
+     - ``u_mdu.u_exec.u_div.shift_q[*]``
+     - ``u_wbsched.slot_busy_q[*]``
+   * - ``u_dispatch``
+     - −435.8
+     - ``u_dispatch.recirc_op_q[*]``
+     - ``u_dispatch.turn_fail_q[*]``
+   * - ``g_part[3].u_part``
+     - −413.8
+     - ``u_flush.flush_q[*]``
+     - ``g_part[3].u_part.g_launch.launch_copy_q[*]``
+   * - ``u_mdu``
+     - −356.2
+     - ``u_mdu.u_exec.u_div.shift_q[*]``
+     - ``u_mdu.u_exec.u_div.claimed_q``
+   * - ``u_std``
+     - −330.8
+     - ``g_agu[1].u_agu.u_load.bus_q[*]``
+     - ``u_std.u_rr_stage.stage_q[*]``
+   * - ``g_alu[3].g_plain.u_alu``
+     - −298.6
+     - ``u_flush.flush_q[*]``
+     - ``g_alu[3].g_plain.u_alu.u_rr_stage.stage_q[*]``
+   * - ``g_part[2].u_part``
+     - −297.1
+     - ``u_flush.flush_q[*]``
+     - ``g_part[2].u_part.g_launch.launch_copy_q[*]``
+   * - ``g_part[7].u_part``
+     - −294.6
+     - ``u_dispatch.u_pick.ds2_thread_part_q[*]``
+     - ``g_part[7].u_part.u_age.older_q[*]``
+   * - ``g_part[1].u_part``
+     - −250.8
+     - ``u_dispatch.u_pick.ds2_thread_part_q[*]``
+     - ``g_part[1].u_part.u_age.older_q[*]``
+   * - ``g_agu[0].u_agu``
+     - −236.8
+     - ``u_flush.flush_q[*]``
+     - ``g_agu[0].u_agu.u_rr_stage.stage_q[*]``
+   * - ``g_part[6].u_part``
+     - −232.4
+     - ``g_alu[0].g_branch.u_alu.g_branch.result_q[*]``
+     - ``g_part[6].u_part.free_count_q[*]``
+   * - ``g_agu[1].u_agu``
+     - −220.0
+     - ``u_flush.flush_q[*]``
+     - ``g_agu[1].u_agu.u_rr_stage.stage_q[*]``
+   * - ``g_alu[2].g_plain.u_alu``
+     - −214.3
+     - ``u_flush.flush_q[*]``
+     - ``g_alu[2].g_plain.u_alu.err_valid_q``
+   * - ``g_part[0].u_part``
+     - −201.4
+     - ``u_dispatch.u_pick.ds2_thread_part_q[*]``
+     - ``g_part[0].u_part.src_scrubbed_once_q[*]``
+   * - ``g_part[5].u_part``
+     - −163.2
+     - ``g_alu[0].g_branch.u_alu.g_branch.result_q[*]``
+     - ``g_part[5].u_part.free_count_q[*]``
+   * - ``g_part[4].u_part``
+     - −106.7
+     - ``u_dispatch.u_pick.ds2_thread_part_q[*]``
+     - ``g_part[4].u_part.u_age.older_q[*]``
+   * - ``g_alu[0].g_branch.u_alu``
+     - −43.4
+     - ``g_alu[1].g_branch.u_alu.r2_data_q[*]``
+     - ``g_alu[0].g_branch.u_alu.r1_copy_data_q[*]``
+
+The netlist figures lead with the scrub queue's pick (``request_bit_q``), the
+divider's claim into the write-slot table and dispatch's recirculated group.
+These nets are left to layout to buffer, and the layout estimate is
+positive. Two earlier synthesis runs of intermediate trees of this round gave
+−744.6 ps and −366.2 ps, so the netlist figure moves by a few hundred
+picoseconds with small changes, while the placed figure below is the one
+that decides.
+
 Placement
 ---------
 
-``make pnr-place PNR_BUILD=default`` takes the second attempt's netlist
-through the stock flow up to detailed placement (floorplan, tap cells, power
-grid, global placement, resizing and detailed placement), from the layout
-build's config and SDC, and reports the setup slack from the parasitics that
-placement estimates. It ran once, alone on an eight-core machine, in 4.5
-minutes with a peak of 6.0 GB in global placement.
+``make pnr-place PNR_BUILD=default`` takes the netlist of ``make synth``
+through the stock flow up to placement (floorplan, tap cells, power grid,
+global placement, resizing, detailed placement and the stock timing repair
+that follows placement), from the layout build's config and SDC, and reports
+the setup slack from the parasitics that placement estimates. The reset
+release is timed from the repair on, with the input delays of the data
+inputs. On the final RTL of this tree it ran once, alone on an eight-core
+machine, in 6.0 minutes with a peak of 6.5 GB.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Slow corner
-     - Fast corner
+     - Second attempt, slow
+     - Second attempt, fast
+     - Final RTL, slow
+     - Final RTL, fast
    * - Setup slack, data and reset release (ps)
      - −96.6
      - +921.0
+     - +415.5
+     - +995.0
    * - Total negative slack (ps)
      - −486.0
+     - 0
+     - 0
      - 0
    * - Failing endpoints
      - 15
      - 0
+     - 0
+     - 0
+   * - Cells after repair
+     - 805,556
+     -
+     - 795,071
+     -
 
-The placed netlist holds 805,556 cells after repair. Every failing endpoint
-is in the EX stage of an ALU port or at an output. The worst path runs from
-ALU0's R1 result register through the bypass mux and the 64-bit adder back
-into R1 (−96.6 ps), and about 600 ps of it are buffers on the R1 result's
-wires to the other ports' bypass muxes. ALU0's error-data register
-(−45.6 ps), ALU2's (−5.3 ps) and one LSU request output (−3.6 ps) follow.
-The wakeup-select loop, dispatch, the write-slot table and the occupancy
-counts, which lead the netlist figures, all meet the clock after placement.
+The final RTL meets 2.5 ns at both corners after placement and repair. The
+data paths alone have the same slack, so the reset release is not the worst
+path either.
 
-The same flow on the first attempt's netlist, run earlier at low priority
-beside other jobs, gave +38.6 ps at the slow corner with no failing
-endpoint. No clock tree or routing was run on the full-size build.
+The second attempt's run stopped after detailed placement, before the timing
+repair. Every failing endpoint was in the EX stage of an ALU port or at an
+output. The worst path ran from ALU0's R1 result register through the bypass
+mux and the 64-bit adder back into R1 (−96.6 ps), and about 600 ps of it were
+buffers on the R1 result's wires to the other ports' bypass muxes. ALU0's
+error-data register (−45.6 ps), ALU2's (−5.3 ps) and one LSU request output
+(−3.6 ps) followed.
+
+We added the timing repair after a run of an intermediate tree of this round
+without it. Its data paths had +155.5 ps, but the reset release missed by
+301.3 ps at the slow corner, through a chain of buffers that placement's
+electrical repair had built along the reset net without timing it. The same
+netlist met with +377.9 ps once the repair had run with the reset timed. No
+clock tree or routing was run on the full-size build.
