@@ -239,8 +239,8 @@ taken in the second cycle after resolution.
 | Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, and a two-thread pipeline model with a flush per thread | pass, 1,348,708, 241,084 and 274,715 states, 2 min 10 s with every verifier on every core of a shared eight-core machine | `make model` |
 | Protocol model copies outside `make model`: liveness of the pipeline and two-thread models, and the pipeline model with two tracker slots | pass, 482,162, 549,420 and 443,122 states | `model/run.sh --liveness`, `model/run.sh --two-slot` |
 | Planted protocol model faults (deliberate test bugs) | 28 caught, two more shown unreachable at exactly the pipeline model's states | `model/run.sh --faults` |
-| Full-size default build, synthesis at 2.5 ns, second and last attempt on this tree | 649,523 cells, netlist worst slack −420.9 ps (2,178 of 61,514 endpoints failing), layout estimate slack +3.2 ps | `make synth` |
-| Full-size default build after global placement, resizing and detailed placement, layout build's config and SDC | 805,556 cells after repair; setup slack −96.6 ps at the slow corner (15 endpoints failing, total −486.0 ps) and +921.0 ps at the fast corner, with the reset release timed; 4.5 minutes alone on an eight-core machine, 6.0 GB peak | `make pnr-place PNR_BUILD=default` |
+| Full-size default build, synthesis at 2.5 ns, final RTL of this tree | 655,119 cells, netlist worst slack −497.7 ps before any repair (2,595 of 63,745 endpoints failing), layout estimate slack +10.9 ps; 3 min 50 s alone on an eight-core machine | `make synth` |
+| Full-size default build after global placement, resizing, detailed placement and the timing repair after placement, layout build's config and SDC, final RTL | 795,071 cells after repair; setup slack +415.5 ps at the slow corner and +995.0 ps at the fast corner, data and reset release, no failing endpoint; 6.0 minutes alone on an eight-core machine, 6.5 GB peak | `make pnr-place PNR_BUILD=default` |
 | Layout build, synthesis at 2.5 ns, two threads, on this tree | 254,616 cells, netlist worst slack −315.6 ps (578 of 29,173 endpoints failing), layout estimate slack +6.9 ps | `make pnr` |
 | Layout build (2 ALU partitions, 8 entries, 96 registers), two threads, run whole on this tree | 318,681 cells, every net routed, 0 router DRC violations, setup slack +207.7 ps (slow) and +906.2 ps (fast), hold slack +58.0 ps (slow) and +18.7 ps (fast) | `make pnr` |
 | Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both | `make pnr` |
@@ -254,26 +254,31 @@ Its equivalence checks took 201 s (synthesized netlist) and 659 s (routed
 netlist), and the two netlist simulations 5 s and 117 s. `make synth`, `make pnr`,
 `make pnr-flow` and `make model` run outside CI.
 
-This tree is release 1.1: release 1.0 with two-way SMT, per-thread flush
-and fair select, and the ID register reads 1.1 (`0x524E0101`). The rows above
-were measured on this tree, with two threads in the default, max and layout
-builds, except where a row says otherwise. The full-size synthesis and
-placement rows were measured before the last change to dispatch, which took
-two always-zero terms out of the claim test, and were not run again. Release
-1.1 misses these requirement figures, each listed under the known issues with
-its best figure:
+This tree is release 1.1 (release 1.0 with two-way SMT, per-thread flush
+and fair select, and the ID register reads 1.1, `0x524E0101`) with the
+corrected-error and placement work that follows it: the check of a micro-op
+that a cancel removes after its read, the copies of the ALU result behind the
+execute loop, the removal of the grant's always-low fields, the split of
+dispatch, AGU and MDU into smaller modules, and the unit testbenches of the
+min build. The rows above were measured on this tree, with two threads in the
+default and max builds, except where a row says otherwise. The layout build
+rows (`make pnr`) were measured on the RTL of release 1.1 and were not run
+again on this tree. This tree misses these requirement figures, each listed
+under the known issues with its best figure:
 
-- The 2.5 ns clock in the synthesized netlist of the full-size default
-  build: best worst slack −420.9 ps, layout estimate +3.2 ps (`make synth`).
-- The 2.5 ns clock of the full-size default build after placement and
-  repair: setup slack −96.6 ps at the slow corner, 15 endpoints in the EX
-  bypass of the ALU ports (`make pnr-place PNR_BUILD=default`).
-- The five-cycle bound of a corrected error, for a held-back reader of one
-  of several registers found with errors in one cycle: 9 cycles
-  (`make test`, `ecc_bound_queued`).
+- The five-cycle bound of a corrected error, for a reader that first reads
+  its register after the revert of another error, and for the dependent of
+  an erring ALU op that reads the same flipped register, both when two or
+  three registers are found in one cycle: 6 cycles (`make test`,
+  `ecc_held_back_after_revert` and `ecc_bound_dependent_queued`).
 - The five-minute limit of a protocol model, for the liveness pass of the
   two-thread pipeline model: 431 s on a shared machine
   (`model/run.sh --liveness`), which therefore runs outside `make model`.
+
+The full-size default build meets 2.5 ns at both corners after placement and
+repair. Its synthesized netlist, taken before any repair, has a worst slack
+of −497.7 ps, which the plan records beside the placed figure rather than as
+the figure that decides.
 
 ### Two-thread cover points
 
@@ -328,34 +333,17 @@ times through the corrected-path rounds of `smt_flush_position`.
 Each item that has a test or check is also listed where it lives
 (`dv/tests/known_issues`, `dv/mutants/waived`).
 
-- The synthesized netlist of the full-size default build misses 2.5 ns
-  (`make synth`). Two attempts were made in the RTL on this tree, and
-  `doc/timing.rst` gives the worst path of every unit for each. The first
-  gave every group of eight partition entries its own flush copy, every
-  partition its own copy of each wakeup bus, and formed the grant's flush and
-  cancel terms per entry ahead of the pick: worst slack −764.9 ps, 5,517 of
-  61,363 endpoints failing, layout estimate +40.7 ps. The second formed the
-  occupancy counts ahead of the release and the flush, spread the register
-  status flush over sixteen-register copies and formed the dispatch check
-  result in small copies: worst slack −420.9 ps, 2,178 of 61,514 endpoints
-  failing, layout estimate +3.2 ps. Its worst paths run from the registered
-  flush copies and the tracker's registered cancel vector through the pick
-  into the write-slot table (−420.9 ps), the ALU0 grant stage (−395.0 ps),
-  the MDU grant stage (−332.4 ps) and the occupancy counts (−352.5 ps), and in
-  dispatch from the partitions' valid bits into the picker (−380.1 ps).
-- After global placement, resizing and detailed placement of the second
-  attempt's netlist (`make pnr-place PNR_BUILD=default`, the layout build's
-  config and SDC, run once and alone on the machine), the full-size build
-  misses 2.5 ns at the slow corner by 96.6 ps: 15 endpoints fail, total
-  negative slack −486.0 ps, 805,556 cells. The fast corner has +921.0 ps.
-  The failing paths are the EX stage of the ALU ports, from an ALU's R1
-  result register through the bypass mux and the 64-bit adder into R1
-  (ALU0 −96.6 ps, its error-data register −45.6 ps, ALU2 −5.3 ps), and one
-  LSU request output (−3.6 ps). Buffers on the R1 result's long wires take
-  about 600 ps of the worst path. The wakeup-select loop, dispatch and the
-  write-slot table meet the clock after placement. The same flow on the first
-  attempt's netlist, run at low priority beside other jobs, met it with
-  +38.6 ps. No clock tree or routing was run on the full-size build.
+- The synthesized netlist of the full-size default build, taken before any
+  repair, misses 2.5 ns: worst slack −497.7 ps on the final RTL of this tree
+  (`make synth`), after −764.9 ps and −420.9 ps in the two attempts of
+  release 1.1. `doc/timing.rst` gives the worst path of every unit. Its worst
+  paths are the scrub queue's pick, the divider's claim into the write-slot
+  table and dispatch's recirculated group. After placement and the timing
+  repair the build meets 2.5 ns at both corners (+415.5 ps slow,
+  `make pnr-place PNR_BUILD=default`). The placement-only flow gained that
+  timing repair in this tree, because the electrical repair of placement
+  alone left the reset release 301.3 ps short on an intermediate tree. No
+  clock tree or routing was run on the full-size build.
 - Two cases miss the five-cycle bound of a corrected error by one cycle,
   both only when two or three registers are found in one cycle, so that the
   one scrub port writes the micro-op's own register after it reads it. A
