@@ -233,7 +233,7 @@ taken in the second cycle after resolution.
 | A multiply of one thread flushed at every offset from its dispatch through one cycle past its completion, the MDU write-slot table empty from `F + 2` to `F + 7` of each flush | pass, default and max | `make test` (`smt_flush_slot`) |
 | Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | every seed of both lists passes on this tree, the further seeds of `smt_stress` with errors on both threads | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
 | Line and branch coverage of `rtl/` | 99.8% of lines (2,231 of 2,235), 99.5% of branches (792 of 796), all 56 cover points of the test plan hit | `make coverage` |
-| One-line RTL faults (deliberate test bugs), six of the rows on the two-thread logic | 38 rows, 36 killed, `m028` and `m050` waived as equivalent on eqy proofs (`m028` in all four builds on release 1.0 and in the default build on this tree, `m050` in all four builds on this tree), `m051` killed by the partition testbench with multiplies in an ALU-class partition (see the known issues). `m053` left when the formatter moved its line and `m057` when its always-zero term left the claim test, and `m058` was drawn in their place | `make mutants` |
+| One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic and six on the entry hold, the scrub notice and the check-only records | 45 rows, 43 killed, `m028` and `m050` waived as equivalent on eqy proofs (each in all four builds on this tree). `m051` left with the drop flags of the grant, the three AGU, four dispatch and three MDU rows whose lines moved into the new files of their units left as well, and `m068` left when the scrub notice gained the once bit. `m059` to `m066`, `m072` to `m074` and `m077` were drawn in their place, `m064` and `m066` on the lines and faults of `m048` and `m058` again | `make mutants` |
 | Partition proofs, one thread (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
 | Partition proofs, two threads (4 entries, 4-bit tags, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
 | Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, and a two-thread pipeline model with a flush per thread | pass, 1,348,708, 241,084 and 274,715 states, 2 min 10 s with every verifier on every core of a shared eight-core machine | `make model` |
