@@ -211,7 +211,7 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
   task run_epoch(position_e position, int found, int reader, int round);
     string what = $sformatf("%s, reader of register %0d, round %0d", epoch_case(position, found),
                             reader, round);
-    string kind = $sformatf("%s_%s", POSITION_NAMES[position], found == 2 ? "two" : "three");
+    string kind = $sformatf("%s_%s", POSITION_NAMES[position], found == 2 ? string'("two") : string'("three"));
     rn_instr clean[string];
     rn_instr base[string];
     rn_instr dirty[string];
@@ -318,7 +318,7 @@ class rn_test_ecc_held_back extends rn_test_scrub_base;
 
   task run_miss(bit mdu, bit rr, int fill, int round);
     string what = $sformatf("%s, round %0d", miss_case(mdu, rr, fill), round);
-    string kind = $sformatf("miss_%s%s_%s", mdu ? "mdu_" : "", rr ? "rr" : "ex", FILL_NAMES[fill]);
+    string kind = $sformatf("miss_%s%s_%s", mdu ? string'("mdu_") : string'(""), rr ? "rr" : "ex", FILL_NAMES[fill]);
     int latency = mdu ? 6 : 3;  // select to completion
     rn_instr base[string];
     rn_instr dirty[string];
