@@ -193,8 +193,17 @@ the two-thread cluster.
 | The same, two and three readers of one flipped register in one partition | at most 5 | 5 | 5 | 5 | `make test` (`ecc_readers`) |
 | The same, on every port type (ALU, branch, multiply, divide, load, store) | at most 5 | 5 | 5 | 5 | `make test` (`ecc_corr_ports`) |
 | The same, a corrected load that also gets a store-forwarding replay | at most 5 | 5 | 5 | 5 | `make test` (`ecc_corr_ports`, `ecc_bound_replay`) |
-| The same, the dependent of a clean epoch sibling that also reads the flipped register | at most 5 | 4 | 4 | 4 | `make test` (`ecc_bound_sibling`) |
-| The same, a held-back reader of one of three registers found in one cycle | at most 5 | 9 | 9 | 9 | `make test` (`ecc_bound_queued`, listed) |
+| The same, the dependent of a clean epoch sibling that also reads the flipped register | at most 5 | 5 | 5 | 5 | `make test` (`ecc_bound_sibling`) |
+| The same, a held-back reader of one of three registers found in one cycle | at most 5 | 5 | 5 | 5 | `make test` (`ecc_bound_queued`) |
+| The same, a reader that the epoch cancel removes in register read or execute, two and three registers found in one cycle | at most 5 | 5 | 5 | 5 | `make test` (`ecc_held_back`) |
+| The same, an ALU or multiply dependent of a missed load removed in execute, fill notice in the cancel cycle, the next or later | at most 5 | 2, 1, 1 | 2, 1, 1 | 2, 1, 1 | `make test` (`ecc_held_back`) |
+| The same, removed in register read, fill notice in the cancel cycle (selected again at once), the next or later | at most 5 | 5, 2, 1 | 5, 2, 1 | 5, 2, 1 | `make test` (`ecc_held_back`) |
+| The same, a reader kept out of select past the revert of another error by port contention, two and three registers | at most 5 | 6 | 6 | 6 | `make test` (`ecc_held_back_after_revert`, listed) |
+| The same, a reader kept out of select past that revert by a second source | at most 5 | 4 | 2 | 4 | `make test` (`ecc_held_back_after_revert`, listed) |
+| The same, the erring ALU op's dependent that reads the same flipped register, a lone register | at most 5 | 5 | 5 | 5 | `make test` (`ecc_bound_dependent`) |
+| The same, that dependent with two or three registers found in one cycle | at most 5 | 6 | 6 | 6 | `make test` (`ecc_bound_dependent_queued`, listed) |
+| The same, a miss cancelling a corrected issue, against the run without the flip | at most 5 | 1 | 1 | 1 | `make test` (`ecc_bound_miss`) |
+| A bit that flips back after each scrub: a reader of two such registers, and the second of two readers of one, cycles late (one return to the plain path, then the corrected path) | at most 9 (the test's bound) | 9 | 9 | 9 | `make test` (`scrub_reflip`, `scrub_reflip_lone`) |
 | Kill output to the first correct-path group taken, cycles | second cycle after resolution | 1 | 1 | 1 | `make test` (`branch_mispredict`) |
 | Multiplies per cycle, one stream | | 0.99 | 0.86 | 0.99 | `make test` (`mdu_mix`) |
 | Error event naming a flipped register to its scrub write, worst of a run, cycles | | 6 | 6 | 5 to 7 | `make test` (`stress`, `smt_stress`) |
