@@ -60,11 +60,9 @@ RUN_TESTS = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_
 test:
 	$(RUN_TESTS) --out $(OUT)/test
 
-# The test list plus the further seeds of the long random tests, then
-# coverage, which left CI when the test list outgrew its time (outside CI).
+# The test list plus the further seeds of the long random tests (outside CI).
 regress:
 	$(RUN_TESTS) --out $(OUT)/regress --regress
-	$(MAKE) --no-print-directory coverage
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --out $(OUT)/mutants --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_TEMPLATES)
