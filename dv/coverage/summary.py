@@ -125,6 +125,7 @@ class Result:
     excluded: int
     target: float
     errors: list
+    listed: dict = field(default_factory=dict)
 
 
 @dataclass
@@ -278,6 +279,7 @@ def summarize(data_path, exclusions, target, root):
         excluded=excluded,
         target=target,
         errors=errors,
+        listed=read_known_not_hit(root, errors),
     )
 
     # A missed target or a cover point that no run hit fails the check.
@@ -288,9 +290,32 @@ def summarize(data_path, exclusions, target, root):
     if branch_pct < target:
         errors.append(f"branch coverage {branch_pct:.1f}% is below the {target:g}% target")
     for name, count in covers.items():
-        if count == 0:
+        if count == 0 and name not in result.listed:
             errors.append(f"cover point {name} was not hit")
     return result
+
+
+# Cover points that no test reaches yet, one a line with its reason. Such a
+# point is reported but does not fail the check, like a listed test.
+KNOWN_NOT_HIT = Path("dv/coverage/known_not_hit")
+
+
+def read_known_not_hit(root, errors):
+    path = Path(root) / KNOWN_NOT_HIT
+    listed = {}
+    if not path.is_file():
+        return listed
+    for text in path.read_text().splitlines():
+        if not text.strip() or text.startswith("#"):
+            continue
+        name, _, reason = text.strip().partition(" ")
+        if name not in COVER_POINTS:
+            errors.append(f"{KNOWN_NOT_HIT}: {name} is not a cover point of the test plan")
+        elif not reason.strip():
+            errors.append(f"{KNOWN_NOT_HIT}: {name} has no reason")
+        else:
+            listed[name] = reason.strip()
+    return listed
 
 
 def percent(hit, total):
@@ -341,7 +366,10 @@ def render(result, header):
         if count is None:
             out.append(f"  {name:<36} missing from the data")
         else:
-            out.append(f"  {name:<36} {'hit' if count else 'NOT HIT':<8} {count} cycles")
+            state = "hit" if count else "NOT HIT"
+            if name in result.listed:
+                state += ", listed" if not count else ", listed but now hit"
+            out.append(f"  {name:<36} {state:<8} {count} cycles")
     out.append("")
 
     for error in result.errors:
