@@ -176,9 +176,9 @@ versions and notes on them are in `tools/README.rst`.
 
 The figures below come from the make target named with each, run on this
 tree. The test figures hold for every seed in `dv/tests/testlist`. `make regress`,
-which adds the further seeds of `dv/tests/regresslist`, ran on the final RTL
-of this tree with eight jobs in 9 minutes 26 seconds: 310 runs passed and the
-12 listed runs failed as listed. The default and max builds have two threads, and the figures of the first table
+which adds the further seeds of `dv/tests/regresslist`, ran on the RTL of
+release 1.1 with eight jobs in 9 minutes 26 seconds (310 runs passed and the
+12 listed runs failed as listed) and was not run again on this tree. The default and max builds have two threads, and the figures of the first table
 are measured there with thread 0 alone, so they are the one-thread figures of
 the two-thread cluster.
 
@@ -233,7 +233,7 @@ taken in the second cycle after resolution.
 | Error registers one cycle after the event for every kind, saturation, the scrub queue across a flush, a new flip on the corrected path counted once, parity beside two single-bit sources, a scrub whose register is rewritten in each of its cycles | pass in default, min and max | `make test` (`ecc_count_timing`, `apb_regs`, `scrub_flush`, `ecc_corr_new_flip`, `parity_two_single`, `scrub_rewrite`) |
 | A reader on the store-data, ALU, load and multiply ports whose execute cycle falls in each cycle from three before to four after the scrub's write of its flipped register, found first by another port | pass in default, min and max, every port four cycles late where the write falls in its execute cycle or the next, five where it falls later, on time where it falls earlier | `make test` (`scrub_revert`) |
 | A store whose address half finds a flip on its base while older stores hold its data half back, so that the data half reads the same register in the scrub's write cycle or later | pass in default, min and max, CNT_CORR counting the register once, for the address half only | `make test` (`scrub_revert`) |
-| Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | all 10 seeds of each build pass on this tree (`make test` runs 1 to 3, `make regress` all), and seed 61 of max too. Seed 39 of max is listed | `make test` (`stress`), `make regress` for seeds 4 to 10 |
+| Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | seeds 1 to 3 of each build pass on this tree in `make test`. All 10 seeds of each build and seed 61 of max passed in `make regress` on release 1.1, which was not run again. Seed 39 of max is listed | `make test` (`stress`), `make regress` for seeds 4 to 10 |
 | Seeds 31 to 60 of `stress`, `smt_stress`, `random`, `smt_random` and `smt_flush_random` in default, min and max, and 61 to 70 of the stress tests in default and max (490 runs) | 482 passed on the tree before the fixes of this release. The eight failures were the store-data checker's revert rule (five seeds), the stress model's count of a store's second reader (two seeds) and seed 39's missing case. With the fixes, each failing seed but 39 passes when run alone, and 39 is listed | the test runner's batch on a list of these seeds, then `make test TEST=… SEED=… PARAMS=…` for each failing seed |
 | Two-thread select: every grant the oldest eligible op of either thread, issue bound per op, in a partition of each kind | pass, default and max, 3 seeds each, every round with consumers waiting on grants of the other thread | `make test` (`smt_fair_select`) |
 | Dispatch reserve changed over APB while both threads run, a thread holding its limit in 12 to 18 partitions (default) and 6 to 8 (max) | pass, default and max | `make test` (`smt_reserve_apb`) |
@@ -241,7 +241,7 @@ taken in the second cycle after resolution.
 | Flush of one thread from SC to R1 of a multiply, a store and a divide (21 positions a run), with an op of the other thread eligible in the same cycle and granted one stage behind, a divide of the other thread waiting for the divider, and the two store addresses in one stage of the two address ports | pass, default and max, every position reached | `make test` (`smt_flush_position`) |
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
 | A multiply of one thread flushed at every offset from its dispatch through one cycle past its completion, the MDU write-slot table empty from `F + 2` to `F + 7` of each flush | pass, default and max | `make test` (`smt_flush_slot`) |
-| Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | every seed of both lists passes on this tree, the further seeds of `smt_stress` with errors on both threads | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
+| Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | every seed of the test list passes on this tree. The further seeds of `smt_stress`, with errors on both threads, passed in `make regress` on release 1.1, which was not run again | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
 | Line and branch coverage of `rtl/` | 99.7% of lines (2,293 of 2,299), 99.0% of branches (795 of 803), 71 of the 72 cover points of the test plan hit, `c_corrected_launch_slot_reused` not hit and listed | `make coverage` |
 | One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic and six on the entry hold, the scrub notice and the check-only records | 45 rows, 43 killed, `m028` and `m050` waived as equivalent on eqy proofs (each in all four builds on this tree). `m051` left with the drop flags of the grant, the three AGU, four dispatch and three MDU rows whose lines moved into the new files of their units left as well, and `m068` left when the scrub notice gained the once bit. `m059` to `m066`, `m072` to `m074` and `m077` were drawn in their place, `m064` and `m066` on the lines and faults of `m048` and `m058` again | `make mutants` |
 | Partition proofs, one thread (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
