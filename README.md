@@ -178,7 +178,10 @@ The figures below come from the make target named with each, run on this
 tree. The test figures hold for every seed in `dv/tests/testlist`. `make regress`,
 which adds the further seeds of `dv/tests/regresslist`, ran on the RTL of
 release 1.1 with eight jobs in 9 minutes 26 seconds (310 runs passed and the
-12 listed runs failed as listed) and was not run again on this tree. The default and max builds have two threads, and the figures of the first table
+12 listed runs failed as listed) and was not run again on this tree. So
+were the protocol models (`make model`, its copies and planted faults) and
+the layout build (`make pnr`), whose rows below are those of release 1.1.
+The default and max builds have two threads, and the figures of the first table
 are measured there with thread 0 alone, so they are the one-thread figures of
 the two-thread cluster.
 
