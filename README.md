@@ -159,14 +159,12 @@ does not fail the target either. Other targets:
 `make mutants` and `make coverage`, and prints the wall time and the CPU
 time of each step and their totals. It must finish within 30 minutes on
 eight cores, and its CPU time within what two cores finish in 90 minutes.
-CI time of this tree, measured on eight cores with an empty HOME as one
-`.ci/run` of the final RTL without its coverage step and one `make
-coverage` alone, before the package installation: lint 54 s, elab 4 s, test
-318 s, formal 151 s, mutants 78 s and coverage 853 s, 24.3 minutes in all,
-and 144.7 minutes of summed CPU time (lint 2.5, elab 0.2, test 38.0, formal
-8.4, mutants 6.3, coverage 89.3), which two cores finish in about 72
-minutes. The whole `.ci/run` with its coverage step was not run as one on
-this tree. Coverage leaves out the one-thread unit rows, which `make test`
+CI time of this tree, from one `.ci/run` of its final RTL alone on eight
+cores with an empty HOME: lint 65 s, elab 4 s, test 312 s, formal 130 s,
+mutants 66 s and coverage 905 s, 24.7 minutes in all before the package
+installation, and 146.4 minutes of summed CPU time (lint 2.8, elab 0.2, test
+37.2, formal 7.4, mutants 5.7, coverage 93.1), which two cores finish in
+about 73 minutes. Coverage leaves out the one-thread unit rows, which `make test`
 runs, because each needs a model of its own and the min build of the
 cluster covers their logic.
 The tools behind each target, their
