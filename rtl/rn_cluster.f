@@ -1,4 +1,5 @@
 rtl/rn_pkg.sv
+rtl/rn_fp_pkg.sv
 rtl/rn_secded_pkg.sv
 rtl/rn_prefix_pick.sv
 rtl/rn_age_matrix.sv

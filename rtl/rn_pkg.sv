@@ -26,6 +26,8 @@ package rn_pkg;
   localparam int NUM_PREGS = 128;
   localparam int NUM_LD_TRACK = 4;
   localparam int NUM_THREADS = 1;
+  localparam int FP_ENTRIES = 8;
+  localparam int NUM_FP_PREGS = 64;
 `elsif RN_CFG_MAX
   localparam int NUM_ALU = 4;
   localparam int ALU_ENTRIES = 32;
@@ -35,6 +37,8 @@ package rn_pkg;
   localparam int NUM_PREGS = 256;
   localparam int NUM_LD_TRACK = 8;
   localparam int NUM_THREADS = 2;
+  localparam int FP_ENTRIES = 32;
+  localparam int NUM_FP_PREGS = 192;
 `elsif RN_CFG_PNR
   localparam int NUM_ALU = 2;
   localparam int ALU_ENTRIES = 8;
@@ -44,16 +48,20 @@ package rn_pkg;
   localparam int NUM_PREGS = 96;
   localparam int NUM_LD_TRACK = 8;
   localparam int NUM_THREADS = 2;
+  localparam int FP_ENTRIES = 8;
+  localparam int NUM_FP_PREGS = 96;
 `elsif RN_CFG_FORMAL
-  // Proofs only: the min build with 4-bit register tags
+  // Proofs only: the min build with 4-bit register tags, class bit included
   localparam int NUM_ALU = 2;
   localparam int ALU_ENTRIES = 8;
   localparam int MDU_ENTRIES = 8;
   localparam int AGU_ENTRIES = 8;
   localparam int STD_ENTRIES = 8;
-  localparam int NUM_PREGS = 16;
+  localparam int NUM_PREGS = 8;
   localparam int NUM_LD_TRACK = 4;
   localparam int NUM_THREADS = 1;
+  localparam int FP_ENTRIES = 8;
+  localparam int NUM_FP_PREGS = 8;
 `elsif RN_CFG_FORMAL_SMT
   // Proofs only: the formal configuration with two threads
   localparam int NUM_ALU = 2;
@@ -61,9 +69,11 @@ package rn_pkg;
   localparam int MDU_ENTRIES = 8;
   localparam int AGU_ENTRIES = 8;
   localparam int STD_ENTRIES = 8;
-  localparam int NUM_PREGS = 16;
+  localparam int NUM_PREGS = 8;
   localparam int NUM_LD_TRACK = 4;
   localparam int NUM_THREADS = 2;
+  localparam int FP_ENTRIES = 8;
+  localparam int NUM_FP_PREGS = 8;
 `elsif RN_CFG_DEFAULT
   localparam int NUM_ALU = 4;
   localparam int ALU_ENTRIES = 24;
@@ -73,6 +83,8 @@ package rn_pkg;
   localparam int NUM_PREGS = 192;
   localparam int NUM_LD_TRACK = 8;
   localparam int NUM_THREADS = 2;
+  localparam int FP_ENTRIES = 16;
+  localparam int NUM_FP_PREGS = 128;
 `endif
 
   localparam int DISPATCH_WIDTH = 6;
@@ -85,19 +97,32 @@ package rn_pkg;
   localparam int WORD_W = XLEN + ECC_W;
   localparam int IMM_W = 32;
 
+  // FP execute stages, the FMA's, which every pipelined FP op takes
+  localparam int FP_EX_STAGES = 4;
+
   // Partitions, issue ports, buses and register-file ports
-  localparam int NUM_PARTS = NUM_ALU + 4;
+  localparam int NUM_PARTS = NUM_ALU + 5;
   localparam int PART_MDU = NUM_ALU;
   localparam int PART_AGU0 = NUM_ALU + 1;
   localparam int PART_AGU1 = NUM_ALU + 2;
   localparam int PART_STD = NUM_ALU + 3;
+  localparam int PART_FP = NUM_ALU + 4;
   localparam int NUM_BR_ALU = 2;  // ALU0 and ALU1 resolve branches
+  localparam int MAX_SRC = 3;  // sources of an FP partition entry; the others use two
 
-  localparam int NUM_BUS = NUM_ALU + 3;  // ALU0.., MDU, LD0, LD1
+  localparam int NUM_BUS = NUM_ALU + 4;  // ALU0.., MDU, LD0, LD1, FPU
   localparam int BUS_MDU = NUM_ALU;
   localparam int BUS_LD0 = NUM_ALU + 1;
   localparam int BUS_LD1 = NUM_ALU + 2;
-  localparam int NUM_WR = NUM_BUS;  // write ports follow the bus order
+  localparam int BUS_FPU = NUM_ALU + 3;
+
+  // Integer file write ports follow the bus order. The load and FPU records
+  // write the file their destination's class names.
+  localparam int NUM_WR = NUM_BUS;
+  localparam int NUM_FP_WR = 3;
+  localparam int FWR_FPU = 0;
+  localparam int FWR_LD0 = 1;
+  localparam int FWR_LD1 = 2;
 
   // Registered copies of every bus: one per partition, one for dispatch and
   // one for rn_regstat
@@ -105,26 +130,38 @@ package rn_pkg;
   localparam int BUS_COPY_RGS = BUS_COPY_DSP + 1;
   localparam int NUM_BUS_COPIES = BUS_COPY_DSP + 2;
 
-  // Operand read ports: two per ALU and the MDU, one per AGU and for STD
-  localparam int NUM_RD = 2 * NUM_ALU + 5;
+  // Integer operand read ports: two per ALU and the MDU, one per AGU, for STD
+  // and for the FP port's integer source
+  localparam int NUM_RD = 2 * NUM_ALU + 6;
   localparam int RD_MDU = 2 * NUM_ALU;
   localparam int RD_AGU0 = 2 * NUM_ALU + 2;
   localparam int RD_AGU1 = 2 * NUM_ALU + 3;
   localparam int RD_STD = 2 * NUM_ALU + 4;
+  localparam int RD_FPU = 2 * NUM_ALU + 5;
+
+  // FP operand read ports: three for the FP port and one for STD
+  localparam int NUM_FP_RD = 4;
+  localparam int FRD_FPU = 0;  // FRD_FPU + source
+  localparam int FRD_STD = 3;
 
   // Completion channels to the ROB
-  localparam int NUM_CMP = NUM_ALU + 6;  // ALU0.., MDU, LD0, LD1, STA0, STA1, STD
+  localparam int NUM_CMP = NUM_ALU + 7;  // ALU0.., MDU, LD0, LD1, STA0, STA1, STD, FPU
   localparam int CMP_MDU = NUM_ALU;
   localparam int CMP_LD0 = NUM_ALU + 1;
   localparam int CMP_LD1 = NUM_ALU + 2;
   localparam int CMP_STA0 = NUM_ALU + 3;
   localparam int CMP_STA1 = NUM_ALU + 4;
   localparam int CMP_STD = NUM_ALU + 5;
+  localparam int CMP_FPU = NUM_ALU + 6;
 
   localparam int MAX_ENTRIES = 32;
   localparam int ENT_IDX_W = 5;
-  localparam int PART_IDX_W = 3;
-  localparam int PREG_W = $clog2(NUM_PREGS);
+  localparam int PART_IDX_W = 4;
+
+  // A register tag is the class bit (1 for FP) above the index in its file
+  localparam int PREG_IDX_W = $clog2((NUM_PREGS > NUM_FP_PREGS) ? NUM_PREGS : NUM_FP_PREGS);
+  localparam int PREG_W = PREG_IDX_W + 1;
+  localparam int NUM_ALL_PREGS = NUM_PREGS + NUM_FP_PREGS;  // register status covers both files
   localparam int LD_SLOT_W = $clog2(NUM_LD_TRACK);
   localparam int SHADOW_W = NUM_LD_TRACK + NUM_EPOCHS;  // load slots low, epochs high
   localparam int EPOCH_LSB = NUM_LD_TRACK;
@@ -144,6 +181,7 @@ package rn_pkg;
 
   // Register-file initialization after reset, one word per write port per cycle
   localparam int PRF_INIT_CYCLES = (NUM_PREGS + NUM_WR - 1) / NUM_WR;
+  localparam int FP_PRF_INIT_CYCLES = (NUM_FP_PREGS + NUM_FP_WR - 1) / NUM_FP_WR;
 
   // Dispatch reserve per thread and partition, from the APB control register.
   // A partition never reserves more than it can spare beside one whole group.
@@ -153,7 +191,8 @@ package rn_pkg;
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
 
-  typedef logic [PREG_W-1:0] preg_t;
+  typedef logic [PREG_W-1:0] preg_t;  // class bit and index
+  typedef logic [PREG_IDX_W-1:0] preg_idx_t;
   typedef logic [ROB_IDX_W-1:0] rob_idx_t;
   typedef logic [BR_MASK_W-1:0] br_mask_t;
   typedef logic [BR_TAG_W-1:0] br_tag_t;
@@ -173,65 +212,122 @@ package rn_pkg;
   typedef logic [ENT_IDX_W:0] ent_count_t;
 
   // MICRO-OPS
-  typedef enum logic [5:0] {
-    UOP_ADD    = 6'd0,
-    UOP_SUB    = 6'd1,
-    UOP_SLL    = 6'd2,
-    UOP_SLT    = 6'd3,
-    UOP_SLTU   = 6'd4,
-    UOP_XOR    = 6'd5,
-    UOP_SRL    = 6'd6,
-    UOP_SRA    = 6'd7,
-    UOP_OR     = 6'd8,
-    UOP_AND    = 6'd9,
-    UOP_ADDW   = 6'd10,
-    UOP_SUBW   = 6'd11,
-    UOP_SLLW   = 6'd12,
-    UOP_SRLW   = 6'd13,
-    UOP_SRAW   = 6'd14,
-    UOP_AUIPC  = 6'd15,
-    UOP_JAL    = 6'd16,
-    UOP_JALR   = 6'd17,
-    UOP_BEQ    = 6'd18,
-    UOP_BNE    = 6'd19,
-    UOP_BLT    = 6'd20,
-    UOP_BGE    = 6'd21,
-    UOP_BLTU   = 6'd22,
-    UOP_BGEU   = 6'd23,
-    UOP_MUL    = 6'd24,
-    UOP_MULH   = 6'd25,
-    UOP_MULHSU = 6'd26,
-    UOP_MULHU  = 6'd27,
-    UOP_MULW   = 6'd28,
-    UOP_DIV    = 6'd29,
-    UOP_DIVU   = 6'd30,
-    UOP_REM    = 6'd31,
-    UOP_REMU   = 6'd32,
-    UOP_DIVW   = 6'd33,
-    UOP_DIVUW  = 6'd34,
-    UOP_REMW   = 6'd35,
-    UOP_REMUW  = 6'd36,
-    UOP_LB     = 6'd37,
-    UOP_LH     = 6'd38,
-    UOP_LW     = 6'd39,
-    UOP_LD     = 6'd40,
-    UOP_LBU    = 6'd41,
-    UOP_LHU    = 6'd42,
-    UOP_LWU    = 6'd43,
-    UOP_SB     = 6'd44,
-    UOP_SH     = 6'd45,
-    UOP_SW     = 6'd46,
-    UOP_SD     = 6'd47,
-    UOP_STD    = 6'd48
+  typedef enum logic [6:0] {
+    UOP_ADD       = 7'd0,
+    UOP_SUB       = 7'd1,
+    UOP_SLL       = 7'd2,
+    UOP_SLT       = 7'd3,
+    UOP_SLTU      = 7'd4,
+    UOP_XOR       = 7'd5,
+    UOP_SRL       = 7'd6,
+    UOP_SRA       = 7'd7,
+    UOP_OR        = 7'd8,
+    UOP_AND       = 7'd9,
+    UOP_ADDW      = 7'd10,
+    UOP_SUBW      = 7'd11,
+    UOP_SLLW      = 7'd12,
+    UOP_SRLW      = 7'd13,
+    UOP_SRAW      = 7'd14,
+    UOP_AUIPC     = 7'd15,
+    UOP_JAL       = 7'd16,
+    UOP_JALR      = 7'd17,
+    UOP_BEQ       = 7'd18,
+    UOP_BNE       = 7'd19,
+    UOP_BLT       = 7'd20,
+    UOP_BGE       = 7'd21,
+    UOP_BLTU      = 7'd22,
+    UOP_BGEU      = 7'd23,
+    UOP_MUL       = 7'd24,
+    UOP_MULH      = 7'd25,
+    UOP_MULHSU    = 7'd26,
+    UOP_MULHU     = 7'd27,
+    UOP_MULW      = 7'd28,
+    UOP_DIV       = 7'd29,
+    UOP_DIVU      = 7'd30,
+    UOP_REM       = 7'd31,
+    UOP_REMU      = 7'd32,
+    UOP_DIVW      = 7'd33,
+    UOP_DIVUW     = 7'd34,
+    UOP_REMW      = 7'd35,
+    UOP_REMUW     = 7'd36,
+    UOP_LB        = 7'd37,
+    UOP_LH        = 7'd38,
+    UOP_LW        = 7'd39,
+    UOP_LD        = 7'd40,
+    UOP_LBU       = 7'd41,
+    UOP_LHU       = 7'd42,
+    UOP_LWU       = 7'd43,
+    UOP_SB        = 7'd44,
+    UOP_SH        = 7'd45,
+    UOP_SW        = 7'd46,
+    UOP_SD        = 7'd47,
+    UOP_STD       = 7'd48,
+    // FP loads write the FP file; FSW and FSD are SW and SD with an FP store-data source
+    UOP_FLW       = 7'd49,
+    UOP_FLD       = 7'd50,
+    // FP ops, format in the payload: S or D; for FCVT_F_F the destination's
+    UOP_FMADD     = 7'd64,
+    UOP_FMSUB     = 7'd65,
+    UOP_FNMSUB    = 7'd66,
+    UOP_FNMADD    = 7'd67,
+    UOP_FADD      = 7'd68,
+    UOP_FSUB      = 7'd69,
+    UOP_FMUL      = 7'd70,
+    UOP_FDIV      = 7'd71,
+    UOP_FSQRT     = 7'd72,
+    UOP_FSGNJ     = 7'd73,
+    UOP_FSGNJN    = 7'd74,
+    UOP_FSGNJX    = 7'd75,
+    UOP_FMIN      = 7'd76,
+    UOP_FMAX      = 7'd77,
+    UOP_FEQ       = 7'd78,  // integer destination
+    UOP_FLT       = 7'd79,  // integer destination
+    UOP_FLE       = 7'd80,  // integer destination
+    UOP_FCLASS    = 7'd81,  // integer destination
+    UOP_FMV_X_F   = 7'd82,  // FMV.X.W, FMV.X.D: integer destination
+    UOP_FMV_F_X   = 7'd83,  // FMV.W.X, FMV.D.X: integer source
+    UOP_FCVT_W_F  = 7'd84,  // FP to integer, integer destination
+    UOP_FCVT_WU_F = 7'd85,
+    UOP_FCVT_L_F  = 7'd86,
+    UOP_FCVT_LU_F = 7'd87,
+    UOP_FCVT_F_W  = 7'd88,  // integer to FP, integer source
+    UOP_FCVT_F_WU = 7'd89,
+    UOP_FCVT_F_L  = 7'd90,
+    UOP_FCVT_F_LU = 7'd91,
+    UOP_FCVT_F_F  = 7'd92   // S to D or D to S
   } uop_e;
 
   // Which partition class takes an op
-  typedef enum logic [1:0] {
-    CLASS_ALU = 2'd0,
-    CLASS_MDU = 2'd1,
-    CLASS_AGU = 2'd2,
-    CLASS_STD = 2'd3
+  typedef enum logic [2:0] {
+    CLASS_ALU = 3'd0,
+    CLASS_MDU = 3'd1,
+    CLASS_AGU = 3'd2,
+    CLASS_STD = 3'd3,
+    CLASS_FP  = 3'd4
   } op_class_e;
+
+  // FP format and rounding mode. Rename resolves the dynamic mode, so the
+  // cluster never sees DYN or a reserved encoding.
+  typedef enum logic {
+    FMT_S = 1'b0,
+    FMT_D = 1'b1
+  } fp_fmt_e;
+
+  typedef enum logic [2:0] {
+    RM_RNE = 3'd0,
+    RM_RTZ = 3'd1,
+    RM_RDN = 3'd2,
+    RM_RUP = 3'd3,
+    RM_RMM = 3'd4
+  } fp_rm_e;
+
+  // Exception flags in the order of fflags: NV, DZ, OF, UF, NX
+  typedef logic [4:0] fflags_t;
+  localparam int FFLAG_NV = 4;
+  localparam int FFLAG_DZ = 3;
+  localparam int FFLAG_OF = 2;
+  localparam int FFLAG_UF = 1;
+  localparam int FFLAG_NX = 0;
 
   // Memory access size
   typedef enum logic [1:0] {
@@ -244,8 +340,8 @@ package rn_pkg;
   // Select-side op kind bits kept in the CAM entry
   typedef struct packed {
     logic is_load;  // AGU: load, else store address
-    logic is_mul;   // MDU: multiply
-    logic is_div;   // MDU: divide
+    logic is_mul;   // MDU: multiply; FP: every pipelined op, which books a write slot
+    logic is_div;   // MDU: divide; FP: divide or square root
     logic is_pc;    // ALU0/1: reads the PC (branch, JAL, JALR, AUIPC)
   } op_kind_t;
 
@@ -257,7 +353,10 @@ package rn_pkg;
     logic [IMM_W-1:0] imm;  // sign-extended, already shifted for LUI and AUIPC
     preg_t src1_tag;  // zero when unused
     preg_t src2_tag;  // zero when unused
+    preg_t src3_tag;  // FMA addend; zero when unused, and on at most two ops of a group
     preg_t dest_tag;  // zero when no destination
+    fp_fmt_e fmt;  // FP ops
+    fp_rm_e rm;  // FP ops, resolved
     rob_idx_t rob_idx;
     logic part;  // store data half of a store
     br_mask_t br_mask;  // older unresolved branches
@@ -279,6 +378,7 @@ package rn_pkg;
   typedef struct packed {
     src_state_t src1;
     src_state_t src2;
+    src_state_t src3;  // FP partition only, ready with tag zero elsewhere
     preg_t dest_tag;
     rob_idx_t rob_idx;
     logic part;
@@ -300,6 +400,8 @@ package rn_pkg;
     logic [IMM_W-1:0] imm;
     logic br_owner;
     br_tag_t br_tag;
+    fp_fmt_e fmt;
+    fp_rm_e rm;
   } payload_t;
 
   localparam int PAYLOAD_W = $bits(payload_t);
@@ -316,6 +418,7 @@ package rn_pkg;
     ent_idx_t idx;
     preg_t src1_tag;
     preg_t src2_tag;
+    preg_t src3_tag;  // FP partition only
     preg_t dest_tag;
     rob_idx_t rob_idx;
     logic part;
@@ -323,18 +426,18 @@ package rn_pkg;
     shadow_t shadow;  // entry shadow plus the read epoch of a plain ALU op
     op_kind_t kind;
     logic fix;  // corrected path, RC stage between RR and EX
-    logic [1:0] src_fix;  // per source, the flip that sent it there, already counted
-    logic [1:0] src_spec;  // per source, woken under a shadow not yet resolved
-    logic [1:0] src_scrubbed_once;  // per source, a scrub notice has acted on it
+    logic [MAX_SRC-1:0] src_fix;  // per source, the flip that sent it there, already counted
+    logic [MAX_SRC-1:0] src_spec;  // per source, woken under a shadow not yet resolved
+    logic [MAX_SRC-1:0] src_scrubbed_once;  // per source, a scrub notice has acted on it
     thread_t thread;
-    logic mul_fix_kept;  // corrected multiply
+    logic mul_fix_kept;  // corrected multiply or corrected pipelined FP op
   } sel_t;
 
   // Port conditions that gate select
   typedef struct packed {
-    logic mul_open;      // MDU: R1 slot of a multiply selected now is free
-    logic mul_fix_open;  // MDU: R1 slot of a corrected multiply selected now can be taken
-    logic div_open;      // MDU: divider can take a divide
+    logic mul_open;      // MDU, FP: R1 slot of a multiply or pipelined FP op selected now is free
+    logic mul_fix_open;  // MDU, FP: R1 slot of such an op on the corrected path can be taken
+    logic div_open;      // MDU, FP: the port's divider can take a divide
     logic load_open;     // AGU: tracker budget and no pending fill
     logic any_open;      // every other op
   } port_open_t;
@@ -348,7 +451,7 @@ package rn_pkg;
   typedef struct packed {
     logic valid;
     ent_idx_t idx;
-    logic [1:0] fix;  // per source, reissue on the corrected path
+    logic [MAX_SRC-1:0] fix;  // per source, reissue on the corrected path
   } ent_revert_t;
 
   // Entry whose squashed check sets fix bits in this cycle, kept out of select
@@ -410,6 +513,7 @@ package rn_pkg;
     logic mcheck;  // uncorrectable error, precise machine-check flush at the head
     preg_t dest_tag;
     xdata_t data;  // result, store address or store data
+    fflags_t fflags;  // FP exception flags, zero on every other completion
     thread_t thread;  // selects the ROB
   } cmp_t;
 
@@ -464,6 +568,7 @@ package rn_pkg;
     br_mask_t br_mask;
     mem_size_e size;
     logic is_unsigned;
+    logic fp_single;  // FLW: the LSU returns the word NaN-boxed
     xdata_t addr;
     thread_t thread;
   } lsu_req_t;
@@ -518,9 +623,9 @@ package rn_pkg;
     preg_t tag;  // register of the logged ECC error, source 1 when both have one, zero for parity
     ecc_t syndrome;
     rob_idx_t rob_idx;
-    logic [1:0] single_valid;  // per source, a single-bit error to count and scrub
-    preg_t [1:0] single_tag;
-    ecc_t [1:0] single_syndrome;
+    logic [MAX_SRC-1:0] single_valid;  // per source, a single-bit error to count and scrub
+    preg_t [MAX_SRC-1:0] single_tag;  // the class bit names the file
+    ecc_t [MAX_SRC-1:0] single_syndrome;
     thread_t thread;  // zero for a scrub
   } err_event_t;
 
@@ -559,10 +664,28 @@ package rn_pkg;
   localparam int MUL_SLOT_OFS = 6;  // R1 of a multiply selected now
   localparam int MUL_FIX_SLOT_OFS = 7;  // R1 of a corrected multiply selected now
 
+  // FP port write slots: the same table shape, offset from the FMA's stages
+  localparam int FP_SLOT_OFS = FP_EX_STAGES + 2;  // R1 of a pipelined FP op selected now
+  localparam int FP_FIX_SLOT_OFS = FP_SLOT_OFS + 1;  // on the corrected path
+  localparam int FP_BCAST_OFS = FP_SLOT_OFS - 3;  // broadcast cycle after select, EX2
+
   typedef struct packed {
     logic valid;
     logic [WBS_OFS_W-1:0] offset;
   } slot_claim_t;
+
+  // FP EXECUTE UNITS
+  // Op of an FP execute unit, decoded in RR so that EX1 starts from flops
+  typedef struct packed {
+    uop_e    uop;
+    fp_fmt_e fmt;
+    fp_rm_e  rm;
+  } fp_op_t;
+
+  typedef struct packed {
+    xdata_t  data;   // a single result NaN-boxed, an integer result sign-extended
+    fflags_t flags;
+  } fp_result_t;
 
   // Load tracker
   typedef struct packed {
@@ -577,13 +700,19 @@ package rn_pkg;
   } ld_resolve_t;
 
   // HELPERS
+  function automatic logic uop_is_fp(uop_e uop);
+    return uop inside {[UOP_FMADD : UOP_FCVT_F_F]};
+  endfunction
+
   function automatic op_class_e uop_class(uop_e uop);
+    if (uop_is_fp(uop)) return CLASS_FP;
     unique case (uop)
       UOP_MUL, UOP_MULH, UOP_MULHSU, UOP_MULHU, UOP_MULW,
       UOP_DIV, UOP_DIVU, UOP_REM, UOP_REMU,
       UOP_DIVW, UOP_DIVUW, UOP_REMW, UOP_REMUW:
       return CLASS_MDU;
-      UOP_LB, UOP_LH, UOP_LW, UOP_LD, UOP_LBU, UOP_LHU, UOP_LWU, UOP_SB, UOP_SH, UOP_SW, UOP_SD:
+      UOP_LB, UOP_LH, UOP_LW, UOP_LD, UOP_LBU, UOP_LHU, UOP_LWU, UOP_FLW, UOP_FLD,
+      UOP_SB, UOP_SH, UOP_SW, UOP_SD:
       return CLASS_AGU;
       UOP_STD: return CLASS_STD;
       default: return CLASS_ALU;
@@ -596,7 +725,7 @@ package rn_pkg;
   endfunction
 
   function automatic logic uop_is_load(uop_e uop);
-    return uop inside {UOP_LB, UOP_LH, UOP_LW, UOP_LD, UOP_LBU, UOP_LHU, UOP_LWU};
+    return uop inside {UOP_LB, UOP_LH, UOP_LW, UOP_LD, UOP_LBU, UOP_LHU, UOP_LWU, UOP_FLW, UOP_FLD};
   endfunction
 
   function automatic logic uop_is_div(uop_e uop);
@@ -606,6 +735,51 @@ package rn_pkg;
 
   function automatic logic uop_is_mul(uop_e uop);
     return uop inside {UOP_MUL, UOP_MULH, UOP_MULHSU, UOP_MULHU, UOP_MULW};
+  endfunction
+
+  // FP divide and square root take the FP port's iterative unit
+  function automatic logic uop_is_fp_long(uop_e uop);
+    return uop inside {UOP_FDIV, UOP_FSQRT};
+  endfunction
+
+  function automatic logic uop_is_fma(uop_e uop);
+    return uop inside {UOP_FMADD, UOP_FMSUB, UOP_FNMSUB, UOP_FNMADD};
+  endfunction
+
+  // FP ops that write an integer register
+  function automatic logic uop_fp_int_dest(uop_e uop);
+    return uop inside {UOP_FEQ, UOP_FLT, UOP_FLE, UOP_FCLASS, UOP_FMV_X_F, UOP_FCVT_W_F,
+                       UOP_FCVT_WU_F, UOP_FCVT_L_F, UOP_FCVT_LU_F};
+  endfunction
+
+  // FP ops whose first source is an integer register
+  function automatic logic uop_fp_int_src(uop_e uop);
+    return uop inside {UOP_FMV_F_X, UOP_FCVT_F_W, UOP_FCVT_F_WU, UOP_FCVT_F_L, UOP_FCVT_F_LU};
+  endfunction
+
+  // TAGS
+  function automatic logic tag_is_fp(preg_t tag);
+    return tag[PREG_W-1];
+  endfunction
+
+  function automatic preg_idx_t tag_idx(preg_t tag);
+    return tag[PREG_IDX_W-1:0];
+  endfunction
+
+  function automatic preg_t int_tag(preg_idx_t idx);
+    return {1'b0, idx};
+  endfunction
+
+  function automatic preg_t fp_tag(preg_idx_t idx);
+    return {1'b1, idx};
+  endfunction
+
+  // Row of a register in the status of both files: integer registers first
+  localparam int REG_ROW_W = $clog2(NUM_ALL_PREGS);
+  typedef logic [REG_ROW_W-1:0] reg_row_t;
+
+  function automatic reg_row_t reg_row(preg_t tag);
+    return tag_is_fp(tag) ? reg_row_t'(NUM_PREGS + int'(tag_idx(tag))) : reg_row_t'(tag_idx(tag));
   endfunction
 
   // A record dies when any of its branches is killed
@@ -655,6 +829,7 @@ package rn_pkg;
     if (part < NUM_ALU) return CLASS_ALU;
     if (part == PART_MDU) return CLASS_MDU;
     if (part == PART_STD) return CLASS_STD;
+    if (part == PART_FP) return CLASS_FP;
     return CLASS_AGU;
   endfunction
 
@@ -662,7 +837,12 @@ package rn_pkg;
     if (part < NUM_ALU) return ALU_ENTRIES;
     if (part == PART_MDU) return MDU_ENTRIES;
     if (part == PART_STD) return STD_ENTRIES;
+    if (part == PART_FP) return FP_ENTRIES;
     return AGU_ENTRIES;
+  endfunction
+
+  function automatic int part_sources(int part);
+    return (part == PART_FP) ? 3 : 2;
   endfunction
 
   // Flush copies of the entries, one per group of eight entries of a partition
@@ -683,7 +863,7 @@ package rn_pkg;
   // Further flush copies of the register status, so that each copy drives
   // about sixteen registers
   localparam int REG_FLUSH_GROUP = 16;
-  localparam int NUM_REG_FLUSH = (NUM_PREGS + REG_FLUSH_GROUP - 1) / REG_FLUSH_GROUP;
+  localparam int NUM_REG_FLUSH = (NUM_ALL_PREGS + REG_FLUSH_GROUP - 1) / REG_FLUSH_GROUP;
 
   // Largest reserve a partition grants: two reserves fit in it, and one thread
   // alone can still take a whole group into it
