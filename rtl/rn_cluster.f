@@ -37,3 +37,5 @@ rtl/rn_replay.sv
 rtl/rn_recover.sv
 rtl/rn_flush.sv
 rtl/rn_cluster.sv
+rtl/rn_fdiv_core.sv
+rtl/rn_fdiv.sv
