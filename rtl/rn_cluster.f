@@ -37,3 +37,10 @@ rtl/rn_replay.sv
 rtl/rn_recover.sv
 rtl/rn_flush.sv
 rtl/rn_cluster.sv
+rtl/rn_fma_pkg.sv
+rtl/rn_fma_unpack.sv
+rtl/rn_fma_tree.sv
+rtl/rn_fma_sum.sv
+rtl/rn_fma_norm.sv
+rtl/rn_fma_round.sv
+rtl/rn_fma.sv
