@@ -72,10 +72,15 @@ SYNTH_LIBS = $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib
 SYNTH_RUN = test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }; \
             $(SYNTHESIS) tools/synth.tcl $(TOP) rtl/build_$(1).f syn/constraints.sdc $(2) $(JOBS) $(SYNTH_LIBS)
 
+# One unit alone, as its own top, under its own constraints in syn/UNIT.sdc.
+SYNTH_UNIT_RUN = test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }; \
+                 $(SYNTHESIS) tools/synth.tcl $(1) rtl/build_$(2).f syn/$(1).sdc $(3) $(JOBS) $(SYNTH_LIBS)
+
 # The run must leave its netlist, every report section and all three figures.
+# A unit run names its top as the second argument.
 SYNTH_SECTIONS := SUMMARY "WORST SLACK BY UNIT" "WORST PATHS" "WORST PATHS BY UNIT" "CELL USAGE"
 
-SYNTH_CHECK = test -s $(1)/$(TOP).v || { echo "synth: no netlist in $(1)" >&2; exit 1; }; \
+SYNTH_CHECK = test -s $(1)/$(or $(2),$(TOP)).v || { echo "synth: no netlist in $(1)" >&2; exit 1; }; \
               for section in $(SYNTH_SECTIONS); do \
                 grep -qx "$$section" $(1)/report.txt || { echo "synth: no $$section in $(1)/report.txt" >&2; exit 1; }; \
               done; \
