@@ -15,7 +15,7 @@ SIM_TEMPLATES = --batch '$(SIM_BATCH)' --top-row '$(SIM_TOP_ROW)' --unit-row '$(
                 --top-build '$(SIM_TOP_BUILD)' --unit-build '$(SIM_UNIT_BUILD)' \
                 --top-start '$(SIM_TOP_START)' --unit-start '$(SIM_UNIT_START)'
 
-.PHONY: all check-tools lint lint-format test regress elab model mutants coverage formal synth pnr pnr-flow pnr-place clean
+.PHONY: all check-tools lint lint-format test regress elab model mutants coverage formal synth synth-unit pnr pnr-flow pnr-place clean
 
 all: lint elab test
 
@@ -81,6 +81,19 @@ synth:
 	@mkdir -p $(SYNTH_DIR)
 	$(call SYNTH_RUN,$(SYNTH_BUILD),$(SYNTH_DIR)) > $(SYNTH_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
 	$(call SYNTH_CHECK,$(SYNTH_DIR))
+
+# One unit alone at the cluster's clock, under its own port budgets in
+# syn/UNIT.sdc, for a latency that must be settled before the units around it.
+UNIT          ?=
+SYNTH_UNIT_DIR = $(OUT)/syn-$(UNIT)
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "error: name the unit, as in UNIT=rn_fma" >&2; exit 1; }
+	@test -f syn/$(UNIT).sdc || { echo "error: no syn/$(UNIT).sdc" >&2; exit 1; }
+	@rm -rf $(SYNTH_UNIT_DIR)
+	@mkdir -p $(SYNTH_UNIT_DIR)
+	$(call SYNTH_UNIT_RUN,$(UNIT),$(SYNTH_BUILD),$(SYNTH_UNIT_DIR)) > $(SYNTH_UNIT_DIR)/synth.log 2>&1 || { tail -n 20 $(SYNTH_UNIT_DIR)/synth.log; exit 1; }
+	$(call SYNTH_CHECK,$(SYNTH_UNIT_DIR),$(UNIT))
 
 # The layout takes PNR_BUILD, and PNR_SYNTH names an earlier synthesis folder
 # of that build to place instead of synthesizing again.
