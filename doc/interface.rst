@@ -1,8 +1,8 @@
 Renown-IQ cluster interface
 ===========================
 
-Renown-IQ takes renamed micro-ops from rename, holds them in eight scheduler
-partitions until their sources are ready, issues the oldest ready micro-op of
+Renown-IQ takes renamed micro-ops from rename, holds them in nine scheduler
+partitions (eight integer and one floating-point) until their sources are ready, issues the oldest ready micro-op of
 each partition on its port, reads its operands from the register file or the
 bypass, and executes it. Rename, the ROB, the front end and the load-store unit
 (LSU) sit outside the block. This note defines every port of ``rn_cluster``,
@@ -52,10 +52,23 @@ The configuration is chosen at compile time by one define.
      - 1
      - 2
      - 2
+   * - FP partition entries (``FP_ENTRIES``)
+     - 16
+     - 8
+     - 32
+     - 8
+   * - FP physical registers (``NUM_FP_PREGS``)
+     - 128
+     - 64
+     - 192
+     - 96
 
 Fixed in every configuration: dispatch width 6, branch mask 16 bits, ROB index
 8 bits, four read epochs, one MDU port, two AGU ports with their load write
-ports (LD0, LD1), and one store-data (STD) port.
+ports (LD0, LD1), one store-data (STD) port, and one FP port (FPU) with
+``FP_EX_STAGES`` (4) execute stages. Each register file holds at least 32
+registers per thread plus 32, and a build that does not is refused at
+elaboration.
 
 Clock and reset
 ---------------
@@ -64,10 +77,12 @@ There is one clock (``clk``) and one active-low asynchronous reset
 (``rst_n``), which the integrator must release synchronously to ``clk``.
 While ``rst_n`` is low every control flop takes its post-flush state: every
 partition entry is free, every register is ready with an empty shadow, and no
-port accepts a transfer. After release the register file is written with zero
-and valid check bits, one register per write port per cycle, which takes
-``PRF_INIT_CYCLES`` (``ceil(NUM_PREGS / (NUM_ALU + 3))``, 28 in the default
-build) cycles. Until that is done ``dsp_ren_ready`` and
+port accepts a transfer. After release both register files are written with
+zero and valid check bits, one register per write port per cycle, which takes
+``PRF_INIT_CYCLES`` (``ceil(NUM_PREGS / NUM_WR)``, 24 in the default build)
+cycles for the integer file and ``FP_PRF_INIT_CYCLES``
+(``ceil(NUM_FP_PREGS / 3)``, 43 in the default build) for the FP file. Until
+both are done ``dsp_ren_ready`` and
 ``cls_lsu_fill_ready`` stay low. The first cycle in which ``dsp_ren_ready`` is
 high accepts a group like any later cycle, and a consumer of any register
 (every register reads zero and is ready) can be dispatched in it.
@@ -191,12 +206,22 @@ one-thread build the field is ignored on inputs and driven zero on outputs.
 Micro-ops
 ---------
 
-A micro-op (``dsp_uop_t``) carries its operation (``uop_e``), up to two source
-tags, one destination tag, an immediate, its ROB index, and its branch mask.
+A micro-op (``dsp_uop_t``) carries its operation (``uop_e``), up to three source
+tags, one destination tag, an immediate, the format and rounding mode of an
+FP op, its ROB index, and its branch mask.
 
-* Physical register 0 reads as zero and is always ready. An unused source is
-  given as tag 0, and a micro-op with no destination has destination tag 0.
-  Register 0 is never a destination.
+* A register tag (``preg_t``) is a class bit above the register's index in
+  its file. Class 0 names the integer file and class 1 the FP file, so
+  integer register 5 and FP register 5 are different tags everywhere in the
+  cluster. Every source and destination tag carries the class of the
+  register the operation reads or writes, as listed below.
+* Integer physical register 0 (tag 0) reads as zero and is always ready. An
+  unused source is given as tag 0, and a micro-op with no destination has
+  destination tag 0. Integer register 0 is never a destination. FP register
+  0 (the tag with only the class bit set) is an ordinary register.
+* Only FP ops with three operands (``UOP_FMADD`` to ``UOP_FNMADD``) use
+  ``src3_tag``. Every other micro-op gives it as tag 0. ``fmt`` and ``rm``
+  are zero on every integer micro-op.
 * ``use_imm`` replaces the second operand with ``imm``, sign-extended from 32
   bits. LUI is ``UOP_ADD`` with source 1 at tag 0 and the shifted immediate.
   AUIPC adds the shifted immediate to its PC.
@@ -217,6 +242,93 @@ tags, one destination tag, an immediate, its ROB index, and its branch mask.
 * A micro-op that resolves a branch (any branch, JAL or JALR) has ``br_owner``
   set and its own tag in ``br_tag``. ``br_mask`` holds the tags of every older
   unresolved branch, never its own.
+* FP loads (``UOP_FLW``, ``UOP_FLD``) are loads with an FP destination. An FP
+  store is a store address (``UOP_SW`` or ``UOP_SD``) and a store-data
+  micro-op whose source is an FP register.
+
+Floating-point micro-ops
+------------------------
+
+FP ops follow the ratified F and D extensions of the RISC-V unprivileged
+specification, which apply IEEE 754-2008. ``fmt`` selects single (``FMT_S``)
+or double (``FMT_D``). ``rm`` is the rounding mode, already resolved by
+rename, so the cluster never sees the dynamic mode or a reserved encoding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``uop_e``
+     - Operation
+     - Sources
+     - Destination
+   * - ``UOP_FMADD``, ``UOP_FMSUB``, ``UOP_FNMSUB``, ``UOP_FNMADD``
+     - ``a*b+c``, ``a*b-c``, ``-(a*b)+c``, ``-(a*b)-c``, one rounding
+     - FP, FP, FP
+     - FP
+   * - ``UOP_FADD``, ``UOP_FSUB``, ``UOP_FMUL``
+     - ``a+b``, ``a-b``, ``a*b``
+     - FP, FP
+     - FP
+   * - ``UOP_FDIV``, ``UOP_FSQRT``
+     - ``a/b``, square root of ``a``
+     - FP (, FP)
+     - FP
+   * - ``UOP_FSGNJ``, ``UOP_FSGNJN``, ``UOP_FSGNJX``, ``UOP_FMIN``, ``UOP_FMAX``
+     - sign injection, minimum and maximum
+     - FP, FP
+     - FP
+   * - ``UOP_FEQ``, ``UOP_FLT``, ``UOP_FLE``
+     - compare, result 0 or 1
+     - FP, FP
+     - integer
+   * - ``UOP_FCLASS``
+     - class mask of ten bits
+     - FP
+     - integer
+   * - ``UOP_FMV_X_F``
+     - FMV.X.W (sign-extended from bit 31) or FMV.X.D, raw bits
+     - FP
+     - integer
+   * - ``UOP_FMV_F_X``
+     - FMV.W.X or FMV.D.X, raw bits
+     - integer
+     - FP
+   * - ``UOP_FCVT_W_F``, ``_WU_F``, ``_L_F``, ``_LU_F``
+     - FP to integer, ``fmt`` the source format
+     - FP
+     - integer
+   * - ``UOP_FCVT_F_W``, ``_F_WU``, ``_F_L``, ``_F_LU``
+     - integer to FP, ``fmt`` the destination format
+     - integer
+     - FP
+   * - ``UOP_FCVT_F_F``
+     - S to D or D to S, ``fmt`` the destination format
+     - FP
+     - FP
+
+* A single value is NaN-boxed in its 64-bit register: bits 63 to 32 are all
+  ones. A single operand that is not properly boxed reads as the canonical
+  NaN, and every single result is written boxed.
+* Every NaN result is the canonical NaN (``0x7fc00000`` boxed for S,
+  ``0x7ff8000000000000`` for D). Sign injection and moves copy bits and
+  never produce it.
+* Subnormal operands and results are handled in full, with no flush to zero.
+  Tininess is detected after rounding.
+* FMIN and FMAX order ``-0`` below ``+0``. With one NaN operand they return
+  the other operand, with two the canonical NaN. FEQ raises NV only for a
+  signaling NaN, FLT and FLE for any NaN.
+* A conversion to integer saturates. NaN and positive overflow give the
+  largest value of the destination type, negative overflow the smallest, and
+  each raises NV and not NX. The W forms write the 32-bit result
+  sign-extended.
+* FMUL has no addend, so an exact zero product keeps its sign in every
+  rounding mode.
+
+Each FP completion carries the five exception flags in ``cmp_t.fflags``
+(bit 4 to 0: NV, DZ, OF, UF, NX). The flags of every other completion are
+zero. A micro-op that is killed, flushed or squashed reports nothing, and a
+micro-op that completes with ``mcheck`` reports no flags. The ROB accrues the
+flags at retirement.
 
 Dispatch
 --------
@@ -257,6 +369,11 @@ turns the rule off. The occupancy counts behind the rule are those at the
 start of the cycle. In a partition of eight entries the reserve is two, so a
 group of six ALU ops, which puts three in each ALU partition, is not
 protected there.
+
+A group carries at most two micro-ops with a non-zero ``src3_tag``. Rename
+keeps this rule, and the cluster asserts it. FP ops go to the FP partition,
+which has its credit and reserve like every other partition. FP loads go to
+the AGU partitions and FP store data to the STD partition.
 
 Rename must apply the kill and clear masks it sees in cycle ``c`` to every group
 it offers from cycle ``c + 1``. The cluster applies the masks of the cycle in
@@ -320,11 +437,23 @@ fixed distance from it.
      - store data in ``S + 2``
      - ``S + 3``
      -
+   * - Pipelined FP op (every FP op but FDIV and FSQRT)
+     -
+     - ``S + 6``
+     - ``S + 7``
+   * - FDIV, FSQRT
+     -
+     - ``F + 1``, ``F >= S + 5``; at most ``S + 32`` for D and ``S + 18``
+       for S when the write slot is free
+     - ``F + 2``
 
 A dependent completes one cycle after its producer at the earliest, so a chain
 of dependent ALU ops completes one per cycle and the dependent of a load hit
 executes in ``A + 4``. A divide takes at least four divider cycles and ends
-when its write slot is free.
+when its write slot is free. Every pipelined FP op takes the FMA's latency,
+``FP_EX_STAGES`` execute cycles, so a chain of dependent FMAs executes one
+every four cycles. The FP divider follows the rules of the integer divider
+with the FP port's write slots.
 
 Completion
 ----------
@@ -359,6 +488,10 @@ exactly once, on the channel of its port.
      - ``CMP_STD``
      - Store data
      - Store data
+   * - FPU
+     - ``CMP_FPU``
+     - FP ops
+     - Result, integer or FP by the destination's class
 
 ``thread`` and ``rob_idx`` name the micro-op in its thread's ROB.
 ``dest_tag`` is the destination of the micro-op, and ``data`` is exactly what
@@ -422,8 +555,12 @@ Load-store unit
 
 Requests
   In the address cycle ``A`` an AGU port drives ``cls_lsu_req`` with the
-  thread, ROB index, destination, branch mask, size, signedness and address. The LSU takes
-  every request. A request is not made when the micro-op was cancelled or
+  thread, ROB index, destination, branch mask, size, signedness, the FP-single
+  flag and address. The LSU takes
+  every request. ``fp_single`` is set for ``UOP_FLW``, whose data the LSU
+  must return NaN-boxed (bits 63 to 32 all ones) in its hit outcome and its
+  fill. ``UOP_FLD`` returns the whole doubleword. The destination's class bit
+  says which register file the data is written to. A request is not made when the micro-op was cancelled or
   killed, when its base showed an uncorrectable error or its payload a parity
   error, or when its base showed a correctable error that was not yet
   corrected. In the last case the request is made again five cycles later
@@ -450,7 +587,9 @@ Replay
 
 Store data
   ``cls_lsu_std`` carries the thread, ROB index and data of a store-data micro-op in
-  ``S + 2``. Every store-data micro-op that is not killed or flushed sends its
+  ``S + 2``. The data is the 64-bit word of its source register in either
+  file, so a single FP store (SW with an FP source) sends the boxed word and
+  the LSU stores its low 32 bits. Every store-data micro-op that is not killed or flushed sends its
   data exactly once, and never sends data read with an uncorrected
   register-file error.
 
@@ -534,10 +673,14 @@ For the flushed thread a flush wins over a kill or a cancel in ``F`` and in
 Register-file errors
 --------------------
 
-The register file holds 64 data bits and 8 Hsiao check bits per register. A
-testbench may flip bits through the hierarchical path
-``u_prf.u_array.mem[tag]`` (bits 63 to 0 data, 71 to 64 check). Operands
-taken from the bypass are not checked.
+Each register file holds 64 data bits and 8 Hsiao check bits per register.
+The FP file is a second instance with its own scrub port and scrub queue. A
+testbench may flip bits through the hierarchical paths given in the
+microarchitecture notes (bits 63 to 0 data, 71 to 64 check). Operands
+taken from the bypass are not checked. Errors of both files follow the rules
+below, and the FP port follows the rules of the MDU port: a correctable
+error on any of its three sources or on its integer source squashes and
+reissues only that micro-op, which then corrects up to three words.
 
 * A single-bit error is corrected in line. The micro-op that saw it is
   reissued from its own entry and reads its operands through the correction,
@@ -615,7 +758,7 @@ taken from the bypass are not checked.
   whatever else happens meanwhile (other errors, kills, flushes).
 
 Every error is counted and the first is logged in the APB registers, by the
-rules of the register map. A micro-op that reissues on the corrected path
+rules of the register map, with the register file named. A micro-op that reissues on the corrected path
 after a correctable error does not count again the registers it was reissued
 for. A new correctable error that it finds on another register is counted,
 and that register is scrubbed, but it causes no further reissue, because the
@@ -696,6 +839,20 @@ Where requests meet
      - The fill's wakeup stands.
    * - Several completions in one cycle
      - Each on its own channel, order free.
+   * - An FP divide and a pipelined FP op on one write slot
+     - The pipelined op reserved its slot at select. The divider claims only
+       a slot that no op selected in the same cycle can take, holds its
+       result until then, and is never starved.
+   * - A corrected FP op selected after an FMA
+     - It takes the slot one cycle later than a plain op. The port selects
+       no plain pipelined op in the next cycle, whose slot it holds, and
+       may take back a slot the divider claimed beyond that window. Its
+       completion moves by five cycles.
+   * - FP and integer results of the FP port
+     - One result a cycle, on the write port of the destination's file.
+       The FP port's bus wakes consumers in every partition.
+   * - More than two micro-ops with a third source in one group
+     - Not allowed. Rename must split the group.
 
 Performance
 -----------
@@ -714,6 +871,19 @@ README.
   whatever the number of errors.
 * Entries killed by a mispredict are free to dispatch in the second cycle
   after the branch resolves.
+* A chain of 1,000 dependent FMAs executes one per FMA latency, with the
+  result as addend and as multiplicand.
+* Independent FMAs sustain at least 0.95 issues per cycle on the FP port
+  over 10,000 cycles.
+* An FMA whose three sources are woken by three different buses in one
+  cycle is selected in the next cycle.
+* An FMA that depends on an FP load hit executes four cycles after the
+  load's address cycle, and after a miss no more than one cycle after the
+  fill data reaches the bypass.
+* A corrected register-file error on any of the three sources delays the FMA
+  by at most five cycles.
+* Every FP result and flag matches the reference model bit for bit in every
+  rounding mode.
 
 APB registers
 -------------
