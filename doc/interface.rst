@@ -309,9 +309,11 @@ rename, so the cluster never sees the dynamic mode or a reserved encoding.
 * A single value is NaN-boxed in its 64-bit register: bits 63 to 32 are all
   ones. A single operand that is not properly boxed reads as the canonical
   NaN, and every single result is written boxed.
-* Every NaN result is the canonical NaN (``0x7fc00000`` boxed for S,
-  ``0x7ff8000000000000`` for D). Sign injection and moves copy bits and
-  never produce it.
+* Every NaN result of an arithmetic op or conversion is the canonical NaN
+  (``0x7fc00000`` boxed for S, ``0x7ff8000000000000`` for D). Sign
+  injection copies the sign and magnitude bits of its operands as read, so
+  an improperly boxed single reads as the canonical NaN there too. The moves
+  copy raw bits.
 * Subnormal operands and results are handled in full, with no flush to zero.
   Tininess is detected after rounding.
 * FMIN and FMAX order ``-0`` below ``+0``. With one NaN operand they return

@@ -61,3 +61,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_agu.sv" -match "*'rc_load'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_agu.sv" -match "*'ex_load'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_std.sv" -match "*'load_rc'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_std.sv" -match "*'load_ex'*"
+
+// rn_pkg: tag_idx drops the class bit of the tag by design.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_pkg.sv" -match "*'tag'*"
+
+// rn_fp_short, rn_fp_cvt: the bound checker uses the reset in disable iff,
+// which reads as a synchronous use.
+lint_off -rule SYNCASYNCNET -file "*rtl/rn_fp_short.sv" -match "*'rst_n'*"
+lint_off -rule SYNCASYNCNET -file "*rtl/rn_fp_cvt.sv" -match "*'rst_n'*"
