@@ -58,7 +58,7 @@ module rn_agu
 );
 
   localparam part_idx_t PortId = part_idx_t'(PART_AGU0 + AGU_ID);
-  localparam logic [1:0] FixBase = 2'b01;  // the base is source 1
+  localparam logic [MAX_SRC-1:0] FixBase = MAX_SRC'(1);  // the base is source 1
 
   // STAGE RECORDS
   // Branch mask and shadow close the issue record, where rn_port_stage finds them.
@@ -81,6 +81,7 @@ module rn_agu
     logic [IMM_W-1:0] imm;
     mem_size_e        size;
     logic             is_unsigned;
+    logic             fp_single;    // FLW, returned NaN-boxed
     logic             perr;
   } exec_rec_t;
 
@@ -112,7 +113,7 @@ module rn_agu
     unique case (uop)
       UOP_LB, UOP_LBU, UOP_SB: return MEM_BYTE;
       UOP_LH, UOP_LHU, UOP_SH: return MEM_HALF;
-      UOP_LW, UOP_LWU, UOP_SW: return MEM_WORD;
+      UOP_LW, UOP_LWU, UOP_SW, UOP_FLW: return MEM_WORD;
       default: return MEM_DOUBLE;
     endcase
   endfunction
@@ -175,6 +176,7 @@ module rn_agu
     rr_next.imm         = pld_agu_rd_data.imm;
     rr_next.size        = uop_size(pld_agu_rd_data.uop);
     rr_next.is_unsigned = pld_agu_rd_data.uop inside {UOP_LBU, UOP_LHU, UOP_LWU};
+    rr_next.fp_single   = pld_agu_rd_data.uop == UOP_FLW;
     rr_next.perr        = pld_agu_rd_perr;
   end
 
@@ -336,6 +338,7 @@ module rn_agu
     agu_lsu_req.br_mask     = ex_br_mask;
     agu_lsu_req.size        = ex_q.size;
     agu_lsu_req.is_unsigned = ex_q.is_unsigned;
+    agu_lsu_req.fp_single   = ex_q.fp_single;
     agu_lsu_req.addr        = ex_addr;
     agu_lsu_req.thread      = ex_issue_q.thread;
   end
@@ -489,21 +492,24 @@ module rn_agu
     agu_prt_revert[0] = load_revert;
     agu_prt_revert[1].valid = addr_live && addr_q.replay;
     agu_prt_revert[1].idx = addr_q.idx;
-    agu_prt_revert[1].fix = addr_scrub_drop ? 2'b00 : FixBase;
+    agu_prt_revert[1].fix = addr_scrub_drop ? '0 : FixBase;
   end
 
   // UNUSED INPUTS
   logic unused_inputs;
   assign unused_inputs = ^{
     prt_agu_sel.src2_tag,
-    prt_agu_sel.src_fix[1],
+    prt_agu_sel.src3_tag,
+    prt_agu_sel.src_fix[MAX_SRC-1:1],
     prt_agu_sel.kind.is_mul,
     prt_agu_sel.kind.is_div,
     prt_agu_sel.kind.is_pc,
     prt_agu_sel.mul_fix_kept,
     prt_agu_sel.src_spec,
-    prt_agu_sel.src_scrubbed_once[1],
+    prt_agu_sel.src_scrubbed_once[MAX_SRC-1:1],
     pld_agu_rd_data.use_imm,
+    pld_agu_rd_data.fmt,
+    pld_agu_rd_data.rm,
     pld_agu_rd_data.br_owner,
     pld_agu_rd_data.br_tag
   };

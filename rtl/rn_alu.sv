@@ -202,9 +202,9 @@ module rn_alu
           rob_idx: prt_alu_sel.rob_idx,
           part: prt_alu_sel.part,
           fix: prt_alu_sel.fix,
-          src_fix: prt_alu_sel.fix ? prt_alu_sel.src_fix : 2'b00,
-          src_spec: prt_alu_sel.src_spec,
-          src_scrubbed_once: prt_alu_sel.src_scrubbed_once,
+          src_fix: prt_alu_sel.fix ? prt_alu_sel.src_fix[1:0] : 2'b00,
+          src_spec: prt_alu_sel.src_spec[1:0],
+          src_scrubbed_once: prt_alu_sel.src_scrubbed_once[1:0],
           thread: thread_of(prt_alu_sel.thread),
           br_mask: prt_alu_sel.br_mask,
           shadow: prt_alu_sel.shadow
@@ -233,9 +233,10 @@ module rn_alu
       .stage_rec_q       (rr_q)
   );
 
-  // The multiply field of a grant is low on the ALU partitions.
+  // The multiply field and the third source of a grant are low on the ALU partitions.
   logic sel_unused;
-  assign sel_unused = prt_alu_sel.mul_fix_kept;
+  assign sel_unused = prt_alu_sel.mul_fix_kept ^ (^prt_alu_sel.src3_tag) ^ prt_alu_sel.src_fix[2] ^
+      prt_alu_sel.src_spec[2] ^ prt_alu_sel.src_scrubbed_once[2];
 
   // PC READ
   // A grant killed in its select cycle still asks, and its answer is not used.
@@ -629,17 +630,17 @@ module rn_alu
 
   // A parity event logs no register.
   always_comb begin
-    alu_all_err                 = '0;
-    alu_all_err.valid           = err_valid_q;
-    alu_all_err.kind            = err_q.kind;
-    alu_all_err.replay          = err_q.replay;
-    alu_all_err.part            = PortIdx;
-    alu_all_err.idx             = err_q.idx;
-    alu_all_err.rob_idx         = err_q.rob_idx;
-    alu_all_err.single_valid    = err_q.single_valid;
-    alu_all_err.single_tag      = err_q.src_tag;
-    alu_all_err.single_syndrome = err_q.syndrome;
-    alu_all_err.thread          = err_q.thread;
+    alu_all_err                      = '0;
+    alu_all_err.valid                = err_valid_q;
+    alu_all_err.kind                 = err_q.kind;
+    alu_all_err.replay               = err_q.replay;
+    alu_all_err.part                 = PortIdx;
+    alu_all_err.idx                  = err_q.idx;
+    alu_all_err.rob_idx              = err_q.rob_idx;
+    alu_all_err.single_valid[1:0]    = err_q.single_valid;
+    alu_all_err.single_tag[1:0]      = err_q.src_tag;
+    alu_all_err.single_syndrome[1:0] = err_q.syndrome;
+    alu_all_err.thread               = err_q.thread;
     if (err_q.kind != ERR_PARITY) begin
       alu_all_err.tag      = err_q.src_tag[err_q.log_src];
       alu_all_err.syndrome = err_q.syndrome[err_q.log_src];
@@ -673,6 +674,7 @@ module rn_alu
   assign alu_rob_cmp.mcheck = r1_q.mcheck;
   assign alu_rob_cmp.dest_tag = r1_ctl_q.dest_tag;
   assign alu_rob_cmp.data = r1_q.result;
+  assign alu_rob_cmp.fflags = '0;
   assign alu_rob_cmp.thread = r1_ctl_q.thread;
 
   assign alu_prt_release[0].valid = r1_complete;
@@ -693,7 +695,7 @@ module rn_alu
 
   assign alu_prt_revert[0].valid = r1_revert;
   assign alu_prt_revert[0].idx = r1_ctl_q.idx;
-  assign alu_prt_revert[0].fix = r1_revert_fix;
+  assign alu_prt_revert[0].fix = {1'b0, r1_revert_fix};
 
   // CHECK-ONLY RECORD IN R1
   // The hold keeps the entry out of this cycle's pick, so that it is not
@@ -705,6 +707,7 @@ module rn_alu
   for (genvar s = 0; s < 2; s++) begin : g_check_fix
     assign alu_prt_revert[1].fix[s] = r1_check_fix_q[s] && !r1_scrub_drop[s];
   end
+  assign alu_prt_revert[1].fix[2] = 1'b0;
 
   assign alu_prt_revert[1].valid = r1_check_q && !thread_flushed(
       rob_all_flush, r1_check_thread_q

@@ -1,45 +1,70 @@
 // Physical register file with SECDED, scrub engine and initialization.
 module rn_prf
   import rn_pkg::*;
-(
+#(
+    parameter bit FP_FILE   = 1'b0,       // class of the registers held here
+    parameter int NUM_REGS  = NUM_PREGS,
+    parameter int NUM_READ  = NUM_RD,
+    parameter int NUM_WRITE = NUM_WR
+) (
     input logic clk,
     input logic rst_n,
 
     input thread_vec_t rob_all_flush,
 
-    input  rd_req_t   [NUM_RD-1:0] port_prf_rd_req,
-    output xdata_t    [NUM_RD-1:0] prf_byp_rd_data,
-    output ecc_flag_t [NUM_RD-1:0] prf_port_ecc,
-    output ecc_t      [NUM_RD-1:0] prf_port_syndrome,
-    output xdata_t    [NUM_RD-1:0] prf_port_fixed_data,
+    input  rd_req_t   [NUM_READ-1:0] port_prf_rd_req,
+    output xdata_t    [NUM_READ-1:0] prf_byp_rd_data,
+    output ecc_flag_t [NUM_READ-1:0] prf_port_ecc,
+    output ecc_t      [NUM_READ-1:0] prf_port_syndrome,
+    output xdata_t    [NUM_READ-1:0] prf_port_fixed_data,
 
-    input wb_t [NUM_WR-1:0] port_prf_wr,
+    input wb_t [NUM_WRITE-1:0] port_prf_wr,
 
     input  scrub_req_t         rpl_prf_scrub_req,
     output logic               prf_rpl_scrub_ready,
     output scrub_done_t        prf_all_scrub_done,
     output scrub_notice_pair_t prf_all_scrub_notice,
 
+    input  logic prf_prf_init_done,  // the other file is cleared
     output logic prf_dsp_init_done
 );
 
-  localparam int NUM_ARRAY_WR = NUM_WR + 1;  // scrub port last
-  localparam int NUM_ARRAY_RD = NUM_RD + 1;  // scrub port last
-  localparam int SCRUB_PORT_WR = NUM_WR;
-  localparam int SCRUB_PORT_RD = NUM_RD;
-  localparam int INIT_BASE_W = PREG_W + 1;
+  localparam int NUM_ARRAY_WR = NUM_WRITE + 1;  // scrub port last
+  localparam int NUM_ARRAY_RD = NUM_READ + 1;  // scrub port last
+  localparam int SCRUB_PORT_WR = NUM_WRITE;
+  localparam int SCRUB_PORT_RD = NUM_READ;
+  localparam int ADDR_W = $clog2(NUM_REGS);
+  localparam int INIT_BASE_W = $clog2(NUM_REGS + NUM_WRITE) + 1;
   localparam int WR_SLICES = 3;
   localparam int WR_GROUP = 16;
   localparam int MEMBER_W = $clog2(WR_GROUP);
-  localparam int WR_GROUPS = (NUM_PREGS + WR_GROUP - 1) / WR_GROUP;
+  localparam int WR_GROUPS = (NUM_REGS + WR_GROUP - 1) / WR_GROUP;
 
   typedef logic [WORD_W-1:0] word_t;
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  if (NUM_REGS > (1 << PREG_IDX_W) || ADDR_W <= MEMBER_W) begin : g_size_check
+    $error("rn_prf: NUM_REGS must fit the register index and exceed one write group");
+  end
+
+  // Word of a tag in this file
+  function automatic addr_t word_of(preg_t tag);
+    preg_idx_t index;
+    index = tag_idx(tag);
+    return index[ADDR_W-1:0];
+  endfunction
+
+  // A tag of the other class never names a word here, and integer register 0
+  // is the hardwired zero.
+  function automatic logic reads_zero(preg_t tag);
+    return (tag_is_fp(tag) != FP_FILE) || (!FP_FILE && (tag == '0));
+  endfunction
 
   logic [NUM_ARRAY_WR-1:0] array_wr_live;  // late valid of each write
-  preg_t [NUM_ARRAY_WR-1:0] array_wr_addr;
+  addr_t [NUM_ARRAY_WR-1:0] array_wr_addr;
   word_t [NUM_ARRAY_WR-1:0] array_wr_data;
-  logic [NUM_ARRAY_WR-1:0][NUM_PREGS-1:0][WR_SLICES-1:0] array_wr_sel;
-  preg_t [NUM_ARRAY_RD-1:0] array_rd_addr;
+  logic [NUM_ARRAY_WR-1:0][NUM_REGS-1:0][WR_SLICES-1:0] array_wr_sel;
+  addr_t [NUM_ARRAY_RD-1:0] array_rd_addr;
   word_t [NUM_ARRAY_RD-1:0] array_rd_data;
 
   // INITIALIZATION
@@ -47,25 +72,25 @@ module rn_prf
   logic [INIT_BASE_W-1:0] init_base_q;  // first word cleared this cycle
   logic init_last;
 
-  assign init_last = (init_base_q + INIT_BASE_W'(NUM_WR)) >= INIT_BASE_W'(NUM_PREGS);
+  assign init_last = (init_base_q + INIT_BASE_W'(NUM_WRITE)) >= INIT_BASE_W'(NUM_REGS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_done_q <= 1'b0;
       init_base_q <= '0;
     end else if (!init_done_q) begin
-      init_base_q <= init_base_q + INIT_BASE_W'(NUM_WR);
+      init_base_q <= init_base_q + INIT_BASE_W'(NUM_WRITE);
       if (init_last) init_done_q <= 1'b1;
     end
   end
 
-  assign prf_dsp_init_done = init_done_q;
+  assign prf_dsp_init_done = init_done_q && prf_prf_init_done;
 
   // WRITE PORTS
-  xdata_t [NUM_WR-1:0] enc_data;
-  ecc_t   [NUM_WR-1:0] enc_check;
+  xdata_t [NUM_WRITE-1:0] enc_data;
+  ecc_t   [NUM_WRITE-1:0] enc_check;
 
-  for (genvar w = 0; w < NUM_WR; w++) begin : g_wr
+  for (genvar w = 0; w < NUM_WRITE; w++) begin : g_wr
     logic [INIT_BASE_W-1:0] init_addr;
 
     assign init_addr   = init_base_q + INIT_BASE_W'(w);
@@ -78,31 +103,31 @@ module rn_prf
 
     always_comb begin
       if (init_done_q) begin
-        array_wr_live[w] = port_prf_wr[w].valid && (port_prf_wr[w].tag != '0);
-        array_wr_addr[w] = port_prf_wr[w].tag;
+        array_wr_live[w] = port_prf_wr[w].valid && !reads_zero(port_prf_wr[w].tag);
+        array_wr_addr[w] = word_of(port_prf_wr[w].tag);
       end else begin
-        array_wr_live[w] = init_addr < INIT_BASE_W'(NUM_PREGS);
-        array_wr_addr[w] = init_addr[PREG_W-1:0];
+        array_wr_live[w] = init_addr < INIT_BASE_W'(NUM_REGS);
+        array_wr_addr[w] = init_addr[ADDR_W-1:0];
       end
       array_wr_data[w] = {enc_check[w], enc_data[w]};
     end
   end
 
   // READ PORTS
-  word_t         [NUM_RD-1:0] rd_word_ex;
-  logic          [NUM_RD-1:0] rd_valid_ex;
-  ecc_t          [NUM_RD-1:0] rd_check_fixed_unused;
-  scrub_notice_t              forward_notice;  // scrub write of this cycle, from flops
-  word_t                      forward_word;
+  word_t         [NUM_READ-1:0] rd_word_ex;
+  logic          [NUM_READ-1:0] rd_valid_ex;
+  ecc_t          [NUM_READ-1:0] rd_check_fixed_unused;
+  scrub_notice_t                forward_notice;  // scrub write of this cycle, from flops
+  word_t                        forward_word;
 
-  for (genvar r = 0; r < NUM_RD; r++) begin : g_rd
+  for (genvar r = 0; r < NUM_READ; r++) begin : g_rd
     logic rd_zero;
     logic err_single;
     logic err_double;
     logic rd_forward;
 
-    assign array_rd_addr[r] = port_prf_rd_req[r].tag;
-    assign rd_zero = (port_prf_rd_req[r].tag == '0);
+    assign array_rd_addr[r] = word_of(port_prf_rd_req[r].tag);
+    assign rd_zero = reads_zero(port_prf_rd_req[r].tag);
     assign rd_forward = forward_notice.valid && (port_prf_rd_req[r].tag == forward_notice.tag);
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -110,8 +135,9 @@ module rn_prf
       else rd_valid_ex[r] <= port_prf_rd_req[r].valid;
     end
 
-    // Register 0 is forced to zero so that flipped bits in its word stay invisible. A read of
-    // the register that the scrub writes in this cycle takes the scrub's word.
+    // Integer register 0 is forced to zero so that flipped bits in its word stay invisible, and
+    // so is a register of the other file. A read of the register that the scrub writes in this
+    // cycle takes the scrub's word.
     always_ff @(posedge clk) begin
       if (port_prf_rd_req[r].valid) begin
         rd_word_ex[r] <= rd_zero ? '0 : (rd_forward ? forward_word : array_rd_data[r]);
@@ -138,10 +164,10 @@ module rn_prf
   // enable of the scrub port comes from flops and the write-port compare alone. A normal
   // write to the register in any of the three cycles drops the scrub, because the register
   // may have been freed and given to a new producer meanwhile.
-  function automatic logic normal_write_hit(wb_t [NUM_WR-1:0] writes, preg_t tag);
+  function automatic logic normal_write_hit(wb_t [NUM_WRITE-1:0] writes, preg_t tag);
     logic hit;
     hit = 1'b0;
-    for (int w = 0; w < NUM_WR; w++) hit |= writes[w].valid && (writes[w].tag == tag);
+    for (int w = 0; w < NUM_WRITE; w++) hit |= writes[w].valid && (writes[w].tag == tag);
     return hit;
   endfunction
 
@@ -154,7 +180,7 @@ module rn_prf
 
   assign prf_rpl_scrub_ready = init_done_q && !all_flushed(rob_all_flush);
   assign scrub_accept_rd = rpl_prf_scrub_req.valid && prf_rpl_scrub_ready;
-  assign array_rd_addr[SCRUB_PORT_RD] = rpl_prf_scrub_req.tag;
+  assign array_rd_addr[SCRUB_PORT_RD] = word_of(rpl_prf_scrub_req.tag);
   assign scrub_hit_rd = normal_write_hit(port_prf_wr, rpl_prf_scrub_req.tag);
   assign scrub_forward_rd = forward_notice.valid && (rpl_prf_scrub_req.tag == forward_notice.tag);
 
@@ -179,7 +205,7 @@ module rn_prf
     if (scrub_accept_rd) begin
       scrub_tag_ck <= rpl_prf_scrub_req.tag;
       scrub_hit_ck <= scrub_hit_rd;
-      if (rpl_prf_scrub_req.tag == '0) scrub_word_ck <= '0;
+      if (reads_zero(rpl_prf_scrub_req.tag)) scrub_word_ck <= '0;
       else scrub_word_ck <= scrub_forward_rd ? forward_word : array_rd_data[SCRUB_PORT_RD];
     end
   end
@@ -225,7 +251,7 @@ module rn_prf
   assign scrub_write = scrub_valid_wr && !scrub_dropped && scrub_single_wr;
 
   assign array_wr_live[SCRUB_PORT_WR] = scrub_write;
-  assign array_wr_addr[SCRUB_PORT_WR] = scrub_tag_wr;
+  assign array_wr_addr[SCRUB_PORT_WR] = word_of(scrub_tag_wr);
   assign array_wr_data[SCRUB_PORT_WR] = scrub_word_wr;
 
   // SCRUB NOTICE AND FORWARD
@@ -268,7 +294,7 @@ module rn_prf
 
     always_comb begin
       for (int g = 0; g < WR_GROUPS; g++) begin
-        group_hit[g] = array_wr_addr[p][PREG_W-1:MEMBER_W] == (PREG_W - MEMBER_W)'(g);
+        group_hit[g] = array_wr_addr[p][ADDR_W-1:MEMBER_W] == (ADDR_W - MEMBER_W)'(g);
       end
       for (int m = 0; m < WR_GROUP; m++) begin
         member_hit[m] = array_wr_addr[p][MEMBER_W-1:0] == MEMBER_W'(m);
@@ -276,7 +302,7 @@ module rn_prf
       for (int g = 0; g < WR_GROUPS; g++) begin
         for (int s = 0; s < WR_SLICES; s++) group_sel[g][s] = array_wr_live[p] && group_hit[g];
       end
-      for (int r = 0; r < NUM_PREGS; r++) begin
+      for (int r = 0; r < NUM_REGS; r++) begin
         for (int s = 0; s < WR_SLICES; s++) begin
           array_wr_sel[p][r][s] = group_sel[r/WR_GROUP][s] && member_hit[r%WR_GROUP];
         end
@@ -286,7 +312,7 @@ module rn_prf
 
   // STORAGE
   rn_prf_array #(
-      .NUM_WORDS (NUM_PREGS),
+      .NUM_WORDS (NUM_REGS),
       .WIDTH     (WORD_W),
       .NUM_WRITE (NUM_ARRAY_WR),
       .NUM_READ  (NUM_ARRAY_RD),

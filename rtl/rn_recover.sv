@@ -10,6 +10,7 @@ module rn_recover
     input shadow_t                      rpl_all_cancel,
     input err_event_t  [ NUM_PARTS-1:0] port_rcv_err,
     input scrub_done_t                  prf_rcv_scrub_done,
+    input scrub_done_t                  fprf_rcv_scrub_done,
 
     output br_mask_t                      rcv_all_kill_mask,
     output br_mask_t                      rcv_all_clear_mask,
@@ -39,6 +40,8 @@ module rn_recover
   localparam logic [APB_ADDR_W-1:0] ADDR_LOG_CLEAR = 12'h018;
   localparam logic [APB_ADDR_W-1:0] ADDR_LOG_INFO = 12'h01c;
   localparam logic [APB_ADDR_W-1:0] ADDR_LOG_DATA = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_FP_CORR = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_FP_UNCORR = 12'h028;
 
   localparam logic [15:0] ID_BLOCK = 16'h524e;
   localparam logic [7:0] ID_MAJOR = 8'd1;
@@ -51,10 +54,11 @@ module rn_recover
   localparam int KIND_SCRUB = 3;
   localparam int STATUS_LOG_BIT = 8;
   localparam int CTRL_RESERVE_LSB = 8;
+  localparam int LOG_FP_BIT = 16;  // LOG_DATA: the register is an FP one
 
   localparam int CNT_W = 16;
-  localparam int NUM_EVENTS = NUM_PARTS + 1;  // every port, then the scrub engine
-  localparam int EVENT_CNT_W = $clog2(2 * NUM_EVENTS + 1);  // two single-bit registers an event
+  localparam int NUM_EVENTS = NUM_PARTS + 2;  // every port, then each file's scrub engine
+  localparam int EVENT_CNT_W = $clog2(MAX_SRC * NUM_EVENTS + 1);  // single-bit registers
 
   typedef logic [CNT_W-1:0] count_t;
 
@@ -136,7 +140,8 @@ module rn_recover
   // Only the fields used here are kept.
   typedef struct packed {
     err_kind_e kind;
-    logic [1:0] single_valid;
+    logic [MAX_SRC-1:0] single_valid;
+    logic [MAX_SRC-1:0] single_fp;  // file of each single-bit register
     part_idx_t part;
     ent_idx_t idx;
     preg_t tag;
@@ -155,12 +160,15 @@ module rn_recover
       event_in_valid[p]        = port_rcv_err[p].valid;
       event_in[p].kind         = port_rcv_err[p].kind;
       event_in[p].single_valid = port_rcv_err[p].single_valid;
-      event_in[p].part         = port_rcv_err[p].part;
-      event_in[p].idx          = port_rcv_err[p].idx;
-      event_in[p].tag          = port_rcv_err[p].tag;
-      event_in[p].syndrome     = port_rcv_err[p].syndrome;
-      event_in[p].rob_idx      = port_rcv_err[p].rob_idx;
-      event_in[p].thread       = thread_of(port_rcv_err[p].thread);
+      for (int s = 0; s < MAX_SRC; s++) begin
+        event_in[p].single_fp[s] = tag_is_fp(port_rcv_err[p].single_tag[s]);
+      end
+      event_in[p].part     = port_rcv_err[p].part;
+      event_in[p].idx      = port_rcv_err[p].idx;
+      event_in[p].tag      = port_rcv_err[p].tag;
+      event_in[p].syndrome = port_rcv_err[p].syndrome;
+      event_in[p].rob_idx  = port_rcv_err[p].rob_idx;
+      event_in[p].thread   = thread_of(port_rcv_err[p].thread);
     end
     event_in_valid[NUM_PARTS] = prf_rcv_scrub_done.valid &&
         (prf_rcv_scrub_done.result == SCRUB_DOUBLE);
@@ -168,6 +176,12 @@ module rn_recover
     event_in[NUM_PARTS].kind = ERR_SCRUB_DOUBLE;
     event_in[NUM_PARTS].tag = prf_rcv_scrub_done.tag;
     event_in[NUM_PARTS].syndrome = prf_rcv_scrub_done.syndrome;
+    event_in_valid[NUM_PARTS+1] = fprf_rcv_scrub_done.valid &&
+        (fprf_rcv_scrub_done.result == SCRUB_DOUBLE);
+    event_in[NUM_PARTS+1] = '0;
+    event_in[NUM_PARTS+1].kind = ERR_SCRUB_DOUBLE;
+    event_in[NUM_PARTS+1].tag = fprf_rcv_scrub_done.tag;
+    event_in[NUM_PARTS+1].syndrome = fprf_rcv_scrub_done.syndrome;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -182,13 +196,23 @@ module rn_recover
   end
 
   // COUNTS
-  logic [   NUM_KINDS-1:0][NUM_EVENTS-1:0] kind_hits;
-  logic [2*NUM_EVENTS-1:0]                 single_hits;
-  logic [   NUM_KINDS-1:0]                 kind_seen;
-  logic                                    single_seen;
-  logic [ EVENT_CNT_W-1:0]                 count_single;
-  logic [ EVENT_CNT_W-1:0]                 count_uncorr;
-  logic [ EVENT_CNT_W-1:0]                 count_parity;
+  // Register-file errors count by file: the class bit of the register names it.
+  // An uncorrectable event counts in the file of its logged register.
+  logic [NUM_KINDS-1:0][NUM_EVENTS-1:0] kind_hits;
+  logic [NUM_EVENTS-1:0] uncorr_fp;
+  logic [MAX_SRC*NUM_EVENTS-1:0] single_hits;
+  logic [MAX_SRC*NUM_EVENTS-1:0] single_fp_hits;
+  logic [NUM_KINDS-1:0] kind_seen;
+  logic single_seen;
+  logic single_int_seen;
+  logic single_fp_seen;
+  logic uncorr_int_seen;
+  logic uncorr_fp_seen;
+  logic [EVENT_CNT_W-1:0] count_single;
+  logic [EVENT_CNT_W-1:0] count_fp_single;
+  logic [EVENT_CNT_W-1:0] count_uncorr;
+  logic [EVENT_CNT_W-1:0] count_fp_uncorr;
+  logic [EVENT_CNT_W-1:0] count_parity;
 
   // A single-bit register counts whatever the kind of its event.
   always_comb begin
@@ -197,14 +221,24 @@ module rn_recover
       kind_hits[KIND_DOUBLE][e] = event_valid_q[e] && (event_q[e].kind == ERR_ECC_DOUBLE);
       kind_hits[KIND_PARITY][e] = event_valid_q[e] && (event_q[e].kind == ERR_PARITY);
       kind_hits[KIND_SCRUB][e]  = event_valid_q[e] && (event_q[e].kind == ERR_SCRUB_DOUBLE);
-      single_hits[2*e]          = event_valid_q[e] && event_q[e].single_valid[0];
-      single_hits[2*e+1]        = event_valid_q[e] && event_q[e].single_valid[1];
+      uncorr_fp[e]              = tag_is_fp(event_q[e].tag);
+      for (int s = 0; s < MAX_SRC; s++) begin
+        single_hits[MAX_SRC*e+s]    = event_valid_q[e] && event_q[e].single_valid[s];
+        single_fp_hits[MAX_SRC*e+s] = event_q[e].single_fp[s];
+      end
     end
     for (int k = 0; k < NUM_KINDS; k++) kind_seen[k] = |kind_hits[k];
     single_seen = |single_hits;
-    count_single = EVENT_CNT_W'($countones(single_hits));
-    count_uncorr = EVENT_CNT_W'($countones(kind_hits[KIND_DOUBLE])) +
-        EVENT_CNT_W'($countones(kind_hits[KIND_SCRUB]));
+    single_int_seen = |(single_hits & ~single_fp_hits);
+    single_fp_seen = |(single_hits & single_fp_hits);
+    uncorr_int_seen = |((kind_hits[KIND_DOUBLE] | kind_hits[KIND_SCRUB]) & ~uncorr_fp);
+    uncorr_fp_seen = |((kind_hits[KIND_DOUBLE] | kind_hits[KIND_SCRUB]) & uncorr_fp);
+    count_single = EVENT_CNT_W'($countones(single_hits & ~single_fp_hits));
+    count_fp_single = EVENT_CNT_W'($countones(single_hits & single_fp_hits));
+    count_uncorr = EVENT_CNT_W'($countones(kind_hits[KIND_DOUBLE] & ~uncorr_fp)) +
+        EVENT_CNT_W'($countones(kind_hits[KIND_SCRUB] & ~uncorr_fp));
+    count_fp_uncorr = EVENT_CNT_W'($countones(kind_hits[KIND_DOUBLE] & uncorr_fp)) +
+        EVENT_CNT_W'($countones(kind_hits[KIND_SCRUB] & uncorr_fp));
     count_parity = EVENT_CNT_W'($countones(kind_hits[KIND_PARITY]));
   end
 
@@ -248,7 +282,7 @@ module rn_recover
   always_comb begin
     unique case (apb_paddr)
       ADDR_ID, ADDR_CTRL, ADDR_STATUS, ADDR_CNT_CORR, ADDR_CNT_UNCORR, ADDR_CNT_PARITY,
-          ADDR_LOG_CLEAR, ADDR_LOG_INFO, ADDR_LOG_DATA:
+          ADDR_LOG_CLEAR, ADDR_LOG_INFO, ADDR_LOG_DATA, ADDR_CNT_FP_CORR, ADDR_CNT_FP_UNCORR:
       addr_mapped = 1'b1;
       default: addr_mapped = 1'b0;
     endcase
@@ -262,13 +296,17 @@ module rn_recover
   logic wr_cnt_uncorr;
   logic wr_cnt_parity;
   logic wr_log_clear;
+  logic wr_cnt_fp_corr;
+  logic wr_cnt_fp_uncorr;
 
-  assign wr_ctrl       = apb_write && (apb_paddr == ADDR_CTRL);
-  assign wr_status     = apb_write && (apb_paddr == ADDR_STATUS);
-  assign wr_cnt_corr   = apb_write && (apb_paddr == ADDR_CNT_CORR);
-  assign wr_cnt_uncorr = apb_write && (apb_paddr == ADDR_CNT_UNCORR);
-  assign wr_cnt_parity = apb_write && (apb_paddr == ADDR_CNT_PARITY);
-  assign wr_log_clear  = apb_write && (apb_paddr == ADDR_LOG_CLEAR);
+  assign wr_ctrl          = apb_write && (apb_paddr == ADDR_CTRL);
+  assign wr_status        = apb_write && (apb_paddr == ADDR_STATUS);
+  assign wr_cnt_corr      = apb_write && (apb_paddr == ADDR_CNT_CORR);
+  assign wr_cnt_uncorr    = apb_write && (apb_paddr == ADDR_CNT_UNCORR);
+  assign wr_cnt_parity    = apb_write && (apb_paddr == ADDR_CNT_PARITY);
+  assign wr_log_clear     = apb_write && (apb_paddr == ADDR_LOG_CLEAR);
+  assign wr_cnt_fp_corr   = apb_write && (apb_paddr == ADDR_CNT_FP_CORR);
+  assign wr_cnt_fp_uncorr = apb_write && (apb_paddr == ADDR_CNT_FP_UNCORR);
 
   // CONTROL
   logic     [NUM_KINDS-1:0] ctrl_irq_en_q;
@@ -322,18 +360,28 @@ module rn_recover
   count_t cnt_corr_q;
   count_t cnt_uncorr_q;
   count_t cnt_parity_q;
+  count_t cnt_fp_corr_q;
+  count_t cnt_fp_uncorr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cnt_corr_q   <= '0;
-      cnt_uncorr_q <= '0;
-      cnt_parity_q <= '0;
+      cnt_corr_q      <= '0;
+      cnt_uncorr_q    <= '0;
+      cnt_parity_q    <= '0;
+      cnt_fp_corr_q   <= '0;
+      cnt_fp_uncorr_q <= '0;
     end else begin
-      if (wr_cnt_corr || single_seen) begin
+      if (wr_cnt_corr || single_int_seen) begin
         cnt_corr_q <= count_next(cnt_corr_q, wr_cnt_corr, count_single);
       end
-      if (wr_cnt_uncorr || kind_seen[KIND_DOUBLE] || kind_seen[KIND_SCRUB]) begin
+      if (wr_cnt_uncorr || uncorr_int_seen) begin
         cnt_uncorr_q <= count_next(cnt_uncorr_q, wr_cnt_uncorr, count_uncorr);
+      end
+      if (wr_cnt_fp_corr || single_fp_seen) begin
+        cnt_fp_corr_q <= count_next(cnt_fp_corr_q, wr_cnt_fp_corr, count_fp_single);
+      end
+      if (wr_cnt_fp_uncorr || uncorr_fp_seen) begin
+        cnt_fp_uncorr_q <= count_next(cnt_fp_uncorr_q, wr_cnt_fp_uncorr, count_fp_uncorr);
       end
       if (wr_cnt_parity || kind_seen[KIND_PARITY]) begin
         cnt_parity_q <= count_next(cnt_parity_q, wr_cnt_parity, count_parity);
@@ -367,7 +415,7 @@ module rn_recover
   always_comb begin
     read_data = '0;
     unique case (apb_paddr)
-      ADDR_ID:         read_data = {ID_BLOCK, ID_MAJOR, ID_MINOR};
+      ADDR_ID:            read_data = {ID_BLOCK, ID_MAJOR, ID_MINOR};
       ADDR_CTRL: begin
         read_data[NUM_KINDS-1:0]               = ctrl_irq_en_q;
         read_data[CTRL_RESERVE_LSB+:RESERVE_W] = ctrl_reserve_q;
@@ -376,13 +424,15 @@ module rn_recover
         read_data[NUM_KINDS-1:0]  = status_q;
         read_data[STATUS_LOG_BIT] = log_valid_q;
       end
-      ADDR_CNT_CORR:   read_data[CNT_W-1:0] = cnt_corr_q;
-      ADDR_CNT_UNCORR: read_data[CNT_W-1:0] = cnt_uncorr_q;
-      ADDR_CNT_PARITY: read_data[CNT_W-1:0] = cnt_parity_q;
+      ADDR_CNT_CORR:      read_data[CNT_W-1:0] = cnt_corr_q;
+      ADDR_CNT_UNCORR:    read_data[CNT_W-1:0] = cnt_uncorr_q;
+      ADDR_CNT_PARITY:    read_data[CNT_W-1:0] = cnt_parity_q;
+      ADDR_CNT_FP_CORR:   read_data[CNT_W-1:0] = cnt_fp_corr_q;
+      ADDR_CNT_FP_UNCORR: read_data[CNT_W-1:0] = cnt_fp_uncorr_q;
       ADDR_LOG_INFO: begin
         if (log_valid_q) begin
           read_data[2:0]   = log_q.kind;
-          read_data[6:4]   = log_q.part;
+          read_data[7:4]   = log_q.part;
           read_data[12:8]  = log_q.idx;
           read_data[23:16] = log_q.rob_idx;
           read_data[24]    = log_q.thread;
@@ -391,11 +441,12 @@ module rn_recover
       end
       ADDR_LOG_DATA: begin
         if (log_valid_q) begin
-          read_data[PREG_W-1:0] = log_q.tag;
-          read_data[15:8]       = log_q.syndrome;
+          read_data[PREG_IDX_W-1:0] = tag_idx(log_q.tag);
+          read_data[15:8]           = log_q.syndrome;
+          read_data[LOG_FP_BIT]     = tag_is_fp(log_q.tag);
         end
       end
-      default:         read_data = '0;
+      default:            read_data = '0;
     endcase
   end
 

@@ -1,4 +1,4 @@
-// Load tracker, read epochs, cancel and confirm vectors, scrub requests.
+// Load tracker, read epochs, cancel and confirm vectors, scrub requests of both files.
 module rn_replay
   import rn_pkg::*;
 (
@@ -17,28 +17,17 @@ module rn_replay
     input  err_event_t [NUM_PARTS-1:0] port_rpl_err,
     output scrub_req_t                 rpl_prf_scrub_req,
     input  logic                       prf_rpl_scrub_ready,
+    output scrub_req_t                 rpl_fprf_scrub_req,
+    input  logic                       fprf_rpl_scrub_ready,
 
     output epoch_t  rpl_prt_epoch,
     output shadow_t rpl_all_cancel,
     output shadow_t rpl_all_confirm
 );
 
-  localparam int NUM_CAND = 2 * NUM_PARTS;
-  localparam int GroupSize = 16;
-  localparam int NumGroups = (NUM_PREGS + GroupSize - 1) / GroupSize;
+  localparam int NUM_CAND = MAX_SRC * NUM_PARTS;
 
   typedef logic [NUM_LD_TRACK-1:0] slot_vec_t;
-  typedef logic [NUM_PREGS-1:0] preg_vec_t;
-  typedef logic [NumGroups-1:0] group_t;
-  typedef logic [GroupSize-1:0] member_t;
-  typedef member_t [NumGroups-1:0] group_vec_t;
-
-  typedef struct packed {
-    logic      valid;
-    preg_vec_t first;
-    preg_vec_t later;  // every register above the first
-    preg_t     tag;
-  } pick_t;
 
   function automatic slot_vec_t lowest_slot(slot_vec_t slots);
     slot_vec_t pick;
@@ -61,67 +50,6 @@ module rn_replay
       end
     end
     return index;
-  endfunction
-
-  // Each bit is set when it or any bit below it is set.
-  function automatic group_t prefix_or_group(group_t bits);
-    group_t seen;
-    seen[0] = bits[0];
-    for (int g = 1; g < NumGroups; g++) seen[g] = seen[g-1] | bits[g];
-    return seen;
-  endfunction
-
-  function automatic member_t prefix_or_member(member_t bits);
-    member_t seen;
-    seen[0] = bits[0];
-    for (int m = 1; m < GroupSize; m++) seen[m] = seen[m-1] | bits[m];
-    return seen;
-  endfunction
-
-  // First pending register, by group and then by register inside the group
-  function automatic pick_t first_pending(group_vec_t pending);
-    pick_t   pick;
-    group_t  groups;
-    group_t  group_first;
-    group_t  group_later;
-    member_t members;
-    member_t member_first;
-    member_t member_later;
-
-    for (int g = 0; g < NumGroups; g++) groups[g] = |pending[g];
-    group_first = groups & ~(prefix_or_group(groups) << 1);
-    group_later = prefix_or_group(groups) & ~group_first;
-
-    members = '0;
-    for (int g = 0; g < NumGroups; g++) begin
-      if (group_first[g]) members = members | pending[g];
-    end
-    member_first = members & ~(prefix_or_member(members) << 1);
-    member_later = prefix_or_member(members) & ~member_first;
-
-    pick.valid = |groups;
-    pick.first = '0;
-    pick.later = '0;
-    pick.tag = '0;
-    for (int r = 0; r < NUM_PREGS; r++) begin
-      pick.first[r] = group_first[r/GroupSize] && member_first[r%GroupSize];
-      pick.later[r] = group_later[r/GroupSize] ||
-          (group_first[r/GroupSize] && member_later[r%GroupSize]);
-    end
-    for (int g = 0; g < NumGroups; g++) begin
-      if (group_first[g]) pick.tag = pick.tag | preg_t'(g * GroupSize);
-    end
-    for (int m = 0; m < GroupSize; m++) begin
-      if (member_first[m]) pick.tag = pick.tag | preg_t'(m);
-    end
-    return pick;
-  endfunction
-
-  function automatic preg_vec_t preg_bit(preg_t tag);
-    preg_vec_t bits;
-    bits = '0;
-    bits[tag] = 1'b1;
-    return bits;
   endfunction
 
   // SLOT ALLOCATION
@@ -346,133 +274,44 @@ module rn_replay
   assign rpl_all_confirm = {alu_replay ? epoch_t'(0) : epoch_due, slot_confirm_q};
 
   // SCRUB CANDIDATES
-  // Every source named with a single-bit error, whatever the kind of its event
-  logic      [NUM_CAND-1:0] cand_valid;
-  preg_t     [NUM_CAND-1:0] cand_tag;
-  preg_vec_t                found_bits;
+  // Every source named with a single-bit error, whatever the kind of its event. Each
+  // file's queue takes the registers of its own class.
+  logic  [NUM_CAND-1:0] cand_valid;
+  preg_t [NUM_CAND-1:0] cand_tag;
 
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      for (int s = 0; s < 2; s++) begin
-        cand_valid[2*p+s] = port_rpl_err[p].valid && port_rpl_err[p].single_valid[s] &&
-            (port_rpl_err[p].single_tag[s] != '0);
-        cand_tag[2*p+s] = port_rpl_err[p].single_tag[s];
+      for (int s = 0; s < MAX_SRC; s++) begin
+        cand_valid[MAX_SRC*p+s] = port_rpl_err[p].valid && port_rpl_err[p].single_valid[s];
+        cand_tag[MAX_SRC*p+s]   = port_rpl_err[p].single_tag[s];
       end
     end
   end
 
-  always_comb begin
-    found_bits = '0;
-    for (int k = 0; k < NUM_CAND; k++) begin
-      if (cand_valid[k]) found_bits = found_bits | preg_bit(cand_tag[k]);
-    end
-  end
+  rn_scrub_queue #(
+      .FP_FILE (1'b0),
+      .NUM_REGS(NUM_PREGS),
+      .NUM_CAND(NUM_CAND)
+  ) u_int_queue (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .err_que_valid      (cand_valid),
+      .err_que_tag        (cand_tag),
+      .que_prf_scrub_req  (rpl_prf_scrub_req),
+      .prf_que_scrub_ready(prf_rpl_scrub_ready)
+  );
 
-  // ROTATING PICK
-  // The first pending register above the last one sent, else the first one of all. A mask
-  // of the registers above the last one sent stands in for a pointer. Both picks run side
-  // by side in two levels of sixteen, and the choice between them comes last.
-  //
-  // The register in the request register is masked out of the pick and leaves the pending
-  // vector one cycle after it was picked, so the pick result only loads the request
-  // register and never feeds the pending vector in its own cycle.
-  preg_vec_t  pending_q;
-  preg_vec_t  above_q;
-  preg_vec_t  request_bit_q;  // one-hot copy of the request register
-  scrub_req_t scrub_q;
-
-  preg_vec_t  avail;
-  group_vec_t pending_above;
-  group_vec_t pending_all;
-  pick_t      pick_upper;
-  pick_t      pick_lower;
-  logic       pick_valid;
-  preg_vec_t  pick_bit;
-  preg_vec_t  above_next;
-  preg_t      pick_tag;
-
-  assign avail = pending_q & ~request_bit_q;
-
-  always_comb begin
-    pending_all   = '0;
-    pending_above = '0;
-    for (int r = 0; r < NUM_PREGS; r++) begin
-      pending_all[r/GroupSize][r%GroupSize]   = avail[r];
-      pending_above[r/GroupSize][r%GroupSize] = avail[r] && above_q[r];
-    end
-  end
-
-  assign pick_upper = first_pending(pending_above);
-  assign pick_lower = first_pending(pending_all);
-  assign pick_valid = pick_lower.valid;
-  assign pick_bit   = pick_upper.valid ? pick_upper.first : pick_lower.first;
-  assign above_next = pick_upper.valid ? pick_upper.later : pick_lower.later;
-  assign pick_tag   = pick_upper.valid ? pick_upper.tag : pick_lower.tag;
-
-  // DIRECT REQUEST
-  // A register found while nothing else waits goes straight into the request register, one
-  // cycle ahead of the queue. A reader held back behind the corrected issue in its partition
-  // then reads the register after the scrub has written it. Only a lone register takes this
-  // path, so the rotating order of a batch stays as it is, and the event reaches no pick.
-  logic      lone_valid;  // every candidate names the same register
-  preg_t     lone_tag;
-  logic      lone_held;
-  logic      direct;
-  preg_vec_t above_lone;
-
-  always_comb begin
-    lone_tag = '0;
-    for (int k = NUM_CAND - 1; k >= 0; k--) begin
-      if (cand_valid[k]) lone_tag = cand_tag[k];
-    end
-    lone_valid = |cand_valid;
-    for (int k = 0; k < NUM_CAND; k++) begin
-      if (cand_valid[k] && (cand_tag[k] != lone_tag)) lone_valid = 1'b0;
-    end
-  end
-
-  always_comb begin
-    for (int r = 0; r < NUM_PREGS; r++) above_lone[r] = PREG_W'(r) > lone_tag;
-  end
-
-  assign lone_held = scrub_q.valid && (scrub_q.tag == lone_tag);
-
-  // SCRUB REQUEST
-  // A register found again while it waits in the queue or the request register is not
-  // queued twice. The queue names array words, not speculative state, so a flush leaves it.
-  // A direct register also enters the queue and leaves it a cycle later, like a picked one.
-  logic      scrub_free;
-  logic      scrub_load;
-  preg_vec_t pending_next;
-
-  assign rpl_prf_scrub_req = scrub_q;
-  assign scrub_free        = !scrub_q.valid || prf_rpl_scrub_ready;
-  assign scrub_load        = scrub_free && pick_valid;
-  assign direct            = scrub_free && !pick_valid && lone_valid && !lone_held;
-  assign pending_next      = (pending_q | found_bits) & ~request_bit_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_q     <= '0;
-      above_q       <= '0;
-      request_bit_q <= '0;
-      scrub_q       <= '0;
-    end else begin
-      pending_q <= pending_next;
-      if (scrub_load) above_q <= above_next;
-      else if (direct) above_q <= above_lone;
-      if (scrub_free) begin
-        if (pick_valid) begin
-          request_bit_q <= pick_bit;
-          scrub_q.valid <= 1'b1;
-          scrub_q.tag   <= pick_tag;
-        end else begin
-          request_bit_q <= direct ? found_bits : '0;
-          scrub_q.valid <= direct;
-          scrub_q.tag   <= lone_tag;
-        end
-      end
-    end
-  end
+  rn_scrub_queue #(
+      .FP_FILE (1'b1),
+      .NUM_REGS(NUM_FP_PREGS),
+      .NUM_CAND(NUM_CAND)
+  ) u_fp_queue (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .err_que_valid      (cand_valid),
+      .err_que_tag        (cand_tag),
+      .que_prf_scrub_req  (rpl_fprf_scrub_req),
+      .prf_que_scrub_ready(fprf_rpl_scrub_ready)
+  );
 
 endmodule

@@ -17,12 +17,17 @@ module rn_std
     input  logic     pld_std_rd_perr,
 
     output rd_req_t            std_prf_rd_req,
+    output rd_req_t            std_fprf_rd_req,
     input  xdata_t             byp_std_operand,
     input  logic               byp_std_use_rf,
     input  ecc_flag_t          prf_std_ecc,
     input  ecc_t               prf_std_syndrome,
     input  xdata_t             prf_std_fixed_data,
     input  scrub_notice_pair_t prf_std_scrub_notice,
+    input  ecc_flag_t          fprf_std_ecc,
+    input  ecc_t               fprf_std_syndrome,
+    input  xdata_t             fprf_std_fixed_data,
+    input  scrub_notice_pair_t fprf_std_scrub_notice,
 
     output std_data_t std_lsu_data,
     output cmp_t      std_rob_cmp,
@@ -77,7 +82,7 @@ module rn_std
     xdata_t data;
   } std_result_t;
 
-  localparam logic [1:0] FixSrc1 = 2'b01;
+  localparam logic [MAX_SRC-1:0] FixSrc1 = MAX_SRC'(1);
 
   std_rec_t    rec_sc;
   logic        load_rr;
@@ -117,13 +122,14 @@ module rn_std
       };
 
   // Store data has one source and no destination, and keeps no check of a squashed read
-  logic [2*PREG_W+$bits(op_kind_t)+4:0] sel_unused;
+  logic [3*PREG_W+$bits(op_kind_t)+3*MAX_SRC-2:0] sel_unused;
   assign sel_unused = {
     prt_std_sel.src2_tag,
+    prt_std_sel.src3_tag,
     prt_std_sel.dest_tag,
     prt_std_sel.kind,
-    prt_std_sel.src_fix[1],
-    prt_std_sel.src_scrubbed_once[1],
+    prt_std_sel.src_fix[MAX_SRC-1:1],
+    prt_std_sel.src_scrubbed_once[MAX_SRC-1:1],
     prt_std_sel.src_spec,
     prt_std_sel.mul_fix_kept
   };
@@ -152,9 +158,19 @@ module rn_std
   );
 
   // RR READS
-  assign std_pld_rd_idx       = rec_rr_q.idx;
-  assign std_prf_rd_req.valid = valid_rr_q;
-  assign std_prf_rd_req.tag   = rec_rr_q.src_tag;
+  // The source is read from the file its class names, and the flags of the
+  // next cycle are taken from that file.
+  logic rd_fp_q;
+
+  assign std_pld_rd_idx        = rec_rr_q.idx;
+  assign std_prf_rd_req.valid  = valid_rr_q && !tag_is_fp(rec_rr_q.src_tag);
+  assign std_prf_rd_req.tag    = rec_rr_q.src_tag;
+  assign std_fprf_rd_req.valid = valid_rr_q && tag_is_fp(rec_rr_q.src_tag);
+  assign std_fprf_rd_req.tag   = rec_rr_q.src_tag;
+
+  always_ff @(posedge clk) begin
+    rd_fp_q <= tag_is_fp(rec_rr_q.src_tag);
+  end
 
   // Only the parity of the payload matters here
   payload_t payload_unused;
@@ -252,14 +268,22 @@ module rn_std
       .stage_rec_q       (rec_r1_q)
   );
 
-  assign rf_single_ex = byp_std_use_rf && prf_std_ecc.single_bit;
-  assign rf_double_ex = byp_std_use_rf && prf_std_ecc.double_bit;
+  ecc_flag_t rf_ecc;
+  ecc_t      rf_syndrome;
+  xdata_t    rf_fixed_data;
+
+  assign rf_ecc        = rd_fp_q ? fprf_std_ecc : prf_std_ecc;
+  assign rf_syndrome   = rd_fp_q ? fprf_std_syndrome : prf_std_syndrome;
+  assign rf_fixed_data = rd_fp_q ? fprf_std_fixed_data : prf_std_fixed_data;
+
+  assign rf_single_ex  = byp_std_use_rf && rf_ecc.single_bit;
+  assign rf_double_ex  = byp_std_use_rf && rf_ecc.double_bit;
 
   always_comb begin
     fixed_rc.ecc_single = rf_single_ex;
     fixed_rc.ecc_double = rf_double_ex;
-    fixed_rc.syndrome   = prf_std_syndrome;
-    fixed_rc.data       = byp_std_use_rf ? prf_std_fixed_data : byp_std_operand;
+    fixed_rc.syndrome   = rf_syndrome;
+    fixed_rc.data       = byp_std_use_rf ? rf_fixed_data : byp_std_operand;
   end
 
   // A corrected op sends the word registered in RC and does not replay on a
@@ -267,7 +291,7 @@ module rn_std
   assign single_ex   = !rec_ex_q.fix && rf_single_ex;
   assign double_ex   = rec_ex_q.fix ? fixed_ex_q.ecc_double : rf_double_ex;
   assign named_ex    = rec_ex_q.fix ? fixed_ex_q.ecc_single && !rec_ex_q.src_fix : rf_single_ex;
-  assign syndrome_ex = rec_ex_q.fix ? fixed_ex_q.syndrome : prf_std_syndrome;
+  assign syndrome_ex = rec_ex_q.fix ? fixed_ex_q.syndrome : rf_syndrome;
   assign data_ex     = rec_ex_q.fix ? fixed_ex_q.data : byp_std_operand;
 
   always_comb begin
@@ -319,6 +343,7 @@ module rn_std
     std_rob_cmp.mcheck   = mcheck_r1;
     std_rob_cmp.dest_tag = '0;
     std_rob_cmp.data     = mcheck_r1 ? '0 : res_r1_q.data;
+    std_rob_cmp.fflags   = '0;
     std_rob_cmp.thread   = rec_r1_q.thread;
   end
 
@@ -327,9 +352,12 @@ module rn_std
   // spent keeps its fix bit, because a bit that flips back would bring the op here again.
   logic scrub_drop_r1;
 
-  assign scrub_drop_r1 = !rec_r1_q.src_scrubbed_once && scrub_wrote(
+  // Notice tags carry their class, so each file's notice matches only its own registers.
+  assign scrub_drop_r1 = !rec_r1_q.src_scrubbed_once && (scrub_wrote(
       prf_std_scrub_notice, rec_r1_q.src_tag
-  );
+  ) || scrub_wrote(
+      fprf_std_scrub_notice, rec_r1_q.src_tag
+  ));
 
   always_comb begin
     std_prt_release = '0;
@@ -339,7 +367,7 @@ module rn_std
     std_prt_revert = '0;
     std_prt_revert[0].valid = live_r1 && replay_r1;
     std_prt_revert[0].idx = rec_r1_q.idx;
-    std_prt_revert[0].fix = scrub_drop_r1 ? 2'b00 : FixSrc1;
+    std_prt_revert[0].fix = scrub_drop_r1 ? '0 : FixSrc1;
   end
 
   // ERROR EVENT

@@ -1,32 +1,36 @@
 // Assertions on the register file and its scrub engine.
 module rn_prf_chk
   import rn_pkg::*;
-(
+#(
+    parameter bit FP_FILE   = 1'b0,
+    parameter int NUM_READ  = NUM_RD,
+    parameter int NUM_WRITE = NUM_WR
+) (
     input logic clk,
     input logic rst_n,
 
-    input thread_vec_t              rob_all_flush,
-    input wb_t         [NUM_WR-1:0] port_prf_wr,
-    input scrub_req_t               rpl_prf_scrub_req,
-    input logic                     prf_rpl_scrub_ready,
-    input scrub_done_t              prf_all_scrub_done,
-    input logic                     prf_dsp_init_done,
-    input logic                     scrub_write,
+    input thread_vec_t                 rob_all_flush,
+    input wb_t         [NUM_WRITE-1:0] port_prf_wr,
+    input scrub_req_t                  rpl_prf_scrub_req,
+    input logic                        prf_rpl_scrub_ready,
+    input scrub_done_t                 prf_all_scrub_done,
+    input logic                        prf_dsp_init_done,
+    input logic                        scrub_write,
 
-    input rd_req_t            [NUM_RD-1:0] port_prf_rd_req,
-    input xdata_t             [NUM_RD-1:0] prf_byp_rd_data,
-    input ecc_flag_t          [NUM_RD-1:0] prf_port_ecc,
-    input scrub_notice_pair_t              prf_all_scrub_notice,
-    input logic               [WORD_W-1:0] scrub_word_wr
+    input rd_req_t            [NUM_READ-1:0] port_prf_rd_req,
+    input xdata_t             [NUM_READ-1:0] prf_byp_rd_data,
+    input ecc_flag_t          [NUM_READ-1:0] prf_port_ecc,
+    input scrub_notice_pair_t                prf_all_scrub_notice,
+    input logic               [  WORD_W-1:0] scrub_word_wr
 );
 
   logic scrub_accept;
   assign scrub_accept = rpl_prf_scrub_req.valid && prf_rpl_scrub_ready;
 
-  function automatic logic normal_write_hit(wb_t [NUM_WR-1:0] writes, preg_t tag);
+  function automatic logic normal_write_hit(wb_t [NUM_WRITE-1:0] writes, preg_t tag);
     logic hit;
     hit = 1'b0;
-    for (int w = 0; w < NUM_WR; w++) hit |= writes[w].valid && (writes[w].tag == tag);
+    for (int w = 0; w < NUM_WRITE; w++) hit |= writes[w].valid && (writes[w].tag == tag);
     return hit;
   endfunction
 
@@ -98,12 +102,14 @@ module rn_prf_chk
 
   // A read of the register that the scrub writes in the same cycle returns the scrub's
   // corrected word, with no error flagged
-  for (genvar r = 0; r < NUM_RD; r++) begin : g_forward
+  for (genvar r = 0; r < NUM_READ; r++) begin : g_forward
     a_forward_word :
     assert property (@(posedge clk) disable iff (!rst_n)
       port_prf_rd_req[r].valid && port_prf_rd_req[r].tag != '0 &&
-        prf_all_scrub_notice[0].valid && port_prf_rd_req[r].tag == prf_all_scrub_notice[0].tag |=>
-        prf_byp_rd_data[r] == $past(
+        tag_is_fp(
+        port_prf_rd_req[r].tag
+    ) == FP_FILE && prf_all_scrub_notice[0].valid &&
+        port_prf_rd_req[r].tag == prf_all_scrub_notice[0].tag |=> prf_byp_rd_data[r] == $past(
         scrub_word_wr[XLEN-1:0]
     ) && !prf_port_ecc[r].single_bit && !prf_port_ecc[r].double_bit);
   end
@@ -125,8 +131,14 @@ module rn_prf_chk
       rob_all_flush
   ) |-> prf_rpl_scrub_ready);
 
-  // Register 0 is never a write target
-  for (genvar w = 0; w < NUM_WR; w++) begin : g_wr
+  // Every scrub names a register of this file
+  a_scrub_class :
+  assert property (@(posedge clk) disable iff (!rst_n) rpl_prf_scrub_req.valid |-> tag_is_fp(
+      rpl_prf_scrub_req.tag
+  ) == FP_FILE);
+
+  // Integer register 0 is never a write target
+  for (genvar w = 0; w < NUM_WRITE; w++) begin : g_wr
     a_no_write_zero :
     assert property (@(posedge clk) disable iff (!rst_n)
       port_prf_wr[w].valid |-> port_prf_wr[w].tag != '0);
@@ -134,7 +146,11 @@ module rn_prf_chk
 
 endmodule
 
-bind rn_prf rn_prf_chk u_prf_chk (
+bind rn_prf rn_prf_chk #(
+    .FP_FILE  (FP_FILE),
+    .NUM_READ (NUM_READ),
+    .NUM_WRITE(NUM_WRITE)
+) u_prf_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .rob_all_flush       (rob_all_flush),

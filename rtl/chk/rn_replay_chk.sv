@@ -1,4 +1,4 @@
-// Assertions on the load tracker, the epochs and the scrub queue.
+// Assertions on the load tracker and the epochs.
 module rn_replay_chk
   import rn_pkg::*;
 (
@@ -12,21 +12,14 @@ module rn_replay_chk
     input thread_t        [          1:0] agu_rpl_slot_thread,
     input ld_slot_grant_t [          1:0] rpl_agu_slot_grant,
     input ld_resolve_t    [          1:0] agu_rpl_resolve,
-    input scrub_req_t                     rpl_prf_scrub_req,
-    input logic                           prf_rpl_scrub_ready,
     input epoch_t                         rpl_prt_epoch,
     input err_event_t     [NUM_PARTS-1:0] port_rpl_err,
     input shadow_t                        rpl_all_cancel,
     input shadow_t                        rpl_all_confirm,
 
     input logic [NUM_LD_TRACK-1:0]                   slot_granted,
-    input logic [             2:0][NUM_LD_TRACK-1:0] slot_held,
-    input logic [   NUM_PREGS-1:0]                   found,
-    input logic [   NUM_PREGS-1:0]                   held,
-    input logic [   NUM_PREGS-1:0]                   pending
+    input logic [             2:0][NUM_LD_TRACK-1:0] slot_held
 );
-
-  localparam int WaitW = $clog2(NUM_PREGS + 2);
 
   typedef logic [NUM_LD_TRACK-1:0] slot_vec_t;
 
@@ -225,101 +218,6 @@ module rn_replay_chk
         port_rpl_err[p].kind == ERR_ECC_SINGLE && port_rpl_err[p].single_valid != '0);
   end
 
-  // SCRUB QUEUE
-  logic [NUM_PREGS-1:0]            request_bit;
-  logic [NUM_PREGS-1:0][WaitW-1:0] wait_q;
-  logic                            overdue;
-
-  always_comb begin
-    request_bit = '0;
-    if (rpl_prf_scrub_req.valid) request_bit[rpl_prf_scrub_req.tag] = 1'b1;
-  end
-
-  // A pending register is sent within as many open cycles of the port as there are
-  // registers, flushes or not.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_q <= '0;
-    end else begin
-      for (int r = 0; r < NUM_PREGS; r++) begin
-        if (!pending[r] || held[r]) wait_q[r] <= '0;
-        else if (prf_rpl_scrub_ready && wait_q[r] != '1) wait_q[r] <= wait_q[r] + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    overdue = 1'b0;
-    for (int r = 0; r < NUM_PREGS; r++) overdue |= 32'(wait_q[r]) > NUM_PREGS;
-  end
-
-  a_scrub_in_turn :
-  assert property (@(posedge clk) disable iff (!rst_n) !overdue);
-
-  a_scrub_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rpl_prf_scrub_req.valid && !prf_rpl_scrub_ready |=>
-      rpl_prf_scrub_req.valid && $stable(
-      rpl_prf_scrub_req.tag
-  ));
-
-  // The one-hot copy names the register of the request and nothing else.
-  a_scrub_held_copy :
-  assert property (@(posedge clk) disable iff (!rst_n) held == request_bit);
-
-  a_scrub_not_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rpl_prf_scrub_req.valid |-> rpl_prf_scrub_req.tag != '0);
-
-  // A new request takes a register that was waiting in the queue or was found in the cycle
-  // before, and not already held, so no register is sent twice for one finding.
-  logic [NUM_PREGS-1:0] avail_q;
-  logic                 request_new;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      avail_q     <= '0;
-      request_new <= 1'b1;
-    end else begin
-      avail_q     <= (pending | found) & ~held;
-      request_new <= !rpl_prf_scrub_req.valid || prf_rpl_scrub_ready;
-    end
-  end
-
-  a_scrub_from_queue :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rpl_prf_scrub_req.valid && request_new |-> avail_q[rpl_prf_scrub_req.tag]);
-
-  // A register leaves the queue only into the request register, flush or not.
-  a_scrub_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 (($past(
-      pending
-  ) & ~$past(
-      held
-  ) & ~pending) == '0));
-
-  // A lone register found while nothing but the register sent last waits, and while the
-  // request register is free, goes straight into the request register. Lone registers found
-  // in consecutive cycles therefore both go direct.
-  logic found_lone;
-
-  assign found_lone = (found != '0) && ((found & (found - 1'b1)) == '0);
-
-  a_scrub_direct :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      found_lone && ((pending & ~held) == '0) && ((found & held) == '0) &&
-      (!rpl_prf_scrub_req.valid || prf_rpl_scrub_ready) |=>
-      rpl_prf_scrub_req.valid && request_bit == $past(
-      found
-  ));
-
-  // Every register found with a single-bit error is queued, unless it already waits for
-  // the scrub port.
-  a_scrub_queued :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 (($past(
-      found & ~held
-  ) & ~(pending | request_bit)) == '0));
-
 endmodule
 
 bind rn_replay rn_replay_chk u_chk (
@@ -331,15 +229,10 @@ bind rn_replay rn_replay_chk u_chk (
     .agu_rpl_slot_thread(agu_rpl_slot_thread),
     .rpl_agu_slot_grant (rpl_agu_slot_grant),
     .agu_rpl_resolve    (agu_rpl_resolve),
-    .rpl_prf_scrub_req  (rpl_prf_scrub_req),
-    .prf_rpl_scrub_ready(prf_rpl_scrub_ready),
     .rpl_prt_epoch      (rpl_prt_epoch),
     .port_rpl_err       (port_rpl_err),
     .rpl_all_cancel     (rpl_all_cancel),
     .rpl_all_confirm    (rpl_all_confirm),
     .slot_granted       (grant_vec0 | grant_vec1),
-    .slot_held          (held_q),
-    .found              (found_bits),
-    .held               (request_bit_q),
-    .pending            (pending_q)
+    .slot_held          (held_q)
 );
