@@ -15,5 +15,6 @@ rtl/chk/rn_regstat_chk.sv
 rtl/chk/rn_replay_chk.sv
 rtl/chk/rn_sched_part_chk.sv
 rtl/chk/rn_sched_part_thread_chk.sv
+rtl/chk/rn_scrub_queue_chk.sv
 rtl/chk/rn_std_chk.sv
 rtl/chk/rn_wbsched_chk.sv

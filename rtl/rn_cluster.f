@@ -33,6 +33,7 @@ rtl/rn_std.sv
 rtl/rn_prf_array.sv
 rtl/rn_prf.sv
 rtl/rn_bypass.sv
+rtl/rn_scrub_queue.sv
 rtl/rn_replay.sv
 rtl/rn_recover.sv
 rtl/rn_flush.sv

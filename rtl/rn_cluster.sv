@@ -1,4 +1,4 @@
-// Integer schedule-and-execute cluster, top level: instances and wiring only.
+// Schedule-and-execute cluster, top level: instances and wiring only.
 module rn_cluster
   import rn_pkg::*;
 (
@@ -43,9 +43,17 @@ module rn_cluster
     output logic                  cls_irq
 );
 
-  // Each ALU R1 record has a copy per ALU port, one for the MDU and one for the
-  // AGU and store-data ports.
+  // Each ALU R1 record has a copy per ALU port, one for the MDU and FP ports
+  // and one for the AGU and store-data ports.
   localparam int NumR1Copies = NUM_ALU + 2;
+
+  // Each file holds the architectural registers of every thread and at least
+  // 32 for renaming.
+  localparam int MinRegs = 32 * NUM_THREADS + 32;
+
+  if (NUM_PREGS < MinRegs || NUM_FP_PREGS < MinRegs) begin : g_file_size_check
+    $error("rn_cluster: each register file needs 32 registers per thread plus 32");
+  end
 
   // GLOBAL CONTROL
   thread_vec_t        [NUM_FLUSH_COPIES-1:0]                     fls_all_flush;
@@ -60,6 +68,7 @@ module rn_cluster
   shadow_t                                                       rpl_all_confirm;
   epoch_t                                                        rpl_prt_epoch;
   logic                                                          prf_dsp_init_done;
+  logic                                                          fprf_prf_init_done;
 
   // BUSES AND RESULTS
   // Each bus flop has a copy per partition, one for dispatch and one for rn_regstat
@@ -68,6 +77,7 @@ module rn_cluster
   wb_t                [          NUM_WR-1:0]                     wb_r1;
   wb_t                [         NUM_ALU-1:0][   NumR1Copies-1:0] alu_byp_r1_copy;
   wb_t                [          NUM_WR-1:0]                     wb_r2;
+  wb_t                [       NUM_FP_WR-1:0]                     fwb_r1;  // FP file writes
 
   // DISPATCH AND PARTITIONS
   ent_write_t         [       NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_prt_write;
@@ -100,13 +110,26 @@ module rn_cluster
   ecc_flag_t          [          NUM_RD-1:0]                     prf_port_ecc;
   ecc_t               [          NUM_RD-1:0]                     prf_port_syndrome;
   xdata_t             [          NUM_RD-1:0]                     prf_port_fixed_data;
-  xdata_t             [          NUM_RD-1:0]                     byp_port_operand;
-  logic               [          NUM_RD-1:0]                     byp_port_use_rf;
+  xdata_t             [          RD_FPU-1:0]                     byp_port_operand;
+  logic               [          RD_FPU-1:0]                     byp_port_use_rf;
   logic               [          NUM_RD-1:0]                     port_byp_fix;
   scrub_req_t                                                    rpl_prf_scrub_req;
   logic                                                          prf_rpl_scrub_ready;
   scrub_done_t                                                   prf_all_scrub_done;
   scrub_notice_pair_t                                            prf_all_scrub_notice;
+
+  // FP REGISTER FILE
+  rd_req_t            [       NUM_FP_RD-1:0]                     port_fprf_rd_req;
+  xdata_t             [       NUM_FP_RD-1:0]                     fprf_byp_rd_data;
+  ecc_flag_t          [       NUM_FP_RD-1:0]                     fprf_port_ecc;
+  ecc_t               [       NUM_FP_RD-1:0]                     fprf_port_syndrome;
+  xdata_t             [       NUM_FP_RD-1:0]                     fprf_port_fixed_data;
+  xdata_t             [         MAX_SRC-1:0]                     byp_fpu_operand;
+  logic               [         MAX_SRC-1:0]                     byp_fpu_use_rf;
+  scrub_req_t                                                    rpl_fprf_scrub_req;
+  logic                                                          fprf_rpl_scrub_ready;
+  scrub_done_t                                                   fprf_all_scrub_done;
+  scrub_notice_pair_t                                            fprf_all_scrub_notice;
 
   // MDU AND WRITE SLOTS
   bus_t               [  NUM_BUS_COPIES-1:1]                     mdu_all_bus_copy;
@@ -443,35 +466,64 @@ module rn_cluster
 
   // STORE-DATA PORT
   rn_std u_std (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .rob_all_flush       (fls_all_flush[FLUSH_PORT+PART_STD]),
-      .rcv_all_kill_mask   (rcv_all_kill_mask),
-      .rcv_all_clear_mask  (rcv_all_clear_mask),
-      .rpl_all_cancel      (rpl_all_cancel),
-      .rpl_all_confirm     (rpl_all_confirm),
-      .prt_std_sel         (prt_port_sel[PART_STD]),
-      .std_pld_rd_idx      (port_pld_rd_idx[PART_STD]),
-      .pld_std_rd_data     (pld_port_rd_data[PART_STD]),
-      .pld_std_rd_perr     (pld_port_rd_perr[PART_STD]),
-      .std_prf_rd_req      (port_prf_rd_req[RD_STD]),
-      .byp_std_operand     (byp_port_operand[RD_STD]),
-      .byp_std_use_rf      (byp_port_use_rf[RD_STD]),
-      .prf_std_ecc         (prf_port_ecc[RD_STD]),
-      .prf_std_syndrome    (prf_port_syndrome[RD_STD]),
-      .prf_std_fixed_data  (prf_port_fixed_data[RD_STD]),
-      .prf_std_scrub_notice(prf_all_scrub_notice),
-      .std_lsu_data        (int_lsu_std),
-      .std_rob_cmp         (int_rob_cmp[CMP_STD]),
-      .std_prt_open        (port_prt_open[PART_STD]),
-      .std_prt_release     (port_prt_release[PART_STD]),
-      .std_prt_revert      (port_prt_revert[PART_STD]),
-      .std_prt_hold        (port_prt_hold[PART_STD]),
-      .std_all_err         (port_all_err[PART_STD])
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .rob_all_flush        (fls_all_flush[FLUSH_PORT+PART_STD]),
+      .rcv_all_kill_mask    (rcv_all_kill_mask),
+      .rcv_all_clear_mask   (rcv_all_clear_mask),
+      .rpl_all_cancel       (rpl_all_cancel),
+      .rpl_all_confirm      (rpl_all_confirm),
+      .prt_std_sel          (prt_port_sel[PART_STD]),
+      .std_pld_rd_idx       (port_pld_rd_idx[PART_STD]),
+      .pld_std_rd_data      (pld_port_rd_data[PART_STD]),
+      .pld_std_rd_perr      (pld_port_rd_perr[PART_STD]),
+      .std_prf_rd_req       (port_prf_rd_req[RD_STD]),
+      .std_fprf_rd_req      (port_fprf_rd_req[FRD_STD]),
+      .byp_std_operand      (byp_port_operand[RD_STD]),
+      .byp_std_use_rf       (byp_port_use_rf[RD_STD]),
+      .prf_std_ecc          (prf_port_ecc[RD_STD]),
+      .prf_std_syndrome     (prf_port_syndrome[RD_STD]),
+      .prf_std_fixed_data   (prf_port_fixed_data[RD_STD]),
+      .prf_std_scrub_notice (prf_all_scrub_notice),
+      .fprf_std_ecc         (fprf_port_ecc[FRD_STD]),
+      .fprf_std_syndrome    (fprf_port_syndrome[FRD_STD]),
+      .fprf_std_fixed_data  (fprf_port_fixed_data[FRD_STD]),
+      .fprf_std_scrub_notice(fprf_all_scrub_notice),
+      .std_lsu_data         (int_lsu_std),
+      .std_rob_cmp          (int_rob_cmp[CMP_STD]),
+      .std_prt_open         (port_prt_open[PART_STD]),
+      .std_prt_release      (port_prt_release[PART_STD]),
+      .std_prt_revert       (port_prt_revert[PART_STD]),
+      .std_prt_hold         (port_prt_hold[PART_STD]),
+      .std_all_err          (port_all_err[PART_STD])
   );
 
-  // REGISTER FILE AND BYPASS
-  rn_prf u_prf (
+  // FP PORT (held idle until the FP port lands)
+  assign port_pld_rd_idx[PART_FP] = '0;
+  assign port_prf_rd_req[RD_FPU] = '0;
+  assign port_fprf_rd_req[FRD_FPU+MAX_SRC-1:FRD_FPU] = '0;
+  assign wb_ex[BUS_FPU] = '0;
+  assign wb_r1[BUS_FPU] = '0;
+  assign wb_r2[BUS_FPU] = '0;
+  assign int_rob_cmp[CMP_FPU] = '0;
+  assign port_prt_open[PART_FP] = '0;
+  assign port_prt_release[PART_FP] = '0;
+  assign port_prt_revert[PART_FP] = '0;
+  assign port_prt_hold[PART_FP] = '0;
+  assign port_all_err[PART_FP] = '0;
+  for (genvar c = 0; c < NUM_BUS_COPIES; c++) begin : g_fpu_bus_copy
+    assign wkup_bus[c][BUS_FPU] = '0;
+  end
+
+  // REGISTER FILES AND BYPASS
+  // Each file writes the records whose destination is of its own class, so the
+  // load ports and the FP port feed both.
+  rn_prf #(
+      .FP_FILE  (1'b0),
+      .NUM_REGS (NUM_PREGS),
+      .NUM_READ (NUM_RD),
+      .NUM_WRITE(NUM_WR)
+  ) u_prf (
       .clk                 (clk),
       .rst_n               (rst_n),
       .rob_all_flush       (fls_all_flush[FLUSH_PRF]),
@@ -485,12 +537,41 @@ module rn_cluster
       .prf_rpl_scrub_ready (prf_rpl_scrub_ready),
       .prf_all_scrub_done  (prf_all_scrub_done),
       .prf_all_scrub_notice(prf_all_scrub_notice),
+      .prf_prf_init_done   (fprf_prf_init_done),
       .prf_dsp_init_done   (prf_dsp_init_done)
+  );
+
+  assign fwb_r1[FWR_FPU] = wb_r1[BUS_FPU];
+  assign fwb_r1[FWR_LD0] = wb_r1[BUS_LD0];
+  assign fwb_r1[FWR_LD1] = wb_r1[BUS_LD1];
+
+  rn_prf #(
+      .FP_FILE  (1'b1),
+      .NUM_REGS (NUM_FP_PREGS),
+      .NUM_READ (NUM_FP_RD),
+      .NUM_WRITE(NUM_FP_WR)
+  ) u_fprf (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rob_all_flush       (fls_all_flush[FLUSH_PRF]),
+      .port_prf_rd_req     (port_fprf_rd_req),
+      .prf_byp_rd_data     (fprf_byp_rd_data),
+      .prf_port_ecc        (fprf_port_ecc),
+      .prf_port_syndrome   (fprf_port_syndrome),
+      .prf_port_fixed_data (fprf_port_fixed_data),
+      .port_prf_wr         (fwb_r1),
+      .rpl_prf_scrub_req   (rpl_fprf_scrub_req),
+      .prf_rpl_scrub_ready (fprf_rpl_scrub_ready),
+      .prf_all_scrub_done  (fprf_all_scrub_done),
+      .prf_all_scrub_notice(fprf_all_scrub_notice),
+      .prf_prf_init_done   (1'b1),
+      .prf_dsp_init_done   (fprf_prf_init_done)
   );
 
   // Only the ALU and AGU ports take their corrected operand from the bypass.
   assign port_byp_fix[RD_AGU0-1:RD_MDU] = '0;
   assign port_byp_fix[RD_STD] = '0;
+  assign port_byp_fix[RD_FPU] = '0;
 
   rn_bypass #(
       .ALU_R1_COPIES(1'b1),
@@ -499,6 +580,7 @@ module rn_cluster
       .clk               (clk),
       .rst_n             (rst_n),
       .port_byp_rd_req   (port_prf_rd_req),
+      .port_byp_frd_req  (port_fprf_rd_req),
       .port_byp_fix      (port_byp_fix),
       .wb_ex             (wb_ex),
       .wb_r1             (wb_r1),
@@ -506,52 +588,58 @@ module rn_cluster
       .wb_r2             (wb_r2),
       .prf_byp_rd_data   (prf_byp_rd_data),
       .prf_byp_fixed_data(prf_port_fixed_data),
+      .fprf_byp_rd_data  (fprf_byp_rd_data),
       .byp_port_operand  (byp_port_operand),
-      .byp_port_use_rf   (byp_port_use_rf)
+      .byp_port_use_rf   (byp_port_use_rf),
+      .byp_fpu_operand   (byp_fpu_operand),
+      .byp_fpu_use_rf    (byp_fpu_use_rf)
   );
 
   // REPLAY AND RECOVERY
   rn_replay u_replay (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .rob_all_flush      (fls_all_flush[FLUSH_RPL]),
-      .prt_rpl_agu_sel    (prt_port_sel[PART_AGU1:PART_AGU0]),
-      .agu_rpl_slot_req   (agu_rpl_slot_req),
-      .agu_rpl_slot_thread(agu_rpl_slot_thread),
-      .rpl_agu_slot_grant (rpl_agu_slot_grant),
-      .agu_rpl_resolve    (agu_rpl_resolve),
-      .rpl_agu_load_open  (rpl_agu_load_open),
-      .port_rpl_err       (port_all_err),
-      .rpl_prf_scrub_req  (rpl_prf_scrub_req),
-      .prf_rpl_scrub_ready(prf_rpl_scrub_ready),
-      .rpl_prt_epoch      (rpl_prt_epoch),
-      .rpl_all_cancel     (rpl_all_cancel),
-      .rpl_all_confirm    (rpl_all_confirm)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rob_all_flush       (fls_all_flush[FLUSH_RPL]),
+      .prt_rpl_agu_sel     (prt_port_sel[PART_AGU1:PART_AGU0]),
+      .agu_rpl_slot_req    (agu_rpl_slot_req),
+      .agu_rpl_slot_thread (agu_rpl_slot_thread),
+      .rpl_agu_slot_grant  (rpl_agu_slot_grant),
+      .agu_rpl_resolve     (agu_rpl_resolve),
+      .rpl_agu_load_open   (rpl_agu_load_open),
+      .port_rpl_err        (port_all_err),
+      .rpl_prf_scrub_req   (rpl_prf_scrub_req),
+      .prf_rpl_scrub_ready (prf_rpl_scrub_ready),
+      .rpl_fprf_scrub_req  (rpl_fprf_scrub_req),
+      .fprf_rpl_scrub_ready(fprf_rpl_scrub_ready),
+      .rpl_prt_epoch       (rpl_prt_epoch),
+      .rpl_all_cancel      (rpl_all_cancel),
+      .rpl_all_confirm     (rpl_all_confirm)
   );
 
   rn_recover u_recover (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .rob_all_flush     (fls_all_flush[FLUSH_RCV]),
-      .alu_rcv_result    (alu_rcv_result),
-      .rpl_all_cancel    (rpl_all_cancel),
-      .port_rcv_err      (port_all_err),
-      .prf_rcv_scrub_done(prf_all_scrub_done),
-      .rcv_all_kill_mask (rcv_all_kill_mask),
-      .rcv_all_clear_mask(rcv_all_clear_mask),
-      .rcv_fls_kill_mask (rcv_fls_kill_mask),
-      .rcv_fls_clear_mask(rcv_fls_clear_mask),
-      .rcv_fe_resolve    (int_fe_resolve),
-      .rcv_dsp_reserve   (rcv_dsp_reserve),
-      .apb_psel          (apb_psel),
-      .apb_penable       (apb_penable),
-      .apb_pwrite        (apb_pwrite),
-      .apb_paddr         (apb_paddr),
-      .apb_pwdata        (apb_pwdata),
-      .apb_prdata        (apb_prdata),
-      .apb_pready        (apb_pready),
-      .apb_pslverr       (apb_pslverr),
-      .rcv_irq           (cls_irq)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .rob_all_flush      (fls_all_flush[FLUSH_RCV]),
+      .alu_rcv_result     (alu_rcv_result),
+      .rpl_all_cancel     (rpl_all_cancel),
+      .port_rcv_err       (port_all_err),
+      .prf_rcv_scrub_done (prf_all_scrub_done),
+      .fprf_rcv_scrub_done(fprf_all_scrub_done),
+      .rcv_all_kill_mask  (rcv_all_kill_mask),
+      .rcv_all_clear_mask (rcv_all_clear_mask),
+      .rcv_fls_kill_mask  (rcv_fls_kill_mask),
+      .rcv_fls_clear_mask (rcv_fls_clear_mask),
+      .rcv_fe_resolve     (int_fe_resolve),
+      .rcv_dsp_reserve    (rcv_dsp_reserve),
+      .apb_psel           (apb_psel),
+      .apb_penable        (apb_penable),
+      .apb_pwrite         (apb_pwrite),
+      .apb_paddr          (apb_paddr),
+      .apb_pwdata         (apb_pwdata),
+      .apb_prdata         (apb_prdata),
+      .apb_pready         (apb_pready),
+      .apb_pslverr        (apb_pslverr),
+      .rcv_irq            (cls_irq)
   );
 
 endmodule

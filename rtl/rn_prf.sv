@@ -49,9 +49,7 @@ module rn_prf
 
   // Word of a tag in this file
   function automatic addr_t word_of(preg_t tag);
-    preg_idx_t index;
-    index = tag_idx(tag);
-    return index[ADDR_W-1:0];
+    return addr_t'(tag_idx(tag));
   endfunction
 
   // A tag of the other class never names a word here, and integer register 0

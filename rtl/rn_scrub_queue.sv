@@ -38,9 +38,7 @@ module rn_scrub_queue
   end
 
   function automatic index_t index_of(preg_t tag);
-    preg_idx_t index;
-    index = tag_idx(tag);
-    return index[IndexW-1:0];
+    return index_t'(tag_idx(tag));
   endfunction
 
   // Each bit is set when it or any bit below it is set.
