@@ -176,7 +176,7 @@ module rn_prf
   logic scrub_hit_rd;
   logic scrub_forward_rd;
 
-  assign prf_rpl_scrub_ready = init_done_q && !all_flushed(rob_all_flush);
+  assign prf_rpl_scrub_ready = prf_dsp_init_done && !all_flushed(rob_all_flush);
   assign scrub_accept_rd = rpl_prf_scrub_req.valid && prf_rpl_scrub_ready;
   assign array_rd_addr[SCRUB_PORT_RD] = word_of(rpl_prf_scrub_req.tag);
   assign scrub_hit_rd = normal_write_hit(port_prf_wr, rpl_prf_scrub_req.tag);
