@@ -36,12 +36,13 @@ Register map
      - ``CNT_CORR``
      - RW
      - ``0x0``
-     - Corrected register-file errors
+     - Corrected errors of the integer register file
    * - ``0x010``
      - ``CNT_UNCORR``
      - RW
      - ``0x0``
-     - Uncorrected register-file errors, scrub results included
+     - Uncorrected errors of the integer register file, scrub results
+       included
    * - ``0x014``
      - ``CNT_PARITY``
      - RW
@@ -61,7 +62,17 @@ Register map
      - ``LOG_DATA``
      - RO
      - ``0x0``
-     - First error: register and syndrome
+     - First error: register, its file and syndrome
+   * - ``0x024``
+     - ``CNT_FP_CORR``
+     - RW
+     - ``0x0``
+     - Corrected errors of the FP register file
+   * - ``0x028``
+     - ``CNT_FP_UNCORR``
+     - RW
+     - ``0x0``
+     - Uncorrected errors of the FP register file, scrub results included
 
 Fields
 ~~~~~~
@@ -156,10 +167,13 @@ Fields
      - RO
      - 1 correctable, 2 uncorrectable, 3 parity, 4 scrub uncorrectable
    * - ``LOG_INFO``
-     - 6:4
+     - 7:4
      - ``PORT``
      - RO
-     - Issue port, in partition order (ALU0 up, then MDU at ``NUM_ALU``, AGU0, AGU1 and STD), 0 for a scrub. With two ALU ports the MDU is 2 and STD is 5.
+     - Issue port, in partition order (ALU0 up, then MDU at ``NUM_ALU``,
+       AGU0, AGU1, STD and FPU), 0 for a scrub. With four ALU ports the MDU
+       is 4 and the FPU is 8, with two ALU ports the MDU is 2 and the FPU is
+       6.
    * - ``LOG_INFO``
      - 12:8
      - ``ENTRY``
@@ -184,14 +198,24 @@ Fields
      - 7:0
      - ``REG``
      - RO
-     - Physical register of an ECC error, 0 for parity
+     - Physical register of an ECC error, its index in its file, 0 for
+       parity
    * - ``LOG_DATA``
      - 15:8
      - ``SYNDROME``
      - RO
      - Syndrome of an ECC error, 0 for parity
+   * - ``LOG_DATA``
+     - 16
+     - ``FP``
+     - RO
+     - 1 when ``REG`` is in the FP register file, 0 for the integer file
+       and for parity
 
-``LOG_INFO`` and ``LOG_DATA`` read as zero while the log is empty. In a
+``LOG_INFO`` and ``LOG_DATA`` read as zero while the log is empty. For an
+ECC error of an FP op the log names the source register that the event
+logs, which may be its integer source. A scrub log names the scrubbed
+register and its file. In a
 one-thread build (``PARAMS=min``) ``CTRL.RESERVE`` and ``LOG_INFO.THREAD``
 read as zero and ignore writes.
 
@@ -242,23 +266,28 @@ removed by a kill or flush reports nothing, and its registers are scrubbed
 only if another micro-op finds them.
 
 An event has one kind and names every source register in which it found a
-single-bit error, whatever its kind. The counters add:
+single-bit error, whatever its kind. A register tag carries its file, and
+each file has its own pair of register-file counters. The counters add:
 
-* ``CNT_CORR``, one for every register so named, so a micro-op with
-  single-bit errors in two registers adds two, and so does one with a payload
-  parity error and single-bit errors on both sources.
-* ``CNT_UNCORR``, one for every event of kind uncorrectable or scrub
-  uncorrectable.
+* ``CNT_CORR`` and ``CNT_FP_CORR``, one for every register of their file so
+  named, so a micro-op with single-bit errors in two registers adds two, and
+  so does one with a payload parity error and single-bit errors on both
+  sources. An FP op with single-bit errors on an integer and an FP source
+  adds one to each.
+* ``CNT_UNCORR`` and ``CNT_FP_UNCORR``, one for every event of kind
+  uncorrectable or scrub uncorrectable whose logged register is in their
+  file.
 * ``CNT_PARITY``, one for every event of kind parity.
 
 A micro-op with a double-bit error on one source and a single-bit error on
-the other therefore adds one to ``CNT_UNCORR`` and one to ``CNT_CORR``. Any
+the other therefore adds one to the uncorrected counter of the first
+register's file and one to the corrected counter of the second's. Any
 named register sets ``STATUS.ECC_SINGLE`` beside the bit of the event's own
 kind. The log takes the event's kind, register and syndrome, so a register
 named only for the count is never logged.
 
-The scrub engine adds an event only when its own read finds an uncorrectable
-word. A corrected scrub is not counted again, because the operand read that
+Each file has its own scrub engine, and each adds an event only when its own
+read finds an uncorrectable word. A corrected scrub is not counted again, because the operand read that
 queued it was already counted. A register with one flipped bit is counted
 once for every micro-op that finds it on the normal path before its scrub
 lands. A micro-op that reissues on the corrected path does not count again
@@ -296,7 +325,7 @@ a scrub that wrote in the cycle before it) meet as follows.
      - Outcome
    * - Several errors update the registers in one cycle
      - Every one is counted. The one on the lowest port is logged, and the
-       scrub engine comes after every port.
+       scrub engines come after every port, the integer file's first.
    * - Write 1 to a ``STATUS`` bit in the cycle an error of that kind updates
        the registers
      - The bit stays set.

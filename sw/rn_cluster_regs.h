@@ -11,6 +11,8 @@
 #define RN_LOG_CLEAR_OFFSET   0x018u
 #define RN_LOG_INFO_OFFSET    0x01Cu
 #define RN_LOG_DATA_OFFSET    0x020u
+#define RN_CNT_FP_CORR_OFFSET   0x024u
+#define RN_CNT_FP_UNCORR_OFFSET 0x028u
 
 /* ID */
 #define RN_ID_VALUE           0x524E0101u
@@ -48,7 +50,7 @@
 #define RN_STATUS_LOGGED_SHIFT         8u
 #define RN_STATUS_LOGGED_MASK          0x00000100u
 
-/* CNT_CORR, CNT_UNCORR, CNT_PARITY; any write clears */
+/* CNT_CORR, CNT_UNCORR, CNT_PARITY, CNT_FP_CORR, CNT_FP_UNCORR; any write clears */
 #define RN_CNT_COUNT_SHIFT             0u
 #define RN_CNT_COUNT_MASK              0x0000FFFFu
 
@@ -60,7 +62,7 @@
 #define RN_LOG_INFO_KIND_SHIFT         0u
 #define RN_LOG_INFO_KIND_MASK          0x00000007u
 #define RN_LOG_INFO_PORT_SHIFT         4u
-#define RN_LOG_INFO_PORT_MASK          0x00000070u
+#define RN_LOG_INFO_PORT_MASK          0x000000F0u
 #define RN_LOG_INFO_ENTRY_SHIFT        8u
 #define RN_LOG_INFO_ENTRY_MASK         0x00001F00u
 #define RN_LOG_INFO_ROB_IDX_SHIFT      16u
@@ -81,5 +83,7 @@
 #define RN_LOG_DATA_REG_MASK           0x000000FFu
 #define RN_LOG_DATA_SYNDROME_SHIFT     8u
 #define RN_LOG_DATA_SYNDROME_MASK      0x0000FF00u
+#define RN_LOG_DATA_FP_SHIFT           16u
+#define RN_LOG_DATA_FP_MASK            0x00010000u
 
 #endif

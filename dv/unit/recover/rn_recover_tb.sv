@@ -16,10 +16,13 @@ module rn_recover_tb;
   localparam logic [11:0] REG_LOG_CLEAR = 12'h018;
   localparam logic [11:0] REG_LOG_INFO = 12'h01c;
   localparam logic [11:0] REG_LOG_DATA = 12'h020;
+  localparam logic [11:0] REG_CNT_FP_CORR = 12'h024;
+  localparam logic [11:0] REG_CNT_FP_UNCORR = 12'h028;
   localparam logic [31:0] ID_VALUE = 32'h524e_0101;
   localparam int STATUS_LOGGED = 8;
   localparam int CTRL_RESERVE = 8;  // reserve field, RESERVE_W bits from here
   localparam int LOG_THREAD = 24;
+  localparam int LOG_FP = 16;  // LOG_DATA: the register is in the FP file
 
   logic                          clk;
   logic                          rst_n;
@@ -33,6 +36,7 @@ module rn_recover_tb;
   shadow_t                       cancel;
   err_event_t  [  NUM_PARTS-1:0] err;
   scrub_done_t                   scrub_done;
+  scrub_done_t                   fp_scrub_done;
   br_mask_t                      kill_mask;
   br_mask_t                      clear_mask;
   br_mask_t    [NUM_THREADS-1:0] thread_kill_mask;
@@ -57,6 +61,7 @@ module rn_recover_tb;
       .rpl_all_cancel    (cancel),
       .port_rcv_err      (err),
       .prf_rcv_scrub_done(scrub_done),
+      .fprf_rcv_scrub_done(fp_scrub_done),
       .rcv_all_kill_mask (kill_mask),
       .rcv_all_clear_mask(clear_mask),
       .rcv_fls_kill_mask (thread_kill_mask),
@@ -101,6 +106,7 @@ module rn_recover_tb;
     cancel        = '0;
     err           = '0;
     scrub_done    = '0;
+    fp_scrub_done = '0;
     psel          = 1'b0;
     penable       = 1'b0;
     pwrite        = 1'b0;
@@ -445,13 +451,15 @@ module rn_recover_tb;
   int                exp_corr;
   int                exp_uncorr;
   int                exp_parity;
+  int                exp_fp_corr;
+  int                exp_fp_uncorr;
   logic       [ 3:0] exp_status;
   logic       [ 3:0] exp_ctrl;
   reserve_t          exp_reserve;
   logic              exp_logged;
   logic       [31:0] exp_log_info;
   logic       [31:0] exp_log_data;
-  err_event_t        staged_events[NUM_PARTS+1];
+  err_event_t        staged_events[NUM_PARTS+2];
   logic              irq_checking;
 
   function automatic int saturate(int value);
@@ -470,6 +478,8 @@ module rn_recover_tb;
 
   function automatic void model_reset();
     exp_corr     = 0;
+    exp_fp_corr  = 0;
+    exp_fp_uncorr = 0;
     exp_uncorr   = 0;
     exp_parity   = 0;
     exp_status   = '0;
@@ -496,27 +506,35 @@ module rn_recover_tb;
       REG_CNT_CORR: exp_corr = 0;
       REG_CNT_UNCORR: exp_uncorr = 0;
       REG_CNT_PARITY: exp_parity = 0;
+      REG_CNT_FP_CORR: exp_fp_corr = 0;
+      REG_CNT_FP_UNCORR: exp_fp_uncorr = 0;
       REG_LOG_CLEAR: if (pwdata[0]) exp_logged = 1'b0;
       default: ;
     endcase
   endfunction
 
-  // Every single-bit source counts as corrected whatever the event's kind. The kind counts
-  // double-bit and parity errors, and the lowest port is logged ahead of the scrub.
-  function automatic void model_events(err_event_t events[NUM_PARTS+1]);
+  // Every single-bit source counts as corrected whatever the event's kind, in the counter
+  // of its register's file. The kind counts double-bit and parity errors, an uncorrectable
+  // one in the file of the logged register, and the lowest port is logged ahead of the
+  // scrubs, the integer file's scrub first.
+  function automatic void model_events(err_event_t events[NUM_PARTS+2]);
     logic logged_now = 1'b0;
-    for (int e = 0; e <= NUM_PARTS; e++) begin
+    for (int e = 0; e < NUM_PARTS + 2; e++) begin
       err_event_t event_now = events[e];
       if (!event_now.valid) continue;
       exp_status[kind_bit(event_now.kind)] = 1'b1;
       case (event_now.kind)
-        ERR_ECC_DOUBLE, ERR_SCRUB_DOUBLE: exp_uncorr = saturate(exp_uncorr + 1);
+        ERR_ECC_DOUBLE, ERR_SCRUB_DOUBLE: begin
+          if (tag_is_fp(event_now.tag)) exp_fp_uncorr = saturate(exp_fp_uncorr + 1);
+          else exp_uncorr = saturate(exp_uncorr + 1);
+        end
         ERR_PARITY: exp_parity = saturate(exp_parity + 1);
         default: ;
       endcase
-      for (int source = 0; source < 2; source++) begin
+      for (int source = 0; source < MAX_SRC; source++) begin
         if (event_now.single_valid[source]) begin
-          exp_corr = saturate(exp_corr + 1);
+          if (tag_is_fp(event_now.single_tag[source])) exp_fp_corr = saturate(exp_fp_corr + 1);
+          else exp_corr = saturate(exp_corr + 1);
           exp_status[kind_bit(ERR_ECC_SINGLE)] = 1'b1;
         end
       end
@@ -529,12 +547,13 @@ module rn_recover_tb;
           8'(event_now.rob_idx),
           3'd0,
           5'(event_now.idx),
-          1'b0,
-          3'(event_now.part),
+          4'(event_now.part),
           1'b0,
           3'(event_now.kind)
         };
-        exp_log_data = {16'd0, 8'(event_now.syndrome), 8'(event_now.tag)};
+        exp_log_data = {
+          15'd0, tag_is_fp(event_now.tag), 8'(event_now.syndrome), 8'(tag_idx(event_now.tag))
+        };
       end
     end
     if (logged_now) exp_logged = 1'b1;
@@ -547,6 +566,11 @@ module rn_recover_tb;
     staged_events[NUM_PARTS].kind = ERR_SCRUB_DOUBLE;
     staged_events[NUM_PARTS].tag = scrub_done.tag;
     staged_events[NUM_PARTS].syndrome = scrub_done.syndrome;
+    staged_events[NUM_PARTS+1] = '0;
+    staged_events[NUM_PARTS+1].valid = fp_scrub_done.valid && fp_scrub_done.result == SCRUB_DOUBLE;
+    staged_events[NUM_PARTS+1].kind = ERR_SCRUB_DOUBLE;
+    staged_events[NUM_PARTS+1].tag = fp_scrub_done.tag;
+    staged_events[NUM_PARTS+1].syndrome = fp_scrub_done.syndrome;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -576,14 +600,26 @@ module rn_recover_tb;
     read_expect(REG_CNT_CORR, 32'(exp_corr), what);
     read_expect(REG_CNT_UNCORR, 32'(exp_uncorr), what);
     read_expect(REG_CNT_PARITY, 32'(exp_parity), what);
+    read_expect(REG_CNT_FP_CORR, 32'(exp_fp_corr), what);
+    read_expect(REG_CNT_FP_UNCORR, 32'(exp_fp_uncorr), what);
     read_expect(REG_LOG_CLEAR, 32'h0, what);
     read_expect(REG_LOG_INFO, exp_logged ? exp_log_info : 32'h0, what);
     read_expect(REG_LOG_DATA, exp_logged ? exp_log_data : 32'h0, what);
   endtask
 
-  // Ports with two register sources name two single-bit registers at most
-  function automatic logic two_sources(int port);
-    return port < NUM_ALU || port == PART_MDU;
+  // Register sources of a port, each of which can be named as a single-bit register
+  function automatic int port_sources(int port);
+    if (port == PART_FP) return 3;
+    return (port < NUM_ALU || port == PART_MDU) ? 2 : 1;
+  endfunction
+
+  // A register of either file, never integer register 0. Ports other than the
+  // store-data and FP ports read only integer registers.
+  function automatic preg_t random_tag(int port);
+    logic fp;
+    fp = (port == PART_FP || port == PART_STD || port < 0) && $urandom_range(1);
+    return fp ? fp_tag(preg_idx_t'($urandom_range(NUM_FP_PREGS - 1))) :
+        int_tag(preg_idx_t'($urandom_range(1, NUM_PREGS - 1)));
   endfunction
 
   function automatic err_event_t random_event(int port);
@@ -598,16 +634,18 @@ module rn_recover_tb;
     endcase
     value.part = part_idx_t'(port);
     value.idx = ent_idx_t'($urandom());
-    value.tag = (value.kind == ERR_PARITY) ? '0 : preg_t'($urandom_range(1, NUM_PREGS - 1));
+    value.tag = (value.kind == ERR_PARITY) ? '0 : random_tag(port);
     value.syndrome = (value.kind == ERR_PARITY) ? '0 : ecc_t'($urandom());
     value.rob_idx = rob_idx_t'($urandom());
     value.thread = 1'($urandom());
-    value.single_valid = 2'($urandom());
-    if (!two_sources(port)) value.single_valid[1] = 1'b0;
+    value.single_valid = MAX_SRC'($urandom());
+    for (int source = port_sources(port); source < MAX_SRC; source++) begin
+      value.single_valid[source] = 1'b0;
+    end
     if (value.kind == ERR_ECC_SINGLE && value.single_valid == '0) value.single_valid[0] = 1'b1;
     value.replay = (value.kind == ERR_ECC_SINGLE) && $urandom_range(1);
-    for (int source = 0; source < 2; source++) begin
-      value.single_tag[source] = preg_t'($urandom_range(1, NUM_PREGS - 1));
+    for (int source = 0; source < MAX_SRC; source++) begin
+      value.single_tag[source] = random_tag(port);
       value.single_syndrome[source] = ecc_t'($urandom());
     end
     return value;
@@ -620,7 +658,7 @@ module rn_recover_tb;
       value.tag = '0;
       value.syndrome = '0;
     end else if (value.tag == '0) begin
-      value.tag = preg_t'($urandom_range(1, NUM_PREGS - 1));
+      value.tag = random_tag(int'(value.part));
     end
     if (kind == ERR_ECC_SINGLE && value.single_valid == '0) value.single_valid[0] = 1'b1;
     value.replay = value.replay && kind == ERR_ECC_SINGLE;
@@ -628,13 +666,16 @@ module rn_recover_tb;
   endfunction
 
   // Drives one cycle of events
-  task automatic inject(err_event_t events[NUM_PARTS], scrub_done_t scrub);
+  task automatic inject(err_event_t events[NUM_PARTS], scrub_done_t scrub,
+                        scrub_done_t fp_scrub = '0);
     @(negedge clk);
     for (int e = 0; e < NUM_PARTS; e++) err[e] = events[e];
     scrub_done = scrub;
+    fp_scrub_done = fp_scrub;
     @(negedge clk);
     err = '0;
     scrub_done = '0;
+    fp_scrub_done = '0;
   endtask
 
   // An APB write whose access cycle meets the registered copy of the events given, which
@@ -970,7 +1011,7 @@ module rn_recover_tb;
     for (int n = 0; n < 6; n++) begin
       logic [11:0] addr;
       case (n)
-        0: addr = 12'h024;
+        0: addr = 12'h02c;
         1: addr = 12'h002;
         2: addr = 12'h100;
         3: addr = 12'hffc;
@@ -1023,6 +1064,68 @@ module rn_recover_tb;
     check_registers("cleared after saturation");
   endtask
 
+  // Errors of the FP file count in its own counters, and the log names the file
+  task automatic test_fp_file();
+    err_event_t  events[NUM_PARTS];
+    scrub_done_t scrub;
+    scrub_done_t fp_scrub;
+    logic [31:0] data;
+
+    apb_write(REG_LOG_CLEAR, 32'h1);
+    apb_write(REG_STATUS, 32'h0000_010f);
+    apb_write(REG_CNT_CORR, 32'h0);
+    apb_write(REG_CNT_FP_CORR, 32'h0);
+    for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
+    scrub = '0;
+    fp_scrub = '0;
+
+    // Three single-bit sources of one FP op, the first an integer register
+    events[PART_FP] = random_event(PART_FP);
+    events[PART_FP] = with_kind(events[PART_FP], ERR_ECC_SINGLE);
+    events[PART_FP].single_valid = 3'b111;
+    events[PART_FP].single_tag[0] = int_tag(preg_idx_t'(5));
+    events[PART_FP].single_tag[1] = fp_tag(preg_idx_t'(5));
+    events[PART_FP].single_tag[2] = fp_tag(preg_idx_t'(0));
+    events[PART_FP].tag = fp_tag(preg_idx_t'(5));
+    inject(events, scrub);
+    check_registers("three sources of an FP op");
+    if (exp_fp_corr != 2 || exp_corr != 1) fail("three sources of an FP op: model count");
+    apb_read(REG_LOG_INFO, data);
+    if (data[7:4] !== 4'(PART_FP)) fail("FP port not logged as its partition");
+    apb_read(REG_LOG_DATA, data);
+    if (data[LOG_FP] !== 1'b1 || data[7:0] !== 8'd5) fail("FP register not named in the log");
+
+    // A double-bit error of each file, and both scrub engines in one cycle
+    apb_write(REG_LOG_CLEAR, 32'h1);
+    events[PART_FP] = with_kind(random_event(PART_FP), ERR_ECC_DOUBLE);
+    events[PART_FP].single_valid = '0;
+    events[PART_FP].tag = fp_tag(preg_idx_t'(NUM_FP_PREGS - 1));
+    events[0] = with_kind(random_event(0), ERR_ECC_DOUBLE);
+    events[0].single_valid = '0;
+    inject(events, scrub);
+    check_registers("double-bit error in each file");
+    for (int e = 0; e < NUM_PARTS; e++) events[e] = '0;
+    scrub = '{valid: 1'b1, tag: int_tag(preg_idx_t'(9)), result: SCRUB_DOUBLE, syndrome: 8'h21};
+    fp_scrub = '{valid: 1'b1, tag: fp_tag(preg_idx_t'(9)), result: SCRUB_DOUBLE, syndrome: 8'h42};
+    apb_write(REG_LOG_CLEAR, 32'h1);
+    inject(events, scrub, fp_scrub);
+    check_registers("both scrub engines");
+    apb_read(REG_LOG_DATA, data);
+    if (data[LOG_FP] !== 1'b0) fail("integer scrub not logged ahead of the FP scrub");
+
+    // The FP scrub alone
+    apb_write(REG_LOG_CLEAR, 32'h1);
+    inject(events, '0, fp_scrub);
+    check_registers("FP scrub alone");
+    apb_read(REG_LOG_DATA, data);
+    if (data !== 32'h0001_4209) fail($sformatf("FP scrub log data %h", data));
+
+    // Clears of the FP counters
+    apb_write(REG_CNT_FP_CORR, 32'h0);
+    apb_write(REG_CNT_FP_UNCORR, 32'h5);
+    check_registers("FP counters cleared");
+  endtask
+
   // RESET
   task automatic apply_reset(int hold_cycles);
     @(negedge clk);
@@ -1071,6 +1174,7 @@ module rn_recover_tb;
     test_reserve();
     test_log_thread();
     test_registers();
+    test_fp_file();
     test_timing();
     test_reset_mid_traffic();
 
