@@ -221,8 +221,13 @@ module rn_agu_tb;
   wb_t [NUM_WR-1:0] wb_r2;
   xdata_t [NUM_RD-1:0] byp_rd_data;
   xdata_t [NUM_RD-1:0] byp_fixed_data;
-  xdata_t [NUM_RD-1:0] byp_all_operand;
-  logic [NUM_RD-1:0] byp_all_use_rf;
+  xdata_t [RD_FPU-1:0] byp_all_operand;
+  logic [RD_FPU-1:0] byp_all_use_rf;
+  xdata_t [MAX_SRC-1:0] byp_fpu_operand_unused;
+  logic [MAX_SRC-1:0] byp_fpu_use_rf_unused;
+  rd_req_t std_fprf_rd_req;
+  rd_req_t [NUM_FP_RD-1:0] byp_frd_req;
+  scrub_req_t fp_scrub_req_unused;
   tag_valid_t [NumProducers-1:0] prod_ex;
   wb_t [NumProducers-1:0] prod_r1;
   wb_t [NumProducers-1:0] prod_r2;
@@ -305,12 +310,17 @@ module rn_agu_tb;
       .pld_std_rd_data   (pld_rd_data[PortStd]),
       .pld_std_rd_perr   (pld_rd_perr[PortStd]),
       .std_prf_rd_req    (prf_rd_req[PortStd]),
+      .std_fprf_rd_req   (std_fprf_rd_req),
       .byp_std_operand   (byp_operand[PortStd]),
       .byp_std_use_rf    (byp_use_rf[PortStd]),
       .prf_std_ecc       (prf_ecc[PortStd]),
       .prf_std_syndrome  (prf_syndrome[PortStd]),
       .prf_std_fixed_data(prf_fixed[PortStd]),
       .prf_std_scrub_notice('0),
+      .fprf_std_ecc      ('0),
+      .fprf_std_syndrome ('0),
+      .fprf_std_fixed_data('0),
+      .fprf_std_scrub_notice('0),
       .std_lsu_data      (std_lsu_data),
       .std_rob_cmp       (std_cmp),
       .std_prt_open      (port_open[PortStd]),
@@ -338,6 +348,8 @@ module rn_agu_tb;
       .port_rpl_err       (port_err),
       .rpl_prf_scrub_req  (scrub_req),
       .prf_rpl_scrub_ready(scrub_ready),
+      .rpl_fprf_scrub_req (fp_scrub_req_unused),
+      .fprf_rpl_scrub_ready(1'b1),
       .rpl_prt_epoch      (rpl_prt_epoch),
       .rpl_all_cancel     (rpl_all_cancel),
       .rpl_all_confirm    (rpl_all_confirm)
@@ -355,6 +367,8 @@ module rn_agu_tb;
     byp_rd_req[RD_AGU0] = prf_rd_req[0];
     byp_rd_req[RD_AGU1] = prf_rd_req[1];
     byp_rd_req[RD_STD] = prf_rd_req[PortStd];
+    byp_frd_req = '0;
+    byp_frd_req[FRD_STD] = std_fprf_rd_req;
     wb_ex = '0;
     wb_r1 = '0;
     wb_r2 = '0;
@@ -377,14 +391,18 @@ module rn_agu_tb;
       .clk               (clk),
       .rst_n             (rst_n),
       .port_byp_rd_req   (byp_rd_req),
+      .port_byp_frd_req  (byp_frd_req),
       .port_byp_fix      (byp_fix),
       .wb_ex             (wb_ex),
       .wb_r1             (wb_r1),
       .wb_r2             (wb_r2),
       .prf_byp_rd_data   (byp_rd_data),
       .prf_byp_fixed_data(byp_fixed_data),
+      .fprf_byp_rd_data  ('0),
       .byp_port_operand  (byp_all_operand),
-      .byp_port_use_rf   (byp_all_use_rf)
+      .byp_port_use_rf   (byp_all_use_rf),
+      .byp_fpu_operand   (byp_fpu_operand_unused),
+      .byp_fpu_use_rf    (byp_fpu_use_rf_unused)
   );
 
   initial begin
@@ -473,7 +491,7 @@ module rn_agu_tb;
     case (uop)
       UOP_LB, UOP_LBU, UOP_SB: return MEM_BYTE;
       UOP_LH, UOP_LHU, UOP_SH: return MEM_HALF;
-      UOP_LW, UOP_LWU, UOP_SW: return MEM_WORD;
+      UOP_LW, UOP_LWU, UOP_SW, UOP_FLW: return MEM_WORD;
       default: return MEM_DOUBLE;
     endcase
   endfunction
@@ -653,6 +671,11 @@ module rn_agu_tb;
       KIND_LOAD: begin
         op.uop = uop_e'($urandom_range(UOP_LB, UOP_LWU));
         op.dest_tag = ($urandom_range(0, 9) == 0) ? '0 : preg_t'($urandom_range(1, NUM_PREGS - 1));
+        // FP loads name a register of the FP file, register 0 included
+        if ($urandom_range(0, 4) == 0) begin
+          op.uop = $urandom_range(0, 1) ? UOP_FLW : UOP_FLD;
+          op.dest_tag = fp_tag(preg_idx_t'($urandom_range(0, NUM_FP_PREGS - 1)));
+        end
       end
       KIND_STORE: begin
         op.uop = uop_e'($urandom_range(UOP_SB, UOP_SD));
@@ -693,7 +716,9 @@ module rn_agu_tb;
         use_imm: kind != KIND_DATA,
         imm: op.imm,
         br_owner: 1'b0,
-        br_tag: '0
+        br_tag: '0,
+        fmt: FMT_S,
+        rm: RM_RNE
     };
     perr_table[port][entry] = op.perr;
     waitq[port].push_back(id);
@@ -1388,6 +1413,7 @@ module rn_agu_tb;
                   br_mask: br_cleared(ops[id].mask, clear_now),
                   size: expected_size(ops[id].uop),
                   is_unsigned: expected_unsigned(ops[id].uop),
+                  fp_single: ops[id].uop == UOP_FLW,
                   addr: address_of(id),
                   thread: ops[id].thread
               };
@@ -1425,6 +1451,7 @@ module rn_agu_tb;
                     mcheck: is_mcheck(err),
                     dest_tag: '0,
                     data: is_mcheck(err) ? '0 : address_of(id),
+                    fflags: '0,
                     thread: ops[id].thread
                 };
                 exp[p].rel1 = '{valid: 1'b1, idx: ops[id].idx};
@@ -1485,6 +1512,7 @@ module rn_agu_tb;
                   mcheck: is_mcheck(err),
                   dest_tag: ops[id].dest_tag,
                   data: is_mcheck(err) ? '0 : ops[id].data,
+                  fflags: '0,
                   thread: ops[id].thread
               };
               exp[p].rel0 = '{valid: 1'b1, idx: ops[id].idx};
@@ -1572,6 +1600,7 @@ module rn_agu_tb;
               mcheck: is_mcheck(err),
               dest_tag: '0,
               data: is_mcheck(err) ? '0 : ops[id].base,
+              fflags: '0,
               thread: ops[id].thread
           };
           sexp.rel = '{valid: 1'b1, idx: ops[id].idx};
@@ -1612,6 +1641,7 @@ module rn_agu_tb;
               mcheck: 1'b0,
               dest_tag: ops[id].dest_tag,
               data: ops[id].data,
+              fflags: '0,
               thread: ops[id].thread
           };
           if (flush_req != '0) hit_cover("fill_result_in_flush_request");

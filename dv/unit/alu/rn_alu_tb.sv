@@ -48,7 +48,7 @@ module rn_alu_tb;
   localparam int BypTagFirst = NUM_PREGS / 3;
   localparam int BypTagCount = NUM_PREGS / 2;
   localparam int NoiseTagFirst = BypTagFirst + BypTagCount;
-  localparam int NoiseTagCount = 10;
+  localparam int NoiseTagCount = 8;
 
   if (NUM_WR < 2 * NumDut + 1 || NoiseTagFirst + NumNoise * NoiseTagCount > NUM_PREGS) begin : g_fit
     $error("rn_alu_tb: the build has too few write ports or registers");
@@ -152,8 +152,10 @@ module rn_alu_tb;
   wb_t          [NUM_WR-1:0] byp_wb_r2;
   xdata_t       [NUM_RD-1:0] prf_rd_data;
   xdata_t       [NUM_RD-1:0] prf_fixed_data;
-  xdata_t       [NUM_RD-1:0] byp_operand;
-  logic         [NUM_RD-1:0] byp_use_rf;
+  xdata_t       [RD_FPU-1:0] byp_operand;
+  logic         [RD_FPU-1:0] byp_use_rf;
+  xdata_t       [MAX_SRC-1:0] byp_fpu_operand_unused;
+  logic         [MAX_SRC-1:0] byp_fpu_use_rf_unused;
 
   always #5 clk = !clk;
 
@@ -223,6 +225,7 @@ module rn_alu_tb;
       .clk               (clk),
       .rst_n             (rst_n),
       .port_byp_rd_req   (byp_rd_req),
+      .port_byp_frd_req  ('0),
       .port_byp_fix      (byp_rd_fix),
       .wb_ex             (byp_wb_ex),
       .wb_r1             (byp_wb_r1),
@@ -230,8 +233,11 @@ module rn_alu_tb;
       .wb_r2             (byp_wb_r2),
       .prf_byp_rd_data   (prf_rd_data),
       .prf_byp_fixed_data(prf_fixed_data),
+      .fprf_byp_rd_data  ('0),
       .byp_port_operand  (byp_operand),
-      .byp_port_use_rf   (byp_use_rf)
+      .byp_port_use_rf   (byp_use_rf),
+      .byp_fpu_operand   (byp_fpu_operand_unused),
+      .byp_fpu_use_rf    (byp_fpu_use_rf_unused)
   );
 
   // REFERENCE SEMANTICS
@@ -877,6 +883,11 @@ module rn_alu_tb;
         slot_ex[w].tag =
             preg_t'(NoiseTagFirst + n * NoiseTagCount + $urandom_range(0, NoiseTagCount - 1));
         slot_ex[w].data = random_word();
+        // Ports that can write the FP file also carry FP registers whose
+        // index can equal that of an integer source, which no operand may take.
+        if ((w == BUS_FPU || w == BUS_LD0 || w == BUS_LD1) && $urandom_range(0, 1) == 0) begin
+          slot_ex[w].tag = fp_tag(preg_idx_t'(1 + n * 16 + $urandom_range(0, 15)));
+        end
       end
     end
 

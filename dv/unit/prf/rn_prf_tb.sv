@@ -34,6 +34,7 @@ module rn_prf_tb;
   logic                           queue_mode;
   scrub_req_t                     prf_scrub_req;
   scrub_req_t                     queue_req;
+  scrub_req_t                     queue_fp_req;
   err_event_t     [NUM_PARTS-1:0] queue_err;
   ld_slot_grant_t [          1:0] queue_slot_grant;
   logic           [          1:0] queue_load_open;
@@ -56,6 +57,8 @@ module rn_prf_tb;
       .port_rpl_err       (queue_err),
       .rpl_prf_scrub_req  (queue_req),
       .prf_rpl_scrub_ready(scrub_ready),
+      .rpl_fprf_scrub_req (queue_fp_req),
+      .fprf_rpl_scrub_ready(1'b1),
       .rpl_prt_epoch      (queue_epoch),
       .rpl_all_cancel     (queue_cancel),
       .rpl_all_confirm    (queue_confirm)
@@ -75,6 +78,7 @@ module rn_prf_tb;
       .prf_rpl_scrub_ready(scrub_ready),
       .prf_all_scrub_done (scrub_done),
       .prf_all_scrub_notice(scrub_notice),
+      .prf_prf_init_done  (1'b1),
       .prf_dsp_init_done  (init_done)
   );
 
