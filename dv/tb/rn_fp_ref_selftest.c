@@ -1,3 +1,4 @@
+#include <math.h>
 #include <stdint.h>
 #include <stdio.h>
 #include <string.h>
@@ -16,6 +17,8 @@ enum {
 };
 enum { S = 0, D = 1 };
 enum { RNE = 0, RTZ = 1, RDN = 2, RUP = 3, RMM = 4 };
+#define TIE_CASES 4000
+
 enum { NV = 16, DZ = 8, OF = 4, UF = 2, NX = 1 };
 
 typedef struct {
@@ -192,11 +195,239 @@ static int check_known(void) {
   return failures;
 }
 
-int rn_fp_ref_selftest(void) {
-  int failures = check_known();
-  printf("rn_fp_ref self-test: %u known cases, %d failures\n", (unsigned)(sizeof known / sizeof known[0]),
-         failures);
+/* SECOND METHOD FOR TIES AWAY */
+/* Results rounded to nearest with ties away by integer code, from a value
+   that is exact in a wider format (double for singles, binary128 for
+   doubles). A quotient or root in the wider format is not exact, but it lies
+   far closer to the exact value than any midpoint of the narrow format that
+   the exact value does not equal, so it rounds the same way. */
+typedef struct {
+  int negative;
+  unsigned __int128 mag;
+  int exp;
+} wide_t;
+
+static uint64_t rng_state = 0x9e3779b97f4a7c15ull;
+
+static uint64_t next_random(void) {
+  rng_state ^= rng_state << 13;
+  rng_state ^= rng_state >> 7;
+  rng_state ^= rng_state << 17;
+  return rng_state;
+}
+
+static int random_below(int n) { return (int)(next_random() % (uint64_t)n); }
+
+static uint64_t round_away(int fmt, wide_t v) {
+  int precision = fmt == D ? 53 : 24;
+  int emin = fmt == D ? -1022 : -126;
+  int bias = fmt == D ? 1023 : 127;
+  int max_field = fmt == D ? 2047 : 255;
+  uint64_t sign = v.negative ? (fmt == D ? 1ull << 63 : 1ull << 31) : 0;
+  unsigned __int128 m;
+  int top, lead, lsb, shift, field;
+
+  if (v.mag == 0) return sign;
+  for (top = 127; !((v.mag >> top) & 1); top--) {
+  }
+  lead = top + v.exp;
+  lsb = (lead < emin ? emin : lead) - precision + 1;
+  shift = lsb - v.exp;
+  if (shift <= 0) {
+    m = v.mag << -shift;
+  } else if (shift > 128) {
+    m = 0;
+  } else {
+    unsigned __int128 half = (unsigned __int128)1 << (shift - 1);
+    unsigned __int128 rest = shift == 128 ? v.mag : v.mag & (((unsigned __int128)1 << shift) - 1);
+    m = shift == 128 ? 0 : v.mag >> shift;
+    if (rest >= half) m += 1;
+  }
+  if (m >> precision) {
+    m >>= 1;
+    lsb++;
+  }
+  if (!(m >> (precision - 1))) return sign | (uint64_t)m;
+  field = lsb + precision - 1 + bias;
+  if (field >= max_field) return sign | ((uint64_t)max_field << (precision - 1));
+  return sign | ((uint64_t)field << (precision - 1)) | ((uint64_t)m & ((1ull << (precision - 1)) - 1));
+}
+
+static wide_t wide_of_double(double d) {
+  wide_t v;
+  uint64_t bits, field;
+  memcpy(&bits, &d, 8);
+  field = (bits >> 52) & 0x7ff;
+  v.negative = (int)(bits >> 63);
+  v.mag = bits & ((1ull << 52) - 1);
+  if (field) v.mag |= 1ull << 52;
+  v.exp = (field ? (int)field : 1) - 1075;
+  return v;
+}
+
+static wide_t wide_of_quad(__float128 q) {
+  wide_t v;
+  unsigned __int128 bits;
+  int field;
+  memcpy(&bits, &q, 16);
+  field = (int)((bits >> 112) & 0x7fff);
+  v.negative = (int)(bits >> 127);
+  v.mag = bits & (((unsigned __int128)1 << 112) - 1);
+  if (field) v.mag |= (unsigned __int128)1 << 112;
+  v.exp = (field ? field : 1) - 16383 - 112;
+  return v;
+}
+
+static double double_of(uint64_t bits) {
+  double d;
+  memcpy(&d, &bits, 8);
+  return d;
+}
+
+static float float_of(uint64_t bits) {
+  uint32_t w = (uint32_t)bits;
+  float f;
+  memcpy(&f, &w, 4);
+  return f;
+}
+
+/* A finite operand with exponent in [low, high] whose significand often
+   ends in a run of zeros, so that results land on midpoints */
+static uint64_t random_operand(int fmt, int low, int high) {
+  int man = fmt == D ? 52 : 23;
+  int bias = fmt == D ? 1023 : 127;
+  int exp = low + random_below(high - low + 1);
+  int zeros = random_below(man + 1);
+  uint64_t frac = (next_random() & ((1ull << man) - 1)) >> zeros << zeros;
+  uint64_t field = (uint64_t)(exp + bias);
+  if (exp + bias <= 0) field = 0;
+  return ((uint64_t)random_below(2) << (fmt == D ? 63 : 31)) | (field << man) | frac;
+}
+
+static int exponent_of(int fmt, uint64_t v) {
+  int man = fmt == D ? 52 : 23;
+  int bias = fmt == D ? 1023 : 127;
+  int field = (int)((v >> man) & (fmt == D ? 0x7ff : 0xff));
+  return (field ? field : 1) - bias;
+}
+
+/* Exact or faithful wide value of one op, the fused forms included */
+static wide_t wide_result(int uop, int fmt, uint64_t a, uint64_t b, uint64_t c) {
+  if (fmt == S) {
+    volatile double x = float_of(a), y = float_of(b), z = float_of(c), r = 0;
+    if (uop == FNMSUB || uop == FNMADD) x = -x;
+    if (uop == FMSUB || uop == FNMADD) z = -z;
+    switch (uop) {
+      case FADD: r = x + y; break;
+      case FSUB: r = x - y; break;
+      case FMUL: r = x * y; break;
+      case FDIV: r = x / y; break;
+      case FSQRT: r = sqrt(x); break;
+      default: r = x * y; r = r + z; break;
+    }
+    return wide_of_double(r);
+  } else {
+    volatile __float128 x = double_of(a), y = double_of(b), z = double_of(c), r = 0;
+    if (uop == FNMSUB || uop == FNMADD) x = -x;
+    if (uop == FMSUB || uop == FNMADD) z = -z;
+    switch (uop) {
+      case FADD: r = x + y; break;
+      case FSUB: r = x - y; break;
+      case FMUL: r = x * y; break;
+      case FDIV: r = x / y; break;
+      default: r = x * y; r = r + z; break;
+    }
+    return wide_of_quad(r);
+  }
+}
+
+/* Operands of one random case, drawn so that the wide result is exact for
+   the sums and products */
+static void random_case(int uop, int fmt, uint64_t *a, uint64_t *b, uint64_t *c) {
+  int man = fmt == D ? 52 : 23;
+  int low = fmt == D ? -1074 : -149;
+  int span = fmt == D ? 55 : 28;
+  int half = fmt == D ? -540 : -75;
+  *b = 0;
+  *c = 0;
+  switch (uop) {
+    case FADD:
+    case FSUB:
+      *a = random_operand(fmt, low + man, 40);
+      *b = random_operand(fmt, exponent_of(fmt, *a) - span, exponent_of(fmt, *a));
+      break;
+    case FMUL:
+      *a = random_operand(fmt, half, 20);
+      *b = random_operand(fmt, half, 20);
+      break;
+    case FDIV:
+      /* Quotients meet midpoints only below the normal range */
+      *a = random_operand(fmt, low, low + man + 4) ^ (next_random() & 3);
+      *b = random_operand(fmt, 1, 3) & ~((1ull << (man - 1)) - 1);
+      break;
+    case FSQRT:
+      *a = random_operand(fmt, low + man, 60) & ~(fmt == D ? 1ull << 63 : 1ull << 31);
+      break;
+    default:
+      *a = random_operand(fmt, half, 20);
+      *b = random_operand(fmt, half, 20);
+      *c = random_operand(fmt, exponent_of(fmt, *a) + exponent_of(fmt, *b) - span,
+                          exponent_of(fmt, *a) + exponent_of(fmt, *b) + 2);
+      break;
+  }
+}
+
+static int check_ties_away(int cases) {
+  static const int uops[] = {FADD, FSUB, FMUL, FDIV, FSQRT, FMADD, FMSUB, FNMSUB, FNMADD};
+  int failures = 0;
+  int fmt, u, i;
+  for (fmt = S; fmt <= D; fmt++) {
+    for (u = 0; u < (int)(sizeof uops / sizeof uops[0]); u++) {
+      int uop = uops[u];
+      int away = 0;
+      if (uop == FSQRT && fmt == D) continue;
+      for (i = 0; i < cases; i++) {
+        uint64_t a, b, c, expected;
+        unsigned long long even, model;
+        int even_flags, model_flags;
+        random_case(uop, fmt, &a, &b, &c);
+        expected = round_away(fmt, wide_result(uop, fmt, a, b, c));
+        if (fmt == S) {
+          a |= 0xffffffff00000000ull;
+          b |= 0xffffffff00000000ull;
+          c |= 0xffffffff00000000ull;
+          expected |= 0xffffffff00000000ull;
+        }
+        rn_fp_ref(uop, fmt, RMM, a, b, c, &model, &model_flags);
+        rn_fp_ref(uop, fmt, RNE, a, b, c, &even, &even_flags);
+        away += model != even;
+        if (model != expected || model_flags != even_flags) {
+          if (failures < 10)
+            printf("rn_fp_ref self-test: ties away uop %d fmt %d a %016llx b %016llx c %016llx: "
+                   "second method %016llx, model %016llx/%02x (nearest even %016llx/%02x)\n",
+                   uop, fmt, (unsigned long long)a, (unsigned long long)b, (unsigned long long)c,
+                   (unsigned long long)expected, model, model_flags, even, even_flags);
+          failures++;
+        }
+      }
+      /* Every op but the square root must meet ties, or the check proves little */
+      if (uop != FSQRT && away < cases / 200) {
+        printf("rn_fp_ref self-test: ties away uop %d fmt %d met only %d ties in %d cases\n", uop, fmt, away,
+               cases);
+        failures++;
+      }
+    }
+  }
   return failures;
+}
+
+int rn_fp_ref_selftest(void) {
+  int known_failures = check_known();
+  int away_failures = check_ties_away(TIE_CASES);
+  printf("rn_fp_ref self-test: %u known cases, %d failures; %d random cases an op against a second method "
+         "of ties away, %d failures\n",
+         (unsigned)(sizeof known / sizeof known[0]), known_failures, TIE_CASES, away_failures);
+  return known_failures + away_failures;
 }
 
 #ifdef __cplusplus
