@@ -17,7 +17,7 @@ enum {
 };
 enum { S = 0, D = 1 };
 enum { RNE = 0, RTZ = 1, RDN = 2, RUP = 3, RMM = 4 };
-#define TIE_CASES 4000
+#define RANDOM_CASES 4000
 
 enum { NV = 16, DZ = 8, OF = 4, UF = 2, NX = 1 };
 
@@ -195,11 +195,11 @@ static int check_known(void) {
   return failures;
 }
 
-/* SECOND METHOD FOR TIES AWAY */
-/* Results rounded to nearest with ties away by integer code, from a value
-   that is exact in a wider format (double for singles, binary128 for
-   doubles). A quotient or root in the wider format is not exact, but it lies
-   far closer to the exact value than any midpoint of the narrow format that
+/* SECOND METHOD */
+/* Results and flags rounded by integer code in every mode, from a value that
+   is exact in a wider format (double for singles, binary128 for doubles). A
+   quotient or root in the wider format is not exact, but it lies far closer
+   to the exact value than any number or midpoint of the narrow format that
    the exact value does not equal, so it rounds the same way. */
 typedef struct {
   int negative;
@@ -218,38 +218,77 @@ static uint64_t next_random(void) {
 
 static int random_below(int n) { return (int)(next_random() % (uint64_t)n); }
 
-static uint64_t round_away(int fmt, wide_t v) {
+/* Keep the top bits of mag above 2^shift, rounded in mode rm. Sets inexact. */
+static unsigned __int128 shift_round(wide_t v, int shift, int rm, int *inexact) {
+  unsigned __int128 kept, rest, half;
+  int above, at;
+  if (shift <= 0) {
+    *inexact = 0;
+    return v.mag << -shift;
+  }
+  if (shift > 128) {
+    kept = 0;
+    above = 0;
+    at = 0;
+  } else if (shift == 128) {
+    kept = 0;
+    half = (unsigned __int128)1 << 127;
+    above = v.mag > half;
+    at = v.mag == half;
+  } else {
+    kept = v.mag >> shift;
+    rest = v.mag & (((unsigned __int128)1 << shift) - 1);
+    half = (unsigned __int128)1 << (shift - 1);
+    above = rest > half;
+    at = rest == half;
+  }
+  *inexact = shift > 128 || kept << shift != v.mag;
+  if (!*inexact) return kept;
+  switch (rm) {
+    case RNE: return kept + (above || (at && (kept & 1)));
+    case RMM: return kept + (above || at);
+    case RDN: return kept + v.negative;
+    case RUP: return kept + !v.negative;
+    default: return kept;
+  }
+}
+
+static uint64_t narrow_round(int fmt, int rm, wide_t v, int *flags) {
   int precision = fmt == D ? 53 : 24;
   int emin = fmt == D ? -1022 : -126;
   int bias = fmt == D ? 1023 : 127;
   int max_field = fmt == D ? 2047 : 255;
   uint64_t sign = v.negative ? (fmt == D ? 1ull << 63 : 1ull << 31) : 0;
-  unsigned __int128 m;
-  int top, lead, lsb, shift, field;
+  uint64_t max_finite = ((uint64_t)(max_field - 1) << (precision - 1)) | ((1ull << (precision - 1)) - 1);
+  unsigned __int128 m, unbounded;
+  int top, lead, lsb, field, inexact, tiny;
 
+  *flags = 0;
   if (v.mag == 0) return sign;
   for (top = 127; !((v.mag >> top) & 1); top--) {
   }
   lead = top + v.exp;
+
+  /* tininess from the result rounded with an unbounded exponent */
+  unbounded = shift_round(v, top - precision + 1, rm, &inexact);
+  tiny = lead < emin && !(lead == emin - 1 && (unbounded >> precision));
+
   lsb = (lead < emin ? emin : lead) - precision + 1;
-  shift = lsb - v.exp;
-  if (shift <= 0) {
-    m = v.mag << -shift;
-  } else if (shift > 128) {
-    m = 0;
-  } else {
-    unsigned __int128 half = (unsigned __int128)1 << (shift - 1);
-    unsigned __int128 rest = shift == 128 ? v.mag : v.mag & (((unsigned __int128)1 << shift) - 1);
-    m = shift == 128 ? 0 : v.mag >> shift;
-    if (rest >= half) m += 1;
-  }
+  m = shift_round(v, lsb - v.exp, rm, &inexact);
   if (m >> precision) {
     m >>= 1;
     lsb++;
   }
+  if (inexact) *flags |= NX;
+  if (tiny && inexact) *flags |= UF;
   if (!(m >> (precision - 1))) return sign | (uint64_t)m;
+
   field = lsb + precision - 1 + bias;
-  if (field >= max_field) return sign | ((uint64_t)max_field << (precision - 1));
+  if (field >= max_field) {
+    int to_max = rm == RTZ || (rm == RDN && !v.negative) || (rm == RUP && v.negative);
+    *flags |= OF | NX;
+    return sign | (to_max ? max_finite : (uint64_t)max_field << (precision - 1));
+  }
   return sign | ((uint64_t)field << (precision - 1)) | ((uint64_t)m & ((1ull << (precision - 1)) - 1));
 }
 
@@ -341,6 +380,29 @@ static wide_t wide_result(int uop, int fmt, uint64_t a, uint64_t b, uint64_t c) 
   }
 }
 
+/* Sign of an exact zero: a sum of two zeros of one sign keeps it, and any
+   other sum that cancels is +0, or -0 when rounding down */
+static int zero_sign(int uop, int fmt, int rm, uint64_t a, uint64_t b, uint64_t c) {
+  uint64_t sign = fmt == D ? 1ull << 63 : 1ull << 31;
+  uint64_t magnitude = sign - 1;
+  int first_zero, second_zero, first_negative, second_negative;
+  if (uop == FMUL || uop == FDIV) return ((a ^ b) & sign) != 0;
+  if (uop == FSQRT) return (a & sign) != 0;
+  if (uop == FADD || uop == FSUB) {
+    first_zero = (a & magnitude) == 0;
+    first_negative = (a & sign) != 0;
+    second_zero = (b & magnitude) == 0;
+    second_negative = ((b & sign) != 0) != (uop == FSUB);
+  } else {
+    first_zero = (a & magnitude) == 0 || (b & magnitude) == 0;
+    first_negative = (((a ^ b) & sign) != 0) != (uop == FNMSUB || uop == FNMADD);
+    second_zero = (c & magnitude) == 0;
+    second_negative = ((c & sign) != 0) != (uop == FMSUB || uop == FNMADD);
+  }
+  if (first_zero && second_zero && first_negative == second_negative) return first_negative;
+  return rm == RDN;
+}
+
 /* Operands of one random case, drawn so that the wide result is exact for
    the sums and products */
 static void random_case(int uop, int fmt, uint64_t *a, uint64_t *b, uint64_t *c) {
@@ -377,43 +439,88 @@ static void random_case(int uop, int fmt, uint64_t *a, uint64_t *b, uint64_t *c)
   }
 }
 
-static int check_ties_away(int cases) {
-  static const int uops[] = {FADD, FSUB, FMUL, FDIV, FSQRT, FMADD, FMSUB, FNMSUB, FNMADD};
+static wide_t wide_of_integer(int uop, uint64_t a) {
+  wide_t v;
+  int64_t value = uop == FCVT_F_W ? (int64_t)(int32_t)(uint32_t)a : (int64_t)a;
+  uint64_t word = uop == FCVT_F_WU ? (a & 0xffffffffull) : a;
+  v.negative = (uop == FCVT_F_W || uop == FCVT_F_L) && value < 0;
+  v.mag = v.negative ? (uint64_t)0 - (uint64_t)value : uop == FCVT_F_W ? (uint64_t)value : word;
+  v.exp = 0;
+  return v;
+}
+
+/* Integers with a random count of significant bits, half of them one bit
+   past the precision of the result */
+static uint64_t random_integer(int width, int precision) {
+  int bits = 1 + random_below(width);
+  int zeros = random_below(bits);
+  uint64_t value;
+  if (width > precision + 1 && random_below(2)) {
+    bits = precision + 2 + random_below(width - precision - 1);
+    zeros = bits - precision - 1;
+  }
+  value = next_random() >> (64 - bits) >> zeros << zeros;
+  return random_below(4) ? value : (uint64_t)0 - value;
+}
+
+static int check_second_method(int cases) {
+  static const int uops[] = {FADD,  FSUB,   FMUL,   FDIV,     FSQRT,     FMADD,    FMSUB,    FNMSUB,
+                             FNMADD, FCVT_F_F, FCVT_F_W, FCVT_F_WU, FCVT_F_L, FCVT_F_LU};
   int failures = 0;
   int fmt, u, i;
   for (fmt = S; fmt <= D; fmt++) {
     for (u = 0; u < (int)(sizeof uops / sizeof uops[0]); u++) {
       int uop = uops[u];
       int away = 0;
-      if (uop == FSQRT && fmt == D) continue;
+      int integer = uop >= FCVT_F_W && uop <= FCVT_F_LU;
+      if ((uop == FSQRT || uop == FCVT_F_F) && fmt == D) continue;
       for (i = 0; i < cases; i++) {
         uint64_t a, b, c, expected;
-        unsigned long long even, model;
-        int even_flags, model_flags;
-        random_case(uop, fmt, &a, &b, &c);
-        expected = round_away(fmt, wide_result(uop, fmt, a, b, c));
-        if (fmt == S) {
-          a |= 0xffffffff00000000ull;
-          b |= 0xffffffff00000000ull;
-          c |= 0xffffffff00000000ull;
-          expected |= 0xffffffff00000000ull;
+        unsigned long long model, away_result = 0;
+        int rm, expected_flags, model_flags, away_flags = 0;
+        wide_t exact;
+        if (integer) {
+          a = random_integer(uop == FCVT_F_W || uop == FCVT_F_WU ? 32 : 64, fmt == D ? 53 : 24);
+          b = c = 0;
+          exact = wide_of_integer(uop, a);
+        } else if (uop == FCVT_F_F) {
+          a = random_operand(D, -160, 130);
+          b = c = 0;
+          exact = wide_of_double(double_of(a));
+        } else {
+          random_case(uop, fmt, &a, &b, &c);
+          exact = wide_result(uop, fmt, a, b, c);
+          if (fmt == S) {
+            a |= 0xffffffff00000000ull;
+            b |= 0xffffffff00000000ull;
+            c |= 0xffffffff00000000ull;
+          }
         }
-        rn_fp_ref(uop, fmt, RMM, a, b, c, &model, &model_flags);
-        rn_fp_ref(uop, fmt, RNE, a, b, c, &even, &even_flags);
-        away += model != even;
-        if (model != expected || model_flags != even_flags) {
-          if (failures < 10)
-            printf("rn_fp_ref self-test: ties away uop %d fmt %d a %016llx b %016llx c %016llx: "
-                   "second method %016llx, model %016llx/%02x (nearest even %016llx/%02x)\n",
-                   uop, fmt, (unsigned long long)a, (unsigned long long)b, (unsigned long long)c,
-                   (unsigned long long)expected, model, model_flags, even, even_flags);
-          failures++;
+        for (rm = RNE; rm <= RMM; rm++) {
+          if (exact.mag == 0 && !integer && uop != FCVT_F_F) exact.negative = zero_sign(uop, fmt, rm, a, b, c);
+          expected = narrow_round(fmt, rm, exact, &expected_flags);
+          if (fmt == S) expected |= 0xffffffff00000000ull;
+          rn_fp_ref(uop, fmt, rm, a, b, c, &model, &model_flags);
+          if (rm == RMM) {
+            away_result = model;
+            away_flags = model_flags;
+          }
+          if (model != expected || model_flags != expected_flags) {
+            if (failures < 10)
+              printf("rn_fp_ref self-test: uop %d fmt %d rm %d a %016llx b %016llx c %016llx: "
+                     "second method %016llx/%02x, model %016llx/%02x\n",
+                     uop, fmt, rm, (unsigned long long)a, (unsigned long long)b, (unsigned long long)c,
+                     (unsigned long long)expected, expected_flags, model, model_flags);
+            failures++;
+          }
         }
+        rn_fp_ref(uop, fmt, RNE, a, b, c, &model, &model_flags);
+        away += away_result != model;
+        if (away_flags != model_flags) failures++;
       }
-      /* Every op but the square root must meet ties, or the check proves little */
-      if (uop != FSQRT && away < cases / 200) {
-        printf("rn_fp_ref self-test: ties away uop %d fmt %d met only %d ties in %d cases\n", uop, fmt, away,
-               cases);
+      /* Every op that can meet a tie must meet some, or the check proves little */
+      if (uop != FSQRT && !(fmt == D && (uop == FCVT_F_W || uop == FCVT_F_WU)) && away < cases / 200) {
+        printf("rn_fp_ref self-test: uop %d fmt %d met only %d ties in %d cases\n", uop, fmt, away, cases);
         failures++;
       }
     }
@@ -423,11 +530,11 @@ static int check_ties_away(int cases) {
 
 int rn_fp_ref_selftest(void) {
   int known_failures = check_known();
-  int away_failures = check_ties_away(TIE_CASES);
-  printf("rn_fp_ref self-test: %u known cases, %d failures; %d random cases an op against a second method "
-         "of ties away, %d failures\n",
-         (unsigned)(sizeof known / sizeof known[0]), known_failures, TIE_CASES, away_failures);
-  return known_failures + away_failures;
+  int method_failures = check_second_method(RANDOM_CASES);
+  printf("rn_fp_ref self-test: %u known cases, %d failures; %d random cases an op in five modes against a "
+         "second method, %d failures\n",
+         (unsigned)(sizeof known / sizeof known[0]), known_failures, RANDOM_CASES, method_failures);
+  return known_failures + method_failures;
 }
 
 #ifdef __cplusplus
