@@ -220,12 +220,24 @@ class rn_env;
     if (pool.tags_busy != '0)
       book.error($sformatf("branch tags %h still busy with nothing in flight", pool.tags_busy));
     foreach (pool.free_list[i]) seen[int'(pool.free_list[i])]++;
+    foreach (pool.fp_free_list[i]) seen[int'(pool.fp_free_list[i])]++;
     for (int thread = 0; thread < num_threads; thread++)
-    if (threads_on[thread]) for (int arch = 1; arch < 32; arch++) seen[int'(renames[thread].map[arch])]++;
+    if (threads_on[thread])
+      for (int arch = 1; arch < NUM_ARCH; arch++) seen[int'(renames[thread].map[arch])]++;
     if (seen.exists(0)) book.error("register 0 is free or mapped");
-    for (int tag = 1; tag < NUM_PREGS; tag++)
-    if (!seen.exists(tag)) book.error($sformatf("register %0d leaked", tag));
-    else if (seen[tag] > 1) book.error($sformatf("register %0d held %0d times", tag, seen[tag]));
+    for (int index = 1; index < NUM_PREGS; index++) begin
+      int tag = int'(int_tag(preg_idx_t'(index)));
+      if (!seen.exists(tag)) book.error($sformatf("register %0d leaked", index));
+      else if (seen[tag] > 1) book.error($sformatf("register %0d held %0d times", index, seen[tag]));
+    end
+    for (int index = 0; index < NUM_FP_PREGS; index++) begin
+      int tag = int'(fp_tag(preg_idx_t'(index)));
+      if (!seen.exists(tag)) book.error($sformatf("FP register %0d leaked", index));
+      else if (seen[tag] > 1) book.error($sformatf("FP register %0d held %0d times", index, seen[tag]));
+    end
+    if (seen.size() != NUM_PREGS - 1 + NUM_FP_PREGS)
+      book.error($sformatf("%0d distinct registers free or mapped, expected %0d", seen.size(),
+                           NUM_PREGS - 1 + NUM_FP_PREGS));
   endfunction
 
   function void thread_figures();

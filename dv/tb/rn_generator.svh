@@ -7,16 +7,17 @@ class rn_generator;
   int unsigned random_limit;
   int unsigned random_count;
 
-  int depth[32];
-  int written_at[32];
+  int depth[NUM_ARCH];  // x0 to x31, then f0 to f31
+  int written_at[NUM_ARCH];
   int recent[$];
+  int recent_fp[$];  // FP registers, by their own number
   int unsigned instr_count;
   rn_instr edge_sequence[$];
 
   // Set by a test: registers random code must not read, and op classes it
   // must not produce for a while
-  bit blocked_source[32];
-  bit hold_class[4];
+  bit blocked_source[NUM_ARCH];
+  bit hold_class[5];
 
   localparam uop_e ALU_OPS[15] = '{
       UOP_ADD,
@@ -71,6 +72,7 @@ class rn_generator;
     foreach (depth[i]) depth[i] = 0;
     foreach (written_at[i]) written_at[i] = -1000;
     recent.delete();
+    recent_fp.delete();
     edge_sequence.delete();
     foreach (blocked_source[i]) blocked_source[i] = 1'b0;
     foreach (hold_class[i]) hold_class[i] = 1'b0;
@@ -107,15 +109,21 @@ class rn_generator;
   // Bookkeeping of dependence depth, called when an instruction is renamed
   function void note_renamed(rn_instr instr);
     int source_depth = 0;
+    int dest = instr.dest_reg();
     instr_count++;
-    if (instr.rs1 != 0) source_depth = effective_depth(instr.rs1);
-    if (instr.rs2 != 0 && effective_depth(instr.rs2) > source_depth)
-      source_depth = effective_depth(instr.rs2);
-    if (instr.rd != 0 && !uop_is_branch(instr.uop) && !uop_is_store(instr.uop)) begin
-      depth[instr.rd] = source_depth + 1;
-      written_at[instr.rd] = int'(instr_count);
-      recent.push_front(instr.rd);
-      if (recent.size() > 4) void'(recent.pop_back());
+    for (int source = 0; source < MAX_SRC; source++)
+    if (instr.source_reg(source) != 0 && effective_depth(instr.source_reg(source)) > source_depth)
+      source_depth = effective_depth(instr.source_reg(source));
+    if (dest != 0) begin
+      depth[dest] = source_depth + 1;
+      written_at[dest] = int'(instr_count);
+      if (dest < FP_ARCH_BASE) begin
+        recent.push_front(dest);
+        if (recent.size() > 4) void'(recent.pop_back());
+      end else begin
+        recent_fp.push_front(dest - FP_ARCH_BASE);
+        if (recent_fp.size() > 4) void'(recent_fp.pop_back());
+      end
     end
   endfunction
 

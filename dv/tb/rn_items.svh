@@ -3,6 +3,12 @@
 // thread 1 and still compile in the one-thread build.
 localparam int MAX_THREADS = 2;
 
+// ARCHITECTURAL REGISTERS
+// One numbering for both classes: x0 to x31, then f0 to f31. Only x0 is
+// the hardwired zero, so 0 still means no register.
+localparam int FP_ARCH_BASE = 32;
+localparam int NUM_ARCH = 64;
+
 // PROGRAM ITEMS
 typedef enum int {
   ITEM_INSTR,
@@ -28,7 +34,13 @@ class rn_instr;
   uop_e uop = UOP_ADD;
   int rs1;
   int rs2;
+  int rs3;  // FMA addend
   int rd;
+  bit fp_data;  // store of an FP register (FSW, FSD)
+  fp_fmt_e fmt = FMT_D;
+  fp_rm_e rm = RM_RNE;
+  bit has_pattern;  // FP load: memory at its address holds pattern
+  xdata_t pattern;
   bit use_imm;
   logic [IMM_W-1:0] imm;
   bit mispredict;
@@ -66,6 +78,31 @@ class rn_instr;
   function rn_uop first();
     return uops.size() > 0 ? uops[0] : null;
   endfunction
+
+  function bit reads_fp(int source);
+    if (uop_is_store(uop)) return source == 1 && fp_data;
+    return uop_reads_fp(uop, source);
+  endfunction
+
+  function bit reads(int source);
+    if (uop_is_fp(uop)) return source < fp_source_count(uop);
+    if (source == 2 || uop inside {UOP_JAL, UOP_AUIPC}) return 1'b0;
+    if (source == 0 || uop_is_store(uop)) return 1'b1;
+    return !use_imm && !uop_is_load(uop) && uop != UOP_JALR;
+  endfunction
+
+  // Register read by a source, in the numbering of both classes, 0 if none
+  function int source_reg(int source);
+    int number = source == 0 ? rs1 : source == 1 ? rs2 : rs3;
+    if (!reads(source)) return 0;
+    return reads_fp(source) ? FP_ARCH_BASE + number : number;
+  endfunction
+
+  function int dest_reg();
+    if (uop_writes_fp(uop)) return FP_ARCH_BASE + rd;
+    if (uop_is_branch(uop) || uop_is_store(uop)) return 0;
+    return rd;
+  endfunction
 endclass
 
 // MICRO-OP RECORD
@@ -84,15 +121,17 @@ class rn_uop;
   bit taken;
   bit mispredict;
   xdata_t result;
+  fflags_t flags;  // FP exception flags, zero for every other op
   xdata_t address;
   bit check_data;
 
   // Rename and undo
   int arch_dest;
+  bit dest_fp;  // arch_dest names an FP register
   preg_t old_preg;
   rn_uop old_producer;
   xdata_t old_value;
-  rn_uop producers[2];
+  rn_uop producers[MAX_SRC];
   xdata_t memory_address;
   bit [7:0] memory_had;
   byte unsigned memory_old[8];
@@ -139,6 +178,10 @@ class rn_uop;
 
   function bit is_std();
     return fields.uop == UOP_STD;
+  endfunction
+
+  function bit is_fp();
+    return op_class == CLASS_FP;
   endfunction
 
   function bit is_pc_op();

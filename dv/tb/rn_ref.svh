@@ -23,9 +23,30 @@ function automatic mem_size_e uop_mem_size(uop_e uop);
   case (uop)
     UOP_LB, UOP_LBU, UOP_SB: return MEM_BYTE;
     UOP_LH, UOP_LHU, UOP_SH: return MEM_HALF;
-    UOP_LW, UOP_LWU, UOP_SW: return MEM_WORD;
+    UOP_LW, UOP_LWU, UOP_SW, UOP_FLW: return MEM_WORD;
     default: return MEM_DOUBLE;
   endcase
+endfunction
+
+// FP REGISTER CLASSES
+// Which registers of an instruction are FP registers. A store's data source
+// is an FP register when the instruction says so (FSW, FSD).
+function automatic bit uop_writes_fp(uop_e uop);
+  return uop inside {UOP_FLW, UOP_FLD} || (uop_is_fp(uop) && !uop_fp_int_dest(uop));
+endfunction
+
+function automatic int fp_source_count(uop_e uop);
+  if (uop_is_fma(uop)) return 3;
+  if (uop inside {UOP_FADD, UOP_FSUB, UOP_FMUL, UOP_FDIV, UOP_FSGNJ, UOP_FSGNJN, UOP_FSGNJX,
+                  UOP_FMIN, UOP_FMAX, UOP_FEQ, UOP_FLT, UOP_FLE})
+    return 2;
+  return 1;
+endfunction
+
+function automatic bit uop_reads_fp(uop_e uop, int source);
+  if (!uop_is_fp(uop)) return 1'b0;
+  if (source == 0) return !uop_fp_int_src(uop);
+  return source < fp_source_count(uop);
 endfunction
 
 function automatic bit uop_mem_unsigned(uop_e uop);
@@ -133,6 +154,7 @@ function automatic xdata_t ref_load_extend(uop_e uop, xdata_t raw);
     UOP_LBU: return {56'd0, raw[7:0]};
     UOP_LHU: return {48'd0, raw[15:0]};
     UOP_LWU: return {32'd0, raw[31:0]};
+    UOP_FLW: return {32'hffff_ffff, raw[31:0]};
     default: return raw;
   endcase
 endfunction

@@ -1,6 +1,19 @@
 // ARCHITECTURAL INTERPRETER
+// FP results come from the C reference through DPI-C. Singles are NaN-boxed
+// in the 64-bit word and flags are in fflags order.
+import "DPI-C" function void rn_fp_ref(
+  input int uop,
+  input int fmt,
+  input int rm,
+  input longint unsigned a,
+  input longint unsigned b,
+  input longint unsigned c,
+  output longint unsigned result,
+  output int flags
+);
+
 class rn_ref_model;
-  xdata_t regs[32];
+  xdata_t regs[NUM_ARCH];  // x0 to x31, then f0 to f31
   xdata_t pc;
   byte unsigned memory[xdata_t];
   xdata_t reset_pc = 64'h0000_0000_8000_0000;
@@ -29,8 +42,9 @@ class rn_ref_model;
 
   function void execute(rn_instr instr, ref rn_uop uops[$]);
     rn_uop  uop = new();
-    xdata_t a = regs[instr.rs1];
-    xdata_t b = regs[instr.rs2];
+    xdata_t a = regs[instr.reads_fp(0) ? FP_ARCH_BASE + instr.rs1 : instr.rs1];
+    xdata_t b = regs[instr.reads_fp(1) ? FP_ARCH_BASE + instr.rs2 : instr.rs2];
+    xdata_t c = regs[FP_ARCH_BASE + instr.rs3];
     xdata_t operand = instr.use_imm ? imm_value(instr.imm) : b;
     xdata_t target;
 
@@ -43,7 +57,12 @@ class rn_ref_model;
     uop.fields.imm = instr.imm;
     uop.op_class = uop_class(instr.uop);
     uop.next_pc = pc + 64'd4;
-    uop.arch_dest = instr.rd;
+    uop.arch_dest = instr.dest_reg();
+    uop.dest_fp = uop_writes_fp(instr.uop);
+    if (uop_is_fp(instr.uop)) begin
+      uop.fields.fmt = instr.fmt;
+      uop.fields.rm  = instr.rm;
+    end
     uop.check_data = 1'b1;
 
     // Value
@@ -65,8 +84,15 @@ class rn_ref_model;
       uop.result = pc + imm_value(instr.imm);
     end else if (uop.op_class == CLASS_MDU) begin
       uop.result = ref_mdu(instr.uop, a, b);
+    end else if (uop.op_class == CLASS_FP) begin
+      longint unsigned result;
+      int flags;
+      rn_fp_ref(int'(instr.uop), int'(instr.fmt), int'(instr.rm), a, b, c, result, flags);
+      uop.result = result;
+      uop.flags  = fflags_t'(flags);
     end else if (uop_is_load(instr.uop)) begin
       uop.address = a + imm_value(instr.imm);
+      if (instr.has_pattern) place_pattern(uop, instr.pattern);
       uop.result =
           ref_load_extend(instr.uop, read_memory(uop.address, mem_bytes(uop_mem_size(instr.uop))));
     end else if (uop_is_store(instr.uop)) begin
@@ -130,6 +156,20 @@ class rn_ref_model;
       regs[uop.arch_dest] = uop.result;
     end
     pc = uop.pred_next_pc;
+  endfunction
+
+  // An FP load with a chosen pattern finds it in memory that no store has
+  // written, and the bytes go back with the load if it is removed.
+  function void place_pattern(rn_uop uop, xdata_t pattern);
+    int bytes = mem_bytes(uop_mem_size(uop.fields.uop));
+    for (int i = 0; i < bytes; i++)
+    if (memory.exists(uop.address + xdata_t'(i))) return;
+    uop.memory_address = uop.address;
+    uop.memory_count = bytes;
+    for (int i = 0; i < bytes; i++) begin
+      uop.memory_had[i] = 1'b0;
+      memory[uop.address+xdata_t'(i)] = pattern[8*i+:8];
+    end
   endfunction
 
   function void undo(rn_uop uop);

@@ -1,9 +1,11 @@
 // SHARED REGISTERS AND BRANCH TAGS
-// Both threads draw from one physical free list, and branch tags are unique
-// across both, so the cluster applies kill and clear without a thread.
+// Both threads draw from one free list per register file, and branch tags
+// are unique across both, so the cluster applies kill and clear without a
+// thread. Integer tags have the class bit clear and FP tags have it set.
 class rn_rename_pool;
   rn_knobs knobs;
   preg_t free_list[$];
+  preg_t fp_free_list[$];
   br_mask_t tags_busy;
   int tag_thread[BR_MASK_W];
 
@@ -13,16 +15,27 @@ class rn_rename_pool;
 
   function void reset();
     free_list.delete();
-    for (int tag = 1; tag < NUM_PREGS; tag++) free_list.push_back(preg_t'(tag));
+    fp_free_list.delete();
+    for (int index = 1; index < NUM_PREGS; index++) free_list.push_back(int_tag(preg_idx_t'(index)));
+    for (int index = 0; index < NUM_FP_PREGS; index++)
+      fp_free_list.push_back(fp_tag(preg_idx_t'(index)));
     free_list.shuffle();
+    fp_free_list.shuffle();
     tags_busy = '0;
     foreach (tag_thread[i]) tag_thread[i] = -1;
   endfunction
 
   function void free_preg(preg_t tag);
     if (tag == '0) return;
-    if (knobs.preg_lifo) free_list.push_front(tag);
+    if (tag_is_fp(tag)) begin
+      if (knobs.preg_lifo) fp_free_list.push_front(tag);
+      else fp_free_list.push_back(tag);
+    end else if (knobs.preg_lifo) free_list.push_front(tag);
     else free_list.push_back(tag);
+  endfunction
+
+  function int free_count(bit fp);
+    return fp ? fp_free_list.size() : free_list.size();
   endfunction
 
   function int alloc_tag(int thread);
@@ -103,12 +116,12 @@ class rn_rename;
   rn_generator generator;
   rn_rename_pool pool;
 
-  preg_t map[32];
-  rn_uop producer[32];
+  preg_t map[NUM_ARCH];  // x0 to x31, then f0 to f31
+  rn_uop producer[NUM_ARCH];
   br_mask_t tags_busy;  // this thread's unresolved branches
   int rob_head;
   int rob_count;
-  bit mapped;  // holds its 31 architectural registers
+  bit mapped;  // holds its 31 integer and 32 FP architectural registers
 
   rn_uop held[$];
   dsp_group_t group;
@@ -131,14 +144,16 @@ class rn_rename;
     this.pool = pool;
   endfunction
 
-  // The starting map is taken from the shuffled free list, so the first
-  // groups after reset read registers all over the file. Every register
+  // The starting map is taken from the shuffled free lists, so the first
+  // groups after reset read registers all over both files. Every register
   // reads zero then, which the reference model assumes.
   function void reset(bit take_map);
     map[0] = '0;
     producer[0] = null;
-    for (int arch = 1; arch < 32; arch++) begin
-      map[arch] = take_map ? pool.free_list.pop_front() : '0;
+    for (int arch = 1; arch < NUM_ARCH; arch++) begin
+      if (!take_map) map[arch] = '0;
+      else if (arch < FP_ARCH_BASE) map[arch] = pool.free_list.pop_front();
+      else map[arch] = pool.fp_free_list.pop_front();
       producer[arch] = null;
     end
     mapped = take_map;
@@ -159,25 +174,37 @@ class rn_rename;
     pool.free_preg(tag);
   endfunction
 
-  function preg_t take_dest();
-    while (prefer_dest.size() > 0) begin
-      preg_t tag = prefer_dest.pop_front();
-      foreach (pool.free_list[i])
-      if (pool.free_list[i] == tag) begin
-        pool.free_list.delete(i);
-        return tag;
+  // A preferred register of the other class stays in the queue
+  function preg_t take_dest(bit fp);
+    foreach (prefer_dest[j])
+    if (tag_is_fp(prefer_dest[j]) == fp) begin
+      preg_t tag = prefer_dest[j];
+      prefer_dest.delete(j);
+      if (fp) begin
+        foreach (pool.fp_free_list[i])
+        if (pool.fp_free_list[i] == tag) begin
+          pool.fp_free_list.delete(i);
+          return tag;
+        end
+      end else begin
+        foreach (pool.free_list[i])
+        if (pool.free_list[i] == tag) begin
+          pool.free_list.delete(i);
+          return tag;
+        end
       end
+      break;
     end
-    return pool.free_list.pop_front();
+    return fp ? pool.fp_free_list.pop_front() : pool.free_list.pop_front();
   endfunction
 
   function bit writes_dest(rn_instr instr);
-    return instr.rd != 0 && !uop_is_branch(instr.uop) && !uop_is_store(instr.uop);
+    return instr.dest_reg() != 0;
   endfunction
 
   function bit fits(rn_instr instr);
     if (rob_count >= int'(knobs.rob_size)) return 1'b0;
-    if (writes_dest(instr) && pool.free_list.size() == 0) return 1'b0;
+    if (writes_dest(instr) && pool.free_count(uop_writes_fp(instr.uop)) == 0) return 1'b0;
     if ((uop_is_branch(instr.uop) || uop_is_jump(instr.uop)) && pool.tags_busy == '1) return 1'b0;
     return 1'b1;
   endfunction
@@ -189,6 +216,7 @@ class rn_rename;
   // GROUP FORMING
   function void form_group(int next_cycle);
     int slot = 0;
+    int third_sources = 0;  // at most two ops of a group have one
     bit from_random;
     if (!can_offer(next_cycle)) return;
     if (generator.directed.size() == 0 && $urandom_range(99) >= knobs.offer_pct) return;
@@ -216,8 +244,11 @@ class rn_rename;
         generator.pop();
       end else begin
         int need = uop_is_store(item.uop) ? 2 : 1;
+        bit third = item.source_reg(2) != 0;
         if (from_random && slot > 0 && $urandom_range(99) < knobs.hole_pct) slot++;
         if (slot + need > DISPATCH_WIDTH || !fits(item)) break;
+        if (third && third_sources == 2) break;
+        third_sources += third;
         generator.pop();
         rename_instr(item, slot);
         slot += need;
@@ -234,34 +265,31 @@ class rn_rename;
     rob_count++;
     foreach (uops[i]) begin
       rn_uop uop = uops[i];
-      int source1 = 0;
-      int source2 = 0;
+      int sources[MAX_SRC] = '{0, 0, 0};
       uop.seq = book.next_seq++;
       uop.thread = thread;
       uop.fields.thread = thread_t'(thread);
       uop.fields.rob_idx = rob_idx_t'(rob_idx);
       uop.fields.br_mask = tags_busy;
 
-      // Sources
+      // Sources. Store data reads the instruction's second source.
       if (uop.is_std()) begin
-        source1 = instr.rs2;
-      end else if (instr.uop inside {UOP_JAL, UOP_AUIPC}) begin
-        source1 = 0;
+        sources[0] = instr.source_reg(1);
+      end else if (uop.is_sta()) begin
+        sources[0] = instr.source_reg(0);
       end else begin
-        source1 = instr.rs1;
-        if (!instr.use_imm && !uop.is_sta() && !uop_is_load(instr.uop) && instr.uop != UOP_JALR)
-          source2 = instr.rs2;
+        foreach (sources[k]) sources[k] = instr.source_reg(k);
       end
-      uop.fields.src1_tag = map[source1];
-      uop.fields.src2_tag = map[source2];
-      uop.producers[0] = source1 != 0 ? producer[source1] : null;
-      uop.producers[1] = source2 != 0 ? producer[source2] : null;
+      uop.fields.src1_tag = map[sources[0]];
+      uop.fields.src2_tag = map[sources[1]];
+      uop.fields.src3_tag = map[sources[2]];
+      foreach (sources[k]) uop.producers[k] = sources[k] != 0 ? producer[sources[k]] : null;
 
       // Destination
       if (uop.arch_dest != 0) begin
         uop.old_preg = map[uop.arch_dest];
         uop.old_producer = producer[uop.arch_dest];
-        uop.fields.dest_tag = take_dest();
+        uop.fields.dest_tag = take_dest(uop.dest_fp);
         map[uop.arch_dest] = uop.fields.dest_tag;
         producer[uop.arch_dest] = uop;
       end

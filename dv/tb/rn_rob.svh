@@ -12,6 +12,8 @@ class rn_rob;
   bit mcheck_pending;
   int unsigned mcheck_flushes;
   bit corrected_ops;  // single-bit errors are injected, so ops may take the corrected path
+  fflags_t accrued;  // FP flags of the retired ops since reset
+  int unsigned fp_retired;
 
   function new(int thread, rn_book book, rn_rename rename, rn_knobs knobs);
     this.thread = thread;
@@ -21,6 +23,7 @@ class rn_rob;
   endfunction
 
   function void reset();
+    accrued = '0;
     flush_driven = 1'b0;
     flush_next = 1'b0;
     mcheck_pending = 1'b0;
@@ -34,7 +37,8 @@ class rn_rob;
       CMP_LD1:  return "LD1";
       CMP_STA0: return "STA0";
       CMP_STA1: return "STA1";
-      default:  return "STD";
+      CMP_STD:  return "STD";
+      default:  return "FPU";
     endcase
   endfunction
 
@@ -43,6 +47,7 @@ class rn_rob;
       CLASS_ALU: return channel < NUM_ALU && (!uop.is_pc_op() || channel < NUM_BR_ALU);
       CLASS_MDU: return channel == CMP_MDU;
       CLASS_STD: return channel == CMP_STD;
+      CLASS_FP:  return channel == CMP_FPU;
       default:
       return uop.is_load() ? channel inside {CMP_LD0, CMP_LD1}
                                      : channel inside {CMP_STA0, CMP_STA1};
@@ -51,6 +56,7 @@ class rn_rob;
 
   // Dispatch in d, select no earlier than d + 3, then the class latency
   function int min_latency(rn_uop uop);
+    if (uop.op_class == CLASS_FP) return 3 + FP_SLOT_OFS;
     if (uop.op_class == CLASS_MDU || uop.is_load()) return 9;
     return 6;
   endfunction
@@ -107,6 +113,15 @@ class rn_rob;
       if (entry.dest_tag != uop.fields.dest_tag)
         book.error($sformatf(
                    "%s: dest_tag %0d, expected %0d", where, entry.dest_tag, uop.fields.dest_tag));
+
+      // Flags. A machine check carries none, and every op but an FP one
+      // has none to report. Ops younger than a machine check may have used
+      // its value, like their data.
+      if (entry.mcheck && entry.fflags != '0)
+        book.error($sformatf("%s: machine check with fflags %b", where, entry.fflags));
+      else if (!entry.mcheck && !(mcheck_pending && uop.seq > mcheck_seq) && entry.fflags != uop.flags)
+        book.error($sformatf(
+                   "%s: fflags %b, expected %b, %s", where, entry.fflags, uop.flags, uop.describe()));
 
       // Data
       if (entry.mcheck) begin
@@ -214,6 +229,8 @@ class rn_rob;
   endfunction
 
   function void retire_one(rn_uop uop);
+    accrued |= uop.flags;
+    if (uop.is_fp()) fp_retired++;
     rename.retire(uop);
     book.retired++;
     book.thread_retired[thread]++;

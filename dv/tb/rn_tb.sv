@@ -86,14 +86,17 @@ module rn_tb;
   end
 
   // REGISTER-FILE ERRORS
-  // Bits 63 to 0 of a word are data and the bits above are check bits
+  // Bits 63 to 0 of a word are data and the bits above are check bits. The
+  // arrays are indexed without the class bit.
   class rn_tb_backdoor extends rn_backdoor;
     virtual function logic [WORD_W-1:0] read_prf(preg_t tag);
-      return u_dut.u_prf.u_array.mem[tag];
+      if (tag_is_fp(tag)) return fp_word(tag);
+      return u_dut.u_prf.u_array.mem[tag_idx(tag)];
     endfunction
 
     virtual function void flip_prf_bits(preg_t tag, logic [WORD_W-1:0] flip);
-      u_dut.u_prf.u_array.mem[tag] = u_dut.u_prf.u_array.mem[tag] ^ flip;
+      if (tag_is_fp(tag)) flip_fp_word(tag, flip);
+      else u_dut.u_prf.u_array.mem[tag_idx(tag)] = u_dut.u_prf.u_array.mem[tag_idx(tag)] ^ flip;
     endfunction
 
     virtual function void flip_payload_bit(int part, int bit_index);
@@ -133,6 +136,16 @@ module rn_tb;
       return probe_err_event[port];
     endfunction
   endclass
+
+  // FP REGISTER FILE
+  function automatic logic [WORD_W-1:0] fp_word(preg_t tag);
+    $error("no FP register array to read");
+    return '0;
+  endfunction
+
+  function automatic void flip_fp_word(preg_t tag, logic [WORD_W-1:0] flip);
+    $error("no FP register array to flip");
+  endfunction
 
   // TEST
   initial begin

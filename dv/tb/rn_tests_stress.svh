@@ -763,7 +763,7 @@ class rn_test_stress extends rn_test;
   endfunction
 
   function void block_thread(int thread);
-    bit block[32];
+    bit block[NUM_ARCH];
     rn_rename rename = env.renames[thread];
     rn_generator generator = env.generators[thread];
     for (int arch = 1; arch < 32; arch++) block[arch] = hot[rename.map[arch]];
@@ -772,7 +772,7 @@ class rn_test_stress extends rn_test;
       rn_uop uop = reader.uop();
       if (reader.thread != thread) continue;
       if (uop == null) begin
-        if (reader.instr.rd != 0) block[reader.instr.rd] = 1'b1;
+        if (reader.instr.dest_reg() != 0) block[reader.instr.dest_reg()] = 1'b1;
         continue;
       end
       if (uop.fields.dest_tag != '0)
@@ -784,7 +784,8 @@ class rn_test_stress extends rn_test;
     // Random code made before a kill or flush brought a flipped mapping back
     for (int i = generator.edge_sequence.size() - 1; i >= 0; i--) begin
       rn_instr item = generator.edge_sequence[i];
-      if (item.kind == ITEM_INSTR && (block[item.rs1] || block[item.rs2]))
+      if (item.kind == ITEM_INSTR
+          && (block[item.source_reg(0)] || block[item.source_reg(1)] || block[item.source_reg(2)]))
         generator.edge_sequence.delete(i);
     end
   endfunction
