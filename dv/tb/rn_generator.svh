@@ -50,6 +50,32 @@ class rn_generator;
   };
   localparam uop_e LOAD_OPS[7] = '{UOP_LB, UOP_LH, UOP_LW, UOP_LD, UOP_LBU, UOP_LHU, UOP_LWU};
   localparam uop_e STORE_OPS[4] = '{UOP_SB, UOP_SH, UOP_SW, UOP_SD};
+  localparam uop_e FMA_OPS[4] = '{UOP_FMADD, UOP_FMSUB, UOP_FNMSUB, UOP_FNMADD};
+  localparam uop_e FP_ARITH_OPS[3] = '{UOP_FADD, UOP_FSUB, UOP_FMUL};
+  localparam uop_e FP_SHORT_OPS[11] = '{
+      UOP_FSGNJ,
+      UOP_FSGNJN,
+      UOP_FSGNJX,
+      UOP_FMIN,
+      UOP_FMAX,
+      UOP_FEQ,
+      UOP_FLT,
+      UOP_FLE,
+      UOP_FCLASS,
+      UOP_FMV_X_F,
+      UOP_FMV_F_X
+  };
+  localparam uop_e FP_CVT_OPS[9] = '{
+      UOP_FCVT_W_F,
+      UOP_FCVT_WU_F,
+      UOP_FCVT_L_F,
+      UOP_FCVT_LU_F,
+      UOP_FCVT_F_W,
+      UOP_FCVT_F_WU,
+      UOP_FCVT_F_L,
+      UOP_FCVT_F_LU,
+      UOP_FCVT_F_F
+  };
   localparam xdata_t EDGE_VALUES[10] = '{
       64'd0,
       64'd1,
@@ -168,6 +194,8 @@ class rn_generator;
     int unsigned total = 0;
     int unsigned pick;
     int kind = 0;
+
+    if (knobs.fp_pct > 0 && $urandom_range(99) < knobs.fp_pct && make_fp_random()) return;
 
     if ($urandom_range(99) < knobs.edge_value_pct && !hold_class[CLASS_ALU]) begin
       load_constant(edge_sequence, $urandom_range(31, 1), EDGE_VALUES[$urandom_range(9)]);
@@ -294,6 +322,139 @@ class rn_generator;
         instr.imm = imm12();
       end
     endcase
+    edge_sequence.push_back(instr);
+  endfunction
+
+  // RANDOM FP INSTRUCTIONS
+  function int pick_fp_source();
+    int candidate;
+    if (recent_fp.size() > 0 && $urandom_range(99) < knobs.fp_dep_pct) begin
+      candidate = recent_fp[$urandom_range(recent_fp.size()-1)];
+      if (fp_source_fits(candidate)) return candidate;
+    end
+    for (int attempt = 0; attempt < 4; attempt++) begin
+      candidate = $urandom_range(31);
+      if (fp_source_fits(candidate)) return candidate;
+    end
+    return candidate;
+  endfunction
+
+  function bit fp_source_fits(int number);
+    return effective_depth(FP_ARCH_BASE + number) < int'(knobs.chain_depth)
+        && !blocked_source[FP_ARCH_BASE + number];
+  endfunction
+
+  static function fp_rm_e random_rm();
+    return fp_rm_e'($urandom_range(RM_RMM));
+  endfunction
+
+  function fp_fmt_e random_fmt();
+    return $urandom_range(99) < knobs.fp_single_pct ? FMT_S : FMT_D;
+  endfunction
+
+  // An FP op with its sources drawn by class
+  function rn_instr fp_op(uop_e uop, fp_fmt_e fmt);
+    rn_instr instr = rn_instr::make(uop);
+    instr.fmt = fmt;
+    instr.rm = random_rm();
+    instr.rd = uop_fp_int_dest(uop) ? pick_dest() : $urandom_range(31);
+    instr.rs1 = uop_fp_int_src(uop) ? pick_source() : pick_fp_source();
+    if (fp_source_count(uop) > 1) instr.rs2 = pick_fp_source();
+    if (fp_source_count(uop) > 2) instr.rs3 = pick_fp_source();
+    return instr;
+  endfunction
+
+  // FLW or FLD, of a chosen value when pattern is set
+  function rn_instr fp_load(int rd, fp_fmt_e fmt, bit has_pattern = 0, xdata_t pattern = '0);
+    rn_instr instr = rn_instr::make(fmt == FMT_S ? UOP_FLW : UOP_FLD, rd, pick_source(), 0, 1'b1,
+                                    imm12());
+    instr.has_pattern = has_pattern;
+    instr.pattern = pattern;
+    return instr;
+  endfunction
+
+  // Returns 0 when the classes held by a test leave no FP kind to draw
+  function bit make_fp_random();
+    int unsigned weights[7];
+    int unsigned total = 0;
+    int unsigned pick;
+    int kind;
+    fp_fmt_e fmt = random_fmt();
+    rn_instr instr;
+    weights = '{
+        knobs.fp_weight_fma,
+        knobs.fp_weight_arith,
+        knobs.fp_weight_long,
+        knobs.fp_weight_short,
+        knobs.fp_weight_cvt,
+        knobs.fp_weight_load,
+        knobs.fp_weight_store
+    };
+    if (hold_class[CLASS_FP]) for (int i = 0; i < 5; i++) weights[i] = 0;
+    if (hold_class[CLASS_AGU]) begin
+      weights[5] = 0;
+      weights[6] = 0;
+    end
+    if (hold_class[CLASS_STD]) weights[6] = 0;
+    foreach (weights[i]) total += weights[i];
+    if (total == 0) return 1'b0;
+
+    if (!hold_class[CLASS_FP] && !hold_class[CLASS_AGU] && $urandom_range(99) < knobs.fp_special_pct) begin
+      make_fp_special(fmt);
+      return 1'b1;
+    end
+
+    pick = $urandom_range(total - 1);
+    for (kind = 0; kind < 6; kind++) begin
+      if (pick < weights[kind]) break;
+      pick -= weights[kind];
+    end
+    case (kind)
+      0: instr = fp_op(FMA_OPS[$urandom_range(3)], fmt);
+      1: instr = fp_op(FP_ARITH_OPS[$urandom_range(2)], fmt);
+      2: instr = fp_op($urandom_range(2) == 0 ? UOP_FSQRT : UOP_FDIV, fmt);
+      3: instr = fp_op(FP_SHORT_OPS[$urandom_range(10)], fmt);
+      4: instr = fp_op(FP_CVT_OPS[$urandom_range(8)], fmt);
+      5: instr = fp_load($urandom_range(31), fmt);
+      default: begin
+        instr = rn_instr::make(fmt == FMT_S ? UOP_SW : UOP_SD, 0, pick_source(), pick_fp_source(),
+                               1'b1, imm12());
+        instr.fp_data = 1'b1;
+      end
+    endcase
+    edge_sequence.push_back(instr);
+    return 1'b1;
+  endfunction
+
+  // Loads of chosen values: a value of any class, an FMA whose addend
+  // cancels its product, or a sum that lies exactly between two neighbours
+  function void make_fp_special(fp_fmt_e fmt);
+    int unsigned choice = $urandom_range(5);
+    int first = $urandom_range(31);
+    int second = (first + $urandom_range(30, 1)) % 32;
+    int third = (second + 1) % 32 == first ? (second + 2) % 32 : (second + 1) % 32;
+    xdata_t a = rn_fp_values::draw(fmt, $urandom_range(3) == 0 ? FPV_UNIT : FPV_NORMAL);
+    xdata_t b = rn_fp_values::draw(fmt, $urandom_range(3) == 0 ? FPV_UNIT : FPV_NORMAL);
+    rn_instr instr;
+    if (choice < 3) begin
+      if (fmt == FMT_S && $urandom_range(4) == 0)
+        edge_sequence.push_back(fp_load(first, FMT_D, 1'b1, rn_fp_values::draw(FMT_S, FPV_BAD_BOX)));
+      else edge_sequence.push_back(fp_load(first, fmt, 1'b1, rn_fp_values::draw_any(fmt)));
+      return;
+    end
+    edge_sequence.push_back(fp_load(first, fmt, 1'b1, a));
+    if (choice < 5) begin
+      edge_sequence.push_back(fp_load(second, fmt, 1'b1, b));
+      edge_sequence.push_back(fp_load(third, fmt, 1'b1, rn_fp_values::cancelling_addend(fmt, a, b)));
+      instr = rn_instr::make(UOP_FMADD, $urandom_range(31), first, second);
+      instr.rs3 = third;
+    end else begin
+      edge_sequence.push_back(fp_load(second, fmt, 1'b1, rn_fp_values::half_ulp(fmt, a,
+                                                                               $urandom_range(1))));
+      instr = rn_instr::make(UOP_FADD, $urandom_range(31), first, second);
+    end
+    instr.fmt = fmt;
+    instr.rm  = random_rm();
     edge_sequence.push_back(instr);
   endfunction
 

@@ -40,6 +40,20 @@ class rn_knobs;
   int unsigned parity_weight;
   int unsigned stray_per_1k;  // flips that nothing may read, per 1,000 cycles
 
+  // FP traffic, a share of the random instructions with its own op mix.
+  // Plain fields like the error knobs, zero unless a test draws them.
+  int unsigned fp_pct;
+  int unsigned fp_weight_fma;
+  int unsigned fp_weight_arith;  // FADD, FSUB, FMUL
+  int unsigned fp_weight_long;  // FDIV, FSQRT
+  int unsigned fp_weight_short;  // sign injection, min and max, compares, class, moves
+  int unsigned fp_weight_cvt;
+  int unsigned fp_weight_load;
+  int unsigned fp_weight_store;
+  int unsigned fp_single_pct;
+  int unsigned fp_special_pct;  // FP loads of chosen values, cancelling FMAs and ties
+  int unsigned fp_dep_pct;
+
   int unsigned watchdog_cycles = 2000;
   int unsigned max_cycles = 400000;
   bit allow_mcheck;
@@ -95,7 +109,31 @@ class rn_knobs;
           fill_long_pct,
           fill_long_max
       );
-    return {describe_traffic(), errors};
+    return {describe_traffic(), errors, describe_fp()};
+  endfunction
+
+  function string describe_fp();
+    if (fp_pct == 0) return "";
+    return $sformatf(
+        " fp %0d%% (fma %0d arith %0d div %0d short %0d cvt %0d ld %0d st %0d) single %0d%% special %0d%% fp-dep %0d%%",
+        fp_pct, fp_weight_fma, fp_weight_arith, fp_weight_long, fp_weight_short, fp_weight_cvt,
+        fp_weight_load, fp_weight_store, fp_single_pct, fp_special_pct, fp_dep_pct);
+  endfunction
+
+  // A plusarg FP_PCT overrides the drawn share, zero turning FP traffic off
+  function void draw_fp(int unsigned low_pct = 5, int unsigned high_pct = 40);
+    fp_pct = $urandom_range(high_pct, low_pct);
+    fp_weight_fma = $urandom_range(40, 5);
+    fp_weight_arith = $urandom_range(30, 2);
+    fp_weight_long = $urandom_range(8);
+    fp_weight_short = $urandom_range(20, 1);
+    fp_weight_cvt = $urandom_range(15, 1);
+    fp_weight_load = $urandom_range(25, 3);
+    fp_weight_store = $urandom_range(15);
+    fp_single_pct = $urandom_range(70, 20);
+    fp_special_pct = $urandom_range(30, 5);
+    fp_dep_pct = $urandom_range(80, 10);
+    void'($value$plusargs("FP_PCT=%d", fp_pct));
   endfunction
 
   function string describe_traffic();
@@ -166,6 +204,17 @@ class rn_knobs;
     double_weight = other.double_weight;
     parity_weight = other.parity_weight;
     stray_per_1k = other.stray_per_1k;
+    fp_pct = other.fp_pct;
+    fp_weight_fma = other.fp_weight_fma;
+    fp_weight_arith = other.fp_weight_arith;
+    fp_weight_long = other.fp_weight_long;
+    fp_weight_short = other.fp_weight_short;
+    fp_weight_cvt = other.fp_weight_cvt;
+    fp_weight_load = other.fp_weight_load;
+    fp_weight_store = other.fp_weight_store;
+    fp_single_pct = other.fp_single_pct;
+    fp_special_pct = other.fp_special_pct;
+    fp_dep_pct = other.fp_dep_pct;
     watchdog_cycles = other.watchdog_cycles;
     max_cycles = other.max_cycles;
     allow_mcheck = other.allow_mcheck;

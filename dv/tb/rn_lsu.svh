@@ -1,6 +1,7 @@
 // LSU MODEL
 class rn_lsu_fill;
   rn_uop uop;
+  bit fp_single;
   int ready_cycle;
   int port;
   int offered_since = -1;
@@ -67,6 +68,13 @@ class rn_lsu;
     if (roll < thread_knobs.miss_pct) return LD_MISS;
     if (roll < thread_knobs.miss_pct + thread_knobs.replay_pct) return LD_REPLAY;
     return LD_HIT;
+  endfunction
+
+  // Load data as the L1 returns it: extended by the request's size and sign,
+  // and a single FP load NaN-boxed
+  static function xdata_t load_data(rn_uop uop, bit fp_single);
+    if (fp_single) return {32'hffff_ffff, uop.result[31:0]};
+    return uop.result;
   endfunction
 
   // REQUESTS AND STORE DATA
@@ -141,6 +149,8 @@ class rn_lsu;
                    ),
                    uop.fields.dest_tag
                    ));
+      if (entry.fp_single != (uop.fields.uop == UOP_FLW))
+        book.error($sformatf("%s: fp_single %0d, %s", where, entry.fp_single, uop.describe()));
       if (uop.completed || uop.lsu_owned || uop.hit_pending)
         book.error({where, ": the load has already hit, missed or completed"});
       begin
@@ -151,7 +161,7 @@ class rn_lsu;
         answer.rsp.valid = 1'b1;
         answer.rsp.outcome = outcome;
         answer.rsp.thread = entry.thread;
-        answer.rsp.data = outcome == LD_HIT ? uop.result : {$urandom(), $urandom()};
+        answer.rsp.data = outcome == LD_HIT ? load_data(uop, entry.fp_single) : {$urandom(), $urandom()};
         responses.push_back(answer);
         book.note($sformatf("AGU%0d load %s %s", port, outcome.name(), uop.describe()));
         case (outcome)
@@ -171,6 +181,7 @@ class rn_lsu;
             misses++;
             uop.lsu_owned = 1'b1;
             fill.uop = uop;
+            fill.fp_single = entry.fp_single;
             fill.ready_cycle = cycle + (latency < 4 ? 4 : latency);
             fill.port = $urandom_range(99) < knobs[uop.thread].fill_other_port_pct ? 1 - port : port;
             if (uop.instr != null && uop.instr.fill_other >= 0)
@@ -230,7 +241,7 @@ class rn_lsu;
         rn_lsu_response data = new();
         data.cycle = cycle + 2;
         data.port = port;
-        data.rsp.data = fill.uop.result;  // extended, as hit data is
+        data.rsp.data = load_data(fill.uop, fill.fp_single);  // extended, as hit data is
         fill_data.push_back(data);
       end
       notice[port] = null;

@@ -1,3 +1,16 @@
+// FP results come from the C reference through DPI-C. Singles are NaN-boxed
+// in the 64-bit word and flags are in fflags order.
+import "DPI-C" function void rn_fp_ref(
+  input int uop,
+  input int fmt,
+  input int rm,
+  input longint unsigned a,
+  input longint unsigned b,
+  input longint unsigned c,
+  output longint unsigned result,
+  output int flags
+);
+
 // RISC-V SEMANTICS
 function automatic xdata_t sext32(logic [31:0] value);
   return {{32{value[31]}}, value};

@@ -1,17 +1,4 @@
 // ARCHITECTURAL INTERPRETER
-// FP results come from the C reference through DPI-C. Singles are NaN-boxed
-// in the 64-bit word and flags are in fflags order.
-import "DPI-C" function void rn_fp_ref(
-  input int uop,
-  input int fmt,
-  input int rm,
-  input longint unsigned a,
-  input longint unsigned b,
-  input longint unsigned c,
-  output longint unsigned result,
-  output int flags
-);
-
 class rn_ref_model;
   xdata_t regs[NUM_ARCH];  // x0 to x31, then f0 to f31
   xdata_t pc;
@@ -158,17 +145,17 @@ class rn_ref_model;
     pc = uop.pred_next_pc;
   endfunction
 
-  // An FP load with a chosen pattern finds it in memory that no store has
-  // written, and the bytes go back with the load if it is removed.
+  // A load with a chosen pattern finds it in memory, as if another agent
+  // had just written it there. The old bytes come back if the load is removed.
   function void place_pattern(rn_uop uop, xdata_t pattern);
     int bytes = mem_bytes(uop_mem_size(uop.fields.uop));
-    for (int i = 0; i < bytes; i++)
-    if (memory.exists(uop.address + xdata_t'(i))) return;
     uop.memory_address = uop.address;
     uop.memory_count = bytes;
     for (int i = 0; i < bytes; i++) begin
-      uop.memory_had[i] = 1'b0;
-      memory[uop.address+xdata_t'(i)] = pattern[8*i+:8];
+      xdata_t addr = uop.address + xdata_t'(i);
+      uop.memory_had[i] = memory.exists(addr);
+      uop.memory_old[i] = memory.exists(addr) ? memory[addr] : 8'd0;
+      memory[addr] = pattern[8*i+:8];
     end
   endfunction
 

@@ -4,6 +4,7 @@ package rn_tb_pkg;
   `include "rn_ref.svh"
   `include "rn_items.svh"
   `include "rn_knobs.svh"
+  `include "rn_fp_values.svh"
   `include "rn_book.svh"
   `include "rn_ref_model.svh"
   `include "rn_generator.svh"
