@@ -19,6 +19,8 @@ endclass
 
 class rn_env;
   localparam int APB_WAIT_LIMIT = 16;
+  // Both register files are cleared before dispatch opens
+  localparam int INIT_CYCLES = PRF_INIT_CYCLES > FP_PRF_INIT_CYCLES ? PRF_INIT_CYCLES : FP_PRF_INIT_CYCLES;
 
   virtual rn_cluster_if vif;
   rn_backdoor backdoor;
@@ -560,7 +562,7 @@ class rn_env;
     check_thread_bits();
 
     // Register-file initialization
-    if (cycle - release_cycle < PRF_INIT_CYCLES && (sample_ready != '0 || sample_fill_ready != '0))
+    if (cycle - release_cycle < INIT_CYCLES && (sample_ready != '0 || sample_fill_ready != '0))
       book.error($sformatf(
                  "ready in cycle %0d after reset, before register-file initialization",
                  cycle - release_cycle
@@ -572,7 +574,7 @@ class rn_env;
     // Ready may follow the initialization by two cycles, or come in the
     // second cycle after a flush, before this fails.
     if (first_ready_cycle < 0 && !ready_late && !flushing && !after_flush
-        && cycle - release_cycle >= PRF_INIT_CYCLES + 3) begin
+        && cycle - release_cycle >= INIT_CYCLES + 3) begin
       book.error($sformatf("dsp_ren_ready still low %0d cycles after reset", cycle - release_cycle
                  ));
       ready_late = 1'b1;

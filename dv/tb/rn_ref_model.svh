@@ -354,16 +354,16 @@ class rn_error_model;
         book.error($sformatf("LOG_INFO %h changed from %h without a clear", info, held_info));
       return;
     end
-    if (info[30:25] != '0 || info[15:13] != '0 || info[7] || info[3])
+    if (info[30:25] != '0 || info[15:13] != '0 || info[3])
       book.error($sformatf("LOG_INFO %h: reserved bits set", info));
     foreach (since_clear[i]) begin
       rn_error_event candidate = since_clear[i];
       bit earlier = 1'b0;
       if (info[2:0] != 3'(candidate.kind) || info[23:16] != candidate.rob_idx
           || int'(info[24]) != candidate.thread || !port_fits(
-              candidate, info[6:4]
+              candidate, info[7:4]
           ) || int'(info[12:8]) >= part_entries(
-              info[6:4]
+              info[7:4]
           ))
         continue;
       foreach (since_clear[j])
@@ -395,14 +395,15 @@ class rn_error_model;
         book.error($sformatf("LOG_DATA %h changed from %h without a clear", data, held_data));
       return;
     end
-    if (data[APB_DATA_W-1:16] != '0) book.error($sformatf("LOG_DATA %h: reserved bits set", data));
+    if (data[APB_DATA_W-1:17] != '0) book.error($sformatf("LOG_DATA %h: reserved bits set", data));
     foreach (info_match[i]) begin
       rn_error_event candidate = info_match[i];
       if (found) break;
       if (candidate.kind == ERR_PARITY) found = data == '0;
       else
         foreach (candidate.tags[j])
-        if (!found && data[7:0] == 8'(candidate.tags[j]) && syndrome_fits(
+        if (!found && data[7:0] == 8'(tag_idx(candidate.tags[j]))
+            && data[16] == tag_is_fp(candidate.tags[j]) && syndrome_fits(
                 candidate.masks[j], data[15:8], 1'b0
             )) begin
           void'(syndrome_fits(candidate.masks[j], data[15:8], 1'b1));

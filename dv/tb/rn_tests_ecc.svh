@@ -995,10 +995,12 @@ class rn_test_apb_regs extends rn_test_ecc_base;
   localparam logic [APB_ADDR_W-1:0] LOG_CLEAR = 12'h018;
   localparam logic [APB_ADDR_W-1:0] LOG_INFO = 12'h01C;
   localparam logic [APB_ADDR_W-1:0] LOG_DATA = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] CNT_FP_CORR = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] CNT_FP_UNCORR = 12'h028;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h524E_0101;
   localparam logic [APB_ADDR_W-1:0] UNMAPPED[9] = '{
-      12'h024,
-      12'h028,
+      12'h02C,
+      12'h030,
       12'h100,
       12'h7FC,
       12'hFFC,
@@ -1056,6 +1058,7 @@ class rn_test_apb_regs extends rn_test_ecc_base;
       CLASS_ALU: return uop.complete_channel;
       CLASS_MDU: return PART_MDU;
       CLASS_STD: return PART_STD;
+      CLASS_FP:  return PART_FP;
       default:
       return uop.is_load() ? PART_AGU0 + uop.complete_channel - CMP_LD0
                            : PART_AGU0 + uop.complete_channel - CMP_STA0;
@@ -1072,6 +1075,8 @@ class rn_test_apb_regs extends rn_test_ecc_base;
     apb_expect(LOG_CLEAR, '0, what);
     apb_expect(LOG_INFO, '0, what);
     apb_expect(LOG_DATA, '0, what);
+    apb_expect(CNT_FP_CORR, '0, what);
+    apb_expect(CNT_FP_UNCORR, '0, what);
     if (env.sample_irq) book.error({what, ": cls_irq high"});
   endtask
 
@@ -1079,6 +1084,8 @@ class rn_test_apb_regs extends rn_test_ecc_base;
     apb_expect(CNT_CORR, saturated(corrected), what);
     apb_expect(CNT_UNCORR, saturated(uncorrected), what);
     apb_expect(CNT_PARITY, saturated(parity), what);
+    apb_expect(CNT_FP_CORR, '0, what);
+    apb_expect(CNT_FP_UNCORR, '0, what);
   endtask
 
   static function logic [APB_DATA_W-1:0] saturated(int count);
@@ -1107,8 +1114,8 @@ class rn_test_apb_regs extends rn_test_ecc_base;
         book.error($sformatf("%s: scrub LOG_INFO %h has port, entry or ROB index", what, info));
     end else begin
       entries = part_entries(port_of(uop));
-      if (info[6:4] != port_of(uop))
-        book.error($sformatf("%s: LOG_INFO port %0d, expected %0d", what, info[6:4], port_of(uop)));
+      if (info[7:4] != port_of(uop))
+        book.error($sformatf("%s: LOG_INFO port %0d, expected %0d", what, info[7:4], port_of(uop)));
       if (info[12:8] >= entries)
         book.error($sformatf(
                    "%s: LOG_INFO entry %0d, the partition has %0d", what, info[12:8], entries));
@@ -1117,16 +1124,17 @@ class rn_test_apb_regs extends rn_test_ecc_base;
                    "%s: LOG_INFO ROB index %0d, expected %0d", what, info[23:16], uop.fields.rob_idx
                    ));
     end
-    if (info[30:24] != '0 || info[15:13] != '0 || info[7] || info[3])
+    if (info[30:24] != '0 || info[15:13] != '0 || info[3])
       book.error($sformatf("%s: reserved bits set in LOG_INFO %h", what, info));
-    if (data[31:16] != '0)
+    if (data[31:17] != '0)
       book.error($sformatf("%s: reserved bits set in LOG_DATA %h", what, data));
     if (kind == KIND_PARITY) begin
       if (data != '0) book.error($sformatf("%s: LOG_DATA %h for a parity error", what, data));
       return;
     end
-    if (data[7:0] != 8'(tag))
-      book.error($sformatf("%s: LOG_DATA register %0d, expected %0d", what, data[7:0], tag));
+    if (data[7:0] != 8'(tag_idx(tag)) || data[16] != tag_is_fp(tag))
+      book.error($sformatf("%s: LOG_DATA register %0d file %0d, expected %0d file %0d", what,
+                           data[7:0], data[16], tag_idx(tag), tag_is_fp(tag)));
     // A flipped check bit gives its own syndrome bit, a data bit an odd
     // syndrome and two bits an even nonzero one
     if ($countones(mask) == 1 && mask[WORD_W-1:XLEN] != '0) begin

@@ -616,7 +616,7 @@ class rn_test_flush_reset extends rn_test_flush;
   endtask
 
   virtual function void final_check();
-    require(ready_offset >= PRF_INIT_CYCLES, "dispatch ready measured after the first reset");
+    require(ready_offset >= rn_env::INIT_CYCLES, "dispatch ready measured after the first reset");
     require(cases == 6, $sformatf("%0d of 6 reset rounds checked", cases));
     require_probes(6);
   endfunction

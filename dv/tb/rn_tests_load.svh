@@ -30,7 +30,7 @@ class rn_test_load extends rn_test;
   // PORT OBSERVATION
   virtual function void cycle_hook(int cycle);
     bit flushing = env.rob.flush_driven;
-    bit settled = env.release_cycle >= 0 && cycle - env.release_cycle > PRF_INIT_CYCLES + 2;
+    bit settled = env.release_cycle >= 0 && cycle - env.release_cycle > rn_env::INIT_CYCLES + 2;
     if (env.in_reset) begin
       last_flush = 1'b0;
       window_requests.delete();

@@ -139,6 +139,7 @@ class rn_test_scrub_base extends rn_test_corr_base;
       CLASS_ALU: return uop.complete_channel;
       CLASS_MDU: return PART_MDU;
       CLASS_STD: return PART_STD;
+      CLASS_FP:  return PART_FP;
       default:
       return uop.is_load() ? PART_AGU0 + uop.complete_channel - CMP_LD0
                            : PART_AGU0 + uop.complete_channel - CMP_STA0;
@@ -151,11 +152,11 @@ class rn_test_scrub_base extends rn_test_corr_base;
       book.error($sformatf("%s: LOG_INFO %h, expected valid and kind %0d", what, info, kind));
       return;
     end
-    if (info[30:24] != '0 || info[15:13] != '0 || info[7] || info[3])
+    if (info[30:24] != '0 || info[15:13] != '0 || info[3])
       book.error($sformatf("%s: reserved bits set in LOG_INFO %h", what, info));
     if (uop == null || !uop.completed) return;
-    if (info[6:4] != port_of(uop))
-      book.error($sformatf("%s: LOG_INFO port %0d, expected %0d", what, info[6:4], port_of(uop)));
+    if (info[7:4] != port_of(uop))
+      book.error($sformatf("%s: LOG_INFO port %0d, expected %0d", what, info[7:4], port_of(uop)));
     if (info[12:8] >= part_entries(port_of(uop)))
       book.error($sformatf("%s: LOG_INFO entry %0d is past the partition", what, info[12:8]));
     if (info[23:16] != uop.fields.rob_idx)
@@ -169,7 +170,7 @@ class rn_test_scrub_base extends rn_test_corr_base;
       if (data != '0) book.error($sformatf("%s: LOG_DATA %h for a parity error", what, data));
       return;
     end
-    if (data[31:16] != '0 || data[7:0] != 8'(flip.tag)) begin
+    if (data[31:17] != '0 || data[7:0] != 8'(tag_idx(flip.tag)) || data[16] != tag_is_fp(flip.tag)) begin
       book.error($sformatf("%s: LOG_DATA %h, expected register %0d", what, data, flip.tag));
       return;
     end

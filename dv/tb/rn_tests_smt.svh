@@ -1402,11 +1402,11 @@ class rn_test_smt_flush_position extends rn_smt_test;
       book.error($sformatf("%s: LOG_INFO %h, expected a correctable error of thread 0 ROB index %0d",
                            what, info, uop.fields.rob_idx));
     // A flushed load made no request, so either address port may be named
-    if (expected_port == -1 ? int'(info[6:4]) >= NUM_ALU
-        : expected_port == -2 ? int'(info[6:4]) != NUM_ALU + 1 && int'(info[6:4]) != NUM_ALU + 2
-        : int'(info[6:4]) != expected_port)
-      book.error($sformatf("%s: LOG_INFO names port %0d", what, info[6:4]));
-    if (data[7:0] != 8'(flip_tag) || data[15:8] == '0)
+    if (expected_port == -1 ? int'(info[7:4]) >= NUM_ALU
+        : expected_port == -2 ? int'(info[7:4]) != NUM_ALU + 1 && int'(info[7:4]) != NUM_ALU + 2
+        : int'(info[7:4]) != expected_port)
+      book.error($sformatf("%s: LOG_INFO names port %0d", what, info[7:4]));
+    if (data[7:0] != 8'(tag_idx(flip_tag)) || data[16] != tag_is_fp(flip_tag) || data[15:8] == '0)
       book.error($sformatf("%s: LOG_DATA %h, expected register %0d and a syndrome", what, data,
                            flip_tag));
   endtask

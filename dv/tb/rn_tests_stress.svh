@@ -294,6 +294,7 @@ class rn_test_stress extends rn_test;
       CLASS_ALU: return uop.complete_channel;
       CLASS_MDU: return PART_MDU;
       CLASS_STD: return PART_STD;
+      CLASS_FP:  return PART_FP;
       default:
       if (uop.is_load())
         return uop.lsu_requests > 0 ? PART_AGU0 + uop.lsu_port
