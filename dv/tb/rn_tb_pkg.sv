@@ -24,4 +24,5 @@ package rn_tb_pkg;
   `include "rn_tests_kill.svh"
   `include "rn_tests_smt_base.svh"
   `include "rn_tests_smt.svh"
+  `include "rn_tests_fp.svh"
 endpackage

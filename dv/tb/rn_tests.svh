@@ -1037,6 +1037,7 @@ class rn_test_random extends rn_test;
   virtual function void configure();
     if (!knobs.randomize() with {flush_per_10k <= 30;}) book.fatal("knobs do not randomize");
     if ($urandom_range(1)) knobs.flush_per_10k = 0;
+    knobs.draw_fp();
   endfunction
 
   virtual task body();
@@ -1089,6 +1090,9 @@ function automatic rn_test create_test(string name, rn_env env);
     "ecc_single", "ecc_three_regs", "ecc_double", "parity", "apb_regs":
     return create_ecc_test(name, env);
     "smt_random", "smt_flush_random", "smt_stress": return create_smt_base_test(name, env);
+    "fp_fma_chain", "fp_throughput", "fp_three_wake", "fp_load_hit_use", "fp_load_miss_chain",
+        "fp_ecc", "fp_slots", "fp_kill_flush":
+    return create_fp_test(name, env);
     // TWO-THREAD TESTS
     "smt_fair_select", "smt_corr_bound", "smt_div_bound", "smt_reserve_stall", "smt_reserve_zero",
         "smt_reserve_apb", "smt_chain_other", "smt_chain_flush", "smt_flush_position",

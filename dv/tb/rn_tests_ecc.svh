@@ -3,7 +3,7 @@
 class rn_flip;
   rn_instr trigger;
   int uop_index;
-  int source;  // 1 or 2
+  int source;  // 1 to 3
   int delay;  // cycles after the trigger is taken
   logic [WORD_W-1:0] mask;
   bit restore_check = 1'b1;
@@ -109,7 +109,8 @@ class rn_test_ecc_base extends rn_test;
   function void make_flip(rn_flip flip, int cycle);
     rn_uop uop = flip.trigger.uops[flip.uop_index];
     xdata_t expected = source_value(uop, flip.source);
-    flip.tag = flip.source == 1 ? uop.fields.src1_tag : uop.fields.src2_tag;
+    flip.tag = flip.source == 1 ? uop.fields.src1_tag
+             : flip.source == 2 ? uop.fields.src2_tag : uop.fields.src3_tag;
     flip.old_word = env.backdoor.read_prf(flip.tag);
     if (flip.value_check && flip.old_word[XLEN-1:0] !== expected)
       book.error($sformatf(

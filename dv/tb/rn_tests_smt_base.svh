@@ -87,6 +87,12 @@ class rn_test_smt_random extends rn_test_smt;
     super.new(env);
   endfunction
 
+  virtual function void configure();
+    super.configure();
+    knobs.draw_fp();
+    if (two_threads()) env.thread_knobs[1].draw_fp();
+  endfunction
+
 endclass
 
 // ONE-THREAD AND FULL FLUSHES

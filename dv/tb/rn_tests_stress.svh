@@ -189,6 +189,7 @@ class rn_test_stress extends rn_test;
     knobs.stray_per_1k = $urandom_range(12, 3);
     knobs.allow_mcheck = 1'b1;
     knobs.allow_irq = 1'b1;
+    knobs.draw_fp();
     env.rob.corrected_ops = 1'b1;
     model = new(book);
     if (!env.backdoor.has_scrub_probes())
