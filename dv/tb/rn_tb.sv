@@ -139,12 +139,11 @@ module rn_tb;
 
   // FP REGISTER FILE
   function automatic logic [WORD_W-1:0] fp_word(preg_t tag);
-    $error("no FP register array to read");
-    return '0;
+    return u_dut.u_fprf.u_array.mem[tag_idx(tag)];
   endfunction
 
   function automatic void flip_fp_word(preg_t tag, logic [WORD_W-1:0] flip);
-    $error("no FP register array to flip");
+    u_dut.u_fprf.u_array.mem[tag_idx(tag)] = u_dut.u_fprf.u_array.mem[tag_idx(tag)] ^ flip;
   endfunction
 
   // TEST
