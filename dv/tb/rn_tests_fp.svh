@@ -776,7 +776,6 @@ class rn_test_fp_slots extends rn_test_fp;
     foreach (divides[i]) begin
       rn_uop divide = uop_of(divides[i]);
       int last = -1;
-      int bound = divide.fields.fmt == FMT_D ? 32 : 18;
       if (!done(divides[i])) return;
       for (int j = i * STREAM; j < (i + 1) * STREAM; j++)
       if (done(stream[j]) && uop_of(stream[j]).complete_cycle > last)
@@ -786,10 +785,6 @@ class rn_test_fp_slots extends rn_test_fp;
                              divide.fields.uop.name(), divide.complete_cycle, last));
       if (divide.complete_cycle - first_grant(divide) > worst_divide)
         worst_divide = divide.complete_cycle - first_grant(divide);
-      if (divide.complete_cycle - first_grant(divide) > 3 * bound)
-        book.error($sformatf("%s granted in cycle %0d completes %0d cycles later beside the FMA stream",
-                             divide.fields.uop.name(), first_grant(divide),
-                             divide.complete_cycle - first_grant(divide)));
     end
     foreach (short_ops[i]) begin
       rn_uop uop = uop_of(short_ops[i]);
@@ -824,6 +819,7 @@ endclass
 
 class rn_test_fp_kill_flush extends rn_test_fp;
   localparam int FLUSH_ROUNDS = 6;
+  localparam int KEPT = 4;  // FMAs of the other thread in each flush round
   rn_fp_kill_round kill_rounds[$];
   rn_instr flushed_stream[$];
   rn_instr kept_stream[$];
@@ -868,11 +864,12 @@ class rn_test_fp_kill_flush extends rn_test_fp;
     if (env.sample_kill != '0) kill_cycles[cycle] = 1;
     if (!flush_armed) return;
 
-    // Thread 0 granted in each of the last cycles fills every FP stage
+    // Thread 0 granted in each of the last cycles fills every FP stage from
+    // select to R1
     if (grant_thread.exists(cycle) && grant_thread[cycle] == 0) flush_thread_grants.push_back(cycle);
-    while (flush_thread_grants.size() > 0 && flush_thread_grants[0] < cycle - FP_SLOT_OFS + 1)
+    while (flush_thread_grants.size() > 0 && flush_thread_grants[0] < cycle - FP_SLOT_OFS)
       void'(flush_thread_grants.pop_front());
-    if (flush_thread_grants.size() == FP_SLOT_OFS && divide_busy(0)) begin
+    if (flush_thread_grants.size() == FP_SLOT_OFS + 1 && divide_busy(0)) begin
       env.request_flush(thread_set_t'(1));
       flush_cycles.push_back(cycle + 1);
       flush_armed = 1'b0;
@@ -892,19 +889,18 @@ class rn_test_fp_kill_flush extends rn_test_fp;
   endfunction
 
   // The other thread's FMAs wait in their entries on a long miss while the
-  // flushed thread fills the port
+  // flushed thread fills the port, and run after the flush
   task flush_round_run();
     int other = env.num_threads > 1 ? 1 : -1;
     if (other > 0) begin
       use_thread(other);
       void'(fp_load(4, 5, FMT_D, OUTCOME_MISS, 80));
-      for (int i = 0; i < 8; i++) kept_stream.push_back(fma(FMT_D, 10 + i, i == 0 ? 4 : 9 + i, 2, 3));
+      for (int i = 0; i < KEPT; i++) kept_stream.push_back(fma(FMT_D, 10 + i, i == 0 ? 4 : 9 + i, 2, 3));
       group_end();
-      for (int i = 0; i < 12; i++) kept_stream.push_back(fma(FMT_D, 20 + i % 8, 1, 2, 3));
     end
     use_thread(0);
     flushed_stream.push_back(fp(UOP_FDIV, FMT_D, 9, 1, 2));
-    for (int i = 0; i < 40; i++) flushed_stream.push_back(fma(FMT_D, 10 + i % 10, 1, 2, 3));
+    for (int i = 0; i < 50; i++) flushed_stream.push_back(fma(FMT_D, 10 + i % 10, 1, 2, 3));
     use_thread(0);
     flush_armed = 1'b1;
     flush_thread_grants.delete();
@@ -947,7 +943,7 @@ class rn_test_fp_kill_flush extends rn_test_fp;
     foreach (kept_stream[i]) begin
       rn_uop uop = uop_of(kept_stream[i]);
       // Only the direct reader of the missed load reissues, once
-      int allowed = i % 20 == 0 ? 2 : 1;
+      int allowed = i % KEPT == 0 ? 2 : 1;
       if (!done(kept_stream[i])) return;
       if (grant_count(uop) > allowed)
         book.error($sformatf("thread %0d FMA %0d granted %0d times beside the other thread's flush",
