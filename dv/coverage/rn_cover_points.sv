@@ -101,9 +101,9 @@ module rn_cover_points
   // PRODUCER RECORD PER REGISTER
   // Dispatch records the sources of every destination, and a load launch
   // records the tracker slot of its destination.
-  preg_t    [NUM_PREGS-1:0][1:0] producer_src_q;
-  logic     [NUM_PREGS-1:0]      producer_load_q;
-  shadow_t  [NUM_PREGS-1:0]      load_slot_q;
+  preg_t    [NUM_ALL_PREGS-1:0][1:0] producer_src_q;
+  logic     [NUM_ALL_PREGS-1:0]      producer_load_q;
+  shadow_t  [NUM_ALL_PREGS-1:0]      load_slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -113,14 +113,14 @@ module rn_cover_points
     end else begin
       for (int i = 0; i < Width; i++) begin
         if (ds2_write[i] && (ds2_group[i].dest_tag != '0)) begin
-          producer_src_q[ds2_group[i].dest_tag][0] <= ds2_group[i].src1_tag;
-          producer_src_q[ds2_group[i].dest_tag][1] <= ds2_group[i].src2_tag;
-          producer_load_q[ds2_group[i].dest_tag]   <= ds2_entry[i].kind.is_load;
+          producer_src_q[reg_row(ds2_group[i].dest_tag)][0] <= ds2_group[i].src1_tag;
+          producer_src_q[reg_row(ds2_group[i].dest_tag)][1] <= ds2_group[i].src2_tag;
+          producer_load_q[reg_row(ds2_group[i].dest_tag)]   <= ds2_entry[i].kind.is_load;
         end
       end
       for (int g = 0; g < 2; g++) begin
         if (bus[BUS_LD0+g].valid && (bus[BUS_LD0+g].shadow != '0)) begin
-          load_slot_q[bus[BUS_LD0+g].tag] <= bus[BUS_LD0+g].shadow;
+          load_slot_q[reg_row(bus[BUS_LD0+g].tag)] <= bus[BUS_LD0+g].shadow;
         end
       end
     end
@@ -158,9 +158,9 @@ module rn_cover_points
     if (tag != '0) begin
       for (int k = 0; k < 2; k++) begin
         preg_t load_tag;
-        load_tag = producer_src_q[tag][k];
-        hit = hit || ((load_tag != '0) && producer_load_q[load_tag] &&
-                      shadow_hit(load_slot_q[load_tag], miss_cancel));
+        load_tag = producer_src_q[reg_row(tag)][k];
+        hit = hit || ((load_tag != '0) && producer_load_q[reg_row(load_tag)] &&
+                      shadow_hit(load_slot_q[reg_row(load_tag)], miss_cancel));
       end
     end
     return hit;
@@ -213,8 +213,8 @@ module rn_cover_points
   // SINGLE-BIT ERROR ON A REPLAYED LOAD'S VALUE
   // A load answered by a miss or a forwarding replay marks its register, and the
   // next write of that register tells whether the replayed load wrote it.
-  logic [NUM_PREGS-1:0] replayed_load_q;
-  logic [NUM_PREGS-1:0] replayed_value_q;
+  logic [NUM_ALL_PREGS-1:0] replayed_load_q;
+  logic [NUM_ALL_PREGS-1:0] replayed_value_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,18 +223,18 @@ module rn_cover_points
     end else begin
       for (int w = 0; w < NUM_WR; w++) begin
         if (write_port[w].valid) begin
-          replayed_value_q[write_port[w].tag] <=
-              ((w == BUS_LD0) || (w == BUS_LD1)) && replayed_load_q[write_port[w].tag];
-          if ((w == BUS_LD0) || (w == BUS_LD1)) replayed_load_q[write_port[w].tag] <= 1'b0;
+          replayed_value_q[reg_row(write_port[w].tag)] <=
+              ((w == BUS_LD0) || (w == BUS_LD1)) && replayed_load_q[reg_row(write_port[w].tag)];
+          if ((w == BUS_LD0) || (w == BUS_LD1)) replayed_load_q[reg_row(write_port[w].tag)] <= 1'b0;
         end
       end
       if (g_agu[0].u_agu.u_load.result_live && !g_agu[0].u_agu.u_load.result_q.from_fill &&
           (g_agu[0].u_agu.u_load.result_q.outcome != LD_HIT)) begin
-        replayed_load_q[g_agu[0].u_agu.u_load.result_q.dest_tag] <= 1'b1;
+        replayed_load_q[reg_row(g_agu[0].u_agu.u_load.result_q.dest_tag)] <= 1'b1;
       end
       if (g_agu[1].u_agu.u_load.result_live && !g_agu[1].u_agu.u_load.result_q.from_fill &&
           (g_agu[1].u_agu.u_load.result_q.outcome != LD_HIT)) begin
-        replayed_load_q[g_agu[1].u_agu.u_load.result_q.dest_tag] <= 1'b1;
+        replayed_load_q[reg_row(g_agu[1].u_agu.u_load.result_q.dest_tag)] <= 1'b1;
       end
     end
   end
@@ -244,10 +244,10 @@ module rn_cover_points
   always_comb begin
     single_error_on_replayed = 1'b0;
     for (int p = 0; p < NUM_PARTS; p++) begin
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < MAX_SRC; s++) begin
         if (port_error[p].valid && port_error[p].single_valid[s]) begin
           single_error_on_replayed = single_error_on_replayed ||
-              replayed_value_q[port_error[p].single_tag[s]];
+              replayed_value_q[reg_row(port_error[p].single_tag[s])];
         end
       end
     end
@@ -438,6 +438,7 @@ module rn_cover_points
     end
   end
 
+
   // TWO THREADS
   // A flush counts here when the ROB asks for one thread alone, and an op or
   // event is placed by where it is in that request cycle.
@@ -445,7 +446,8 @@ module rn_cover_points
   localparam int KindMdu = 1;
   localparam int KindAgu = 2;
   localparam int KindStd = 3;
-  localparam int NumKinds = 4;
+  localparam int KindFp = 4;
+  localparam int NumKinds = 5;
 
   localparam int StageSc = 0;
   localparam int StageRr = 1;
@@ -464,6 +466,7 @@ module rn_cover_points
     if (part < NUM_ALU) return KindAlu;
     if (part == PART_MDU) return KindMdu;
     if (part == PART_STD) return KindStd;
+    if (part == PART_FP) return KindFp;
     return KindAgu;
   endfunction
 
@@ -873,7 +876,7 @@ module rn_cover_points
     end
     named_now = '0;
     for (int p = 0; p < NUM_PARTS; p++) begin
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < MAX_SRC; s++) begin
         named_now += CountW'(port_error[p].valid && port_error[p].single_valid[s]);
       end
     end
@@ -1003,25 +1006,25 @@ module rn_cover_points
   localparam int AgeW = 4;
   localparam int AgeLimit = 12;
 
-  logic [NUM_PREGS-1:0]           named_at_cancel_q;
-  logic [NUM_PREGS-1:0][AgeW-1:0] named_age_q;
-  logic [NUM_PREGS-1:0]           named_next;
-  logic [NUM_PREGS-1:0][AgeW-1:0] age_next;
+  logic [NUM_ALL_PREGS-1:0]           named_at_cancel_q;
+  logic [NUM_ALL_PREGS-1:0][AgeW-1:0] named_age_q;
+  logic [NUM_ALL_PREGS-1:0]           named_next;
+  logic [NUM_ALL_PREGS-1:0][AgeW-1:0] age_next;
   logic                           reader_after_revert;
 
   always_comb begin
-    for (int r = 0; r < NUM_PREGS; r++) begin
+    for (int r = 0; r < NUM_ALL_PREGS; r++) begin
       named_next[r] = named_at_cancel_q[r] && (int'(named_age_q[r]) < AgeLimit);
       age_next[r]   = named_next[r] ? named_age_q[r] + AgeW'(1) : '0;
     end
     for (int w = 0; w < NUM_WR; w++) begin
-      if (write_port[w].valid) named_next[write_port[w].tag] = 1'b0;
+      if (write_port[w].valid) named_next[reg_row(write_port[w].tag)] = 1'b0;
     end
     for (int p = 0; p < NUM_PARTS; p++) begin
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < MAX_SRC; s++) begin
         if (epoch_cancel_now && port_error[p].valid && port_error[p].single_valid[s]) begin
-          named_next[port_error[p].single_tag[s]] = 1'b1;
-          age_next[port_error[p].single_tag[s]]   = '0;
+          named_next[reg_row(port_error[p].single_tag[s])] = 1'b1;
+          age_next[reg_row(port_error[p].single_tag[s])]   = '0;
         end
       end
     end
@@ -1040,10 +1043,10 @@ module rn_cover_points
   always_comb begin
     reader_after_revert = 1'b0;
     for (int p = 0; p < NUM_ALU; p++) begin
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < MAX_SRC; s++) begin
         if (port_error[p].valid && port_error[p].replay && port_error[p].single_valid[s] &&
-            named_at_cancel_q[port_error[p].single_tag[s]] &&
-            (int'(named_age_q[port_error[p].single_tag[s]]) >= 2)) begin
+            named_at_cancel_q[reg_row(port_error[p].single_tag[s])] &&
+            (int'(named_age_q[reg_row(port_error[p].single_tag[s])]) >= 2)) begin
           reader_after_revert = 1'b1;
         end
       end
@@ -1133,6 +1136,176 @@ module rn_cover_points
   end
 
   // COVER POINTS
+  // FP PARTITION AND PORT
+  // A grant of the FP port counts against the buses of the cycle before it,
+  // which woke its sources, and against the FP ops written by the second
+  // dispatch stage in that cycle. The port's EX1 record, divider and write
+  // slots are read by the names the FP port gives them.
+  bus_t [NUM_BUS-1:0] bus_q;
+  logic [NUM_BUS-1:0] bus_live_q;
+  sel_t               fp_grant;
+  logic [Width-1:0]   ds2_fp_q;
+  rob_idx_t [Width-1:0] ds2_fp_rob_q;
+  thread_t [Width-1:0] ds2_fp_thread_q;
+
+  assign fp_grant = prt_port_sel[PART_FP];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bus_q           <= '0;
+      bus_live_q      <= '0;
+      ds2_fp_q        <= '0;
+      ds2_fp_rob_q    <= '0;
+      ds2_fp_thread_q <= '0;
+    end else begin
+      bus_q      <= bus;
+      bus_live_q <= bus_live;
+      for (int i = 0; i < Width; i++) begin
+        ds2_fp_q[i]        <= ds2_write[i] && uop_is_fp(ds2_group[i].uop);
+        ds2_fp_rob_q[i]    <= ds2_group[i].rob_idx;
+        ds2_fp_thread_q[i] <= ds2_group[i].thread;
+      end
+    end
+  end
+
+  function automatic int woken_by(preg_t tag, bus_t [NUM_BUS-1:0] buses, logic [NUM_BUS-1:0] live);
+    for (int b = 0; b < NUM_BUS; b++) begin
+      if (live[b] && (tag != '0) && (buses[b].tag == tag)) return b;
+    end
+    return -1;
+  endfunction
+
+  logic fp_three_buses;
+  logic fp_three_buses_ds2;
+  logic fp_grant_written_q;
+
+  always_comb begin
+    int first_bus;
+    int second_bus;
+    int third_bus;
+    first_bus = woken_by(fp_grant.src1_tag, bus_q, bus_live_q);
+    second_bus = woken_by(fp_grant.src2_tag, bus_q, bus_live_q);
+    third_bus = woken_by(fp_grant.src3_tag, bus_q, bus_live_q);
+    fp_three_buses = fp_grant.valid && !fp_grant.fix && (first_bus >= 0) && (second_bus >= 0) &&
+        (third_bus >= 0) && (first_bus != second_bus) && (first_bus != third_bus) &&
+        (second_bus != third_bus);
+    fp_grant_written_q = 1'b0;
+    for (int i = 0; i < Width; i++) begin
+      fp_grant_written_q = fp_grant_written_q || (ds2_fp_q[i] &&
+          (ds2_fp_rob_q[i] == fp_grant.rob_idx) && (ds2_fp_thread_q[i] == fp_grant.thread));
+    end
+    fp_three_buses_ds2 = fp_three_buses && fp_grant_written_q;
+  end
+
+  // A grant that a cancel reverts within the three cycles of its shadow
+  localparam int FpShadowCycles = 3;
+  logic    [FpShadowCycles-1:0] fp_spec_q;
+  shadow_t [FpShadowCycles-1:0] fp_spec_shadow_q;
+  logic                         fp_grant_cancelled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_spec_q        <= '0;
+      fp_spec_shadow_q <= '0;
+    end else begin
+      fp_spec_q[0]        <= fp_grant.valid && (fp_grant.shadow[NUM_LD_TRACK-1:0] != '0) &&
+          !shadow_hit(fp_grant.shadow, cancel) && !flush;
+      fp_spec_shadow_q[0] <= fp_grant.shadow;
+      for (int k = 1; k < FpShadowCycles; k++) begin
+        fp_spec_q[k] <= fp_spec_q[k-1] && !shadow_hit(fp_spec_shadow_q[k-1], cancel) && !flush;
+        fp_spec_shadow_q[k] <= fp_spec_shadow_q[k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    fp_grant_cancelled = 1'b0;
+    for (int k = 0; k < FpShadowCycles; k++) begin
+      fp_grant_cancelled = fp_grant_cancelled ||
+          (fp_spec_q[k] && shadow_hit(fp_spec_shadow_q[k], cancel & shadow_t'((1 << NUM_LD_TRACK) - 1)));
+    end
+  end
+
+  // A corrected FP op that completes without a machine check, and one that
+  // corrects all three of its sources
+  logic     fp_fix_pending_q;
+  logic     fp_fix_three_q;
+  rob_idx_t fp_fix_rob_q;
+  thread_t  fp_fix_thread_q;
+  logic     fp_fix_done;
+
+  assign fp_fix_done = fp_fix_pending_q && cls_rob_cmp[CMP_FPU].valid &&
+      (cls_rob_cmp[CMP_FPU].rob_idx == fp_fix_rob_q) &&
+      (cls_rob_cmp[CMP_FPU].thread == fp_fix_thread_q) && !cls_rob_cmp[CMP_FPU].mcheck;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_fix_pending_q <= 1'b0;
+      fp_fix_three_q   <= 1'b0;
+      fp_fix_rob_q     <= '0;
+      fp_fix_thread_q  <= '0;
+    end else if (flush) begin
+      fp_fix_pending_q <= 1'b0;
+    end else if (fp_grant.valid && fp_grant.fix) begin
+      fp_fix_pending_q <= 1'b1;
+      fp_fix_three_q   <= fp_grant.src_fix == '1;
+      fp_fix_rob_q     <= fp_grant.rob_idx;
+      fp_fix_thread_q  <= fp_grant.thread;
+    end else if (fp_fix_done) begin
+      fp_fix_pending_q <= 1'b0;
+    end
+  end
+
+  // Errors found by the FP port, by file and kind
+  logic fp_single_int;
+  logic fp_single_fp;
+
+  always_comb begin
+    fp_single_int = 1'b0;
+    fp_single_fp  = 1'b0;
+    for (int s = 0; s < MAX_SRC; s++) begin
+      if (port_error[PART_FP].valid && port_error[PART_FP].single_valid[s]) begin
+        if (tag_is_fp(port_error[PART_FP].single_tag[s])) fp_single_fp = 1'b1;
+        else fp_single_int = 1'b1;
+      end
+    end
+  end
+
+  // The divider claims past the slots that pipelined ops have reserved
+  logic fp_divide_past_reserved;
+
+  assign fp_divide_past_reserved = u_fpu.fpu_wbs_div_claim.valid &&
+      (int'(u_fpu.fpu_wbs_div_claim.offset) > FP_FIX_SLOT_OFS) &&
+      u_wbsched.wbs_fpu_slot_busy[FP_SLOT_OFS-3] && u_wbsched.wbs_fpu_slot_busy[FP_SLOT_OFS-2] &&
+      u_wbsched.wbs_fpu_slot_busy[FP_SLOT_OFS-1];
+
+  // A one-thread flush with that thread's FP ops granted in each of the
+  // cycles from R1 to select, and one with the FP divider busy
+  logic    [FP_SLOT_OFS:0] fp_grant_hist_q;
+  thread_t [FP_SLOT_OFS:0] fp_grant_thread_q;
+  logic                    fp_flush_full_port;
+  logic                    fp_flush_divider;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_grant_hist_q   <= '0;
+      fp_grant_thread_q <= '0;
+    end else begin
+      fp_grant_hist_q   <= {fp_grant_hist_q[FP_SLOT_OFS-1:0], fp_grant.valid};
+      fp_grant_thread_q <= {fp_grant_thread_q[FP_SLOT_OFS-1:0], fp_grant.thread};
+    end
+  end
+
+  always_comb begin
+    fp_flush_full_port = TwoThreads && one_flush;
+    for (int k = 0; k <= FP_SLOT_OFS; k++) begin
+      fp_flush_full_port = fp_flush_full_port && fp_grant_hist_q[k] &&
+          flush_only(rob_cls_flush, fp_grant_thread_q[k]);
+    end
+  end
+
+  assign fp_flush_divider = one_flush && u_fpu.exe_fpu_div_busy;
+
   c_dispatch_meets_broadcast :
   cover property (@(posedge clk) disable iff (!rst_n) dispatch_meets_broadcast);
 
@@ -1352,6 +1525,50 @@ module rn_cover_points
 
   c_corrected_other_source_r2 :
   cover property (@(posedge clk) disable iff (!rst_n) corrected_from_r2);
+
+  c_smt_grant_switch_fp :
+  cover property (@(posedge clk) disable iff (!rst_n) kind_grant_switch[KindFp]);
+
+  c_fp_three_buses_one_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_three_buses && !fp_grant_written_q);
+
+  c_fp_three_buses_in_ds2 :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_three_buses_ds2);
+
+  c_fp_grant_cancelled_by_miss :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_grant_cancelled);
+
+  c_fp_corrected_op :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_fix_done);
+
+  c_fp_corrected_three_sources :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_fix_done && fp_fix_three_q);
+
+  c_fp_single_error_fp_file :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_single_fp);
+
+  c_fp_single_error_int_source :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_single_int);
+
+  c_fp_double_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      port_error[PART_FP].valid && (port_error[PART_FP].kind == ERR_ECC_DOUBLE));
+
+  c_fp_parity_error :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      port_error[PART_FP].valid && (port_error[PART_FP].kind == ERR_PARITY));
+
+  c_fp_killed_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) grant_killed[PART_FP]);
+
+  c_fp_divide_past_reserved_slot :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_divide_past_reserved);
+
+  c_fp_flush_full_port :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_flush_full_port);
+
+  c_fp_flush_divider :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_flush_divider);
 
 endmodule
 

@@ -79,6 +79,20 @@ COVER_POINTS = (
     "c_corrected_launch_slot_reused",
     "c_corrected_other_source_r1",
     "c_corrected_other_source_r2",
+    "c_smt_grant_switch_fp",
+    "c_fp_three_buses_one_cycle",
+    "c_fp_three_buses_in_ds2",
+    "c_fp_grant_cancelled_by_miss",
+    "c_fp_corrected_op",
+    "c_fp_corrected_three_sources",
+    "c_fp_single_error_fp_file",
+    "c_fp_single_error_int_source",
+    "c_fp_double_error",
+    "c_fp_parity_error",
+    "c_fp_killed_grant",
+    "c_fp_divide_past_reserved_slot",
+    "c_fp_flush_full_port",
+    "c_fp_flush_divider",
 )
 
 # Verilator puts if and else outcomes and the arms of ?: in branch points. Case
