@@ -379,7 +379,7 @@ class rn_test_fp_load_hit_use extends rn_test_fp;
                    "pair %0d: FMA (load as source %0d) executes %0d cycles after the load's address cycle %0d, expected 4",
                    i, i % 3 + 1, execute - load.last_lsu_request, load.last_lsu_request));
       expect_cycle($sformatf("pair %0d: FMA select", i), first_grant(user),
-                   load.last_lsu_request + FP_SELECT_TO_EX1);
+                   load.last_lsu_request + 4 - FP_SELECT_TO_EX1);
     end
     env.figure("fp_load_hit_use_cycles", real'(worst), "cycles");
   endfunction
@@ -479,8 +479,9 @@ class rn_test_fp_load_miss_chain extends rn_test_fp;
         expected = second.dispatch_cycle + 3 + FP_SLOT_OFS;
       expect_cycle({where, ": second FMA completes"}, second.complete_cycle, expected);
 
-      // Selected on the load's speculative wakeup, reverted by the miss
-      if (grant_count(first) >= 2 && first_grant(first) == address + FP_SELECT_TO_EX1)
+      // Selected on the load's speculative broadcast in A + 1, reverted by
+      // the miss
+      if (grant_count(first) >= 2 && first_grant(first) == address + 2)
         note_reached($sformatf("FMA with a missed %s reverted and reissued",
                                entry.role == 0 ? "addend" : "multiplicand"));
       if (grant_count(first) > 2)
