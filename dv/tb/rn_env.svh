@@ -19,6 +19,8 @@ endclass
 
 class rn_env;
   localparam int APB_WAIT_LIMIT = 16;
+  // Both register files are cleared before dispatch opens
+  localparam int INIT_CYCLES = PRF_INIT_CYCLES > FP_PRF_INIT_CYCLES ? PRF_INIT_CYCLES : FP_PRF_INIT_CYCLES;
 
   virtual rn_cluster_if vif;
   rn_backdoor backdoor;
@@ -220,12 +222,24 @@ class rn_env;
     if (pool.tags_busy != '0)
       book.error($sformatf("branch tags %h still busy with nothing in flight", pool.tags_busy));
     foreach (pool.free_list[i]) seen[int'(pool.free_list[i])]++;
+    foreach (pool.fp_free_list[i]) seen[int'(pool.fp_free_list[i])]++;
     for (int thread = 0; thread < num_threads; thread++)
-    if (threads_on[thread]) for (int arch = 1; arch < 32; arch++) seen[int'(renames[thread].map[arch])]++;
+    if (threads_on[thread])
+      for (int arch = 1; arch < NUM_ARCH; arch++) seen[int'(renames[thread].map[arch])]++;
     if (seen.exists(0)) book.error("register 0 is free or mapped");
-    for (int tag = 1; tag < NUM_PREGS; tag++)
-    if (!seen.exists(tag)) book.error($sformatf("register %0d leaked", tag));
-    else if (seen[tag] > 1) book.error($sformatf("register %0d held %0d times", tag, seen[tag]));
+    for (int index = 1; index < NUM_PREGS; index++) begin
+      int tag = int'(int_tag(preg_idx_t'(index)));
+      if (!seen.exists(tag)) book.error($sformatf("register %0d leaked", index));
+      else if (seen[tag] > 1) book.error($sformatf("register %0d held %0d times", index, seen[tag]));
+    end
+    for (int index = 0; index < NUM_FP_PREGS; index++) begin
+      int tag = int'(fp_tag(preg_idx_t'(index)));
+      if (!seen.exists(tag)) book.error($sformatf("FP register %0d leaked", index));
+      else if (seen[tag] > 1) book.error($sformatf("FP register %0d held %0d times", index, seen[tag]));
+    end
+    if (seen.size() != NUM_PREGS - 1 + NUM_FP_PREGS)
+      book.error($sformatf("%0d distinct registers free or mapped, expected %0d", seen.size(),
+                           NUM_PREGS - 1 + NUM_FP_PREGS));
   endfunction
 
   function void thread_figures();
@@ -548,7 +562,7 @@ class rn_env;
     check_thread_bits();
 
     // Register-file initialization
-    if (cycle - release_cycle < PRF_INIT_CYCLES && (sample_ready != '0 || sample_fill_ready != '0))
+    if (cycle - release_cycle < INIT_CYCLES && (sample_ready != '0 || sample_fill_ready != '0))
       book.error($sformatf(
                  "ready in cycle %0d after reset, before register-file initialization",
                  cycle - release_cycle
@@ -560,7 +574,7 @@ class rn_env;
     // Ready may follow the initialization by two cycles, or come in the
     // second cycle after a flush, before this fails.
     if (first_ready_cycle < 0 && !ready_late && !flushing && !after_flush
-        && cycle - release_cycle >= PRF_INIT_CYCLES + 3) begin
+        && cycle - release_cycle >= INIT_CYCLES + 3) begin
       book.error($sformatf("dsp_ren_ready still low %0d cycles after reset", cycle - release_cycle
                  ));
       ready_late = 1'b1;
