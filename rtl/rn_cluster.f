@@ -37,3 +37,5 @@ rtl/rn_replay.sv
 rtl/rn_recover.sv
 rtl/rn_flush.sv
 rtl/rn_cluster.sv
+rtl/rn_fp_short.sv
+rtl/rn_fp_cvt.sv
