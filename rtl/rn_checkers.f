@@ -17,3 +17,5 @@ rtl/chk/rn_sched_part_chk.sv
 rtl/chk/rn_sched_part_thread_chk.sv
 rtl/chk/rn_std_chk.sv
 rtl/chk/rn_wbsched_chk.sv
+rtl/chk/rn_fp_short_chk.sv
+rtl/chk/rn_fp_cvt_chk.sv
