@@ -225,8 +225,20 @@ module rn_fp_cvt
     else int_value_ex1 = {{32{ex1_operand[31]}}, ex1_operand[31:0]};
   end
 
-  assign int_negative_ex1  = !int_unsigned_ex1 && int_value_ex1[XLEN-1];
-  assign int_magnitude_ex1 = int_negative_ex1 ? -int_value_ex1 : int_value_ex1;
+  assign int_negative_ex1 = !int_unsigned_ex1 && int_value_ex1[XLEN-1];
+
+  // Magnitude as the complement plus one of a negative source
+  logic unused_negate_carry;
+
+  rn_adder #(
+      .WIDTH(XLEN)
+  ) u_negate (
+      .a(int_value_ex1 ^ {XLEN{int_negative_ex1}}),
+      .b('0),
+      .carry_in(int_negative_ex1),
+      .sum(int_magnitude_ex1),
+      .carry_out(unused_negate_carry)
+  );
 
   // EX1 RECORD
   ctl_t ctl_ex1;
@@ -348,9 +360,25 @@ module rn_fp_cvt
   assign negate_ex3 = ctl_ex3.to_int && ctl_ex3.sign;
 
   // A negative integer is formed as the complement of the magnitude plus one
-  // minus the increment, which keeps one carry chain.
-  assign ex4_rec_ex3.sum = ({2'b00, kept_ex3} ^ {SumW{negate_ex3}}) +
-      SumW'(increment_ex3 ^ negate_ex3);
+  // minus the increment, which keeps one carry chain. Its plus one is added
+  // ahead and chosen late, because the increment waits for the sticky bit.
+  logic [SumW-1:0] sum_base_ex3;
+  logic [SumW-1:0] sum_plus_one_ex3;
+  logic unused_sum_carry;
+
+  assign sum_base_ex3 = {2'b00, kept_ex3} ^ {SumW{negate_ex3}};
+
+  rn_adder #(
+      .WIDTH(SumW)
+  ) u_round (
+      .a(sum_base_ex3),
+      .b('0),
+      .carry_in(1'b1),
+      .sum(sum_plus_one_ex3),
+      .carry_out(unused_sum_carry)
+  );
+
+  assign ex4_rec_ex3.sum = (increment_ex3 ^ negate_ex3) ? sum_plus_one_ex3 : sum_base_ex3;
   assign ex4_rec_ex3.inexact = round_ex3 || sticky_ex3;
   assign ex4_rec_ex3.ctl = ctl_ex3;
   assign ex4_rec_ex3.exp_base = ex3_rec_q.exp_base - exp_t'(ex3_rec_q.leading_zeros);

@@ -132,10 +132,29 @@ module rn_fp_short
   // Only the first operand is classified.
   logic unused_b_class;
 
-  assign unused_b_class   = ^{b_ex2.infinite, b_ex2.subnormal};
+  assign unused_b_class = ^{b_ex2.infinite, b_ex2.subnormal};
 
-  assign magnitude_lt_ex2 = magnitude_ex2[0] < magnitude_ex2[1];
+  // a - b, whose carry out tells a >= b
+  logic [XLEN-2:0] difference_ex2;
+  logic magnitude_ge_ex2;
+
+  rn_adder #(
+      .WIDTH(XLEN - 1)
+  ) u_compare (
+      .a(magnitude_ex2[0]),
+      .b(~magnitude_ex2[1]),
+      .carry_in(1'b1),
+      .sum(difference_ex2),
+      .carry_out(magnitude_ge_ex2)
+  );
+
+  assign magnitude_lt_ex2 = !magnitude_ge_ex2;
   assign magnitude_eq_ex2 = magnitude_ex2[0] == magnitude_ex2[1];
+
+  // Only the carry out of the subtraction is used.
+  logic unused_difference;
+
+  assign unused_difference = ^difference_ex2;
 
   always_comb begin
     if (a_ex2.sign != b_ex2.sign) a_lt_b_ex2 = a_ex2.sign;
