@@ -27,13 +27,9 @@ package rn_fp_pkg;
   localparam int CLASS_QNAN = 9;
 
   // OPERANDS
-  function automatic logic is_boxed(xdata_t word);
-    return &word[63:32];
-  endfunction
-
   // A single that is not properly boxed reads as the canonical NaN
   function automatic logic [31:0] unbox_s(xdata_t word);
-    return is_boxed(word) ? word[31:0] : QNAN_S[31:0];
+    return (&word[63:32]) ? word[31:0] : QNAN_S[31:0];
   endfunction
 
   function automatic xdata_t box_s(logic [31:0] value);

@@ -42,6 +42,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/rn_regstat.sv" -match "*'rst_n'*"
 // rn_pkg: the package holds the constants of every unit, the testbench and
 // the software header, so a given build leaves some of them unread.
 lint_off -rule UNUSEDPARAM -file "*rtl/rn_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/rn_fp_pkg.sv"
 // rn_cluster: only the ALU partitions broadcast at select, so the bus launch
 // outputs of the MDU, AGU and STD partitions are left unread.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_cluster.sv" -match "*prt_bus_launch*"
