@@ -20,3 +20,4 @@ rtl/chk/rn_std_chk.sv
 rtl/chk/rn_wbsched_chk.sv
 rtl/chk/rn_fp_short_chk.sv
 rtl/chk/rn_fp_cvt_chk.sv
+rtl/chk/rn_fma_chk.sv
