@@ -43,6 +43,11 @@ module rn_fp_cvt_chk
   assign to_int = out_uop inside {UOP_FCVT_W_F, UOP_FCVT_WU_F, UOP_FCVT_L_F, UOP_FCVT_LU_F};
   assign to_word = out_uop inside {UOP_FCVT_W_F, UOP_FCVT_WU_F};
   assign to_fp = !to_int;
+  // A single result has bits 63 to 32 all ones
+  function automatic logic boxed(xdata_t word);
+    return &word[63:32];
+  endfunction
+
   assign out_nan = out_double ? (&out_data[D_MAN_W+:D_EXP_W] && |out_data[D_MAN_W-1:0]) :
       (&out_data[S_MAN_W+:S_EXP_W] && |out_data[S_MAN_W-1:0]);
 
@@ -73,8 +78,7 @@ module rn_fp_cvt_chk
 
   // FP RESULTS
   a_single_boxed :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && to_fp && !out_double |-> is_boxed(
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && to_fp && !out_double |-> boxed(
       out_data
   ));
 

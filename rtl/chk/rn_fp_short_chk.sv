@@ -37,6 +37,11 @@ module rn_fp_short_chk
   assign out_double = op_q[FP_EX_STAGES].fmt == FMT_D;
   assign out_data = ex4_result.data;
   assign out_flags = ex4_result.flags;
+  // A single result has bits 63 to 32 all ones
+  function automatic logic boxed(xdata_t word);
+    return &word[63:32];
+  endfunction
+
   assign out_nan = out_double ? (&out_data[D_MAN_W+:D_EXP_W] && |out_data[D_MAN_W-1:0]) :
       (&out_data[S_MAN_W+:S_EXP_W] && |out_data[S_MAN_W-1:0]);
 
@@ -48,7 +53,7 @@ module rn_fp_short_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     out_valid && !out_double &&
         out_uop inside {UOP_FSGNJ, UOP_FSGNJN, UOP_FSGNJX, UOP_FMIN, UOP_FMAX, UOP_FMV_F_X}
-        |-> is_boxed(
+        |-> boxed(
       out_data
   ));
 
