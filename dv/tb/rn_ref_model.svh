@@ -1,6 +1,6 @@
 // ARCHITECTURAL INTERPRETER
 class rn_ref_model;
-  xdata_t regs[32];
+  xdata_t regs[NUM_ARCH];  // x0 to x31, then f0 to f31
   xdata_t pc;
   byte unsigned memory[xdata_t];
   xdata_t reset_pc = 64'h0000_0000_8000_0000;
@@ -29,8 +29,9 @@ class rn_ref_model;
 
   function void execute(rn_instr instr, ref rn_uop uops[$]);
     rn_uop  uop = new();
-    xdata_t a = regs[instr.rs1];
-    xdata_t b = regs[instr.rs2];
+    xdata_t a = regs[instr.reads_fp(0) ? FP_ARCH_BASE + instr.rs1 : instr.rs1];
+    xdata_t b = regs[instr.reads_fp(1) ? FP_ARCH_BASE + instr.rs2 : instr.rs2];
+    xdata_t c = regs[FP_ARCH_BASE + instr.rs3];
     xdata_t operand = instr.use_imm ? imm_value(instr.imm) : b;
     xdata_t target;
 
@@ -43,7 +44,12 @@ class rn_ref_model;
     uop.fields.imm = instr.imm;
     uop.op_class = uop_class(instr.uop);
     uop.next_pc = pc + 64'd4;
-    uop.arch_dest = instr.rd;
+    uop.arch_dest = instr.dest_reg();
+    uop.dest_fp = uop_writes_fp(instr.uop);
+    if (uop_is_fp(instr.uop)) begin
+      uop.fields.fmt = instr.fmt;
+      uop.fields.rm  = instr.rm;
+    end
     uop.check_data = 1'b1;
 
     // Value
@@ -65,8 +71,15 @@ class rn_ref_model;
       uop.result = pc + imm_value(instr.imm);
     end else if (uop.op_class == CLASS_MDU) begin
       uop.result = ref_mdu(instr.uop, a, b);
+    end else if (uop.op_class == CLASS_FP) begin
+      longint unsigned result;
+      int flags;
+      rn_fp_ref(int'(instr.uop), int'(instr.fmt), int'(instr.rm), a, b, c, result, flags);
+      uop.result = result;
+      uop.flags  = fflags_t'(flags);
     end else if (uop_is_load(instr.uop)) begin
       uop.address = a + imm_value(instr.imm);
+      if (instr.has_pattern) place_pattern(uop, instr.pattern);
       uop.result =
           ref_load_extend(instr.uop, read_memory(uop.address, mem_bytes(uop_mem_size(instr.uop))));
     end else if (uop_is_store(instr.uop)) begin
@@ -130,6 +143,20 @@ class rn_ref_model;
       regs[uop.arch_dest] = uop.result;
     end
     pc = uop.pred_next_pc;
+  endfunction
+
+  // A load with a chosen pattern finds it in memory, as if another agent
+  // had just written it there. The old bytes come back if the load is removed.
+  function void place_pattern(rn_uop uop, xdata_t pattern);
+    int bytes = mem_bytes(uop_mem_size(uop.fields.uop));
+    uop.memory_address = uop.address;
+    uop.memory_count = bytes;
+    for (int i = 0; i < bytes; i++) begin
+      xdata_t addr = uop.address + xdata_t'(i);
+      uop.memory_had[i] = memory.exists(addr);
+      uop.memory_old[i] = memory.exists(addr) ? memory[addr] : 8'd0;
+      memory[addr] = pattern[8*i+:8];
+    end
   endfunction
 
   function void undo(rn_uop uop);
@@ -327,16 +354,16 @@ class rn_error_model;
         book.error($sformatf("LOG_INFO %h changed from %h without a clear", info, held_info));
       return;
     end
-    if (info[30:25] != '0 || info[15:13] != '0 || info[7] || info[3])
+    if (info[30:25] != '0 || info[15:13] != '0 || info[3])
       book.error($sformatf("LOG_INFO %h: reserved bits set", info));
     foreach (since_clear[i]) begin
       rn_error_event candidate = since_clear[i];
       bit earlier = 1'b0;
       if (info[2:0] != 3'(candidate.kind) || info[23:16] != candidate.rob_idx
           || int'(info[24]) != candidate.thread || !port_fits(
-              candidate, info[6:4]
+              candidate, info[7:4]
           ) || int'(info[12:8]) >= part_entries(
-              info[6:4]
+              info[7:4]
           ))
         continue;
       foreach (since_clear[j])
@@ -368,14 +395,15 @@ class rn_error_model;
         book.error($sformatf("LOG_DATA %h changed from %h without a clear", data, held_data));
       return;
     end
-    if (data[APB_DATA_W-1:16] != '0) book.error($sformatf("LOG_DATA %h: reserved bits set", data));
+    if (data[APB_DATA_W-1:17] != '0) book.error($sformatf("LOG_DATA %h: reserved bits set", data));
     foreach (info_match[i]) begin
       rn_error_event candidate = info_match[i];
       if (found) break;
       if (candidate.kind == ERR_PARITY) found = data == '0;
       else
         foreach (candidate.tags[j])
-        if (!found && data[7:0] == 8'(candidate.tags[j]) && syndrome_fits(
+        if (!found && data[7:0] == 8'(tag_idx(candidate.tags[j]))
+            && data[16] == tag_is_fp(candidate.tags[j]) && syndrome_fits(
                 candidate.masks[j], data[15:8], 1'b0
             )) begin
           void'(syndrome_fits(candidate.masks[j], data[15:8], 1'b1));
