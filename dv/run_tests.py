@@ -102,11 +102,18 @@ def read_testlist(path):
     return runs
 
 
+# A regress row that names a unit of the unit list runs that unit, from the
+# tb_<build>.f of its build.
 def read_lists(lists, regress=False):
     tests = read_testlist(lists / "testlist")
-    if regress:
-        tests += read_testlist(lists / "regresslist")
     units = read_unitlist(lists / "unitlist")
+    if regress:
+        unit_names = {run.test for run in units}
+        for run in read_testlist(lists / "regresslist"):
+            if run.test in unit_names:
+                units.append(Run(run.test, run.seed, unit_build(run.build)))
+            else:
+                tests.append(run)
     known = read_known_issues(lists / "known_issues")
     return list(dict.fromkeys(tests)), units, known
 
