@@ -239,6 +239,10 @@ module rn_fpu_tb;
   };
 
   // REPORTING
+  function automatic void note(string key);
+    seen[key] = seen.exists(key) ? seen[key] + 1 : 1;
+  endfunction
+
   function automatic string unit_name(unit_e unit);
     unique case (unit)
       UNIT_FMA: return "fma";
@@ -268,15 +272,15 @@ module rn_fpu_tb;
   // flag, and ties that round away from zero
   task automatic count(unit_e unit, fp_op_t op, xdata_t a, xdata_t b, xdata_t c, fflags_t flags);
     string unit_text = (unit == UNIT_SHORT) ? "short" : (unit == UNIT_CVT) ? "cvt" : unit_name(unit);
-    seen[$sformatf("%s %s", unit_text, op_text(op))]++;
+    note($sformatf("%s %s", unit_text, op_text(op)));
     for (int bit_index = 0; bit_index < 5; bit_index++)
-    if (flags[bit_index]) seen[$sformatf("%s flag %0d", unit_text, bit_index)]++;
+    if (flags[bit_index]) note($sformatf("%s flag %0d", unit_text, bit_index));
     if (op.rm == RM_RMM) begin
       longint unsigned away, even;
       int away_flags, even_flags;
       rn_fp_ref(op.uop, op.fmt, RM_RMM, a, b, c, away, away_flags);
       rn_fp_ref(op.uop, op.fmt, RM_RNE, a, b, c, even, even_flags);
-      if (away != even) seen[$sformatf("%s tie away", unit_text)]++;
+      if (away != even) note($sformatf("%s tie away", unit_text));
     end
   endtask
 
@@ -448,7 +452,7 @@ module rn_fpu_tb;
       count(UNIT_FDIV, op, a, b, 0, expected.flags);
       issued[UNIT_FDIV]++;
     end else begin
-      seen["fdiv killed in EX1"]++;
+      note("fdiv killed in EX1");
     end
   endtask
 
@@ -484,7 +488,7 @@ module rn_fpu_tb;
     int fix_rate = (div_phase == PH_QUIET) ? 0 : 15;
     if (slot_taken) begin
       reserve(FP_FIX_SLOT_OFS, OwnerFix);
-      seen["fdiv slot taken back"]++;
+      note("fdiv slot taken back");
     end else if ($urandom_range(1, 100) <= fix_rate && !reserved.exists(cycle + FP_FIX_SLOT_OFS)) begin
       reserve(FP_FIX_SLOT_OFS, OwnerFix);
     end
@@ -518,7 +522,7 @@ module rn_fpu_tb;
       fail($sformatf("@fdiv: %s a %h b %h: R1 %0d cycles after select with %0d take-backs",
                      op_text(divide.op), divide.a, divide.b, span, divide.takes));
     if (divide.quiet && divide.takes == 0)
-      seen[$sformatf("fdiv bound %s %s", divide.op.uop.name(), (divide.op.fmt == FMT_D) ? "D" : "S")]++;
+      note($sformatf("fdiv bound %s %s", divide.op.uop.name(), (divide.op.fmt == FMT_D) ? "D" : "S"));
   endtask
 
   task automatic check_divider();
@@ -549,7 +553,7 @@ module rn_fpu_tb;
         divide.slot = cycle + offset;
         divide.claim_cycle = cycle;
         divide.far = offset >= 8;
-        seen[divide.far ? "fdiv far claim" : "fdiv near claim"]++;
+        note(divide.far ? "fdiv far claim" : "fdiv near claim");
       end
     end
 
@@ -599,7 +603,7 @@ module rn_fpu_tb;
         if (reserved.exists(divide.slot) && reserved[divide.slot] == OwnerDivide)
           reserved.delete(divide.slot);
         divide.holding = 1'b0;
-        seen["fdiv slot given back"]++;
+        note("fdiv slot given back");
       end else begin
         fail($sformatf("@fdiv: %s gives back slot +%0d that it does not hold", name, slot_free.offset));
       end
@@ -615,7 +619,7 @@ module rn_fpu_tb;
     if (killed) begin
       divide.dead = 1'b1;
       divide.dead_cycle = cycle;
-      seen["fdiv killed in flight"]++;
+      note("fdiv killed in flight");
     end
     if (divide.active && divide.dead && cycle > divide.dead_cycle && divide.holding &&
         divide.slot > cycle)
@@ -715,7 +719,7 @@ module rn_fpu_tb;
     // Released before the next edge, so the next cycle is the first after reset
     @(negedge clk);
     rst_n = 1'b1;
-    seen["reset"]++;
+    note("reset");
   endtask
 
   // WATCHDOG
@@ -768,7 +772,8 @@ module rn_fpu_tb;
     foreach (required[i]) begin
       for (int fmt = 0; fmt < 2; fmt++) begin
         for (int rm = 0; rm < 5; rm++) begin
-          automatic string key = $sformatf("%s %s %s", required[i], fmt ? "D" : "S", fp_rm_e'(rm).name());
+          automatic fp_rm_e mode = fp_rm_e'(rm);
+          automatic string key = $sformatf("%s %s %s", required[i], fmt ? "D" : "S", mode.name());
           if (!seen.exists(key)) fail({"never drawn: ", key});
         end
       end
