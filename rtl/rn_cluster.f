@@ -40,3 +40,10 @@ rtl/rn_flush.sv
 rtl/rn_cluster.sv
 rtl/rn_fp_short.sv
 rtl/rn_fp_cvt.sv
+rtl/rn_fma_pkg.sv
+rtl/rn_fma_unpack.sv
+rtl/rn_fma_tree.sv
+rtl/rn_fma_sum.sv
+rtl/rn_fma_norm.sv
+rtl/rn_fma_round.sv
+rtl/rn_fma.sv
