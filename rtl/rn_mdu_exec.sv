@@ -316,6 +316,7 @@ module rn_mdu_exec
   assign mdu_rob_cmp.mcheck = r1_q.mcheck;
   assign mdu_rob_cmp.dest_tag = r1_q.dest_tag;
   assign mdu_rob_cmp.data = r1_q.result;
+  assign mdu_rob_cmp.fflags = '0;
   assign mdu_rob_cmp.thread = r1_q.thread;
 
   assign mdu_prt_release[0].valid = r1_complete;

@@ -177,9 +177,9 @@ module rn_mdu_issue
           part: prt_mdu_sel.part,
           is_div: prt_mdu_sel.kind.is_div,
           fix: prt_mdu_sel.fix,
-          src_fix: prt_mdu_sel.src_fix,
-          src_spec: prt_mdu_sel.src_spec,
-          src_scrubbed_once: prt_mdu_sel.src_scrubbed_once,
+          src_fix: prt_mdu_sel.src_fix[1:0],
+          src_spec: prt_mdu_sel.src_spec[1:0],
+          src_scrubbed_once: prt_mdu_sel.src_scrubbed_once[1:0],
           thread: thread_of(prt_mdu_sel.thread),
           br_mask: prt_mdu_sel.br_mask,
           shadow: prt_mdu_sel.shadow
@@ -441,7 +441,7 @@ module rn_mdu_issue
       revert_q.br_mask, rcv_all_kill_mask
   );
   assign mdu_prt_revert[0].idx = revert_q.idx;
-  assign mdu_prt_revert[0].fix = revert_fix;
+  assign mdu_prt_revert[0].fix = MAX_SRC'(revert_fix);
   assign mdu_prt_revert[1] = '0;
 
   assign mdu_prt_hold.valid = hold_valid_q;
@@ -460,14 +460,14 @@ module rn_mdu_issue
       err_d.replay = 1'b0;
       err_d.tag = check_single[0] ? ex_ctl_q.src1_tag : ex_ctl_q.src2_tag;
       err_d.syndrome = ex_syndrome[!check_single[0]];
-      err_d.single_valid = check_single;
+      err_d.single_valid = MAX_SRC'(check_single);
     end else begin
       err_d.valid = ex_run && ex_err_found && !ex_killed;
       err_d.kind = ex_q.perr ? ERR_PARITY : (ex_mcheck ? ERR_ECC_DOUBLE : ERR_ECC_SINGLE);
       err_d.replay = ex_replay;
       err_d.tag = ex_q.perr ? '0 : (ex_err_src ? ex_ctl_q.src2_tag : ex_ctl_q.src1_tag);
       err_d.syndrome = ex_q.perr ? '0 : ex_syndrome[ex_err_src];
-      err_d.single_valid = ex_single_named;
+      err_d.single_valid = MAX_SRC'(ex_single_named);
     end
     err_d.part = PortIdx;
     err_d.idx = ex_ctl_q.idx;
@@ -531,15 +531,21 @@ module rn_mdu_issue
       (ex_valid_q && ex_is_div);
 
   // UNUSED INPUTS
-  // rn_mdu forms the take of the divider's claim, and the port uses only the
-  // op of its payload.
+  // rn_mdu forms the take of the divider's claim, the port uses only the op
+  // of its payload, and an MDU entry has no third source.
   logic unused_inputs;
   assign unused_inputs = ^{
     prt_mdu_sel.mul_fix_kept,
+    prt_mdu_sel.src3_tag,
+    prt_mdu_sel.src_fix[MAX_SRC-1:2],
+    prt_mdu_sel.src_spec[MAX_SRC-1:2],
+    prt_mdu_sel.src_scrubbed_once[MAX_SRC-1:2],
     pld_mdu_rd_data.use_imm,
     pld_mdu_rd_data.imm,
     pld_mdu_rd_data.br_owner,
-    pld_mdu_rd_data.br_tag
+    pld_mdu_rd_data.br_tag,
+    pld_mdu_rd_data.fmt,
+    pld_mdu_rd_data.rm
   };
 
 endmodule

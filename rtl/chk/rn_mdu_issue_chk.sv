@@ -124,7 +124,7 @@ module rn_mdu_issue_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) grant_once_q <= '0;
-    else if (prt_mdu_sel.valid) grant_once_q[prt_mdu_sel.idx] <= prt_mdu_sel.src_scrubbed_once;
+    else if (prt_mdu_sel.valid) grant_once_q[prt_mdu_sel.idx] <= prt_mdu_sel.src_scrubbed_once[1:0];
   end
 
   assign revert_once = grant_once_q[mdu_prt_revert[0].idx];
