@@ -1,4 +1,4 @@
-// Write-slot reservation tables of the MDU and load write ports.
+// Write-slot reservation tables of the MDU, FP and load write ports.
 module rn_wbsched
   import rn_pkg::*;
 (
@@ -11,6 +11,11 @@ module rn_wbsched
     input  slot_claim_t                 mdu_wbs_div_claim,
     input  logic        [WBS_SLOTS-1:0] mdu_wbs_slot_free,
     output logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy,
+
+    input  sel_t                        prt_wbs_fpu_sel,
+    input  slot_claim_t                 fpu_wbs_div_claim,
+    input  logic        [WBS_SLOTS-1:0] fpu_wbs_slot_free,
+    output logic        [WBS_SLOTS-1:0] wbs_fpu_slot_busy,
 
     input  sel_t [1:0] prt_wbs_agu_sel,
     output logic [1:0] wbs_agu_fill_open
@@ -53,6 +58,40 @@ module rn_wbsched
   end
 
   assign wbs_mdu_slot_busy = slot_busy_q;
+
+  // FP TABLE
+  // The same rules with the FP port's offsets. One table covers both of the
+  // port's write ports, because its one R1 record writes one file or the other.
+  logic [WBS_SLOTS-1:0] fp_busy_q;
+  logic [WBS_SLOTS-1:0] fp_busy_d;
+  logic                 fp_reserve;
+  logic                 fp_fix_reserve;
+
+  assign fp_reserve = prt_wbs_fpu_sel.valid && prt_wbs_fpu_sel.kind.is_mul && !prt_wbs_fpu_sel.fix;
+  assign fp_fix_reserve = prt_wbs_fpu_sel.valid && prt_wbs_fpu_sel.kind.is_mul &&
+      prt_wbs_fpu_sel.fix;
+
+  always_comb begin
+    fp_busy_d = {1'b0, fp_busy_q[WBS_SLOTS-1:1]};
+    if (fp_reserve) fp_busy_d[FP_SLOT_OFS-1] = 1'b1;
+    if (fp_fix_reserve) fp_busy_d[FP_FIX_SLOT_OFS-1] = 1'b1;
+    if (fpu_wbs_div_claim.valid && fpu_wbs_div_claim.offset != '0) begin
+      fp_busy_d[fpu_wbs_div_claim.offset-WBS_OFS_W'(1)] = 1'b1;
+    end
+    fp_busy_d = fp_busy_d & ~{1'b0, fpu_wbs_slot_free[WBS_SLOTS-1:1]};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fp_busy_q <= '0;
+    else if (all_flushed(rob_all_flush)) fp_busy_q <= '0;
+    else fp_busy_q <= fp_busy_d;
+  end
+
+  assign wbs_fpu_slot_busy = fp_busy_q;
+
+  // Bit 0 of the give-back names the slot in R1 now, which leaves the table anyway.
+  logic unused_fp_free_now;
+  assign unused_fp_free_now = fpu_wbs_slot_free[0];
 
   // LOAD PORTS
   // A load selected three cycles ago, or a corrected load selected four

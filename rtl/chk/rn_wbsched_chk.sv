@@ -12,6 +12,10 @@ module rn_wbsched_chk
     input slot_claim_t                 mdu_wbs_div_claim,
     input logic        [WBS_SLOTS-1:0] mdu_wbs_slot_free,
     input logic        [WBS_SLOTS-1:0] wbs_mdu_slot_busy,
+    input sel_t                        prt_wbs_fpu_sel,
+    input slot_claim_t                 fpu_wbs_div_claim,
+    input logic        [WBS_SLOTS-1:0] fpu_wbs_slot_free,
+    input logic        [WBS_SLOTS-1:0] wbs_fpu_slot_busy,
 
     input sel_t    [1:0]                   prt_wbs_agu_sel,
     input logic    [1:0][LoadBusDelay-1:0] load_age_q,
@@ -129,6 +133,87 @@ module rn_wbsched_chk
         )
     ));
   end
+
+  // FP TABLE
+  // The same rules with the FP port's offsets: every reservation and claim
+  // lands on a free slot, so no two results of the port meet in one R1 cycle.
+  logic                 fp_grant;
+  logic                 fp_fix_grant;
+  logic                 fp_grant_flushed;
+  logic [WBS_SLOTS-1:0] fp_grant_slot;
+  logic [WBS_SLOTS-1:0] fp_div_held_q;
+  logic [WBS_SLOTS-1:0] fp_div_held_d;
+
+  assign fp_grant = prt_wbs_fpu_sel.valid && prt_wbs_fpu_sel.kind.is_mul;
+  assign fp_fix_grant = fp_grant && prt_wbs_fpu_sel.fix;
+  assign fp_grant_flushed = thread_flushed(rob_all_flush, thread_of(prt_wbs_fpu_sel.thread));
+
+  always_comb begin
+    fp_grant_slot = '0;
+    fp_grant_slot[FP_SLOT_OFS] = fp_grant && !prt_wbs_fpu_sel.fix;
+    fp_grant_slot[FP_FIX_SLOT_OFS] = fp_fix_grant;
+  end
+
+  always_comb begin
+    fp_div_held_d = {1'b0, fp_div_held_q[WBS_SLOTS-1:1]};
+    if (fp_fix_grant && !fp_grant_flushed) fp_div_held_d[FP_FIX_SLOT_OFS-1] = 1'b0;
+    fp_div_held_d = fp_div_held_d & ~{1'b0, fpu_wbs_slot_free[WBS_SLOTS-1:1]};
+    if (fpu_wbs_div_claim.valid && fpu_wbs_div_claim.offset != '0) begin
+      fp_div_held_d[fpu_wbs_div_claim.offset-WBS_OFS_W'(1)] = 1'b1;
+    end
+    fp_div_held_d[0] = 1'b0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fp_div_held_q <= '0;
+    else if (all_flushed(rob_all_flush)) fp_div_held_q <= '0;
+    else fp_div_held_q <= fp_div_held_d;
+  end
+
+  a_fp_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fp_grant && !prt_wbs_fpu_sel.fix |-> !wbs_fpu_slot_busy[FP_SLOT_OFS]);
+
+  a_fp_fix_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fp_fix_grant |-> !wbs_fpu_slot_busy[FP_FIX_SLOT_OFS] || fp_div_held_q[FP_FIX_SLOT_OFS]);
+
+  a_fp_claim_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fpu_wbs_div_claim.valid |-> (fpu_wbs_div_claim.offset >= WBS_OFS_W'(MinClaimOfs)) &&
+        (fpu_wbs_div_claim.offset != WBS_OFS_W'(FP_SLOT_OFS)) &&
+        (fpu_wbs_div_claim.offset != WBS_OFS_W'(FP_FIX_SLOT_OFS)));
+
+  a_fp_claim_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fpu_wbs_div_claim.valid |-> !wbs_fpu_slot_busy[fpu_wbs_div_claim.offset]);
+
+  a_fp_claim_one_at_a_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fpu_wbs_div_claim.valid |-> fp_div_held_q == '0);
+
+  a_fp_divider_holds_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fp_div_held_q));
+
+  a_fp_divider_bit_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (fp_div_held_q & ~wbs_fpu_slot_busy) == '0);
+
+  a_fp_give_back_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (fpu_wbs_slot_free & ~wbs_fpu_slot_busy & ~fp_grant_slot) == '0);
+
+  a_fp_give_back_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) !fpu_wbs_slot_free[0]);
+
+  a_fp_full_flush_clears :
+  assert property (@(posedge clk) disable iff (!rst_n) all_flushed(
+      rob_all_flush
+  ) |=> wbs_fpu_slot_busy == '0);
+
+  a_fp_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {fpu_wbs_div_claim.valid, fpu_wbs_slot_free, wbs_fpu_slot_busy}
+  ));
 
   a_claim_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -150,6 +150,10 @@ module rn_mdu_tb;
       .mdu_wbs_div_claim(div_claim),
       .mdu_wbs_slot_free(slot_free),
       .wbs_mdu_slot_busy(slot_busy),
+      .prt_wbs_fpu_sel  ('0),
+      .fpu_wbs_div_claim('0),
+      .fpu_wbs_slot_free('0),
+      .wbs_fpu_slot_busy(),
       .prt_wbs_agu_sel  (agu_sel_in),
       .wbs_agu_fill_open(fill_open)
   );
