@@ -17,3 +17,6 @@ rtl/chk/rn_sched_part_chk.sv
 rtl/chk/rn_sched_part_thread_chk.sv
 rtl/chk/rn_std_chk.sv
 rtl/chk/rn_wbsched_chk.sv
+rtl/chk/rn_fpu_chk.sv
+rtl/chk/rn_fpu_issue_chk.sv
+rtl/chk/rn_fpu_exec_chk.sv

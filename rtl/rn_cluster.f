@@ -37,3 +37,7 @@ rtl/rn_replay.sv
 rtl/rn_recover.sv
 rtl/rn_flush.sv
 rtl/rn_cluster.sv
+rtl/rn_fpu_pkg.sv
+rtl/rn_fpu_issue.sv
+rtl/rn_fpu_exec.sv
+rtl/rn_fpu.sv

@@ -37,19 +37,7 @@ module rn_fpu_exec
     $error("rn_fpu_exec: the broadcast must fall in EX2 or later");
   end
 
-  // STAGE RECORDS
-  // Records past EX1 carry no shadow.
-  typedef struct packed {
-    ent_idx_t  idx;
-    preg_t     dest_tag;
-    rob_idx_t  rob_idx;
-    logic      part;
-    thread_t   thread;
-    br_mask_t  br_mask;
-    logic      mcheck;
-    fpu_unit_e unit;
-  } pipe_rec_t;
-
+  // R1 RECORD
   typedef struct packed {
     ent_idx_t   idx;
     preg_t      dest_tag;
@@ -66,10 +54,10 @@ module rn_fpu_exec
   logic                             div_take;
 
   logic        [    PipeStages-1:0] pipe_valid_q;
-  pipe_rec_t   [    PipeStages-1:0] pipe_q;
+  fpu_pipe_t   [    PipeStages-1:0] pipe_q;
   logic        [    PipeStages-1:0] pipe_run;
   logic        [    PipeStages-1:0] pipe_live;
-  pipe_rec_t                        pipe_ex1;
+  fpu_pipe_t                        pipe_ex1;
   fp_result_t                       fma_result;
   fp_result_t                       short_result;
   fp_result_t                       cvt_result;

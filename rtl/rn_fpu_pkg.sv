@@ -28,6 +28,18 @@ package rn_fpu_pkg;
     xdata_t [MAX_SRC-1:0] operand;
   } fpu_ex_t;
 
+  // An op in the pipe past EX1, which carries no shadow
+  typedef struct packed {
+    ent_idx_t  idx;
+    preg_t     dest_tag;
+    rob_idx_t  rob_idx;
+    logic      part;
+    thread_t   thread;
+    br_mask_t  br_mask;
+    logic      mcheck;
+    fpu_unit_e unit;
+  } fpu_pipe_t;
+
   function automatic fpu_unit_e fpu_unit_of(uop_e uop);
     if (uop inside {UOP_FMADD, UOP_FMSUB, UOP_FNMSUB, UOP_FNMADD, UOP_FADD, UOP_FSUB, UOP_FMUL}) begin
       return FPU_FMA;
