@@ -88,13 +88,22 @@ module rn_fpu_issue
   localparam int RcSlotOfs = FP_FIX_SLOT_OFS - 2;
   localparam int ExSlotOfs = FP_SLOT_OFS - 2;
 
-  function automatic ex_rec_t ex_decode(uop_e uop, fp_fmt_e fmt, fp_rm_e rm, logic perr);
+  // A payload with a parity error can hold any op and rounding mode. The units
+  // see only ops and modes of their own, so a corrupt field is replaced here
+  // and the machine check decides the result.
+  function automatic ex_rec_t ex_decode(uop_e uop, fp_fmt_e fmt, fp_rm_e rm, logic is_div,
+                                        logic perr);
     ex_rec_t rec;
     rec.perr   = perr;
     rec.op.uop = uop;
     rec.op.fmt = fmt;
-    rec.op.rm  = rm;
-    rec.unit   = fpu_unit_of(uop);
+    rec.op.rm  = (rm > RM_RMM) ? RM_RNE : rm;
+    if (is_div) begin
+      rec.op.uop = (uop == UOP_FSQRT) ? UOP_FSQRT : UOP_FDIV;
+    end else if (!uop_is_fp(uop) || uop_is_fp_long(uop)) begin
+      rec.op.uop = UOP_FSGNJ;
+    end
+    rec.unit = fpu_unit_of(rec.op.uop);
     return rec;
   endfunction
 
@@ -289,7 +298,7 @@ module rn_fpu_issue
   );
 
   assign rr_pld = ex_decode(
-      pld_fpu_rd_data.uop, pld_fpu_rd_data.fmt, pld_fpu_rd_data.rm, pld_fpu_rd_perr
+      pld_fpu_rd_data.uop, pld_fpu_rd_data.fmt, pld_fpu_rd_data.rm, rr_q.is_div, pld_fpu_rd_perr
   );
 
   always_ff @(posedge clk) begin

@@ -208,6 +208,20 @@ module rn_fpu_issue_chk
       ex_live && ex_replay
   ) || (fpu_prt_hold.valid && (fpu_prt_hold.idx == fpu_prt_revert[0].idx)));
 
+  // The units see only their own ops and a defined rounding mode, whatever
+  // the payload held.
+  a_unit_op_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    iss_exe_op_ex.valid |-> (iss_exe_op_ex.op.rm <= RM_RMM) && (iss_exe_op_ex.is_div ?
+        (iss_exe_op_ex.op.uop inside {UOP_FDIV, UOP_FSQRT}) :
+        (uop_is_fp(
+      iss_exe_op_ex.op.uop
+  ) && !uop_is_fp_long(
+      iss_exe_op_ex.op.uop
+  ))) && (iss_exe_op_ex.unit == fpu_unit_of(
+      iss_exe_op_ex.op.uop
+  )));
+
   // CHECK OF A SQUASHED OP
   a_check_nothing_executed :
   assert property (@(posedge clk) disable iff (!rst_n)
