@@ -33,10 +33,13 @@ rtl/rn_std.sv
 rtl/rn_prf_array.sv
 rtl/rn_prf.sv
 rtl/rn_bypass.sv
+rtl/rn_scrub_queue.sv
 rtl/rn_replay.sv
 rtl/rn_recover.sv
 rtl/rn_flush.sv
 rtl/rn_cluster.sv
+rtl/rn_fp_short.sv
+rtl/rn_fp_cvt.sv
 rtl/rn_fpu_pkg.sv
 rtl/rn_fpu_issue.sv
 rtl/rn_fpu_exec.sv
