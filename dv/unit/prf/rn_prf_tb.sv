@@ -1,6 +1,33 @@
-// Unit testbench of the SECDED codec and the register file.
-module rn_prf_tb;
+// Unit testbench of the SECDED codec and both register files.
+module rn_prf_file_tb
   import rn_pkg::*;
+#(
+    parameter bit FP_FILE = 1'b0
+) (
+    output logic done
+);
+
+  // Shape of the file under test
+  localparam int NumRegs = FP_FILE ? NUM_FP_PREGS : NUM_PREGS;
+  localparam int NumRead = FP_FILE ? NUM_FP_RD : NUM_RD;
+  localparam int NumWrite = FP_FILE ? NUM_FP_WR : NUM_WR;
+  localparam int InitCycles = FP_FILE ? FP_PRF_INIT_CYCLES : PRF_INIT_CYCLES;
+
+  // Register of this file by index
+  function automatic preg_t reg_tag(int index);
+    return FP_FILE ? fp_tag(preg_idx_t'(index)) : int_tag(preg_idx_t'(index));
+  endfunction
+
+  // The same of the other file
+  function automatic preg_t other_tag(int index);
+    return FP_FILE ? int_tag(preg_idx_t'(index)) : fp_tag(preg_idx_t'(index));
+  endfunction
+
+  // Register numbers of the directed cases, given for a file of 128 and
+  // scaled to the FP file's size
+  function automatic int at(int index);
+    return FP_FILE ? index * NumRegs / 128 : index;
+  endfunction
 
   localparam int WATCHDOG_CYCLES = 200000;
   localparam int SINGLE_DATA_WORDS = 24;
@@ -18,12 +45,12 @@ module rn_prf_tb;
 
   // DUT SIGNALS
   thread_vec_t                    rob_all_flush;
-  rd_req_t        [   NUM_RD-1:0] rd_req;
-  xdata_t         [   NUM_RD-1:0] rd_data;
-  ecc_flag_t      [   NUM_RD-1:0] rd_ecc;
-  ecc_t           [   NUM_RD-1:0] rd_syndrome;
-  xdata_t         [   NUM_RD-1:0] rd_fixed;
-  wb_t            [   NUM_WR-1:0] wr;
+  rd_req_t        [   NumRead-1:0] rd_req;
+  xdata_t         [   NumRead-1:0] rd_data;
+  ecc_flag_t      [   NumRead-1:0] rd_ecc;
+  ecc_t           [   NumRead-1:0] rd_syndrome;
+  xdata_t         [   NumRead-1:0] rd_fixed;
+  wb_t            [   NumWrite-1:0] wr;
   scrub_req_t                     scrub_req;
   logic                           scrub_ready;
   scrub_done_t                    scrub_done;
@@ -34,6 +61,7 @@ module rn_prf_tb;
   logic                           queue_mode;
   scrub_req_t                     prf_scrub_req;
   scrub_req_t                     queue_req;
+  scrub_req_t                     queue_int_req;
   scrub_req_t                     queue_fp_req;
   err_event_t     [NUM_PARTS-1:0] queue_err;
   ld_slot_grant_t [          1:0] queue_slot_grant;
@@ -43,6 +71,7 @@ module rn_prf_tb;
   shadow_t                        queue_confirm;
 
   assign prf_scrub_req = queue_mode ? queue_req : scrub_req;
+  assign queue_req = FP_FILE ? queue_fp_req : queue_int_req;
 
   rn_replay u_replay (
       .clk                (clk),
@@ -55,16 +84,21 @@ module rn_prf_tb;
       .agu_rpl_resolve    ('0),
       .rpl_agu_load_open  (queue_load_open),
       .port_rpl_err       (queue_err),
-      .rpl_prf_scrub_req  (queue_req),
-      .prf_rpl_scrub_ready(scrub_ready),
+      .rpl_prf_scrub_req  (queue_int_req),
+      .prf_rpl_scrub_ready(FP_FILE ? 1'b1 : scrub_ready),
       .rpl_fprf_scrub_req (queue_fp_req),
-      .fprf_rpl_scrub_ready(1'b1),
+      .fprf_rpl_scrub_ready(FP_FILE ? scrub_ready : 1'b1),
       .rpl_prt_epoch      (queue_epoch),
       .rpl_all_cancel     (queue_cancel),
       .rpl_all_confirm    (queue_confirm)
   );
 
-  rn_prf u_prf (
+  rn_prf #(
+      .FP_FILE  (FP_FILE),
+      .NUM_REGS (NumRegs),
+      .NUM_READ (NumRead),
+      .NUM_WRITE(NumWrite)
+  ) u_prf (
       .clk                (clk),
       .rst_n              (rst_n),
       .rob_all_flush      (rob_all_flush),
@@ -116,7 +150,8 @@ module rn_prf_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
-      $display("RN_TEST FAIL prf watchdog expired after %0d cycles", cycle);
+      $display("RN_TEST FAIL prf watchdog of the %s file expired after %0d cycles",
+               FP_FILE ? "FP" : "integer", cycle);
       $error("watchdog");
       $finish;
     end
@@ -293,7 +328,7 @@ module rn_prf_tb;
   endtask
 
   // REGISTER FILE MODEL
-  xdata_t model_mem[NUM_PREGS];
+  xdata_t model_mem[NumRegs];
 
   task automatic idle_inputs();
     rob_all_flush = '0;
@@ -338,12 +373,12 @@ module rn_prf_tb;
       if (scrub_ready !== 1'b0) fail("scrub ready during init");
       @(negedge clk);
       waited++;
-      if (waited > 4 * PRF_INIT_CYCLES) break;
+      if (waited > 4 * InitCycles) break;
     end
-    if (waited != PRF_INIT_CYCLES) begin
-      fail($sformatf("init took %0d cycles, expected %0d", waited, PRF_INIT_CYCLES));
+    if (waited != InitCycles) begin
+      fail($sformatf("init took %0d cycles, expected %0d", waited, InitCycles));
     end
-    for (int tag = 0; tag < NUM_PREGS; tag++) begin
+    for (int tag = 0; tag < NumRegs; tag++) begin
       model_mem[tag] = '0;
       expect_word(tag, '0, "after init");
     end
@@ -353,12 +388,12 @@ module rn_prf_tb;
   // Each cycle drives random writes on distinct registers and random reads,
   // then checks the reads one cycle later against the values before the writes.
   task automatic test_traffic();
-    xdata_t expected[NUM_RD];
-    logic expected_valid[NUM_RD];
+    xdata_t expected[NumRead];
+    logic expected_valid[NumRead];
     for (int n = 0; n < TRAFFIC_CYCLES; n++) begin
       int used[$];
       @(negedge clk);
-      for (int r = 0; r < NUM_RD; r++) begin
+      for (int r = 0; r < NumRead; r++) begin
         if (expected_valid[r]) begin
           if (rd_data[r] !== expected[r]) begin
             fail($sformatf("port %0d read %h, expected %h", r, rd_data[r], expected[r]));
@@ -369,28 +404,28 @@ module rn_prf_tb;
           end
         end
       end
-      for (int r = 0; r < NUM_RD; r++) begin
+      for (int r = 0; r < NumRead; r++) begin
         rd_req[r].valid = ($urandom_range(3) != 0);
-        rd_req[r].tag = preg_t'(($urandom_range(7) == 0) ? 0 : $urandom_range(NUM_PREGS - 1));
+        rd_req[r].tag = reg_tag(($urandom_range(7) == 0) ? 0 : $urandom_range(NumRegs - 1));
         expected_valid[r] = rd_req[r].valid;
-        expected[r] = model_mem[rd_req[r].tag];
+        expected[r] = model_mem[tag_idx(rd_req[r].tag)];
       end
-      for (int w = 0; w < NUM_WR; w++) begin
+      for (int w = 0; w < NumWrite; w++) begin
         int tag;
         wr[w] = '0;
         if ($urandom_range(1) == 0) continue;
-        do tag = $urandom_range(1, NUM_PREGS - 1); while (tag inside {used});
+        do tag = $urandom_range(FP_FILE ? 0 : 1, NumRegs - 1); while (tag inside {used});
         used.push_back(tag);
         wr[w].valid = 1'b1;
-        wr[w].tag   = preg_t'(tag);
+        wr[w].tag   = reg_tag(tag);
         wr[w].data  = random_data();
       end
       @(posedge clk);
       #1;
-      for (int w = 0; w < NUM_WR; w++) begin
+      for (int w = 0; w < NumWrite; w++) begin
         if (wr[w].valid) begin
-          model_mem[wr[w].tag] = wr[w].data;
-          expect_word(wr[w].tag, model_word(wr[w].data), "write");
+          model_mem[tag_idx(wr[w].tag)] = wr[w].data;
+          expect_word(tag_idx(wr[w].tag), model_word(wr[w].data), "write");
         end
       end
     end
@@ -405,7 +440,7 @@ module rn_prf_tb;
     int   position = model_position(syndrome);
     @(negedge clk);
     rd_req[port].valid = 1'b1;
-    rd_req[port].tag   = preg_t'(tag);
+    rd_req[port].tag   = reg_tag(tag);
     @(negedge clk);
     rd_req[port] = '0;
     if (rd_data[port] !== word[XLEN-1:0]) fail($sformatf("%s: data %h", what, rd_data[port]));
@@ -421,8 +456,8 @@ module rn_prf_tb;
 
   task automatic test_read_errors();
     for (int n = 0; n < 60; n++) begin
-      int tag = $urandom_range(1, NUM_PREGS - 1);
-      int port = $urandom_range(NUM_RD - 1);
+      int tag = $urandom_range(1, NumRegs - 1);
+      int port = $urandom_range(NumRead - 1);
       int a = $urandom_range(WORD_W - 1);
       int b;
       word_t word = model_word(model_mem[tag]);
@@ -440,35 +475,44 @@ module rn_prf_tb;
     // Flags stay low when the port did not read
     flip_bit(5, 3);
     @(negedge clk);
-    rd_req[0] = '{valid: 1'b0, tag: preg_t'(5)};
+    rd_req[0] = '{valid: 1'b0, tag: reg_tag(5)};
     @(negedge clk);
     if (rd_ecc[0] !== 2'b00) fail("flags without a read");
     restore(5);
 
-    // Register 0 reads zero whatever its word holds
+    // Integer register 0 reads zero whatever its word holds. FP register 0 is an
+    // ordinary register and shows its flips.
     flip_bit(0, 7);
     flip_bit(0, 70);
-    read_check(1, 0, '0, '0, "register 0");
-    u_prf.u_array.mem[0] = '0;
+    if (FP_FILE) begin
+      word_t flipped = model_word(model_mem[0]);
+      flipped[7]  = ~flipped[7];
+      flipped[70] = ~flipped[70];
+      read_check(1, 0, flipped, model_mem[0], "FP register 0");
+      restore(0);
+    end else begin
+      read_check(1, 0, '0, '0, "register 0");
+      u_prf.u_array.mem[0] = '0;
+    end
   endtask
 
   // Every read port corrects its own word in the same cycle
   task automatic test_fixed_all_ports();
     for (int n = 0; n < 20; n++) begin
-      int     tags     [NUM_RD];
-      int     positions[NUM_RD];
-      xdata_t expected [NUM_RD];
+      int     tags     [NumRead];
+      int     positions[NumRead];
+      xdata_t expected [NumRead];
       @(negedge clk);
-      for (int r = 0; r < NUM_RD; r++) begin
-        tags[r] = 1 + r * ((NUM_PREGS - 1) / NUM_RD) + n % ((NUM_PREGS - 1) / NUM_RD);
+      for (int r = 0; r < NumRead; r++) begin
+        tags[r] = 1 + r * ((NumRegs - 1) / NumRead) + n % ((NumRegs - 1) / NumRead);
         positions[r] = $urandom_range(WORD_W - 1);
         expected[r] = model_mem[tags[r]];
         flip_bit(tags[r], positions[r]);
-        rd_req[r] = '{valid: 1'b1, tag: preg_t'(tags[r])};
+        rd_req[r] = '{valid: 1'b1, tag: reg_tag(tags[r])};
       end
       @(negedge clk);
       rd_req = '0;
-      for (int r = 0; r < NUM_RD; r++) begin
+      for (int r = 0; r < NumRead; r++) begin
         xdata_t flipped = expected[r];
         if (positions[r] < XLEN) flipped[positions[r]] = !flipped[positions[r]];
         if (rd_ecc[r] !== 2'b10) fail($sformatf("all ports %0d: flags %b", r, rd_ecc[r]));
@@ -494,7 +538,7 @@ module rn_prf_tb;
   // Presents a scrub and returns in its read cycle, once it has been taken
   task automatic scrub_start(int tag);
     @(negedge clk);
-    scrub_req = '{valid: 1'b1, tag: preg_t'(tag)};
+    scrub_req = '{valid: 1'b1, tag: reg_tag(tag)};
     #1;
     while (scrub_ready !== 1'b1) begin
       @(negedge clk);
@@ -508,7 +552,7 @@ module rn_prf_tb;
       fail($sformatf("%s: no scrub end", what));
       return;
     end
-    if (scrub_done.tag !== preg_t'(tag) || scrub_done.result !== result) begin
+    if (scrub_done.tag !== reg_tag(tag) || scrub_done.result !== result) begin
       fail($sformatf(
            "%s: end tag %0d result %s, expected %0d %s",
            what,
@@ -539,7 +583,7 @@ module rn_prf_tb;
     flip_bit(tag, position);
     if (write_at < 0) begin
       @(negedge clk);
-      wr[port] = '{valid: 1'b1, tag: preg_t'(tag), data: fresh};
+      wr[port] = '{valid: 1'b1, tag: reg_tag(tag), data: fresh};
       @(negedge clk);
       wr[port] = '0;
       model_mem[tag] = fresh;
@@ -551,7 +595,7 @@ module rn_prf_tb;
         @(negedge clk);
         scrub_req = '0;
       end
-      wr[port] = (k == write_at) ? '{valid: 1'b1, tag: preg_t'(tag), data: fresh} : '0;
+      wr[port] = (k == write_at) ? '{valid: 1'b1, tag: reg_tag(tag), data: fresh} : '0;
       #1;
       if (k == SCRUB_END_CYCLES) begin
         if (write_at < 0) scrub_expect(tag, SCRUB_CLEAN, '0, what);
@@ -565,7 +609,7 @@ module rn_prf_tb;
     wr[port] = '0;
     if (write_at >= 0) model_mem[tag] = fresh;
     expect_word(tag, model_word(model_mem[tag]), what);
-    read_check((port + tag) % NUM_RD, tag, model_word(model_mem[tag]), model_mem[tag], {
+    read_check((port + tag) % NumRead, tag, model_word(model_mem[tag]), model_mem[tag], {
                what, ", later reader"});
     if (write_at < 0 && good !== model_word(fresh)) fail({what, ": model"});
   endtask
@@ -579,7 +623,7 @@ module rn_prf_tb;
 
     // Corrected, on data and check bits
     for (int n = 0; n < 40; n++) begin
-      tag      = $urandom_range(1, NUM_PREGS - 1);
+      tag      = $urandom_range(1, NumRegs - 1);
       position = (n < 8) ? XLEN + n : $urandom_range(WORD_W - 1);
       good     = model_word(model_mem[tag]);
       flip_bit(tag, position);
@@ -642,7 +686,7 @@ module rn_prf_tb;
     // Guard: a normal write in each cycle from the read to the write drops the scrub, on
     // every write port, and writes just outside that window do not
     for (int write_at = -1; write_at <= SCRUB_END_CYCLES + 1; write_at++) begin
-      for (int port = 0; port < NUM_WR; port++) begin
+      for (int port = 0; port < NumWrite; port++) begin
         scrub_guard_case(40 + port, $urandom_range(WORD_W - 1), write_at, port);
       end
     end
@@ -670,7 +714,7 @@ module rn_prf_tb;
     good = model_word(model_mem[tag]);
     flip_bit(tag, 30);
     @(negedge clk);
-    scrub_req = '{valid: 1'b1, tag: preg_t'(tag)};
+    scrub_req = '{valid: 1'b1, tag: reg_tag(tag)};
     rob_all_flush = '1;
     #1;
     if (scrub_ready !== 1'b0) fail("scrub ready in a flush cycle");
@@ -694,7 +738,7 @@ module rn_prf_tb;
         good = model_word(model_mem[tag]);
         flip_bit(tag, 31);
         @(negedge clk);
-        scrub_req = '{valid: 1'b1, tag: preg_t'(tag)};
+        scrub_req = '{valid: 1'b1, tag: reg_tag(tag)};
         rob_all_flush = '0;
         rob_all_flush[t] = 1'b1;
         #1;
@@ -725,7 +769,7 @@ module rn_prf_tb;
       scrub_start(tags[0]);
       for (int k = 1; k < 3 + SCRUB_END_CYCLES; k++) begin
         @(negedge clk);
-        scrub_req = (k < 3) ? '{valid: 1'b1, tag: preg_t'(tags[k])} : '0;
+        scrub_req = (k < 3) ? '{valid: 1'b1, tag: reg_tag(tags[k])} : '0;
         #1;
         if (k < 3 && scrub_ready !== 1'b1) fail("scrub not taken back to back");
         if (k >= SCRUB_END_CYCLES) begin
@@ -747,6 +791,9 @@ module rn_prf_tb;
   // flush comes while they wait.
   int queue_last;  // last register the queue sent, -1 before the first
 
+  // Spacing of the registers that every partition names in the flush cases
+  localparam int QueueStep = (NumRegs >= 128) ? 3 : 1;
+
   function automatic err_event_t single_event(int port, int tag_a, int tag_b, err_kind_e kind,
                                               logic replay);
     err_event_t value = '0;
@@ -755,9 +802,9 @@ module rn_prf_tb;
     value.replay = replay;
     value.part = part_idx_t'(port);
     value.single_valid = {tag_b != 0, tag_a != 0};
-    value.single_tag[0] = preg_t'(tag_a);
-    value.single_tag[1] = preg_t'(tag_b);
-    value.tag = (kind == ERR_PARITY) ? '0 : preg_t'(tag_a);
+    value.single_tag[0] = reg_tag(tag_a);
+    value.single_tag[1] = reg_tag(tag_b);
+    value.tag = (kind == ERR_PARITY) ? '0 : reg_tag(tag_a);
     return value;
   endfunction
 
@@ -781,12 +828,12 @@ module rn_prf_tb;
     int served[$];
     int waited = 0;
     rotate_order(order);
-    while (served.size() < order.size() && waited < 4 * NUM_PREGS) begin
+    while (served.size() < order.size() && waited < 4 * NumRegs) begin
       @(negedge clk);
       queue_err = '0;
       rob_all_flush = (waited inside {flush_cycles}) ? flush_value : '0;
       #1;
-      if (queue_req.valid && scrub_ready) served.push_back(int'(queue_req.tag));
+      if (queue_req.valid && scrub_ready) served.push_back(int'(tag_idx(queue_req.tag)));
       if (scrub_done.valid && scrub_done.result !== SCRUB_CORRECTED) begin
         fail($sformatf("%s: register %0d scrub %s", what, scrub_done.tag, scrub_done.result.name()
              ));
@@ -798,7 +845,7 @@ module rn_prf_tb;
       @(negedge clk);
       rob_all_flush = '0;
       #1;
-      if (queue_req.valid && scrub_ready) served.push_back(int'(queue_req.tag));
+      if (queue_req.valid && scrub_ready) served.push_back(int'(tag_idx(queue_req.tag)));
     end
     if (served != order) fail($sformatf("%s: served %p, expected %p", what, served, order));
     if (queue_req.valid) fail($sformatf("%s: request left after the batch", what));
@@ -814,7 +861,7 @@ module rn_prf_tb;
 
     // A parity error with two single-bit sources queues both, and a corrected-path flip
     // without replay queues its source. A register named twice is scrubbed once.
-    tags = '{NUM_PREGS / 2, 12, NUM_PREGS - NUM_PREGS / 4, 33};
+    tags = '{NumRegs / 2, 12, NumRegs - NumRegs / 4, 33};
     foreach (tags[k]) flip_bit(tags[k], $urandom_range(WORD_W - 1));
     @(negedge clk);
     queue_err[PART_STD] = single_event(PART_STD, tags[0], tags[1], ERR_PARITY, 1'b0);
@@ -833,16 +880,16 @@ module rn_prf_tb;
     queue_drain('{7}, '{}, "queue, corrected-path ALU flip");
 
     // A batch that wraps: two registers below the last one sent and two above it
-    tags = '{55, 60};
+    tags = '{at(55), at(60)};
     foreach (tags[k]) flip_bit(tags[k], $urandom_range(WORD_W - 1));
     @(negedge clk);
-    queue_err[0] = single_event(0, 55, 60, ERR_ECC_SINGLE, 1'b0);
+    queue_err[0] = single_event(0, at(55), at(60), ERR_ECC_SINGLE, 1'b0);
     queue_drain(tags, '{}, "queue, pointer set");
-    tags = '{20, 40, 70, 90};
+    tags = '{at(20), at(40), at(70), at(90)};
     foreach (tags[k]) flip_bit(tags[k], $urandom_range(WORD_W - 1));
     @(negedge clk);
-    queue_err[0] = single_event(0, 20, 40, ERR_ECC_SINGLE, 1'b0);
-    queue_err[1] = single_event(1, 70, 90, ERR_ECC_SINGLE, 1'b0);
+    queue_err[0] = single_event(0, at(20), at(40), ERR_ECC_SINGLE, 1'b0);
+    queue_err[1] = single_event(1, at(70), at(90), ERR_ECC_SINGLE, 1'b0);
     queue_drain(tags, '{}, "queue, wrap below the last register sent");
 
     // Flushes while registers wait: every one is still scrubbed afterwards. Each
@@ -850,7 +897,7 @@ module rn_prf_tb;
     // the lower half.
     tags = '{};
     for (int k = 0; k < 2 * NUM_PARTS; k++) begin
-      tags.push_back((k % 2 == 0) ? NUM_PREGS / 2 + 3 * k : 10 + 3 * k);
+      tags.push_back((k % 2 == 0) ? NumRegs / 2 + QueueStep * k : 10 + QueueStep * k);
     end
     foreach (tags[k]) flip_bit(tags[k], $urandom_range(WORD_W - 1));
     @(negedge clk);
@@ -863,7 +910,7 @@ module rn_prf_tb;
     // The same with flushes of the last thread alone
     tags = '{};
     for (int k = 0; k < 2 * NUM_PARTS; k++) begin
-      tags.push_back((k % 2 == 0) ? NUM_PREGS / 2 + 1 + 3 * k : 11 + 3 * k);
+      tags.push_back((k % 2 == 0) ? NumRegs / 2 + 1 + QueueStep * k : 11 + QueueStep * k);
     end
     foreach (tags[k]) flip_bit(tags[k], $urandom_range(WORD_W - 1));
     @(negedge clk);
@@ -880,9 +927,11 @@ module rn_prf_tb;
 
   // RESET IN MID-TRAFFIC
   task automatic test_reset_mid_traffic();
-    flip_bit(70, 2);
-    scrub_start(70);
-    for (int w = 0; w < NUM_WR; w++) wr[w] = '{valid: 1'b1, tag: preg_t'(80 + w), data: '1};
+    flip_bit(at(70), 2);
+    scrub_start(at(70));
+    for (int w = 0; w < NumWrite; w++) begin
+      wr[w] = '{valid: 1'b1, tag: reg_tag(at(80) + w), data: '1};
+    end
     @(posedge clk);
     #1;
     scrub_req = '0;
@@ -895,7 +944,37 @@ module rn_prf_tb;
     reset_and_init(2);
 
     // First access after initialization
-    read_check(2, 70, '0, '0, "read after reset");
+    read_check(2, at(70), '0, '0, "read after reset");
+  endtask
+
+  // RECORDS OF THE OTHER FILE
+  // A write whose destination is of the other class leaves the file as it is, and a read
+  // of such a register returns the zero word with no error.
+  task automatic test_other_class();
+    for (int n = 0; n < 200; n++) begin
+      int used[$];
+      @(negedge clk);
+      for (int w = 0; w < NumWrite; w++) begin
+        int index;
+        do index = $urandom_range(1, NumRegs - 1); while (index inside {used});
+        used.push_back(index);
+        wr[w] = '{valid: 1'b1, tag: other_tag(index), data: random_data()};
+      end
+      for (int r = 0; r < NumRead; r++) begin
+        rd_req[r] = '{valid: 1'b1, tag: other_tag($urandom_range(NumRegs - 1))};
+      end
+      @(negedge clk);
+      wr = '0;
+      rd_req = '0;
+      foreach (used[k]) begin
+        expect_word(used[k], model_word(model_mem[used[k]]), "write of the other class");
+      end
+      for (int r = 0; r < NumRead; r++) begin
+        if (rd_data[r] !== '0 || rd_ecc[r] !== 2'b00 || rd_syndrome[r] !== '0) begin
+          fail($sformatf("port %0d read of the other class gave %h", r, rd_data[r]));
+        end
+      end
+    end
   endtask
 
   // MAIN
@@ -907,15 +986,17 @@ module rn_prf_tb;
     idle_inputs();
     codec_data  = '0;
     codec_check = '0;
+    done   = 1'b0;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    void'($urandom(seed + int'(FP_FILE)));
 
     build_model();
     check_code_shape();
-    test_codec();
+    if (!FP_FILE) test_codec();
 
     reset_and_init(3);
     test_traffic();
+    test_other_class();
     test_read_errors();
     test_fixed_all_ports();
     test_scrub();
@@ -924,10 +1005,40 @@ module rn_prf_tb;
     test_traffic();
 
     repeat (3) @(negedge clk);
-    if (errors == 0) begin
+    done = 1'b1;
+  end
+
+endmodule
+
+// Both files run side by side, each with its own clock and scrub queue.
+module rn_prf_tb;
+  logic [1:0] done;
+
+  rn_prf_file_tb #(
+      .FP_FILE(1'b0)
+  ) u_int_file (
+      .done(done[0])
+  );
+
+  rn_prf_file_tb #(
+      .FP_FILE(1'b1)
+  ) u_fp_file (
+      .done(done[1])
+  );
+
+  initial begin
+    wait (done === 2'b11);
+    if (u_int_file.errors == 0 && u_fp_file.errors == 0) begin
       $display("RN_TEST PASS prf");
     end else begin
-      $display("RN_TEST FAIL prf %0d mismatches, first: %s", errors, first_failure);
+      if (u_int_file.errors != 0) begin
+        $display("RN_TEST FAIL prf integer file %0d mismatches, first: %s", u_int_file.errors,
+                 u_int_file.first_failure);
+      end
+      if (u_fp_file.errors != 0) begin
+        $display("RN_TEST FAIL prf FP file %0d mismatches, first: %s", u_fp_file.errors,
+                 u_fp_file.first_failure);
+      end
       $error("prf unit test failed");
     end
     $finish;
