@@ -24,7 +24,11 @@ module rn_cluster_chk
     input ent_count_t [NUM_PARTS-1:0][NUM_THREADS-1:0] prt_dsp_thread_count,
 
     input logic           [1:0] agu_rpl_slot_req,
-    input ld_slot_grant_t [1:0] rpl_agu_slot_grant
+    input ld_slot_grant_t [1:0] rpl_agu_slot_grant,
+
+    input wb_t  [   NUM_WR-1:0] wb_r1,
+    input wb_t  [NUM_FP_WR-1:0] fwb_r1,
+    input logic                 prf_dsp_init_done
 );
 
   // FLUSH CYCLES
@@ -157,6 +161,50 @@ module rn_cluster_chk
     )]);
   end
 
+  // FP RESULTS AND LOADS
+  // Only the FP port reports flags, and never beside a machine check.
+  for (genvar c = 0; c < NUM_CMP; c++) begin : g_flags
+    if (c == CMP_FPU) begin : g_fpu
+      a_no_flags_on_mcheck :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cls_rob_cmp[c].valid && cls_rob_cmp[c].mcheck |-> cls_rob_cmp[c].fflags == '0);
+    end else begin : g_other
+      a_no_flags :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cls_rob_cmp[c].valid |-> cls_rob_cmp[c].fflags == '0);
+    end
+  end
+
+  // A boxed word is asked for by a word load into the FP file only.
+  for (genvar g = 0; g < 2; g++) begin : g_fp_load
+    a_fp_single_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cls_lsu_req[g].valid && cls_lsu_req[g].fp_single |->
+        cls_lsu_req[g].is_load && tag_is_fp(
+        cls_lsu_req[g].dest_tag
+    ) && cls_lsu_req[g].size == MEM_WORD);
+  end
+
+  // Only the load ports and the FP port write FP registers, and the FP file
+  // takes exactly their records.
+  for (genvar w = 0; w < NUM_WR; w++) begin : g_write_class
+    if (w != BUS_FPU && w != BUS_LD0 && w != BUS_LD1) begin : g_int_only
+      a_int_port_class :
+      assert property (@(posedge clk) disable iff (!rst_n) wb_r1[w].valid |-> !tag_is_fp(
+          wb_r1[w].tag
+      ));
+    end
+  end
+
+  a_fp_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fwb_r1[FWR_FPU] == wb_r1[BUS_FPU] && fwb_r1[FWR_LD0] == wb_r1[BUS_LD0] &&
+      fwb_r1[FWR_LD1] == wb_r1[BUS_LD1]);
+
+  // Dispatch opens only once both files are cleared.
+  a_ready_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) dsp_ren_ready != '0 |-> prf_dsp_init_done);
+
 endmodule
 
 bind rn_cluster rn_cluster_chk u_cluster_chk (
@@ -178,5 +226,8 @@ bind rn_cluster rn_cluster_chk u_cluster_chk (
     .prt_dsp_free_count  (prt_dsp_free_count),
     .prt_dsp_thread_count(prt_dsp_thread_count),
     .agu_rpl_slot_req    (agu_rpl_slot_req),
-    .rpl_agu_slot_grant  (rpl_agu_slot_grant)
+    .rpl_agu_slot_grant  (rpl_agu_slot_grant),
+    .wb_r1               (wb_r1),
+    .fwb_r1              (fwb_r1),
+    .prf_dsp_init_done   (prf_dsp_init_done)
 );
