@@ -21,3 +21,6 @@ rtl/chk/rn_wbsched_chk.sv
 rtl/chk/rn_fp_short_chk.sv
 rtl/chk/rn_fp_cvt_chk.sv
 rtl/chk/rn_fma_chk.sv
+rtl/chk/rn_fpu_chk.sv
+rtl/chk/rn_fpu_issue_chk.sv
+rtl/chk/rn_fpu_exec_chk.sv
