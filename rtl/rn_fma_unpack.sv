@@ -9,8 +9,8 @@ module rn_fma_unpack
     output fma_ex2_t       stage_ex1
 );
 
-  // Addend right shift that lines its LSB up with the product's, less the
-  // shift from its top place, and the window-top exponent of each anchor
+  // Addend shift for equal product and addend exponents, and the exponent
+  // of the window's top bit above the product's and above the addend's
   localparam int AlignBias = ADDEND_TOP_OFS - PROD_OFS - (SIG_W - 1);
   localparam int ProductTopOfs = MAG_W - 1 - PROD_OFS - 2 * (SIG_W - 1);
   localparam int AddendTopOfs = MAG_W - 1 - ADDEND_TOP_OFS - (SIG_W - 1);
