@@ -9,8 +9,8 @@ module rn_fma_sum
 
   localparam int Levels = $clog2(SUM_W);
 
-  // The sum and the sum plus one share one Kogge-Stone carry network.
-  // Synthesis builds a plain + this wide as a chain that misses the clock.
+  // The sum and the sum plus one share one Kogge-Stone carry network,
+  // written out as gates like the integer adder's.
   logic [Levels:0][SUM_W-1:0] generate_term;
   logic [Levels:0][SUM_W-1:0] propagate_term;
   sum_t half_sum;
