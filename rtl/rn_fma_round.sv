@@ -10,7 +10,7 @@ module rn_fma_round
 
   localparam int SPrec = S_MAN_W + 1;
   localparam int DPrec = D_MAN_W + 1;
-  localparam int STop = MAG_W - SPrec;  // first bit below a single's LSB
+  localparam int STop = MAG_W - SPrec;  // bit of a single's LSB after the normalize
   localparam int DTop = MAG_W - DPrec;
 
   // Round away from zero, given the LSB, the guard bit and the sticky bit
