@@ -5,6 +5,7 @@ module rn_sched_part
     parameter int        PART_ID          = 0,
     parameter op_class_e PART_CLASS       = CLASS_ALU,
     parameter int        NUM_ENTRIES      = 24,
+    parameter int        NUM_SRC          = 2,
     parameter int        NUM_FLUSH_GROUPS = (NUM_ENTRIES + FLUSH_GROUP - 1) / FLUSH_GROUP
 ) (
     input logic clk,
@@ -26,6 +27,7 @@ module rn_sched_part
     input ent_revert_t   [1:0] port_prt_revert,
     input ent_hold_t           port_prt_hold,
     input scrub_notice_t       prf_prt_scrub_notice,
+    input scrub_notice_t       prf_prt_fp_scrub_notice,
 
     output sel_t prt_port_sel,
     output bus_t prt_bus_launch,
@@ -35,8 +37,18 @@ module rn_sched_part
     output ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count
 );
 
-  localparam int NUM_SRC = 2;
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
+
+  if (NUM_SRC < 2 || NUM_SRC > MAX_SRC) begin : g_bad_sources
+    $error("rn_sched_part: NUM_SRC must be 2 or 3");
+  end
+
+  // Source fields of a dispatch write by position
+  function automatic src_state_t init_src(ent_init_t ent, int s);
+    if (s == 0) return ent.src1;
+    if (s == 1) return ent.src2;
+    return ent.src3;
+  endfunction
 
   // Fields written once by dispatch and only read afterwards
   typedef struct packed {
@@ -126,7 +138,7 @@ module rn_sched_part
         end
         if (port_prt_revert[c].valid && (int'(port_prt_revert[c].idx) == i)) begin
           revert_hit[i] = 1'b1;
-          revert_fix[i] = revert_fix[i] | port_prt_revert[c].fix;
+          revert_fix[i] = revert_fix[i] | port_prt_revert[c].fix[NUM_SRC-1:0];
         end
       end
     end
@@ -140,7 +152,8 @@ module rn_sched_part
   // A notice acts on a source only once per dispatch write, by taking its fix bit or by
   // meeting it in flight, where its port may drop that fix bit at the revert. A bit that
   // flips again after every scrub would otherwise send the entry back to the plain path
-  // each time, and it would never complete.
+  // each time, and it would never complete. Each file has its own scrub engine, and the
+  // class bit in the tags keeps the two notices apart.
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_scrubbed;
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_sc;  // fix bits that this cycle's pick sees
   logic [NUM_ENTRIES-1:0]              ent_held;
@@ -148,8 +161,9 @@ module rn_sched_part
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       for (int s = 0; s < NUM_SRC; s++) begin
-        src_scrubbed[i][s] = prf_prt_scrub_notice.valid &&
-            (prf_prt_scrub_notice.tag == src_tag_q[i][s]) && !src_scrubbed_once_q[i][s];
+        src_scrubbed[i][s] = ((prf_prt_scrub_notice.valid &&
+            (prf_prt_scrub_notice.tag == src_tag_q[i][s])) || (prf_prt_fp_scrub_notice.valid &&
+            (prf_prt_fp_scrub_notice.tag == src_tag_q[i][s]))) && !src_scrubbed_once_q[i][s];
       end
       src_fix_sc[i] = src_fix_q[i] & ~src_scrubbed[i];
       ent_held[i]   = port_prt_hold.valid && (int'(port_prt_hold.idx) == i);
@@ -217,7 +231,9 @@ module rn_sched_part
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       ent_fix[i] = |src_fix_sc[i];
       ent_path_open[i] = ent_fix[i] | ~fix_only_q;
-      ent_shadow_start[i] = src_shadow_q[i][0] | src_shadow_q[i][1];
+      ent_shadow_start[i] = '0;
+      for (int s = 0; s < NUM_SRC; s++)
+      ent_shadow_start[i] = ent_shadow_start[i] | src_shadow_q[i][s];
       ent_shadow_start[i][EPOCH_LSB+:NUM_EPOCHS] =
           ent_shadow_start[i][EPOCH_LSB+:NUM_EPOCHS] | ent_own_epoch_q[i];
       ent_cancel[i] = shadow_hit(ent_shadow_start[i], rpl_all_cancel);
@@ -226,7 +242,7 @@ module rn_sched_part
       ent_flush[i] = ent_valid_q[i] & ent_thread_flush[i];
 
       unique case (PART_CLASS)
-        CLASS_MDU: begin
+        CLASS_MDU, CLASS_FP: begin
           if (ent_fixed_q[i].kind.is_mul) begin
             ent_port_open[i] = ent_fix[i] ? port_prt_open.mul_fix_open : port_prt_open.mul_open;
           end else if (ent_fixed_q[i].kind.is_div) begin
@@ -249,7 +265,8 @@ module rn_sched_part
           ent_path_open[i] & ~ent_cancel[i] & ~ent_flush[i] & ent_port_open[i] & ~ent_held[i];
 
       // A plain ALU op adds this cycle's read epoch, a corrected one adds none
-      ent_shadow_sc[i] = src_shadow_sc[i][0] | src_shadow_sc[i][1];
+      ent_shadow_sc[i] = '0;
+      for (int s = 0; s < NUM_SRC; s++) ent_shadow_sc[i] = ent_shadow_sc[i] | src_shadow_sc[i][s];
       ent_shadow_sel[i] = ent_shadow_sc[i];
       if (IS_ALU && !ent_fix[i]) begin
         ent_shadow_sel[i][EPOCH_LSB+:NUM_EPOCHS] = ent_shadow_sc[i][EPOCH_LSB+:NUM_EPOCHS] |
@@ -301,6 +318,7 @@ module rn_sched_part
         sel_sc.idx = sel_sc.idx | ENT_IDX_W'(i);
         sel_sc.src1_tag = sel_sc.src1_tag | src_tag_q[i][0];
         sel_sc.src2_tag = sel_sc.src2_tag | src_tag_q[i][1];
+        if (NUM_SRC > 2) sel_sc.src3_tag = sel_sc.src3_tag | src_tag_q[i][NUM_SRC-1];
         sel_sc.dest_tag = sel_sc.dest_tag | ent_fixed_q[i].dest_tag;
         sel_sc.rob_idx = sel_sc.rob_idx | ent_fixed_q[i].rob_idx;
         sel_sc.part = sel_sc.part | ent_fixed_q[i].part;
@@ -308,9 +326,9 @@ module rn_sched_part
         sel_sc.shadow = sel_sc.shadow | ent_shadow_sel[i];
         sel_sc.kind = sel_sc.kind | ent_fixed_q[i].kind;
         sel_sc.fix = sel_sc.fix | ent_fix[i];
-        sel_sc.src_fix = sel_sc.src_fix | src_fix_sc[i];
-        sel_sc.src_spec = sel_sc.src_spec | src_spec_sc[i];
-        sel_sc.src_scrubbed_once = sel_sc.src_scrubbed_once | src_scrubbed_once_q[i];
+        sel_sc.src_fix = sel_sc.src_fix | MAX_SRC'(src_fix_sc[i]);
+        sel_sc.src_spec = sel_sc.src_spec | MAX_SRC'(src_spec_sc[i]);
+        sel_sc.src_scrubbed_once = sel_sc.src_scrubbed_once | MAX_SRC'(src_scrubbed_once_q[i]);
         sel_sc.thread = sel_sc.thread | ent_thread_q[i];
         sel_sc.mul_fix_kept = sel_sc.mul_fix_kept | (ent_fixed_q[i].kind.is_mul & ent_fix[i]);
         sel_launch_plain = sel_launch_plain | (ent_has_dest[i] & ~ent_fix[i]);
@@ -391,10 +409,12 @@ module rn_sched_part
         src_ready_d[i]  = '0;
         src_shadow_d[i] = '0;
       end else if (dsp_write_en[i]) begin
-        src_ready_d[i][0]  = dsp_write_data[i].src1.ready;
-        src_ready_d[i][1]  = dsp_write_data[i].src2.ready;
-        src_shadow_d[i][0] = dsp_write_data[i].src1.ready ? dsp_write_data[i].src1.shadow : '0;
-        src_shadow_d[i][1] = dsp_write_data[i].src2.ready ? dsp_write_data[i].src2.shadow : '0;
+        for (int s = 0; s < NUM_SRC; s++) begin
+          src_state_t written;
+          written            = init_src(dsp_write_data[i], s);
+          src_ready_d[i][s]  = written.ready;
+          src_shadow_d[i][s] = written.ready ? written.shadow : '0;
+        end
       end else begin
         src_ready_d[i]  = src_ready_sc[i];
         src_shadow_d[i] = src_shadow_sc[i];
@@ -441,9 +461,10 @@ module rn_sched_part
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       if (dsp_write_en[i]) begin
-        ent_thread_q[i]         <= thread_of(dsp_write_data[i].thread);
-        src_tag_q[i][0]         <= dsp_write_data[i].src1.tag;
-        src_tag_q[i][1]         <= dsp_write_data[i].src2.tag;
+        ent_thread_q[i] <= thread_of(dsp_write_data[i].thread);
+        src_tag_q[i][0] <= dsp_write_data[i].src1.tag;
+        src_tag_q[i][1] <= dsp_write_data[i].src2.tag;
+        if (NUM_SRC > 2) src_tag_q[i][NUM_SRC-1] <= dsp_write_data[i].src3.tag;
         ent_fixed_q[i].dest_tag <= dsp_write_data[i].dest_tag;
         ent_fixed_q[i].rob_idx  <= dsp_write_data[i].rob_idx;
         ent_fixed_q[i].part     <= dsp_write_data[i].part;

@@ -4,7 +4,8 @@ module rn_sched_part_chk
 #(
     parameter int        PART_ID     = 0,
     parameter op_class_e PART_CLASS  = CLASS_ALU,
-    parameter int        NUM_ENTRIES = 24
+    parameter int        NUM_ENTRIES = 24,
+    parameter int        NUM_SRC     = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,6 +23,7 @@ module rn_sched_part_chk
     input ent_revert_t   [               1:0] port_prt_revert,
     input ent_hold_t                          port_prt_hold,
     input scrub_notice_t                      prf_prt_scrub_notice,
+    input scrub_notice_t                      prf_prt_fp_scrub_notice,
 
     input sel_t                   prt_port_sel,
     input bus_t                   prt_bus_launch,
@@ -29,18 +31,19 @@ module rn_sched_part_chk
     input logic [    ENT_IDX_W:0] prt_dsp_free_count,
 
     // start-of-cycle entry state
-    input logic     [NUM_ENTRIES-1:0]      ent_valid_q,
-    input logic     [NUM_ENTRIES-1:0]      ent_issued_q,
-    input epoch_t   [NUM_ENTRIES-1:0]      ent_own_epoch_q,
-    input br_mask_t [NUM_ENTRIES-1:0]      ent_br_mask_q,
-    input preg_t    [NUM_ENTRIES-1:0][1:0] src_tag_q,
-    input logic     [NUM_ENTRIES-1:0][1:0] src_ready_q,
-    input shadow_t  [NUM_ENTRIES-1:0][1:0] src_shadow_q,
-    input logic     [NUM_ENTRIES-1:0][1:0] src_fix_q,
-    input logic     [NUM_ENTRIES-1:0][1:0] src_scrubbed_once_q
+    input logic     [NUM_ENTRIES-1:0]              ent_valid_q,
+    input logic     [NUM_ENTRIES-1:0]              ent_issued_q,
+    input epoch_t   [NUM_ENTRIES-1:0]              ent_own_epoch_q,
+    input br_mask_t [NUM_ENTRIES-1:0]              ent_br_mask_q,
+    input preg_t    [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_tag_q,
+    input logic     [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_q,
+    input shadow_t  [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_q,
+    input logic     [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_q,
+    input logic     [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_scrubbed_once_q
 );
 
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
+  localparam bit HAS_SLOTS = (PART_CLASS == CLASS_MDU) || (PART_CLASS == CLASS_FP);
 
   // KIND, THREAD AND AGE, TRACKED FROM THE WRITES
   // Age is a dispatch sequence number here, independent of the age matrix.
@@ -72,19 +75,19 @@ module rn_sched_part_chk
   endfunction
 
   // PER-ENTRY EVENTS OF THIS CYCLE
-  logic [NUM_ENTRIES-1:0]      written;
-  logic [NUM_ENTRIES-1:0]      write_killed;  // written and killed in the same cycle
-  logic [NUM_ENTRIES-1:0]      write_flushed;  // written in a flush of its thread
-  logic [NUM_ENTRIES-1:0]      flushed;  // its thread flushed this cycle
-  logic [NUM_ENTRIES-1:0]      released;
-  logic [NUM_ENTRIES-1:0]      double_release;
-  logic [NUM_ENTRIES-1:0]      reverted;
-  logic [NUM_ENTRIES-1:0][1:0] revert_fix;
-  logic [NUM_ENTRIES-1:0][1:0] scrubbed;  // source register written by the scrub
-  logic [NUM_ENTRIES-1:0]      held;
-  logic [NUM_ENTRIES-1:0]      killed;
-  logic [NUM_ENTRIES-1:0]      cancel_hit;
-  logic [NUM_ENTRIES-1:0]      grant;
+  logic [NUM_ENTRIES-1:0]              written;
+  logic [NUM_ENTRIES-1:0]              write_killed;  // written and killed in the same cycle
+  logic [NUM_ENTRIES-1:0]              write_flushed;  // written in a flush of its thread
+  logic [NUM_ENTRIES-1:0]              flushed;  // its thread flushed this cycle
+  logic [NUM_ENTRIES-1:0]              released;
+  logic [NUM_ENTRIES-1:0]              double_release;
+  logic [NUM_ENTRIES-1:0]              reverted;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] revert_fix;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] scrubbed;  // source register written by the scrub
+  logic [NUM_ENTRIES-1:0]              held;
+  logic [NUM_ENTRIES-1:0]              killed;
+  logic [NUM_ENTRIES-1:0]              cancel_hit;
+  logic [NUM_ENTRIES-1:0]              grant;
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
@@ -106,21 +109,24 @@ module rn_sched_part_chk
         if (port_prt_release[c].valid && int'(port_prt_release[c].idx) == i) released[i] = 1'b1;
         if (port_prt_revert[c].valid && int'(port_prt_revert[c].idx) == i) begin
           reverted[i]   = 1'b1;
-          revert_fix[i] = revert_fix[i] | port_prt_revert[c].fix;
+          revert_fix[i] = revert_fix[i] | port_prt_revert[c].fix[NUM_SRC-1:0];
         end
       end
-      for (int s = 0; s < 2; s++) begin
-        scrubbed[i][s] = prf_prt_scrub_notice.valid && prf_prt_scrub_notice.tag == src_tag_q[i][s];
+      for (int s = 0; s < NUM_SRC; s++) begin
+        scrubbed[i][s] = (prf_prt_scrub_notice.valid && prf_prt_scrub_notice.tag == src_tag_q[i][s])
+            || (prf_prt_fp_scrub_notice.valid && prf_prt_fp_scrub_notice.tag == src_tag_q[i][s]);
       end
       double_release[i] = port_prt_release[0].valid && port_prt_release[1].valid &&
           int'(port_prt_release[0].idx) == i && int'(port_prt_release[1].idx) == i;
       killed[i] = br_killed(ent_br_mask_q[i], rcv_all_kill_mask);
-      cancel_hit[i] = shadow_hit(
-        src_shadow_q[i][0] | src_shadow_q[i][1] | (shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB),
-        rpl_all_cancel
-      );
+      begin
+        shadow_t held_shadow;
+        held_shadow = shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB;
+        for (int s = 0; s < NUM_SRC; s++) held_shadow |= src_shadow_q[i][s];
+        cancel_hit[i] = shadow_hit(held_shadow, rpl_all_cancel);
+      end
       grant[i] = prt_port_sel.valid && int'(prt_port_sel.idx) == i;
-      held[i] = port_prt_hold.valid && int'(port_prt_hold.idx) == i;
+      held[i]  = port_prt_hold.valid && int'(port_prt_hold.idx) == i;
     end
   end
 
@@ -130,13 +136,13 @@ module rn_sched_part_chk
   // write cycle already takes the source as plain. Each source meets one notice per write
   // that takes its fix bit or finds its grant outstanding, and later notices leave it. A
   // grant is outstanding until a revert or a cancel hit sends the entry back to waiting.
-  logic [NUM_ENTRIES-1:0][1:0] fix_q;
-  logic [NUM_ENTRIES-1:0][1:0] fix_now;  // as this cycle's pick sees them
-  logic [NUM_ENTRIES-1:0][1:0] once_q;  // a notice has acted on the source
-  logic [NUM_ENTRIES-1:0][1:0] notice_takes;  // this cycle's notice applies to the source
-  logic [NUM_ENTRIES-1:0]      outstanding_q;
-  logic [NUM_ENTRIES-1:0]      released_q;
-  logic                        closed_q;  // the last grant took the corrected path
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] fix_q;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] fix_now;  // as this cycle's pick sees them
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] once_q;  // a notice has acted on the source
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] notice_takes;  // this cycle's notice applies to the source
+  logic [NUM_ENTRIES-1:0]              outstanding_q;
+  logic [NUM_ENTRIES-1:0]              released_q;
+  logic                                closed_q;  // the last grant took the corrected path
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
@@ -162,7 +168,7 @@ module rn_sched_part_chk
         end else begin
           fix_q[i] <= (fix_q[i] | revert_fix[i]) & ~notice_takes[i];
           once_q[i] <= once_q[i] |
-              ((fix_q[i] | revert_fix[i] | {2{outstanding_q[i]}}) & notice_takes[i]);
+              ((fix_q[i] | revert_fix[i] | {NUM_SRC{outstanding_q[i]}}) & notice_takes[i]);
           if (grant[i]) outstanding_q[i] <= 1'b1;
           else if (reverted[i] || cancel_hit[i]) outstanding_q[i] <= 1'b0;
         end
@@ -176,17 +182,18 @@ module rn_sched_part_chk
   // The kill of the cycle is not part of eligibility. A held entry is not eligible.
   logic [NUM_ENTRIES-1:0] eligible;
   shadow_t [NUM_ENTRIES-1:0] entry_shadow;  // after this cycle's wakeup, cancel and confirm
-  logic [NUM_ENTRIES-1:0][1:0] source_ready;
-  shadow_t [NUM_ENTRIES-1:0][1:0] source_shadow;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] source_ready;
+  shadow_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] source_shadow;
   int older_eligible_count[NUM_ENTRIES];
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      logic ready_now [2];
+      logic ready_now [NUM_SRC];
       logic port_open;
       logic has_fix;
+      logic all_ready;
       entry_shadow[i] = '0;
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < NUM_SRC; s++) begin
         logic    woken;
         shadow_t woken_shadow;
         logic    source_hit;
@@ -210,16 +217,18 @@ module rn_sched_part_chk
         entry_shadow[i] |= source_shadow[i][s];
       end
       has_fix = |fix_now[i];
-      if (PART_CLASS == CLASS_MDU && kind_q[i].is_mul) begin
+      if (HAS_SLOTS && kind_q[i].is_mul) begin
         port_open = has_fix ? port_prt_open.mul_fix_open : port_prt_open.mul_open;
-      end else if (PART_CLASS == CLASS_MDU && kind_q[i].is_div) begin
+      end else if (HAS_SLOTS && kind_q[i].is_div) begin
         port_open = port_prt_open.div_open;
       end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load) begin
         port_open = port_prt_open.load_open;
       end else begin
         port_open = port_prt_open.any_open;
       end
-      eligible[i] = ent_valid_q[i] && !outstanding_q[i] && ready_now[0] && ready_now[1] &&
+      all_ready = 1'b1;
+      for (int s = 0; s < NUM_SRC; s++) all_ready &= ready_now[s];
+      eligible[i] = ent_valid_q[i] && !outstanding_q[i] && all_ready &&
           (has_fix || !closed_q) && !cancel_hit[i] && !flushed[i] && port_open && !held[i];
     end
     for (int i = 0; i < NUM_ENTRIES; i++) begin
@@ -315,7 +324,7 @@ module rn_sched_part_chk
 
   a_grant_scrubbed_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prt_port_sel.valid |-> prt_port_sel.src_scrubbed_once == once_q[prt_port_sel.idx])
+      prt_port_sel.valid |-> prt_port_sel.src_scrubbed_once == MAX_SRC'(once_q[prt_port_sel.idx]))
   else
     $error(
         "partition %0d: grant of entry %0d marks spent notices %b",
@@ -324,11 +333,40 @@ module rn_sched_part_chk
         prt_port_sel.src_scrubbed_once
     );
 
+  logic [MAX_SRC-1:0] spec_expected;
+
+  always_comb begin
+    spec_expected = '0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      spec_expected[s] = source_shadow[prt_port_sel.idx][s] != '0;
+    end
+  end
+
+  // A two-source partition grants a third source that is unused and plain
+  if (NUM_SRC > 2) begin : g_third
+    a_grant_src3_tag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prt_port_sel.valid |-> prt_port_sel.src3_tag == src_tag_q[prt_port_sel.idx][NUM_SRC-1])
+    else
+      $error(
+          "partition %0d: grant of entry %0d has a wrong third source", PART_ID, prt_port_sel.idx
+      );
+  end else begin : g_no_third
+    a_grant_no_src3 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        prt_port_sel.valid |-> prt_port_sel.src3_tag == '0 && !prt_port_sel.src_fix[MAX_SRC-1] &&
+        !prt_port_sel.src_spec[MAX_SRC-1] && !prt_port_sel.src_scrubbed_once[MAX_SRC-1])
+    else
+      $error(
+          "partition %0d: two-source grant of entry %0d names a third source",
+          PART_ID,
+          prt_port_sel.idx
+      );
+  end
+
   a_grant_src_spec :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prt_port_sel.valid |-> prt_port_sel.src_spec == {
-      source_shadow[prt_port_sel.idx][1] != '0, source_shadow[prt_port_sel.idx][0] != '0
-  })
+      prt_port_sel.valid |-> prt_port_sel.src_spec == spec_expected)
   else
     $error(
         "partition %0d: grant of entry %0d marks sources %b speculative",
@@ -382,7 +420,7 @@ module rn_sched_part_chk
 
   a_src_fix :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prt_port_sel.valid |-> prt_port_sel.src_fix == fix_now[prt_port_sel.idx])
+      prt_port_sel.valid |-> prt_port_sel.src_fix == MAX_SRC'(fix_now[prt_port_sel.idx]))
   else
     $error(
         "partition %0d: grant of entry %0d has source fix %b, fix bits %b",
@@ -444,7 +482,7 @@ module rn_sched_part_chk
           once_q[i]
       );
 
-    for (genvar s = 0; s < 2; s++) begin : g_src
+    for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
       a_scrubbed_once_keeps_fix :
       assert property (@(posedge clk) disable iff (!rst_n)
           ent_valid_q[i] && src_scrubbed_once_q[i][s] && src_fix_q[i][s] |=>
@@ -567,7 +605,7 @@ module rn_sched_part_chk
 
   // SHADOWS
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_entry
-    for (genvar s = 0; s < 2; s++) begin : g_src
+    for (genvar s = 0; s < NUM_SRC; s++) begin : g_src
       a_shadow_needs_ready :
       assert property (@(posedge clk) disable iff (!rst_n)
           !src_ready_q[i][s] |-> src_shadow_q[i][s] == '0)
@@ -768,34 +806,36 @@ endmodule
 bind rn_sched_part rn_sched_part_chk #(
     .PART_ID    (PART_ID),
     .PART_CLASS (PART_CLASS),
-    .NUM_ENTRIES(NUM_ENTRIES)
+    .NUM_ENTRIES(NUM_ENTRIES),
+    .NUM_SRC    (NUM_SRC)
 ) u_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .rob_all_flush       (rob_all_flush),
-    .rcv_all_kill_mask   (rcv_all_kill_mask),
-    .rcv_all_clear_mask  (rcv_all_clear_mask),
-    .rpl_all_cancel      (rpl_all_cancel),
-    .rpl_all_confirm     (rpl_all_confirm),
-    .rpl_prt_epoch       (rpl_prt_epoch),
-    .wkup_bus            (wkup_bus),
-    .dsp_prt_write       (dsp_prt_write),
-    .port_prt_open       (port_prt_open),
-    .port_prt_release    (port_prt_release),
-    .port_prt_revert     (port_prt_revert),
-    .port_prt_hold       (port_prt_hold),
-    .prf_prt_scrub_notice(prf_prt_scrub_notice),
-    .prt_port_sel        (prt_port_sel),
-    .prt_bus_launch      (prt_bus_launch),
-    .prt_dsp_valid_vec   (prt_dsp_valid_vec),
-    .prt_dsp_free_count  (prt_dsp_free_count),
-    .ent_valid_q         (ent_valid_q),
-    .ent_issued_q        (ent_issued_q),
-    .ent_own_epoch_q     (ent_own_epoch_q),
-    .ent_br_mask_q       (ent_br_mask_q),
-    .src_tag_q           (src_tag_q),
-    .src_ready_q         (src_ready_q),
-    .src_shadow_q        (src_shadow_q),
-    .src_fix_q           (src_fix_q),
-    .src_scrubbed_once_q (src_scrubbed_once_q)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .rob_all_flush          (rob_all_flush),
+    .rcv_all_kill_mask      (rcv_all_kill_mask),
+    .rcv_all_clear_mask     (rcv_all_clear_mask),
+    .rpl_all_cancel         (rpl_all_cancel),
+    .rpl_all_confirm        (rpl_all_confirm),
+    .rpl_prt_epoch          (rpl_prt_epoch),
+    .wkup_bus               (wkup_bus),
+    .dsp_prt_write          (dsp_prt_write),
+    .port_prt_open          (port_prt_open),
+    .port_prt_release       (port_prt_release),
+    .port_prt_revert        (port_prt_revert),
+    .port_prt_hold          (port_prt_hold),
+    .prf_prt_scrub_notice   (prf_prt_scrub_notice),
+    .prf_prt_fp_scrub_notice(prf_prt_fp_scrub_notice),
+    .prt_port_sel           (prt_port_sel),
+    .prt_bus_launch         (prt_bus_launch),
+    .prt_dsp_valid_vec      (prt_dsp_valid_vec),
+    .prt_dsp_free_count     (prt_dsp_free_count),
+    .ent_valid_q            (ent_valid_q),
+    .ent_issued_q           (ent_issued_q),
+    .ent_own_epoch_q        (ent_own_epoch_q),
+    .ent_br_mask_q          (ent_br_mask_q),
+    .src_tag_q              (src_tag_q),
+    .src_ready_q            (src_ready_q),
+    .src_shadow_q           (src_shadow_q),
+    .src_fix_q              (src_fix_q),
+    .src_scrubbed_once_q    (src_scrubbed_once_q)
 );

@@ -5,7 +5,8 @@ module rn_sched_part_env
     parameter int        ENV_ID      = 0,
     parameter int        PART_ID     = 0,
     parameter op_class_e PART_CLASS  = CLASS_ALU,
-    parameter int        NUM_ENTRIES = 24
+    parameter int        NUM_ENTRIES = 24,
+    parameter int        NUM_SRC     = 2
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -16,8 +17,8 @@ module rn_sched_part_env
 );
 
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
-  localparam int TAG_POOL = 14;  // random tags stay in 1..TAG_POOL so that buses hit often
-  localparam preg_t DIRECTED_TAG = preg_t'(NUM_PREGS - 32);  // directed tags sit above the pool
+  localparam int TAG_POOL = 7;  // random tags stay in 1..TAG_POOL of each class so that buses hit often
+  localparam preg_t DIRECTED_TAG = preg_t'(2 * TAG_POOL);  // directed tags sit above the pool
 
   // DUT
   part_in_t                   stim;
@@ -37,7 +38,8 @@ module rn_sched_part_env
   rn_sched_part #(
       .PART_ID    (PART_ID),
       .PART_CLASS (PART_CLASS),
-      .NUM_ENTRIES(NUM_ENTRIES)
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .NUM_SRC    (NUM_SRC)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -55,6 +57,7 @@ module rn_sched_part_env
       .port_prt_revert   (dut_in.revert),
       .port_prt_hold     (dut_in.hold),
       .prf_prt_scrub_notice(dut_in.scrub),
+      .prf_prt_fp_scrub_notice(dut_in.fp_scrub),
       .prt_port_sel      (prt_port_sel),
       .prt_bus_launch    (prt_bus_launch),
       .prt_bus_launch_copy(prt_bus_launch_copy),
@@ -69,15 +72,15 @@ module rn_sched_part_env
   sel_t               last_sel;  // grant seen in the last compared cycle
 
   initial begin
-    model  = new(NUM_ENTRIES, PART_CLASS, PART_ID);
+    model  = new(NUM_ENTRIES, PART_CLASS, PART_ID, NUM_SRC);
     errors = 0;
     cycle  = 0;
   end
 
   task automatic fail(string what);
     errors++;
-    $error("env %0d (class %0d, %0d entries) cycle %0d: %s", ENV_ID, PART_CLASS, NUM_ENTRIES,
-           cycle, what);
+    $error("env %0d (class %0d, %0d entries, %0d sources) cycle %0d: %s", ENV_ID, PART_CLASS,
+           NUM_ENTRIES, NUM_SRC, cycle, what);
   endtask
 
   always @(negedge clk) begin
@@ -138,8 +141,11 @@ module rn_sched_part_env
     return ($urandom % 100) < percent;
   endfunction
 
+  // Both classes, with indices that meet, so that a compare without the class bit would
+  // wake the wrong source
   function automatic preg_t pool_tag();
-    return preg_t'(1 + ($urandom % TAG_POOL));
+    if (chance(50)) return fp_tag(preg_idx_t'($urandom % TAG_POOL));
+    return int_tag(preg_idx_t'(1 + ($urandom % TAG_POOL)));
   endfunction
 
   function automatic shadow_t random_shadow();
@@ -164,7 +170,7 @@ module rn_sched_part_env
         kind.is_pc  = 1'(chance(30));
         kind.is_mul = !kind.is_pc && 1'(chance(10));
       end
-      CLASS_MDU: begin
+      CLASS_MDU, CLASS_FP: begin
         int pick;
         pick = $urandom % 3;
         kind.is_mul = (pick == 0);
@@ -185,6 +191,10 @@ module rn_sched_part_env
     e.src2.ready = (e.src2.tag == '0) || chance(40);
     e.src1.shadow = (e.src1.ready && e.src1.tag != '0) ? random_shadow() : '0;
     e.src2.shadow = (e.src2.ready && e.src2.tag != '0) ? random_shadow() : '0;
+    // a two-source partition is sent third sources too, and must ignore them
+    e.src3.tag = chance(40) ? '0 : pool_tag();
+    e.src3.ready = (e.src3.tag == '0) || chance(40);
+    e.src3.shadow = (e.src3.ready && e.src3.tag != '0) ? random_shadow() : '0;
     e.dest_tag = chance(15) ? '0 : pool_tag();
     e.rob_idx = rob_idx_t'($urandom);
     e.part = 1'($urandom);
@@ -272,7 +282,7 @@ module rn_sched_part_env
         victim = issued_list.pop_front();
         in.revert[c].valid = 1'b1;
         in.revert[c].idx = ent_idx_t'(victim);
-        for (int s = 0; s < 2; s++) begin
+        for (int s = 0; s < NUM_SRC; s++) begin
           in.revert[c].fix[s] = model.tag[victim][s] != '0 && chance(40);
         end
       end
@@ -288,22 +298,33 @@ module rn_sched_part_env
       if (!in.revert[1].valid && chance(60)) begin
         in.revert[1].valid = 1'b1;
         in.revert[1].idx = ent_idx_t'(held);
-        for (int s = 0; s < 2; s++) in.revert[1].fix[s] = model.tag[held][s] != '0 && chance(70);
+        for (int s = 0; s < NUM_SRC; s++) begin
+          in.revert[1].fix[s] = model.tag[held][s] != '0 && chance(70);
+        end
       end
     end
 
-    // scrub write of a register, never register zero, often one that a fix bit names
-    if (chance(8)) begin
-      int fixed_tags[$];
-      for (int i = 0; i < NUM_ENTRIES; i++) begin
-        for (int s = 0; s < 2; s++) begin
-          if (model.valid[i] && model.fix[i][s]) fixed_tags.push_back(int'(model.tag[i][s]));
+    // scrub writes of registers, never register zero, often one that a fix bit names; each
+    // file has its own notice, and a notice now and then names the other class's index
+    for (int file = 0; file < 2; file++) begin
+      if (chance(8)) begin
+        int fixed_tags[$];
+        scrub_notice_t notice;
+        for (int i = 0; i < NUM_ENTRIES; i++) begin
+          for (int s = 0; s < NUM_SRC; s++) begin
+            if (model.valid[i] && model.fix[i][s] && tag_is_fp(model.tag[i][s]) == 1'(file)) begin
+              fixed_tags.push_back(int'(model.tag[i][s]));
+            end
+          end
         end
-      end
-      in.scrub.valid = 1'b1;
-      in.scrub.tag   = pool_tag();
-      if (fixed_tags.size() > 0 && chance(60)) begin
-        in.scrub.tag = preg_t'(fixed_tags[$urandom % fixed_tags.size()]);
+        notice.valid = 1'b1;
+        notice.tag   = file ? fp_tag(preg_idx_t'($urandom % TAG_POOL)) :
+            int_tag(preg_idx_t'(1 + ($urandom % TAG_POOL)));
+        if (fixed_tags.size() > 0 && chance(60)) begin
+          notice.tag = preg_t'(fixed_tags[$urandom % fixed_tags.size()]);
+        end
+        if (file == 0) in.scrub = notice;
+        else in.fp_scrub = notice;
       end
     end
     return in;
@@ -369,6 +390,7 @@ module rn_sched_part_env
     e = '0;
     e.src1.ready = 1'b1;
     e.src2.ready = 1'b1;
+    e.src3.ready = 1'b1;
     e.dest_tag = dest;
     return e;
   endfunction
@@ -951,6 +973,91 @@ module rn_sched_part_env
     cycle_expect(in, "C woken again", 1'b1, 4);
   endtask
 
+  // Three sources woken by three buses in one cycle make the entry eligible in that cycle,
+  // the one after the broadcasts. A bus with an integer tag leaves the FP register of the
+  // same index waiting, and a fix bit on the third source takes the corrected path.
+  task automatic directed_three_sources();
+    part_in_t in;
+    preg_idx_t base;
+    base = preg_idx_t'(TAG_POOL + 1);
+    empty_partition();
+    in = idle_in();
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(5);
+    in.write[0].ent = ready_entry(fp_tag(base + 9));
+    in.write[0].ent.src1.tag = int_tag(base);
+    in.write[0].ent.src1.ready = 1'b0;
+    in.write[0].ent.kind.is_mul = 1'b1;
+    in.write[1].valid = 1'b1;
+    in.write[1].idx = ent_idx_t'(2);
+    in.write[1].ent = ready_entry(fp_tag(base + 3));
+    in.write[1].ent.src1 = '{tag: fp_tag(base), ready: 1'b0, shadow: '0};
+    in.write[1].ent.src2 = '{tag: fp_tag(base + 1), ready: 1'b0, shadow: '0};
+    in.write[1].ent.src3 = '{tag: fp_tag(base + 2), ready: 1'b0, shadow: '0};
+    in.write[1].ent.kind.is_mul = 1'b1;
+    step(in);
+    cycle_expect(idle_in(), "three sources waiting", 1'b0, 0);
+
+    in = idle_in();
+    in.bus[BUS_LD0] = '{valid: 1'b1, tag: fp_tag(base), shadow: '0};
+    in.bus[BUS_MDU] = '{valid: 1'b1, tag: fp_tag(base + 1), shadow: '0};
+    in.bus[BUS_FPU] = '{valid: 1'b1, tag: fp_tag(base + 2), shadow: shadow_t'(1) << 3};
+    cycle_expect(in, "three buses in one cycle", 1'b1, 2);
+    if (last_sel.src1_tag !== fp_tag(base) || last_sel.src2_tag !== fp_tag(base + 1) ||
+        last_sel.src3_tag !== fp_tag(base + 2) || last_sel.shadow !== shadow_t'(1) << 3 ||
+        last_sel.src_spec !== 3'b100) begin
+      fail($sformatf("three-source grant %p", last_sel));
+    end
+    cycle_expect(idle_in(), "integer tag of the same index is still waiting", 1'b0, 0);
+    in = idle_in();
+    in.bus[0] = '{valid: 1'b1, tag: int_tag(base), shadow: '0};
+    cycle_expect(in, "integer source woken by its own class", 1'b1, 5);
+
+    in = idle_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(2), fix: 3'b100};
+    cycle_expect(in, "revert with a fix bit on the third source", 1'b0, 0);
+    in = idle_in();
+    in.open.mul_fix_open = 1'b0;
+    cycle_expect(in, "corrected op waits for its slot", 1'b0, 0);
+    cycle_expect(idle_in(), "corrected on the third source", 1'b1, 2, 1'b1);
+    if (last_sel.src_fix !== 3'b100) fail($sformatf("source fix %b, expected 100", last_sel.src_fix));
+    in = idle_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(2), fix: 3'b000};
+    cycle_expect(in, "plain revert", 1'b0, 0);
+    in = idle_in();
+    in.scrub = '{valid: 1'b1, tag: int_tag(base + 2)};
+    cycle_expect(in, "integer notice leaves the FP fix bit", 1'b1, 2, 1'b1);
+    in = idle_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(2), fix: 3'b000};
+    cycle_expect(in, "plain revert", 1'b0, 0);
+    in = idle_in();
+    in.fp_scrub = '{valid: 1'b1, tag: fp_tag(base + 2)};
+    cycle_expect(in, "FP notice makes it plain", 1'b1, 2, 1'b0);
+
+    // two of three woken leave the entry waiting until the third comes
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(2)};
+    in.rel[1] = '{valid: 1'b1, idx: ent_idx_t'(5)};
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(7);
+    in.write[0].ent = ready_entry(fp_tag(base + 8));
+    in.write[0].ent.src1 = '{tag: fp_tag(base + 4), ready: 1'b0, shadow: '0};
+    in.write[0].ent.src2 = '{tag: fp_tag(base + 5), ready: 1'b0, shadow: '0};
+    in.write[0].ent.src3 = '{tag: fp_tag(base + 6), ready: 1'b0, shadow: '0};
+    cycle_expect(in, "release and write", 1'b0, 0);
+    in = idle_in();
+    in.bus[BUS_LD1] = '{valid: 1'b1, tag: fp_tag(base + 4), shadow: '0};
+    in.bus[BUS_FPU] = '{valid: 1'b1, tag: fp_tag(base + 6), shadow: '0};
+    cycle_expect(in, "two of three", 1'b0, 0);
+    in = idle_in();
+    in.bus[BUS_LD0] = '{valid: 1'b1, tag: fp_tag(base + 5), shadow: shadow_t'(1) << 1};
+    in.cancel = shadow_t'(1) << 1;
+    cycle_expect(in, "third under cancel", 1'b0, 0);
+    in = idle_in();
+    in.bus[BUS_LD0] = '{valid: 1'b1, tag: fp_tag(base + 5), shadow: '0};
+    cycle_expect(in, "third", 1'b1, 7);
+  endtask
+
   // MAIN SEQUENCE
   initial begin
     done        = 1'b0;
@@ -968,7 +1075,8 @@ module rn_sched_part_env
       directed_kill_clear();
     end
     directed_kill_grant();
-    if (PART_CLASS == CLASS_MDU) directed_mul_fix();
+    if (PART_CLASS inside {CLASS_MDU, CLASS_FP}) directed_mul_fix();
+    if (NUM_SRC > 2) directed_three_sources();
     directed_fix();
     directed_hold();
     directed_scrub();

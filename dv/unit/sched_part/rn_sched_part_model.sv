@@ -16,6 +16,7 @@ package rn_sched_part_tb_pkg;
     ent_revert_t [1:0]               revert;
     ent_hold_t                       hold;
     scrub_notice_t                   scrub;
+    scrub_notice_t                   fp_scrub;  // FP file
   } part_in_t;
 
   // Corrected grant held for its late launch
@@ -83,10 +84,14 @@ package rn_sched_part_tb_pkg;
     int scrub_once_revert;   // revert with a fix bit that a notice took before
     int scrub_once_left;     // later notice that left such a fix bit
     int scrub_in_flight;     // notice spent on a source without a fix bit while issued
+    int fp_scrub_cleared;    // fix bit cleared by a notice of the FP file
+    int class_apart;         // bus or notice with a tag that differs from a source only in its class
+    int three_wake;          // three sources woken by three buses in one cycle, granted in it
   } part_events_t;
 
   class rn_sched_part_model;
     int num_entries;
+    int num_src;
     op_class_e part_class;
     int own_bus;  // bus that carries this partition's launch
 
@@ -95,12 +100,12 @@ package rn_sched_part_tb_pkg;
     bit issued[MAX_ENTRIES];
     epoch_t own[MAX_ENTRIES];
     br_mask_t mask[MAX_ENTRIES];
-    preg_t tag[MAX_ENTRIES][2];
-    bit ready[MAX_ENTRIES][2];
-    bit fix[MAX_ENTRIES][2];
-    bit scrubbed_once[MAX_ENTRIES][2];  // a notice has taken the fix bit since the write
+    preg_t tag[MAX_ENTRIES][MAX_SRC];
+    bit ready[MAX_ENTRIES][MAX_SRC];
+    bit fix[MAX_ENTRIES][MAX_SRC];
+    bit scrubbed_once[MAX_ENTRIES][MAX_SRC];  // a notice has taken the fix bit since the write
     bit fix_granted[MAX_ENTRIES];  // granted on the corrected path since written
-    shadow_t shadow[MAX_ENTRIES][2];
+    shadow_t shadow[MAX_ENTRIES][MAX_SRC];
     preg_t dest[MAX_ENTRIES];
     thread_t thread[MAX_ENTRIES];
     rob_idx_t rob[MAX_ENTRIES];
@@ -116,17 +121,19 @@ package rn_sched_part_tb_pkg;
 
     // results of evaluate()
     bit eligible[MAX_ENTRIES];
-    bit ready_now[MAX_ENTRIES][2];
-    bit fix_now[MAX_ENTRIES][2];  // fix bits as this cycle's pick sees them
-    shadow_t shadow_now[MAX_ENTRIES][2];
+    bit ready_now[MAX_ENTRIES][MAX_SRC];
+    bit fix_now[MAX_ENTRIES][MAX_SRC];  // fix bits as this cycle's pick sees them
+    shadow_t shadow_now[MAX_ENTRIES][MAX_SRC];
     bit hit[MAX_ENTRIES];
     bit woken_any[MAX_ENTRIES];
+    bit three_woken[MAX_ENTRIES];  // waiting on three sources, each woken by its own bus
     sel_t expected;
 
     part_events_t events;
 
-    function new(int num_entries, op_class_e part_class, int part_id);
+    function new(int num_entries, op_class_e part_class, int part_id, int num_src = 2);
       this.num_entries = num_entries;
+      this.num_src     = num_src;
       this.part_class  = part_class;
       this.own_bus     = part_id;
       events           = '{default: 0};
@@ -140,7 +147,8 @@ package rn_sched_part_tb_pkg;
         own[i]         = '0;
         fix_granted[i] = 0;
         thread[i]      = '0;
-        for (int s = 0; s < 2; s++) begin
+        for (int s = 0; s < MAX_SRC; s++) begin
+          tag[i][s]    = '0;
           ready[i][s]  = 0;
           fix[i][s]    = 0;
           scrubbed_once[i][s] = 0;
@@ -165,17 +173,29 @@ package rn_sched_part_tb_pkg;
     endfunction
 
     function bit has_fix(int i);
-      return fix[i][0] || fix[i][1];
+      for (int s = 0; s < num_src; s++) if (fix[i][s]) return 1;
+      return 0;
+    endfunction
+
+    function bit notice_names(part_in_t in, int i, int s);
+      return (in.scrub.valid && in.scrub.tag == tag[i][s]) ||
+          (in.fp_scrub.valid && in.fp_scrub.tag == tag[i][s]);
     endfunction
 
     // A source whose register the scrub writes in this cycle is plain for the pick, the
     // first time only
     function bit scrubbed(int i, int s, part_in_t in);
-      return in.scrub.valid && in.scrub.tag == tag[i][s] && !scrubbed_once[i][s];
+      return notice_names(in, i, s) && !scrubbed_once[i][s];
     endfunction
 
     function bit has_fix_now(int i);
-      return fix_now[i][0] || fix_now[i][1];
+      for (int s = 0; s < num_src; s++) if (fix_now[i][s]) return 1;
+      return 0;
+    endfunction
+
+    // The tag of the other class with the same index
+    function preg_t other_class(preg_t t);
+      return t ^ (preg_t'(1) << (PREG_W - 1));
     endfunction
 
     function bit held(int i, part_in_t in);
@@ -183,10 +203,12 @@ package rn_sched_part_tb_pkg;
     endfunction
 
     function bit port_ok(int i, port_open_t open);
-      if (part_class == CLASS_MDU && kind[i].is_mul) begin
+      bit slots;
+      slots = part_class == CLASS_MDU || part_class == CLASS_FP;
+      if (slots && kind[i].is_mul) begin
         return has_fix_now(i) ? open.mul_fix_open : open.mul_open;
       end
-      if (part_class == CLASS_MDU && kind[i].is_div) return open.div_open;
+      if (slots && kind[i].is_div) return open.div_open;
       if (part_class == CLASS_AGU && kind[i].is_load) return open.load_open;
       return open.any_open;
     endfunction
@@ -198,18 +220,26 @@ package rn_sched_part_tb_pkg;
       for (int i = 0; i < num_entries; i++) begin
         shadow_t start;
         bit      waiting_ready;
+        bit      all_ready;
+        int      wake_bus[MAX_SRC];
         woken_any[i] = 0;
-        for (int s = 0; s < 2; s++) fix_now[i][s] = fix[i][s] && !scrubbed(i, s, in);
-        for (int s = 0; s < 2; s++) begin
+        for (int s = 0; s < num_src; s++) fix_now[i][s] = fix[i][s] && !scrubbed(i, s, in);
+        for (int s = 0; s < num_src; s++) begin
           bit      woken;
           shadow_t bus_shadow;
           bit      src_hit;
           woken      = 0;
           bus_shadow = '0;
+          wake_bus[s] = -1;
           for (int b = 0; b < NUM_BUS; b++) begin
+            if (valid[i] && tag[i][s] != '0 && in.bus[b].valid &&
+                in.bus[b].tag == other_class(tag[i][s])) begin
+              events.class_apart++;
+            end
             if (in.bus[b].valid && in.bus[b].tag == tag[i][s]) begin
               if ((in.bus[b].shadow & in.cancel) == '0) begin
                 woken      = 1;
+                wake_bus[s] = b;
                 bus_shadow = bus_shadow | in.bus[b].shadow;
                 if (valid[i] && part_class == CLASS_ALU && b == own_bus && launch_late) begin
                   events.late_wakes++;
@@ -227,11 +257,18 @@ package rn_sched_part_tb_pkg;
           if (valid[i] && woken && src_hit) events.wake_under_cancel++;
           woken_any[i] |= woken;
         end
-        start = shadow[i][0] | shadow[i][1] | (shadow_t'(own[i]) << EPOCH_LSB);
+        start = shadow_t'(own[i]) << EPOCH_LSB;
+        all_ready = 1;
+        for (int s = 0; s < num_src; s++) begin
+          start |= shadow[i][s];
+          all_ready &= ready_now[i][s];
+        end
         hit[i] = (start & in.cancel) != '0;
         // the kill of this cycle does not gate select
-        waiting_ready = valid[i] && !issued[i] && ready_now[i][0] && ready_now[i][1] && !hit[i] &&
-            !flushed(i, in);
+        waiting_ready = valid[i] && !issued[i] && all_ready && !hit[i] && !flushed(i, in);
+        three_woken[i] = num_src == 3 && valid[i] && !ready[i][0] && !ready[i][1] &&
+            !ready[i][2] && wake_bus[0] >= 0 && wake_bus[1] >= 0 && wake_bus[2] >= 0 &&
+            wake_bus[0] != wake_bus[1] && wake_bus[1] != wake_bus[2] && wake_bus[0] != wake_bus[2];
         eligible[i] = waiting_ready && port_ok(i, in.open) && (has_fix_now(i) || !closed) &&
             !held(i, in);
         if (waiting_ready && !port_ok(i, in.open)) events.port_blocked++;
@@ -241,7 +278,8 @@ package rn_sched_part_tb_pkg;
         if (waiting_ready && port_ok(i, in.open) && (has_fix_now(i) || !closed) && held(i, in)) begin
           events.hold_blocked++;
         end
-        if (part_class == CLASS_MDU && waiting_ready && kind[i].is_mul && has_fix_now(i)) begin
+        if (part_class inside {CLASS_MDU, CLASS_FP} && waiting_ready && kind[i].is_mul &&
+            has_fix_now(i)) begin
           if (in.open.mul_open && !in.open.mul_fix_open) events.mul_fix_blocked++;
         end
         if (eligible[i] && (pick < 0 || age[i] < age[pick])) pick = i;
@@ -253,15 +291,18 @@ package rn_sched_part_tb_pkg;
         expected.idx      = ent_idx_t'(pick);
         expected.src1_tag = tag[pick][0];
         expected.src2_tag = tag[pick][1];
+        if (num_src > 2) expected.src3_tag = tag[pick][2];
         expected.dest_tag = dest[pick];
         expected.rob_idx  = rob[pick];
         expected.part     = part[pick];
         expected.br_mask  = mask[pick];
-        expected.shadow   = shadow_now[pick][0] | shadow_now[pick][1];
         expected.fix      = has_fix_now(pick);
-        expected.src_fix  = {fix_now[pick][1], fix_now[pick][0]};
-        expected.src_spec = {shadow_now[pick][1] != '0, shadow_now[pick][0] != '0};
-        expected.src_scrubbed_once = {scrubbed_once[pick][1], scrubbed_once[pick][0]};
+        for (int s = 0; s < num_src; s++) begin
+          expected.shadow |= shadow_now[pick][s];
+          expected.src_fix[s] = fix_now[pick][s];
+          expected.src_spec[s] = shadow_now[pick][s] != '0;
+          expected.src_scrubbed_once[s] = scrubbed_once[pick][s];
+        end
         if (part_class == CLASS_ALU && !expected.fix) begin
           expected.shadow |= shadow_t'(in.epoch) << EPOCH_LSB;
         end
@@ -277,13 +318,20 @@ package rn_sched_part_tb_pkg;
         if (one_thread_flush(in)) events.flush_other_grant++;
         if ((mask[pick] & in.kill) != '0) events.killed_grants++;
         if (has_fix(pick) && !expected.fix) events.scrub_plain++;
-        if (expected.fix && expected.src_fix != {fix[pick][1], fix[pick][0]}) events.scrub_partial++;
+        if (three_woken[pick]) events.three_wake++;
+        for (int s = 0; s < num_src; s++) begin
+          if (expected.fix && fix[pick][s] && !fix_now[pick][s]) begin
+            events.scrub_partial++;
+            break;
+          end
+        end
         if (pick == held_last) events.hold_granted_next++;
         if (expected.fix) begin
           events.fix_grants++;
           if (closed) events.fix_back_to_back++;
           if (fix_granted[pick]) events.fix_reissue++;
-          if (part_class == CLASS_MDU && kind[pick].is_mul && !in.open.mul_open) begin
+          if (part_class inside {CLASS_MDU, CLASS_FP} && kind[pick].is_mul && !in.open.mul_open)
+          begin
             events.mul_fix_taken++;
           end
         end
@@ -302,7 +350,7 @@ package rn_sched_part_tb_pkg;
         bit reverted;
         bit released;
         bit in_flight;  // issued at the start of the cycle
-        bit [1:0] fix_set;
+        bit [MAX_SRC-1:0] fix_set;
         int slot;
         granted  = expected.valid && int'(expected.idx) == i;
         in_flight = valid[i] && issued[i];
@@ -314,7 +362,7 @@ package rn_sched_part_tb_pkg;
           if (in.rel[c].valid && int'(in.rel[c].idx) == i) released = 1;
           if (in.revert[c].valid && int'(in.revert[c].idx) == i) begin
             reverted = 1;
-            fix_set |= in.revert[c].fix;
+            fix_set |= in.revert[c].fix & MAX_SRC'((1 << num_src) - 1);
           end
         end
         for (int k = 0; k < DISPATCH_WIDTH; k++) begin
@@ -327,7 +375,7 @@ package rn_sched_part_tb_pkg;
           issued[i]      = 0;
           own[i]         = '0;
           fix_granted[i] = 0;
-          for (int s = 0; s < 2; s++) begin
+          for (int s = 0; s < MAX_SRC; s++) begin
             ready[i][s]  = 0;
             shadow[i][s] = '0;
             fix[i][s]    = 0;
@@ -347,16 +395,17 @@ package rn_sched_part_tb_pkg;
           own[i]         = '0;
           fix_granted[i] = 0;
           mask[i]        = e.br_mask;
-          tag[i][0]      = e.src1.tag;
-          tag[i][1]      = e.src2.tag;
-          ready[i][0]    = e.src1.ready;
-          ready[i][1]    = e.src2.ready;
-          shadow[i][0]   = e.src1.ready ? e.src1.shadow : '0;
-          shadow[i][1]   = e.src2.ready ? e.src2.shadow : '0;
-          fix[i][0]      = 0;
-          fix[i][1]      = 0;
-          scrubbed_once[i][0] = 0;
-          scrubbed_once[i][1] = 0;
+          for (int s = 0; s < MAX_SRC; s++) begin
+            src_state_t src;
+            src = (s == 0) ? e.src1 : (s == 1) ? e.src2 : e.src3;
+            // a two-source partition keeps no third source
+            if (s >= num_src) src = '{tag: '0, ready: 1'b1, shadow: '0};
+            tag[i][s]    = src.tag;
+            ready[i][s]  = src.ready;
+            shadow[i][s] = src.ready ? src.shadow : '0;
+            fix[i][s]    = 0;
+            scrubbed_once[i][s] = 0;
+          end
           dest[i]        = e.dest_tag;
           rob[i]         = e.rob_idx;
           part[i]        = e.part;
@@ -371,7 +420,7 @@ package rn_sched_part_tb_pkg;
             events.cancel_issued++;
             if (((shadow_t'(own[i]) << EPOCH_LSB) & in.cancel) != '0) events.cancel_own_epoch++;
           end
-          for (int s = 0; s < 2; s++) begin
+          for (int s = 0; s < num_src; s++) begin
             if (valid[i] && ready[i][s] && !ready_now[i][s]) events.cancel_ready++;
           end
           if (valid[i] && reverted) events.reverts++;
@@ -381,7 +430,9 @@ package rn_sched_part_tb_pkg;
             if ((mask[i] & in.kill) != '0) events.flush_other_kill++;
             if ((mask[i] & in.clear) != '0) events.flush_other_clear++;
             if (hit[i]) events.flush_other_cancel++;
-            if (((shadow[i][0] | shadow[i][1]) & in.confirm) != '0) events.flush_other_confirm++;
+            if (((shadow[i][0] | shadow[i][1] | shadow[i][2]) & in.confirm) != '0) begin
+              events.flush_other_confirm++;
+            end
             if (woken_any[i]) events.flush_other_wake++;
             if (released) events.flush_other_release++;
             if (reverted) events.flush_other_revert++;
@@ -399,16 +450,21 @@ package rn_sched_part_tb_pkg;
             own[i] = own[i] & ~in.confirm[EPOCH_LSB+:NUM_EPOCHS];
           end
           mask[i] = mask[i] & ~in.clear;
-          for (int s = 0; s < 2; s++) begin
+          for (int s = 0; s < num_src; s++) begin
             bit fix_old;
             bit taken;
             fix_old = fix[i][s] || fix_set[s];
             taken   = scrubbed(i, s, in);
             if (valid[i] && fix[i][s] && taken) events.scrub_cleared++;
+            if (valid[i] && fix[i][s] && taken && tag_is_fp(tag[i][s])) events.fp_scrub_cleared++;
+            if (valid[i] && tag[i][s] != '0 && ((in.scrub.valid &&
+                in.scrub.tag == other_class(tag[i][s])) || (in.fp_scrub.valid &&
+                in.fp_scrub.tag == other_class(tag[i][s])))) begin
+              events.class_apart++;
+            end
             if (in_flight && taken && !fix_old) events.scrub_in_flight++;
             if (valid[i] && fix_set[s] && scrubbed_once[i][s]) events.scrub_once_revert++;
-            if (valid[i] && fix[i][s] && scrubbed_once[i][s] && in.scrub.valid &&
-                in.scrub.tag == tag[i][s]) begin
+            if (valid[i] && fix[i][s] && scrubbed_once[i][s] && notice_names(in, i, s)) begin
               events.scrub_once_left++;
             end
             fix[i][s] = valid[i] && fix_old && !taken;

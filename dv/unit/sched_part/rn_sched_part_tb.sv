@@ -1,7 +1,7 @@
 module rn_sched_part_tb;
   import rn_pkg::*;
 
-  localparam int NUM_ENVS = 6;
+  localparam int NUM_ENVS = 7;
   localparam int CLOCK_HALF = 5;
 
   logic clk;
@@ -100,6 +100,21 @@ module rn_sched_part_tb;
       .errors    (env_errors[5])
   );
 
+  rn_sched_part_env #(
+      .ENV_ID     (6),
+      .PART_ID    (PART_FP),
+      .PART_CLASS (CLASS_FP),
+      .NUM_ENTRIES(FP_ENTRIES),
+      .NUM_SRC    (part_sources(PART_FP))
+  ) u_fp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .seed      (seed),
+      .num_cycles(num_cycles),
+      .done      (env_done[6]),
+      .errors    (env_errors[6])
+  );
+
   // PAYLOAD RAMS
   rn_payload_env #(
       .ENV_ID     (NUM_ENVS),
@@ -186,11 +201,15 @@ module rn_sched_part_tb;
     $display("  %0d reverts with a fix bit already taken by a scrub, %0d later notices left it",
              ev.scrub_once_revert, ev.scrub_once_left);
     $display("  %0d notices spent on an issued source without a fix bit", ev.scrub_in_flight);
+    $display("  %0d FP notices clearing a fix bit, %0d tags of the other class met,",
+             ev.fp_scrub_cleared, ev.class_apart);
+    $display("  %0d grants with three sources woken by three buses in their cycle", ev.three_wake);
   endtask
 
   // Every case the stimulus must reach in a run, checked by name at the end
   function automatic string missing_events(string name, rn_sched_part_tb_pkg::part_events_t ev,
-                                           bit is_alu, bit has_port_kinds, bit is_mdu);
+                                           bit is_alu, bit has_port_kinds, bit is_mdu,
+                                           bit three_sources = 0);
     string missing;
     missing = "";
     if (ev.grants == 0) missing = {missing, " grants"};
@@ -229,6 +248,9 @@ module rn_sched_part_tb;
     if (ev.scrub_once_revert == 0) missing = {missing, " scrub_once_revert"};
     if (ev.scrub_once_left == 0) missing = {missing, " scrub_once_left"};
     if (ev.scrub_in_flight == 0) missing = {missing, " scrub_in_flight"};
+    if (ev.fp_scrub_cleared == 0) missing = {missing, " fp_scrub_cleared"};
+    if (ev.class_apart == 0) missing = {missing, " class_apart"};
+    if (three_sources && ev.three_wake == 0) missing = {missing, " three_wake"};
     if (NUM_THREADS > 1) begin
       if (ev.thread_writes[0] == 0 || ev.thread_writes[1] == 0) begin
         missing = {missing, " thread_writes"};
@@ -272,6 +294,7 @@ module rn_sched_part_tb;
     report_events("mdu16", u_mdu16.model.events);
     report_events("agu32", u_agu32.model.events);
     report_events("std8", u_std8.model.events);
+    report_events("fp", u_fp.model.events);
 
     missing = {
       missing_events("alu24", u_alu24.model.events, 1, 1, 0),
@@ -279,7 +302,8 @@ module rn_sched_part_tb;
       missing_events("alu32", u_alu32.model.events, 1, 1, 0),
       missing_events("mdu16", u_mdu16.model.events, 0, 1, 1),
       missing_events("agu32", u_agu32.model.events, 0, 1, 0),
-      missing_events("std8", u_std8.model.events, 0, 1, 0)
+      missing_events("std8", u_std8.model.events, 0, 1, 0),
+      missing_events("fp", u_fp.model.events, 0, 1, 1, 1)
     };
 
     total_errors = 0;
