@@ -27,6 +27,8 @@ module rn_dispatch
     input  part_idx_t  [2*DISPATCH_WIDTH-1:0] rgs_dsp_ds1_part,
     output preg_t      [2*DISPATCH_WIDTH-1:0] dsp_rgs_ds2_tag,
     input  reg_state_t [2*DISPATCH_WIDTH-1:0] rgs_dsp_ds2_state,
+    output preg_t      [                 1:0] dsp_rgs_ds2_src3_tag,
+    input  reg_state_t [                 1:0] rgs_dsp_ds2_src3_state,
     output reg_alloc_t [  DISPATCH_WIDTH-1:0] dsp_rgs_alloc,
 
     output ent_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_prt_write,
@@ -36,8 +38,14 @@ module rn_dispatch
   localparam int Width = DISPATCH_WIDTH;
   localparam int CreditW = ENT_IDX_W + 1;
   localparam bit TwoThreads = NUM_THREADS > 1;
+  localparam int Src3Ports = 2;  // third sources read per group
 
   typedef logic [CreditW-1:0] credit_t;
+
+  // A tag that names a register of its file
+  function automatic logic tag_exists(preg_t tag);
+    return tag_is_fp(tag) ? (int'(tag_idx(tag)) < NUM_FP_PREGS) : (int'(tag_idx(tag)) < NUM_PREGS);
+  endfunction
 
   // STAGE REGISTERS AND THEIR VIEWS
   dsp_group_t             ds1_slot_q;
@@ -508,13 +516,13 @@ module rn_dispatch
     ds3_part_q <= ds2_part_q;
   end
 
-  // Register 0 and tags past the last register are never allocated.
+  // Integer register 0 and tags past the last register of a file are never allocated.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ds3_valid_q <= '0;
     end else begin
       for (int i = 0; i < Width; i++) begin
-        ds3_valid_q[i] <= dsp_rgs_alloc[i].valid && (int'(ds2_group[i].dest_tag) < NUM_PREGS);
+        ds3_valid_q[i] <= dsp_rgs_alloc[i].valid && tag_exists(ds2_group[i].dest_tag);
       end
     end
   end
@@ -528,11 +536,52 @@ module rn_dispatch
     end
   end
 
+  // THIRD-SOURCE READ PORTS
+  // The first and second op of a group with a third source each own one read
+  // port. Ports and tags are chosen from the DS1 group and registered beside
+  // the DS2 slot, which takes that group in every cycle, so the reads start
+  // from flops.
+  logic  [    Width-1:0][Src3Ports-1:0] ds2_src3_port_d;
+  logic  [    Width-1:0][Src3Ports-1:0] ds2_src3_port_q;
+  preg_t [Src3Ports-1:0]                ds2_src3_tag_d;
+  preg_t [Src3Ports-1:0]                ds2_src3_tag_q;
+
+  always_comb begin
+    int older;
+    older = 0;
+    ds2_src3_port_d = '0;
+    ds2_src3_tag_d = '0;
+    for (int i = 0; i < Width; i++) begin
+      if (ds1_valid[i] && (ds1_group[i].src3_tag != '0)) begin
+        for (int k = 0; k < Src3Ports; k++) begin
+          if (older == k) begin
+            ds2_src3_port_d[i][k] = 1'b1;
+            ds2_src3_tag_d[k] = ds1_group[i].src3_tag;
+          end
+        end
+        older++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ds2_src3_port_q <= '0;
+      ds2_src3_tag_q  <= '0;
+    end else begin
+      ds2_src3_port_q <= ds2_src3_port_d;
+      ds2_src3_tag_q  <= ds2_src3_tag_d;
+    end
+  end
+
+  assign dsp_rgs_ds2_src3_tag = ds2_src3_tag_q;
+
   // DS2 SOURCE READINESS
   // A bus of this cycle that misses the cancel wins over the register status,
-  // and an older writer in the group wins over both.
-  logic       [NUM_BUS-1:0]      bus_live;
-  src_state_t [  Width-1:0][1:0] ds2_src;
+  // and an older writer in the group wins over both. The third source of an
+  // op takes the status of its read port.
+  logic       [NUM_BUS-1:0]              bus_live;
+  src_state_t [  Width-1:0][MAX_SRC-1:0] ds2_src;
 
   always_comb begin
     for (int b = 0; b < NUM_BUS; b++) begin
@@ -542,15 +591,23 @@ module rn_dispatch
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < MAX_SRC; s++) begin
         preg_t      tag;
         reg_state_t status;
         logic       in_group;
         logic       bus_hit;
         shadow_t    bus_shadow;
 
-        tag = dsp_rgs_ds2_tag[2*i+s];
-        status = rgs_dsp_ds2_state[2*i+s];
+        if (s < 2) begin
+          tag = dsp_rgs_ds2_tag[2*i+s];
+          status = rgs_dsp_ds2_state[2*i+s];
+        end else begin
+          tag = ds2_group[i].src3_tag;
+          status = '0;
+          for (int k = 0; k < Src3Ports; k++) begin
+            if (ds2_src3_port_q[i][k]) status = status | rgs_dsp_ds2_src3_state[k];
+          end
+        end
 
         in_group = 1'b0;
         for (int j = 0; j < i; j++) begin
@@ -604,13 +661,17 @@ module rn_dispatch
 
       ds2_entry[i].src1 = ds2_src[i][0];
       ds2_entry[i].src2 = ds2_src[i][1];
+      ds2_entry[i].src3 = ds2_src[i][2];
       ds2_entry[i].dest_tag = ds2_group[i].dest_tag;
       ds2_entry[i].rob_idx = ds2_group[i].rob_idx;
       ds2_entry[i].part = ds2_group[i].part;
       ds2_entry[i].br_mask = br_cleared(ds2_group[i].br_mask, rcv_all_clear_mask);
       ds2_entry[i].kind.is_load = uop_is_load(ds2_group[i].uop);
-      ds2_entry[i].kind.is_mul = uop_is_mul(ds2_group[i].uop);
-      ds2_entry[i].kind.is_div = uop_is_div(ds2_group[i].uop);
+      // Every pipelined FP op books a write slot like a multiply, and the FP
+      // divide and square root take the port's iterative unit like a divide.
+      ds2_entry[i].kind.is_mul = uop_is_mul(ds2_group[i].uop) ||
+          (uop_is_fp(ds2_group[i].uop) && !uop_is_fp_long(ds2_group[i].uop));
+      ds2_entry[i].kind.is_div = uop_is_div(ds2_group[i].uop) || uop_is_fp_long(ds2_group[i].uop);
       ds2_entry[i].kind.is_pc = uop_is_pc(ds2_group[i].uop);
       ds2_entry[i].thread = ds2_slot_thread_q;
 
@@ -619,6 +680,8 @@ module rn_dispatch
       ds2_payload[i].imm = ds2_group[i].imm;
       ds2_payload[i].br_owner = ds2_group[i].br_owner;
       ds2_payload[i].br_tag = ds2_group[i].br_tag;
+      ds2_payload[i].fmt = ds2_group[i].fmt;
+      ds2_payload[i].rm = ds2_group[i].rm;
 
       dsp_rgs_alloc[i].valid = ds2_write[i] && (ds2_group[i].dest_tag != '0);
       dsp_rgs_alloc[i].tag = ds2_group[i].dest_tag;

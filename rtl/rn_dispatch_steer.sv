@@ -36,6 +36,7 @@ module rn_dispatch_steer
   logic [Width-1:0] op_agu;
   logic [Width-1:0] op_mdu;
   logic [Width-1:0] op_std;
+  logic [Width-1:0] op_fp;
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
@@ -44,6 +45,7 @@ module rn_dispatch_steer
       op_agu[i]     = ds1_valid[i] && (uop_class(ds1_uop[i]) == CLASS_AGU);
       op_mdu[i]     = ds1_valid[i] && (uop_class(ds1_uop[i]) == CLASS_MDU);
       op_std[i]     = ds1_valid[i] && (uop_class(ds1_uop[i]) == CLASS_STD);
+      op_fp[i]      = ds1_valid[i] && (uop_class(ds1_uop[i]) == CLASS_FP);
     end
   end
 
@@ -246,6 +248,8 @@ module rn_dispatch_steer
         own_part[j] = part_idx_t'(PART_MDU);
       end else if (op_std[j]) begin
         own_part[j] = part_idx_t'(PART_STD);
+      end else if (op_fp[j]) begin
+        own_part[j] = part_idx_t'(PART_FP);
       end else begin
         own_part[j] = '0;
       end

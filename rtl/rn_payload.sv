@@ -16,6 +16,14 @@ module rn_payload
 
   localparam int PLD_WORD_W = PAYLOAD_W + 1;  // parity on top
 
+  // The layout flow maps larger arrays to RAM macros, which have one port. The
+  // payload needs six write ports, so it must stay in flops.
+  localparam int FLOP_RAM_MAX_BITS = 4096;
+
+  if (NUM_ENTRIES * PLD_WORD_W >= FLOP_RAM_MAX_BITS) begin : g_too_large
+    $error("rn_payload: %0d words of %0d bits reach the macro threshold", NUM_ENTRIES, PLD_WORD_W);
+  end
+
   typedef struct packed {
     logic     parity;
     payload_t data;

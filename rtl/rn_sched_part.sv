@@ -43,13 +43,6 @@ module rn_sched_part
     $error("rn_sched_part: NUM_SRC must be 2 or 3");
   end
 
-  // Source fields of a dispatch write by position
-  function automatic src_state_t init_src(ent_init_t ent, int s);
-    if (s == 0) return ent.src1;
-    if (s == 1) return ent.src2;
-    return ent.src3;
-  endfunction
-
   // Fields written once by dispatch and only read afterwards
   typedef struct packed {
     preg_t    dest_tag;
@@ -119,6 +112,17 @@ module rn_sched_part
         dsp_write_data[i] = dsp_write_data[i] |
             (dsp_prt_write[k].ent & {$bits(ent_init_t) {dsp_write_hit[k][i]}});
       end
+    end
+  end
+
+  // Sources of a write by position
+  src_state_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] dsp_write_src;
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      dsp_write_src[i][0] = dsp_write_data[i].src1;
+      dsp_write_src[i][1] = dsp_write_data[i].src2;
+      if (NUM_SRC > 2) dsp_write_src[i][NUM_SRC-1] = dsp_write_data[i].src3;
     end
   end
 
@@ -410,10 +414,8 @@ module rn_sched_part
         src_shadow_d[i] = '0;
       end else if (dsp_write_en[i]) begin
         for (int s = 0; s < NUM_SRC; s++) begin
-          src_state_t written;
-          written            = init_src(dsp_write_data[i], s);
-          src_ready_d[i][s]  = written.ready;
-          src_shadow_d[i][s] = written.ready ? written.shadow : '0;
+          src_ready_d[i][s]  = dsp_write_src[i][s].ready;
+          src_shadow_d[i][s] = dsp_write_src[i][s].ready ? dsp_write_src[i][s].shadow : '0;
         end
       end else begin
         src_ready_d[i]  = src_ready_sc[i];
@@ -462,9 +464,7 @@ module rn_sched_part
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       if (dsp_write_en[i]) begin
         ent_thread_q[i] <= thread_of(dsp_write_data[i].thread);
-        src_tag_q[i][0] <= dsp_write_data[i].src1.tag;
-        src_tag_q[i][1] <= dsp_write_data[i].src2.tag;
-        if (NUM_SRC > 2) src_tag_q[i][NUM_SRC-1] <= dsp_write_data[i].src3.tag;
+        for (int s = 0; s < NUM_SRC; s++) src_tag_q[i][s] <= dsp_write_src[i][s].tag;
         ent_fixed_q[i].dest_tag <= dsp_write_data[i].dest_tag;
         ent_fixed_q[i].rob_idx  <= dsp_write_data[i].rob_idx;
         ent_fixed_q[i].part     <= dsp_write_data[i].part;

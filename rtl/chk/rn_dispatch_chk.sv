@@ -22,23 +22,25 @@ module rn_dispatch_chk
     input ent_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_prt_write,
     input pld_write_t [NUM_PARTS-1:0][DISPATCH_WIDTH-1:0] dsp_pld_write,
 
-    input dsp_group_t   [   NUM_THREADS-1:0] hold_q,
-    input dsp_group_t                        park_q,
-    input thread_t                           park_thread_q,
-    input dsp_count_t   [     NUM_PARTS-1:0] park_need_q,
-    input logic                              park_ready,
-    input thread_t                           turn_q,
-    input dsp_group_t                        ds1_slot_q,
-    input dsp_group_t                        ds1_group,
-    input dsp_group_t                        ds2_group,
-    input part_idx_t    [DISPATCH_WIDTH-1:0] ds2_part_q,
-    input logic         [DISPATCH_WIDTH-1:0] ds2_write,
-    input logic         [DISPATCH_WIDTH-1:0] ds2_pick_ok,
-    input dsp_select_t  [     NUM_PARTS-1:0] ds2_select,
-    input logic                              ds2_idle_q,
-    input part_idx_t    [DISPATCH_WIDTH-1:0] ds1_part,
-    input dsp_promise_t [     NUM_PARTS-1:0] ds2_promise,
-    input thread_t                           ds2_slot_thread_q
+    input dsp_group_t   [   NUM_THREADS-1:0]      hold_q,
+    input dsp_group_t                             park_q,
+    input thread_t                                park_thread_q,
+    input dsp_count_t   [     NUM_PARTS-1:0]      park_need_q,
+    input logic                                   park_ready,
+    input thread_t                                turn_q,
+    input dsp_group_t                             ds1_slot_q,
+    input dsp_group_t                             ds1_group,
+    input dsp_group_t                             ds2_group,
+    input part_idx_t    [DISPATCH_WIDTH-1:0]      ds2_part_q,
+    input logic         [DISPATCH_WIDTH-1:0]      ds2_write,
+    input logic         [DISPATCH_WIDTH-1:0]      ds2_pick_ok,
+    input dsp_select_t  [     NUM_PARTS-1:0]      ds2_select,
+    input logic                                   ds2_idle_q,
+    input part_idx_t    [DISPATCH_WIDTH-1:0]      ds1_part,
+    input dsp_promise_t [     NUM_PARTS-1:0]      ds2_promise,
+    input thread_t                                ds2_slot_thread_q,
+    input logic         [DISPATCH_WIDTH-1:0][1:0] ds2_src3_port_q,
+    input preg_t        [               1:0]      dsp_rgs_ds2_src3_tag
 );
 
   localparam int Width = DISPATCH_WIDTH;
@@ -121,6 +123,40 @@ module rn_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n) group_of_thread(
       ds2_group, ds2_slot_thread_q
   ));
+
+  // THIRD SOURCES
+  // A group carries at most two ops with a third source, a rule of rename that
+  // gives each of them one of the two read ports in DS2.
+  function automatic int src3_count(dsp_group_t group);
+    int count;
+    count = 0;
+    for (int i = 0; i < Width; i++) count += int'(group[i].valid && (group[i].src3_tag != '0));
+    return count;
+  endfunction
+
+  a_src3_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) ren_dsp_valid |-> src3_count(
+      ren_dsp_group
+  ) <= 2)
+  else $error("rename offers a group with %0d third sources", src3_count(ren_dsp_group));
+
+  a_src3_ds1 :
+  assert property (@(posedge clk) disable iff (!rst_n) src3_count(ds1_group) <= 2)
+  else $error("DS1 group with %0d third sources", src3_count(ds1_group));
+
+  for (genvar i = 0; i < Width; i++) begin : g_src3
+    a_src3_port :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ds2_valid[i] && (ds2_group[i].src3_tag != '0) |->
+        $onehot(
+        ds2_src3_port_q[i]
+    ) && ((ds2_src3_port_q[i][0] && dsp_rgs_ds2_src3_tag[0] == ds2_group[i].src3_tag) ||
+          (ds2_src3_port_q[i][1] && dsp_rgs_ds2_src3_tag[1] == ds2_group[i].src3_tag)))
+    else $error("DS2 op %0d reads its third source on no port or another tag", i);
+  end
+
+  c_src3_two :
+  cover property (@(posedge clk) disable iff (!rst_n) src3_count(ds2_group) == 2);
 
   // HANDSHAKE
   // Each ready bit is a function of flops: the init and registered flush inputs
@@ -462,5 +498,7 @@ bind rn_dispatch rn_dispatch_chk u_dispatch_chk (
     .ds2_idle_q          (ds2_idle_q),
     .ds1_part            (ds1_part),
     .ds2_promise         (ds2_promise),
-    .ds2_slot_thread_q   (ds2_slot_thread_q)
+    .ds2_slot_thread_q   (ds2_slot_thread_q),
+    .ds2_src3_port_q     (ds2_src3_port_q),
+    .dsp_rgs_ds2_src3_tag(dsp_rgs_ds2_src3_tag)
 );

@@ -12,6 +12,8 @@ module rn_regstat_chk
     input reg_alloc_t  [  DISPATCH_WIDTH-1:0] dsp_rgs_alloc,
     input preg_t       [2*DISPATCH_WIDTH-1:0] dsp_rgs_ds2_tag,
     input reg_state_t  [2*DISPATCH_WIDTH-1:0] rgs_dsp_ds2_state,
+    input preg_t       [                 1:0] dsp_rgs_ds2_src3_tag,
+    input reg_state_t  [                 1:0] rgs_dsp_ds2_src3_state,
     input logic        [     (1<<PREG_W)-1:0] reg_ready,
     input shadow_t     [     (1<<PREG_W)-1:0] reg_shadow,
     input part_idx_t   [     (1<<PREG_W)-1:0] reg_part
@@ -29,6 +31,23 @@ module rn_regstat_chk
       (dsp_rgs_ds2_tag[k] == '0) |-> rgs_dsp_ds2_state[k].ready
                                      && (rgs_dsp_ds2_state[k].shadow == '0));
   end
+
+  for (genvar k = 0; k < 2; k++) begin : g_read_src3
+    a_zero_reads_ready_src3 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (dsp_rgs_ds2_src3_tag[k] == '0) |-> rgs_dsp_ds2_src3_state[k].ready
+                                          && (rgs_dsp_ds2_src3_state[k].shadow == '0));
+
+    a_src3_read :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rgs_dsp_ds2_src3_state[k].ready == reg_ready[dsp_rgs_ds2_src3_tag[k]]
+      && rgs_dsp_ds2_src3_state[k].shadow == reg_shadow[dsp_rgs_ds2_src3_tag[k]]);
+  end
+
+  // The two files are kept apart: the registers of one index in both files are
+  // separate rows, and integer register 0 alone is hardwired.
+  c_fp_zero_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) !reg_ready[fp_tag('0)]);
 
   // FLUSH AND ALLOCATION
   a_flush_all_ready :
@@ -87,16 +106,18 @@ module rn_regstat_chk
 endmodule
 
 bind rn_regstat rn_regstat_chk u_regstat_chk (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .rob_all_flush    (rob_all_flush[0]),
-    .rpl_all_cancel   (rpl_all_cancel),
-    .rpl_all_confirm  (rpl_all_confirm),
-    .wkup_bus         (wkup_bus),
-    .dsp_rgs_alloc    (dsp_rgs_alloc),
-    .dsp_rgs_ds2_tag  (dsp_rgs_ds2_tag),
-    .rgs_dsp_ds2_state(rgs_dsp_ds2_state),
-    .reg_ready        (reg_ready),
-    .reg_shadow       (reg_shadow),
-    .reg_part         (reg_part)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .rob_all_flush         (rob_all_flush[0]),
+    .rpl_all_cancel        (rpl_all_cancel),
+    .rpl_all_confirm       (rpl_all_confirm),
+    .wkup_bus              (wkup_bus),
+    .dsp_rgs_alloc         (dsp_rgs_alloc),
+    .dsp_rgs_ds2_tag       (dsp_rgs_ds2_tag),
+    .rgs_dsp_ds2_state     (rgs_dsp_ds2_state),
+    .dsp_rgs_ds2_src3_tag  (dsp_rgs_ds2_src3_tag),
+    .rgs_dsp_ds2_src3_state(rgs_dsp_ds2_src3_state),
+    .reg_ready             (reg_ready),
+    .reg_shadow            (reg_shadow),
+    .reg_part              (reg_part)
 );

@@ -12,6 +12,12 @@ module rn_dispatch_tb;
   localparam int MaxErrors = 20;
   localparam int RecentTags = 24;
   localparam int PartNone = PART_STD;  // producer partition after reset and flush
+  localparam int TagSpace = 1 << PREG_W;  // both classes
+
+  // A tag that names a register of its file; integer register 0 is the hardwired zero
+  function automatic bit tag_exists(preg_t tag);
+    return tag_is_fp(tag) ? int'(tag_idx(tag)) < NUM_FP_PREGS : int'(tag_idx(tag)) < NUM_PREGS;
+  endfunction
 
   // CLOCK AND RESET
   logic clk;
@@ -41,6 +47,8 @@ module rn_dispatch_tb;
   part_idx_t   [  2*Width-1:0]                  rgs_dsp_ds1_part;
   preg_t       [  2*Width-1:0]                  dsp_rgs_ds2_tag;
   reg_state_t  [  2*Width-1:0]                  rgs_dsp_ds2_state;
+  preg_t       [          1:0]                  dsp_rgs_ds2_src3_tag;
+  reg_state_t  [          1:0]                  rgs_dsp_ds2_src3_state;
   reg_alloc_t  [    Width-1:0]                  dsp_rgs_alloc;
   ent_write_t  [NUM_PARTS-1:0][      Width-1:0] dsp_prt_write;
   pld_write_t  [NUM_PARTS-1:0][      Width-1:0] dsp_pld_write;
@@ -66,6 +74,8 @@ module rn_dispatch_tb;
       .rgs_dsp_ds1_part    (rgs_dsp_ds1_part),
       .dsp_rgs_ds2_tag     (dsp_rgs_ds2_tag),
       .rgs_dsp_ds2_state   (rgs_dsp_ds2_state),
+      .dsp_rgs_ds2_src3_tag(dsp_rgs_ds2_src3_tag),
+      .rgs_dsp_ds2_src3_state(rgs_dsp_ds2_src3_state),
       .dsp_rgs_alloc       (dsp_rgs_alloc),
       .dsp_prt_write       (dsp_prt_write),
       .dsp_pld_write       (dsp_pld_write)
@@ -82,7 +92,9 @@ module rn_dispatch_tb;
       .dsp_rgs_ds1_tag  (dsp_rgs_ds1_tag),
       .rgs_dsp_ds1_part (rgs_dsp_ds1_part),
       .dsp_rgs_ds2_tag  (dsp_rgs_ds2_tag),
-      .rgs_dsp_ds2_state(rgs_dsp_ds2_state)
+      .rgs_dsp_ds2_state(rgs_dsp_ds2_state),
+      .dsp_rgs_ds2_src3_tag(dsp_rgs_ds2_src3_tag),
+      .rgs_dsp_ds2_src3_state(rgs_dsp_ds2_src3_state)
   );
 
   // ERRORS AND COVERAGE
@@ -160,6 +172,17 @@ module rn_dispatch_tb;
     COV_STARVE_PASS,
     COV_RESERVE_IGNORED,
     COV_THREAD_BIT_IGNORED,
+    COV_FP_WRITE,
+    COV_FP_STALL,
+    COV_FP_LOAD,
+    COV_FP_STORE_DATA,
+    COV_SRC3_TWO,
+    COV_SRC3_BUS,
+    COV_SRC3_IN_GROUP,
+    COV_SRC3_REG,
+    COV_SRC3_WAITING,
+    COV_FP_ZERO_WAITING,
+    COV_CLASS_APART,
     COV_LAST
   } cover_e;
 
@@ -214,9 +237,11 @@ module rn_dispatch_tb;
   endfunction
 
   // REFERENCE MODEL STATE
-  bit ref_ready[NUM_PREGS];
-  shadow_t ref_shadow[NUM_PREGS];
-  int ref_part[NUM_PREGS];
+  // Indexed by the whole tag. Tags past the last register of a file stay
+  // ready with no producer.
+  bit ref_ready[TagSpace];
+  shadow_t ref_shadow[TagSpace];
+  int ref_part[TagSpace];
   dsp_group_t ref_hold[2];
   dsp_group_t ref_park;
   dsp_group_t ref_ds1;
@@ -231,7 +256,7 @@ module rn_dispatch_tb;
   int ref_ds2_pick[NUM_PARTS][Width];  // entry picked in DS1 for each rank, or -1
 
   function automatic void model_reset();
-    for (int r = 0; r < NUM_PREGS; r++) begin
+    for (int r = 0; r < TagSpace; r++) begin
       ref_ready[r]  = 1'b1;
       ref_shadow[r] = '0;
       ref_part[r]   = PartNone;
@@ -388,6 +413,8 @@ module rn_dispatch_tb;
         agu_count++;
       end else if (op_class == CLASS_MDU) begin
         steer_part[j] = PART_MDU;
+      end else if (op_class == CLASS_FP) begin
+        steer_part[j] = PART_FP;
       end else begin
         steer_part[j] = PART_STD;
       end
@@ -399,6 +426,7 @@ module rn_dispatch_tb;
     for (int p = 0; p < NUM_PARTS; p++) begin
       if (need[p] > credit[p]) begin
         steer_ok = 1'b0;
+        if (p == PART_FP) cover_count[COV_FP_STALL]++;
         if (credit[p] == 0) cover_count[COV_STALL_FULL_PART]++;
       end
     end
@@ -462,6 +490,17 @@ module rn_dispatch_tb;
   endfunction
 
   // SOURCE READINESS MODEL
+  // The path that decided the last source: zero tag, older op in the group,
+  // bus, register status ready, or waiting
+  typedef enum int {
+    PATH_ZERO,
+    PATH_GROUP,
+    PATH_BUS,
+    PATH_STATUS,
+    PATH_WAITING
+  } path_e;
+  path_e source_path;
+
   function automatic src_state_t source_model(int slot, preg_t tag);
     src_state_t result;
     bit bus_hit = 1'b0;
@@ -470,13 +509,22 @@ module rn_dispatch_tb;
     result.tag = tag;
     result.ready = 1'b0;
     result.shadow = '0;
+    source_path = PATH_WAITING;
     if (tag == 0) begin
       result.ready = 1'b1;
+      source_path = PATH_ZERO;
       return result;
+    end
+    if (tag == fp_tag('0)) cover_count[COV_FP_ZERO_WAITING] += int'(!ref_ready[tag]);
+    for (int b = 0; b < NUM_BUS; b++) begin
+      if (wkup_bus[b].valid && wkup_bus[b].tag == (tag ^ (preg_t'(1) << (PREG_W - 1)))) begin
+        cover_count[COV_CLASS_APART]++;
+      end
     end
     for (int j = 0; j < slot; j++) begin
       if (ref_ds2[j].valid && ref_ds2[j].dest_tag == tag) begin
         cover_count[COV_SRC_IN_GROUP]++;
+        source_path = PATH_GROUP;
         return result;
       end
     end
@@ -494,6 +542,7 @@ module rn_dispatch_tb;
       result.ready  = 1'b1;
       result.shadow = bus_shadow & ~rpl_all_confirm;
       cover_count[COV_SRC_BUS]++;
+      source_path = PATH_BUS;
       return result;
     end
     if (bus_cancelled) cover_count[COV_SRC_BUS_CANCELLED]++;
@@ -505,6 +554,7 @@ module rn_dispatch_tb;
       if ((ref_shadow[tag] & rpl_all_confirm) != '0) cover_count[COV_SRC_CONFIRMED]++;
       result.ready  = 1'b1;
       result.shadow = ref_shadow[tag] & ~rpl_all_confirm;
+      source_path   = PATH_STATUS;
     end
     return result;
   endfunction
@@ -527,8 +577,10 @@ module rn_dispatch_tb;
   bit ren_offer;
   bit ren_taken;
   int next_tag = 1;
+  int next_fp_tag = 0;
   int next_rob[2];
   preg_t recent[$];
+  preg_t recent_fp[$];
 
   function automatic preg_t fresh_tag();
     preg_t tag = preg_t'(next_tag);
@@ -536,6 +588,82 @@ module rn_dispatch_tb;
     recent.push_back(tag);
     if (recent.size() > RecentTags) void'(recent.pop_front());
     return tag;
+  endfunction
+
+  // FP destinations take every FP register, register 0 included
+  function automatic preg_t fresh_fp_tag();
+    preg_t tag = fp_tag(preg_idx_t'(next_fp_tag));
+    next_fp_tag = (next_fp_tag == NUM_FP_PREGS - 1) ? 0 : next_fp_tag + 1;
+    recent_fp.push_back(tag);
+    if (recent_fp.size() > RecentTags) void'(recent_fp.pop_front());
+    return tag;
+  endfunction
+
+  function automatic preg_t fp_source_tag();
+    int roll = $urandom_range(99);
+    int newest = (recent_fp.size() < Width) ? recent_fp.size() - 1 : Width - 1;
+    if (roll < 5 || recent_fp.size() == 0) return fp_tag(preg_idx_t'($urandom_range(NUM_FP_PREGS - 1)));
+    if (roll < 60) return recent_fp[$urandom_range(recent_fp.size()-1)];
+    if (roll < 80) return recent_fp[recent_fp.size()-1-$urandom_range(newest)];
+    return fp_tag(preg_idx_t'($urandom_range(NUM_FP_PREGS - 1)));
+  endfunction
+
+  // An FP op of every kind of operands. An FMA takes a third source while the
+  // group has fewer than two.
+  function automatic dsp_uop_t random_fp_op(dsp_uop_t op, inout int src3_count);
+    int kind = $urandom_range(9);
+    op.fmt = fp_fmt_e'($urandom_range(1));
+    op.rm = fp_rm_e'($urandom_range(4));
+    op.use_imm = 1'b0;
+    if (kind < 4 && src3_count >= 2) kind = 4;
+    unique case (kind)
+      0, 1, 2, 3: begin
+        op.uop = uop_e'($urandom_range(int'(UOP_FNMADD), int'(UOP_FMADD)));
+        op.src1_tag = fp_source_tag();
+        op.src2_tag = fp_source_tag();
+        op.src3_tag = fp_source_tag();
+        op.dest_tag = fresh_fp_tag();
+        src3_count++;
+      end
+      4: begin
+        op.uop = ($urandom_range(1) == 0) ? uop_e'($urandom_range(int'(UOP_FMUL), int'(UOP_FADD))) :
+            uop_e'($urandom_range(int'(UOP_FMAX), int'(UOP_FSGNJ)));
+        op.src1_tag = fp_source_tag();
+        op.src2_tag = fp_source_tag();
+        op.dest_tag = fresh_fp_tag();
+      end
+      5: begin
+        op.uop = ($urandom_range(1) == 0) ? UOP_FDIV : UOP_FSQRT;
+        op.src1_tag = fp_source_tag();
+        op.src2_tag = (op.uop == UOP_FDIV) ? fp_source_tag() : '0;
+        op.dest_tag = fresh_fp_tag();
+      end
+      6: begin
+        op.uop = uop_e'($urandom_range(int'(UOP_FLE), int'(UOP_FEQ)));
+        op.src1_tag = fp_source_tag();
+        op.src2_tag = fp_source_tag();
+        op.dest_tag = fresh_tag();
+      end
+      7: begin
+        op.uop = ($urandom_range(1) == 0) ? UOP_FCLASS :
+            ($urandom_range(1) == 0) ? UOP_FMV_X_F :
+            uop_e'($urandom_range(int'(UOP_FCVT_LU_F), int'(UOP_FCVT_W_F)));
+        op.src1_tag = fp_source_tag();
+        op.dest_tag = fresh_tag();
+      end
+      8: begin
+        op.uop = ($urandom_range(1) == 0) ? UOP_FMV_F_X :
+            uop_e'($urandom_range(int'(UOP_FCVT_F_LU), int'(UOP_FCVT_F_W)));
+        op.src1_tag = source_tag();
+        op.dest_tag = fresh_fp_tag();
+      end
+      default: begin
+        op.uop = UOP_FCVT_F_F;
+        op.src1_tag = fp_source_tag();
+        op.dest_tag = fresh_fp_tag();
+      end
+    endcase
+    return op;
   endfunction
 
   function automatic preg_t source_tag();
@@ -573,6 +701,7 @@ module rn_dispatch_tb;
     ) < 20) ? br_mask_t'(1) << $urandom_range(
         BR_MASK_W - 1
     ) : '0;
+    int src3_count = 0;
     for (int i = 0; i < Width; i++) group[i].thread = 1'($urandom_range(1));
     if (mix == MIX_SIX_MUL || mix == MIX_FEW_MUL) begin
       for (int i = 0; i < Width; i++) begin
@@ -600,7 +729,9 @@ module rn_dispatch_tb;
         group[i].uop = UOP_STD;
         group[i].part = 1'b1;
         group[i].use_imm = 1'b0;
-        group[i].src1_tag = source_tag();
+        // FSW and FSD send FP store data
+        group[i].src1_tag = ($urandom_range(99) < 30) ? fp_source_tag() : source_tag();
+        if (tag_is_fp(group[i].src1_tag)) cover_count[COV_FP_STORE_DATA]++;
         group[i].src2_tag = '0;
         continue;
       end
@@ -614,6 +745,11 @@ module rn_dispatch_tb;
       group[i].src1_tag = source_tag();
       roll = $urandom_range(99);
       if (mix == MIX_NO_MDU && roll >= 58 && roll < 68) roll = 0;
+      // A share of the groups is mostly FP, so that the FP partition fills
+      if ($urandom_range(99) < ((next_rob[thread] / 64) % 4 == 0 ? 60 : 8)) begin
+        group[i] = random_fp_op(group[i], src3_count);
+        continue;
+      end
       if (roll < 45) begin
         group[i].uop = uop_e'($urandom_range(int'(UOP_SRAW), int'(UOP_ADD)));
         group[i].use_imm = 1'($urandom_range(1));
@@ -633,6 +769,10 @@ module rn_dispatch_tb;
         group[i].uop = uop_e'($urandom_range(int'(UOP_LWU), int'(UOP_LB)));
         group[i].use_imm = 1'b1;
         group[i].dest_tag = fresh_tag();
+        if ($urandom_range(99) < 25) begin
+          group[i].uop = ($urandom_range(1) == 0) ? UOP_FLW : UOP_FLD;
+          group[i].dest_tag = fresh_fp_tag();
+        end
       end else begin
         group[i].uop = uop_e'($urandom_range(int'(UOP_SD), int'(UOP_SB)));
         group[i].use_imm = 1'b1;
@@ -837,8 +977,19 @@ module rn_dispatch_tb;
         wkup_bus[b].valid = 1'b1;
         if (roll < 35 && recent.size() > 0) begin
           wkup_bus[b].tag = recent[$urandom_range(recent.size()-1)];
-        end else if (roll < 70) begin
+        end else if (roll < 45 && recent_fp.size() > 0) begin
+          wkup_bus[b].tag = recent_fp[$urandom_range(recent_fp.size()-1)];
+        end else if (roll < 62) begin
           wkup_bus[b].tag = dsp_rgs_ds2_tag[$urandom_range(2*Width-1)];
+        end else if (roll < 72) begin
+          wkup_bus[b].tag = dsp_rgs_ds2_src3_tag[$urandom_range(1)];
+        end else if (roll < 80) begin
+          // the other class of a DS2 source, which must wake nothing
+          wkup_bus[b].tag = dsp_rgs_ds2_tag[$urandom_range(2*Width-1)] ^
+              (preg_t'(1) << (PREG_W - 1));
+          if (!tag_exists(wkup_bus[b].tag)) wkup_bus[b].valid = 1'b0;
+        end else if (roll < 90) begin
+          wkup_bus[b].tag = fp_tag(preg_idx_t'($urandom_range(NUM_FP_PREGS - 1)));
         end else begin
           wkup_bus[b].tag = preg_t'($urandom_range(NUM_PREGS - 1, 1));
         end
@@ -950,6 +1101,15 @@ module rn_dispatch_tb;
              ref_ready[tag2],
              ref_shadow[tag2]
              ));
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      preg_t tag3 = dsp_rgs_ds2_src3_tag[k];
+      if (rgs_dsp_ds2_src3_state[k].ready !== ref_ready[tag3]
+          || rgs_dsp_ds2_src3_state[k].shadow !== ref_shadow[tag3]) begin
+        fail($sformatf("DS2 third-source read %0d of %h gave %b/%h, expected %b/%h", k, tag3,
+                       rgs_dsp_ds2_src3_state[k].ready, rgs_dsp_ds2_src3_state[k].shadow,
+                       ref_ready[tag3], ref_shadow[tag3]));
       end
     end
     // steering, credit and the handshake
@@ -1107,13 +1267,26 @@ module rn_dispatch_tb;
         end
         entry.src1 = source_model(i, ref_ds2[i].src1_tag);
         entry.src2 = source_model(i, ref_ds2[i].src2_tag);
+        entry.src3 = source_model(i, ref_ds2[i].src3_tag);
+        unique case (source_path)
+          PATH_GROUP: cover_count[COV_SRC3_IN_GROUP]++;
+          PATH_BUS: cover_count[COV_SRC3_BUS]++;
+          PATH_STATUS: cover_count[COV_SRC3_REG]++;
+          PATH_WAITING: cover_count[COV_SRC3_WAITING]++;
+          default: ;
+        endcase
+        if (p == PART_FP) cover_count[COV_FP_WRITE]++;
+        if (uop_is_load(ref_ds2[i].uop) && tag_is_fp(ref_ds2[i].dest_tag)) begin
+          cover_count[COV_FP_LOAD]++;
+        end
         entry.dest_tag = ref_ds2[i].dest_tag;
         entry.rob_idx = ref_ds2[i].rob_idx;
         entry.part = ref_ds2[i].part;
         entry.br_mask = ref_ds2[i].br_mask & ~rcv_all_clear_mask;
         entry.kind.is_load = uop_is_load(ref_ds2[i].uop);
-        entry.kind.is_mul = uop_is_mul(ref_ds2[i].uop);
-        entry.kind.is_div = uop_is_div(ref_ds2[i].uop);
+        entry.kind.is_mul = uop_is_mul(ref_ds2[i].uop) ||
+            (uop_class(ref_ds2[i].uop) == CLASS_FP && !uop_is_fp_long(ref_ds2[i].uop));
+        entry.kind.is_div = uop_is_div(ref_ds2[i].uop) || uop_is_fp_long(ref_ds2[i].uop);
         entry.kind.is_pc = uop_is_pc(ref_ds2[i].uop);
         entry.thread = thread_t'(ref_ds2_thread);
         payload.uop = ref_ds2[i].uop;
@@ -1121,6 +1294,8 @@ module rn_dispatch_tb;
         payload.imm = ref_ds2[i].imm;
         payload.br_owner = ref_ds2[i].br_owner;
         payload.br_tag = ref_ds2[i].br_tag;
+        payload.fmt = ref_ds2[i].fmt;
+        payload.rm = ref_ds2[i].rm;
         expect_write[p][i] = '{valid: 1'b1, idx: ent_idx_t'(found), ent: entry};
         expect_pld[p][i] = '{valid: 1'b1, idx: ent_idx_t'(found), data: payload};
         expect_alloc[i] = '{
@@ -1132,6 +1307,15 @@ module rn_dispatch_tb;
       end
     end
     if (writes == Width) cover_count[COV_SIX_WRITES]++;
+    begin
+      int third = 0;
+      for (int i = 0; i < Width; i++) begin
+        if (ref_ds2[i].valid && ref_ds2[i].src3_tag != '0 && !flushed(rob_all_flush, ref_ds2_thread))
+          third++;
+      end
+      if (third == 2) cover_count[COV_SRC3_TWO]++;
+      if (third > 2) fail($sformatf("model: DS2 group with %0d third sources", third));
+    end
     if (writes > 0 && ref_ds2_thread == 1) cover_count[COV_THREAD1_WRITE]++;
     if (writes > 0 && rob_all_flush != '0) cover_count[COV_FLUSH_OTHER_WRITES]++;
 
@@ -1178,12 +1362,13 @@ module rn_dispatch_tb;
     end
 
     // next state of the register status
-    for (int r = 1; r < NUM_PREGS; r++) begin
+    for (int r = 1; r < TagSpace; r++) begin
       bit woken = 1'b0;
       bit claimed = 1'b0;
       bit cancelled = (ref_shadow[r] & rpl_all_cancel) != '0;
       shadow_t wake_shadow = '0;
       int claim_part = 0;
+      if (!tag_exists(preg_t'(r))) continue;
       for (int b = 0; b < NUM_BUS; b++) begin
         if (wkup_bus[b].valid && int'(wkup_bus[b].tag) == r
             && (wkup_bus[b].shadow & rpl_all_cancel) == '0) begin
