@@ -1,7 +1,8 @@
 module rn_sched_part_fv
   import rn_pkg::*;
 #(
-    parameter int CLASS_ID = 0  // op_class_e value, set from the proof script
+    parameter int CLASS_ID = 0,  // op_class_e value, set from the proof script
+    parameter int NUM_SRC  = 2
 ) (
     input logic clk,
 
@@ -17,7 +18,8 @@ module rn_sched_part_fv
     input ent_release_t [               1:0] port_prt_release,
     input ent_revert_t  [               1:0] port_prt_revert,
     input ent_hold_t                         port_prt_hold,
-    input scrub_notice_t                     prf_prt_scrub_notice
+    input scrub_notice_t                     prf_prt_scrub_notice,
+    input scrub_notice_t                     prf_prt_fp_scrub_notice
 );
 
   localparam op_class_e PART_CLASS = op_class_e'(CLASS_ID);
@@ -40,7 +42,8 @@ module rn_sched_part_fv
   rn_sched_part #(
       .PART_ID    (0),
       .PART_CLASS (PART_CLASS),
-      .NUM_ENTRIES(NUM_ENTRIES)
+      .NUM_ENTRIES(NUM_ENTRIES),
+      .NUM_SRC    (NUM_SRC)
   ) u_dut (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -58,6 +61,7 @@ module rn_sched_part_fv
       .port_prt_revert   (port_prt_revert),
       .port_prt_hold     (port_prt_hold),
       .prf_prt_scrub_notice(prf_prt_scrub_notice),
+      .prf_prt_fp_scrub_notice(prf_prt_fp_scrub_notice),
       .prt_port_sel      (prt_port_sel),
       .prt_bus_launch    (prt_bus_launch),
       .prt_bus_launch_copy(prt_bus_launch_copy),
@@ -113,7 +117,8 @@ module rn_sched_part_fv_props
   import rn_pkg::*;
 #(
     parameter op_class_e PART_CLASS  = CLASS_ALU,
-    parameter int        NUM_ENTRIES = 4
+    parameter int        NUM_ENTRIES = 4,
+    parameter int        NUM_SRC     = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -131,6 +136,7 @@ module rn_sched_part_fv_props
     input ent_revert_t  [               1:0] port_prt_revert,
     input ent_hold_t                         port_prt_hold,
     input scrub_notice_t                     prf_prt_scrub_notice,
+    input scrub_notice_t                     prf_prt_fp_scrub_notice,
     input sel_t                              prt_port_sel,
     input bus_t                              prt_bus_launch,
     input logic         [   MAX_ENTRIES-1:0] prt_dsp_valid_vec,
@@ -139,14 +145,15 @@ module rn_sched_part_fv_props
     input logic     [NUM_ENTRIES-1:0]      ent_issued_q,
     input epoch_t   [NUM_ENTRIES-1:0]      ent_own_epoch_q,
     input br_mask_t [NUM_ENTRIES-1:0]      ent_br_mask_q,
-    input preg_t    [NUM_ENTRIES-1:0][1:0] src_tag_q,
-    input logic     [NUM_ENTRIES-1:0][1:0] src_ready_q,
-    input shadow_t  [NUM_ENTRIES-1:0][1:0] src_shadow_q
+    input preg_t    [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_tag_q,
+    input logic     [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_q,
+    input shadow_t  [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_shadow_q
 );
 
   localparam int COUNT_W = 4;
   localparam int COUNT_MAX = (1 << COUNT_W) - 1;
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
+  localparam bit HAS_SLOTS = (PART_CLASS == CLASS_MDU) || (PART_CLASS == CLASS_FP);
 
   logic [NUM_ENTRIES-1:0] valid;
 
@@ -174,8 +181,8 @@ module rn_sched_part_fv_props
   logic [NUM_ENTRIES-1:0]      flushed;  // valid and its thread flushed
   logic [NUM_ENTRIES-1:0]      released;
   logic [NUM_ENTRIES-1:0]      reverted;
-  logic [NUM_ENTRIES-1:0][1:0] revert_fix;
-  logic [NUM_ENTRIES-1:0][1:0] scrubbed;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] revert_fix;
+  logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] scrubbed;
   logic [NUM_ENTRIES-1:0]      held;
   logic [NUM_ENTRIES-1:0]      killed;
   logic [NUM_ENTRIES-1:0]      cancel_hit;
@@ -200,15 +207,16 @@ module rn_sched_part_fv_props
         if (port_prt_release[c].valid && int'(port_prt_release[c].idx) == i) released[i] = 1'b1;
         if (port_prt_revert[c].valid && int'(port_prt_revert[c].idx) == i) begin
           reverted[i]   = 1'b1;
-          revert_fix[i] = revert_fix[i] | port_prt_revert[c].fix;
+          revert_fix[i] = revert_fix[i] | port_prt_revert[c].fix[NUM_SRC-1:0];
         end
       end
-      for (int s = 0; s < 2; s++) begin
-        scrubbed[i][s] = prf_prt_scrub_notice.valid && prf_prt_scrub_notice.tag == src_tag_q[i][s];
+      for (int s = 0; s < NUM_SRC; s++) begin
+        scrubbed[i][s] = (prf_prt_scrub_notice.valid && prf_prt_scrub_notice.tag == src_tag_q[i][s])
+            || (prf_prt_fp_scrub_notice.valid && prf_prt_fp_scrub_notice.tag == src_tag_q[i][s]);
       end
       killed[i] = (ent_br_mask_q[i] & rcv_all_kill_mask) != '0;
       flushed[i] = valid[i] && thread_flushed(rob_all_flush, thread_q[i]);
-      cancel_hit[i] = ((src_shadow_q[i][0] | src_shadow_q[i][1] |
+      cancel_hit[i] = ((src_shadow_q[i][0] | src_shadow_q[i][1] | src_shadow_q[i][NUM_SRC-1] |
                         (shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB)) & rpl_all_cancel) != '0;
       grant[i] = prt_port_sel.valid && int'(prt_port_sel.idx) == i;
       held[i] = port_prt_hold.valid && int'(port_prt_hold.idx) == i;
@@ -220,10 +228,10 @@ module rn_sched_part_fv_props
   // outstanding until a revert or a cancel hit.
   logic     [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_q;
   op_kind_t [NUM_ENTRIES-1:0]                  kind_q;
-  logic     [NUM_ENTRIES-1:0][1:0]             fix_q;
-  logic     [NUM_ENTRIES-1:0][1:0]             fix_now;  // as this cycle's pick sees them
-  logic     [NUM_ENTRIES-1:0][1:0]             once_q;  // a notice has acted on it
-  logic     [NUM_ENTRIES-1:0][1:0]             notice_takes;  // the notice applies to the source
+  logic     [NUM_ENTRIES-1:0][NUM_SRC-1:0]             fix_q;
+  logic     [NUM_ENTRIES-1:0][NUM_SRC-1:0]             fix_now;  // as this cycle's pick sees them
+  logic     [NUM_ENTRIES-1:0][NUM_SRC-1:0]             once_q;  // a notice has acted on it
+  logic     [NUM_ENTRIES-1:0][NUM_SRC-1:0]             notice_takes;  // the notice applies to the source
   logic     [NUM_ENTRIES-1:0]                  outstanding_q;
   logic     [NUM_ENTRIES-1:0]                  released_q;
   logic     [NUM_ENTRIES-1:0]                  keep_q;  // valid and not leaving
@@ -282,7 +290,7 @@ module rn_sched_part_fv_props
         end else begin
           fix_q[i] <= (fix_q[i] | revert_fix[i]) & ~notice_takes[i];
           once_q[i] <= once_q[i] |
-              ((fix_q[i] | revert_fix[i] | {2{outstanding_q[i]}}) & notice_takes[i]);
+              ((fix_q[i] | revert_fix[i] | {NUM_SRC{outstanding_q[i]}}) & notice_takes[i]);
           if (grant[i]) outstanding_q[i] <= 1'b1;
           else if (reverted[i] || cancel_hit[i]) outstanding_q[i] <= 1'b0;
         end
@@ -303,15 +311,17 @@ module rn_sched_part_fv_props
   logic    [NUM_ENTRIES-1:0] eligible;
   logic    [NUM_ENTRIES-1:0] candidate;
   shadow_t [NUM_ENTRIES-1:0] entry_shadow;
-  logic    [NUM_ENTRIES-1:0][1:0] source_ready;  // after this cycle's wakeup and cancel
-  shadow_t [NUM_ENTRIES-1:0][1:0] source_shadow;
+  logic    [NUM_ENTRIES-1:0][NUM_SRC-1:0] source_ready;  // after this cycle's wakeup and cancel
+  shadow_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] source_shadow;
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      logic ready_now [2];
+      logic ready_now [NUM_SRC];
+      logic all_ready;
       logic port_open;
       entry_shadow[i] = '0;
-      for (int s = 0; s < 2; s++) begin
+      all_ready = 1'b1;
+      for (int s = 0; s < NUM_SRC; s++) begin
         logic    woken;
         shadow_t woken_shadow;
         logic    source_hit;
@@ -331,10 +341,11 @@ module rn_sched_part_fv_props
         else if (!source_hit) source_shadow[i][s] = src_shadow_q[i][s] & ~rpl_all_confirm;
         else source_shadow[i][s] = '0;
         entry_shadow[i] = entry_shadow[i] | source_shadow[i][s];
+        all_ready = all_ready && ready_now[s];
       end
-      if (PART_CLASS == CLASS_MDU && kind_q[i].is_mul) begin
+      if (HAS_SLOTS && kind_q[i].is_mul) begin
         port_open = (|fix_now[i]) ? port_prt_open.mul_fix_open : port_prt_open.mul_open;
-      end else if (PART_CLASS == CLASS_MDU && kind_q[i].is_div) begin
+      end else if (HAS_SLOTS && kind_q[i].is_div) begin
         port_open = port_prt_open.div_open;
       end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load) begin
         port_open = port_prt_open.load_open;
@@ -343,7 +354,7 @@ module rn_sched_part_fv_props
       end
       candidate[i] = valid[i] && !outstanding_q[i];
       // The kill of the cycle does not gate select. A held entry is not eligible.
-      eligible[i] = candidate[i] && ready_now[0] && ready_now[1] &&
+      eligible[i] = candidate[i] && all_ready &&
           ((|fix_now[i]) || !closed_q) && !cancel_hit[i] && !flushed[i] && port_open && !held[i];
     end
   end
@@ -390,9 +401,9 @@ module rn_sched_part_fv_props
   logic     [NUM_ENTRIES-1:0]      next_issued_q;
   epoch_t   [NUM_ENTRIES-1:0]      next_epoch_q;
   br_mask_t [NUM_ENTRIES-1:0]      next_br_mask_q;
-  preg_t    [NUM_ENTRIES-1:0][1:0] next_tag_q;
-  logic     [NUM_ENTRIES-1:0][1:0] next_ready_q;
-  shadow_t  [NUM_ENTRIES-1:0][1:0] next_shadow_q;
+  preg_t    [NUM_ENTRIES-1:0][NUM_SRC-1:0] next_tag_q;
+  logic     [NUM_ENTRIES-1:0][NUM_SRC-1:0] next_ready_q;
+  shadow_t  [NUM_ENTRIES-1:0][NUM_SRC-1:0] next_shadow_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -439,7 +450,7 @@ module rn_sched_part_fv_props
 
   a_src_fix :
   assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
-                   prt_port_sel.src_fix == fix_now[prt_port_sel.idx]);
+                   prt_port_sel.src_fix == MAX_SRC'(fix_now[prt_port_sel.idx]));
 
   a_hold_not_granted :
   assert property (@(posedge clk) !rst_n || !port_prt_hold.valid || !prt_port_sel.valid ||
@@ -471,14 +482,28 @@ module rn_sched_part_fv_props
   assert property (@(posedge clk) !rst_n || !prt_port_sel.valid || epoch_cancelled ||
                    ((prt_port_sel.shadow & rpl_all_cancel) == '0));
 
+  logic [MAX_SRC-1:0] spec_expected;
+
+  always_comb begin
+    spec_expected = '0;
+    for (int s = 0; s < NUM_SRC; s++) begin
+      spec_expected[s] = source_shadow[prt_port_sel.idx][s] != '0;
+    end
+  end
+
   a_grant_src_spec :
   assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
-                   prt_port_sel.src_spec == {source_shadow[prt_port_sel.idx][1] != '0,
-                                             source_shadow[prt_port_sel.idx][0] != '0});
+                   prt_port_sel.src_spec == spec_expected);
+
+  // A two-source partition grants no third source
+  a_grant_src3_tag :
+  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
+                   prt_port_sel.src3_tag == ((NUM_SRC > 2) ?
+                   src_tag_q[prt_port_sel.idx][NUM_SRC-1] : '0));
 
   a_grant_scrubbed_once :
   assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
-                   prt_port_sel.src_scrubbed_once == once_q[prt_port_sel.idx]);
+                   prt_port_sel.src_scrubbed_once == MAX_SRC'(once_q[prt_port_sel.idx]));
 
   a_grant_mul_fix_kept :
   assert property (@(posedge clk) !rst_n || !prt_port_sel.valid ||
@@ -596,7 +621,8 @@ endmodule
 
 bind rn_sched_part rn_sched_part_fv_props #(
     .PART_CLASS (PART_CLASS),
-    .NUM_ENTRIES(NUM_ENTRIES)
+    .NUM_ENTRIES(NUM_ENTRIES),
+    .NUM_SRC    (NUM_SRC)
 ) u_fv_props (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -613,6 +639,7 @@ bind rn_sched_part rn_sched_part_fv_props #(
     .port_prt_revert   (port_prt_revert),
     .port_prt_hold     (port_prt_hold),
     .prf_prt_scrub_notice(prf_prt_scrub_notice),
+    .prf_prt_fp_scrub_notice(prf_prt_fp_scrub_notice),
     .prt_port_sel      (prt_port_sel),
     .prt_bus_launch    (prt_bus_launch),
     .prt_dsp_valid_vec (prt_dsp_valid_vec),

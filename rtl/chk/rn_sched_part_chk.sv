@@ -342,7 +342,8 @@ module rn_sched_part_chk
     end
   end
 
-  // A two-source partition grants a third source that is unused and plain
+  // A two-source partition grants a third source that is unused and plain, and its
+  // port reverts with no fix bit for it
   if (NUM_SRC > 2) begin : g_third
     a_grant_src3_tag :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -362,6 +363,13 @@ module rn_sched_part_chk
           PART_ID,
           prt_port_sel.idx
       );
+
+    for (genvar c = 0; c < 2; c++) begin : g_revert
+      a_revert_no_src3_fix :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          port_prt_revert[c].valid |-> port_prt_revert[c].fix[MAX_SRC-1:NUM_SRC] == '0)
+      else $error("partition %0d: revert sets a fix bit of a third source", PART_ID);
+    end
   end
 
   a_grant_src_spec :
