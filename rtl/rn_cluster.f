@@ -37,7 +37,6 @@ rtl/rn_scrub_queue.sv
 rtl/rn_replay.sv
 rtl/rn_recover.sv
 rtl/rn_flush.sv
-rtl/rn_cluster.sv
 rtl/rn_fp_short.sv
 rtl/rn_fp_cvt.sv
 rtl/rn_fma_pkg.sv
@@ -51,3 +50,4 @@ rtl/rn_fpu_pkg.sv
 rtl/rn_fpu_issue.sv
 rtl/rn_fpu_exec.sv
 rtl/rn_fpu.sv
+rtl/rn_cluster.sv

@@ -136,6 +136,7 @@ module rn_cluster
   logic               [       WBS_SLOTS-1:0]                     wbs_mdu_slot_busy;
   logic               [       WBS_SLOTS-1:0]                     mdu_wbs_slot_free;
   slot_claim_t                                                   mdu_wbs_div_claim;
+  logic               [       WBS_SLOTS-1:0]                     wbs_fpu_slot_busy_unused;
   logic               [                 1:0]                     wbs_agu_fill_open;
 
   // LOADS
@@ -400,6 +401,10 @@ module rn_cluster
       .mdu_wbs_div_claim(mdu_wbs_div_claim),
       .mdu_wbs_slot_free(mdu_wbs_slot_free),
       .wbs_mdu_slot_busy(wbs_mdu_slot_busy),
+      .prt_wbs_fpu_sel  ('0),
+      .fpu_wbs_div_claim('0),
+      .fpu_wbs_slot_free('0),
+      .wbs_fpu_slot_busy(wbs_fpu_slot_busy_unused),
       .prt_wbs_agu_sel  (prt_port_sel[PART_AGU1:PART_AGU0]),
       .wbs_agu_fill_open(wbs_agu_fill_open)
   );
