@@ -168,8 +168,9 @@ module rn_std
   assign std_fprf_rd_req.valid = valid_rr_q && tag_is_fp(rec_rr_q.src_tag);
   assign std_fprf_rd_req.tag   = rec_rr_q.src_tag;
 
-  always_ff @(posedge clk) begin
-    rd_fp_q <= tag_is_fp(rec_rr_q.src_tag);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rd_fp_q <= 1'b0;
+    else rd_fp_q <= tag_is_fp(rec_rr_q.src_tag);
   end
 
   // Only the parity of the payload matters here
