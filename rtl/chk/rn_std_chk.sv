@@ -12,14 +12,19 @@ module rn_std_chk
     input logic                     pld_std_rd_perr,
     input xdata_t                   byp_std_operand,
     input logic                     byp_std_use_rf,
+    input rd_req_t                  std_prf_rd_req,
+    input rd_req_t                  std_fprf_rd_req,
     input ecc_flag_t                prf_std_ecc,
     input xdata_t                   prf_std_fixed_data,
+    input ecc_flag_t                fprf_std_ecc,
+    input xdata_t                   fprf_std_fixed_data,
     input std_data_t                std_lsu_data,
     input cmp_t                     std_rob_cmp,
     input ent_release_t       [1:0] std_prt_release,
     input ent_revert_t        [1:0] std_prt_revert,
     input err_event_t               std_all_err,
     input scrub_notice_pair_t       prf_std_scrub_notice,
+    input scrub_notice_pair_t       fprf_std_scrub_notice,
 
     input logic     valid_rr,
     input logic     fix_rr,
@@ -38,18 +43,42 @@ module rn_std_chk
     input shadow_t  shadow_ex
 );
 
+  // READ OF EITHER FILE
+  // The source is read from one file, and the flags of the next cycle are that file's.
+  logic      read_fp_q;
+  ecc_flag_t read_ecc;
+  xdata_t    read_fixed;
+
+  a_one_file :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(std_prf_rd_req.valid && std_fprf_rd_req.valid));
+  a_file_by_class :
+  assert property (@(posedge clk) disable iff (!rst_n) (!std_prf_rd_req.valid || !tag_is_fp(
+      std_prf_rd_req.tag
+  )) && (!std_fprf_rd_req.valid || tag_is_fp(
+      std_fprf_rd_req.tag
+  )));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_fp_q <= 1'b0;
+    else read_fp_q <= std_fprf_rd_req.valid;
+  end
+
+  assign read_ecc   = read_fp_q ? fprf_std_ecc : prf_std_ecc;
+  assign read_fixed = read_fp_q ? fprf_std_fixed_data : prf_std_fixed_data;
+
   // Data from a register with an error never leaves. A plain op reads its flags in EX and
   // its parity in RR, a corrected op its flags in RC and its parity two cycles before EX.
   a_no_send_on_error :
   assert property (@(posedge clk) disable iff (!rst_n)
     std_lsu_data.valid && !fix_ex |->
-      !(byp_std_use_rf && (prf_std_ecc.single_bit || prf_std_ecc.double_bit)) &&
+      !(byp_std_use_rf && (read_ecc.single_bit || read_ecc.double_bit)) &&
       !$past(
       pld_std_rd_perr
   ));
   a_fix_send_clean :
   assert property (@(posedge clk) disable iff (!rst_n) std_lsu_data.valid && fix_ex |-> !$past(
-      byp_std_use_rf && prf_std_ecc.double_bit
+      byp_std_use_rf && read_ecc.double_bit
   ) && !$past(
       pld_std_rd_perr, 2
   ));
@@ -59,11 +88,11 @@ module rn_std_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     std_lsu_data.valid && fix_ex |->
       std_lsu_data.data == $past(
-      byp_std_use_rf ? prf_std_fixed_data : byp_std_operand
+      byp_std_use_rf ? read_fixed : byp_std_operand
   ));
   a_fix_sent :
   assert property (@(posedge clk) disable iff (!rst_n) load_r1 && fix_ex && !$past(
-      byp_std_use_rf && prf_std_ecc.double_bit
+      byp_std_use_rf && read_ecc.double_bit
   ) && !$past(
       pld_std_rd_perr, 2
   ) |-> std_lsu_data.valid);
@@ -119,19 +148,21 @@ module rn_std_chk
 
   assign src_scrubbed_r1 =
       ((prf_std_scrub_notice[0].valid && prf_std_scrub_notice[0].tag == src_tag_r1) ||
-      (prf_std_scrub_notice[1].valid && prf_std_scrub_notice[1].tag == src_tag_r1)) &&
+      (prf_std_scrub_notice[1].valid && prf_std_scrub_notice[1].tag == src_tag_r1) ||
+      (fprf_std_scrub_notice[0].valid && fprf_std_scrub_notice[0].tag == src_tag_r1) ||
+      (fprf_std_scrub_notice[1].valid && fprf_std_scrub_notice[1].tag == src_tag_r1)) &&
       !grant_once_q[std_prt_revert[0].idx];
 
   a_revert_once_keeps_fix :
   assert property (@(posedge clk) disable iff (!rst_n)
     std_prt_revert[0].valid && grant_once_q[std_prt_revert[0].idx] |->
-      std_prt_revert[0].fix == 2'b01);
+      std_prt_revert[0].fix == MAX_SRC'(1));
 
   a_revert_reported :
   assert property (@(posedge clk) disable iff (!rst_n)
-    std_prt_revert[0].valid |-> std_prt_revert[0].fix == (src_scrubbed_r1 ? 2'b00 : 2'b01) &&
+    std_prt_revert[0].valid |-> std_prt_revert[0].fix == (src_scrubbed_r1 ? '0 : MAX_SRC'(1)) &&
       std_all_err.valid && std_all_err.kind == ERR_ECC_SINGLE && std_all_err.replay &&
-      std_all_err.single_valid == 2'b01 && std_all_err.single_tag[0] == src_tag_r1);
+      std_all_err.single_valid == MAX_SRC'(1) && std_all_err.single_tag[0] == src_tag_r1);
   a_replay_reverts :
   assert property (@(posedge clk) disable iff (!rst_n)
     std_all_err.valid && std_all_err.replay |-> std_prt_revert[0].valid);
@@ -201,36 +232,41 @@ module rn_std_chk
 endmodule
 
 bind rn_std rn_std_chk u_std_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .rob_all_flush       (rob_all_flush),
-    .rcv_all_kill_mask   (rcv_all_kill_mask),
-    .rpl_all_cancel      (rpl_all_cancel),
-    .prt_std_sel         (prt_std_sel),
-    .pld_std_rd_perr     (pld_std_rd_perr),
-    .byp_std_operand     (byp_std_operand),
-    .byp_std_use_rf      (byp_std_use_rf),
-    .prf_std_ecc         (prf_std_ecc),
-    .prf_std_fixed_data  (prf_std_fixed_data),
-    .std_lsu_data        (std_lsu_data),
-    .std_rob_cmp         (std_rob_cmp),
-    .std_prt_release     (std_prt_release),
-    .std_prt_revert      (std_prt_revert),
-    .std_all_err         (std_all_err),
-    .prf_std_scrub_notice(prf_std_scrub_notice),
-    .valid_rr            (valid_rr_q),
-    .fix_rr              (rec_rr_q.fix),
-    .valid_rc            (valid_rc_q),
-    .fix_rc              (rec_rc_q.fix),
-    .fix_ex              (rec_ex_q.fix),
-    .load_r1             (load_r1),
-    .br_mask_r1          (rec_r1_q.br_mask),
-    .src_tag_r1          (rec_r1_q.src_tag),
-    .thread_r1           (rec_r1_q.thread),
-    .thread_rr           (rec_rr_q.thread),
-    .thread_rc           (rec_rc_q.thread),
-    .valid_ex            (valid_ex_q),
-    .thread_ex           (rec_ex_q.thread),
-    .shadow_rr           (rec_rr_q.shadow),
-    .shadow_ex           (rec_ex_q.shadow)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .rob_all_flush        (rob_all_flush),
+    .rcv_all_kill_mask    (rcv_all_kill_mask),
+    .rpl_all_cancel       (rpl_all_cancel),
+    .prt_std_sel          (prt_std_sel),
+    .pld_std_rd_perr      (pld_std_rd_perr),
+    .byp_std_operand      (byp_std_operand),
+    .byp_std_use_rf       (byp_std_use_rf),
+    .std_prf_rd_req       (std_prf_rd_req),
+    .std_fprf_rd_req      (std_fprf_rd_req),
+    .prf_std_ecc          (prf_std_ecc),
+    .prf_std_fixed_data   (prf_std_fixed_data),
+    .fprf_std_ecc         (fprf_std_ecc),
+    .fprf_std_fixed_data  (fprf_std_fixed_data),
+    .std_lsu_data         (std_lsu_data),
+    .std_rob_cmp          (std_rob_cmp),
+    .std_prt_release      (std_prt_release),
+    .std_prt_revert       (std_prt_revert),
+    .std_all_err          (std_all_err),
+    .prf_std_scrub_notice (prf_std_scrub_notice),
+    .fprf_std_scrub_notice(fprf_std_scrub_notice),
+    .valid_rr             (valid_rr_q),
+    .fix_rr               (rec_rr_q.fix),
+    .valid_rc             (valid_rc_q),
+    .fix_rc               (rec_rc_q.fix),
+    .fix_ex               (rec_ex_q.fix),
+    .load_r1              (load_r1),
+    .br_mask_r1           (rec_r1_q.br_mask),
+    .src_tag_r1           (rec_r1_q.src_tag),
+    .thread_r1            (rec_r1_q.thread),
+    .thread_rr            (rec_rr_q.thread),
+    .thread_rc            (rec_rc_q.thread),
+    .valid_ex             (valid_ex_q),
+    .thread_ex            (rec_ex_q.thread),
+    .shadow_rr            (rec_rr_q.shadow),
+    .shadow_ex            (rec_ex_q.shadow)
 );
