@@ -52,13 +52,14 @@ SIM_UNIT_ROW = $(SIM_OPTIONS) -f {unit_list} tools/rn_start_state.sv \
 # command line gives each row its own. --redraw-fast keeps the fast forms,
 # without which a redrawing design runs about three times slower.
 SIM_TOP_START  = --two-state=random --two-state-module $(TOP) --redraw-fast +START_SEED={seed}
-SIM_UNIT_START = --two-state=random --two-state-module rn_{unit} --redraw-fast +START_SEED={seed}
+SIM_UNIT_START = --two-state=random --two-state-module={dut} --redraw-fast +START_SEED={seed}
 
 # Compile without running, to tell a build error from a failing test. The
 # design module is elaborated as a second top because a start-state module
-# that matches nothing is ignored without a word.
+# that matches nothing is ignored without a word. A unit's {dut} word stands
+# once for each design module of its bench.
 SIM_TOP_BUILD  = $(SIMULATE) --lint-only -f rtl/build_{build}.f -f rtl/rn_checkers.f -f dv/tb.f --top rn_tb --top $(TOP)
-SIM_UNIT_BUILD = $(SIMULATE) --lint-only -f {unit_list} --top rn_{unit}_tb --top rn_{unit}
+SIM_UNIT_BUILD = $(SIMULATE) --lint-only -f {unit_list} --top rn_{unit}_tb --top={dut}
 
 # SYNTHESIS
 # Slow-corner RVT cells of the ASAP7 platform of OpenROAD-flow-scripts, whose
