@@ -172,7 +172,22 @@ def select_runs(args, tests, units):
 
 
 # ONE RUN
-def expand(template, run):
+# A unit testbench that tests modules other than rn_<unit> names them in the
+# file dut of its folder, one a line. The build check elaborates each of them
+# and the random start state reaches each, through the {dut} word of a
+# template, which is repeated once a module.
+def dut_modules(root, run):
+    path = root / "dv" / "unit" / run.test / "dut"
+    if not run.is_unit or not path.is_file():
+        return [f"rn_{run.test}"]
+    names = [line.strip() for line in path.read_text().splitlines()
+             if line.strip() and not line.strip().startswith("#")]
+    if not names or any(not re.fullmatch(r"\w+", name) for name in names):
+        raise ListError(f"{path}: expected one module name a line")
+    return names
+
+
+def expand(template, run, root):
     values = {
         "{test}": run.test,
         "{unit}": run.test,
@@ -184,16 +199,19 @@ def expand(template, run):
     for word in shlex.split(template):
         for key, value in values.items():
             word = word.replace(key, value)
-        words.append(word)
+        if "{dut}" in word:
+            words += [word.replace("{dut}", name) for name in dut_modules(root, run)]
+        else:
+            words.append(word)
     return words
 
 
-def command(run, templates, step):
+def command(run, templates, step, root):
     prefix = "unit" if run.is_unit else "top"
-    words = expand(templates[f"{prefix}_{step}"], run)
+    words = expand(templates[f"{prefix}_{step}"], run, root)
     starts_unknown = not run.is_unit and run.test.endswith(X_START_SUFFIX)
     if step == "row" and not starts_unknown:
-        words += expand(templates[f"{prefix}_start"], run)
+        words += expand(templates[f"{prefix}_start"], run, root)
     return words
 
 
@@ -259,7 +277,7 @@ def judge(run, code, text):
 def build_check(run, templates, root, out, timeout):
     name = f"{run.test}_build.log" if run.is_unit else "build.log"
     log = out / run.build / name
-    code, seconds = execute(command(run, templates, "build"), log, root, timeout)
+    code, seconds = execute(command(run, templates, "build", root), log, root, timeout)
     if code == 0:
         return None
     reason = "build timed out" if code is None else f"build exit code {code}"
@@ -315,7 +333,7 @@ def row_verdict(run, index, words, record, folder, log):
 
 
 def run_batch(runs, templates, root, out, jobs, timeout, folder):
-    rows = [command(run, templates, "row") for run in runs]
+    rows = [command(run, templates, "row", root) for run in runs]
     for run, words in zip(runs, rows):
         if any(not word or any(c.isspace() for c in word) for word in words):
             raise ListError(f"{run.label()}: a row word is empty or holds a space")
