@@ -1,5 +1,5 @@
 // Unit testbench of the FP execute units against the reference model.
-module rn_fpu_tb;
+module rn_fp_exec_tb;
   import rn_pkg::*;
 
   import "DPI-C" function void rn_fp_ref(
@@ -14,14 +14,14 @@ module rn_fpu_tb;
   );
   import "DPI-C" function int rn_fp_ref_selftest();
 
-`ifndef RN_FPU_OPS
-  `define RN_FPU_OPS 10000
+`ifndef RN_FP_EXEC_OPS
+  `define RN_FP_EXEC_OPS 10000
 `endif
 `ifndef RN_FDIV_OPS
   `define RN_FDIV_OPS 1500
 `endif
 
-  localparam int PipeOps = `RN_FPU_OPS;  // ops of each pipelined unit
+  localparam int PipeOps = `RN_FP_EXEC_OPS;  // ops of each pipelined unit
   localparam int DivideOps = `RN_FDIV_OPS;
   localparam int Latency = FP_EX_STAGES - 1;  // EX1 to the last EX stage
   localparam int SelectToEx1 = 2;
@@ -32,7 +32,7 @@ module rn_fpu_tb;
   localparam int WatchdogCycles = 40 * (PipeOps + DivideOps) + 20000;
   localparam int Ring = 16;
 
-  `include "rn_fpu_operands.svh"
+  `include "rn_fp_exec_operands.svh"
 
   typedef enum int {
     UNIT_FMA,
@@ -725,7 +725,7 @@ module rn_fpu_tb;
   // WATCHDOG
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
-    $display("RN_TEST FAIL fpu watchdog expired after %0d cycles", WatchdogCycles);
+    $display("RN_TEST FAIL fp_exec watchdog expired after %0d cycles", WatchdogCycles);
     $fatal(1, "watchdog");
   end
 
@@ -785,9 +785,9 @@ module rn_fpu_tb;
     $display("  ops: fma %0d, short %0d, cvt %0d, fdiv %0d", issued[UNIT_FMA], issued[UNIT_SHORT],
              issued[UNIT_CVT], issued[UNIT_FDIV]);
 
-    if (errors == 0) $display("RN_TEST PASS fpu");
-    else $display("RN_TEST FAIL fpu %0d mismatches", errors);
-    if (errors != 0) $error("fpu unit test failed");
+    if (errors == 0) $display("RN_TEST PASS fp_exec");
+    else $display("RN_TEST FAIL fp_exec %0d mismatches", errors);
+    if (errors != 0) $error("fp_exec unit test failed");
     $finish;
   end
 
