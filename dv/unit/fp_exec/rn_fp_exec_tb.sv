@@ -327,6 +327,15 @@ module rn_fp_exec_tb;
         c = word_of(op.fmt, scaled(op.fmt, $urandom_range(0, 1),
                                    exp_of(op.fmt, product) - man_width(op.fmt) - 1, 0));
       if (op.fmt == FMT_S && c[63:32] != '1 && $urandom_range(0, 9) != 0) c[63:32] = '1;
+    end else if (pick < 6) begin
+      // Operands within reach of the alignment shift of the other one
+      int precision = man_width(op.fmt) + 1;
+      int shift = int'($urandom_range(0, 3 * precision + 8)) - 2 * precision - 4;
+      if (op.uop inside {UOP_FADD, UOP_FSUB})
+        b = word_of(op.fmt, scaled(op.fmt, $urandom_range(0, 1), exp_of(op.fmt, a) + shift, random_man(op.fmt)));
+      else
+        c = word_of(op.fmt, scaled(op.fmt, $urandom_range(0, 1), exp_of(op.fmt, a) + exp_of(op.fmt, b) + shift,
+                                   random_man(op.fmt)));
     end
     fma_valid = 1'b1;
     fma_op = op;
