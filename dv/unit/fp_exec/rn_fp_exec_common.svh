@@ -188,3 +188,97 @@ function automatic xdata_t random_integer(int precision);
   endcase
   return ($urandom_range(0, 3) == 0) ? 64'd0 - value : value;
 endfunction
+
+// MODEL AND REPORTING
+import "DPI-C" function void rn_fp_ref(
+  input int uop,
+  input int fmt,
+  input int rm,
+  input longint unsigned a,
+  input longint unsigned b,
+  input longint unsigned c,
+  output longint unsigned result,
+  output int flags
+);
+import "DPI-C" function int rn_fp_ref_selftest();
+
+typedef struct {
+  bit      valid;
+  fp_op_t  op;
+  xdata_t  a, b, c;
+  xdata_t  data;
+  fflags_t flags;
+} expect_t;
+
+function automatic void note(string key);
+  seen[key] = seen.exists(key) ? seen[key] + 1 : 1;
+endfunction
+
+function automatic string op_text(fp_op_t op);
+  return $sformatf("%s %s %s", op.uop.name(), (op.fmt == FMT_D) ? "D" : "S", op.rm.name());
+endfunction
+
+task automatic fail(string what);
+  errors++;
+  if (errors <= 20) $display("cycle %0d seed %0d: %s", cycle, seed, what);
+endtask
+
+// An unknown op or mode makes the model return flags that no unit can match
+function automatic expect_t model(fp_op_t op, xdata_t a, xdata_t b, xdata_t c);
+  expect_t result;
+  longint unsigned data;
+  int flags;
+  rn_fp_ref(op.uop, op.fmt, op.rm, a, b, c, data, flags);
+  result.valid = 1'b1;
+  result.op = op;
+  result.a = a;
+  result.b = b;
+  result.c = c;
+  result.data = data;
+  result.flags = fflags_t'(flags);
+  if (flags < 0 || flags > 31) result.flags = 'x;
+  return result;
+endfunction
+
+function automatic fp_op_t random_op(uop_e uops[$]);
+  fp_op_t op;
+  op.uop = uops[$urandom_range(0, uops.size() - 1)];
+  op.fmt = fp_fmt_e'($urandom_range(0, 1));
+  op.rm = fp_rm_e'($urandom_range(0, 4));
+  return op;
+endfunction
+
+// Coverage of what the model says: each op in each format and mode, each
+// flag, and ties that round away from zero
+task automatic count(string unit, fp_op_t op, xdata_t a, xdata_t b, xdata_t c, fflags_t flags);
+  note($sformatf("%s %s", unit, op_text(op)));
+  for (int bit_index = 0; bit_index < 5; bit_index++)
+  if (flags[bit_index]) note($sformatf("%s flag %0d", unit, bit_index));
+  if (op.rm == RM_RMM) begin
+    longint unsigned away, even;
+    int away_flags, even_flags;
+    rn_fp_ref(op.uop, op.fmt, RM_RMM, a, b, c, away, away_flags);
+    rn_fp_ref(op.uop, op.fmt, RM_RNE, a, b, c, even, even_flags);
+    if (away != even) note($sformatf("%s tie away", unit));
+  end
+endtask
+
+// Every op of a unit drawn in both formats and all five modes
+task automatic check_drawn(string unit, uop_e uops[$]);
+  foreach (uops[i]) begin
+    for (int fmt = 0; fmt < 2; fmt++) begin
+      for (int rm = 0; rm < 5; rm++) begin
+        automatic fp_rm_e mode = fp_rm_e'(rm);
+        automatic string key = $sformatf("%s %s %s %s", unit, uops[i].name(), fmt ? "D" : "S", mode.name());
+        if (!seen.exists(key)) fail({"never drawn: ", key});
+      end
+    end
+  end
+endtask
+
+task automatic check_reached(string cases[$]);
+  foreach (cases[i]) begin
+    if (!seen.exists(cases[i])) fail({"case not reached: ", cases[i]});
+    else $display("  %s: %0d", cases[i], seen[cases[i]]);
+  end
+endtask
