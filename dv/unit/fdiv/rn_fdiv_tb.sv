@@ -1,61 +1,28 @@
-// Unit testbench of the FP execute units against the reference model.
-module rn_fpu_tb;
+// Unit testbench of the FP divider with a write-slot table of its own, against the reference model.
+module rn_fdiv_tb;
   import rn_pkg::*;
 
-  import "DPI-C" function void rn_fp_ref(
-    input int uop,
-    input int fmt,
-    input int rm,
-    input longint unsigned a,
-    input longint unsigned b,
-    input longint unsigned c,
-    output longint unsigned result,
-    output int flags
-  );
-  import "DPI-C" function int rn_fp_ref_selftest();
-
-`ifndef RN_FPU_OPS
-  `define RN_FPU_OPS 10000
-`endif
 `ifndef RN_FDIV_OPS
   `define RN_FDIV_OPS 1500
 `endif
 
-  localparam int PipeOps = `RN_FPU_OPS;  // ops of each pipelined unit
   localparam int DivideOps = `RN_FDIV_OPS;
-  localparam int Latency = FP_EX_STAGES - 1;  // EX1 to the last EX stage
   localparam int SelectToEx1 = 2;
   localparam int DivLimitS = 18;  // select to R1 with the slot free
   localparam int DivLimitD = 32;
   localparam int DivEarliest = 6;  // select to R1 of a special operand
   localparam int DivBusySlack = 24;  // extra cycles a busy slot table may cost
-  localparam int WatchdogCycles = 40 * (PipeOps + DivideOps) + 20000;
-  localparam int Ring = 16;
-
-  `include "rn_fpu_operands.svh"
-
-  typedef enum int {
-    UNIT_FMA,
-    UNIT_SHORT,
-    UNIT_CVT,
-    UNIT_FDIV
-  } unit_e;
+  localparam int WatchdogCycles = 100 * DivideOps + 1000;
+  localparam int OwnerPipe = 1;
+  localparam int OwnerFix = 2;
+  localparam int OwnerDivide = 3;
 
   typedef enum int {
-    PH_QUIET,     // no other slot reservations, strict cycle bound
-    PH_BUSY,      // random pipelined and corrected reservations
-    PH_STREAM,    // a pipelined op every cycle and frequent take-backs
-    PH_KILL       // kills and flushes of divides in flight
+    PH_QUIET,   // no other slot reservations, strict cycle bound
+    PH_BUSY,    // random pipelined and corrected reservations
+    PH_STREAM,  // a pipelined op every cycle and frequent take-backs
+    PH_KILL     // kills and flushes of divides in flight
   } div_phase_e;
-
-  // Expected result of a pipelined op, by the cycle it is due
-  typedef struct {
-    bit      valid;
-    fp_op_t  op;
-    xdata_t  a, b, c;
-    xdata_t  data;
-    fflags_t flags;
-  } expect_t;
 
   typedef struct {
     bit       active;
@@ -87,49 +54,11 @@ module rn_fpu_tb;
   int   cycle = 0;
   int   errors = 0;
   int   seed = 1;
+  int   seen [string];
+
+  `include "rn_fp_exec_common.svh"
 
   always #5 clk = !clk;
-
-  // PIPELINED UNITS
-  logic               fma_valid;
-  fp_op_t             fma_op;
-  xdata_t     [2:0]   fma_operand;
-  fp_result_t         fma_result;
-  logic               short_valid;
-  fp_op_t             short_op;
-  xdata_t     [1:0]   short_operand;
-  fp_result_t         short_result;
-  logic               cvt_valid;
-  fp_op_t             cvt_op;
-  xdata_t             cvt_operand;
-  fp_result_t         cvt_result;
-
-  rn_fma u_fma (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ex1_valid  (fma_valid),
-      .ex1_op     (fma_op),
-      .ex1_operand(fma_operand),
-      .ex4_result (fma_result)
-  );
-
-  rn_fp_short u_short (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ex1_valid  (short_valid),
-      .ex1_op     (short_op),
-      .ex1_operand(short_operand),
-      .ex4_result (short_result)
-  );
-
-  rn_fp_cvt u_cvt (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .ex1_valid  (cvt_valid),
-      .ex1_op     (cvt_op),
-      .ex1_operand(cvt_operand),
-      .ex4_result (cvt_result)
-  );
 
   // DIVIDER
   thread_vec_t                rob_all_flush;
@@ -205,184 +134,23 @@ module rn_fpu_tb;
   );
 
   // BENCH STATE
-  expect_t    fma_due  [Ring];
-  expect_t    short_due[Ring];
-  expect_t    cvt_due  [Ring];
-  int         issued   [4];
-  int         seen     [string];
   divide_t    divide;
   div_phase_e div_phase = PH_QUIET;
+  int         issued = 0;
   int         reserved [int];  // absolute R1 cycle to its owner
   int         last_other_reservation = -100;
   int         idle_busy_cycles;
+  bit         start_now;  // a divide in the first cycle after reset
 
-  localparam int OwnerPipe = 1;
-  localparam int OwnerFix = 2;
-  localparam int OwnerDivide = 3;
-
-  uop_e fma_uops[$] = '{UOP_FMADD, UOP_FMSUB, UOP_FNMSUB, UOP_FNMADD, UOP_FADD, UOP_FSUB, UOP_FMUL};
-  uop_e short_uops[$] = '{UOP_FSGNJ, UOP_FSGNJN, UOP_FSGNJX, UOP_FMIN, UOP_FMAX, UOP_FEQ, UOP_FLT,
-                          UOP_FLE, UOP_FCLASS, UOP_FMV_X_F, UOP_FMV_F_X};
-  uop_e cvt_uops[$] = '{UOP_FCVT_W_F, UOP_FCVT_WU_F, UOP_FCVT_L_F, UOP_FCVT_LU_F, UOP_FCVT_F_W,
-                        UOP_FCVT_F_WU, UOP_FCVT_F_L, UOP_FCVT_F_LU, UOP_FCVT_F_F};
   uop_e div_uops[$] = '{UOP_FDIV, UOP_FSQRT};
 
   // Flags by bit: 4 NV, 3 DZ, 2 OF, 1 UF, 0 NX
   string required_cases[$] = '{
-      "fma flag 4", "fma flag 2", "fma flag 1", "fma flag 0", "fma tie away",
-      "short flag 4",
-      "cvt flag 4", "cvt flag 2", "cvt flag 1", "cvt flag 0", "cvt tie away",
-      "fdiv flag 4", "fdiv flag 3", "fdiv flag 2", "fdiv flag 1", "fdiv flag 0",
-      "fdiv killed in EX1", "fdiv killed in flight", "fdiv slot given back", "fdiv near claim",
-      "fdiv far claim", "fdiv slot taken back", "fdiv bound UOP_FDIV S", "fdiv bound UOP_FDIV D",
-      "fdiv bound UOP_FSQRT S", "fdiv bound UOP_FSQRT D", "reset"
+      "fdiv flag 4", "fdiv flag 3", "fdiv flag 2", "fdiv flag 1", "fdiv flag 0", "fdiv killed in EX1",
+      "fdiv killed in flight", "fdiv slot given back", "fdiv near claim", "fdiv far claim",
+      "fdiv slot taken back", "fdiv bound UOP_FDIV S", "fdiv bound UOP_FDIV D", "fdiv bound UOP_FSQRT S",
+      "fdiv bound UOP_FSQRT D", "reset"
   };
-
-  // REPORTING
-  function automatic void note(string key);
-    seen[key] = seen.exists(key) ? seen[key] + 1 : 1;
-  endfunction
-
-  function automatic string unit_name(unit_e unit);
-    unique case (unit)
-      UNIT_FMA: return "fma";
-      UNIT_SHORT: return "fpops";
-      UNIT_CVT: return "fpops";
-      default: return "fdiv";
-    endcase
-  endfunction
-
-  function automatic string op_text(fp_op_t op);
-    return $sformatf("%s %s %s", op.uop.name(), (op.fmt == FMT_D) ? "D" : "S", op.rm.name());
-  endfunction
-
-  task automatic fail(string what);
-    errors++;
-    if (errors <= 20) $display("cycle %0d seed %0d: %s", cycle, seed, what);
-  endtask
-
-  task automatic check_result(unit_e unit, expect_t expected, fp_result_t seen_result);
-    if (seen_result.data !== expected.data || seen_result.flags !== expected.flags)
-      fail($sformatf("@%s: %s a %h b %h c %h: expected %h flags %b, seen %h flags %b", unit_name(unit),
-                     op_text(expected.op), expected.a, expected.b, expected.c, expected.data,
-                     expected.flags, seen_result.data, seen_result.flags));
-  endtask
-
-  // Coverage of what the model says: each op in each format and mode, each
-  // flag, and ties that round away from zero
-  task automatic count(unit_e unit, fp_op_t op, xdata_t a, xdata_t b, xdata_t c, fflags_t flags);
-    string unit_text = (unit == UNIT_SHORT) ? "short" : (unit == UNIT_CVT) ? "cvt" : unit_name(unit);
-    note($sformatf("%s %s", unit_text, op_text(op)));
-    for (int bit_index = 0; bit_index < 5; bit_index++)
-    if (flags[bit_index]) note($sformatf("%s flag %0d", unit_text, bit_index));
-    if (op.rm == RM_RMM) begin
-      longint unsigned away, even;
-      int away_flags, even_flags;
-      rn_fp_ref(op.uop, op.fmt, RM_RMM, a, b, c, away, away_flags);
-      rn_fp_ref(op.uop, op.fmt, RM_RNE, a, b, c, even, even_flags);
-      if (away != even) note($sformatf("%s tie away", unit_text));
-    end
-  endtask
-
-  function automatic expect_t model(fp_op_t op, xdata_t a, xdata_t b, xdata_t c);
-    expect_t result;
-    longint unsigned data;
-    int flags;
-    rn_fp_ref(op.uop, op.fmt, op.rm, a, b, c, data, flags);
-    result.valid = 1'b1;
-    result.op = op;
-    result.a = a;
-    result.b = b;
-    result.c = c;
-    result.data = data;
-    result.flags = fflags_t'(flags);
-    if (flags < 0 || flags > 31) result.flags = 'x;
-    return result;
-  endfunction
-
-  function automatic fp_op_t random_op(uop_e uops[$]);
-    fp_op_t op;
-    op.uop = uops[$urandom_range(0, uops.size() - 1)];
-    op.fmt = fp_fmt_e'($urandom_range(0, 1));
-    op.rm = fp_rm_e'($urandom_range(0, 4));
-    return op;
-  endfunction
-
-  // STIMULUS OF THE PIPELINED UNITS
-  task automatic drive_fma();
-    fp_op_t op = random_op(fma_uops);
-    xdata_t a = random_fp(op.fmt);
-    xdata_t b = ($urandom_range(0, 5) == 0) ? related_fp(op.fmt, a) : random_fp(op.fmt);
-    xdata_t c = random_fp(op.fmt);
-    int pick = $urandom_range(0, 9);
-    if (op.uop inside {UOP_FMADD, UOP_FMSUB, UOP_FNMSUB, UOP_FNMADD} && pick < 3) begin
-      // The addend cancels the rounded product, or sits half a unit below it
-      longint unsigned product;
-      int flags;
-      fp_op_t mul = '{uop: UOP_FMUL, fmt: op.fmt, rm: fp_rm_e'($urandom_range(0, 4))};
-      rn_fp_ref(mul.uop, mul.fmt, mul.rm, a, b, 0, product, flags);
-      if (pick == 0) c = product;
-      else if (pick == 1) c = negate(op.fmt, product);
-      else
-        c = word_of(op.fmt, scaled(op.fmt, $urandom_range(0, 1),
-                                   exp_of(op.fmt, product) - man_width(op.fmt) - 1, 0));
-      if (op.fmt == FMT_S && c[63:32] != '1 && $urandom_range(0, 9) != 0) c[63:32] = '1;
-    end
-    fma_valid = 1'b1;
-    fma_op = op;
-    fma_operand = {c, b, a};
-    fma_due[(cycle+Latency)%Ring] = model(op, a, b, c);
-    count(UNIT_FMA, op, a, b, c, fma_due[(cycle+Latency)%Ring].flags);
-    issued[UNIT_FMA]++;
-  endtask
-
-  task automatic drive_short();
-    fp_op_t op = random_op(short_uops);
-    xdata_t a = (op.uop == UOP_FMV_F_X) ? random64() : random_fp(op.fmt);
-    xdata_t b = ($urandom_range(0, 3) == 0) ? related_fp(op.fmt, a) : random_fp(op.fmt);
-    if (op.uop == UOP_FMV_X_F && $urandom_range(0, 3) == 0) a = random64();
-    short_valid = 1'b1;
-    short_op = op;
-    short_operand = {b, a};
-    short_due[(cycle+Latency)%Ring] = model(op, a, b, 0);
-    count(UNIT_SHORT, op, a, b, 0, short_due[(cycle+Latency)%Ring].flags);
-    issued[UNIT_SHORT]++;
-  endtask
-
-  task automatic drive_cvt();
-    fp_op_t op = random_op(cvt_uops);
-    xdata_t a;
-    if (op.uop inside {UOP_FCVT_F_W, UOP_FCVT_F_WU, UOP_FCVT_F_L, UOP_FCVT_F_LU}) begin
-      a = random_integer((op.fmt == FMT_D) ? 53 : 24);
-      if (op.uop inside {UOP_FCVT_F_W, UOP_FCVT_F_WU} && $urandom_range(0, 1) == 0)
-        a[63:32] = $urandom;
-    end else if (op.uop == UOP_FCVT_F_F && op.fmt == FMT_S) begin
-      // Doubles near the single range and with bits past its precision
-      int pick = $urandom_range(0, 2);
-      if (pick == 0) a = random_fp(FMT_D);
-      else
-        a = scaled(FMT_D, $urandom_range(0, 1), (pick == 1) ? int'($urandom_range(0, 50)) - 150 :
-                   int'($urandom_range(0, 290)) - 160, random_man(FMT_D));
-    end else begin
-      a = random_fp((op.uop == UOP_FCVT_F_F) ? FMT_S : op.fmt);
-    end
-    cvt_valid = 1'b1;
-    cvt_op = op;
-    cvt_operand = a;
-    cvt_due[(cycle+Latency)%Ring] = model(op, a, 0, 0);
-    count(UNIT_CVT, op, a, 0, 0, cvt_due[(cycle+Latency)%Ring].flags);
-    issued[UNIT_CVT]++;
-  endtask
-
-  task automatic check_pipes();
-    int slot = cycle % Ring;
-    if (fma_due[slot].valid) check_result(UNIT_FMA, fma_due[slot], fma_result);
-    if (short_due[slot].valid) check_result(UNIT_SHORT, short_due[slot], short_result);
-    if (cvt_due[slot].valid) check_result(UNIT_CVT, cvt_due[slot], cvt_result);
-    fma_due[slot].valid = 1'b0;
-    short_due[slot].valid = 1'b0;
-    cvt_due[slot].valid = 1'b0;
-  endtask
 
   // STIMULUS OF THE DIVIDER
   function automatic logic [WBS_SLOTS-1:0] busy_vector();
@@ -449,8 +217,8 @@ module rn_fpu_tb;
         divide.data = '0;
         divide.flags = '0;
       end
-      count(UNIT_FDIV, op, a, b, 0, expected.flags);
-      issued[UNIT_FDIV]++;
+      count("fdiv", op, a, b, 0, expected.flags);
+      issued++;
     end else begin
       note("fdiv killed in EX1");
     end
@@ -641,15 +409,6 @@ module rn_fpu_tb;
 
   // CYCLE
   task automatic quiet_inputs();
-    fma_valid = 1'b0;
-    fma_op = '{uop: UOP_FADD, fmt: FMT_S, rm: RM_RNE};
-    fma_operand = {random64(), random64(), random64()};
-    short_valid = 1'b0;
-    short_op = '{uop: UOP_FSGNJ, fmt: FMT_S, rm: RM_RNE};
-    short_operand = {random64(), random64()};
-    cvt_valid = 1'b0;
-    cvt_op = '{uop: UOP_FCVT_F_F, fmt: FMT_S, rm: RM_RNE};
-    cvt_operand = random64();
     div_valid = 1'b0;
     div_start = 1'b0;
     div_kill = 1'b0;
@@ -665,29 +424,27 @@ module rn_fpu_tb;
     div_mcheck = 1'b0;
   endtask
 
-  task automatic run_cycle(int pipe_rate, bit divides);
+  task automatic run_cycle(bit divides);
     @(posedge clk);
     cycle++;
     #1;
     quiet_inputs();
     drive_divider_controls();
-    if (issued[UNIT_FMA] < PipeOps && $urandom_range(1, 100) <= pipe_rate) drive_fma();
-    if (issued[UNIT_SHORT] < PipeOps && $urandom_range(1, 100) <= pipe_rate) drive_short();
-    if (issued[UNIT_CVT] < PipeOps && $urandom_range(1, 100) <= pipe_rate) drive_cvt();
-    if (divides && !divide.active && !div_busy && issued[UNIT_FDIV] < DivideOps && $urandom_range(0, 3) != 0)
+    if (divides && !divide.active && !div_busy && issued < DivideOps && ($urandom_range(0, 3) != 0 || start_now))
       start_divide();
     else if (!divide.active && !div_busy && $urandom_range(0, 19) == 0)
       div_valid = 1'b1;  // a divide in EX1 that is not live loads the data flops only
 
+    start_now = 1'b0;
+
     @(negedge clk);
-    check_pipes();
     check_divider();
     other_reservations();
     foreach (reserved[slot]) if (slot < cycle) reserved.delete(slot);
   endtask
 
-  // Reset in mid-traffic: every unit drops its work, and ops go in again in
-  // the first cycle after the release
+  // Reset in mid-traffic: the divider drops its work, and a divide goes in
+  // again in the first cycle after the release
   task automatic reset_all();
     @(posedge clk);
     cycle++;
@@ -699,11 +456,6 @@ module rn_fpu_tb;
     rcv_all_clear_mask = '0;
     slot_taken = 1'b0;
     slot_busy = '0;
-    foreach (fma_due[i]) begin
-      fma_due[i].valid = 1'b0;
-      short_due[i].valid = 1'b0;
-      cvt_due[i].valid = 1'b0;
-    end
     divide.active = 1'b0;
     reserved.delete();
     repeat (3) begin
@@ -715,36 +467,23 @@ module rn_fpu_tb;
       cycle++;
       #1 quiet_inputs();
     end
-
-    // Released before the next edge, so the next cycle is the first after reset
     @(negedge clk);
     rst_n = 1'b1;
+    start_now = 1'b1;
     note("reset");
   endtask
 
   // WATCHDOG
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
-    $display("RN_TEST FAIL fpu watchdog expired after %0d cycles", WatchdogCycles);
+    $display("RN_TEST FAIL fdiv watchdog expired after %0d cycles", WatchdogCycles);
     $fatal(1, "watchdog");
   end
 
   // MAIN
   initial begin
-    int model_failures;
-    string required[$];
     if ($value$plusargs("SEED=%d", seed)) void'($urandom(seed));
-    foreach (fma_due[i]) begin
-      fma_due[i].valid = 1'b0;
-      short_due[i].valid = 1'b0;
-      cvt_due[i].valid = 1'b0;
-    end
     divide = '{active: 1'b0, default: 0};
-    issued = '{default: 0};
-
-    model_failures = rn_fp_ref_selftest();
-    if (model_failures != 0) fail($sformatf("reference model self-test: %0d failures", model_failures));
-
     quiet_inputs();
     rob_all_flush = '0;
     rcv_all_kill_mask = '0;
@@ -754,40 +493,23 @@ module rn_fpu_tb;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    // Divides in quiet, busy, streaming and killing phases beside the
-    // pipelined units, with a reset in mid-traffic halfway
-    while (issued[UNIT_FMA] < PipeOps || issued[UNIT_SHORT] < PipeOps || issued[UNIT_CVT] < PipeOps ||
-           issued[UNIT_FDIV] < DivideOps || divide.active) begin
-      automatic int share = issued[UNIT_FDIV] * 4 / DivideOps;
+    // Quiet, busy, streaming and killing phases by quarters, with a reset in
+    // mid-traffic halfway
+    while (issued < DivideOps || divide.active) begin
+      automatic int share = issued * 4 / DivideOps;
       div_phase = div_phase_e'((share > 3) ? 3 : share);
-      if (issued[UNIT_FMA] == PipeOps / 2 && !seen.exists("reset")) reset_all();
-      run_cycle(95, 1'b1);
+      if (issued == DivideOps / 2 && divide.active && !seen.exists("reset")) reset_all();
+      run_cycle(1'b1);
     end
-    repeat (Ring) run_cycle(0, 1'b0);
+    repeat (DivLimitD) run_cycle(1'b0);
 
-    foreach (fma_uops[i]) required.push_back($sformatf("fma %s", fma_uops[i].name()));
-    foreach (short_uops[i]) required.push_back($sformatf("short %s", short_uops[i].name()));
-    foreach (cvt_uops[i]) required.push_back($sformatf("cvt %s", cvt_uops[i].name()));
-    foreach (div_uops[i]) required.push_back($sformatf("fdiv %s", div_uops[i].name()));
-    foreach (required[i]) begin
-      for (int fmt = 0; fmt < 2; fmt++) begin
-        for (int rm = 0; rm < 5; rm++) begin
-          automatic fp_rm_e mode = fp_rm_e'(rm);
-          automatic string key = $sformatf("%s %s %s", required[i], fmt ? "D" : "S", mode.name());
-          if (!seen.exists(key)) fail({"never drawn: ", key});
-        end
-      end
-    end
-    foreach (required_cases[i]) begin
-      if (!seen.exists(required_cases[i])) fail({"case not reached: ", required_cases[i]});
-      else $display("  %s: %0d", required_cases[i], seen[required_cases[i]]);
-    end
-    $display("  ops: fma %0d, short %0d, cvt %0d, fdiv %0d", issued[UNIT_FMA], issued[UNIT_SHORT],
-             issued[UNIT_CVT], issued[UNIT_FDIV]);
+    check_drawn("fdiv", div_uops);
+    check_reached(required_cases);
+    $display("  divides: %0d", issued);
 
-    if (errors == 0) $display("RN_TEST PASS fpu");
-    else $display("RN_TEST FAIL fpu %0d mismatches", errors);
-    if (errors != 0) $error("fpu unit test failed");
+    if (errors == 0) $display("RN_TEST PASS fdiv");
+    else $display("RN_TEST FAIL fdiv %0d mismatches", errors);
+    if (errors != 0) $error("fdiv unit test failed");
     $finish;
   end
 
