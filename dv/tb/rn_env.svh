@@ -529,6 +529,18 @@ class rn_env;
     if (sample_std.valid && sample_std.thread) book.error("store data with thread 1");
   endfunction
 
+  // The FP partition's grant of this cycle, which times every FP completion
+  function void note_fp_grant();
+    sel_t grant = probe_grant[PART_FP];
+    rn_uop uop;
+    if (grant.valid !== 1'b1) return;
+    uop = book.lookup(grant.rob_idx, grant.part, grant.thread);
+    if (uop == null || !uop.is_fp()) return;
+    uop.fp_grants++;
+    uop.fp_grant_cycle = cycle;
+    uop.fp_grant_fix = grant.fix;
+  endfunction
+
   // A mispredicted branch whose PC request puts its kill into F or F + 1
   function void count_flushed_kill();
     foreach (book.window[i]) begin
@@ -560,6 +572,7 @@ class rn_env;
 
     if (any_unknown_out()) book.error("an output valid, ready or mask is unknown");
     check_thread_bits();
+    note_fp_grant();
 
     // Register-file initialization
     if (cycle - release_cycle < INIT_CYCLES && (sample_ready != '0 || sample_fill_ready != '0))

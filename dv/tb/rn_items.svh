@@ -157,6 +157,9 @@ class rn_uop;
   int std_count;
   int std_cycle = -1;
   int fill_taken_cycle = -1;
+  int fp_grants;  // grants of the FP partition, read from its select
+  int fp_grant_cycle = -1;
+  bit fp_grant_fix;
   int expected_channel = -1;
   int expected_cycle = -1;
   bit tag_live;  // owns a branch tag that is not yet freed

@@ -183,6 +183,15 @@ class rn_rob;
       if (uop.std_count == 0)
         book.error({where, ": store data completes before its data was sent"});
       else expected = uop.std_cycle + 1;
+    end else if (uop.is_fp()) begin
+      // A pipelined FP op writes in its slot, one later on the corrected
+      // path. A divide ends at the earliest five cycles after its select.
+      if (uop.fp_grants == 0) book.error({where, ": FP op completes without a grant"});
+      else if (!uop_is_fp_long(uop.fields.uop))
+        expected = uop.fp_grant_cycle + (uop.fp_grant_fix ? FP_FIX_SLOT_OFS : FP_SLOT_OFS);
+      else if (cycle < uop.fp_grant_cycle + FP_SLOT_OFS)
+        book.error($sformatf("%s: divide completes %0d cycles after its grant, the minimum is %0d",
+                             where, cycle - uop.fp_grant_cycle, FP_SLOT_OFS));
     end
     if (expected >= 0 && cycle != expected)
       book.error(
