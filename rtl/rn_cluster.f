@@ -33,9 +33,23 @@ rtl/rn_std.sv
 rtl/rn_prf_array.sv
 rtl/rn_prf.sv
 rtl/rn_bypass.sv
+rtl/rn_scrub_queue.sv
 rtl/rn_replay.sv
 rtl/rn_recover.sv
 rtl/rn_flush.sv
+rtl/rn_fp_short.sv
+rtl/rn_fp_cvt.sv
+rtl/rn_fma_pkg.sv
+rtl/rn_fma_unpack.sv
+rtl/rn_fma_tree.sv
+rtl/rn_fma_sum.sv
+rtl/rn_fma_norm.sv
+rtl/rn_fma_round.sv
+rtl/rn_fma.sv
+rtl/rn_fpu_pkg.sv
+rtl/rn_fpu_issue.sv
+rtl/rn_fpu_exec.sv
+rtl/rn_fpu.sv
 rtl/rn_cluster.sv
 rtl/rn_fdiv_core.sv
 rtl/rn_fdiv.sv
