@@ -24,3 +24,4 @@ rtl/chk/rn_fma_chk.sv
 rtl/chk/rn_fpu_chk.sv
 rtl/chk/rn_fpu_issue_chk.sv
 rtl/chk/rn_fpu_exec_chk.sv
+rtl/chk/rn_fdiv_chk.sv
