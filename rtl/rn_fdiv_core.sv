@@ -47,7 +47,9 @@ module rn_fdiv_core
     logic infinity;
     logic nan;
     logic snan;
-    exp_t exp;
+    logic [10:0] exp_field;
+    logic exp_zero;
+    logic [LeadW-1:0] lead;  // normalizing shift of a subnormal
     logic [MantW-1:0] mant;
   } operand_t;
 
@@ -64,47 +66,63 @@ module rn_fdiv_core
   } candidate_t;
 
   // UNPACK
-  function automatic logic [LeadW-1:0] leading_zeros(logic [FracW-1:0] frac);
+  // Each stage shifts by its power of two when the top bits of that width
+  // are zero, so the count and the normalized fraction come out together.
+  function automatic logic [FracW+LeadW-1:0] normalize(logic [FracW-1:0] frac);
+    logic [63:0] value;
     logic [LeadW-1:0] count;
-    count = LeadW'(FracW);
-    for (int bit_idx = 0; bit_idx < FracW; bit_idx++) begin
-      if (frac[bit_idx]) count = LeadW'(FracW - 1 - bit_idx);
-    end
-    return count;
+    value = {frac, 12'd0};
+    count[5] = value[63:32] == '0;
+    if (count[5]) value = value << 32;
+    count[4] = value[63:48] == '0;
+    if (count[4]) value = value << 16;
+    count[3] = value[63:56] == '0;
+    if (count[3]) value = value << 8;
+    count[2] = value[63:60] == '0;
+    if (count[2]) value = value << 4;
+    count[1] = value[63:62] == '0;
+    if (count[1]) value = value << 2;
+    count[0] = !value[63];
+    if (count[0]) value = value << 1;
+    return {count, value[63-:FracW]};
   endfunction
 
+  // A single that is not properly boxed only changes the class bits, so the
+  // box test stays off the significand path.
   function automatic operand_t unpack(xdata_t word, logic is_double);
     operand_t             result;
-    logic     [     31:0] single;
-    logic     [     10:0] exp_field;
+    logic                 unboxed;
     logic     [FracW-1:0] frac;
     logic                 exp_ones;
-    logic                 exp_zero;
-    logic     [LeadW-1:0] lead;
     logic     [FracW-1:0] frac_norm;
-    single = unbox_s(word);
+    unboxed = !is_double && (word[63:32] != 32'hffff_ffff);
     if (is_double) begin
-      result.sign = word[63];
-      exp_field   = word[62:52];
-      frac        = word[FracW-1:0];
-      exp_ones    = &word[62:52];
+      result.sign      = word[63];
+      result.exp_field = word[62:52];
+      frac             = word[FracW-1:0];
+      exp_ones         = &word[62:52];
     end else begin
-      result.sign = single[31];
-      exp_field   = {3'b000, single[30:23]};
-      frac        = {single[22:0], {SingleShift{1'b0}}};
-      exp_ones    = &single[30:23];
+      result.sign      = word[31] && !unboxed;
+      result.exp_field = {3'b000, word[30:23]};
+      frac             = {word[22:0], {SingleShift{1'b0}}};
+      exp_ones         = &word[30:23];
     end
-    exp_zero = exp_field == '0;
-    lead = leading_zeros(frac);
-    frac_norm = frac << lead;
-    result.zero = exp_zero && (frac == '0);
-    result.infinity = exp_ones && (frac == '0);
-    result.nan = exp_ones && (frac != '0);
-    result.snan = exp_ones && (frac != '0) && !frac[FracW-1];
-    result.mant = exp_zero ? {frac_norm, 1'b0} : {1'b1, frac};
-    result.exp    = exp_zero ? -exp_t'(is_double ? D_BIAS : S_BIAS) - exp_t'(lead) :
-        exp_t'(exp_field) - exp_t'(is_double ? D_BIAS : S_BIAS);
+    result.exp_zero = result.exp_field == '0;
+    {result.lead, frac_norm} = normalize(frac);
+    result.zero = result.exp_zero && (frac == '0) && !unboxed;
+    result.infinity = exp_ones && (frac == '0) && !unboxed;
+    result.nan = (exp_ones && (frac != '0)) || unboxed;
+    result.snan = exp_ones && (frac != '0) && !frac[FracW-1] && !unboxed;
+    result.mant = result.exp_zero ? {frac_norm, 1'b0} : {1'b1, frac};
     return result;
+  endfunction
+
+  function automatic exp_t unbiased(logic [10:0] exp_field, logic exp_zero, logic [LeadW-1:0] lead,
+                                    logic is_double);
+    exp_t bias;
+    bias = exp_t'(is_double ? D_BIAS : S_BIAS);
+    if (exp_zero) return -bias - exp_t'(lead);
+    return exp_t'(exp_field) - bias;
   endfunction
 
   // DIGIT SELECTION
@@ -214,6 +232,8 @@ module rn_fdiv_core
   rem_t                        next_root;
   rem_t                        next_root_less;
 
+  exp_t                        exp_src1;
+  exp_t                        exp_src2;
   exp_t                        exp_result;
   exp_t                        exp_min;
   exp_t                        exp_max;
@@ -311,7 +331,7 @@ module rn_fdiv_core
   // scaled into [1/4, 1) and a root of one.
   assign prescale = src1_q.mant < src2_q.mant;
   assign dividend = prescale ? {src1_q.mant, 1'b0} : {1'b0, src1_q.mant};
-  assign exp_odd = src1_q.exp[0];
+  assign exp_odd = src1_q.exp_zero ? !src1_q.lead[0] : !src1_q.exp_field[0];
   assign radicand = exp_odd ? {src1_q.mant, 1'b0} : {1'b0, src1_q.mant};
   assign divisor = {3'b000, src2_q.mant, 2'b00};
 
@@ -446,7 +466,9 @@ module rn_fdiv_core
   assign exp_min = is_double ? exp_t'(1 - D_BIAS) : exp_t'(1 - S_BIAS);
   assign exp_max = is_double ? exp_t'(D_BIAS) : exp_t'(S_BIAS);
   assign exp_bias = is_double ? exp_t'(D_BIAS) : exp_t'(S_BIAS);
-  assign exp_result = is_sqrt ? (src1_q.exp >>> 1) : (src1_q.exp - src2_q.exp - exp_t'(prescale_q));
+  assign exp_src1 = unbiased(src1_q.exp_field, src1_q.exp_zero, src1_q.lead, is_double);
+  assign exp_src2 = unbiased(src2_q.exp_field, src2_q.exp_zero, src2_q.lead, is_double);
+  assign exp_result = is_sqrt ? (exp_src1 >>> 1) : (exp_src1 - exp_src2 - exp_t'(prescale_q));
   assign result_normal = exp_result >= exp_min;
   assign exp_shift = exp_min - exp_result;
 
