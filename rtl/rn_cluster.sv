@@ -91,6 +91,8 @@ module rn_cluster
   part_idx_t          [2*DISPATCH_WIDTH-1:0]                     rgs_dsp_ds1_part;
   preg_t              [2*DISPATCH_WIDTH-1:0]                     dsp_rgs_ds2_tag;
   reg_state_t         [2*DISPATCH_WIDTH-1:0]                     rgs_dsp_ds2_state;
+  preg_t              [                 1:0]                     dsp_rgs_ds2_src3_tag;
+  reg_state_t         [                 1:0]                     rgs_dsp_ds2_src3_state;
 
   sel_t               [       NUM_PARTS-1:0]                     prt_port_sel;
   bus_t               [       NUM_PARTS-1:0]                     prt_bus_launch;
@@ -179,45 +181,49 @@ module rn_cluster
 
   // DISPATCH
   rn_dispatch u_dispatch (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .ren_dsp_valid       (ren_dsp_valid),
-      .ren_dsp_group       (ren_dsp_group),
-      .dsp_ren_ready       (dsp_ren_ready),
-      .prf_dsp_init_done   (prf_dsp_init_done),
-      .rob_all_flush       (fls_all_flush[FLUSH_DSP]),
-      .rcv_all_kill_mask   (rcv_all_kill_mask),
-      .rcv_all_clear_mask  (rcv_all_clear_mask),
-      .rpl_all_cancel      (rpl_all_cancel),
-      .rpl_all_confirm     (rpl_all_confirm),
-      .wkup_bus            (wkup_bus[BUS_COPY_DSP]),
-      .prt_dsp_valid_vec   (prt_dsp_valid_vec),
-      .prt_dsp_free_count  (prt_dsp_free_count),
-      .prt_dsp_thread_count(prt_dsp_thread_count),
-      .rcv_dsp_reserve     (rcv_dsp_reserve),
-      .dsp_rgs_ds1_tag     (dsp_rgs_ds1_tag),
-      .rgs_dsp_ds1_part    (rgs_dsp_ds1_part),
-      .dsp_rgs_ds2_tag     (dsp_rgs_ds2_tag),
-      .rgs_dsp_ds2_state   (rgs_dsp_ds2_state),
-      .dsp_rgs_alloc       (dsp_rgs_alloc),
-      .dsp_prt_write       (dsp_prt_write),
-      .dsp_pld_write       (dsp_pld_write)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ren_dsp_valid         (ren_dsp_valid),
+      .ren_dsp_group         (ren_dsp_group),
+      .dsp_ren_ready         (dsp_ren_ready),
+      .prf_dsp_init_done     (prf_dsp_init_done),
+      .rob_all_flush         (fls_all_flush[FLUSH_DSP]),
+      .rcv_all_kill_mask     (rcv_all_kill_mask),
+      .rcv_all_clear_mask    (rcv_all_clear_mask),
+      .rpl_all_cancel        (rpl_all_cancel),
+      .rpl_all_confirm       (rpl_all_confirm),
+      .wkup_bus              (wkup_bus[BUS_COPY_DSP]),
+      .prt_dsp_valid_vec     (prt_dsp_valid_vec),
+      .prt_dsp_free_count    (prt_dsp_free_count),
+      .prt_dsp_thread_count  (prt_dsp_thread_count),
+      .rcv_dsp_reserve       (rcv_dsp_reserve),
+      .dsp_rgs_ds1_tag       (dsp_rgs_ds1_tag),
+      .rgs_dsp_ds1_part      (rgs_dsp_ds1_part),
+      .dsp_rgs_ds2_tag       (dsp_rgs_ds2_tag),
+      .rgs_dsp_ds2_state     (rgs_dsp_ds2_state),
+      .dsp_rgs_ds2_src3_tag  (dsp_rgs_ds2_src3_tag),
+      .rgs_dsp_ds2_src3_state(rgs_dsp_ds2_src3_state),
+      .dsp_rgs_alloc         (dsp_rgs_alloc),
+      .dsp_prt_write         (dsp_prt_write),
+      .dsp_pld_write         (dsp_pld_write)
   );
 
   rn_regstat #(
       .NUM_COPIES(NUM_REG_FLUSH + 1)
   ) u_regstat (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .rob_all_flush    ({fls_reg_flush, fls_all_flush[FLUSH_RGS]}),
-      .rpl_all_cancel   (rpl_all_cancel),
-      .rpl_all_confirm  (rpl_all_confirm),
-      .wkup_bus         (wkup_bus[BUS_COPY_RGS]),
-      .dsp_rgs_alloc    (dsp_rgs_alloc),
-      .dsp_rgs_ds1_tag  (dsp_rgs_ds1_tag),
-      .rgs_dsp_ds1_part (rgs_dsp_ds1_part),
-      .dsp_rgs_ds2_tag  (dsp_rgs_ds2_tag),
-      .rgs_dsp_ds2_state(rgs_dsp_ds2_state)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .rob_all_flush         ({fls_reg_flush, fls_all_flush[FLUSH_RGS]}),
+      .rpl_all_cancel        (rpl_all_cancel),
+      .rpl_all_confirm       (rpl_all_confirm),
+      .wkup_bus              (wkup_bus[BUS_COPY_RGS]),
+      .dsp_rgs_alloc         (dsp_rgs_alloc),
+      .dsp_rgs_ds1_tag       (dsp_rgs_ds1_tag),
+      .rgs_dsp_ds1_part      (rgs_dsp_ds1_part),
+      .dsp_rgs_ds2_tag       (dsp_rgs_ds2_tag),
+      .rgs_dsp_ds2_state     (rgs_dsp_ds2_state),
+      .dsp_rgs_ds2_src3_tag  (dsp_rgs_ds2_src3_tag),
+      .rgs_dsp_ds2_src3_state(rgs_dsp_ds2_src3_state)
   );
 
   // PARTITIONS AND PAYLOADS
@@ -226,30 +232,32 @@ module rn_cluster
         .PART_ID         (p),
         .PART_CLASS      (part_class(p)),
         .NUM_ENTRIES     (part_entries(p)),
+        .NUM_SRC         (part_sources(p)),
         .NUM_FLUSH_GROUPS(part_flush_groups(p))
     ) u_part (
-        .clk                 (clk),
-        .rst_n               (rst_n),
-        .rob_all_flush       (fls_all_flush[FLUSH_PART+p]),
-        .rob_ent_flush       (fls_ent_flush[part_flush_base(p)+:part_flush_groups(p)]),
-        .rcv_all_kill_mask   (rcv_all_kill_mask),
-        .rcv_all_clear_mask  (rcv_all_clear_mask),
-        .rpl_all_cancel      (rpl_all_cancel),
-        .rpl_all_confirm     (rpl_all_confirm),
-        .rpl_prt_epoch       (rpl_prt_epoch),
-        .wkup_bus            (wkup_bus[p]),
-        .dsp_prt_write       (dsp_prt_write[p]),
-        .port_prt_open       (port_prt_open[p]),
-        .port_prt_release    (port_prt_release[p]),
-        .port_prt_revert     (port_prt_revert[p]),
-        .port_prt_hold       (port_prt_hold[p]),
-        .prf_prt_scrub_notice(prf_all_scrub_notice[0]),
-        .prt_port_sel        (prt_port_sel[p]),
-        .prt_bus_launch      (prt_bus_launch[p]),
-        .prt_bus_launch_copy (prt_bus_launch_copy[p]),
-        .prt_dsp_valid_vec   (prt_dsp_valid_vec[p]),
-        .prt_dsp_free_count  (prt_dsp_free_count[p]),
-        .prt_dsp_thread_count(prt_dsp_thread_count[p])
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .rob_all_flush          (fls_all_flush[FLUSH_PART+p]),
+        .rob_ent_flush          (fls_ent_flush[part_flush_base(p)+:part_flush_groups(p)]),
+        .rcv_all_kill_mask      (rcv_all_kill_mask),
+        .rcv_all_clear_mask     (rcv_all_clear_mask),
+        .rpl_all_cancel         (rpl_all_cancel),
+        .rpl_all_confirm        (rpl_all_confirm),
+        .rpl_prt_epoch          (rpl_prt_epoch),
+        .wkup_bus               (wkup_bus[p]),
+        .dsp_prt_write          (dsp_prt_write[p]),
+        .port_prt_open          (port_prt_open[p]),
+        .port_prt_release       (port_prt_release[p]),
+        .port_prt_revert        (port_prt_revert[p]),
+        .port_prt_hold          (port_prt_hold[p]),
+        .prf_prt_scrub_notice   (prf_all_scrub_notice[0]),
+        .prf_prt_fp_scrub_notice((p == PART_FP || p == PART_STD) ? fprf_all_scrub_notice[0] : '0),
+        .prt_port_sel           (prt_port_sel[p]),
+        .prt_bus_launch         (prt_bus_launch[p]),
+        .prt_bus_launch_copy    (prt_bus_launch_copy[p]),
+        .prt_dsp_valid_vec      (prt_dsp_valid_vec[p]),
+        .prt_dsp_free_count     (prt_dsp_free_count[p]),
+        .prt_dsp_thread_count   (prt_dsp_thread_count[p])
     );
 
     rn_payload #(
