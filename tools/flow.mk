@@ -174,5 +174,5 @@ COV_ANNOTATE = $(COVERAGE_MERGE) --annotate {dir} --annotate-all --annotate-min 
 # Each task of a proof runs in its own folder under the build folder, and only a
 # PASS status line counts.
 PROVER       := sby
-FORMAL_PROOFS := sched_part.alu sched_part.mdu sched_part.agu sched_part.alu_smt sched_part.mdu_smt sched_part.agu_smt
+FORMAL_PROOFS := sched_part.alu sched_part.mdu sched_part.agu sched_part.alu_smt sched_part.mdu_smt sched_part.agu_smt sched_part.fp sched_part.fp_smt
 FORMAL_RUN    = cd formal/$(1) && $(PROVER) -f $(1).sby -d $(CURDIR)/$(OUT)/formal/$(1).$(2) $(2)
