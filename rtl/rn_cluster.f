@@ -46,10 +46,10 @@ rtl/rn_fma_sum.sv
 rtl/rn_fma_norm.sv
 rtl/rn_fma_round.sv
 rtl/rn_fma.sv
+rtl/rn_fdiv_core.sv
+rtl/rn_fdiv.sv
 rtl/rn_fpu_pkg.sv
 rtl/rn_fpu_issue.sv
 rtl/rn_fpu_exec.sv
 rtl/rn_fpu.sv
 rtl/rn_cluster.sv
-rtl/rn_fdiv_core.sv
-rtl/rn_fdiv.sv
