@@ -181,6 +181,8 @@ module rn_fdiv_core
   logic                        is_sqrt;
   logic                        is_double;
   logic                        prescale;
+  logic        [    MantW-1:0] unused_compare_sum;
+  logic                        dividend_not_below;
   logic                        exp_odd;
   logic        [      MantW:0] dividend;
   logic        [      MantW:0] radicand;
@@ -250,14 +252,19 @@ module rn_fdiv_core
 
   rem_t                        remainder;
   logic                        unused_remainder_carry;
+  rem_t                        remainder_zero_test;
   logic                        remainder_neg;
   logic                        remainder_nonzero;
   candidate_t                  cand_root;
   candidate_t                  cand_less;
-  candidate_t                  cand;
-  logic                        cand_sticky;
-  logic                        cand_up;
-  logic                        cand_full_up;
+  logic                        root_sticky;
+  logic                        root_up;
+  logic                        less_up;
+  logic                        root_full_up;
+  logic                        less_full_up;
+  logic        [    WordW-1:0] word_root;
+  logic        [          1:0] unused_less_sticky;  // the lesser candidate is always inexact
+  logic        [    WordW-1:0] word_less;
   logic                        inexact;
   logic                        tiny;
   logic        [    WordW-1:0] word;
@@ -329,11 +336,23 @@ module rn_fdiv_core
   // quotient lies in [1, 2) and the recurrence starts from (x - d) / 2 in
   // carry-save form. The square root starts from x - 1 with the radicand
   // scaled into [1/4, 1) and a root of one.
-  assign prescale = src1_q.mant < src2_q.mant;
+  // The compare is the carry out of a prefix adder, because synthesis built
+  // the plain compare as a ripple chain.
+  rn_adder #(
+      .WIDTH(MantW)
+  ) u_compare (
+      .a        (src1_q.mant),
+      .b        (~src2_q.mant),
+      .carry_in (1'b1),
+      .sum      (unused_compare_sum),
+      .carry_out(dividend_not_below)
+  );
+
+  assign prescale = !dividend_not_below;
   assign dividend = prescale ? {src1_q.mant, 1'b0} : {1'b0, src1_q.mant};
-  assign exp_odd = src1_q.exp_zero ? !src1_q.lead[0] : !src1_q.exp_field[0];
+  assign exp_odd  = src1_q.exp_zero ? !src1_q.lead[0] : !src1_q.exp_field[0];
   assign radicand = exp_odd ? {src1_q.mant, 1'b0} : {1'b0, src1_q.mant};
-  assign divisor = {3'b000, src2_q.mant, 2'b00};
+  assign divisor  = {3'b000, src2_q.mant, 2'b00};
 
   always_comb begin
     if (is_sqrt) begin
@@ -505,8 +524,23 @@ module rn_fdiv_core
       .carry_out(unused_remainder_carry)
   );
 
-  assign remainder_neg     = remainder[RemW-1];
-  assign remainder_nonzero = remainder != '0;
+  // The zero test needs no carry chain: a carry-save pair sums to zero
+  // exactly when each bit of its XOR equals the OR of the pair one bit below.
+  assign remainder_neg = remainder[RemW-1];
+  assign remainder_zero_test = sum_q ^ carry_q ^ {sum_q[RemW-2:0] | carry_q[RemW-2:0], 1'b0};
+  assign remainder_nonzero = remainder_zero_test != '0;
+
+  // Bit i of the increment flips when every bit below it is set. The AND
+  // prefix is built in log2 levels, because synthesis made a ripple chain of
+  // the plain increment.
+  function automatic logic [WordW-1:0] increment(logic [WordW-1:0] value);
+    logic [WordW-1:0] lower_ones;
+    lower_ones = value;
+    for (int span = 1; span < WordW; span = span * 2) begin
+      lower_ones = lower_ones & ((lower_ones << span) | ((WordW'(1) << span) - WordW'(1)));
+    end
+    return value ^ {lower_ones[WordW-2:0], 1'b1};
+  endfunction
 
   function automatic candidate_t form_candidate(logic [RootW-1:0] root, logic is_sqrt_op,
                                                 logic is_double_op, logic [RoundPosW-1:0] pos,
@@ -515,7 +549,6 @@ module rn_fdiv_core
     logic       [RootW-1:0] mant;
     logic       [RootW-1:0] low_mask;
     logic       [FracW-1:0] shifted;
-    logic       [WordW-1:0] word_up;
     mant = is_sqrt_op ? root : {1'b1, root[RootW-2:0]};
     low_mask = ~({RootW{1'b1}} << pos);
     shifted = FracW'(mant >> ({1'b0, pos} + 7'd1));
@@ -535,8 +568,7 @@ module rn_fdiv_core
       result.full_round  = mant[RoundBaseS];
       result.full_sticky = mant[RoundBaseS-1:0] != '0;
     end
-    word_up = result.word + WordW'(1);
-    result.word_up = word_up;
+    result.word_up = increment(result.word);
     return result;
   endfunction
 
@@ -548,17 +580,29 @@ module rn_fdiv_core
   );
 
   // Below zero the true remainder is positive after the correction, so the
-  // lesser candidate is always inexact.
-  assign cand = remainder_neg ? cand_less : cand_root;
-  assign cand_sticky = cand.low_sticky || remainder_nonzero;
-  assign cand_up = round_up(op_q.rm, sign_q, cand.lsb, cand.round_bit, cand_sticky);
-  assign cand_full_up = cand.all_ones && round_up(
-      op_q.rm, sign_q, cand.full_lsb, cand.full_round, cand.full_sticky || remainder_nonzero
+  // lesser candidate is always inexact. Both are rounded in full and the sign
+  // of the remainder, the slowest input, only picks one at the end.
+  assign root_sticky = cand_root.low_sticky || remainder_nonzero;
+  assign root_up = round_up(op_q.rm, sign_q, cand_root.lsb, cand_root.round_bit, root_sticky);
+  assign less_up = round_up(op_q.rm, sign_q, cand_less.lsb, cand_less.round_bit, 1'b1);
+  assign root_full_up = cand_root.all_ones && round_up(
+      op_q.rm,
+      sign_q,
+      cand_root.full_lsb,
+      cand_root.full_round,
+      cand_root.full_sticky || remainder_nonzero
+  );
+  assign less_full_up = cand_less.all_ones && round_up(
+      op_q.rm, sign_q, cand_less.full_lsb, cand_less.full_round, 1'b1
   );
 
-  assign inexact = cand.round_bit || cand_sticky;
-  assign tiny = tiny_deep_q || (tiny_edge_q && !cand_full_up);
-  assign word = cand_up ? cand.word_up : cand.word;
+  assign unused_less_sticky = {cand_less.low_sticky, cand_less.full_sticky};
+
+  assign word_root = root_up ? cand_root.word_up : cand_root.word;
+  assign word_less = less_up ? cand_less.word_up : cand_less.word;
+  assign word = remainder_neg ? word_less : word_root;
+  assign inexact = remainder_neg || cand_root.round_bit || root_sticky;
+  assign tiny = tiny_deep_q || (tiny_edge_q && !(remainder_neg ? less_full_up : root_full_up));
   assign overflow_round = is_double ? (&word[62:52]) : (&word[30:23]);
 
   always_comb begin
