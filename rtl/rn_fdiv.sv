@@ -87,11 +87,13 @@ module rn_fdiv
   logic                        launch_near;
 
   // KILL AND FLUSH
-  assign dead = thread_flushed(
+  // Only a held op can die, which keeps the output known out of reset while
+  // the record flops are not.
+  assign dead = (state_q != FDIV_IDLE) && (thread_flushed(
       rob_all_flush, info_q.thread
   ) || br_killed(
       br_mask_q, rcv_all_kill_mask
-  );
+  ));
 
   // STATE
   always_comb begin
