@@ -154,6 +154,7 @@ module rn_fdiv_chk
         fdiv_fpu_busy,
         fdiv_fpu_launch,
         fdiv_fpu_last,
+        fdiv_fpu_dead,
         fdiv_wbs_claim.valid,
         fdiv_fpu_slot_free.valid
       }
