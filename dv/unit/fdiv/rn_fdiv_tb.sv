@@ -269,16 +269,17 @@ module rn_fdiv_tb;
     int select_cycle = divide.start_cycle - SelectToEx1;
     int span = divide.slot - select_cycle;
     int limit = (divide.op.fmt == FMT_D) ? DivLimitD : DivLimitS;
+    br_mask_t mask = divide.br_mask & ~rcv_all_clear_mask;  // clears of the last cycle included
     if (div_result.data !== divide.data || div_result.flags !== divide.flags)
       fail($sformatf("@fdiv: %s a %h b %h mcheck %0b: expected %h flags %b, seen %h flags %b",
                      op_text(divide.op), divide.a, divide.b, divide.mcheck, divide.data, divide.flags,
                      div_result.data, div_result.flags));
     if (out_dest_tag !== divide.dest_tag || out_rob_idx !== divide.rob_idx || out_idx !== divide.idx ||
-        out_part !== divide.part || out_thread !== divide.thread || out_br_mask !== divide.br_mask ||
+        out_part !== divide.part || out_thread !== divide.thread || out_br_mask !== mask ||
         out_mcheck !== divide.mcheck)
       fail($sformatf("@fdiv: %s record: expected tag %h rob %h idx %h part %0b thread %0b mask %h mcheck %0b, seen %h %h %h %0b %0b %h %0b",
                      op_text(divide.op), divide.dest_tag, divide.rob_idx, divide.idx, divide.part,
-                     divide.thread, divide.br_mask, divide.mcheck, out_dest_tag, out_rob_idx, out_idx,
+                     divide.thread, mask, divide.mcheck, out_dest_tag, out_rob_idx, out_idx,
                      out_part, out_thread, out_br_mask, out_mcheck));
     if (span < DivEarliest)
       fail($sformatf("@fdiv: %s a %h b %h: R1 %0d cycles after select, below %0d", op_text(divide.op),
