@@ -126,6 +126,7 @@ class rn_test_corr_base extends rn_test_ecc_base;
     if (uop.is_std()) return uop.std_cycle - 2;
     if (!uop.completed) return -1;
     if (uop.op_class == CLASS_MDU && uop_is_mul(uop.fields.uop)) return uop.complete_cycle - 6;
+    if (uop.is_fp()) return uop.complete_cycle - FP_SLOT_OFS;
     return uop.complete_cycle - 3;
   endfunction
 
@@ -310,6 +311,7 @@ class rn_test_ecc_all_ports extends rn_test_corr_base;
     rn_instr gate;
     rn_instr load;
     rn_instr data_store;
+    rn_instr move;
     consumers.delete();
     wait_idle();
     group_end();
@@ -329,6 +331,9 @@ class rn_test_ecc_all_ports extends rn_test_corr_base;
     consumers.push_back(load);
     data_store = store(UOP_SD, 12, 13, offset + 32'd8);
     consumers.push_back(data_store);
+    move = op(UOP_FMV_F_X, 1, 16);
+    move.fmt = FMT_D;
+    consumers.push_back(move);
     add_item(pair, flipped, op(UOP_ADD, 19, 25, 29), DELAY_BOUND);
     group_end();
     foreach (consumers[i]) add_item(pair, flipped, consumers[i], DELAY_BOUND);
@@ -340,6 +345,7 @@ class rn_test_ecc_all_ports extends rn_test_corr_base;
     void'(flip_on(load, 1, single_mask()));
     void'(flip_on(data_store, 1, single_mask()));
     void'(flip_on(data_store, 1, single_mask(), 0, 1));
+    void'(flip_on(move, 1, single_mask()));
   endfunction
 
   // In the clean run every consumer must have been selected in one cycle
@@ -348,9 +354,12 @@ class rn_test_ecc_all_ports extends rn_test_corr_base;
     rn_uop load = uop_of(consumers[NUM_ALU+1]);
     rn_uop address = uop_of(consumers[NUM_ALU+2]);
     rn_uop data = uop_of(consumers[NUM_ALU+2], 1);
+    rn_uop move = uop_of(consumers[NUM_ALU+3]);
     bit channels[int];
     int select;
-    if (alu == null || !alu.completed || load == null || address == null || data == null) return 0;
+    if (alu == null || !alu.completed || load == null || address == null || data == null
+        || move == null)
+      return 0;
     select = alu.complete_cycle - 3;
     for (int k = 0; k < NUM_ALU; k++) begin
       rn_uop uop = uop_of(consumers[k]);
@@ -359,7 +368,8 @@ class rn_test_ecc_all_ports extends rn_test_corr_base;
     end
     return channels.num() == NUM_ALU && select_cycle(uop_of(consumers[NUM_ALU])) == select
         && select_cycle(load) == select && select_cycle(address) == select
-        && select_cycle(data) == select && load.lsu_port != address.lsu_port;
+        && select_cycle(data) == select && select_cycle(move) == select
+        && load.lsu_port != address.lsu_port;
   endfunction
 
   virtual task body();
@@ -368,7 +378,7 @@ class rn_test_ecc_all_ports extends rn_test_corr_base;
       rn_instr clean_consumers[$];
       rn_instr dirty_consumers[$];
       logic [IMM_W-1:0] offset = 32'(16 * $urandom_range(255));
-      load_values(1, 15);
+      load_values(1, 16);
       port_round(1'b0, pair, offset, clean_consumers);
       port_round(1'b1, pair, offset, dirty_consumers);
       settle();
