@@ -37,6 +37,17 @@ rtl/rn_scrub_queue.sv
 rtl/rn_replay.sv
 rtl/rn_recover.sv
 rtl/rn_flush.sv
-rtl/rn_cluster.sv
 rtl/rn_fp_short.sv
 rtl/rn_fp_cvt.sv
+rtl/rn_fma_pkg.sv
+rtl/rn_fma_unpack.sv
+rtl/rn_fma_tree.sv
+rtl/rn_fma_sum.sv
+rtl/rn_fma_norm.sv
+rtl/rn_fma_round.sv
+rtl/rn_fma.sv
+rtl/rn_fpu_pkg.sv
+rtl/rn_fpu_issue.sv
+rtl/rn_fpu_exec.sv
+rtl/rn_fpu.sv
+rtl/rn_cluster.sv

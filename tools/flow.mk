@@ -52,13 +52,14 @@ SIM_UNIT_ROW = $(SIM_OPTIONS) -f {unit_list} tools/rn_start_state.sv \
 # command line gives each row its own. --redraw-fast keeps the fast forms,
 # without which a redrawing design runs about three times slower.
 SIM_TOP_START  = --two-state=random --two-state-module $(TOP) --redraw-fast +START_SEED={seed}
-SIM_UNIT_START = --two-state=random --two-state-module rn_{unit} --redraw-fast +START_SEED={seed}
+SIM_UNIT_START = --two-state=random --two-state-module={dut} --redraw-fast +START_SEED={seed}
 
 # Compile without running, to tell a build error from a failing test. The
 # design module is elaborated as a second top because a start-state module
-# that matches nothing is ignored without a word.
+# that matches nothing is ignored without a word. A unit's {dut} word stands
+# once for each design module of its bench.
 SIM_TOP_BUILD  = $(SIMULATE) --lint-only -f rtl/build_{build}.f -f rtl/rn_checkers.f -f dv/tb.f --top rn_tb --top $(TOP)
-SIM_UNIT_BUILD = $(SIMULATE) --lint-only -f {unit_list} --top rn_{unit}_tb --top rn_{unit}
+SIM_UNIT_BUILD = $(SIMULATE) --lint-only -f {unit_list} --top rn_{unit}_tb --top={dut}
 
 # SYNTHESIS
 # Slow-corner RVT cells of the ASAP7 platform of OpenROAD-flow-scripts, whose
@@ -72,10 +73,15 @@ SYNTH_LIBS = $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib
 SYNTH_RUN = test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }; \
             $(SYNTHESIS) tools/synth.tcl $(TOP) rtl/build_$(1).f syn/constraints.sdc $(2) $(JOBS) $(SYNTH_LIBS)
 
+# One unit alone, as its own top, under its own constraints in syn/UNIT.sdc.
+SYNTH_UNIT_RUN = test -n "$(FLOW_HOME)" || { echo "error: FLOW_HOME is not set" >&2; exit 1; }; \
+                 $(SYNTHESIS) tools/synth.tcl $(1) rtl/build_$(2).f syn/$(1).sdc $(3) $(JOBS) $(SYNTH_LIBS)
+
 # The run must leave its netlist, every report section and all three figures.
+# A unit run names its top as the second argument.
 SYNTH_SECTIONS := SUMMARY "WORST SLACK BY UNIT" "WORST PATHS" "WORST PATHS BY UNIT" "CELL USAGE"
 
-SYNTH_CHECK = test -s $(1)/$(TOP).v || { echo "synth: no netlist in $(1)" >&2; exit 1; }; \
+SYNTH_CHECK = test -s $(1)/$(or $(2),$(TOP)).v || { echo "synth: no netlist in $(1)" >&2; exit 1; }; \
               for section in $(SYNTH_SECTIONS); do \
                 grep -qx "$$section" $(1)/report.txt || { echo "synth: no $$section in $(1)/report.txt" >&2; exit 1; }; \
               done; \
