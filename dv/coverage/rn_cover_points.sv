@@ -6,7 +6,7 @@ module rn_cover_points
     input logic rst_n,
 
     input thread_vec_t                         rob_cls_flush,
-    input bus_t        [  NUM_BUS-1:0]         wkup_bus,
+    input bus_t        [NUM_BUS_COPIES-1:0][NUM_BUS-1:0] wkup_bus,
     input shadow_t                             rpl_all_cancel,
     input wb_t         [   NUM_WR-1:0]         wb_r1,
     input err_event_t  [NUM_PARTS-1:0]         port_all_err,
@@ -41,7 +41,7 @@ module rn_cover_points
   err_event_t  [NUM_PARTS-1:0] port_error;
   ld_resolve_t [        1:0] load_resolve;
 
-  assign bus          = wkup_bus;
+  assign bus          = wkup_bus[0];  // every copy carries the same buses
   assign cancel       = rpl_all_cancel;
   assign flush        = |rob_cls_flush;
   assign write_port   = wb_r1;
