@@ -101,9 +101,9 @@ class rn_test_fp extends rn_test_ecc_base;
   endfunction
 
   // First execute cycle of the issue that completed, seen from the port:
-  // a pipelined FP op completes FP_EX_STAGES + 1 cycles after it
+  // a pipelined FP op completes in R1, FP_EX_STAGES cycles after it
   static function int execute_of(rn_uop uop);
-    return uop.complete_cycle - FP_EX_STAGES - 1;
+    return uop.complete_cycle - FP_EX_STAGES;
   endfunction
 
   // Broadcast cycle of a producer, from its port events
@@ -468,8 +468,9 @@ class rn_test_fp_load_miss_chain extends rn_test_fp;
       first  = uop_of(entry.first);
       second = uop_of(entry.second);
 
-      // The fill data is at the port in Y + 2 and in R1 in Y + 3
-      expected = fill_at + 3 + FP_EX_STAGES + 1;
+      // The fill data is at the port in Y + 2 and in R1 in Y + 3, where the
+      // FMA executes
+      expected = fill_at + 3 + FP_EX_STAGES;
       if (first.dispatch_cycle + 3 + FP_SLOT_OFS > expected)
         expected = first.dispatch_cycle + 3 + FP_SLOT_OFS;
       else if (execute_of(first) - (fill_at + 2) > worst) worst = execute_of(first) - (fill_at + 2);
@@ -854,6 +855,7 @@ class rn_test_fp_kill_flush extends rn_test_fp;
     for (int i = 0; i < 2; i++) entry.victims.push_back(shadow(fma(FMT_D, 12 + i, 1, 2, 3)));
     entry.victims.push_back(shadow(fp(UOP_FLT, FMT_D, 8, 1, 2)));
     group_end();
+    wait_branches();
     entry.after = fma(FMT_D, 14, 1, 2, 3);
     group_end();
     wait_idle();
