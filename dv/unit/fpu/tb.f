@@ -1,0 +1,2 @@
++define+RN_CFG_DEFAULT
+-f dv/unit/fpu/files.f

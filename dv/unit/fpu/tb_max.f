@@ -1,0 +1,2 @@
++define+RN_CFG_MAX
+-f dv/unit/fpu/files.f

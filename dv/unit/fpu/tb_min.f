@@ -1,0 +1,2 @@
++define+RN_CFG_MIN
+-f dv/unit/fpu/files.f
