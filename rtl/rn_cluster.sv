@@ -133,12 +133,15 @@ module rn_cluster
   scrub_done_t                                                   fprf_all_scrub_done;
   scrub_notice_pair_t                                            fprf_all_scrub_notice;
 
-  // MDU AND WRITE SLOTS
+  // MDU, FP PORT AND WRITE SLOTS
   bus_t               [  NUM_BUS_COPIES-1:1]                     mdu_all_bus_copy;
   logic               [       WBS_SLOTS-1:0]                     wbs_mdu_slot_busy;
   logic               [       WBS_SLOTS-1:0]                     mdu_wbs_slot_free;
   slot_claim_t                                                   mdu_wbs_div_claim;
-  logic               [       WBS_SLOTS-1:0]                     wbs_fpu_slot_busy_unused;
+  bus_t               [  NUM_BUS_COPIES-1:1]                     fpu_all_bus_copy;
+  logic               [       WBS_SLOTS-1:0]                     wbs_fpu_slot_busy;
+  logic               [       WBS_SLOTS-1:0]                     fpu_wbs_slot_free;
+  slot_claim_t                                                   fpu_wbs_div_claim;
   logic               [                 1:0]                     wbs_agu_fill_open;
 
   // LOADS
@@ -409,10 +412,10 @@ module rn_cluster
       .mdu_wbs_div_claim(mdu_wbs_div_claim),
       .mdu_wbs_slot_free(mdu_wbs_slot_free),
       .wbs_mdu_slot_busy(wbs_mdu_slot_busy),
-      .prt_wbs_fpu_sel  ('0),
-      .fpu_wbs_div_claim('0),
-      .fpu_wbs_slot_free('0),
-      .wbs_fpu_slot_busy(wbs_fpu_slot_busy_unused),
+      .prt_wbs_fpu_sel  (prt_port_sel[PART_FP]),
+      .fpu_wbs_div_claim(fpu_wbs_div_claim),
+      .fpu_wbs_slot_free(fpu_wbs_slot_free),
+      .wbs_fpu_slot_busy(wbs_fpu_slot_busy),
       .prt_wbs_agu_sel  (prt_port_sel[PART_AGU1:PART_AGU0]),
       .wbs_agu_fill_open(wbs_agu_fill_open)
   );
@@ -511,21 +514,49 @@ module rn_cluster
       .std_all_err          (port_all_err[PART_STD])
   );
 
-  // FP PORT (held idle until the FP port lands)
-  assign port_pld_rd_idx[PART_FP] = '0;
-  assign port_prf_rd_req[RD_FPU] = '0;
-  assign port_fprf_rd_req[FRD_FPU+MAX_SRC-1:FRD_FPU] = '0;
-  assign wb_ex[BUS_FPU] = '0;
-  assign wb_r1[BUS_FPU] = '0;
-  assign wb_r2[BUS_FPU] = '0;
-  assign int_rob_cmp[CMP_FPU] = '0;
-  assign port_prt_open[PART_FP] = '0;
-  assign port_prt_release[PART_FP] = '0;
-  assign port_prt_revert[PART_FP] = '0;
-  assign port_prt_hold[PART_FP] = '0;
-  assign port_all_err[PART_FP] = '0;
-  for (genvar c = 0; c < NUM_BUS_COPIES; c++) begin : g_fpu_bus_copy
-    assign wkup_bus[c][BUS_FPU] = '0;
+  // FP PORT
+  rn_fpu u_fpu (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .rob_all_flush        (fls_all_flush[FLUSH_PORT+PART_FP]),
+      .rcv_all_kill_mask    (rcv_all_kill_mask),
+      .rcv_all_clear_mask   (rcv_all_clear_mask),
+      .rpl_all_cancel       (rpl_all_cancel),
+      .rpl_all_confirm      (rpl_all_confirm),
+      .prt_fpu_sel          (prt_port_sel[PART_FP]),
+      .fpu_pld_rd_idx       (port_pld_rd_idx[PART_FP]),
+      .pld_fpu_rd_data      (pld_port_rd_data[PART_FP]),
+      .pld_fpu_rd_perr      (pld_port_rd_perr[PART_FP]),
+      .fpu_prf_rd_req       (port_prf_rd_req[RD_FPU]),
+      .fpu_fprf_rd_req      (port_fprf_rd_req[FRD_FPU+MAX_SRC-1:FRD_FPU]),
+      .byp_fpu_operand      (byp_fpu_operand),
+      .byp_fpu_use_rf       (byp_fpu_use_rf),
+      .prf_fpu_ecc          (prf_port_ecc[RD_FPU]),
+      .prf_fpu_syndrome     (prf_port_syndrome[RD_FPU]),
+      .prf_fpu_fixed_data   (prf_port_fixed_data[RD_FPU]),
+      .fprf_fpu_ecc         (fprf_port_ecc[FRD_FPU+MAX_SRC-1:FRD_FPU]),
+      .fprf_fpu_syndrome    (fprf_port_syndrome[FRD_FPU+MAX_SRC-1:FRD_FPU]),
+      .fprf_fpu_fixed_data  (fprf_port_fixed_data[FRD_FPU+MAX_SRC-1:FRD_FPU]),
+      .prf_fpu_scrub_notice (prf_all_scrub_notice),
+      .fprf_fpu_scrub_notice(fprf_all_scrub_notice),
+      .wbs_fpu_slot_busy    (wbs_fpu_slot_busy),
+      .fpu_wbs_div_claim    (fpu_wbs_div_claim),
+      .fpu_wbs_slot_free    (fpu_wbs_slot_free),
+      .fpu_all_bus          (wkup_bus[0][BUS_FPU]),
+      .fpu_all_bus_copy     (fpu_all_bus_copy),
+      .fpu_all_wb_ex        (wb_ex[BUS_FPU]),
+      .fpu_all_wb_r1        (wb_r1[BUS_FPU]),
+      .fpu_all_wb_r2        (wb_r2[BUS_FPU]),
+      .fpu_rob_cmp          (int_rob_cmp[CMP_FPU]),
+      .fpu_prt_open         (port_prt_open[PART_FP]),
+      .fpu_prt_release      (port_prt_release[PART_FP]),
+      .fpu_prt_revert       (port_prt_revert[PART_FP]),
+      .fpu_prt_hold         (port_prt_hold[PART_FP]),
+      .fpu_all_err          (port_all_err[PART_FP])
+  );
+
+  for (genvar c = 1; c < NUM_BUS_COPIES; c++) begin : g_fpu_bus_copy
+    assign wkup_bus[c][BUS_FPU] = fpu_all_bus_copy[c];
   end
 
   // REGISTER FILES AND BYPASS
