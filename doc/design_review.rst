@@ -438,14 +438,75 @@ covers it. Test names are runs of ``make test``.
    * - 46
      - The floating-point port was not in the rule's port list.
      - Minor
-     - The FP port takes the same rule with a fix bit per source when it is
-       built.
-     - None yet, the FP port is not built
+     - The FP port takes the same rule with a fix bit per source for each
+       of its three sources.
+     - ``fp_ecc``, checkers of the FP port
    * - 47
      - The check record carried no ROB index for the first-error log.
      - Minor
      - The record carries it.
      - ``ecc_held_back`` (log fields checked)
+   * - 48
+     - A long FP op and a corrected short op book one write slot. A long op
+       selected in ``t - 1`` writes R1 in ``t + 5``. A short op that reverted
+       with a fix bit is selected on the corrected path in ``t``, counts as
+       ``t + 1`` and also writes in ``t + 5``, because the slot flops of
+       ``t`` were formed before the grant of ``t - 1``. Both tags go out on
+       the FP bus in one cycle and one result is lost.
+     - Serious
+     - Every pipelined FP op has the FMA's latency (short ops and
+       conversions hold their result to that stage), so the FP port has one
+       write-slot offset and the MDU's slot rules carry over whole.
+     - ``fp_slots`` (corrected FMAs among an FMA stream), slot checkers of
+       ``rn_wbsched`` and the FP port, unit ``fpu``
+   * - 49
+     - Short FP ops starve behind a stream of FMAs. A short op selected in
+       ``t`` needs the slot of ``t + 4``, which the FMA selected in ``t - 2``
+       already holds, so while the other thread streams independent FMAs the
+       oldest ready short op is never eligible, younger FMAs pass it, and
+       the issue bound and the five-cycle corrected bound break.
+     - Serious
+     - The single latency of row 48.
+     - ``fp_slots`` (a compare and a move of one thread among FMAs streamed
+       by the other, within the issue bound), partition proofs of the
+       three-source instance
+   * - 50
+     - The layout build cannot hold two threads' registers in a shared file.
+       Integer and FP state of two threads need 128 registers and the layout
+       build has 96, and the default build would keep only 64 of its 192 for
+       renaming beside 184 entries.
+     - Serious
+     - FP registers live in a file of their own (a second ``rn_prf``,
+       128 registers in the default build and 96 in the layout build), every
+       tag carries a class bit, and each file must hold 32 registers per
+       thread plus 32, which the top checks at elaboration.
+     - Elaboration of every build (``make elab``). ``make pnr`` of the
+       layout build with the FP partition has not been run yet.
+   * - 51
+     - The fix-bit rule missed ops squashed in register read. An ALU op
+       reads a flipped register beside a clean sibling, and a consumer of the
+       sibling that reads another flipped register is in register read when
+       the epoch cancel comes. It reverts without any check, reads the
+       flipped word again before the scrub reaches it and executes nine
+       cycles late.
+     - Serious
+     - An op removed by a cancel in register read or execute takes the words
+       it read through the check, sets fix bits for the flipped ones and is
+       not selected again before they are set. This is the rule of rows 42
+       to 47, which was built before the FP partition.
+     - ``ecc_held_back``, ``ecc_bound_dependent``
+   * - 52
+     - The FP divider's slot rules were not carried over. With several slot
+       offsets its forbidden claims differed from the integer divider's, and
+       a five-stage FMA would have moved them again.
+     - Minor
+     - One offset as in row 48, the integer divider's rules stated for the
+       FP port with the FP constants, and the FMA's latency a package
+       parameter fixed by a synthesis of the FMA alone before the slot logic
+       was written (four stages held).
+     - ``fp_slots`` (an FP divide completing into a slot already reserved
+       beside an FMA stream and corrected FMAs), unit ``fdiv``, checker of
+       ``rn_fdiv``, ``make synth-unit UNIT=rn_fma``
 
 The failing cases of rows 18 and 22 could not be built at the ports until
 the check of row 42. Before it an entry got its fix bits only in R1 of an op
