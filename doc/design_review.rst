@@ -17,6 +17,10 @@ front that one of its findings called for, were reviewed before their RTL
 read ports and clears fix bits when the scrub has written was reviewed before
 its RTL (rows 38 to 41). The rule that checks the reads of an op removed by a
 cancel, with its entry hold, was reviewed before its RTL (rows 42 to 47). The
+floating-point partition was reviewed before its RTL, together with the fix
+bits of an op that a cancel removes while its own check finds an error (rows
+48 to 52). The plan at first shared one register file between integer and
+FP registers and had a two-cycle class of short FP ops with a read epoch. The
 kill change held up in every case worked through, because a launch of a killed
 op reaches the CAMs and the register status by the next cycle, and a reused tag
 cannot reach the second dispatch stage before the cycle after that. The
