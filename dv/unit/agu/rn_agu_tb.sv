@@ -20,7 +20,12 @@ module rn_agu_tb;
   localparam int PortStd = 2;
 
   // Write ports whose results the testbench drives into the bypass (ALU0.., MDU)
-  localparam int NumProducers = NUM_ALU + 1;
+  localparam int NumProducers = NUM_ALU + 2;  // ALU ports, the MDU and the FP port
+
+  // Write port of each testbench producer
+  function automatic int producer_port(int k);
+    return (k < NumProducers - 1) ? k : BUS_FPU;
+  endfunction
   localparam int ProducerWindow = 8;
   localparam int HistWindow = 8;
 
@@ -150,6 +155,7 @@ module rn_agu_tb;
     src_e   src;
     ecc_e   ecc;
     xdata_t base;
+    bit     fp;
   } read_t;
 
   // A result on one testbench write port: tag in its last execute cycle, then R1 and R2
@@ -226,8 +232,13 @@ module rn_agu_tb;
   xdata_t [MAX_SRC-1:0] byp_fpu_operand_unused;
   logic [MAX_SRC-1:0] byp_fpu_use_rf_unused;
   rd_req_t std_fprf_rd_req;
+  ecc_flag_t fprf_ecc;  // FP file read of the store-data port
+  ecc_t fprf_syndrome;
+  xdata_t fprf_raw;
+  xdata_t fprf_fixed;
+  xdata_t [NUM_FP_RD-1:0] byp_frd_data;
   rd_req_t [NUM_FP_RD-1:0] byp_frd_req;
-  scrub_req_t fp_scrub_req_unused;
+  scrub_req_t fp_scrub_req;
   tag_valid_t [NumProducers-1:0] prod_ex;
   wb_t [NumProducers-1:0] prod_r1;
   wb_t [NumProducers-1:0] prod_r2;
@@ -317,9 +328,9 @@ module rn_agu_tb;
       .prf_std_syndrome  (prf_syndrome[PortStd]),
       .prf_std_fixed_data(prf_fixed[PortStd]),
       .prf_std_scrub_notice('0),
-      .fprf_std_ecc      ('0),
-      .fprf_std_syndrome ('0),
-      .fprf_std_fixed_data('0),
+      .fprf_std_ecc      (fprf_ecc),
+      .fprf_std_syndrome (fprf_syndrome),
+      .fprf_std_fixed_data(fprf_fixed),
       .fprf_std_scrub_notice('0),
       .std_lsu_data      (std_lsu_data),
       .std_rob_cmp       (std_cmp),
@@ -348,7 +359,7 @@ module rn_agu_tb;
       .port_rpl_err       (port_err),
       .rpl_prf_scrub_req  (scrub_req),
       .prf_rpl_scrub_ready(scrub_ready),
-      .rpl_fprf_scrub_req (fp_scrub_req_unused),
+      .rpl_fprf_scrub_req (fp_scrub_req),
       .fprf_rpl_scrub_ready(1'b1),
       .rpl_prt_epoch      (rpl_prt_epoch),
       .rpl_all_cancel     (rpl_all_cancel),
@@ -369,13 +380,15 @@ module rn_agu_tb;
     byp_rd_req[RD_STD] = prf_rd_req[PortStd];
     byp_frd_req = '0;
     byp_frd_req[FRD_STD] = std_fprf_rd_req;
+    byp_frd_data = '0;
+    byp_frd_data[FRD_STD] = fprf_raw;
     wb_ex = '0;
     wb_r1 = '0;
     wb_r2 = '0;
     for (int w = 0; w < NumProducers; w++) begin
-      wb_ex[w] = prod_ex[w];
-      wb_r1[w] = prod_r1[w];
-      wb_r2[w] = prod_r2[w];
+      wb_ex[producer_port(w)] = prod_ex[w];
+      wb_r1[producer_port(w)] = prod_r1[w];
+      wb_r2[producer_port(w)] = prod_r2[w];
     end
     byp_rd_data = '0;
     byp_rd_data[RD_AGU0] = prf_raw[0];
@@ -398,7 +411,7 @@ module rn_agu_tb;
       .wb_r2             (wb_r2),
       .prf_byp_rd_data   (byp_rd_data),
       .prf_byp_fixed_data(byp_fixed_data),
-      .fprf_byp_rd_data  ('0),
+      .fprf_byp_rd_data  (byp_frd_data),
       .byp_port_operand  (byp_all_operand),
       .byp_port_use_rf   (byp_all_use_rf),
       .byp_fpu_operand   (byp_fpu_operand_unused),
@@ -453,6 +466,7 @@ module rn_agu_tb;
   wb_t exp_r2[2];
 
   int scrub_set[int];
+  int fp_scrub_set[int];  // FP registers found and not yet sent to the FP file's scrub port
   int scrub_pending[int];  // queued registers, by the cycle each was found
   bit scrub_held;  // last cycle's request was not taken
   int scrub_held_tag;
@@ -632,9 +646,9 @@ module rn_agu_tb;
   endfunction
 
   function automatic void free_base_tag(int id);
-    if (ops[id].base_tag != '0 && tag_busy[ops[id].base_tag]) begin
-      tag_busy[ops[id].base_tag] = 1'b0;
-      tag_free_at[ops[id].base_tag] = cycle + 4;
+    if (ops[id].base_tag != '0 && tag_busy[tag_idx(ops[id].base_tag)]) begin
+      tag_busy[tag_idx(ops[id].base_tag)] = 1'b0;
+      tag_free_at[tag_idx(ops[id].base_tag)] = cycle + 4;
     end
   endfunction
 
@@ -687,6 +701,11 @@ module rn_agu_tb;
       end
     endcase
     op.base_tag = alloc_base_tag();
+    // Store data of an FP store reads the FP file
+    if (kind == KIND_DATA && op.base_tag != '0 && tag_idx(op.base_tag) < NUM_FP_PREGS &&
+        $urandom_range(0, 2) == 0) begin
+      op.base_tag = fp_tag(tag_idx(op.base_tag));
+    end
     op.rob_idx = rob_idx_t'(id);
     op.idx = ent_idx_t'(entry);
     op.base = (op.base_tag == '0) ? '0 : {$urandom(), $urandom()};
@@ -945,12 +964,13 @@ module rn_agu_tb;
     return bits;
   endfunction
 
-  // A producer occupies its write port in its last execute cycle, in R1 and in R2.
+  // A producer occupies its write port in its last execute cycle, in R1 and in R2. Only the
+  // FP port's write port carries an FP register among the testbench's producers.
   function automatic bit reserve_producer(int first_port, int exec_cycle, preg_t tag, xdata_t data);
     for (int k = 0; k < NumProducers; k++) begin
       int w;
       int slot;
-      w = (first_port + k) % NumProducers;
+      w = tag_is_fp(tag) ? NumProducers - 1 : (first_port + k) % NumProducers;
       slot = exec_cycle % ProducerWindow;
       if (!(producers[w][slot].valid && producers[w][slot].exec_cycle == exec_cycle)) begin
         producers[w][slot] = '{valid: 1'b1, exec_cycle: exec_cycle, tag: tag, data: data};
@@ -1093,6 +1113,9 @@ module rn_agu_tb;
             tag: preg_t'($urandom_range(NoiseTagBase, NUM_PREGS - 1)),
             data: {$urandom(), $urandom()}
         };
+        if (w == NumProducers - 1 && $urandom_range(0, 1) == 0) begin
+          producers[w][slot].tag = fp_tag(tag_idx(producers[w][slot].tag));
+        end
       end
       prod_ex[w] = '{valid: 1'b0, tag: preg_t'($urandom())};
       prod_r1[w] = '{valid: 1'b0, tag: preg_t'($urandom()), data: {$urandom(), $urandom()}};
@@ -1154,6 +1177,29 @@ module rn_agu_tb;
         if (ops[id].src == SRC_RF) drive_rf_read(p, ops[id].ecc, ops[id].base);
       end else if (squashed_read[p].valid && squashed_read[p].src == SRC_RF) begin
         drive_rf_read(p, squashed_read[p].ecc, squashed_read[p].base);
+      end
+
+      // A store-data source of the FP file is read there, and the integer file's
+      // outputs carry noise, and the other way round.
+      if (p == PortStd) begin
+        bit fp_read;
+        fp_read = (id >= 0) ? tag_is_fp(ops[id].base_tag) :
+            (squashed_read[p].valid && squashed_read[p].fp);
+        fprf_syndrome = ecc_t'($urandom());
+        fprf_raw = {$urandom(), $urandom()};
+        fprf_fixed = {$urandom(), $urandom()};
+        fprf_ecc = ecc_flag_t'($urandom_range(0, 3));
+        if (fp_read) begin
+          fprf_syndrome = prf_syndrome[p];
+          fprf_raw = prf_raw[p];
+          fprf_fixed = prf_fixed[p];
+          fprf_ecc = prf_ecc[p];
+          prf_syndrome[p] = ecc_t'($urandom());
+          prf_raw[p] = {$urandom(), $urandom()};
+          prf_fixed[p] = {$urandom(), $urandom()};
+          prf_ecc[p] = ecc_flag_t'($urandom_range(0, 3));
+          if (id >= 0) hit_cover("std_fp_source");
+        end
       end
       squashed_read[p].valid = 1'b0;
     end
@@ -1418,6 +1464,8 @@ module rn_agu_tb;
                   thread: ops[id].thread
               };
               ops[id].sent = 1'b1;
+              if (ops[id].uop == UOP_FLW) hit_cover("load_fp_single");
+              if (ops[id].uop == UOP_FLD) hit_cover("load_fp_double");
               hit_cover($sformatf("%ssrc_%s_%s", path_prefix(id), src_name(ops[id].src), op_kind(id)
                         ));
               if (ops[id].fix && ops[id].src == SRC_RF && ops[id].ecc == ECC_SINGLE) begin
@@ -1748,8 +1796,12 @@ module rn_agu_tb;
     check_struct("release1", PortStd, port_release[PortStd][1].valid, 1'b0);
     check_struct("revert1", PortStd, port_revert[PortStd][1].valid, 1'b0);
     check_struct("err", PortStd, named_only(port_err[PART_STD]), named_only(sexp.err));
-    check_struct("rd_req", PortStd, prf_rd_req[PortStd].valid ? prf_rd_req[PortStd] : '0,
-                 sexp.rd_req);
+    check_struct("rd_req", PortStd, prf_rd_req[PortStd].valid ? prf_rd_req[PortStd] :
+                 (std_fprf_rd_req.valid ? std_fprf_rd_req : '0), sexp.rd_req);
+    if ((prf_rd_req[PortStd].valid && tag_is_fp(prf_rd_req[PortStd].tag)) ||
+        (std_fprf_rd_req.valid && !tag_is_fp(std_fprf_rd_req.tag))) begin
+      fail("store-data read sent to the file of the other class");
+    end
     if (sexp.rd_req.valid) check_struct("pld_idx", PortStd, pld_rd_idx[PortStd], sexp.pld_idx);
     if (port_open[PortStd].any_open !== 1'b1) fail("store-data port any_open low");
 
@@ -1785,7 +1837,12 @@ module rn_agu_tb;
     found_now.delete();
     for (int p = 0; p < NUM_PARTS; p++) begin
       for (int s = 0; s < 2; s++) begin
-        if (port_err[p].valid && port_err[p].single_valid[s] && port_err[p].single_tag[s] != '0) begin
+        if (port_err[p].valid && port_err[p].single_valid[s] &&
+            tag_is_fp(port_err[p].single_tag[s])) begin
+          fp_scrub_set[int'(tag_idx(port_err[p].single_tag[s]))] = 1;
+          hit_cover("scrub_fp_register");
+        end else if (port_err[p].valid && port_err[p].single_valid[s] &&
+                     port_err[p].single_tag[s] != '0) begin
           found_now[int'(port_err[p].single_tag[s])] = 1;
           if (s == 1) hit_cover("scrub_second_register");
           if (port_err[p].kind != ERR_ECC_SINGLE) hit_cover("scrub_beside_uncorrectable");
@@ -1805,6 +1862,14 @@ module rn_agu_tb;
       end
     end
     if (scrub_req.valid && scrub_ready) scrub_set.delete(int'(scrub_req.tag));
+
+    // The FP file's queue takes every FP register and nothing else. Its port is always ready.
+    if (fp_scrub_req.valid) begin
+      if (!tag_is_fp(fp_scrub_req.tag) || !fp_scrub_set.exists(int'(tag_idx(fp_scrub_req.tag)))) begin
+        fail($sformatf("FP scrub of register %h that was not queued", fp_scrub_req.tag));
+      end
+      fp_scrub_set.delete(int'(tag_idx(fp_scrub_req.tag)));
+    end
     scrub_order_step();
 
     // Advance every op to the end of the cycle
@@ -1840,7 +1905,8 @@ module rn_agu_tb;
                   valid: 1'b1,
                   src: ops[id].src,
                   ecc: ops[id].ecc,
-                  base: ops[id].base
+                  base: ops[id].base,
+                  fp: tag_is_fp(ops[id].base_tag)
               };
             end
             // A plain address op squashed with a flipped register-file base sends, reverts,
@@ -2072,6 +2138,7 @@ module rn_agu_tb;
     m_swap = 1'b0;
     epoch_hist = {};
     scrub_set.delete();
+    fp_scrub_set.delete();
     scrub_pending.delete();
     scrub_held = 1'b0;
     scrub_held_tag = 0;
@@ -2180,6 +2247,10 @@ module rn_agu_tb;
     prf_syndrome = '0;
     prf_fixed = '0;
     prf_raw = '0;
+    fprf_ecc = '0;
+    fprf_syndrome = '0;
+    fprf_fixed = '0;
+    fprf_raw = '0;
     pld_read_now = '0;
     pld_noise = '0;
     perr_noise = '0;
@@ -2244,6 +2315,9 @@ module rn_agu_tb;
       end
     end
     if (scrub_set.num() != 0) fail($sformatf("%0d registers never scrubbed", scrub_set.num()));
+    if (fp_scrub_set.num() != 0) begin
+      fail($sformatf("%0d FP registers never scrubbed", fp_scrub_set.num()));
+    end
     if (scrub_req.valid) fail("scrub request left valid");
     if (requeue_step != 4 || requeue_sends != 1)
       fail($sformatf(
@@ -2297,6 +2371,10 @@ module rn_agu_tb;
       "scrub_queue_in_flush",
       "scrub_beside_uncorrectable",
       "scrub_order_past_lower",
+      "std_fp_source",
+      "scrub_fp_register",
+      "load_fp_single",
+      "load_fp_double",
       "fill_kill_age1",
       "fill_kill_age2",
       "fill_kill_age3",
