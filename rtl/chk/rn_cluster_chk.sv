@@ -196,10 +196,21 @@ module rn_cluster_chk
     end
   end
 
+  // A record with its valid low may carry unknown data, so tag and data are
+  // compared only under the valid.
+  function automatic logic same_write(wb_t taken, wb_t record);
+    return (taken.valid === record.valid) &&
+        (!record.valid || (taken.tag === record.tag && taken.data === record.data));
+  endfunction
+
   a_fp_writes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fwb_r1[FWR_FPU] == wb_r1[BUS_FPU] && fwb_r1[FWR_LD0] == wb_r1[BUS_LD0] &&
-      fwb_r1[FWR_LD1] == wb_r1[BUS_LD1]);
+  assert property (@(posedge clk) disable iff (!rst_n) same_write(
+      fwb_r1[FWR_FPU], wb_r1[BUS_FPU]
+  ) && same_write(
+      fwb_r1[FWR_LD0], wb_r1[BUS_LD0]
+  ) && same_write(
+      fwb_r1[FWR_LD1], wb_r1[BUS_LD1]
+  ));
 
   // Dispatch opens only once both files are cleared.
   a_ready_after_init :
