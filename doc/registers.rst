@@ -215,9 +215,8 @@ Fields
 ``LOG_INFO`` and ``LOG_DATA`` read as zero while the log is empty. For an
 ECC error of an FP op the log names the source register that the event
 logs, which may be its integer source. A scrub log names the scrubbed
-register and its file. In a
-one-thread build (``PARAMS=min``) ``CTRL.RESERVE`` and ``LOG_INFO.THREAD``
-read as zero and ignore writes.
+register and its file. In a one-thread build (``PARAMS=min``)
+``CTRL.RESERVE`` and ``LOG_INFO.THREAD`` read as zero and ignore writes.
 
 Dispatch reserve
 ~~~~~~~~~~~~~~~~
@@ -287,8 +286,8 @@ kind. The log takes the event's kind, register and syndrome, so a register
 named only for the count is never logged.
 
 Each file has its own scrub engine, and each adds an event only when its own
-read finds an uncorrectable word. A corrected scrub is not counted again, because the operand read that
-queued it was already counted. A register with one flipped bit is counted
+read finds an uncorrectable word. A corrected scrub is not counted again,
+because the operand read that queued it was already counted. A register with one flipped bit is counted
 once for every micro-op that finds it on the normal path before its scrub
 lands. A micro-op that reissues on the corrected path does not count again
 the registers it was reissued for, so one flip read by one consumer counts
