@@ -140,8 +140,6 @@ module rn_recover
   // Only the fields used here are kept.
   typedef struct packed {
     err_kind_e kind;
-    logic [MAX_SRC-1:0] single_valid;
-    logic [MAX_SRC-1:0] single_fp;  // file of each single-bit register
     part_idx_t part;
     ent_idx_t idx;
     preg_t tag;
@@ -151,17 +149,19 @@ module rn_recover
   } event_t;
 
   event_t [NUM_EVENTS-1:0] event_in;
-  logic   [NUM_EVENTS-1:0] event_in_valid;
+  logic [NUM_EVENTS-1:0] event_in_valid;
+  logic [NUM_EVENTS-1:0][MAX_SRC-1:0] single_in;  // single-bit registers named
+  logic [NUM_EVENTS-1:0][MAX_SRC-1:0] single_in_fp;  // and their file
   event_t [NUM_EVENTS-1:0] event_q;
-  logic   [NUM_EVENTS-1:0] event_valid_q;
+  logic [NUM_EVENTS-1:0] event_valid_q;
 
   always_comb begin
     for (int p = 0; p < NUM_PARTS; p++) begin
-      event_in_valid[p]        = port_rcv_err[p].valid;
-      event_in[p].kind         = port_rcv_err[p].kind;
-      event_in[p].single_valid = port_rcv_err[p].single_valid;
+      event_in_valid[p] = port_rcv_err[p].valid;
+      event_in[p].kind  = port_rcv_err[p].kind;
+      single_in[p]      = port_rcv_err[p].single_valid;
       for (int s = 0; s < MAX_SRC; s++) begin
-        event_in[p].single_fp[s] = tag_is_fp(port_rcv_err[p].single_tag[s]);
+        single_in_fp[p][s] = tag_is_fp(port_rcv_err[p].single_tag[s]);
       end
       event_in[p].part     = port_rcv_err[p].part;
       event_in[p].idx      = port_rcv_err[p].idx;
@@ -172,6 +172,8 @@ module rn_recover
     end
     event_in_valid[NUM_PARTS] = prf_rcv_scrub_done.valid &&
         (prf_rcv_scrub_done.result == SCRUB_DOUBLE);
+    single_in[NUM_PARTS+1:NUM_PARTS] = '0;
+    single_in_fp[NUM_PARTS+1:NUM_PARTS] = '0;
     event_in[NUM_PARTS] = '0;
     event_in[NUM_PARTS].kind = ERR_SCRUB_DOUBLE;
     event_in[NUM_PARTS].tag = prf_rcv_scrub_done.tag;
@@ -184,9 +186,43 @@ module rn_recover
     event_in[NUM_PARTS+1].syndrome = fprf_rcv_scrub_done.syndrome;
   end
 
+  // Uncorrectable events are sorted by file, and single-bit registers and
+  // parity events picked out, on the way into the register, so that every
+  // counter starts from flops.
+  logic [NUM_EVENTS-1:0] uncorr_in;
+  logic [NUM_EVENTS-1:0] uncorr_int_q;
+  logic [NUM_EVENTS-1:0] uncorr_fp_q;
+  logic [NUM_EVENTS-1:0] parity_q;
+  logic [MAX_SRC*NUM_EVENTS-1:0] single_int_q;  // single-bit registers by file
+  logic [MAX_SRC*NUM_EVENTS-1:0] single_fp_q;
+
+  always_comb begin
+    for (int e = 0; e < NUM_EVENTS; e++) begin
+      uncorr_in[e] = event_in_valid[e] &&
+          (event_in[e].kind == ERR_ECC_DOUBLE || event_in[e].kind == ERR_SCRUB_DOUBLE);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) event_valid_q <= '0;
-    else event_valid_q <= event_in_valid;
+    if (!rst_n) begin
+      event_valid_q <= '0;
+      uncorr_int_q  <= '0;
+      uncorr_fp_q   <= '0;
+      parity_q      <= '0;
+      single_int_q  <= '0;
+      single_fp_q   <= '0;
+    end else begin
+      event_valid_q <= event_in_valid;
+      for (int e = 0; e < NUM_EVENTS; e++) begin
+        uncorr_int_q[e] <= uncorr_in[e] && !tag_is_fp(event_in[e].tag);
+        uncorr_fp_q[e]  <= uncorr_in[e] && tag_is_fp(event_in[e].tag);
+        parity_q[e]     <= event_in_valid[e] && (event_in[e].kind == ERR_PARITY);
+        for (int s = 0; s < MAX_SRC; s++) begin
+          single_int_q[MAX_SRC*e+s] <= event_in_valid[e] && single_in[e][s] && !single_in_fp[e][s];
+          single_fp_q[MAX_SRC*e+s]  <= event_in_valid[e] && single_in[e][s] && single_in_fp[e][s];
+        end
+      end
+    end
   end
 
   for (genvar e = 0; e < NUM_EVENTS; e++) begin : g_event
@@ -199,9 +235,6 @@ module rn_recover
   // Register-file errors count by file: the class bit of the register names it.
   // An uncorrectable event counts in the file of its logged register.
   logic [NUM_KINDS-1:0][NUM_EVENTS-1:0] kind_hits;
-  logic [NUM_EVENTS-1:0] uncorr_fp;
-  logic [MAX_SRC*NUM_EVENTS-1:0] single_hits;
-  logic [MAX_SRC*NUM_EVENTS-1:0] single_fp_hits;
   logic [NUM_KINDS-1:0] kind_seen;
   logic single_seen;
   logic single_int_seen;
@@ -221,25 +254,18 @@ module rn_recover
       kind_hits[KIND_DOUBLE][e] = event_valid_q[e] && (event_q[e].kind == ERR_ECC_DOUBLE);
       kind_hits[KIND_PARITY][e] = event_valid_q[e] && (event_q[e].kind == ERR_PARITY);
       kind_hits[KIND_SCRUB][e]  = event_valid_q[e] && (event_q[e].kind == ERR_SCRUB_DOUBLE);
-      uncorr_fp[e]              = tag_is_fp(event_q[e].tag);
-      for (int s = 0; s < MAX_SRC; s++) begin
-        single_hits[MAX_SRC*e+s]    = event_valid_q[e] && event_q[e].single_valid[s];
-        single_fp_hits[MAX_SRC*e+s] = event_q[e].single_fp[s];
-      end
     end
     for (int k = 0; k < NUM_KINDS; k++) kind_seen[k] = |kind_hits[k];
-    single_seen = |single_hits;
-    single_int_seen = |(single_hits & ~single_fp_hits);
-    single_fp_seen = |(single_hits & single_fp_hits);
-    uncorr_int_seen = |((kind_hits[KIND_DOUBLE] | kind_hits[KIND_SCRUB]) & ~uncorr_fp);
-    uncorr_fp_seen = |((kind_hits[KIND_DOUBLE] | kind_hits[KIND_SCRUB]) & uncorr_fp);
-    count_single = EVENT_CNT_W'($countones(single_hits & ~single_fp_hits));
-    count_fp_single = EVENT_CNT_W'($countones(single_hits & single_fp_hits));
-    count_uncorr = EVENT_CNT_W'($countones(kind_hits[KIND_DOUBLE] & ~uncorr_fp)) +
-        EVENT_CNT_W'($countones(kind_hits[KIND_SCRUB] & ~uncorr_fp));
-    count_fp_uncorr = EVENT_CNT_W'($countones(kind_hits[KIND_DOUBLE] & uncorr_fp)) +
-        EVENT_CNT_W'($countones(kind_hits[KIND_SCRUB] & uncorr_fp));
-    count_parity = EVENT_CNT_W'($countones(kind_hits[KIND_PARITY]));
+    single_int_seen = |single_int_q;
+    single_fp_seen = |single_fp_q;
+    single_seen = single_int_seen || single_fp_seen;
+    uncorr_int_seen = |uncorr_int_q;
+    uncorr_fp_seen = |uncorr_fp_q;
+    count_single = EVENT_CNT_W'($countones(single_int_q));
+    count_fp_single = EVENT_CNT_W'($countones(single_fp_q));
+    count_uncorr = EVENT_CNT_W'($countones(uncorr_int_q));
+    count_fp_uncorr = EVENT_CNT_W'($countones(uncorr_fp_q));
+    count_parity = EVENT_CNT_W'($countones(parity_q));
   end
 
   // The lowest event index wins the log, so the scrub engine comes after every port.
@@ -351,9 +377,12 @@ module rn_recover
   assign rcv_irq = |(status_q & ctrl_irq_en_q);
 
   // COUNTERS
+  // A clearing write takes the events of its cycle alone. The add does not wait
+  // for the address decode, which arrives late from the bus.
   function automatic count_t count_next(count_t count, logic clear, logic [EVENT_CNT_W-1:0] added);
     logic [CNT_W:0] sum;
-    sum = {1'b0, (clear ? '0 : count)} + (CNT_W + 1)'(added);
+    sum = {1'b0, count} + (CNT_W + 1)'(added);
+    if (clear) return CNT_W'(added);
     return sum[CNT_W] ? '1 : sum[CNT_W-1:0];
   endfunction
 
@@ -383,7 +412,7 @@ module rn_recover
       if (wr_cnt_fp_uncorr || uncorr_fp_seen) begin
         cnt_fp_uncorr_q <= count_next(cnt_fp_uncorr_q, wr_cnt_fp_uncorr, count_fp_uncorr);
       end
-      if (wr_cnt_parity || kind_seen[KIND_PARITY]) begin
+      if (wr_cnt_parity || (|parity_q)) begin
         cnt_parity_q <= count_next(cnt_parity_q, wr_cnt_parity, count_parity);
       end
     end
