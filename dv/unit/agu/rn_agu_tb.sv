@@ -94,6 +94,7 @@ module rn_agu_tb;
     bit          perr;
     bit          fix;
     bit          base_fix;      // the base flip that sent it to the corrected path
+    bit          scrubbed_once;  // the grant marks the base's scrub notice as spent
     bit          err_on;
     bit          after_single;
     bit          replayed;
@@ -232,6 +233,8 @@ module rn_agu_tb;
   xdata_t [MAX_SRC-1:0] byp_fpu_operand_unused;
   logic [MAX_SRC-1:0] byp_fpu_use_rf_unused;
   rd_req_t std_fprf_rd_req;
+  scrub_notice_pair_t int_notice;  // scrub writes of the integer file, this cycle and the last
+  scrub_notice_pair_t fp_notice;  // the same of the FP file
   ecc_flag_t fprf_ecc;  // FP file read of the store-data port
   ecc_t fprf_syndrome;
   xdata_t fprf_raw;
@@ -281,7 +284,7 @@ module rn_agu_tb;
         .prf_agu_ecc        (prf_ecc[g]),
         .prf_agu_syndrome   (prf_syndrome[g]),
         .agu_byp_fix        (agu_byp_fix[g]),
-        .prf_agu_scrub_notice('0),
+        .prf_agu_scrub_notice(int_notice),
         .prf_agu_init_done  (prf_init_done),
         .agu_lsu_req        (agu_lsu_req[g]),
         .lsu_agu_rsp        (lsu_rsp[g]),
@@ -327,11 +330,11 @@ module rn_agu_tb;
       .prf_std_ecc       (prf_ecc[PortStd]),
       .prf_std_syndrome  (prf_syndrome[PortStd]),
       .prf_std_fixed_data(prf_fixed[PortStd]),
-      .prf_std_scrub_notice('0),
+      .prf_std_scrub_notice(int_notice),
       .fprf_std_ecc      (fprf_ecc),
       .fprf_std_syndrome (fprf_syndrome),
       .fprf_std_fixed_data(fprf_fixed),
-      .fprf_std_scrub_notice('0),
+      .fprf_std_scrub_notice(fp_notice),
       .std_lsu_data      (std_lsu_data),
       .std_rob_cmp       (std_cmp),
       .std_prt_open      (port_open[PortStd]),
@@ -1071,6 +1074,8 @@ module rn_agu_tb;
         prt_sel[p].kind = '{is_load: is_load, is_mul: 1'b0, is_div: 1'b0, is_pc: 1'b0};
         prt_sel[p].fix = ops[id].fix;
         prt_sel[p].src_fix = {1'b0, ops[id].fix && ops[id].base_fix};
+        ops[id].scrubbed_once = $urandom_range(0, 3) == 0;
+        prt_sel[p].src_scrubbed_once = {2'b00, ops[id].scrubbed_once};
         prt_sel[p].thread = ops[id].thread;
         last_grant_fix[p] = ops[id].fix;
         if (is_load) begin
@@ -1148,6 +1153,44 @@ module rn_agu_tb;
 
   // Register-file read results, one cycle after RR: EX of a plain op, RC of a corrected one.
   // An attempt squashed in RR still gets the flags of its read, which the port must ignore.
+  // SCRUB NOTICES
+  // A scrub write of a register in the revert cycle or the one before means the op read the
+  // flip that the scrub corrected, so it reverts without its fix bit, unless its grant marked
+  // the notice as spent. Notices name registers of active ops often, and other ones at times.
+  function automatic bit notice_names(preg_t tag);
+    scrub_notice_pair_t notice;
+    notice = tag_is_fp(tag) ? fp_notice : int_notice;
+    return (notice[0].valid && notice[0].tag == tag) || (notice[1].valid && notice[1].tag == tag);
+  endfunction
+
+  function automatic logic [MAX_SRC-1:0] revert_fix(int id);
+    if (!ops[id].scrubbed_once && notice_names(ops[id].base_tag)) begin
+      hit_cover("revert_drops_fix_after_scrub");
+      return '0;
+    end
+    if (ops[id].scrubbed_once && notice_names(ops[id].base_tag)) hit_cover("revert_keeps_spent_fix");
+    return MAX_SRC'(1);
+  endfunction
+
+  task automatic drive_notices();
+    scrub_notice_t next;
+    int_notice[1] = int_notice[0];
+    fp_notice[1] = fp_notice[0];
+    int_notice[0] = '0;
+    fp_notice[0] = '0;
+    next = '0;
+    if (active.size() > 0 && $urandom_range(0, 2) == 0) begin
+      int id;
+      id = active[$urandom_range(0, active.size() - 1)];
+      if (ops[id].base_tag != '0) next = '{valid: 1'b1, tag: ops[id].base_tag};
+    end else if ($urandom_range(0, 5) == 0) begin
+      next = '{valid: 1'b1, tag: preg_t'($urandom_range(1, NUM_PREGS - 1))};
+      if ($urandom_range(0, 1) == 0) next.tag = fp_tag(tag_idx(next.tag));
+    end
+    if (next.valid && tag_is_fp(next.tag)) fp_notice[0] = next;
+    else int_notice[0] = next;
+  endtask
+
   task automatic drive_operands();
     drive_producers();
     for (int p = 0; p < NumPorts; p++) begin
@@ -1489,7 +1532,7 @@ module rn_agu_tb;
             if (ops[id].fix && err == ERR_PARITY)
               hit_cover($sformatf("fix_parity_%s", op_kind(id)));
             if (agu_replay(id)) begin
-              if (!removed) exp[p].rev1 = '{valid: 1'b1, idx: ops[id].idx, fix: 2'b01};
+              if (!removed) exp[p].rev1 = '{valid: 1'b1, idx: ops[id].idx, fix: revert_fix(id)};
             end else if (ops[id].kind == KIND_STORE) begin
               if (!removed) begin
                 exp[p].sta_cmp = '{
@@ -1638,7 +1681,7 @@ module rn_agu_tb;
       end
       if (age == ex + 1 && !killed && !op_flushed(id)) begin
         if (agu_replay(id)) begin
-          sexp.rev = '{valid: 1'b1, idx: ops[id].idx, fix: 2'b01};
+          sexp.rev = '{valid: 1'b1, idx: ops[id].idx, fix: revert_fix(id)};
           hit_cover("data_single_replay");
         end else begin
           sexp.cmp = '{
@@ -2257,6 +2300,8 @@ module rn_agu_tb;
     prod_ex = '0;
     prod_r1 = '0;
     prod_r2 = '0;
+    int_notice = '0;
+    fp_notice = '0;
 
     forever begin
       @(posedge clk);
@@ -2286,6 +2331,8 @@ module rn_agu_tb;
         prod_ex = '0;
         prod_r1 = '0;
         prod_r2 = '0;
+        int_notice = '0;
+        fp_notice = '0;
         continue;
       end
 
@@ -2295,6 +2342,7 @@ module rn_agu_tb;
       model_vectors();
       select_ops();
       drive_operands();
+      drive_notices();
       #1;
       check_and_update();
       cycles_since_reset++;
@@ -2372,6 +2420,8 @@ module rn_agu_tb;
       "scrub_beside_uncorrectable",
       "scrub_order_past_lower",
       "std_fp_source",
+      "revert_drops_fix_after_scrub",
+      "revert_keeps_spent_fix",
       "scrub_fp_register",
       "load_fp_single",
       "load_fp_double",
