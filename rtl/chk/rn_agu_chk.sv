@@ -39,7 +39,18 @@ module rn_agu_chk
     input logic     addr_valid,
     input logic     addr_live,
     input br_mask_t addr_br_mask,
-    input thread_t  addr_thread
+    input thread_t  addr_thread,
+
+    // Load pipeline, for the checks after a flush
+    input fill_notice_t lsu_agu_fill_notice,
+    input bus_t         agu_all_bus,
+    input wb_t          agu_all_wb_r1,
+    input cmp_t         agu_rob_ld_cmp,
+    input logic         load_launch,
+    input logic         fill_launch,
+    input thread_t      load_a1_thread,
+    input logic         result_from_fill,
+    input thread_t      result_thread
 );
 
   // LSU OUTCOMES
@@ -106,6 +117,47 @@ module rn_agu_chk
   a_flushed_no_store_completion :
   assert property (@(posedge clk) disable iff (!rst_n) agu_rob_sta_cmp.valid |-> !flushed_within(
       flush_recent, agu_rob_sta_cmp.thread, 3
+  ));
+
+  a_flushed_no_load_completion :
+  assert property (@(posedge clk) disable iff (!rst_n) agu_rob_ld_cmp.valid |-> !flushed_within(
+      flush_recent, agu_rob_ld_cmp.thread, result_from_fill ? 3 : 6
+  ));
+
+  a_flushed_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n) agu_all_wb_r1.valid |-> !flushed_within(
+      flush_recent, result_thread, result_from_fill ? 3 : 6
+  ));
+
+  // Launch kind and thread of the load bus in the next cycle
+  logic    launch_load_q;
+  logic    launch_fill_q;
+  thread_t launch_thread_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_load_q   <= 1'b0;
+      launch_fill_q   <= 1'b0;
+      launch_thread_q <= 1'b0;
+    end else begin
+      launch_load_q   <= load_launch;
+      launch_fill_q   <= fill_launch && !load_launch;
+      launch_thread_q <= load_launch ? load_a1_thread : thread_of(lsu_agu_fill_notice.thread);
+    end
+  end
+
+  a_bus_launch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_all_bus.valid == (launch_load_q || launch_fill_q));
+
+  a_flushed_no_load_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) launch_load_q |-> !flushed_within(
+      flush_recent, launch_thread_q, 4
+  ));
+
+  a_flushed_no_fill_launch :
+  assert property (@(posedge clk) disable iff (!rst_n) launch_fill_q |-> !flushed_within(
+      flush_recent, launch_thread_q, 1
   ));
 
 
@@ -327,5 +379,14 @@ bind rn_agu rn_agu_chk u_chk (
     .addr_valid          (addr_valid_q),
     .addr_live           (addr_live),
     .addr_br_mask        (addr_q.br_mask),
-    .addr_thread         (addr_q.thread)
+    .addr_thread         (addr_q.thread),
+    .lsu_agu_fill_notice (lsu_agu_fill_notice),
+    .agu_all_bus         (agu_all_bus),
+    .agu_all_wb_r1       (agu_all_wb_r1),
+    .agu_rob_ld_cmp      (agu_rob_ld_cmp),
+    .load_launch         (u_load.load_launch),
+    .fill_launch         (u_load.fill_launch),
+    .load_a1_thread      (u_load.load_a1.thread),
+    .result_from_fill    (u_load.result_q.from_fill),
+    .result_thread       (u_load.result_q.thread)
 );

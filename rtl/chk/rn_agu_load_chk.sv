@@ -11,8 +11,8 @@ module rn_agu_load_chk
     input br_mask_t    rcv_all_kill_mask,
     input shadow_t     rpl_all_cancel,
 
-    input logic      load_valid_a1,
-    input agu_load_t load_a1,
+    input logic load_valid_a1,
+
 
     input lsu_rsp_t       lsu_agu_rsp,
     input fill_notice_t   lsu_agu_fill_notice,
@@ -33,8 +33,6 @@ module rn_agu_load_chk
     input logic     fill_take,
     input logic     fill2_valid,
     input thread_t  fill2_thread,
-    input logic     load_launch,
-    input logic     fill_launch,
     input logic     result_valid,
     input logic     result_from_fill,
     input br_mask_t result_br_mask,
@@ -49,78 +47,8 @@ module rn_agu_load_chk
   assign notice_thread  = thread_of(lsu_agu_fill_notice.thread);
   assign notice_flushed = thread_flushed(rob_all_flush | rob_agu_flush_now, notice_thread);
 
-  // AFTER A FLUSH
-  // Bit k of a thread's history is its registered flush k+1 cycles ago. The
-  // earliest new work of a thread after its flush cycle f+1 is a select in f+2 and
-  // a notice taken in f+2, so each output below stays quiet for that thread until
-  // such work could reach it.
-  logic [NUM_THREADS-1:0][6:0] flush_hist_q;
-  logic [NUM_THREADS-1:0][7:0] flush_recent;  // bit k: flushed within the last k cycles
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_hist_q <= '0;
-    end else begin
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        flush_hist_q[t] <= {flush_hist_q[t][5:0], rob_all_flush[t]};
-      end
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < NUM_THREADS; t++) begin
-      flush_recent[t][0] = 1'b0;
-      for (int k = 1; k < 8; k++) flush_recent[t][k] = flush_recent[t][k-1] || flush_hist_q[t][k-1];
-    end
-  end
-
-  // Flushed between one and the given number of cycles ago. The history is an argument,
-  // so that assertions sample it.
-  function automatic logic flushed_within(logic [NUM_THREADS-1:0][7:0] recent, thread_t thread,
-                                          int cycles);
-    return recent[thread_of(thread)][cycles];
-  endfunction
-
-  a_flushed_no_load_completion :
-  assert property (@(posedge clk) disable iff (!rst_n) agu_rob_ld_cmp.valid |-> !flushed_within(
-      flush_recent, agu_rob_ld_cmp.thread, result_from_fill ? 3 : 6
-  ));
-
-  a_flushed_no_write :
-  assert property (@(posedge clk) disable iff (!rst_n) agu_all_wb_r1.valid |-> !flushed_within(
-      flush_recent, result_thread, result_from_fill ? 3 : 6
-  ));
-
-  // Launch kind and thread of the bus in the next cycle
-  logic    launch_load_q;
-  logic    launch_fill_q;
-  thread_t launch_thread_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      launch_load_q   <= 1'b0;
-      launch_fill_q   <= 1'b0;
-      launch_thread_q <= 1'b0;
-    end else begin
-      launch_load_q   <= load_launch;
-      launch_fill_q   <= fill_launch && !load_launch;
-      launch_thread_q <= load_launch ? load_a1.thread : notice_thread;
-    end
-  end
-
-  a_bus_launch :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      agu_all_bus.valid == (launch_load_q || launch_fill_q));
-
-  a_flushed_no_load_launch :
-  assert property (@(posedge clk) disable iff (!rst_n) launch_load_q |-> !flushed_within(
-      flush_recent, launch_thread_q, 4
-  ));
-
-  a_flushed_no_fill_launch :
-  assert property (@(posedge clk) disable iff (!rst_n) launch_fill_q |-> !flushed_within(
-      flush_recent, launch_thread_q, 1
-  ));
+  // The flush history and the quiet-after-flush checks of this pipeline stand in the
+  // port's checker, beside those of the address path.
 
   // LSU OUTCOMES
   // The LSU answers a load killed after its request, and the port uses that answer.
@@ -229,7 +157,6 @@ bind rn_agu_load rn_agu_load_chk u_chk (
     .rcv_all_kill_mask  (rcv_all_kill_mask),
     .rpl_all_cancel     (rpl_all_cancel),
     .load_valid_a1      (load_valid_a1),
-    .load_a1            (load_a1),
     .lsu_agu_rsp        (lsu_agu_rsp),
     .lsu_agu_fill_notice(lsu_agu_fill_notice),
     .agu_lsu_fill_ready (agu_lsu_fill_ready),
@@ -248,8 +175,6 @@ bind rn_agu_load rn_agu_load_chk u_chk (
     .fill_take          (fill_take),
     .fill2_valid        (fill2_valid_q),
     .fill2_thread       (fill2_q.thread),
-    .load_launch        (load_launch),
-    .fill_launch        (fill_launch),
     .result_valid       (result_valid_q),
     .result_from_fill   (result_q.from_fill),
     .result_br_mask     (result_q.br_mask),
