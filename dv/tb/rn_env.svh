@@ -529,7 +529,8 @@ class rn_env;
     if (sample_std.valid && sample_std.thread) book.error("store data with thread 1");
   endfunction
 
-  // The FP partition's grant of this cycle, which times every FP completion
+  // The FP partition's grant of this cycle, which times every FP completion.
+  // It is taken before this cycle's kill and flush remove the micro-op.
   function void note_fp_grant();
     sel_t grant = probe_grant[PART_FP];
     rn_uop uop;
@@ -539,6 +540,9 @@ class rn_env;
     uop.fp_grants++;
     uop.fp_grant_cycle = cycle;
     uop.fp_grant_fix = grant.fix;
+    uop.fp_grant_cycles.push_back(cycle);
+    uop.fp_grant_fixes.push_back(grant.fix);
+    book.note($sformatf("FP grant%s %s", grant.fix ? " corrected" : "", uop.describe()));
   endfunction
 
   // A mispredicted branch whose PC request puts its kill into F or F + 1

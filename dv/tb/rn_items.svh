@@ -160,6 +160,8 @@ class rn_uop;
   int fp_grants;  // grants of the FP partition, read from its select
   int fp_grant_cycle = -1;
   bit fp_grant_fix;
+  int fp_grant_cycles[$];
+  bit fp_grant_fixes[$];
   int expected_channel = -1;
   int expected_cycle = -1;
   bit tag_live;  // owns a branch tag that is not yet freed

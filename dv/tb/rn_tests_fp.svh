@@ -1,6 +1,7 @@
 // FLOATING-POINT TESTS
 // Grants of the FP partition are read from u_dut.prt_port_sel[PART_FP]
-// (probe_grant). Every other figure comes from the ports.
+// (probe_grant), which the environment records on each micro-op. Every
+// other figure comes from the ports.
 class rn_test_fp extends rn_test_ecc_base;
   localparam int FP_SELECT_TO_EX1 = 2;  // RR between select and the first execute stage
   localparam logic [APB_ADDR_W-1:0] CNT_CORR = 12'h00C;
@@ -12,10 +13,7 @@ class rn_test_fp extends rn_test_ecc_base;
   localparam logic [APB_ADDR_W-1:0] CNT_FP_CORR = 12'h024;
   localparam logic [APB_ADDR_W-1:0] CNT_FP_UNCORR = 12'h028;
 
-  int grants[int][$];  // FP port grants by sequence number
-  bit grant_fix[int][$];
   int grant_thread[int];  // cycle of each grant, thread granted
-  int fp_completions[int];  // cycle of each FP completion, its thread
   int reached[string];
 
   function new(rn_env env);
@@ -34,15 +32,7 @@ class rn_test_fp extends rn_test_ecc_base;
   virtual function void cycle_hook(int cycle);
     sel_t grant = env.probe_grant[PART_FP];
     super.cycle_hook(cycle);
-    if (!env.in_reset && grant.valid === 1'b1) begin
-      rn_uop uop = book.lookup(grant.rob_idx, grant.part, grant.thread);
-      grant_thread[cycle] = grant.thread;
-      if (uop != null) begin
-        grants[uop.seq].push_back(cycle);
-        grant_fix[uop.seq].push_back(grant.fix);
-      end
-    end
-    if (env.sample_cmp[CMP_FPU].valid) fp_completions[cycle] = env.sample_cmp[CMP_FPU].thread;
+    if (!env.in_reset && grant.valid === 1'b1) grant_thread[cycle] = grant.thread;
   endfunction
 
   // PROGRAM HELPERS
@@ -89,15 +79,15 @@ class rn_test_fp extends rn_test_ecc_base;
   endfunction
 
   function int grant_count(rn_uop uop);
-    return uop != null && grants.exists(uop.seq) ? grants[uop.seq].size() : 0;
+    return uop != null ? uop.fp_grant_cycles.size() : 0;
   endfunction
 
   function int first_grant(rn_uop uop);
-    return grant_count(uop) > 0 ? grants[uop.seq][0] : -1;
+    return grant_count(uop) > 0 ? uop.fp_grant_cycles[0] : -1;
   endfunction
 
   function int last_grant(rn_uop uop);
-    return grant_count(uop) > 0 ? grants[uop.seq][$] : -1;
+    return grant_count(uop) > 0 ? uop.fp_grant_cycles[$] : -1;
   endfunction
 
   // First execute cycle of the issue that completed, seen from the port:
@@ -554,7 +544,7 @@ class rn_test_fp_ecc extends rn_test_fp;
     else fp_corrected += kind == 4 ? 3 : 1;
     void'(delay_of(clean, dirty, {"FP op with a single-bit error on its ", what}, DELAY_BOUND, 1'b1,
                    DELAY_BOUND));
-    if (grant_count(uop_of(dirty)) != 2 || grant_fix[uop_of(dirty).seq][$] !== 1'b1)
+    if (grant_count(uop_of(dirty)) != 2 || uop_of(dirty).fp_grant_fixes[$] !== 1'b1)
       book.error($sformatf("FP op with an error on its %s: %0d grants, the last not on the corrected path",
                            what, grant_count(uop_of(dirty))));
     check_counts({"single-bit error on the ", what});
