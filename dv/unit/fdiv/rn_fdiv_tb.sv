@@ -43,7 +43,7 @@ module rn_fdiv_tb;
     bit       holding;
     int       slot;         // absolute R1 cycle of the held slot
     int       claim_cycle;
-    bit       far;          // claimed eight or more cycles ahead
+    bit       far;          // claimed beyond the corrected op's slot
     bit       launched;
     int       takes;
     bit       quiet;        // no other reservation during its life
@@ -311,8 +311,8 @@ module rn_fdiv_tb;
       if (!divide.active || divide.holding || (divide.dead && cycle > divide.dead_cycle))
         fail($sformatf("@fdiv: %s claims slot +%0d while it %s", name, offset,
                        !divide.active ? "has no divide" : divide.holding ? "holds a slot" : "is dead"));
-      else if (!(offset inside {[3 : 5]}) && offset < 8)
-        fail($sformatf("@fdiv: %s claims slot +%0d, which a pipelined op selected now may take", name,
+      else if (offset < 3 || offset == FP_SLOT_OFS || offset == FP_FIX_SLOT_OFS)
+        fail($sformatf("@fdiv: %s claims slot +%0d, too near or open to an op selected now", name,
                        offset));
       else if (slot_busy[offset])
         fail($sformatf("@fdiv: %s claims slot +%0d, which is busy", name, offset));
@@ -321,7 +321,7 @@ module rn_fdiv_tb;
         divide.holding = 1'b1;
         divide.slot = cycle + offset;
         divide.claim_cycle = cycle;
-        divide.far = offset >= 8;
+        divide.far = offset > FP_FIX_SLOT_OFS;
         note(divide.far ? "fdiv far claim" : "fdiv near claim");
       end
     end
