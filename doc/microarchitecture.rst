@@ -25,10 +25,11 @@ Units
      - 1
      - Per register: speculative ready, shadow, producer partition
    * - ``rn_sched_part``
-     - ``NUM_ALU + 4``
-     - CAM wakeup on every bus, age-matrix select, issued bit, release
+     - ``NUM_ALU + 5``
+     - CAM wakeup on every bus, age-matrix select, issued bit, release, two
+       sources (three in the FP partition)
    * - ``rn_payload``
-     - ``NUM_ALU + 4``
+     - ``NUM_ALU + 5``
      - Payload RAM with parity, six write ports, one read port
    * - ``rn_alu``
      - ``NUM_ALU``
@@ -38,22 +39,27 @@ Units
      - Pipelined multiplier and radix-4 divider
    * - ``rn_wbsched``
      - 1
-     - Write-slot tables for the MDU and the load ports
+     - Write-slot tables for the MDU, FP and load ports
    * - ``rn_agu``
      - 2
      - Address, LSU request, load return pipeline, fills
    * - ``rn_std``
      - 1
      - Store data to the LSU
+   * - ``rn_fpu``
+     - 1
+     - FP port: FMA pipeline, short ops, conversions, divide and square root
    * - ``rn_replay``
      - 1
-     - Load tracker and budget, read epochs, cancel and confirm, scrub queue
+     - Load tracker and budget, read epochs, cancel and confirm, one scrub
+       queue per register file
    * - ``rn_prf``
-     - 1
-     - Register file with SECDED, scrub engine, initialization
+     - 2
+     - Register file with SECDED, scrub engine, initialization (integer and
+       FP)
    * - ``rn_bypass``
      - 1
-     - Operand select from R1, R2 or the register file
+     - Operand select from R1, R2 or either register file
    * - ``rn_recover``
      - 1
      - Kill and clear, error log and APB registers
@@ -65,10 +71,10 @@ the port stage register (``rn_port_stage``), which applies flush, kill,
 clear, cancel and confirm to a record as it moves down a port's pipeline, and
 the flush register (``rn_flush``).
 
-Partitions are numbered ALU0 up to ``NUM_ALU - 1``, then MDU, AGU0, AGU1 and
-STD. Buses and register-file write ports share one order (ALU0 and up, MDU,
-LD0, LD1), which is also the order of the completion channels before the two
-store-address channels and STD. ``rn_cluster`` holds only instances and wiring.
+Partitions are numbered ALU0 up to ``NUM_ALU - 1``, then MDU, AGU0, AGU1, STD
+and FP. Buses and integer write ports share one order (ALU0 and up, MDU,
+LD0, LD1, FPU), which is also the order of the completion channels before the
+two store-address channels, STD and FPU. ``rn_cluster`` holds only instances and wiring.
 
 Pipeline
 --------
@@ -132,8 +138,8 @@ its producer's last execute cycle was ``E - 1``, R2 when it was ``E - 2``, and
 the register file otherwise. R1 writes land at the end of R1, so a read in
 ``E - 1`` sees every value written by the end of ``E - 2``. The choice is made
 in RR by comparing each source tag with every write port's EX and R1 tags, and
-registered. EX then muxes 15 sources in the default build, and an ALU port
-one more, the operand that RC corrected (see ECC and parity). Each 16-bit slice
+registered. EX then muxes 17 sources in the default build (R1 and R2 of the
+eight write records and the file), and an ALU port one more, the operand that RC corrected (see ECC and parity). Each 16-bit slice
 of an operand has its own copy of the registered choice, so that no choice
 flop drives a whole word.
 
@@ -247,7 +253,7 @@ prefix count, the index encode and the entry decode of every partition in series
 which missed the clock by a fifth. DS2 reads ``rn_regstat`` for all twelve
 sources and writes CAM entries, age-matrix rows and payload words at the end of
 the cycle. It also closes the same-cycle races:
-each source is compared with the seven buses of this cycle and with the
+each source is compared with the eight buses of this cycle and with the
 destinations of older ops in the group, and this cycle's cancel and confirm
 are applied to the shadows it copies.
 
@@ -1032,8 +1038,8 @@ survives every flush.
 Error registers
 ---------------
 
-``rn_recover`` registers every port's error event and the scrub engine's
-uncorrectable result once before anything counts or logs them. Without that
+``rn_recover`` registers every port's error event and the uncorrectable
+results of both scrub engines once before anything counts or logs them. Without that
 stage the wires from eight ports, the kind decode, the count of named
 registers and the saturating add all fell in one cycle, which missed the
 clock at full size. The counters, ``STATUS``, the log and ``cls_irq`` are
@@ -1045,6 +1051,7 @@ counting and logging rules are those of the register map.
 Reset
 -----
 
-Reset puts every control flop in the post-flush state. After release the
-register file is cleared to zero with valid check bits through every write
-port, and dispatch and fill ready stay low until that is done.
+Reset puts every control flop in the post-flush state. After release both
+register files are cleared to zero with valid check bits through their write
+ports (24 and 43 cycles in the default build), and dispatch and fill ready
+stay low until both are done.
