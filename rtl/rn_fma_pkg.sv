@@ -73,7 +73,10 @@ package rn_fma_pkg;
     logic sign;  // of a result other than an exact zero
     logic zero_sign;  // of an exact zero
     logic sticky;
-    mag_t magnitude;
+    mag_t total;  // the sum, its magnitude when not negative
+    mag_t total_plus_one;
+    logic negative;  // the magnitude is the inverted total
+    logic plus_one;  // the magnitude is the total plus one
     shift_t norm_limit;
     exp_t exp_top;
   } fma_sum_t;

@@ -52,18 +52,9 @@ module rn_fma_sum
   // MAGNITUDE
   // With the addend inverted the total is product minus addend minus one. A
   // negative total inverts to the exact difference. A positive one takes the
-  // missing one unless addend bits below the window already borrowed it.
+  // missing one unless addend bits below the window already borrowed it. The
+  // select itself is made beside the leading-zero count.
   assign negative = stage_ex3.subtract && total[SUM_W-1];
-
-  always_comb begin
-    if (negative) begin
-      sum_ex3.magnitude = ~total[MAG_W-1:0];
-    end else if (stage_ex3.subtract && !stage_ex3.addend_sticky) begin
-      sum_ex3.magnitude = total_plus_one;
-    end else begin
-      sum_ex3.magnitude = total[MAG_W-1:0];
-    end
-  end
 
   // SIGNS
   // An exact zero from opposite signs is +0, or -0 when rounding down.
@@ -76,6 +67,10 @@ module rn_fma_sum
   assign sum_ex3.sign = stage_ex3.product_sign ^ negative;
   assign sum_ex3.zero_sign = exact_zero_sign;
   assign sum_ex3.sticky = stage_ex3.addend_sticky;
+  assign sum_ex3.total = total[MAG_W-1:0];
+  assign sum_ex3.total_plus_one = total_plus_one;
+  assign sum_ex3.negative = negative;
+  assign sum_ex3.plus_one = stage_ex3.subtract && !stage_ex3.addend_sticky;
   assign sum_ex3.norm_limit = stage_ex3.norm_limit;
   assign sum_ex3.exp_top = stage_ex3.exp_top;
 
