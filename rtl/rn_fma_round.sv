@@ -24,7 +24,18 @@ module rn_fma_round
     endcase
   endfunction
 
+  // Magnitude bit that the normalize shift leaves at or below a given bit
+  function automatic logic below_after_shift(int bit_index, int limit);
+    return (bit_index <= limit) && (int'(stage_ex4.norm_shift) <= limit - bit_index);
+  endfunction
+
   mag_t normalized;
+  mag_t below_s;
+  mag_t below_d;
+  mag_t below_tiny_s;
+  mag_t below_tiny_d;
+  logic round_s;
+  logic round_d;
   exp_t exp_normal;
   logic sign;
   fp_rm_e rm;
@@ -58,35 +69,44 @@ module rn_fma_round
   xdata_t overflow_s;
 
   // NORMALIZE
+  // Only the bits down to the round bit below a double's LSB are used after
+  // the shift. The sticky bits under them come from the magnitude before the
+  // shift, by masks that the shift amount decodes beside the shifter.
   assign normalized = stage_ex4.magnitude << stage_ex4.norm_shift;
+
+  for (genvar bit_index = 0; bit_index < MAG_W; bit_index++) begin : g_below
+    assign below_s[bit_index] = below_after_shift(bit_index, STop - 2);
+    assign below_d[bit_index] = below_after_shift(bit_index, DTop - 2);
+    assign below_tiny_s[bit_index] = below_after_shift(bit_index, STop - 3);
+    assign below_tiny_d[bit_index] = below_after_shift(bit_index, DTop - 3);
+  end
   assign exp_normal = stage_ex4.exp_top - exp_t'({1'b0, stage_ex4.norm_shift});
   assign sign = stage_ex4.sign;
   assign rm = stage_ex4.rm;
   assign single = stage_ex4.fmt == FMT_S;
 
   // ROUND
+  // The incremented significand is formed beside the round decision.
   assign keep_s = normalized[MAG_W-1-:SPrec];
   assign guard_s = normalized[STop-1];
-  assign sticky_s = |normalized[STop-2:0] || stage_ex4.sticky;
-  assign rounded_s = {1'b0, keep_s} + (SPrec + 1)'(round_up(
-      rm, sign, keep_s[0], guard_s, sticky_s
-  ));
+  assign sticky_s = |(stage_ex4.magnitude & below_s) || stage_ex4.sticky;
+  assign round_s = round_up(rm, sign, keep_s[0], guard_s, sticky_s);
+  assign rounded_s = round_s ? {1'b0, keep_s} + 1'b1 : {1'b0, keep_s};
 
   assign keep_d = normalized[MAG_W-1-:DPrec];
   assign guard_d = normalized[DTop-1];
-  assign sticky_d = |normalized[DTop-2:0] || stage_ex4.sticky;
-  assign rounded_d = {1'b0, keep_d} + (DPrec + 1)'(round_up(
-      rm, sign, keep_d[0], guard_d, sticky_d
-  ));
+  assign sticky_d = |(stage_ex4.magnitude & below_d) || stage_ex4.sticky;
+  assign round_d = round_up(rm, sign, keep_d[0], guard_d, sticky_d);
+  assign rounded_d = round_d ? {1'b0, keep_d} + 1'b1 : {1'b0, keep_d};
 
   // TININESS AFTER ROUNDING
   // A denormal result is tiny unless rounding it at full precision, one bit
   // lower than the denormal LSB, would carry into the smallest normal.
   assign tiny_s = !normalized[MAG_W-1] && !(&normalized[MAG_W-2-:SPrec] && round_up(
-      rm, sign, 1'b1, normalized[STop-2], |normalized[STop-3:0] || stage_ex4.sticky
+      rm, sign, 1'b1, normalized[STop-2], |(stage_ex4.magnitude & below_tiny_s) || stage_ex4.sticky
   ));
   assign tiny_d = !normalized[MAG_W-1] && !(&normalized[MAG_W-2-:DPrec] && round_up(
-      rm, sign, 1'b1, normalized[DTop-2], |normalized[DTop-3:0] || stage_ex4.sticky
+      rm, sign, 1'b1, normalized[DTop-2], |(stage_ex4.magnitude & below_tiny_d) || stage_ex4.sticky
   ));
 
   // FORMAT SELECT
