@@ -61,7 +61,7 @@ module rn_fpu_exec
   fp_result_t                       fma_result;
   fp_result_t                       short_result;
   fp_result_t                       cvt_result;
-  fp_result_t                       pipe_result;
+  fp_result_t                       r1_result;
 
   logic                             div_busy;
   logic                             div_launch;
@@ -140,14 +140,16 @@ module rn_fpu_exec
   );
 
   always_comb begin
-    pipe_ex1.idx      = ex_op.idx;
-    pipe_ex1.dest_tag = ex_op.dest_tag;
-    pipe_ex1.rob_idx  = ex_op.rob_idx;
-    pipe_ex1.part     = ex_op.part;
-    pipe_ex1.thread   = ex_op.thread;
-    pipe_ex1.br_mask  = br_cleared(ex_op.br_mask, rcv_all_clear_mask);
-    pipe_ex1.mcheck   = ex_op.mcheck;
-    pipe_ex1.unit     = ex_op.unit;
+    pipe_ex1.idx           = ex_op.idx;
+    pipe_ex1.dest_tag      = ex_op.dest_tag;
+    pipe_ex1.rob_idx       = ex_op.rob_idx;
+    pipe_ex1.part          = ex_op.part;
+    pipe_ex1.thread        = ex_op.thread;
+    pipe_ex1.br_mask       = br_cleared(ex_op.br_mask, rcv_all_clear_mask);
+    pipe_ex1.mcheck        = ex_op.mcheck;
+    pipe_ex1.result_sel[0] = (ex_op.unit == FPU_FMA) && !ex_op.mcheck;
+    pipe_ex1.result_sel[1] = (ex_op.unit == FPU_SHORT) && !ex_op.mcheck;
+    pipe_ex1.result_sel[2] = (ex_op.unit == FPU_CVT) && !ex_op.mcheck;
   end
 
   // The kill clears the valid bits only. Every data enable takes the valid
@@ -184,12 +186,21 @@ module rn_fpu_exec
     end
   end
 
+  // RESULT SELECT
+  // The unit results arrive late in the last stage, so each meets one AND
+  // with a select taken from flops, and a machine check selects none of them.
+  // The divider zeroes its own result under a machine check.
+  logic [3:0] result_sel;
+
+  assign result_sel[2:0] = pipe_valid_q[LastStage] ? pipe_q[LastStage].result_sel : 3'b000;
+  assign result_sel[3]   = !pipe_valid_q[LastStage];
+
   always_comb begin
-    unique case (pipe_q[LastStage].unit)
-      FPU_SHORT: pipe_result = short_result;
-      FPU_CVT:   pipe_result = cvt_result;
-      default:   pipe_result = fma_result;
-    endcase
+    r1_result = '0;
+    if (result_sel[0]) r1_result = r1_result | fma_result;
+    if (result_sel[1]) r1_result = r1_result | short_result;
+    if (result_sel[2]) r1_result = r1_result | cvt_result;
+    if (result_sel[3]) r1_result = r1_result | div_result;
   end
 
   // DIVIDE AND SQUARE ROOT
@@ -274,7 +285,6 @@ module rn_fpu_exec
   assign fpu_all_wb_ex.tag = pipe_valid_q[LastStage] ? pipe_q[LastStage].dest_tag : div_dest_tag;
 
   // INTO R1
-  // A machine check writes zero and reports no flags, whichever unit it took.
   assign r1_load = pipe_live[LastStage] || div_last_live;
   assign r1_take = pipe_valid_q[LastStage] || div_last;
 
@@ -287,7 +297,6 @@ module rn_fpu_exec
       r1_d.thread   = pipe_q[LastStage].thread;
       r1_d.br_mask  = br_cleared(pipe_q[LastStage].br_mask, rcv_all_clear_mask);
       r1_d.mcheck   = pipe_q[LastStage].mcheck;
-      r1_d.result   = pipe_result;
     end else begin
       r1_d.idx      = div_idx;
       r1_d.dest_tag = div_dest_tag;
@@ -296,9 +305,8 @@ module rn_fpu_exec
       r1_d.thread   = div_thread;
       r1_d.br_mask  = div_br_mask;
       r1_d.mcheck   = div_mcheck;
-      r1_d.result   = div_result;
     end
-    if (r1_d.mcheck) r1_d.result = '0;
+    r1_d.result = r1_result;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

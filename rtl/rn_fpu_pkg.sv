@@ -30,14 +30,14 @@ package rn_fpu_pkg;
 
   // An op in the pipe past EX1, which carries no shadow
   typedef struct packed {
-    ent_idx_t  idx;
-    preg_t     dest_tag;
-    rob_idx_t  rob_idx;
-    logic      part;
-    thread_t   thread;
-    br_mask_t  br_mask;
-    logic      mcheck;
-    fpu_unit_e unit;
+    ent_idx_t   idx;
+    preg_t      dest_tag;
+    rob_idx_t   rob_idx;
+    logic       part;
+    thread_t    thread;
+    br_mask_t   br_mask;
+    logic       mcheck;
+    logic [2:0] result_sel;  // FMA, short, conversion; none under a machine check
   } fpu_pipe_t;
 
   function automatic fpu_unit_e fpu_unit_of(uop_e uop);
