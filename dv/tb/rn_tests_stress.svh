@@ -152,6 +152,7 @@ class rn_test_stress extends rn_test;
   int worst_scrub = -1;
   int scrub_pauses;  // cycles of a flush of every thread, in which the scrub port takes nothing
   int double_turn = $urandom_range(7);
+  int single_turn;
   int fill_refusals;
   int flip_thread;  // thread whose registers the flip helpers pick
 
@@ -874,6 +875,16 @@ class rn_test_stress extends rn_test;
     return choices[$urandom_range(choices.size()-1)];
   endfunction
 
+  // A required single-bit case on source 1 that no reader has reached
+  function int missing_single_kind();
+    if (!cases.exists("single-bit error on a load base")) return READ_LOAD;
+    if (!cases.exists("single-bit error on a store address")) return READ_STORE;
+    if (!cases.exists("single-bit error on a multiply")) return READ_MUL;
+    if (!cases.exists("single-bit error on a branch")) return READ_BRANCH;
+    if (!cases.exists("single-bit error on ALU")) return READ_ALU_REG;
+    return -1;
+  endfunction
+
   function bit two_sources(read_kind_e kind);
     return !(kind inside {READ_ALU_IMM, READ_JALR, READ_LOAD});
   endfunction
@@ -988,6 +999,11 @@ class rn_test_stress extends rn_test;
           kind = READ_LOAD;
         if (next == count - 2 && !two_sources(kind)) kind = read_kind_e'($urandom_range(7));
         else double_turn++;
+      end else if (single_turn++ % 2 == 1) begin
+        // Every other single-bit reader takes a kind whose case no reader
+        // has reached yet, so that no seed misses one by chance
+        int wanted = missing_single_kind();
+        if (wanted >= 0) kind = read_kind_e'(wanted);
       end
       next++;
       if (two_sources(kind) && next < count && (last_two && with_double || $urandom_range(1))) begin
