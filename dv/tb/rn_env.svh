@@ -763,6 +763,10 @@ class rn_env;
         "RN_STATS loads hit %0d miss %0d replay %0d fills %0d store addresses %0d store data %0d",
         lsu.hits, lsu.misses, lsu.replays, lsu.fills_taken, lsu.store_addresses, lsu.store_data);
     $display("RN_STATS cycles %0d resets %0d", cycle, resets);
+    for (int thread = 0; thread < num_threads; thread++)
+    if (threads_on[thread])
+      $display("RN_STATS thread %0d FP ops retired %0d, flags accrued %b", thread,
+               robs[thread].fp_retired, robs[thread].accrued);
     if (active_threads() > 1 || book.one_thread_flushes > 0) begin
       $display("RN_STATS flushes full %0d one-thread %0d", book.full_flushes, book.one_thread_flushes);
       for (int thread = 0; thread < num_threads; thread++)
