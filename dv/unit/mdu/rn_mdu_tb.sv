@@ -62,6 +62,7 @@ module rn_mdu_tb;
     int            claim_slot;     // absolute R1 cycle claimed by a divide
     thread_t       thread;
     bit [1:0]      src_spec;       // woken under a shadow not yet resolved
+    bit [1:0]      src_once;       // the grant's spent scrub notices
     int            check_cycle;    // cycle of the revert, hold and event of a check
     bit            check_from_rr;
   } op_t;
@@ -79,6 +80,8 @@ module rn_mdu_tb;
   shadow_t                      rpl_all_cancel;
   shadow_t                      rpl_all_confirm;
   sel_t                         sel;
+  scrub_notice_pair_t           scrub_notice;  // this cycle's scrub write and the one before
+  int                           notice_seed = 1;  // own stream, so the other stimulus is unchanged
   ent_idx_t                     pld_idx;
   payload_t                     pld_data;
   logic                         pld_perr;
@@ -126,7 +129,7 @@ module rn_mdu_tb;
       .prf_mdu_ecc         (ecc),
       .prf_mdu_syndrome    (syndrome),
       .prf_mdu_fixed_data  (fixed_data),
-      .prf_mdu_scrub_notice('0),
+      .prf_mdu_scrub_notice(scrub_notice),
       .wbs_mdu_slot_busy   (slot_busy),
       .mdu_wbs_div_claim   (div_claim),
       .mdu_wbs_slot_free   (slot_free),
@@ -448,6 +451,7 @@ module rn_mdu_tb;
     op.sel_cycle = now;
     op.claim_slot = -1;
     op.thread = thread_t'((NUM_THREADS > 1) ? $urandom_range(0, 1) : 0);
+    op.src_once = 2'($unsigned($random(notice_seed)));
 
     // Source kinds and register-file errors; a register read twice looks the same both times
     for (int src = 0; src < 2; src++) begin
@@ -848,6 +852,52 @@ module rn_mdu_tb;
   // SELECT AND PORT INPUTS
   // The select follows the port conditions the way the partition does, and
   // after a corrected grant it takes only another corrected op.
+  // SCRUB NOTICES
+  // The file's notices name the registers of its last two scrub writes. Now
+  // and then a notice names a source of an op whose revert leaves in this
+  // cycle or the next, so that both notice cycles meet a revert.
+  task automatic drive_scrub_notice(int now);
+    preg_t candidates[$];
+    scrub_notice[1] = scrub_notice[0];
+    scrub_notice[0] = '0;
+    if (error_rate == 0 || $unsigned($random(notice_seed)) % 4 != 0) return;
+    foreach (flight[i]) begin
+      int age = now - flight[i].sel_cycle;
+      if (flight[i].alive && (age == ex_age(flight[i]) || age == ex_age(flight[i]) + 1)) begin
+        if (flight[i].src1_tag != '0) candidates.push_back(flight[i].src1_tag);
+        if (flight[i].src2_tag != '0) candidates.push_back(flight[i].src2_tag);
+      end
+    end
+    foreach (checks[i]) begin
+      if (checks[i].check_cycle == now || checks[i].check_cycle == now + 1) begin
+        if (checks[i].src1_tag != '0) candidates.push_back(checks[i].src1_tag);
+        if (checks[i].src2_tag != '0) candidates.push_back(checks[i].src2_tag);
+      end
+    end
+    scrub_notice[0].valid = 1'b1;
+    scrub_notice[0].tag = candidates.size() > 0 ?
+        candidates[$unsigned($random(notice_seed)) % candidates.size()] :
+        preg_t'(1 + $unsigned($random(notice_seed)) % (NUM_PREGS - 1));
+  endtask
+
+  // Fix bits a revert sets: a flip read in the two cycles before the scrub
+  // write of its register is the one the scrub corrected, unless the grant
+  // had spent that source's notice.
+  function automatic bit [1:0] revert_fix(op_t op, bit [1:0] found);
+    bit [1:0] fix;
+    for (int src = 0; src < 2; src++) begin
+      preg_t tag = (src == 0) ? op.src1_tag : op.src2_tag;
+      bit scrubbed = (scrub_notice[0].valid && scrub_notice[0].tag == tag) ||
+          (scrub_notice[1].valid && scrub_notice[1].tag == tag);
+      fix[src] = found[src] && (op.src_once[src] || !scrubbed);
+      if (found[src] && scrubbed) begin
+        if (op.src_once[src]) seen["revert keeps the fix bit of a spent notice"]++;
+        else seen["revert drops the fix bit of a scrubbed source"]++;
+      end
+    end
+    return fix;
+  endfunction
+
   task automatic drive_ports(int now, int want_mul, int want_div);
     op_t rr = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
     op_t op2 = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
@@ -915,6 +965,7 @@ module rn_mdu_tb;
     sel.fix         = op.valid && op.fix;
     sel.src_fix     = op.valid ? op.src_fix : 2'b00;
     sel.src_spec    = op.valid ? op.src_spec : 2'b00;
+    sel.src_scrubbed_once = op.valid ? MAX_SRC'(op.src_once) : '0;
     sel.thread      = op.thread;
 
     // Payload of the op in RR, anything otherwise. A check-only record in EX
@@ -1092,7 +1143,8 @@ module rn_mdu_tb;
         seen["check revert killed in its cycle"]++;
       end else begin
         revert_expected = 1'b1;
-        if (!revert_ch[0].valid || revert_ch[0].idx !== op.idx || revert_ch[0].fix !== found)
+        if (!revert_ch[0].valid || revert_ch[0].idx !== op.idx ||
+            revert_ch[0].fix !== MAX_SRC'(revert_fix(op, found)))
           fail("check revert");
       end
     end
@@ -1151,9 +1203,7 @@ module rn_mdu_tb;
         if (op_replay(op) && !killed_now(op)) begin
           revert_expected = 1'b1;
           if (!revert_ch[0].valid || revert_ch[0].idx !== op.idx ||
-              revert_ch[0].fix !== single_sources(
-                  op
-              ))
+              revert_ch[0].fix !== MAX_SRC'(revert_fix(op, single_sources(op))))
             fail("revert");
           seen[op.is_div?"divide replay" : "multiply replay"]++;
         end
@@ -1511,6 +1561,8 @@ module rn_mdu_tb;
       "divide check from EX finds a flip",
       "check dropped for the entry granted again",
       "check revert killed in its cycle",
+      "revert drops the fix bit of a scrubbed source",
+      "revert keeps the fix bit of a spent notice",
       "check record killed in EX",
       "check leaves a flipped speculative source alone",
       "check ignores a double-bit final source",
@@ -1557,6 +1609,7 @@ module rn_mdu_tb;
     @(posedge clk);
     #1;
     drive_controls(cycle);
+    drive_scrub_notice(cycle);
     drive_ports(cycle, want_mul, want_div);
     std_drive(cycle);
     @(negedge clk);
@@ -1570,6 +1623,8 @@ module rn_mdu_tb;
   task automatic reset_all();
     rst_n = 1'b0;
     quiet_controls();
+    scrub_notice = '0;
+    if ($value$plusargs("SEED=%d", notice_seed)) notice_seed = notice_seed * 7919 + 1;
     sel = '0;
     agu_sel = '0;
     std_sel = '0;
@@ -1614,6 +1669,7 @@ module rn_mdu_tb;
   initial begin
     r2_expect = '{uop: UOP_ADD, from : '{SRC_NONE, SRC_NONE}, default: 0};
     quiet_controls();
+    scrub_notice = '0;
     sel = '0;
     agu_sel = '0;
     std_sel = '0;
