@@ -36,7 +36,9 @@ module rn_fpu_chk
     input thread_t                     rc_thread,
     input thread_t                     ex_thread,
     input fpu_pipe_t [PIPE_STAGES-1:0] pipe_q,
-    input thread_t                     div_thread
+    input thread_t                     div_thread,
+
+    input logic [NUM_THREADS-1:0] thread_gone  // flush history of rn_fpu_issue_chk
 );
 
   localparam int BcastStage = FP_BCAST_OFS - 3;
@@ -108,12 +110,7 @@ module rn_fpu_chk
   for (genvar thread = 0; thread < NUM_THREADS; thread++) begin : g_thread
     logic gone_q;  // flushed, and no grant of this thread since
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) gone_q <= 1'b0;
-      else if (rob_all_flush[thread]) gone_q <= 1'b1;
-      else if (prt_fpu_sel.valid && thread_of(prt_fpu_sel.thread) == thread_t'(thread))
-        gone_q <= 1'b0;
-    end
+    assign gone_q = thread_gone[thread];
 
     a_other_thread_keeps_slots :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -260,5 +257,6 @@ bind rn_fpu rn_fpu_chk u_fpu_chk (
     .rc_thread        (u_issue.rc_q.thread),
     .ex_thread        (u_issue.ex_ctl_q.thread),
     .pipe_q           (u_exec.pipe_q),
+    .thread_gone      (u_issue.u_fpu_issue_chk.thread_gone_q),
     .div_thread       (u_exec.div_thread)
 );

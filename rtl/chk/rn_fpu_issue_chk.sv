@@ -95,15 +95,20 @@ module rn_fpu_issue_chk
   end
 
   // FLUSHED THREAD
+  // The port's one flush history, which rn_fpu_chk reads as well
+  logic [NUM_THREADS-1:0] thread_gone_q;  // flushed, and no grant of the thread since
+
   for (genvar thread = 0; thread < NUM_THREADS; thread++) begin : g_thread
-    logic gone_q;  // flushed, and no grant of this thread since
+    logic gone_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) gone_q <= 1'b0;
-      else if (rob_all_flush[thread]) gone_q <= 1'b1;
+      if (!rst_n) thread_gone_q[thread] <= 1'b0;
+      else if (rob_all_flush[thread]) thread_gone_q[thread] <= 1'b1;
       else if (prt_fpu_sel.valid && thread_of(prt_fpu_sel.thread) == thread_t'(thread))
-        gone_q <= 1'b0;
+        thread_gone_q[thread] <= 1'b0;
     end
+
+    assign gone_q = thread_gone_q[thread];
 
     a_flushed_no_record :
     assert property (@(posedge clk) disable iff (!rst_n)

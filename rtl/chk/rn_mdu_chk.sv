@@ -24,7 +24,9 @@ module rn_mdu_chk
     input thread_t       rc_thread,
     input thread_t       ex_thread,
     input thread_t [2:0] mul_thread,
-    input thread_t       div_thread
+    input thread_t       div_thread,
+
+    input logic [NUM_THREADS-1:0] thread_gone  // flush history of rn_mdu_issue_chk
 );
 
   logic [WBS_SLOTS-1:0] slot_owned;
@@ -95,12 +97,7 @@ module rn_mdu_chk
   for (genvar thread = 0; thread < NUM_THREADS; thread++) begin : g_thread
     logic gone_q;  // flushed, and no grant of this thread since
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) gone_q <= 1'b0;
-      else if (rob_all_flush[thread]) gone_q <= 1'b1;
-      else if (prt_mdu_sel.valid && thread_of(prt_mdu_sel.thread) == thread_t'(thread))
-        gone_q <= 1'b0;
-    end
+    assign gone_q = thread_gone[thread];
 
     a_other_thread_keeps_slots :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -149,5 +146,6 @@ bind rn_mdu rn_mdu_chk u_mdu_chk (
     .rc_thread        (u_issue.rc_q.thread),
     .ex_thread        (u_issue.ex_ctl_q.thread),
     .mul_thread       ({u_exec.mul_q[2].thread, u_exec.mul_q[1].thread, u_exec.mul_q[0].thread}),
-    .div_thread       (u_exec.div_thread)
+    .div_thread       (u_exec.div_thread),
+    .thread_gone      (u_issue.u_mdu_issue_chk.thread_gone_q)
 );
