@@ -1,8 +1,9 @@
 # Renown-IQ
 
 Renown-IQ is the integer schedule-and-execute cluster of a 6-wide out-of-order
-RV64 core. It takes up to six renamed micro-ops a cycle, holds them in eight
-scheduler partitions until their operands are ready, issues the oldest ready
+RV64 core, with a floating-point partition and port beside it. It takes up to
+six renamed micro-ops a cycle, holds them in nine scheduler partitions until
+their operands are ready, issues the oldest ready
 micro-op of each partition on its own port, reads or bypasses its operands,
 executes it, and recovers in place from load misses, forwarding replays,
 register-file errors, mispredicts and flushes. Two hardware threads share
@@ -19,37 +20,41 @@ own.
       |  6 writes a cycle            ^          | fills, store data           |
       v                              |          +-----------------------------+
    +------------------------------------------------+          ^
-   | rn_sched_part x8 + rn_payload x8               |          |
-   |  ALU0..ALU3  MDU  AGU0  AGU1  STD              |  7 broadcast buses
+   | rn_sched_part x9 + rn_payload x9               |          |
+   |  ALU0..ALU3  MDU  AGU0  AGU1  STD  FP (3 src)  |  8 broadcast buses
    |  CAM wakeup, age-matrix select             SC  |<---------+----------+
    +------------------------------------------------+          |          |
       | one grant per partition                                 |          |
       v                                                         |          |
-   +---------+  +--------+  +---------+  +--------+             |          |
-   | rn_alu  |  | rn_mdu |  | rn_agu  |  | rn_std |  RR EX R1 R2 ----------+
-   |   x4    |  | mul div|  |   x2    |  |        |             |
-   +---------+  +--------+  +---------+  +--------+             |
-      ^   |          ^           ^  |                           |
-      |   v          |           |  v                           |
-   +-----------+  +-----------+  +-----------+  +-------------+  +------------+
-   | rn_bypass |  | rn_prf    |  | rn_replay |  | rn_wbsched  |  | rn_recover |
-   | R1 R2 RF  |  | 72-bit    |  | tracker,  |  | write slots |  | kill, APB  |
-   +-----------+  | SECDED    |  | epochs    |  +-------------+  +------------+
-                  +-----------+  +-----------+
+   +--------+ +--------+ +--------+ +--------+ +--------------+ |          |
+   | rn_alu | | rn_mdu | | rn_agu | | rn_std | | rn_fpu       | RR EX R1 R2+
+   |   x4   | | mul div| |   x2   | |        | | FMA, short,  | |
+   +--------+ +--------+ +--------+ +--------+ | cvt, div/sqrt| |
+      ^   |        ^          ^  |             +--------------+ |
+      |   v        |          |  v                    ^  |      |
+   +-----------+  +--------------+  +-----------+  +-------------+  +------------+
+   | rn_bypass |  | rn_prf x2    |  | rn_replay |  | rn_wbsched  |  | rn_recover |
+   | R1 R2 RF  |  | integer, FP  |  | tracker,  |  | write slots |  | kill, APB  |
+   +-----------+  | 72-bit SECDED|  | epochs    |  +-------------+  +------------+
+                  +--------------+  +-----------+
 ```
 
 ## Features
 
-- 168 scheduler entries in eight partitions (four ALU of 24, MDU of 16, two
-  AGU of 20, store data of 16), eight issue ports, seven result buses.
-- Non-data-capture scheduler: CAM wakeup on seven buses and age-matrix select
+- 184 scheduler entries in nine partitions (four ALU of 24, MDU of 16, two
+  AGU of 20, store data of 16, FP of 16), nine issue ports, eight result
+  buses.
+- Non-data-capture scheduler: CAM wakeup on eight buses and age-matrix select
   in one cycle, payload RAM with parity read after select.
 - One-cycle back-to-back wakeup for ALU ops. The multiplier, loads, fills and
   the divider broadcast ahead of their result by their latency.
 - Speculative load wakeup on an assumed L1 hit, with a one-cycle transitive
   cancel and in-place reissue on a miss or a store-forwarding replay.
-- 192 x 64-bit register file with Hsiao SECDED, 14 read ports, 7 write ports
-  and a scrub port. A single-bit error is corrected in line: the micro-op
+- 192 x 64-bit integer register file with Hsiao SECDED, 15 read ports, 8
+  write ports and a scrub port, and a 128 x 64-bit FP register file with 4
+  read ports, 3 write ports and a scrub port of its own. Every register tag
+  carries a class bit, so wakeup, cancel, bypass and fix bits work on both
+  files alike. A single-bit error is corrected in line: the micro-op
   reissues from its own entry through a correction stage (RC) and completes
   at most five cycles late, for one register or several found in one cycle,
   with two listed cases at six (see the known issues). An ALU or MDU
@@ -78,11 +83,25 @@ own.
   other, and an APB field sets a per-thread reserve of entries in every
   partition. A flush of one thread leaves the other thread's work, kills,
   cancels and branch tags untouched.
+- Floating-point partition and port for the RV64 F and D operations that do
+  not touch memory. A partition entry has three sources, so an FMA is woken
+  by its multiplicands and its addend at once. The FP port has a fully
+  pipelined fused multiply-add for S and D (four execute stages, one
+  rounding, every rounding mode, subnormals in hardware, tininess after
+  rounding), the short ops and every conversion at the same latency, and one
+  radix-4 divide and square-root unit with the integer divider's write-slot
+  rules. Each FP completion carries its five exception flags. FP loads and
+  stores use the AGU and store-data ports, and a single load is NaN-boxed by
+  the LSU. Corrected register-file errors on any of the three sources follow
+  the MDU port's rules, and errors of either file are counted and logged by
+  file.
 - APB error registers with counters, a first-error log and an interrupt, fed
   by error events registered once on their way. The C header is
   `sw/rn_cluster_regs.h`.
 - Configurable at compile time: default, `PARAMS=min`, `PARAMS=max`, and the
-  layout build (2 ALU partitions, 8 entries in every partition, 96 registers).
+  layout build (2 ALU partitions, 8 entries in every partition, 96 integer
+  and 96 FP registers). The FP partition has 16, 8, 32 and 8 entries and the
+  FP file 128, 64, 192 and 96 registers in these builds.
   The min build has one thread, where the thread logic reduces away, and the
   others have two.
 
