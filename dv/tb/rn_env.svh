@@ -529,7 +529,8 @@ class rn_env;
     if (sample_std.valid && sample_std.thread) book.error("store data with thread 1");
   endfunction
 
-  // The FP partition's grant of this cycle, which times every FP completion
+  // The FP partition's grant of this cycle, which times every FP completion.
+  // It is taken before this cycle's kill and flush remove the micro-op.
   function void note_fp_grant();
     sel_t grant = probe_grant[PART_FP];
     rn_uop uop;
@@ -539,6 +540,9 @@ class rn_env;
     uop.fp_grants++;
     uop.fp_grant_cycle = cycle;
     uop.fp_grant_fix = grant.fix;
+    uop.fp_grant_cycles.push_back(cycle);
+    uop.fp_grant_fixes.push_back(grant.fix);
+    book.note($sformatf("FP grant%s %s", grant.fix ? " corrected" : "", uop.describe()));
   endfunction
 
   // A mispredicted branch whose PC request puts its kill into F or F + 1
@@ -759,6 +763,10 @@ class rn_env;
         "RN_STATS loads hit %0d miss %0d replay %0d fills %0d store addresses %0d store data %0d",
         lsu.hits, lsu.misses, lsu.replays, lsu.fills_taken, lsu.store_addresses, lsu.store_data);
     $display("RN_STATS cycles %0d resets %0d", cycle, resets);
+    for (int thread = 0; thread < num_threads; thread++)
+    if (threads_on[thread])
+      $display("RN_STATS thread %0d FP ops retired %0d, flags accrued %b", thread,
+               robs[thread].fp_retired, robs[thread].accrued);
     if (active_threads() > 1 || book.one_thread_flushes > 0) begin
       $display("RN_STATS flushes full %0d one-thread %0d", book.full_flushes, book.one_thread_flushes);
       for (int thread = 0; thread < num_threads; thread++)
