@@ -190,7 +190,9 @@ class rn_test_stress extends rn_test;
     knobs.stray_per_1k = $urandom_range(12, 3);
     knobs.allow_mcheck = 1'b1;
     knobs.allow_irq = 1'b1;
-    knobs.draw_fp();
+    // A smaller FP share than the random tests leaves integer loads enough
+    // to place every error case
+    knobs.draw_fp(5, 20);
     env.rob.corrected_ops = 1'b1;
     model = new(book);
     if (!env.backdoor.has_scrub_probes())
@@ -706,7 +708,8 @@ class rn_test_stress extends rn_test;
       if (producer != null && producer.is_load() && producer.lsu_requests > 1)
         replayed.push_back(arch);
     end
-    if (replayed.size() > 0 && $urandom_range(3) > 0)
+    if (replayed.size() > 0
+        && ($urandom_range(3) > 0 || !cases.exists("single-bit error on a value written by a replayed load")))
       return replayed[$urandom_range(replayed.size()-1)];
     if (choices.size() == 0) return -1;
     return choices[$urandom_range(choices.size()-1)];
