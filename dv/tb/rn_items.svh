@@ -121,7 +121,7 @@ class rn_uop;
   bit taken;
   bit mispredict;
   xdata_t result;
-  fflags_t flags;  // FP exception flags, zero for every other op
+  fflags_t flags = '0;  // FP exception flags, zero for every other op
   xdata_t address;
   bit check_data;
 

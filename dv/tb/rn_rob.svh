@@ -12,7 +12,7 @@ class rn_rob;
   bit mcheck_pending;
   int unsigned mcheck_flushes;
   bit corrected_ops;  // single-bit errors are injected, so ops may take the corrected path
-  fflags_t accrued;  // FP flags of the retired ops since reset
+  fflags_t accrued = '0;  // FP flags of the retired ops since reset
   int unsigned fp_retired;
 
   function new(int thread, rn_book book, rn_rename rename, rn_knobs knobs);
@@ -117,9 +117,9 @@ class rn_rob;
       // Flags. A machine check carries none, and every op but an FP one
       // has none to report. Ops younger than a machine check may have used
       // its value, like their data.
-      if (entry.mcheck && entry.fflags != '0)
+      if (entry.mcheck && entry.fflags !== '0)
         book.error($sformatf("%s: machine check with fflags %b", where, entry.fflags));
-      else if (!entry.mcheck && !(mcheck_pending && uop.seq > mcheck_seq) && entry.fflags != uop.flags)
+      else if (!entry.mcheck && !(mcheck_pending && uop.seq > mcheck_seq) && entry.fflags !== uop.flags)
         book.error($sformatf(
                    "%s: fflags %b, expected %b, %s", where, entry.fflags, uop.flags, uop.describe()));
 
