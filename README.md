@@ -131,15 +131,18 @@ which is the max build for dispatch and the default build for the others. A
 row of `dv/tests/unitlist` can name another build in a third column, and then
 runs from the unit's `tb_<build>.f`. The unit rows are:
 
-| Unit testbench | Seeds in the build of `tb.f` | Seeds in the min build (one thread) |
-|---|---|---|
-| `dispatch` | 1, 2 (max) | 1, 2 |
-| `sched_part` | 1, 2 (default) | 1, 2 |
-| `agu` | 1, 2 (default) | 1, 2 |
-| `alu` | 1, 2 (default) | 1, 2 |
-| `mdu` | 1, 2 (default) | 1, 2 |
-| `prf` | 1, 2 (default) | 1, 2 |
-| `recover` | 1 (default) | none |
+| Unit testbench | Seeds in the build of `tb.f` | Seeds in the min build (one thread) | Seeds in the max build |
+|---|---|---|---|
+| `dispatch` | 1, 2 (max) | 1, 2 | |
+| `sched_part` (two-source instances and the three-source FP instance) | 1, 2 (default) | 1, 2 | 1 |
+| `agu` (with the store-data port) | 1, 2 (default) | 1, 2 | |
+| `alu` | 1, 2 (default) | 1, 2 | |
+| `mdu` | 1 to 5, 19 (default) | 1, 2 | |
+| `prf` (both register files side by side) | 1, 2 (default) | 1, 2 | |
+| `recover` | 1 (default) | none | |
+| `fp_exec` (FMA, short ops and conversions, 10,000 ops of each a row) | 1, 2 (default) | 1 | 1 |
+| `fdiv` (1,500 divides and square roots a row against a write-slot table) | 1, 2 (default) | 1 | 1 |
+| `fpu` (the FP port with its slot table, about 20,000 grants a row) | 1, 2 (default) | 1 | 1 |
 
 A unit row runs alone as `make test TEST=agu SEED=1`, and with `PARAMS=min`
 it runs in that build instead.
@@ -153,6 +156,8 @@ which holds the other seeds of the mixed stress tests and the seeds of a wider s
 | `stress` | 1 to 3 in default, min and max | 4 to 10 in default, min and max, and 39 and 61 in max |
 | `smt_stress` | 1 to 3 (default), 11 to 13 (min), 21 to 23 (max) | 4 to 10 and 33 (default), 14 to 20 (min), 24 to 30, 34, 48 and 62 (max) |
 | `random`, `smt_random`, `smt_flush_random` | all, three in each build | none |
+| `fp_exec`, `fdiv`, `fpu` (unit rows) | as above | seed 11 of each in default: 100,000 ops of each FP execute unit, 100,000 divides and square roots, and every phase of the port bench four times |
+| `fp_fma_chain`, `fp_throughput`, `fp_three_wake`, `fp_load_hit_use`, `fp_load_miss_chain`, `fp_ecc`, `fp_slots`, `fp_kill_flush` | one seed in each build | three more seeds in each build |
 
 Both targets take `TEST`, `SEED` and `PARAMS` alike and honour
 `dv/tests/known_issues`. A listed run that fails does not fail the target.
