@@ -75,6 +75,12 @@ module rn_dispatch
 
   (* keep *)steer_fields_t [Width-1:0] ds2_steer_q;
 
+  // The steering class of each op is decoded ahead of the DS1 slot and kept
+  // beside the group, so that no op decode sits on the steering path.
+  dsp_kind_t     [Width-1:0] ds1_kind_q;
+  dsp_kind_t     [Width-1:0] ds2_kind_q;  // copy beside the DS2 steering fields
+  dsp_kind_t     [Width-1:0] ds1_kind;
+
   logic          [Width-1:0] ds1_valid;
   logic          [Width-1:0] ds2_valid;
   logic                      ds1_occupied;
@@ -113,6 +119,7 @@ module rn_dispatch
     for (int i = 0; i < Width; i++) begin
       ds1_group[i]          = recirc_data_q[i] ? ds2_slot_q[i] : ds1_slot_q[i];
       ds1_group[i].uop      = recirc_op_q[i] ? ds2_steer_q[i].uop : ds1_slot_q[i].uop;
+      ds1_kind[i]           = recirc_op_q[i] ? ds2_kind_q[i] : ds1_kind_q[i];
       ds1_group[i].src1_tag = recirc_op_q[i] ? ds2_steer_q[i].src1_tag : ds1_slot_q[i].src1_tag;
       ds1_group[i].src2_tag = recirc_op_q[i] ? ds2_steer_q[i].src2_tag : ds1_slot_q[i].src2_tag;
       ds1_group[i].dest_tag = recirc_op_q[i] ? ds2_steer_q[i].dest_tag : ds1_slot_q[i].dest_tag;
@@ -292,14 +299,12 @@ module rn_dispatch
   logic  [    Width-1:0]                       ds1_live;
   logic  [NUM_PARTS-1:0][Width-1:0]            ds1_live_need;
   logic  [NUM_PARTS-1:0][Width-1:0][Width-1:0] ds1_rank_sel;
-  uop_e  [    Width-1:0]                       ds1_uop;
   preg_t [    Width-1:0][      1:0]            ds1_src_tag;
   preg_t [    Width-1:0]                       ds1_dest_tag;
   preg_t [    Width-1:0]                       ds2_dest_tag;
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      ds1_uop[i] = ds1_group[i].uop;
       ds1_src_tag[i][0] = ds1_group[i].src1_tag;
       ds1_src_tag[i][1] = ds1_group[i].src2_tag;
       ds1_dest_tag[i] = ds1_group[i].dest_tag;
@@ -311,7 +316,7 @@ module rn_dispatch
 
   rn_dispatch_steer u_steer (
       .ds1_valid     (ds1_valid),
-      .ds1_uop       (ds1_uop),
+      .ds1_kind      (ds1_kind),
       .ds1_src_tag   (ds1_src_tag),
       .ds1_dest_tag  (ds1_dest_tag),
       .rgs_ds1_part  (ds1_src_part),
@@ -381,6 +386,7 @@ module rn_dispatch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ds1_slot_q <= '0;
+      ds1_kind_q <= '0;
       ds2_slot_q <= '0;
       recirc_q <= 1'b0;
       recirc_op_q <= '0;
@@ -390,6 +396,7 @@ module rn_dispatch
       ds2_slot_thread_q <= 1'b0;
     end else begin
       ds1_slot_q <= ds1_slot_d;
+      for (int i = 0; i < Width; i++) ds1_kind_q[i] <= steer_kind(ds1_slot_d[i].uop);
       ds2_slot_q <= ds2_slot_d;
       recirc_q <= recirc_d;
       ds2_idle_q <= ds1_fail_copy[FailRecirc];
@@ -410,6 +417,7 @@ module rn_dispatch
     if (!rst_n) begin
       recirc_data_q <= '0;
       ds2_steer_q   <= '0;
+      ds2_kind_q    <= '0;
     end else begin
       for (int i = 0; i < Width; i++) begin
         ds2_steer_q[i].valid    <= ds2_slot_d[i].valid;
@@ -417,6 +425,7 @@ module rn_dispatch
         ds2_steer_q[i].src1_tag <= ds2_slot_d[i].src1_tag;
         ds2_steer_q[i].src2_tag <= ds2_slot_d[i].src2_tag;
         ds2_steer_q[i].dest_tag <= ds2_slot_d[i].dest_tag;
+        ds2_kind_q[i]           <= ds1_kind[i];
         recirc_data_q[i]        <= recirc_d && ds2_slot_d[i].valid;
       end
     end

@@ -29,6 +29,27 @@ package rn_dispatch_pkg;
     logic load_turn;    // turn copy of the credits, park release
   } dsp_check_t;
 
+  // Steering class of an op, decoded as the op enters a DS1 register
+  typedef struct packed {
+    logic pc;   // branch, JAL, JALR, AUIPC: ALU0 and ALU1 only
+    logic alu;
+    logic agu;
+    logic mdu;
+    logic std;
+    logic fp;
+  } dsp_kind_t;
+
+  function automatic dsp_kind_t steer_kind(uop_e uop);
+    dsp_kind_t kind;
+    kind.pc  = uop_is_pc(uop);
+    kind.alu = uop_class(uop) == CLASS_ALU;
+    kind.agu = uop_class(uop) == CLASS_AGU;
+    kind.mdu = uop_class(uop) == CLASS_MDU;
+    kind.std = uop_class(uop) == CLASS_STD;
+    kind.fp  = uop_class(uop) == CLASS_FP;
+    return kind;
+  endfunction
+
   // Group chosen to enter DS1 when the check lets it
   typedef struct packed {
     logic    valid;

@@ -1,9 +1,10 @@
 // Parallel steering of the DS1 group to partitions, and its credit check.
 module rn_dispatch_steer
   import rn_pkg::*;
+  import rn_dispatch_pkg::*;
 (
     input logic      [DISPATCH_WIDTH-1:0]      ds1_valid,
-    input uop_e      [DISPATCH_WIDTH-1:0]      ds1_uop,
+    input dsp_kind_t [DISPATCH_WIDTH-1:0]      ds1_kind,
     input preg_t     [DISPATCH_WIDTH-1:0][1:0] ds1_src_tag,
     input preg_t     [DISPATCH_WIDTH-1:0]      ds1_dest_tag,
     input part_idx_t [DISPATCH_WIDTH-1:0][1:0] rgs_ds1_part,
@@ -40,12 +41,12 @@ module rn_dispatch_steer
 
   always_comb begin
     for (int i = 0; i < Width; i++) begin
-      op_branch[i]  = ds1_valid[i] && uop_is_pc(ds1_uop[i]);
-      op_general[i] = ds1_valid[i] && (uop_class(ds1_uop[i]) == CLASS_ALU) && !op_branch[i];
-      op_agu[i]     = ds1_valid[i] && (uop_class(ds1_uop[i]) == CLASS_AGU);
-      op_mdu[i]     = ds1_valid[i] && (uop_class(ds1_uop[i]) == CLASS_MDU);
-      op_std[i]     = ds1_valid[i] && (uop_class(ds1_uop[i]) == CLASS_STD);
-      op_fp[i]      = ds1_valid[i] && (uop_class(ds1_uop[i]) == CLASS_FP);
+      op_branch[i]  = ds1_valid[i] && ds1_kind[i].pc;
+      op_general[i] = ds1_valid[i] && ds1_kind[i].alu && !ds1_kind[i].pc;
+      op_agu[i]     = ds1_valid[i] && ds1_kind[i].agu;
+      op_mdu[i]     = ds1_valid[i] && ds1_kind[i].mdu;
+      op_std[i]     = ds1_valid[i] && ds1_kind[i].std;
+      op_fp[i]      = ds1_valid[i] && ds1_kind[i].fp;
     end
   end
 

@@ -40,7 +40,8 @@ module rn_dispatch_chk
     input dsp_promise_t [     NUM_PARTS-1:0]      ds2_promise,
     input thread_t                                ds2_slot_thread_q,
     input logic         [DISPATCH_WIDTH-1:0][1:0] ds2_src3_port_q,
-    input preg_t        [               1:0]      dsp_rgs_ds2_src3_tag
+    input preg_t        [               1:0]      dsp_rgs_ds2_src3_tag,
+    input dsp_kind_t    [DISPATCH_WIDTH-1:0]      ds1_kind
 );
 
   localparam int Width = DISPATCH_WIDTH;
@@ -153,6 +154,16 @@ module rn_dispatch_chk
     ) && ((ds2_src3_port_q[i][0] && dsp_rgs_ds2_src3_tag[0] == ds2_group[i].src3_tag) ||
           (ds2_src3_port_q[i][1] && dsp_rgs_ds2_src3_tag[1] == ds2_group[i].src3_tag)))
     else $error("DS2 op %0d reads its third source on no port or another tag", i);
+  end
+
+  // The steering class kept beside the group matches its op
+  for (genvar i = 0; i < Width; i++) begin : g_kind
+    a_kind_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ds1_group[i].valid |-> ds1_kind[i] == steer_kind(
+        ds1_group[i].uop
+    ))
+    else $error("DS1 op %0d steers with a class that is not its op's", i);
   end
 
   c_src3_two :
@@ -500,5 +511,6 @@ bind rn_dispatch rn_dispatch_chk u_dispatch_chk (
     .ds2_promise         (ds2_promise),
     .ds2_slot_thread_q   (ds2_slot_thread_q),
     .ds2_src3_port_q     (ds2_src3_port_q),
-    .dsp_rgs_ds2_src3_tag(dsp_rgs_ds2_src3_tag)
+    .dsp_rgs_ds2_src3_tag(dsp_rgs_ds2_src3_tag),
+    .ds1_kind            (ds1_kind)
 );
