@@ -25,4 +25,5 @@ package rn_tb_pkg;
   `include "rn_tests_smt_base.svh"
   `include "rn_tests_smt.svh"
   `include "rn_tests_fp.svh"
+  `include "rn_tests_corr_once.svh"
 endpackage

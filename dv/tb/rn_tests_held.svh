@@ -443,6 +443,6 @@ function automatic rn_test create_held_test(string name, rn_env env);
       rn_test_ecc_held_back test = new(env, name == "ecc_held_back_after_revert");
       return test;
     end
-    default: return null;
+    default: return create_corr_once_test(name, env);
   endcase
 endfunction
