@@ -396,11 +396,11 @@ Each item that has a test or check is also listed where it lives
   so a bit that flips back after each scrub ends on the corrected path
   (`scrub_reflip`, `scrub_reflip_lone`). The check of a micro-op that a
   cancel removed does not spend that once, because its entry is no longer
-  issued. Repeating it needs a new cancel after each read, so it cannot loop
-  by itself (found by reasoning, no test).
-- The MDU, AGU and store-data unit testbenches drive no scrub notices, so the
-  scrub-window rule of those ports and its once bit are checked by their
-  port checkers in the top-level runs only.
+  issued. `ecc_stuck_removed` removes such a reader after its read up to four
+  times in a row with a stuck bit, and it completes with the right value at
+  most one cycle after the run with the same cancels and no flip, because
+  each check sets the fix bit again and a removed op is selected again only
+  after a new wakeup.
 - The cover point `c_corrected_launch_slot_reused` (design-review row 18:
   the tracker slot freed by a miss in a corrected op's late-launch cycle
   taken by a new hit within three cycles) is not hit by the test list and
@@ -473,16 +473,21 @@ Each item that has a test or check is also listed where it lives
   `scrub_revert` checks that case exactly, and in the min build its read
   lands one cycle after the scrub's write, so a change to dispatch or
   store-data timing could leave the case unreached there.
-- Seed 39 of `stress` in the max build draws no single-bit flip on a load
-  base, so it fails its own check that every error case was reached, while
-  its scoreboard and every assertion pass. It is listed and runs in
-  `make regress` only. The stress tests leave those cases to their random
-  draws.
+- The stress tests reach their required error cases by biasing each draw
+  towards a case still missing (seed 39 of the max build, listed before,
+  now passes on its own merit). A case can still be missed by a seed whose
+  traffic never offers it, and the run then fails its own check.
 - The stress tests hold a few flipped registers at a time, so the scrub
   queue never comes near its bound there, and a register that the queue
   loses goes unseen if it is written again before the bound runs out.
 - The recovery testbench has no one-thread row. Run once in the min build
   outside the lists on release 1.1, it passed seeds 1 and 2.
-- Not built yet: a floating-point partition, fused macro-op entries, a
-  pre-scheduler for dependents of long-latency ops, and early register
-  release, which the requirements list as later work.
+- Independent FMAs issue at 0.80 a cycle in the min build, below the 0.95
+  target, which the default and max builds meet (1.00). An FP entry is held
+  from its write in the second dispatch stage to its release in R1 and is
+  written again about ten cycles after its last write, so the eight entries
+  of the min build cannot keep the port busy. The layout build has eight
+  entries too. The rows of `fp_throughput` in the min build are listed.
+- Not built yet: fused macro-op entries, a pre-scheduler for dependents of
+  long-latency ops, and early register release, which the requirements list
+  as later work.
