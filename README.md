@@ -396,11 +396,12 @@ Each item that has a test or check is also listed where it lives
   so a bit that flips back after each scrub ends on the corrected path
   (`scrub_reflip`, `scrub_reflip_lone`). The check of a micro-op that a
   cancel removed does not spend that once, because its entry is no longer
-  issued. `ecc_stuck_removed` removes such a reader after its read up to four
-  times in a row with a stuck bit, and it completes with the right value at
-  most one cycle after the run with the same cancels and no flip, because
-  each check sets the fix bit again and a removed op is selected again only
-  after a new wakeup.
+  issued. It cannot loop, because each removal needs a cancel
+  after the read and a load gives at most its replays and one miss.
+  `ecc_stuck_removed` removes a reader of a stuck bit after its read by one
+  to three replays and a miss of its load, and the reader completes with the
+  right value at most one cycle after the run with the same load outcomes and
+  no flip, in the default, min and max builds.
 - The cover point `c_corrected_launch_slot_reused` (design-review row 18:
   the tracker slot freed by a miss in a corrected op's late-launch cycle
   taken by a new hit within three cycles) is not hit by the test list and
