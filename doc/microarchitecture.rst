@@ -361,6 +361,16 @@ fix bit of a spent source in place. The bits are flops in the partition and
 in the port records. The partition bit masks the notice compare, and the
 grant mux reads it like the other flop fields, so the loop gets no deeper.
 
+The check of an op that a cancel removes after its read does not spend the
+bit, because the entry is no longer issued when the check's fix bits reach
+it. This cannot loop on a stuck bit either. Each removal needs a new cancel
+after the read, and a load gives at most its forwarding replays and one
+miss. When the load resolves, the reader issues once more and either keeps
+the fix bit of the last removed check or finds the flip, reverts and keeps
+the fix bit by the rule above. ``ecc_stuck_removed`` runs a reader removed
+by one to three replays and a miss of its load, and it completes at most one
+cycle after the run with the same load outcomes and no flip.
+
 The kill of the current cycle is not part of eligibility, because the branch
 result, the mask compare on every entry and the pick do not fit in one cycle
 together. The flush copy from ``rn_flush`` is a flop and still gates
