@@ -109,4 +109,14 @@ package rn_dispatch_pkg;
     return present;
   endfunction
 
+  // Every valid slot of a group carries the given thread
+  function automatic logic group_of_thread(dsp_group_t group, thread_t thread);
+    logic same;
+    same = 1'b1;
+    for (int i = 0; i < DISPATCH_WIDTH; i++) begin
+      same = same & !(group[i].valid && (thread_of(group[i].thread) != thread));
+    end
+    return same;
+  endfunction
+
 endpackage

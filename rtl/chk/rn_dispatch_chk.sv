@@ -56,14 +56,6 @@ module rn_dispatch_chk
     return thread;
   endfunction
 
-  // Every valid slot of a group carries the given thread
-  function automatic logic group_of_thread(dsp_group_t group, thread_t thread);
-    for (int i = 0; i < Width; i++) begin
-      if (group[i].valid && (thread_of(group[i].thread) != thread)) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
   logic [Width-1:0] ds1_valid;
   logic [Width-1:0] ds1_survivor;
   logic [Width-1:0] ds2_valid;
@@ -81,11 +73,6 @@ module rn_dispatch_chk
 
   assign ds1_thread  = thread_of(turn_q);
   assign ds1_flushed = thread_flushed(rob_all_flush, ds1_thread);
-
-  function automatic logic group_present(dsp_group_t group);
-    for (int i = 0; i < Width; i++) if (group[i].valid) return 1'b1;
-    return 1'b0;
-  endfunction
 
   logic [NUM_THREADS-1:0] hold_present;
   logic                   park_present;

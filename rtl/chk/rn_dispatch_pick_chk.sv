@@ -27,14 +27,6 @@ module rn_dispatch_pick_chk
 
   localparam int Width = DISPATCH_WIDTH;
 
-  // Every valid slot of a group carries the given thread
-  function automatic logic group_of_thread(dsp_group_t group, thread_t thread);
-    for (int i = 0; i < Width; i++) begin
-      if (group[i].valid && (thread_of(group[i].thread) != thread)) return 1'b0;
-    end
-    return 1'b1;
-  endfunction
-
   // PARK REGISTER
   // The park register holds one thread, never the thread in DS1, and stays
   // empty with one thread.
