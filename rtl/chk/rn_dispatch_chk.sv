@@ -40,7 +40,8 @@ module rn_dispatch_chk
     input dsp_promise_t [     NUM_PARTS-1:0]      ds2_promise,
     input thread_t                                ds2_slot_thread_q,
     input logic         [DISPATCH_WIDTH-1:0][1:0] ds2_src3_port_q,
-    input preg_t        [               1:0]      dsp_rgs_ds2_src3_tag
+    input preg_t        [               1:0]      dsp_rgs_ds2_src3_tag,
+    input dsp_kind_t    [DISPATCH_WIDTH-1:0]      ds1_kind
 );
 
   localparam int Width = DISPATCH_WIDTH;
@@ -53,14 +54,6 @@ module rn_dispatch_chk
       thread = thread | (group[i].valid && thread_of(group[i].thread));
     end
     return thread;
-  endfunction
-
-  // Every valid slot of a group carries the given thread
-  function automatic logic group_of_thread(dsp_group_t group, thread_t thread);
-    for (int i = 0; i < Width; i++) begin
-      if (group[i].valid && (thread_of(group[i].thread) != thread)) return 1'b0;
-    end
-    return 1'b1;
   endfunction
 
   logic [Width-1:0] ds1_valid;
@@ -80,11 +73,6 @@ module rn_dispatch_chk
 
   assign ds1_thread  = thread_of(turn_q);
   assign ds1_flushed = thread_flushed(rob_all_flush, ds1_thread);
-
-  function automatic logic group_present(dsp_group_t group);
-    for (int i = 0; i < Width; i++) if (group[i].valid) return 1'b1;
-    return 1'b0;
-  endfunction
 
   logic [NUM_THREADS-1:0] hold_present;
   logic                   park_present;
@@ -153,6 +141,16 @@ module rn_dispatch_chk
     ) && ((ds2_src3_port_q[i][0] && dsp_rgs_ds2_src3_tag[0] == ds2_group[i].src3_tag) ||
           (ds2_src3_port_q[i][1] && dsp_rgs_ds2_src3_tag[1] == ds2_group[i].src3_tag)))
     else $error("DS2 op %0d reads its third source on no port or another tag", i);
+  end
+
+  // The steering class kept beside the group matches its op
+  for (genvar i = 0; i < Width; i++) begin : g_kind
+    a_kind_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ds1_group[i].valid |-> ds1_kind[i] == steer_kind(
+        ds1_group[i].uop
+    ))
+    else $error("DS1 op %0d steers with a class that is not its op's", i);
   end
 
   c_src3_two :
@@ -500,5 +498,6 @@ bind rn_dispatch rn_dispatch_chk u_dispatch_chk (
     .ds2_promise         (ds2_promise),
     .ds2_slot_thread_q   (ds2_slot_thread_q),
     .ds2_src3_port_q     (ds2_src3_port_q),
-    .dsp_rgs_ds2_src3_tag(dsp_rgs_ds2_src3_tag)
+    .dsp_rgs_ds2_src3_tag(dsp_rgs_ds2_src3_tag),
+    .ds1_kind            (ds1_kind)
 );

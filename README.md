@@ -131,15 +131,18 @@ which is the max build for dispatch and the default build for the others. A
 row of `dv/tests/unitlist` can name another build in a third column, and then
 runs from the unit's `tb_<build>.f`. The unit rows are:
 
-| Unit testbench | Seeds in the build of `tb.f` | Seeds in the min build (one thread) |
-|---|---|---|
-| `dispatch` | 1, 2 (max) | 1, 2 |
-| `sched_part` | 1, 2 (default) | 1, 2 |
-| `agu` | 1, 2 (default) | 1, 2 |
-| `alu` | 1, 2 (default) | 1, 2 |
-| `mdu` | 1, 2 (default) | 1, 2 |
-| `prf` | 1, 2 (default) | 1, 2 |
-| `recover` | 1 (default) | none |
+| Unit testbench | Seeds in the build of `tb.f` | Seeds in the min build (one thread) | Seeds in the max build |
+|---|---|---|---|
+| `dispatch` | 1, 2 (max) | 1, 2 | |
+| `sched_part` (two-source instances and the three-source FP instance) | 1, 2 (default) | 1, 2 | 1 |
+| `agu` (with the store-data port) | 1, 2 (default) | 1, 2 | |
+| `alu` | 1, 2 (default) | 1, 2 | |
+| `mdu` | 1 to 5, 19 (default) | 1, 2 | |
+| `prf` (both register files side by side) | 1, 2 (default) | 1, 2 | |
+| `recover` | 1 (default) | none | |
+| `fp_exec` (FMA, short ops and conversions, 10,000 ops of each a row) | 1, 2 (default) | 1 | 1 |
+| `fdiv` (1,500 divides and square roots a row against a write-slot table) | 1, 2 (default) | 1 | 1 |
+| `fpu` (the FP port with its slot table, about 20,000 grants a row) | 1, 2 (default) | 1 | 1 |
 
 A unit row runs alone as `make test TEST=agu SEED=1`, and with `PARAMS=min`
 it runs in that build instead.
@@ -153,6 +156,8 @@ which holds the other seeds of the mixed stress tests and the seeds of a wider s
 | `stress` | 1 to 3 in default, min and max | 4 to 10 in default, min and max, and 39 and 61 in max |
 | `smt_stress` | 1 to 3 (default), 11 to 13 (min), 21 to 23 (max) | 4 to 10 and 33 (default), 14 to 20 (min), 24 to 30, 34, 48 and 62 (max) |
 | `random`, `smt_random`, `smt_flush_random` | all, three in each build | none |
+| `fp_exec`, `fdiv`, `fpu` (unit rows) | as above | seed 11 of each in default: 100,000 ops of each FP execute unit, 100,000 divides and square roots, and every phase of the port bench four times |
+| `fp_fma_chain`, `fp_throughput`, `fp_three_wake`, `fp_load_hit_use`, `fp_load_miss_chain`, `fp_ecc`, `fp_slots`, `fp_kill_flush` | one seed in each build | three more seeds in each build |
 
 Both targets take `TEST`, `SEED` and `PARAMS` alike and honour
 `dv/tests/known_issues`. A listed run that fails does not fail the target.
@@ -391,11 +396,12 @@ Each item that has a test or check is also listed where it lives
   so a bit that flips back after each scrub ends on the corrected path
   (`scrub_reflip`, `scrub_reflip_lone`). The check of a micro-op that a
   cancel removed does not spend that once, because its entry is no longer
-  issued. Repeating it needs a new cancel after each read, so it cannot loop
-  by itself (found by reasoning, no test).
-- The MDU, AGU and store-data unit testbenches drive no scrub notices, so the
-  scrub-window rule of those ports and its once bit are checked by their
-  port checkers in the top-level runs only.
+  issued. It cannot loop, because each removal needs a cancel
+  after the read and a load gives at most its replays and one miss.
+  `ecc_stuck_removed` removes a reader of a stuck bit after its read by one
+  to three replays and a miss of its load, and the reader completes with the
+  right value at most one cycle after the run with the same load outcomes and
+  no flip, in the default, min and max builds.
 - The cover point `c_corrected_launch_slot_reused` (design-review row 18:
   the tracker slot freed by a miss in a corrected op's late-launch cycle
   taken by a new hit within three cycles) is not hit by the test list and
@@ -468,16 +474,21 @@ Each item that has a test or check is also listed where it lives
   `scrub_revert` checks that case exactly, and in the min build its read
   lands one cycle after the scrub's write, so a change to dispatch or
   store-data timing could leave the case unreached there.
-- Seed 39 of `stress` in the max build draws no single-bit flip on a load
-  base, so it fails its own check that every error case was reached, while
-  its scoreboard and every assertion pass. It is listed and runs in
-  `make regress` only. The stress tests leave those cases to their random
-  draws.
+- The stress tests reach their required error cases by biasing each draw
+  towards a case still missing (seed 39 of the max build, listed before,
+  now passes on its own merit). A case can still be missed by a seed whose
+  traffic never offers it, and the run then fails its own check.
 - The stress tests hold a few flipped registers at a time, so the scrub
   queue never comes near its bound there, and a register that the queue
   loses goes unseen if it is written again before the bound runs out.
 - The recovery testbench has no one-thread row. Run once in the min build
   outside the lists on release 1.1, it passed seeds 1 and 2.
-- Not built yet: a floating-point partition, fused macro-op entries, a
-  pre-scheduler for dependents of long-latency ops, and early register
-  release, which the requirements list as later work.
+- Independent FMAs issue at 0.80 a cycle in the min build, below the 0.95
+  target, which the default and max builds meet (1.00). An FP entry is held
+  from its write in the second dispatch stage to its release in R1 and is
+  written again about ten cycles after its last write, so the eight entries
+  of the min build cannot keep the port busy. The layout build has eight
+  entries too. The rows of `fp_throughput` in the min build are listed.
+- Not built yet: fused macro-op entries, a pre-scheduler for dependents of
+  long-latency ops, and early register release, which the requirements list
+  as later work.
