@@ -1065,3 +1065,1303 @@ Reset puts every control flop in the post-flush state. After release both
 register files are cleared to zero with valid check bits through their write
 ports (24 and 43 cycles in the default build), and dispatch and fill ready
 stay low until both are done.
+
+Floating-point partition
+------------------------
+
+The cluster has a ninth partition and port for the RV64 F and D operations
+that do not touch memory. FP loads and stores stay on the AGU and store-data
+ports. An FP partition entry has three sources, so a fused multiply-add
+waits on its two multiplicands and its addend at once. FP registers live in
+a file of their own, and every register tag carries a class bit, so the
+buses, CAMs, register status, shadows, cancel and fix bits work on both
+files unchanged. The FP port has its own result bus, the eighth, which every
+partition compares because integer ops read the FP port's integer results.
+
+Every pipelined FP op takes the FMA's four execute stages, so the FP port
+has one write-slot offset and follows the MDU port's rules: a pipelined op
+reserves its R1 slot at select and broadcasts in EX2 after its operand
+check, and divide and square root share one iterative unit that claims its
+slot like the integer divider. The FMA's latency was fixed by a synthesis of
+the FMA alone before the port was written (see the FMA pipeline below).
+
+Three-source partition and dispatch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The FP partition is an instance of ``rn_sched_part`` with three sources per
+entry. The number of sources is the parameter ``NUM_SRC``, two or three, and
+``rn_pkg::part_sources`` gives it per partition: three for ``PART_FP`` and two
+for every other. A two-source instance has no flops, compares or terms for a
+third source, so its logic and timing are those of the integer design. Its
+grant gives ``src3_tag`` as zero and the third bit of ``src_fix``,
+``src_spec`` and ``src_scrubbed_once`` as zero, and it ignores the third
+source of a dispatch write and the third fix bit of a revert.
+
+Entries and wakeup
+^^^^^^^^^^^^^^^^^^
+
+Each source of an FP entry has its tag, ready bit, shadow, fix bit and
+scrubbed-once bit, exactly as in the integer partitions. Every source
+compares its tag with all eight buses (four ALU, MDU, LD0, LD1 and the FP
+port's ``BUS_FPU``). An entry is ready when all its sources are, and its
+shadow is the OR of its sources' shadows. A cancel that meets any source
+clears that source and, on an issued entry, the issued bit. The three
+compares of an entry run side by side and meet in one AND, so an FMA whose
+three sources are woken by three buses in one cycle is eligible in that
+cycle, the one after the broadcasts, as a two-source op would be.
+
+Tags carry the class bit at the top (1 for FP), and every compare in the
+partition, in dispatch and in ``rn_regstat`` takes the whole tag. Integer
+register 5 and FP register 5 therefore never wake each other. Integer tag 0
+is the unused source and is always ready. FP register 0 is an ordinary
+register.
+
+The FP partition's port conditions come from the FP port and are read as in
+the MDU partition:
+
+* ``kind.is_mul`` marks every pipelined FP op. It needs ``mul_open``, or
+  ``mul_fix_open`` when the entry has a fix bit.
+* ``kind.is_div`` marks FDIV and FSQRT. It needs ``div_open``.
+* Any other op needs ``any_open``.
+
+The grant carries ``mul_fix_kept`` for a corrected pipelined op. The age
+matrix, issued bit, branch mask, thread, release at completion, kill, flush,
+cancel, revert with fix bits, hold and the closed cycle after a corrected
+grant are those of every partition.
+
+Each register file has its own scrub engine and notice. A partition takes
+both notices (``prf_prt_scrub_notice`` for the integer file and
+``prf_prt_fp_scrub_notice`` for the FP file), and a source compares its tag
+with each. The class bit keeps the two apart, so at most one of them can
+name a source. Only the FP and STD partitions hold FP tags, so the cluster
+ties the FP notice to zero on the others.
+
+Register status
+^^^^^^^^^^^^^^^
+
+``rn_regstat`` covers both files in ``NUM_ALL_PREGS`` rows, the integer
+registers first and the FP registers above them (``rn_pkg::reg_row``). Each
+row keeps speculative ready, shadow and producer partition. Every bus wakes a
+row by its whole tag, and allocation, cancel, confirm and flush act on both
+files alike. Integer register 0 has no flops and always reads ready with an
+empty shadow. A tag past the last register of its file reads ready with no
+producer.
+
+The flush of both threads reaches the rows through ``NUM_REG_FLUSH + 1``
+copies, each driving about sixteen rows of either file.
+
+Dispatch
+^^^^^^^^
+
+FP ops (``uop_class`` ``CLASS_FP``) go to the FP partition, which has its
+credit, per-thread reserve and free-entry picker like every other partition.
+FLW and FLD are loads and alternate between the AGU partitions. FSW and FSD
+are store addresses with a store-data op whose source is an FP register.
+Producer affinity only steers ALU ops, so an FP producer never draws one.
+The steering class of each op (PC op, ALU, AGU, MDU, STD or FP) is decoded as
+the op enters the DS1 slot and kept beside it, and beside the DS2 copy of the
+steering fields for a group that does not move, so no op decode sits between
+the recirculation bits and the credit check. Dispatch writes the kind bits
+from the op: ``is_mul`` for every FP op but FDIV and FSQRT, ``is_div`` for
+those two. The payload word carries ``fmt``
+and ``rm``, and each payload RAM stays under 4,096 bits, checked at
+elaboration, so it stays in flops behind its wrapper.
+
+A group carries at most two ops with a non-zero ``src3_tag``. Rename keeps
+this rule, and the dispatch checker asserts it on rename's offer and on the
+DS1 group. The FP port issues one op a cycle, so two third-source reads per
+group lose no throughput.
+
+In DS2, ``rn_regstat`` is read for the two third sources on two ports of their
+own. The first op of the group with a third source reads on port 0 and the
+second on port 1. The ports and their tags are chosen from the DS1 group and
+registered beside the DS2 slot, so the reads start from flops. A third source
+then takes the same path as the other two:
+
+* a tag of zero is ready
+* a destination of an older op in the group leaves it waiting
+* a bus of this cycle whose shadow misses the cancel makes it ready with the
+  bus shadow after this cycle's confirm
+* otherwise it takes the register status, less this cycle's cancel and
+  confirm
+
+.. list-table:: Third-source read ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Meaning
+   * - ``dsp_rgs_ds2_src3_tag[1:0]``
+     - dispatch to ``rn_regstat``
+     - ``preg_t``
+     - third source of the first and second DS2 op that has one, zero when
+       there is none
+   * - ``rgs_dsp_ds2_src3_state[1:0]``
+     - ``rn_regstat`` to dispatch
+     - ``reg_state_t``
+     - ready bit and shadow of that register
+
+An entry is busy from its DS2 write until its release at completion. For a
+pipelined FP op selected in ``S`` the release comes in R1 (``S + 6``), DS1
+sees the freed entry in ``S + 7`` because credits and picks start from flops,
+and the next op written there can be selected in ``S + 9``. An FP partition
+of ``N`` entries therefore sustains at most ``N / 9`` issues per cycle, which
+is 0.89 with the eight entries of the min and layout builds and more than one
+from twelve entries up.
+
+Verification
+^^^^^^^^^^^^
+
+* The partition unit bench runs an FP instance (``FP_ENTRIES``, three
+  sources) beside the integer instances against its model, in the default,
+  min and max builds. Its tags mix both classes with the same indices. A
+  directed case wakes the three sources on three buses in one cycle and
+  checks the grant in that cycle, with an integer tag of the same index
+  left waiting, and a corrected grant on the third source.
+* The dispatch unit bench sends FP ops of every operand shape, FP loads and
+  FP store data, and groups with two FMAs. It checks every third-source
+  read and entry write against its model, including a third source woken by
+  a bus of the DS2 cycle and one written by an older op of the group.
+* ``make formal`` proves the partition properties on a three-source FP
+  instance of four entries with one thread and with two, beside the
+  two-source proofs.
+
+Register files
+~~~~~~~~~~~~~~
+
+The cluster has two register files, both instances of ``rn_prf``: the
+integer file (``u_prf``, ``NUM_PREGS`` words) and the FP file (``u_fprf``,
+``NUM_FP_PREGS`` words). Each has its own SECDED words, read-port checks,
+scrub engine and scrub queue, and nothing is shared between them but the
+flush copy that pauses the scrub port. The parameters of ``rn_prf`` set the
+file's class (``FP_FILE``), its size and its number of read and write ports.
+``rn_cluster`` refuses a build in which either file holds fewer than 32
+registers per thread plus 32.
+
+A file is indexed with ``tag_idx(tag)``, the register's index without the
+class bit. Integer register 0 reads as zero whatever its word holds and is
+never written. FP register 0 is an ordinary register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Read ports
+     - Write ports
+   * - Integer
+     - ``NUM_RD``: two per ALU and for the MDU, one per AGU, STD, the FP
+       port's integer source (``RD_FPU``), and the scrub read
+     - ``NUM_WR``: one per bus (ALU0 up, MDU, LD0, LD1, FPU), and the scrub
+       write
+   * - FP
+     - ``NUM_FP_RD``: three for the FP port (``FRD_FPU`` + source), one for
+       STD (``FRD_STD``), and the scrub read
+     - ``NUM_FP_WR``: FPU, LD0, LD1 (``FWR_*``), and the scrub write
+
+Routing by class
+^^^^^^^^^^^^^^^^
+
+Every write record (``wb_t``) carries its destination tag with the class
+bit. We feed the records of the load ports and the FP port to both files,
+and each file writes only the records whose class is its own, so no port
+needs to know which file it writes. The check sits beside the tag decode and
+does not lengthen the late write valid. ``fwb_r1`` in ``rn_cluster`` is the
+FP file's write vector (``wb_r1`` of the FPU, LD0 and LD1 buses).
+
+A read that names a register of the other class returns the zero word, with
+a zero syndrome and no error flag. The ports themselves send each read to
+one file only. The store-data port asks the file its source's class names
+(``std_prf_rd_req`` or ``std_fprf_rd_req``), registers the class with the
+read and takes the flags, syndrome and corrected word of that file in the
+next cycle. Source 0 of the FP port, the only FP source that can name an
+integer register, is read from one file in the same way.
+
+Initialization
+^^^^^^^^^^^^^^
+
+After reset each file clears its words through its own write ports, one word
+per port per cycle, in ``PRF_INIT_CYCLES`` cycles for the integer file and
+``FP_PRF_INIT_CYCLES`` for the FP file (24 and 43 in the default build). The
+integer file takes the FP file's done flag, and its output, high only when
+both are done, holds dispatch ready, fill ready and both scrub ports low.
+
+Scrub queues
+^^^^^^^^^^^^
+
+``rn_replay`` holds one ``rn_scrub_queue`` per file. Both see every register
+named with a single-bit error in every port's event, three sources per
+event, and each takes the registers of its own class. The rotating pick, the
+direct path of a lone register and the rule that a flush leaves the queue are
+the same in both. Each queue feeds the scrub port of
+its own file, and the tags of scrub requests, results and notices keep their
+class bit. The FP file's notice goes to the FP and store-data partitions and
+to the ports that read the FP file.
+
+Bypass
+~~~~~~
+
+``rn_bypass`` compares whole tags, class bit included, so an integer and an
+FP register with the same index never match. It has one lane per read port
+of each file. A lane compares only the write ports that can carry a register
+of its class.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operand
+     - R1 and R2 of
+     - Register file
+   * - ALU, MDU, AGU
+     - every write port (ALU copies, MDU, LD0, LD1, FPU)
+     - integer
+   * - STD
+     - every write port
+     - the one its source's class names
+   * - FP port source 0
+     - every write port
+     - the one its source's class names
+   * - FP port sources 1 and 2
+     - FPU, LD0, LD1
+     - FP
+
+The store-data operand and FP source 0 each have an integer and an FP lane.
+Only the lane of the file that was read has a choice, so the operand is the
+OR of both lanes. The integer lane of FP source 0 takes the ALU R1 copy of
+the MDU. The ALU's own R1 still enters its own operand at the last level of
+the mux. The FPU's records come from flops and enter with the other sources.
+The FP port forms its corrected operands itself, as the MDU does, so only the
+ALU and AGU lanes have an RC mux in the bypass.
+
+FP loads and stores
+~~~~~~~~~~~~~~~~~~~
+
+FLW and FLD are loads with an FP destination. The AGU sends them like any
+load, with ``fp_single`` set for FLW, for which the LSU returns the word
+NaN-boxed. FLD returns the whole doubleword. The hit or fill data goes on
+the load port's write record with the FP tag and is written to the FP file.
+The load bus carries the FP tag, so FP consumers wake as integer ones do.
+
+FSW and FSD are SW and SD whose store-data micro-op names an FP source. The
+store-data port reads the FP file and sends the whole 64-bit word, and the
+LSU stores its low 32 bits for FSW.
+
+Error log and counters by file
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every error event names its registers with their class bits, so the file of
+each register is known in ``rn_recover``. The FP port's event has up to three
+single-bit sources and logs its partition index (``PART_FP``) as the port.
+
+* Single-bit registers are counted in ``CNT_CORR`` or ``CNT_FP_CORR`` by
+  their class.
+* An uncorrectable event (operand double-bit or scrub double-bit) is counted
+  in ``CNT_UNCORR`` or ``CNT_FP_UNCORR`` by the class of its logged
+  register.
+* Both scrub engines report uncorrectable results, after every port and the
+  integer engine first in the order of the log.
+* ``LOG_INFO.PORT`` is four bits wide. ``LOG_DATA.REG`` holds the register's
+  index in its file and ``LOG_DATA.FP`` names the file.
+
+Each event is also sorted, on its way into the event register, into one flop
+per counter: uncorrectable by file, single-bit registers by file, and
+parity. Every count then starts from flops, because with an event per port
+and per scrub engine and up to three registers each, the counts did not fit
+behind the event register at full size. A clearing write takes the count of
+its own cycle, selected after the add, so the bus decode does not run through
+the adder. ``make synth-unit UNIT=rn_recover`` gives the block a netlist
+slack of +411 ps.
+
+Bit flips
+~~~~~~~~~
+
+A testbench flips register-file bits through
+``rn_cluster.u_prf.u_array.mem[tag_idx(tag)]`` and
+``rn_cluster.u_fprf.u_array.mem[tag_idx(tag)]``. Bits 63 to 0 are data and 71
+to 64 check bits.
+
+FP port
+~~~~~~~
+
+The FP port (``rn_fpu``) executes every op of the FP partition. It has four
+execute units behind one operand check: the FMA pipeline, the short ops
+(sign injection, minimum and maximum, compares, class, moves), the
+conversions, and one iterative divide and square-root unit. The first three
+are pipelined and all take the FMA's latency, ``FP_EX_STAGES`` execute
+cycles, so the port has one write-slot offset and follows the MDU's slot
+rules unchanged. A short op holds its result to the FMA's last stage for
+this reason. The divide unit is not speculative and claims its slot like the
+integer divider.
+
+The partition's op kind bits mean the following on this port: ``is_mul``
+marks every pipelined op, which books a write slot at select, and ``is_div``
+marks FDIV and FSQRT. Exactly one of them is set on every FP entry.
+
+The port is split in two, like the MDU port:
+
+* ``rn_fpu_issue`` holds RR, RC and the EX1 record with its operand check,
+  the check of a removed op, the revert, the hold, the error event and the
+  give-back of slots held in those stages.
+* ``rn_fpu_exec`` holds the unit instances, the pipe records from EX2 to the
+  last execute stage, the divide unit, the broadcast, R1, R2, the completion
+  and the give-back of slots held behind EX1.
+
+The record between them (``fpu_ex_t`` in ``rn_fpu_pkg``) carries the op's
+control fields, the unit chosen in RR, the three operands, the
+machine-check flag, the kill of its EX1 cycle and the pipe and divide
+starts. ``rn_fpu`` merges the two give-back vectors and forms the port
+conditions.
+
+Stages
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Work
+   * - SC
+     - ``S``
+     - select, R1 slot reserved in the FP table of ``rn_wbsched``
+   * - RR
+     - ``S + 1``
+     - payload read, three register reads, unit decode
+   * - RC
+     - ``S' + 2``
+     - corrected path only: up to three words corrected and registered
+   * - EX1
+     - ``S + 2``
+     - operand mux, syndrome check of every register-file word, first
+       stage of the chosen unit, divide start
+   * - EX2
+     - ``S + 3``
+     - tag broadcast (``S + FP_BCAST_OFS``)
+   * - EX3, EX4
+     - ``S + 4``, ``S + 5``
+     - unit stages, result picked by the unit in EX4
+   * - R1
+     - ``S + 6``
+     - write, completion with flags, release
+   * - R2
+     - ``S + 7``
+     - bypass
+
+Source 0 of a conversion or move from integer names an integer register
+and is read on the integer file's port ``RD_FPU``. Every other used source is
+an FP register, read on ``FRD_FPU`` plus its source number. An unused source
+names integer register 0. The port takes the syndrome flags, syndrome and
+corrected word of each source from the file that its class bit names.
+
+The units take their first stage straight from the operand mux in EX1, and
+each gives its result at the end of the last execute stage. None of them sees
+kill, flush or cancel. The port keeps a valid and a control record beside the
+unit pipes, drops dead records itself and picks the result by the unit
+recorded in the last stage. The unit results arrive late in that stage, so
+each meets one AND with a select registered in the pipe record, followed by
+one OR into the R1 flops. A machine check selects no unit, which gives data
+zero and no flags, and the divide unit zeroes its own result. Records past
+EX1 carry no shadow, because every bit an op inherits has resolved by its EX1
+cycle.
+
+Kill, clear, a flush of the op's thread, cancel and confirm act on every
+stage record as in the MDU port. The grant stage takes the kill of the select
+cycle one cycle late. A kill inside its own cycle clears valid bits and the
+completion only, so a record killed in R1 still writes its register.
+
+Write slots
+^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - ``FP_EX_STAGES``
+     - 4
+     - execute cycles of every pipelined op
+   * - ``FP_SLOT_OFS``
+     - ``FP_EX_STAGES + 2`` (6)
+     - R1 slot of a pipelined op, from its select
+   * - ``FP_FIX_SLOT_OFS``
+     - ``FP_SLOT_OFS + 1`` (7)
+     - R1 slot of a corrected pipelined op
+   * - ``FP_BCAST_OFS``
+     - ``FP_SLOT_OFS - 3`` (3)
+     - broadcast cycle, EX2
+
+A pipelined op reserves slot ``S + FP_SLOT_OFS`` when it is selected and is
+not selected while that slot is busy. On the corrected path it reserves
+``S' + FP_FIX_SLOT_OFS``, and the cycle after a corrected select takes only
+another corrected op. The divide unit claims a free slot ``t + 3`` to
+``t + FP_SLOT_OFS - 1``, or ``t + FP_FIX_SLOT_OFS + 1`` and later. It never
+claims ``t + FP_SLOT_OFS`` or ``t + FP_FIX_SLOT_OFS``, because an op selected
+in ``t`` may be reserving them in the same cycle. It holds its result until
+its slot, launches its tag two cycles before its last cycle (three before
+the slot), and never before ``S + 3``.
+
+Broadcast and write therefore have the same spacing for every producer on
+the port, so one table covers both. A pipelined op and a divide that are
+killed, flushed or squashed give their slot back in the cycle they die.
+
+With these rules only two things can close the port to a plain pipelined
+op: the divider holding ``t + FP_SLOT_OFS`` from a far claim, or a
+corrected op selected in ``t - 1``. Both last one cycle each. A plain op
+never waits for another plain op, so a compare or move among streamed FMAs
+of the other thread keeps the issue bound. The slot ``t + FP_FIX_SLOT_OFS``
+can only be a divider claim, which a corrected op takes back, so a corrected
+op never waits on its port.
+
+A divide meeting a pipelined op
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The divider and a pipelined op never write in one cycle, because each takes
+only a slot that is free in the table. Take a divide that is ready in cycle
+``t`` while FMAs were selected in ``t - 3`` to ``t - 1``:
+
+* Slots ``t + 3`` to ``t + 5`` are busy, so the divider claims ``t + 8``.
+* FMAs selected in ``t`` and ``t + 1`` take ``t + 6`` and ``t + 7``.
+* In ``t + 2`` the FMA's slot ``t + 8`` is busy, so no pipelined op is
+  selected. The next FMA is selected in ``t + 3`` and writes in ``t + 9``.
+* The divider launches its tag in ``t + 5`` and writes in ``t + 8``.
+
+A stream of FMAs therefore delays a divide by a few cycles at most and
+never starves it, and the divide costs the stream one select cycle.
+
+When the divider holds a far slot that a corrected op wants, the corrected op
+wins. Take a claim of ``t + 8`` made in ``t`` and a corrected op selected in
+``t + 1``, which reserves ``t + 8``. The divider gives up its claim in that
+cycle and claims again from ``t + 2``, taking the first free slot by the same
+rules. It had not launched its tag, which happens three cycles before the
+slot, and it still holds its result, so nothing is lost.
+
+A corrected op after an FMA
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An FMA selected in ``S`` writes in ``S + 6``. A corrected op selected in
+``S + 1`` uses the EX, broadcast and write cycles of an op selected in
+``S + 2``, so it broadcasts in ``S + 5`` and writes in ``S + 8``. The cycle
+``S + 2`` is closed to plain ops, so no FMA can be selected there and take
+``S + 8`` as well. The next plain FMA is selected in ``S + 3`` and writes in
+``S + 9``, and slot ``S + 7`` stays empty. Because every pipelined op has
+one latency, a long op and a corrected short op can no longer meet on one
+slot, which they did when short ops had a shorter latency.
+
+Corrected path
+^^^^^^^^^^^^^^
+
+A single-bit error found in EX1 (``S + 2``) keeps the op out of its unit,
+and the port reverts it in ``S + 3`` with the fix bit of each flipped source,
+so the entry is eligible again in ``S + 4``. Only that op is squashed. No
+read epoch is cancelled, because the port broadcasts after the check. The op issues again on the corrected
+path: select ``S'``, RR ``S' + 1``, RC ``S' + 2``, EX1 ``S' + 3``. In RC each
+of the three words read in RR passes through the full correction of its own
+read port, the integer one for an integer source 0, and the operand takes
+the corrected word or the bypass as the RR choice says. The three operands
+are registered and EX1 takes them from that register. An FMA whose three
+sources were all found flipped in one cycle executes first in ``S + 2`` and
+again in ``S + 7``, five cycles late, as with one flipped source.
+
+On the corrected path a single-bit error no longer replays. A flip found on a
+source without its fix bit is named in the error event, counted and queued
+for the scrub of its file, and the op completes with the corrected value.
+The port keeps the fix bit of a source whose register the scrub of its own
+file wrote in the revert cycle or the one before, only while the grant's
+``src_scrubbed_once`` bit of that source is clear, as the integer ports do.
+
+An op that a cancel removes after its register read still has its words
+checked. Its check looks only at sources whose ``src_spec`` bit is clear. A
+removed op has at least one speculative source, so the check finds at most
+two registers. A finding reverts the entry with those fix bits, holds it on
+``fpu_prt_hold`` and sends an ``ERR_ECC_SINGLE`` event with ``replay``
+clear, all from flops in the cycle after the check.
+
+The error event names each flipped register once, also when two or three
+sources read it, and the class bit of every tag names the file. The logged
+register is the first uncorrectable source, or else the first named one. A
+double-bit error or a payload parity error completes the op with the
+machine-check flag, data zero and no flags, whichever unit it took. The op
+kind that sets the timing comes from the CAM-side kind bits, so a corrupt
+payload cannot move a write slot. It can hold any op and rounding mode,
+though, so RR replaces an op that the op's path does not execute (FSGNJ for
+a pipelined op, FDIV for a divide) and a reserved rounding mode (RNE). Every
+unit therefore sees only its own ops.
+
+Results on the two files
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The port has one result bus (``BUS_FPU``) and one R1 record a cycle. That
+record goes to the integer file's write port ``BUS_FPU`` and to the FP
+file's write port ``FWR_FPU``, and each file writes it only when the class
+bit of the destination tag is its own. FEQ, FLT, FLE, FCLASS, FMV.X.W,
+FMV.X.D and every FCVT to integer write the integer file, every other op the
+FP file. The bus, the early tag and the R1 and R2 bypass records carry the
+class-tagged tag, so an integer consumer and an FP consumer can each take
+the result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op selected in
+     - Destination
+     - Written in
+     - Write port
+   * - ``S`` (FEQ)
+     - integer
+     - ``S + 6``
+     - integer file ``BUS_FPU``
+   * - ``S + 1`` (FADD)
+     - FP
+     - ``S + 7``
+     - FP file ``FWR_FPU``
+   * - ``S + 2`` (FCVT.W.D)
+     - integer
+     - ``S + 8``
+     - integer file ``BUS_FPU``
+
+Because both files take the port's one record, one slot table covers the two
+write ports, and at most one of them is written in a cycle. The completion on
+``CMP_FPU`` carries exactly the data written and the five flags of the op.
+The flags are zero on a machine check and on every cycle without a live
+completion.
+
+FMA pipeline
+~~~~~~~~~~~~
+
+``rn_fma`` executes FMADD, FMSUB, FNMSUB, FNMADD, FADD, FSUB and FMUL in
+single and double precision. It takes one op a cycle and returns its result
+at the end of the last EX stage, ``FP_EX_STAGES`` (four), with one rounding
+of the exact result. Singles run through the double datapath. Their
+significand sits at the top of the 53-bit field and their exponent is
+rebiased to the double's bias, so only the rounding point, the exponent
+limits and the packing depend on the format.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``ex1_valid``
+     - in
+     - An FMA-class op is in EX1. It loads the EX1 flops and starts the
+       unit's valid pipe.
+   * - ``ex1_op``
+     - in
+     - ``fp_op_t``: uop, format and resolved rounding mode
+   * - ``ex1_operand``
+     - in
+     - rs1, rs2 and rs3 words from the port's operand mux, singles still
+       boxed
+   * - ``ex4_result``
+     - out
+     - ``fp_result_t`` of the op that entered ``FP_EX_STAGES`` - 1 cycles
+       before, formed from the last stage flops. It is not cleared between
+       ops, so the port selects it by its own valid.
+
+The unit has no kill, flush or cancel input. The port drops a dead result by
+its own record. Data flops have no reset. The valid pipe is reset and only
+enables the stage flops, so an idle stage holds its value.
+
+Operand roles
+^^^^^^^^^^^^^
+
+Every op is computed as the product of two multiplicands plus an addend.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Multiplicands
+     - Addend
+   * - FMADD, FMSUB
+     - rs1, rs2
+     - rs3, negated for FMSUB
+   * - FNMSUB, FNMADD
+     - rs1 negated, rs2
+     - rs3, negated for FNMADD
+   * - FADD, FSUB
+     - rs1, one
+     - rs2, negated for FSUB
+   * - FMUL
+     - rs1, rs2
+     - zero of the product's sign
+
+FMUL has no addend. A zero of the product's own sign leaves every nonzero
+product unchanged and keeps the sign of an exact zero product in every
+rounding mode, which a +0 addend would not do in RDN.
+
+Stages
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Module
+     - Work
+   * - EX1
+     - ``rn_fma_unpack``
+     - Unbox singles, classify the operands, resolve NaN and infinity
+       results, compute the addend shift and the window exponent,
+       radix-4 Booth encode the second multiplicand (27 digits)
+   * - EX2
+     - ``rn_fma_tree``
+     - Form the 27 partial products and reduce them with a negate row and
+       a sign constant to two rows in eight carry-save levels, shift the
+       addend into place beside the tree, and add it in one more level
+   * - EX3
+     - ``rn_fma_sum``, ``rn_fma_norm``
+     - Add the two 166-bit rows, count the leading zeros of each candidate
+       magnitude up to the normalize limit, select the magnitude, its count
+       and the sign
+   * - EX4
+     - ``rn_fma_round``
+     - Normalize, round, detect overflow and tininess, pack and NaN-box
+
+With ``FP_EX_STAGES`` = 5 a register is inserted between the wide add and
+the leading-zero count, and the stage names above shift by one from the
+count on. Nothing else changes.
+
+Datapath
+^^^^^^^^
+
+The sum is formed in a window of 165 magnitude bits and a sign bit. The
+product (106 bits) sits three bits above the window's LSB, which keeps the
+guard and round bits inside the window when one multiplicand is subnormal
+and the addend is far smaller. The addend starts with its LSB at bit 111,
+two bits above the largest product, and shifts right by the exponent
+difference. When the addend exceeds the product by more than that, it stays
+at the top and the product becomes a borrow or sticky term below the round
+bit. Addend bits shifted out of the bottom of the window set a sticky bit. A
+zero product leaves the addend at the top, and a zero addend shifts out
+completely.
+
+An effective subtraction adds the inverted addend. The EX3 adder gives the
+sum and the sum plus one from one Kogge-Stone carry network. A negative
+total is inverted to give the exact difference. A positive one takes the sum
+plus one, unless addend bits below the window already took the borrow, in
+which case it takes the plain sum and the sticky bit stays set. The three
+candidates (sum, sum plus one, inverted sum) are counted by three
+leading-zero trees in parallel, so the wide select on the sum's sign bit
+stays off the count.
+
+The left shift that normalizes the result is limited so that the exponent
+never drops below the format's minimum normal exponent. A result below the
+smallest normal then stays denormal with its LSB at the denormal LSB. A
+marker bit at the limit is ORed into the leading-zero count's input only,
+so the count itself stops there.
+
+In EX4 only the bits from the MSB down to the bit below a double's guard bit
+are taken from the shifter. The sticky bits below them are taken from the
+magnitude before the shift, through masks that the shift amount decodes,
+and the incremented significand is formed beside the round decision.
+
+Rounding and flags
+^^^^^^^^^^^^^^^^^^
+
+The round-up decision takes the LSB, the guard bit G and the sticky bit S of
+the result (S includes the addend's sticky bit):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Rounds away from zero when
+   * - RNE
+     - G and (S or LSB)
+   * - RTZ
+     - never
+   * - RDN
+     - negative and (G or S)
+   * - RUP
+     - positive and (G or S)
+   * - RMM
+     - G
+
+The flags follow IEEE 754-2008 as the F and D extensions apply it.
+
+* NX is set when G or S is set, or on overflow.
+* OF is set when the rounded exponent exceeds the format's largest. The
+  result is the infinity in RNE and RMM, and toward zero the largest finite
+  number (RTZ, RDN for a positive result, RUP for a negative one).
+* UF is set when the result is tiny and inexact. Tininess is detected after
+  rounding: a result is tiny when rounding it with an unbounded exponent,
+  at full precision and one bit below the denormal LSB, gives a value below
+  the smallest normal. An exact double result of 2^-1022 − 2^-1075
+  therefore rounds to the smallest normal in RNE with UF and NX set, and
+  one of 2^-1022 − 2^-1076 rounds to it with NX alone.
+* NV is set for a signaling NaN operand, for infinity times zero (also when
+  the addend is a quiet NaN), and for the sum of infinities of opposite sign
+  when no operand is a NaN.
+* DZ is never set.
+
+Every NaN result is the canonical NaN (``QNAN_D``, or ``QNAN_S`` boxed), with
+no flag other than NV. A single operand that is not properly boxed reads as
+the canonical NaN and raises no flag. An infinity result from infinite
+operands is exact.
+
+An exact zero from operands of opposite sign is +0, or -0 in RDN. This
+includes x + (-x) and a product cancelled exactly by its addend. An exact
+zero from operands of the same sign keeps that sign. A result that is not
+exactly zero keeps the sign of the exact result, also when it rounds to
+zero.
+
+Assertions
+^^^^^^^^^^
+
+The bound checker ``rn_fma_chk`` keeps its own valid and format pipe from
+the ports and checks, for every valid result: the internal valid pipe, that
+the EX2 flops hold while EX1 is idle, that the result is known, that a
+single is boxed, that a NaN result is canonical, that NV comes only with a
+NaN, that a NaN result carries no OF, UF or NX, that DZ is never set, that
+OF and UF each imply NX, that an overflow gives an infinity or the largest
+finite number, that UF comes only with a denormal, a zero or the smallest
+normal, and that an inexact denormal or zero result always has UF set.
+
+Unit synthesis
+^^^^^^^^^^^^^^
+
+``make synth-unit UNIT=rn_fma`` synthesizes the unit alone at 2.5 ns at the
+ASAP7 slow corner under ``syn/rn_fma.sdc``. The operands arrive 600 ps
+into the cycle, which stands for the port's operand bypass mux in EX1. The
+op and valid arrive 80 ps in from the RR flops. The result must leave
+200 ps before the edge, which stands for the port's result mux and the R1
+flop setup. The netlist slack is taken before any repair, with high-fanout
+nets left unbuffered. The layout estimate adds wires, clock tree and the
+buffers layout is expected to build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (make synth-unit UNIT=rn_fma)
+     - Value
+   * - Netlist worst slack
+     - −287.0 ps (EX1, from ``ex1_op`` into the EX2 flops)
+   * - Layout estimate slack
+     - 0.0 ps
+   * - Cells
+     - 15,182, of them 721 flops
+   * - Area
+     - 1,583 um²
+
+Synthesis spends spare time on area, so the estimate lands near zero
+whenever the clock is met. To size the margin we synthesized the same RTL
+at 1.6 and 1.4 ns with the same port budgets (a private copy of the SDC,
+not a make target). Both met by the estimate (+3.2 and +22.4 ps), with
+netlist slacks of −190.9 and −77.4 ps. The netlist figure moves by some
+200 ps with small RTL changes and with the clock, as the full-size
+synthesis also shows. We therefore read four stages as meeting 2.5 ns, and
+``FP_EX_STAGES`` is 4. No placement of the unit alone was run.
+
+FP short ops and conversions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two units of the FP port take every pipelined FP op that is not an FMA-class
+op: ``rn_fp_short`` runs sign injection, minimum and maximum, the compares,
+FCLASS and the moves, and ``rn_fp_cvt`` runs every FCVT. Both take one op a
+cycle and give its result at the end of the last EX stage
+(``FP_EX_STAGES``), the FMA's latency, so that the port books one write slot
+offset for every pipelined op. Neither unit knows about kill, flush or
+cancel. The port drops a dead result by its own record, and the units'
+valid pipes only enable their stage flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``ex1_valid``
+     - in
+     - An op for this unit is in EX1. It loads the EX1 flops and starts the
+       unit's valid pipe.
+   * - ``ex1_op``
+     - in
+     - ``fp_op_t``: uop, format and resolved rounding mode, from the port's
+       RR flops
+   * - ``ex1_operand``
+     - in
+     - Register words from the port's operand mux (rs1 and rs2 for
+       ``rn_fp_short``, rs1 alone for ``rn_fp_cvt``). An integer source
+       comes in rs1.
+   * - ``ex4_result``
+     - out
+     - ``fp_result_t`` of the op that entered ``FP_EX_STAGES`` - 1 cycles
+       before. It is not cleared between ops, so the port selects it by its
+       own valid.
+
+Data flops have no reset. The valid pipes are reset.
+
+Short ops
+^^^^^^^^^
+
+The result is formed in EX2 and held in stage flops up to the last EX
+stage, so a longer FMA only adds hold flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - EX1
+     - Unbox singles, classify both operands (sign, infinity, zero,
+       subnormal, signaling and quiet NaN), form the move result
+   * - EX2
+     - Compare the magnitudes with one 63-bit subtraction, select the result
+       and the NV flag
+   * - EX3 to last
+     - Hold
+
+We apply the unboxing rule in EX1 to every single operand except the source
+of FMV.X.W. Sign injection therefore sees an improperly boxed operand as the
+canonical NaN, as the ratified F extension requires, so FSGNJN.S of an
+unboxed rs1 and rs2 = +1.0 gives ``0xffffffff_ffc00000``. A single is
+compared in the double layout, its exponent and fraction shifted to the top
+of the 63-bit magnitude, so one comparator serves both formats.
+
+Conversions
+^^^^^^^^^^^
+
+Every conversion goes through one datapath of four steps, with the rounding
+point at a fixed bit of a 128-bit window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - EX1
+     - Unpack the FP source (a single into the double layout, a subnormal's
+       exponent taken as one) or take the integer source (W forms extended
+       from bit 31) and its magnitude. Compute the right shift and the
+       exponent base of the result.
+   * - EX2
+     - Count the leading zeros of an integer or widened value and normalize
+       it to the top of the window, or shift an FP-to-integer or narrowing
+       significand right by the shift of EX1
+   * - EX3
+     - Take the kept bits, round bit and sticky bit for the result format,
+       decide the increment from the rounding mode and add it. A negative
+       integer result is formed here as the complement of the magnitude plus
+       one minus the increment, so the same carry chain serves both.
+   * - EX4
+     - Pack the exponent and fraction, detect overflow, saturate an integer
+       result, choose special results, box singles and set the flags
+
+The right shift of an FP-to-integer conversion is 63 minus the unbiased
+exponent, which puts the integer part in the upper 64 bits of the window.
+Shifts past 65 put every bit into the sticky bit, and an exponent above 63
+is taken as overflow before rounding. A narrowing conversion shifts right by
+one minus its single exponent when that exponent is below one, which makes
+the subnormal result in hardware. Shifts past 26 again leave only a sticky
+bit.
+
+The exponent field of an FP result is the exponent base plus the two bits at
+and above the hidden bit of the rounded significand. A rounding carry out of
+the significand and a subnormal that rounds up to the smallest normal both
+reach the exponent that way, without a separate normalization.
+
+Underflow follows tininess after rounding. A narrowed value whose single
+exponent is below zero is tiny. One with exponent zero is tiny unless its
+24-bit rounding with an unbounded exponent reaches ``2^-126``, which EX3
+decides from the window beside the subnormal rounding. UF is raised only
+with NX.
+
+The saturating values of an invalid conversion:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - NaN, +inf, positive overflow
+     - -inf, negative overflow
+   * - FCVT.W
+     - ``0x00000000_7fffffff``
+     - ``0xffffffff_80000000``
+   * - FCVT.WU
+     - ``0xffffffff_ffffffff``
+     - ``0``
+   * - FCVT.L
+     - ``0x7fffffff_ffffffff``
+     - ``0x80000000_00000000``
+   * - FCVT.LU
+     - ``0xffffffff_ffffffff``
+     - ``0``
+
+Overflow is judged on the rounded value, so FCVT.WU of a value that rounds
+to zero, such as -0.3 in RTZ, gives 0 with NX alone, and one that rounds to
+-1 gives 0 with NV.
+
+Timing
+^^^^^^
+
+Each unit was synthesized alone at 2.5 ns at the ASAP7 slow corner by
+``make synth-unit UNIT=rn_fp_short`` and ``make synth-unit UNIT=rn_fp_cvt``,
+with operands arriving 600 ps into EX1, the op and valid 150 ps in, and the
+result due 200 ps before the R1 flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Netlist worst slack (ps)
+     - Layout estimate (ps)
+     - Worst netlist path
+   * - ``rn_fp_short``
+     - 1,326
+     - -54.6
+     - +53.6
+     - EX2 compare, from the unbuffered format bit
+   * - ``rn_fp_cvt``
+     - 2,787
+     - -221.4
+     - +34.7
+     - EX1 integer negate
+
+The carry chains (the 63-bit compare, the integer negate and the 66-bit
+rounding increment) use ``rn_adder``, because synthesis builds a plain ``+``
+as a ripple chain. The rounding increment is added ahead of the sticky bit and
+chosen late.
+
+Checks
+^^^^^^
+
+The bound checkers ``rn_fp_short_chk`` and ``rn_fp_cvt_chk`` follow each op
+to the last EX stage with a valid pipe of their own and assert that:
+
+* single FP results are boxed and every NaN result is canonical
+* compare results are 0 or 1 and FCLASS results are one-hot
+* FMV.X.W and the W conversions are sign-extended from bit 31
+* a conversion to integer never raises NV with NX, and an invalid one
+  gives one of the two values of its row above
+* every op raises only the flags it can raise, and OF and UF come with NX
+* the unit's valid pipe matches the checker's own
+
+FP divide and square root
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rn_fdiv`` executes FDIV and FSQRT in single and double precision. It is one
+non-pipelined unit that takes a new op only while it is idle, and it keeps
+the write-slot rules of the integer divider. ``rn_fdiv`` holds the control
+(op record, state, claim, launch, hold, kill and flush) and ``rn_fdiv_core``
+the datapath. Singles run through the double datapath with their significand
+at the top of the 53-bit field, so only the number of iterations, the
+rounding point, the exponent limits and the packing depend on the format.
+
+Ports
+^^^^^
+
+The ports follow ``rn_div`` one for one, with the FP op and result types.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Meaning
+   * - ``rob_all_flush``, ``rcv_all_kill_mask``, ``rcv_all_clear_mask``
+     - in
+     - The port's flush copy, and the kill and clear masks
+   * - ``fpu_fdiv_valid_ex``
+     - in
+     - An FDIV or FSQRT is in EX1, live or not. While the unit is idle it
+       loads the operand and record flops.
+   * - ``fpu_fdiv_start_ex``, ``fpu_fdiv_kill_ex``
+     - in
+     - Start of a live op, and the kill of its EX1 cycle, which cancels the
+       start and touches no data enable
+   * - ``fpu_fdiv_op_ex``
+     - in
+     - ``fp_op_t``: uop, format and resolved rounding mode
+   * - ``fpu_fdiv_src1_ex``, ``fpu_fdiv_src2_ex``
+     - in
+     - rs1 and rs2 words from the operand mux, singles still boxed. FSQRT
+       ignores rs2.
+   * - ``fpu_fdiv_thread_ex``, ``fpu_fdiv_dest_tag_ex``,
+       ``fpu_fdiv_rob_idx_ex``, ``fpu_fdiv_idx_ex``, ``fpu_fdiv_part_ex``,
+       ``fpu_fdiv_br_mask_ex``, ``fpu_fdiv_mcheck_ex``
+     - in
+     - The op's record
+   * - ``wbs_fdiv_slot_busy``
+     - in
+     - FP write-slot table, bit ``k`` for the R1 slot ``k`` cycles ahead
+   * - ``fdiv_wbs_claim``
+     - out
+     - Claim of one slot by its offset
+   * - ``fpu_fdiv_slot_taken``
+     - in
+     - A corrected-path op takes the slot that the unit holds at
+       ``FP_FIX_SLOT_OFS``
+   * - ``fdiv_fpu_slot_held``, ``fdiv_fpu_slot_free``
+     - out
+     - The held slot by its current offset, and its give-back when the op is
+       killed or flushed
+   * - ``fdiv_fpu_busy``
+     - out
+     - An op is in the unit
+   * - ``fdiv_fpu_launch``, ``fdiv_fpu_last``
+     - out
+     - Launch the tag now (three cycles before R1), and last cycle (the port
+       loads R1 from the result). Both stand only while ``fdiv_fpu_dead`` is
+       low, which the port applies.
+   * - ``fdiv_fpu_dead``
+     - out
+     - The op is killed or flushed in this cycle
+   * - ``fdiv_fpu_dest_tag`` to ``fdiv_fpu_mcheck``
+     - out
+     - The record, with this cycle's clear applied to the branch mask
+   * - ``fdiv_fpu_result``
+     - out
+     - ``fp_result_t`` from flops, valid in the last cycle, a single boxed
+
+Operation
+^^^^^^^^^
+
+An op passes these states, one cycle each except ITER and HOLD.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Work
+   * - EX1 (idle)
+     - Unbox, classify, count leading zeros and normalize both operands, and
+       form their unbiased exponents
+   * - PREP
+     - Detect special operands, prescale, form the first remainder and take
+       the first digit
+   * - ITER
+     - One radix-4 digit a cycle, with the exponent and rounding point of
+       the result registered beside it
+   * - ROUND
+     - Final remainder, rounding, flags and packing into the result flops
+   * - HOLD
+     - The result waits for its slot. The last cycle is a HOLD cycle.
+
+The recurrence is radix 4 with the digit set -2 to 2. The partial remainder
+is kept in carry-save form on 58 bits (four integer bits, 54 fraction bits),
+and each digit is chosen from an 8-bit estimate of four times the remainder
+(the sum of the top bits of both halves, in sixteenths) and three bits of
+the divisor below its leading one. Each step then adds the negated multiple
+in one 3:2 compressor, so no carry propagates inside the loop. Quotient and
+root digits are converted on the fly into two registers, the value so far and
+that value less one unit of the last digit.
+
+Division doubles the dividend when its significand is below the divisor's,
+so every quotient lies in [1, 2) and the recurrence starts from
+(x - d) / 2, which needs no adder because carry-save form holds it as is.
+Square root scales the radicand into [1/4, 1) by the parity of its exponent
+and starts from x - 1 with a root of one. From the second digit on it uses
+the division table with twice the partial root as the divisor. The first
+root digit is taken from the top four radicand bits (below 6/16: -2, below
+12/16: -1, else 0), because the table needs a partial root within one digit
+of its final value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Divisor row (bits below the leading one)
+     - Digit 2 from
+     - Digit 1 from
+     - Digit 0 from
+     - Digit -1 from
+   * - 000
+     - 25
+     - 8
+     - -8
+     - -25
+   * - 001
+     - 28
+     - 8
+     - -9
+     - -28
+   * - 010
+     - 31
+     - 10
+     - -10
+     - -32
+   * - 011
+     - 34
+     - 11
+     - -11
+     - -34
+   * - 100
+     - 37
+     - 12
+     - -12
+     - -36
+   * - 101
+     - 40
+     - 13
+     - -13
+     - -40
+   * - 110
+     - 43
+     - 14
+     - -14
+     - -43
+   * - 111
+     - 46
+     - 15
+     - -15
+     - -46
+
+Estimates are in sixteenths, and a digit is taken when the estimate is at
+least its threshold and below the next one up. A partial root of exactly one
+uses row 111. We derived the thresholds with exact rational arithmetic over
+every estimate and divisor interval, for division and for the root's extra
+term from its second digit on, and ran the bit-level recurrence on 400,000
+random operands of each kind with the remainder bound checked at every step.
+
+A double takes 27 digits (one in PREP, 26 in ITER) and a single 13 (one and
+12), which gives every significand bit and the round bit. The sign and zero
+test of the final remainder decide between the two quotient registers and
+give the sticky bit. ROUND forms the rounded result of both registers beside
+the remainder adder and picks one at the end:
+
+* A quotient whose exponent is below the normal range is rounded at a point
+  moved up by the difference, in the same shift that aligns every result,
+  so a subnormal result takes no extra cycle.
+* The packed exponent and fraction are incremented as one word, so a carry
+  out of the significand raises the exponent, turns the largest subnormal
+  into the smallest normal and the largest finite into infinity.
+* An exponent above the range before rounding gives infinity or the largest
+  finite number by the mode and sign, with OF and NX.
+* Tininess is detected after rounding. An exponent one below the normal
+  range is tiny unless rounding at full precision carries into the next
+  binade. UF is raised for a tiny inexact result.
+
+Special operands
+^^^^^^^^^^^^^^^^
+
+PREP detects these cases and skips the iterations. A single operand that is
+not properly boxed reads as the canonical NaN. A machine check gives zero
+with no flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Op
+     - Operands
+     - Result
+     - Flags
+   * - FDIV
+     - either a NaN
+     - canonical NaN
+     - NV if either is signaling
+   * - FDIV
+     - 0 / 0, inf / inf
+     - canonical NaN
+     - NV
+   * - FDIV
+     - inf / finite
+     - inf, sign of the quotient
+     -
+   * - FDIV
+     - finite nonzero / 0
+     - inf, sign of the quotient
+     - DZ
+   * - FDIV
+     - 0 / nonzero, finite / inf
+     - zero, sign of the quotient
+     -
+   * - FSQRT
+     - NaN
+     - canonical NaN
+     - NV if signaling
+   * - FSQRT
+     - below zero, -inf included
+     - canonical NaN
+     - NV
+   * - FSQRT
+     - +0, -0
+     - the operand
+     -
+   * - FSQRT
+     - +inf
+     - +inf
+     -
+
+Cycle counts
+^^^^^^^^^^^^
+
+With its slot free, the unit completes at these R1 cycles after select
+``S``. It starts in EX1 (``S + 2``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Last cycle
+     - R1
+     - Limit
+   * - FDIV.D, FSQRT.D
+     - ``S + 31``
+     - ``S + 32``
+     - 32
+   * - FDIV.S, FSQRT.S
+     - ``S + 17``
+     - ``S + 18``
+     - 18
+   * - Special operands, machine check
+     - ``S + 5``
+     - ``S + 6``
+     -
+
+Subnormal operands and results take no extra cycle.
+
+Write slots
+^^^^^^^^^^^
+
+The unit keeps the integer divider's rules with the FP port's offsets.
+
+* In cycle ``t`` it claims the first free R1 slot from the earliest one it
+  can fill up to ``t + FP_SLOT_OFS - 1``, or else ``t + FP_FIX_SLOT_OFS + 1``.
+  ``t + FP_SLOT_OFS`` and ``t + FP_FIX_SLOT_OFS`` (six and seven) are
+  never claimed, because a pipelined or corrected-path op selected in ``t``
+  may take them in the same cycle.
+* When the earliest slot lies ``FP_FIX_SLOT_OFS + 1`` or more cycles ahead,
+  the unit claims exactly that slot once it is within the table's
+  ``WBS_SLOTS``.
+* The earliest slot is three cycles after the last iteration, or three
+  cycles after PREP for a special op.
+* The result stays in its flops until the slot, so a stream of pipelined ops
+  delays the unit by a few cycles and cannot starve it.
+* The tag is launched three cycles before R1, two before the last cycle, and
+  never before ``S + 3``. A special op therefore takes four unit cycles.
+* A corrected-path op may take a slot that the unit holds at
+  ``FP_FIX_SLOT_OFS``. The unit has not launched for it yet, and claims
+  again in the next cycle.
+* A killed or flushed op gives back the slot it holds in the cycle it dies,
+  and the unit is idle in the next cycle.
+
+The bound checker ``rn_fdiv_chk`` asserts these rules, one op at a time, the
+result held unchanged until its slot, and the R1 limit while no other slot
+is busy.
+
+Timing
+^^^^^^
+
+The iteration is an 8-bit add, the table, the multiple select and a 3:2
+compressor. The longest paths lie outside it:
+
+* EX1 normalizes after the operand mux, in six stages that each shift when
+  the top bits of their width are zero, so the count and the shifted
+  fraction come out together. A single's box test only sets the class bits,
+  and the unbiased exponent is formed later from the registered field and
+  count.
+* PREP compares the significands ahead of the first digit. The compare is
+  the carry out of a prefix adder, because synthesis built the plain
+  operator as a ripple chain, and so is the rounding increment.
+* ROUND rounds both quotient registers in full beside the remainder adder.
+  The zero test of the remainder needs no carry chain, so only its sign
+  comes late, and it picks one of the two rounded results at the end.
+
+``make synth-unit UNIT=rn_fdiv`` (2.5 ns, operands 600 ps into EX1, op and
+record 80 ps, results 200 ps before their flops, ``syn/rn_fdiv.sdc``) gives
+a netlist worst slack of -294.3 ps before repair, on the fan-out of the
+format bit in EX1, a layout estimate of +15.3 ps, and 5,819 cells with 579
+flops.
