@@ -108,7 +108,8 @@ own.
 The interface is specified in `doc/interface.rst`, the microarchitecture in
 `doc/microarchitecture.rst`, the register map in `doc/registers.rst`, the
 protocol models in `doc/protocol_model.rst`, the full-size timing in
-`doc/timing.rst` and the design review in `doc/design_review.rst`.
+`doc/timing.rst`, the design review in `doc/design_review.rst` and notes on
+the FP reference model, benches and tests in `doc/verification.rst`.
 
 ## Building and testing
 
