@@ -383,6 +383,144 @@ positive. Two earlier synthesis runs of intermediate trees of this round gave
 picoseconds with small changes, while the placed figure below is the one
 that decides.
 
+Floating-point partition
+------------------------
+
+The FP partition adds a ninth partition with three-source entries, an eighth
+bus, the FP port and the FP register file. Before the port was written we
+synthesized the FMA alone to fix its latency, and then the FP units one by
+one, each with ``make synth-unit UNIT=...`` at 2.5 ns under its own
+constraints (``syn/rn_*.sdc``). Each unit's operands arrive 600 ps into EX1,
+which stands for the port's operand mux, and its result must leave 200 ps
+before the edge for the port's result mux and the R1 setup. The figures are
+those of the final RTL of each unit, with the netlist slack taken before any
+repair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Netlist worst slack (ps)
+     - Layout estimate (ps)
+     - Worst netlist path
+   * - ``rn_fma``
+     - 15,182
+     - −287.0
+     - 0.0
+     - EX1, fan-out of the op decode
+   * - ``rn_fp_short``
+     - 1,326
+     - −54.6
+     - +53.6
+     - fan-out of the format bit
+   * - ``rn_fp_cvt``
+     - 2,787
+     - −221.4
+     - +34.7
+     - EX1 integer negate
+   * - ``rn_fdiv``
+     - 5,819
+     - −294.3
+     - +15.3
+     - EX1 normalization after the format bit
+   * - ``rn_scrub_queue`` (192 rows)
+     - 
+     - +156.1
+     - +7.7
+     - rotating pick
+   * - ``rn_recover``
+     - 
+     - +411
+     - 
+     - counters from the per-counter event flops
+
+The first FMA run, on the RTL before its bring-up, met by the estimate with
+four stages (+19.5 ps, netlist −282.6 ps), so ``FP_EX_STAGES`` is 4 and the
+plan's five-stage fallback was not needed. Synthesis spends spare time on
+area, so an estimate near zero means the clock was met. The same FMA RTL met
+by the estimate at 1.6 and 1.4 ns as well (+3.2 and +22.4 ps), which we read
+as margin at 2.5 ns.
+
+Full-size build with the FP partition
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` ran twice on the build with the FP partition. The second run
+is on the RTL of this tree (a later change moved checker helper functions
+into the dispatch package and touches no logic). It ran with four threads on
+a shared eight-core machine in 16 minutes 27 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Netlist worst slack (ps)
+     - Failing endpoints
+     - Layout estimate (ps)
+   * - First run, FP port just wired
+     - 884,642
+     - −708.8
+     - 
+     - +7.9
+   * - RTL of this tree
+     - 884,234
+     - −731.2
+     - 4,560 of 85,149
+     - +4.4
+
+The build meets 2.5 ns by the layout estimate. The netlist slack before
+repair is worse than the −497.7 ps of the integer tree. The worst units of
+the second run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Slack (ps)
+     - Worst path
+   * - ``u_dispatch``
+     - −731.2
+     - ``u_pick.ds2_idle_credit_q`` to ``ds1_read_part_q`` (the credit
+       check of nine partitions into the first stage's register-status read)
+   * - ``u_fpu``
+     - −700.3
+     - ``u_fma.stage_ex4_q`` to ``r1_q`` (rounding and pack into R1)
+   * - ``u_fpu``
+     - −651.4
+     - ``u_fdiv.u_core.round_pos_q`` to ``result_q``
+   * - ``u_replay``
+     - −536.3
+     - ``u_fpu.u_issue.err_data_q`` to ``u_int_queue.above_q`` (the FP
+       port's error event into the integer scrub queue)
+   * - ``u_wbsched``
+     - −489.7
+     - ``u_flush.flush_q`` to ``load_thread_q``
+   * - ``g_part[2].u_part``
+     - −446.1
+     - an ALU partition, dispatch write into the age matrix
+   * - ``g_part[8].u_part``
+     - −247.9
+     - the FP partition, ``ds2_thread_part_q`` to ``u_age.older_q``
+   * - ``u_regstat``
+     - −51.6
+     - ``u_flush.flush_q`` to ``reg_shadow_q``
+
+The second dispatch stage writes the third sources it reads and compares
+into the FP partition's source flops. Every path into those flops has at
+least +46.5 ps in the netlist (``ds2_thread_part_q`` to ``src_shadow_q``, the
+worst of them in the unit's list), and ``u_regstat``'s worst path is the
+flush, so the third-source reads meet the clock. The FMA's stages fail
+in the netlist by up to 700.3 ps (EX4 into R1), which the unit alone showed
+at −287.0 ps, because the full-size run leaves unbuffered fan-out nets and
+rebuilds adders for area.
+
+The netlist slack moves by about 200 ps between runs of nearly the same RTL
+(the dispatch path above was −447.2 ps in the first run). Whether the build
+with the FP partition meets the clock is decided by its slack after
+placement and repair, which ``make pnr-place PNR_BUILD=default`` has not
+measured on this tree.
+
 Placement
 ---------
 
