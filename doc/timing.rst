@@ -1,8 +1,8 @@
 Full-size timing
 ================
 
-The full-size default build (four ALU partitions, 168 entries, 192
-registers, two threads) is synthesized by ``make synth`` at 2.5 ns at the
+The full-size default build (four ALU partitions, 168 integer entries and
+16 FP entries, 192 integer and 128 FP registers, two threads) is synthesized by ``make synth`` at 2.5 ns at the
 ASAP7 slow corner. Synthesis times the netlist with an ideal clock and wires
 estimated by fan-out, before any repair. Its layout estimate adds wires, the
 clock tree and the buffers that layout is expected to build. The figure that
@@ -510,7 +510,7 @@ The second dispatch stage writes the third sources it reads and compares
 into the FP partition's source flops. Every path into those flops has at
 least +46.5 ps in the netlist (``ds2_thread_part_q`` to ``src_shadow_q``, the
 worst of them in the unit's list), and ``u_regstat``'s worst path is the
-flush, so the third-source reads meet the clock. The FMA's stages fail
+flush, so the third-source reads meet the clock in the netlist. The FMA's stages fail
 in the netlist by up to 700.3 ps (EX4 into R1), which the unit alone showed
 at −287.0 ps, because the full-size run leaves unbuffered fan-out nets and
 rebuilds adders for area.
