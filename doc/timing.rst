@@ -11,7 +11,7 @@ placement and repair, measured by ``make pnr-place PNR_BUILD=default`` from
 the layout build's config and SDC.
 
 We made two synthesis attempts on the two-thread design, each after a round
-of RTL changes, and then one run on the final RTL of this tree, after the
+of RTL changes, and then one run on the final RTL of the integer tree, after the
 changes to the ALU's execute loop described below. The tables list every
 unit with a failing endpoint and its worst path, with bit indexes folded.
 
@@ -41,7 +41,7 @@ Summary
      - −420.9
      - 2,178 of 61,514
      - +3.2
-   * - Final RTL of this tree
+   * - Final RTL of the integer tree
      - 655,119
      - −497.7
      - 2,595 of 63,745
@@ -271,8 +271,8 @@ the picker and from the recirculated group through the check. The layout
 estimate of both attempts is positive, because these nets are left to
 layout to buffer.
 
-Final RTL of this tree
-----------------------
+Final RTL of the integer tree
+----------------------------
 
 The placed second attempt missed by 96.6 ps in the execute loop of the ALU
 ports, with most of the worst path spent on buffers that carried ALU0's R1
@@ -530,7 +530,7 @@ global placement, resizing, detailed placement and the stock timing repair
 that follows placement), from the layout build's config and SDC, and reports
 the setup slack from the parasitics that placement estimates. The reset
 release is timed from the repair on, with the input delays of the data
-inputs. On the final RTL of this tree it ran once, alone on an eight-core
+inputs. On the final RTL of the integer tree, before the FP partition, it ran once, alone on an eight-core
 machine, in 6.0 minutes with a peak of 6.5 GB.
 
 .. list-table::
