@@ -25,8 +25,8 @@ module rn_fma_round
   endfunction
 
   // Magnitude bit that the normalize shift leaves at or below a given bit
-  function automatic logic below_after_shift(int bit_index, int limit);
-    return (bit_index <= limit) && (int'(stage_ex4.norm_shift) <= limit - bit_index);
+  function automatic logic below_after_shift(shift_t shift, int bit_index, int limit);
+    return (bit_index <= limit) && (int'(shift) <= limit - bit_index);
   endfunction
 
   mag_t normalized;
@@ -75,10 +75,10 @@ module rn_fma_round
   assign normalized = stage_ex4.magnitude << stage_ex4.norm_shift;
 
   for (genvar bit_index = 0; bit_index < MAG_W; bit_index++) begin : g_below
-    assign below_s[bit_index] = below_after_shift(bit_index, STop - 2);
-    assign below_d[bit_index] = below_after_shift(bit_index, DTop - 2);
-    assign below_tiny_s[bit_index] = below_after_shift(bit_index, STop - 3);
-    assign below_tiny_d[bit_index] = below_after_shift(bit_index, DTop - 3);
+    assign below_s[bit_index] = below_after_shift(stage_ex4.norm_shift, bit_index, STop - 2);
+    assign below_d[bit_index] = below_after_shift(stage_ex4.norm_shift, bit_index, DTop - 2);
+    assign below_tiny_s[bit_index] = below_after_shift(stage_ex4.norm_shift, bit_index, STop - 3);
+    assign below_tiny_d[bit_index] = below_after_shift(stage_ex4.norm_shift, bit_index, DTop - 3);
   end
   assign exp_normal = stage_ex4.exp_top - exp_t'({1'b0, stage_ex4.norm_shift});
   assign sign = stage_ex4.sign;
