@@ -60,9 +60,11 @@ RUN_TESTS = $(PYTHON) dv/run_tests.py --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_
 test:
 	$(RUN_TESTS) --out $(OUT)/test
 
-# The test list plus the further seeds of the long random tests (outside CI).
+# The test lists plus their further seeds, then coverage over the CI list,
+# all outside CI. A run narrowed by TEST, SEED or PARAMS leaves coverage out.
 regress:
 	$(RUN_TESTS) --out $(OUT)/regress --regress
+	$(if $(TEST)$(SEED)$(PARAMS),,$(MAKE) coverage)
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --out $(OUT)/mutants --jobs $(JOBS) --timeout $(TIMEOUT) $(SIM_TEMPLATES)

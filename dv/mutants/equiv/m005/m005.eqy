@@ -1,0 +1,31 @@
+[gold]
+read_slang -D @DEFINE@ @GOLD@/rtl/rn_pkg.sv @GOLD@/rtl/rn_dispatch_pkg.sv @GOLD@/rtl/rn_prefix_pick.sv @GOLD@/rtl/rn_dispatch_steer.sv @GOLD@/rtl/rn_dispatch_pick.sv @GOLD@/rtl/rn_dispatch.sv --top rn_dispatch --unroll-limit=1000000
+prep -top rn_dispatch
+# The case tables become ROMs, which the SAT strategy would skip
+memory_map
+opt_clean
+async2sync
+
+[gate]
+read_slang -D @DEFINE@ @GATE@/rtl/rn_pkg.sv @GATE@/rtl/rn_dispatch_pkg.sv @GATE@/rtl/rn_prefix_pick.sv @GATE@/rtl/rn_dispatch_steer.sv @GATE@/rtl/rn_dispatch_pick.sv @GATE@/rtl/rn_dispatch.sv --top rn_dispatch --unroll-limit=1000000
+prep -top rn_dispatch
+memory_map
+opt_clean
+async2sync
+
+# One partition per signal instead of one per bit, so that the unit gives a few
+# hundred proofs instead of some 35,000
+[partition *]
+merge * \0
+
+# A wide partition that plain SAT does not finish in a minute goes to PDR, which
+# merges the identical logic of both sides before it searches
+[strategy sat]
+use sat
+depth 2
+timeout 60
+
+[strategy pdr]
+use sby
+engine abc pdr
+xprop off
