@@ -38,6 +38,7 @@ def prove(ident, setup, gold, gate, work, builds, jobs):
     for build in builds:
         define = BUILDS[build]
         text = setup.read_text().replace("@GOLD@", str(gold)).replace("@GATE@", str(gate))
+        text = text.replace("@SETUP@", str(setup.parent))
         config = work / f"{build}.eqy"
         config.write_text(text.replace("@DEFINE@", define))
         log = work / f"{build}.log"

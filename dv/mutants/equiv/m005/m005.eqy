@@ -1,14 +1,14 @@
 [gold]
-read_slang -D @DEFINE@ @GOLD@/rtl/rn_pkg.sv @GOLD@/rtl/rn_dispatch_pkg.sv @GOLD@/rtl/rn_prefix_pick.sv @GOLD@/rtl/rn_dispatch_steer.sv @GOLD@/rtl/rn_dispatch_pick.sv @GOLD@/rtl/rn_dispatch.sv --top rn_dispatch --unroll-limit=1000000
-prep -top rn_dispatch
+read_slang -D @DEFINE@ @GOLD@/rtl/rn_pkg.sv @GOLD@/rtl/rn_dispatch_pkg.sv @GOLD@/rtl/rn_prefix_pick.sv @GOLD@/rtl/rn_dispatch_steer.sv @GOLD@/rtl/rn_dispatch_pick.sv @GOLD@/rtl/rn_dispatch.sv @SETUP@/rn_dispatch_legal.sv --top rn_dispatch_legal --unroll-limit=1000000
+prep -top rn_dispatch_legal
 # The case tables become ROMs, which the SAT strategy would skip
 memory_map
 opt_clean
 async2sync
 
 [gate]
-read_slang -D @DEFINE@ @GATE@/rtl/rn_pkg.sv @GATE@/rtl/rn_dispatch_pkg.sv @GATE@/rtl/rn_prefix_pick.sv @GATE@/rtl/rn_dispatch_steer.sv @GATE@/rtl/rn_dispatch_pick.sv @GATE@/rtl/rn_dispatch.sv --top rn_dispatch --unroll-limit=1000000
-prep -top rn_dispatch
+read_slang -D @DEFINE@ @GATE@/rtl/rn_pkg.sv @GATE@/rtl/rn_dispatch_pkg.sv @GATE@/rtl/rn_prefix_pick.sv @GATE@/rtl/rn_dispatch_steer.sv @GATE@/rtl/rn_dispatch_pick.sv @GATE@/rtl/rn_dispatch.sv @SETUP@/rn_dispatch_legal.sv --top rn_dispatch_legal --unroll-limit=1000000
+prep -top rn_dispatch_legal
 memory_map
 opt_clean
 async2sync
