@@ -206,10 +206,12 @@ versions and notes on them are in `tools/README.rst`.
 ## Measured results
 
 The figures below come from the make target named with each, run on this
-tree. The test figures hold for every seed in `dv/tests/testlist`. `make regress`,
-which adds the further seeds of `dv/tests/regresslist`, ran on the RTL of
-release 1.1 with eight jobs in 9 minutes 26 seconds (310 runs passed and the
-12 listed runs failed as listed) and was not run again on this tree. So
+tree. The test figures hold for every seed of `dv/tests/testlist` that a
+`.ci/run` of this tree ran, the long random tests at three seeds a build
+before their second and third seeds moved to `dv/tests/regresslist`.
+`make regress` ran on the RTL of release 1.1 with eight jobs in 9 minutes 26
+seconds (310 runs passed and the 12 listed runs failed as listed) and was not
+run again on this tree, and neither was `make coverage` to its end. So
 were the protocol models (`make model`, its copies and planted faults) and
 the layout build (`make pnr`), whose rows below are those of release 1.1.
 The default and max builds have two threads, and the figures of the first table
@@ -242,7 +244,23 @@ the two-thread cluster.
 | Kill output to the first correct-path group taken, cycles | second cycle after resolution | 1 | 1 | 1 | `make test` (`branch_mispredict`) |
 | Multiplies per cycle, one stream | | 0.99 | 0.86 | 0.99 | `make test` (`mdu_mix`) |
 | Error event naming a flipped register to its scrub write, worst of a run, cycles | | 6 | 6 | 5 to 7 | `make test` (`stress`, `smt_stress`) |
-| Reset release to dispatch ready, cycles | | 28 | 26 | 37 | `make test` |
+| Reset release to dispatch ready, cycles (both register files cleared) | | 43 | 22 | 64 to 65 | `make test` |
+
+FP partition figures, measured in every seed and build of the FP tests of the
+test list:
+
+| Figure | Target | default | min | max | Measured by |
+|---|---|---|---|---|---|
+| Dependent FMA chain of 1,000 with the result as addend, then as multiplicand, cycles per FMA | one FMA latency (4) | 4.0, 4.0 | 4.0, 4.0 | 4.0, 4.0 | `make test` (`fp_fma_chain`) |
+| Independent FMA issues per cycle on the FP port over 10,000 cycles | at least 0.95 | 1.00 | 0.80 (eight FP entries, listed) | 1.00 | `make test` (`fp_throughput`) |
+| FMA whose three sources are woken by three buses in one cycle, or the last one closed in the second dispatch stage, cycles to select | 1 | 1 | 1 | 1 | `make test` (`fp_three_wake`) |
+| FP load hit to dependent FMA execute, cycles after the address cycle | 4 | 4 | 4 | 4 | `make test` (`fp_load_hit_use`) |
+| Fill data in the bypass to first dependent FMA execute, missed addend or multiplicand, cycles | at most 1 | 1 | 1 | 1 | `make test` (`fp_load_miss_chain`) |
+| Delay of an FP op by a corrected error on each of its three sources, on all three and on its integer source, cycles | at most 5 | 5 | 5 | 5 | `make test` (`fp_ecc`) |
+| FP divide or square root beside an FMA stream with corrected FMAs, select to completion, cycles | at most 32 (D) | 32 | 32 | 32 | `make test` (`fp_slots`) |
+| Compare, move and sign injection of one thread among FMAs of the other, wait to grant, cycles (bound: older ready entries) | within the bound | 8 | 1 | 11 | `make test` (`fp_slots`) |
+| One-thread flushes with that thread's FP ops in every FP port stage and the divider, the other thread's FMAs waiting | all pass, 6 a run | 6 | 6 | 6 | `make test` (`fp_kill_flush`) |
+| FP results and flags against the reference model, every rounding mode | bit for bit | pass | pass | pass | `make test` (units `fp_exec`, `fdiv`, `fpu`, the FP tests and the FP share of the random tests), `make regress` (100,000 ops of each FP execute unit, 100,000 divides) |
 
 Two-thread figures, from the default and max builds (the min build has one
 thread):
@@ -276,15 +294,17 @@ taken in the second cycle after resolution.
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
 | A multiply of one thread flushed at every offset from its dispatch through one cycle past its completion, the MDU write-slot table empty from `F + 2` to `F + 7` of each flush | pass, default and max | `make test` (`smt_flush_slot`) |
 | Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | every seed of the test list passes on this tree. The further seeds of `smt_stress`, with errors on both threads, passed in `make regress` on release 1.1, which was not run again | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
-| Line and branch coverage of `rtl/` | 99.7% of lines (2,293 of 2,299), 99.0% of branches (795 of 803), 71 of the 72 cover points of the test plan hit, `c_corrected_launch_slot_reused` not hit and listed | `make coverage` |
+| Line and branch coverage of `rtl/`, on the integer tree before the FP partition | 99.7% of lines (2,293 of 2,299), 99.0% of branches (795 of 803), 71 of the 72 cover points of the test plan hit. Not run to its end on this tree, so the FP units' coverage and the 14 FP cover points are not measured. `ecc_corr_slot_reuse` reaches `c_corrected_launch_slot_reused` by its own check and in one coverage build of an earlier state of this tree, and `dv/coverage/known_not_hit` is empty | `make coverage` |
 | One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic and six on the entry hold, the scrub notice and the check-only records | 45 rows, 43 killed, `m028` and `m050` waived as equivalent on eqy proofs (each in all four builds on this tree). `m051` left with the drop flags of the grant, the three AGU, four dispatch and three MDU rows whose lines moved into the new files of their units left as well, and `m068` left when the scrub notice gained the once bit. `m059` to `m066`, `m072` to `m074` and `m077` were drawn in their place, `m064` and `m066` on the lines and faults of `m048` and `m058` again | `make mutants` |
-| Partition proofs, one thread (4 entries, 4-bit tags): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
-| Partition proofs, two threads (4 entries, 4-bit tags, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions | `make formal` |
+| Partition proofs, one thread (4 entries, 4-bit tags with the class bit): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
+| Partition proofs, two threads (4 entries, 4-bit tags with the class bit, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
 | Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, and a two-thread pipeline model with a flush per thread | pass, 1,348,708, 241,084 and 274,715 states, 2 min 10 s with every verifier on every core of a shared eight-core machine | `make model` |
 | Protocol model copies outside `make model`: liveness of the pipeline and two-thread models, and the pipeline model with two tracker slots | pass, 482,162, 549,420 and 443,122 states | `model/run.sh --liveness`, `model/run.sh --two-slot` |
 | Planted protocol model faults (deliberate test bugs) | 28 caught, two more shown unreachable at exactly the pipeline model's states | `model/run.sh --faults` |
-| Full-size default build, synthesis at 2.5 ns, final RTL of this tree | 655,119 cells, netlist worst slack −497.7 ps before any repair (2,595 of 63,745 endpoints failing), layout estimate slack +10.9 ps; 3 min 50 s alone on an eight-core machine | `make synth` |
-| Full-size default build after global placement, resizing, detailed placement and the timing repair after placement, layout build's config and SDC, final RTL | 795,071 cells after repair; setup slack +415.5 ps at the slow corner and +995.0 ps at the fast corner, data and reset release, no failing endpoint; 6.0 minutes alone on an eight-core machine, 6.5 GB peak | `make pnr-place PNR_BUILD=default` |
+| Full-size default build with the FP partition, synthesis at 2.5 ns, RTL of this tree | 884,234 cells, netlist worst slack −731.2 ps before any repair (4,560 of 85,149 endpoints failing; dispatch's credit check −731.2 ps, the FMA's last stage into R1 −700.3 ps), layout estimate slack +4.4 ps; 16 min 27 s with four threads on a shared machine | `make synth` |
+| The FP units alone at 2.5 ns: FMA (four stages), short ops, conversions, divide and square root | netlist −287.0, −54.6, −221.4 and −294.3 ps before repair, layout estimate 0.0, +53.6, +34.7 and +15.3 ps | `make synth-unit UNIT=rn_fma` (and `rn_fp_short`, `rn_fp_cvt`, `rn_fdiv`) |
+| Integer tree before the FP partition, synthesis at 2.5 ns | 655,119 cells, netlist worst slack −497.7 ps before any repair, layout estimate slack +10.9 ps | `make synth` |
+| Integer tree before the FP partition, after global placement, resizing, detailed placement and the timing repair after placement, layout build's config and SDC | 795,071 cells after repair; setup slack +415.5 ps at the slow corner and +995.0 ps at the fast corner, no failing endpoint. Not run on this tree | `make pnr-place PNR_BUILD=default` |
 | Layout build, synthesis at 2.5 ns, two threads, on this tree | 254,616 cells, netlist worst slack −315.6 ps (578 of 29,173 endpoints failing), layout estimate slack +6.9 ps | `make pnr` |
 | Layout build (2 ALU partitions, 8 entries, 96 registers), two threads, run whole on this tree | 318,681 cells, every net routed, 0 router DRC violations, setup slack +207.7 ps (slow) and +906.2 ps (fast), hold slack +58.0 ps (slow) and +18.7 ps (fast) | `make pnr` |
 | Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both | `make pnr` |
@@ -300,12 +320,12 @@ netlist), and the two netlist simulations 5 s and 117 s. `make synth`, `make pnr
 
 This tree is release 1.1 (release 1.0 with two-way SMT, per-thread flush
 and fair select, and the ID register reads 1.1, `0x524E0101`) with the
-corrected-error and placement work that follows it: the check of a micro-op
-that a cancel removes after its read, the copies of the ALU result behind the
-execute loop, the removal of the grant's always-low fields, the split of
-dispatch, AGU and MDU into smaller modules, and the unit testbenches of the
-min build. The rows above were measured on this tree, with two threads in the
-default and max builds, except where a row says otherwise. The layout build
+corrected-error and placement work that follows it and the floating-point
+partition: three-source entries, the FP register file, the FP port with its
+FMA, short ops, conversions and divide and square-root unit, FP loads and
+stores, and errors counted and logged by file. The rows above were measured on
+this tree, with two threads in the default and max builds, except where a row
+says otherwise. The layout build
 rows (`make pnr`) were measured on the RTL of release 1.1 and were not run
 again on this tree. This tree misses these requirement figures, each listed
 under the known issues with its best figure:
@@ -319,10 +339,14 @@ under the known issues with its best figure:
   two-thread pipeline model: 431 s on a shared machine
   (`model/run.sh --liveness`), which therefore runs outside `make model`.
 
-The full-size default build meets 2.5 ns at both corners after placement and
-repair. Its synthesized netlist, taken before any repair, has a worst slack
-of −497.7 ps, which the plan records beside the placed figure rather than as
-the figure that decides.
+- Independent FMAs at 0.95 issues per cycle in the min build: 0.80
+  (`make test`, `fp_throughput`, listed).
+
+The integer tree before the FP partition met 2.5 ns at both corners after
+placement and repair. The build with the FP partition meets it by the layout
+estimate of synthesis (+4.4 ps), and its synthesized netlist, taken before
+any repair, has a worst slack of −731.2 ps. Its placement has not been run,
+so whether it meets the clock after placement and repair is not known.
 
 ### Two-thread cover points
 
