@@ -402,16 +402,22 @@ Each item that has a test or check is also listed where it lives
 (`dv/tests/known_issues`, `dv/mutants/waived`).
 
 - The synthesized netlist of the full-size default build, taken before any
-  repair, misses 2.5 ns: worst slack −497.7 ps on the final RTL of this tree
-  (`make synth`), after −764.9 ps and −420.9 ps in the two attempts of
-  release 1.1. `doc/timing.rst` gives the worst path of every unit. Its worst
-  paths are the scrub queue's pick, the divider's claim into the write-slot
-  table and dispatch's recirculated group. After placement and the timing
-  repair the build meets 2.5 ns at both corners (+415.5 ps slow,
-  `make pnr-place PNR_BUILD=default`). The placement-only flow gained that
-  timing repair in this tree, because the electrical repair of placement
-  alone left the reset release 301.3 ps short on an intermediate tree. No
-  clock tree or routing was run on the full-size build.
+  repair, misses 2.5 ns: worst slack −731.2 ps with the FP partition
+  (`make synth`), after −497.7 ps on the integer tree before it. Its worst
+  paths are dispatch's credit check, the FMA's last stage into R1, the FP
+  divider's rounding and the scrub queues' picks, and `doc/timing.rst` gives
+  the worst path of every unit. The layout estimate of synthesis meets the
+  clock (+4.4 ps). The integer tree met 2.5 ns at both corners after
+  placement and the timing repair (+415.5 ps slow,
+  `make pnr-place PNR_BUILD=default`), but that run has not been made with
+  the FP partition, so the placed timing of this tree is not known. No clock
+  tree or routing was run on the full-size build.
+- The FP units alone meet 2.5 ns by the layout estimate only, the FMA with
+  no margin at 2.5 ns (0.0 ps; +22.4 ps at 1.4 ns), and each misses in its
+  netlist before repair (`make synth-unit`).
+- The layout build with the FP partition and two threads has not been
+  through `make pnr`, so its 96 FP registers, routing and sign-off are not
+  shown yet.
 - Two cases miss the five-cycle bound of a corrected error by one cycle,
   both only when two or three registers are found in one cycle, so that the
   one scrub port writes the micro-op's own register after it reads it. A
