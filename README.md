@@ -412,9 +412,10 @@ Each item that has a test or check is also listed where it lives
   `make pnr-place PNR_BUILD=default`), but that run has not been made with
   the FP partition, so the placed timing of this tree is not known. No clock
   tree or routing was run on the full-size build.
-- The FP units alone meet 2.5 ns by the layout estimate only, the FMA with
-  no margin at 2.5 ns (0.0 ps; +22.4 ps at 1.4 ns), and each misses in its
-  netlist before repair (`make synth-unit`).
+- The FP units alone meet 2.5 ns by the layout estimate only, and each
+  misses in its netlist before repair (`make synth-unit`). The FMA's
+  estimate is 0.0 ps, because synthesis spends spare time on area, and the
+  same RTL also met by the estimate at 1.4 ns.
 - The layout build with the FP partition and two threads has not been
   through `make pnr`, so its 96 FP registers, routing and sign-off are not
   shown yet.
