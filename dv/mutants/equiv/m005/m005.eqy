@@ -13,6 +13,14 @@ memory_map
 opt_clean
 async2sync
 
+# The producer of a source is only read when the source names a register, and
+# the mutant changes it only for sources of tag 0, so these nets differ while
+# every output agrees. Left unmatched, they are proved through their readers.
+[match *]
+gold-nomatch u_dispatch.u_steer.*producer*
+gold-nomatch u_dispatch.u_steer.src_outside_part
+gold-nomatch u_dispatch.u_steer.*in_ds2*
+
 # One partition per signal instead of one per bit, so that the unit gives a few
 # hundred proofs instead of some 35,000
 [partition *]
