@@ -529,6 +529,17 @@ Each item that has a test or check is also listed where it lives
   written again about ten cycles after its last write, so the eight entries
   of the min build cannot keep the port busy. The layout build has eight
   entries too. The rows of `fp_throughput` in the min build are listed.
+- `make coverage` has not run to its end on this tree, so the line and branch
+  coverage of the FP units and the 14 FP cover points are not measured. In
+  a few Verilator runs of the min build, `c_fp_three_buses_one_cycle` was
+  not hit although `fp_three_wake` reaches that case by its own check, so
+  the point's condition may be too narrow. Coverage now runs in
+  `make regress` only, because `.ci/run` with the FP partition exceeded its
+  time and CPU limits (see Building and testing).
+- The FP port, its issue and execute halves, the FP divider and their
+  checkers and unit benches repeat much of the MDU port's structure and
+  slot rules, file by file. A shared module for the two ports' slot and
+  check logic was not written.
 - Not built yet: fused macro-op entries, a pre-scheduler for dependents of
   long-latency ops, and early register release, which the requirements list
   as later work.
