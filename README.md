@@ -148,18 +148,17 @@ runs from the unit's `tb_<build>.f`. The unit rows are:
 A unit row runs alone as `make test TEST=agu SEED=1`, and with `PARAMS=min`
 it runs in that build instead.
 
-The long random tests run one seed in each build in `make test`, which is
-the CI list, and `smt_flush_random` three. `make regress` runs the same lists
-plus `dv/tests/regresslist`, which holds the other seeds of the long random
-tests and of the FP tests, then `make coverage`:
+The long random tests run three seeds in each build in `make test`, which is
+the CI list. `make regress` runs the same lists plus `dv/tests/regresslist`,
+which holds the other seeds of the mixed stress tests with the seeds of a
+wider sweep that once failed, the long FP unit rows and further seeds of the
+FP tests, then `make coverage`:
 
 | Test | Seeds in `make test` | Further seeds in `make regress` |
 |---|---|---|
-| `stress` | 1 in default, min and max | 2 to 10 in default, min and max, and 39 and 61 in max |
-| `smt_stress` | 1 (default), 11 (min), 21 (max) | 2 to 10 and 33 (default), 12 to 20 (min), 22 to 30, 34, 48 and 62 (max) |
-| `random` | 11 in default, min and max | 12 and 13 in each build |
-| `smt_random` | 1 (default), 4 (min), 7 (max) | 2, 3 (default), 5, 6 (min), 8, 9 (max) |
-| `smt_flush_random` | three in each build | none |
+| `stress` | 1 to 3 in default, min and max | 4 to 10 in default, min and max, and 39 and 61 in max |
+| `smt_stress` | 1 to 3 (default), 11 to 13 (min), 21 to 23 (max) | 4 to 10 and 33 (default), 14 to 20 (min), 24 to 30, 34, 48 and 62 (max) |
+| `random`, `smt_random`, `smt_flush_random` | all, three in each build | none |
 | `fp_exec`, `fdiv`, `fpu` (unit rows) | as above | seed 11 of each in default: 100,000 ops of each FP execute unit, 100,000 divides and square roots, and every phase of the port bench four times |
 | `fp_fma_chain`, `fp_throughput`, `fp_three_wake`, `fp_load_hit_use`, `fp_load_miss_chain`, `fp_ecc`, `fp_slots`, `fp_kill_flush` | one seed in each build | three more seeds in each build |
 
