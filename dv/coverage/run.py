@@ -68,26 +68,23 @@ def simulate(run, templates, root, out, timeout):
 
 
 # SCHEDULING
-# The top-level models are built first, with the compile jobs shared out,
-# and the unit models follow, at most one model a job (four on a smaller
-# machine) at a time to bound the memory of the compiles. Each model's runs
-# start as soon as it is ready.
+# The top-level models are built first and the unit models follow, two
+# compile jobs a model and no more compile jobs than jobs in all, because a
+# compile of a top-level build with the FP partition takes about 2 GB. Each
+# model's runs start as soon as it is ready.
 def run_all(runs, templates, root, out, jobs, timeout, build_timeout, report):
     groups = {}
     for run in runs:
         groups.setdefault(run.group, []).append(run)
 
     groups = dict(sorted(groups.items(), key=lambda item: item[1][0].is_unit))
-    top_groups = sum(1 for members in groups.values() if not members[0].is_unit)
-    top_jobs = max(2, jobs // max(1, top_groups))
 
     verdicts = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=min(len(groups), max(4, jobs))) as builders, \
+    with concurrent.futures.ThreadPoolExecutor(max_workers=min(len(groups), max(1, jobs // 2))) as builders, \
             concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as runners:
         pending = {}
         for key, members in groups.items():
-            build_jobs = 2 if members[0].is_unit else top_jobs
-            future = builders.submit(build, members[0], templates, root, out, build_jobs, build_timeout)
+            future = builders.submit(build, members[0], templates, root, out, 2, build_timeout)
             pending[future] = ("build", key)
 
         while pending:
