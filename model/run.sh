@@ -81,7 +81,7 @@ derive() {
 status=0
 ran=0
 if [ $mode = check ]; then
-  for model in cancel_msg cancel_pipe cancel_smt; do
+  for model in cancel_msg cancel_pipe cancel_smt cancel_fp; do
     if [ -n "$only" ] && [ "$model" != "$only" ]; then continue; fi
     ran=1
     check "$model" "$here/$model.m" || status=1
@@ -95,7 +95,7 @@ fi
 # pass after the search runs on one thread whatever MODEL_THREADS says.
 if [ $mode = liveness ] || [ $mode = two_slot ]; then
   if [ $mode = liveness ]; then
-    copies="pipe_liveness smt_liveness"
+    copies="pipe_liveness smt_liveness fp_liveness"
   else
     copies="pipe_two_slot"
   fi
