@@ -429,8 +429,8 @@ begin
       cover "kill in the cycle of a cancel on the same entry" kill[o] & meets(entryshadow(o), cancel);
       cover "three-source entry holds two load bits" o = 3 & entryshadow(o) = SHMAX;
       cover "cancel reverts a three-source entry through its third source"
-        o = 3 & revert[o] & meets(ent[o][2].sh, cancel)
-        & !meets(ent[o][0].sh, cancel) & !meets(ent[o][1].sh, cancel);
+        o = 3 & revert[o] & forall s: src_t do ent[o][s].rdy endforall
+        & meets(ent[o][2].sh, cancel) & !meets(ent[o][0].sh | ent[o][1].sh, cancel);
       cover "cancel reverts the FMA and clears a source of its waiting consumer"
         o = 3 & revert[2] & meets(entryshadow(o), cancel);
       nent[o] := ent[o];
