@@ -3,7 +3,7 @@ Cancel and correction protocol models
 
 The speculative load wakeup, the cancel and reissue that follow a miss or a
 forwarding replay, and the in-line correction of single-bit register-file
-errors are checked with three Murphi models run by rumur. The first two use
+errors are checked with four Murphi models run by rumur. The first two use
 two loads and three levels of dependents, the smallest size at which a cancel,
 a fill, a kill, a corrected reissue and a second load meet on the same
 entries, registers and tracker slots. The message model checks the protocol
@@ -12,6 +12,8 @@ branch and flush logic with arbitrary message delays. The pipeline model runs
 the scheduler, register status, tracker and stage records cycle by cycle, with
 the stalls and bypasses of the design and nothing else. The two-thread model
 runs the same pipeline with a second hardware thread and a flush per thread.
+The FP model runs it with the FP partition's three-source entries and the FP
+port.
 The rules decided while writing them are stated below and belong to the
 specification.
 
@@ -25,7 +27,7 @@ limit of the specification. rumur comes from the Debian package ``rumur``.
 Three options of ``model/run.sh`` run checks that are not part of ``make
 model``, each into its own output folder given after the option:
 
-* ``--liveness`` runs the liveness copies of the pipeline and two-thread
+* ``--liveness`` runs the liveness copies of the pipeline, two-thread and FP
   models.
 * ``--two-slot`` runs the two-slot copy of the pipeline model.
 * ``--faults`` applies each deliberate test bug of ``model/faults.tsv`` to a
@@ -291,6 +293,113 @@ by the flushed thread in ``F`` and not in ``F + 1``, a flushed load taking and
 freeing the slot in ``F + 1``, and a grant of the other thread past an older
 entry held out by the flush.
 
+FP model
+--------
+
+``model/cancel_fp.m`` runs the pipeline model's cycle with the FP partition
+and port in place of the ALU ports. Its four micro-ops are, in program order,
+the loads ``L0`` and ``L1`` and two FP ops in the FP partition, an FMA ``F``
+and a three-source consumer ``T`` that reads ``L0``, ``L1`` and ``F``. Each
+start state sets the order of ``T``'s sources and what ``F`` reads, so each
+source position is taken by a load in one shape and by the FMA in another.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shape
+     - ``L1`` base, port
+     - ``F``
+     - ``T``
+     - What meets
+   * - 0
+     - ``X``, AGU0
+     - ``X``, ``L0``, ``Z``
+     - ``F``, ``L0``, ``L1``
+     - ``F`` and ``T`` both hold ``L0``'s bit, and ``T``'s third source is a
+       load. The loads share one port.
+   * - 1
+     - ``L0``, AGU1
+     - ``Z``, ``X``, ``L1``
+     - ``L0``, ``L1``, ``F``
+     - ``L1`` chases ``L0`` and wakes ``F`` through its third source, so
+       ``T`` is three levels below ``L0``. ``T``'s third source is the FMA.
+   * - 2
+     - ``X``, AGU1
+     - ``X``, ``Z``, ``X``
+     - ``L1``, ``F``, ``L0``
+     - ``F`` is never speculative and reads ``X`` twice. ``T``'s third source
+       is ``L0``.
+
+Each source of an FP entry keeps its ready bit, shadow and fix bit. The
+entry is eligible when all three are ready, and its shadow, which the grant
+carries, is the OR of the three. A cancel that meets any source clears that
+source and reverts the entry if it is issued. DS2 reads the third source like
+the other two. The FP port follows the MDU port's rules with
+``FP_EX_STAGES`` of four:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - In the model
+   * - RR
+     - ``S + 1``
+     - register read, takes cancel and confirm
+   * - RC
+     - ``S' + 2``
+     - corrected path only, as in the pipeline model
+   * - EX1
+     - ``S + 2``
+     - operand check, takes cancel and confirm
+   * - EX2
+     - ``S + 3``
+     - broadcast without a read epoch, or the revert of an op whose check
+       found a single-bit error, with the fix bit of each flipped source
+   * - R1
+     - ``S + 6``
+     - write, completion and release
+   * - R2
+     - ``S + 7``
+     - bypass
+
+The bus carries the shadow the record holds in EX2, so an FMA woken by a
+speculative load inherits the load's bit at its grant and can be squashed in
+RR or EX1. That the bit has resolved by EX2 is checked, not assumed. Two
+tracker slots serve the two loads, so ``T`` can hold both load bits at once.
+A shadow is two slot bits, and no op holds a read epoch, because the model
+has no ALU op.
+
+The environment makes the pipeline model's choices, with a branch kill at
+``L1`` (killing ``L1``, ``F`` and ``T``) and a bit flip in ``X``, ``Z`` or
+a load result. The model checks the pipeline model's properties for every
+source of every entry, and these:
+
+* A grant is checked against its producers' pipelines, apart from the CAM.
+  Every producer must have completed or broadcast without a cancel since (a
+  load in ``A + 2`` to a hit in ``A + 4``, a fill from ``Y + 1``, an FP op
+  from ``EX3``), or the check "issue before all sources are valid" fails.
+* No entry is granted while a record of its last issue is still in flight.
+* An FP record past EX1 holds no shadow, and the FP bus carries none
+  (invariant).
+* EX1 and the FP write port take one op each per cycle (assertions).
+* A corrected FP op executes its EX1 five cycles after the EX1 that found the
+  error, with the exceptions of rule 15.
+
+The model has 28 cover points, among them ``T`` holding and granted under
+both load bits, ``T`` reverted by a cancel that meets only its third source,
+its three sources woken by three buses in one cycle and ``T`` granted in
+that cycle, ``F`` granted under a load bit and squashed in RR and in EX1, a
+corrected grant on a third source, and ``T`` completing on the corrected
+path.
+
+The model as first written also ran ``L1`` on either AGU in shapes 0 and 2
+and killed at ``T`` as well as at ``L1``. It had 621,935 states, 110 s with
+two threads and 84 s of CPU time, and 289 s with two threads when run again
+under a load average near 40. Killing only at ``L1`` gave 330,357 states,
+and fixing ``L1``'s port per shape gave 334,419. Both cuts together give
+177,730 states with every cover point reached.
+
 Properties
 ----------
 
@@ -368,16 +477,17 @@ killing and flushing at any point, after which the run must finish on its
 own. In the message model this also gives the deadlock check its meaning,
 because a state that can still flush always has a successor.
 
-The pipeline model has 28 cover points and the message model seven, on the
-collision corners that the test cases list. A cover point that is never
-reached fails the run.
+The pipeline and FP models have 28 cover points each and the message model
+seven, on the collision corners that the test cases list. A cover point that
+is never reached fails the run.
 
 Results
 -------
 
 ``make model`` with its default of every verifier on every core passed on
-the current revision in 2 minutes 10 seconds, on an 8-core machine at a load
-average of 5 to 10 from other jobs.
+the revision before the FP model in 2 minutes 10 seconds, on an 8-core
+machine at a load average of 5 to 10 from other jobs. The FP model has not
+been run with that default.
 
 .. list-table::
    :header-rows: 1
@@ -407,11 +517,15 @@ Before the message model let kills and flushes stop (see Findings), the same
 target passed on a quiet machine in 1 minute 16 seconds, with the message
 model at 714,458 states in 19.6 s.
 
-On the current revision ``MODEL_THREADS=2 make model`` and the copies were
-run one at a time, with two threads each, on the same machine while it
-was shared with other jobs (load average 5 to 23). Wall times there depend
-on the load and are given for scale. The liveness pass runs on one thread
-after the search.
+On the current revision ``MODEL_THREADS=2 make model`` ran the four models in
+5 minutes 47 seconds, on the same machine while it was shared with other jobs
+(load average 24 to 26). An earlier run of the same models at a load average
+of 15 to 21 took 4 minutes 42 seconds, 136 s of it for the message model. The
+copies were run one at a time with two threads each, the liveness copy of the
+FP model on the current revision (load average near 25) and the others on the
+revision before the FP model (load average 5 to 23), whose models are
+unchanged. Wall times depend on the load and are given for scale. The liveness
+pass runs on one thread after the search.
 
 .. list-table::
    :header-rows: 1
@@ -425,20 +539,26 @@ after the search.
    * - ``cancel_msg`` (``MODEL_THREADS=2 make model``)
      - 1,348,708
      - 6,006,915
-     - 113 s
-     - 146 s
+     - 154 s
+     - 120 s
      - pass
    * - ``cancel_pipe`` (``MODEL_THREADS=2 make model``)
      - 241,084
      - 1,273,694
-     - 39 s
-     - 56 s
+     - 52 s
+     - 44 s
      - pass
    * - ``cancel_smt`` (``MODEL_THREADS=2 make model``)
      - 274,715
      - 1,552,661
-     - 68 s
-     - 99 s
+     - 84 s
+     - 86 s
+     - pass
+   * - ``cancel_fp`` (``MODEL_THREADS=2 make model``)
+     - 177,730
+     - 846,624
+     - 25 s
+     - 25 s
      - pass
    * - Liveness copy of ``cancel_pipe`` (``model/run.sh --liveness``)
      - 482,162
@@ -451,6 +571,12 @@ after the search.
      - 2,457,190
      - 431 s
      - 391 s
+     - pass
+   * - Liveness copy of ``cancel_fp`` (``model/run.sh --liveness``)
+     - 355,457
+     - 1,404,214
+     - 176 s
+     - 105 s
      - pass
    * - Two-slot copy of ``cancel_pipe`` (``model/run.sh --two-slot``)
      - 443,122
@@ -465,9 +591,10 @@ choice was added, the liveness copy of the pipeline model passed with exactly
 the model's 241,084 states in 64 s, and it still passed with a livelock
 planted (see Deliberate test bugs). The liveness copy of the two-thread model
 ran past five minutes on the shared machine, so the liveness copies stay
-outside ``make model``. ``MODEL_THREADS=2 make model`` took 4 minutes 10
-seconds in all, and no verifier went past 120 MB resident (sampled every two
-seconds).
+outside ``make model``. On the revision before the FP model
+``MODEL_THREADS=2 make model`` took 4 minutes 10 seconds in all, and no
+verifier went past 120 MB resident (sampled every two seconds). Memory was
+not sampled on the current revision.
 
 We have not run a liveness pass with two tracker slots or a two-slot copy of
 the two-thread model.
@@ -611,6 +738,23 @@ other thread's epoch sibling (cover point reached), which costs that op one
 reissue, as the interface states. Rule 18 records how we read the cycle of
 that error.
 
+The FP model found no counterexample either. No three-source entry issued
+before its three sources were valid, lost a wakeup on any source, or
+completed twice or with a wrong operand. The model also showed the
+following.
+
+* The consumer of an FMA is never issued under a bit that the FMA inherited.
+  The FMA broadcasts in EX2, and every bit it inherited has resolved by its
+  EX1, so neither the bus nor the consumer's source holds one (invariant). A
+  cancel that reverts the FMA can only clear a source of the consumer that
+  holds the load's bit itself, and the consumer then waits for the FMA's
+  next broadcast. The cover point first written for one cancel that reverts
+  both the FMA and its issued consumer was never reached for this reason,
+  and it now names the case that is reached.
+* The FP partition never has two eligible entries in this model, because
+  ``T`` reads ``F``. Select contention on the FP port, its closed cycle and
+  its write slots are therefore not exercised here.
+
 The liveness property and the deadlock check of the message model could not
 fail as first written, because the full flush was enabled in every state
 before the first and ended the run in one step. A copy of that revision in
@@ -650,18 +794,40 @@ exactly the states of the model, which shows that the changed line is never
 reached.
 
 On the current models every row was run in one pass (``MODEL_THREADS=2
-model/run.sh --faults``, 19 minutes under a load of 5 to 23). The 28 rows with
-a message were caught with it, and both equivalent rows passed with exactly
-the pipeline model's 241,084 states. Each livelock row ran to the end of the
-liveness pass, at 491,878 and 560,534 states. The pipeline livelock row
-passed, 245,942 states and no error, in a copy of the pipeline model with
-the liveness property but without the choice to stop kills and flushes.
+model/run.sh --faults``, 26 minutes under a load average of 20 to 33). The 35
+rows with a message were caught with it, and both equivalent rows passed with
+exactly the pipeline model's 241,084 states. Each livelock row ran to the end
+of the liveness pass, at 491,878, 560,534 and 355,393 states. The rows of the
+FP model and its liveness copy were run again after the cover point change
+described below, with the same results. On the revision before the FP model
+the pipeline livelock row passed, 245,942 states and no error, in a copy of
+the pipeline model with the liveness property but without the choice to stop
+kills and flushes.
 
 The row of the two-thread model that ignores every outcome in ``F + 1`` was
 first listed with the shadow invariant as its message, and the search
 stopped at "no lost wakeup" (4,298 states), because the other thread's hit
 in ``F + 1`` left its bit unconfirmed on a completed register. The table now
 names that message.
+
+In the FP model every row but the livelock was first caught on ``F`` in
+shape 1, where ``L1`` wakes it through its third source. In the row that
+leaves an entry issued when a cancel meets only its third source, ``L1``
+missed, the cancel squashed ``F``'s record in RR and cleared that source,
+``F`` stayed issued after the fill woke the source again, and ``T`` waited
+for ``F`` until the watchdog fired. Both shadow rows were caught when the
+entry, reverted through a source that the shadow left out, was granted again
+while the record of its first issue was still in flight, because the cancel
+had not squashed that record.
+
+In start states 0 and 2 ``F``'s third source is an external register, so
+the four rows that change only the third source can reach only ``T`` there.
+We ran each of them with start state 0 alone and with start state 2 alone,
+and all eight runs failed with the message of the row, at 3,092 to 125,872
+states. The run of the cancel row in start state 2 first stopped on a cover
+point that read the shadow of a source the cancel had cleared, a read of an
+undefined value that only the bug can reach. That cover point now tests the
+ready bits first, and the run fails on the watchdog.
 
 .. list-table::
    :header-rows: 1
@@ -764,6 +930,34 @@ names that message.
        (liveness copy of the two-thread model)
      - Livelock
      - Liveness
+   * - A three-source entry is ready when its first two sources are (FP
+       model)
+     - Early issue
+     - Issue before all sources are valid
+   * - The shadow of an FP entry and its grant leaves out the third source
+       (FP model)
+     - Stale shadow
+     - Grant of an op with a record in flight
+   * - A cancel that meets only the third source leaves the entry issued (FP
+       model)
+     - Lost reissue
+     - Watchdog
+   * - DS2 copies the third source's register status of the start of the
+       cycle (FP model)
+     - Lost wakeup
+     - No lost wakeup
+   * - An FP grant takes no shadow from its entry, so the FMA does not inherit
+       a load's bit (FP model)
+     - Stale shadow
+     - Grant of an op with a record in flight
+   * - EX1 takes no operand from the FP port's R1 (FP model)
+     - Data
+     - Completion with a wrong operand
+   * - An error on ``T``'s third source sets no fix bit, so ``T`` reissues on
+       the plain path and finds the flip again (liveness copy of the FP
+       model)
+     - Livelock
+     - Liveness
 
 What the models leave out
 -------------------------
@@ -816,9 +1010,23 @@ What the models leave out
   dispatch are not modelled.
 * A delay of the other thread by a flush is not checked, only its reverts,
   squashes and losses.
-* ``make model`` leaves the liveness pass out of the pipeline and two-thread
-  models. It runs in their liveness copies.
+* ``make model`` leaves the liveness pass out of the pipeline, two-thread
+  and FP models. It runs in their liveness copies.
 * The two-thread model runs one tracker slot and has no two-slot copy.
+* The FP model has no ALU or MDU op, so no read epoch and no integer reader
+  of the FP bus, and it does not model the class bit of a tag. ``T``'s own
+  broadcast has no reader and is checked only for its shadow.
+* In the FP model ``T`` reads ``F``, so the FP partition never has two
+  eligible entries. Select contention on the FP port, the closed cycle after
+  a corrected FP grant, the FP write-slot table and the FP divider are not
+  run. The closed cycle is reached only by the two loads on AGU0 in shape 0.
+* The FP model kills only at ``L1`` and runs ``L1`` on one port per shape
+  (see FP model for the cut). It flips no bit in ``F``'s result.
+* No model runs the check of an op that a cancel removes after its register
+  read, with its fix bits, its hold and ``src_spec``. A removed op reissues
+  on the plain path and finds the flip again, as rule 9 states. Rule 9 was
+  written before the interface specified that check, and the two now
+  disagree.
 
 Two-slot copy
 -------------

@@ -212,8 +212,9 @@ before their second and third seeds moved to `dv/tests/regresslist`.
 `make regress` ran on the RTL of release 1.1 with eight jobs in 9 minutes 26
 seconds (310 runs passed and the 12 listed runs failed as listed) and was not
 run again on this tree, and neither was `make coverage` to its end. So
-were the protocol models (`make model`, its copies and planted faults) and
-the layout build (`make pnr`), whose rows below are those of release 1.1.
+were the liveness copies of the pipeline and two-thread protocol models, the
+two-slot copy and the layout build (`make pnr`), whose rows below are those
+of release 1.1.
 The default and max builds have two threads, and the figures of the first table
 are measured there with thread 0 alone, so they are the one-thread figures of
 the two-thread cluster.
@@ -298,9 +299,9 @@ taken in the second cycle after resolution.
 | One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic, six on the entry hold, the scrub notice and the check-only records, and ten on the FP units and the FP port | 55 rows, 53 killed, `m005` and `m050` waived as equivalent on eqy proofs. `m011`, `m018`, `m028`, `m042` and `m077` left when the partition's per-source lines became a loop over two or three sources and the register status covered both files, `m020` when the store-data port read either file, and `m036`, `m039` and `m041` when the scrub queue moved into a module of its own per file. `m078` to `m086` were drawn in their place and `m087` to `m096` on the FP units and port. `m083` moved to `ecc_corr_ports`, whose corrected store data reaches its line. `m005` became equivalent when the all-ones tag left both files | `make mutants` |
 | Partition proofs, one thread (4 entries, 4-bit tags with the class bit): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
 | Partition proofs, two threads (4 entries, 4-bit tags with the class bit, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
-| Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, and a two-thread pipeline model with a flush per thread | pass, 1,348,708, 241,084 and 274,715 states, 2 min 10 s with every verifier on every core of a shared eight-core machine | `make model` |
-| Protocol model copies outside `make model`: liveness of the pipeline and two-thread models, and the pipeline model with two tracker slots | pass, 482,162, 549,420 and 443,122 states | `model/run.sh --liveness`, `model/run.sh --two-slot` |
-| Planted protocol model faults (deliberate test bugs) | 28 caught, two more shown unreachable at exactly the pipeline model's states | `model/run.sh --faults` |
+| Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, a two-thread pipeline model with a flush per thread, and an FP pipeline model with a three-source consumer of two loads and an FMA | pass, 1,348,708, 241,084, 274,715 and 177,730 states, the longest 154 s, 5 min 47 s in all with two threads per verifier (`MODEL_THREADS=2`) on a shared eight-core machine | `make model` |
+| Protocol model copies outside `make model`: liveness of the pipeline, two-thread and FP models, and the pipeline model with two tracker slots | pass, 482,162, 549,420, 355,457 and 443,122 states | `model/run.sh --liveness`, `model/run.sh --two-slot` |
+| Planted protocol model faults (deliberate test bugs) | 35 caught, two more shown unreachable at exactly the pipeline model's states | `model/run.sh --faults` |
 | Full-size default build with the FP partition, synthesis at 2.5 ns, RTL of this tree | 884,234 cells, netlist worst slack −731.2 ps before any repair (4,560 of 85,149 endpoints failing; dispatch's credit check −731.2 ps, the FMA's last stage into R1 −700.3 ps), layout estimate slack +4.4 ps; 16 min 27 s with four threads on a shared machine | `make synth` |
 | The FP units alone at 2.5 ns: FMA (four stages), short ops, conversions, divide and square root | netlist −287.0, −54.6, −221.4 and −294.3 ps before repair, layout estimate 0.0, +53.6, +34.7 and +15.3 ps | `make synth-unit UNIT=rn_fma` (and `rn_fp_short`, `rn_fp_cvt`, `rn_fdiv`) |
 | Integer tree before the FP partition, synthesis at 2.5 ns | 655,119 cells, netlist worst slack −497.7 ps before any repair, layout estimate slack +10.9 ps | `make synth` |
@@ -470,11 +471,18 @@ Each item that has a test or check is also listed where it lives
   the tests that use the register-file backdoor cannot run on a netlist.
 - The hold slack of the layout build at the fast corner is +18.7 ps with two
   threads (+19.0 ps on release 1.0), the thinnest margin of its sign-off.
-- The pipeline model is cut down to stay within the five-minute limit of
-  `make model`, and `doc/protocol_model.rst` lists what each model leaves
-  out. The liveness passes of the pipeline and two-thread models and the
-  two-slot copy of the pipeline model run outside `make model`, because the
-  liveness pass of the two-thread model took 431 s.
+- The pipeline and FP models are cut down to stay within the five-minute
+  limit of `make model`, and `doc/protocol_model.rst` lists what each model
+  leaves out. The liveness passes of the pipeline, two-thread and FP models
+  and the two-slot copy of the pipeline model run outside `make model`,
+  because the liveness pass of the two-thread model took 431 s.
+- In the FP protocol model the three-source consumer reads the FMA, so the
+  FP partition never has two eligible entries, and select contention, the
+  closed cycle and the write slots of the FP port are not model-checked.
+- No protocol model runs the check of an op that a cancel removes after its
+  register read. The model notes' rule on such an op (no fix bit, the next
+  plain read finds the flip) was written before the interface specified the
+  check, and the two disagree.
 - Every simulator run but the `_xinit` tests starts the design from a random
   two-state value, so checks for unknown values fire only in those tests.
 - In a partition of eight entries the reserve is two, and a group of six ALU
