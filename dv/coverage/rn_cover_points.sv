@@ -1137,10 +1137,10 @@ module rn_cover_points
 
   // COVER POINTS
   // FP PARTITION AND PORT
-  // A grant of the FP port counts against the buses of the cycle before it,
-  // which woke its sources, and against the FP ops written by the second
-  // dispatch stage in that cycle. The port's EX1 record, divider and write
-  // slots are read by the names the FP port gives them.
+  // A grant of the FP port is held against the buses of its own cycle, which
+  // its entry compared, and against those of the cycle before and the FP ops
+  // written by the second dispatch stage then. The divider, write slots and
+  // scrub notices are read by the names the FP port gives them.
   bus_t [NUM_BUS-1:0] bus_q;
   logic [NUM_BUS-1:0] bus_live_q;
   sel_t               fp_grant;
@@ -1175,54 +1175,125 @@ module rn_cover_points
     return -1;
   endfunction
 
+  function automatic logic three_buses(sel_t grant, bus_t [NUM_BUS-1:0] buses,
+                                       logic [NUM_BUS-1:0] live);
+    int first_bus;
+    int second_bus;
+    int third_bus;
+    first_bus  = woken_by(grant.src1_tag, buses, live);
+    second_bus = woken_by(grant.src2_tag, buses, live);
+    third_bus  = woken_by(grant.src3_tag, buses, live);
+    return (first_bus >= 0) && (second_bus >= 0) && (third_bus >= 0) &&
+        (first_bus != second_bus) && (first_bus != third_bus) && (second_bus != third_bus);
+  endfunction
+
+  // Three sources woken in one cycle. The bus is a register, so an entry in
+  // the partition compares the buses of its grant cycle, while an entry that
+  // the second dispatch stage wrote in the cycle before was closed there by
+  // the buses of that cycle.
   logic fp_three_buses;
   logic fp_three_buses_ds2;
   logic fp_grant_written_q;
 
   always_comb begin
-    int first_bus;
-    int second_bus;
-    int third_bus;
-    first_bus = woken_by(fp_grant.src1_tag, bus_q, bus_live_q);
-    second_bus = woken_by(fp_grant.src2_tag, bus_q, bus_live_q);
-    third_bus = woken_by(fp_grant.src3_tag, bus_q, bus_live_q);
-    fp_three_buses = fp_grant.valid && !fp_grant.fix && (first_bus >= 0) && (second_bus >= 0) &&
-        (third_bus >= 0) && (first_bus != second_bus) && (first_bus != third_bus) &&
-        (second_bus != third_bus);
     fp_grant_written_q = 1'b0;
     for (int i = 0; i < Width; i++) begin
       fp_grant_written_q = fp_grant_written_q || (ds2_fp_q[i] &&
           (ds2_fp_rob_q[i] == fp_grant.rob_idx) && (ds2_fp_thread_q[i] == fp_grant.thread));
     end
-    fp_three_buses_ds2 = fp_three_buses && fp_grant_written_q;
+    fp_three_buses = fp_grant.valid && !fp_grant.fix && three_buses(fp_grant, bus, bus_live);
+    fp_three_buses_ds2 = fp_grant.valid && !fp_grant.fix && fp_grant_written_q &&
+        three_buses(fp_grant, bus_q, bus_live_q);
   end
 
-  // A grant that a cancel reverts within the three cycles of its shadow
-  localparam int FpShadowCycles = 3;
-  logic    [FpShadowCycles-1:0] fp_spec_q;
-  shadow_t [FpShadowCycles-1:0] fp_spec_shadow_q;
-  logic                         fp_grant_cancelled;
+  // An FMA selected in the cycle its addend or a multiplicand is on the FP
+  // port's bus, and an FP op selected on a load's speculative broadcast
+  logic fp_chain_addend;
+  logic fp_chain_multiplicand;
+  logic fp_load_hit_use;
+
+  always_comb begin
+    logic fma;
+    fma = fp_grant.valid && !fp_grant.fix && (fp_grant.src3_tag != '0);
+    fp_chain_addend = fma && (woken_by(fp_grant.src3_tag, bus, bus_live) == BUS_FPU);
+    fp_chain_multiplicand = fma && ((woken_by(fp_grant.src1_tag, bus, bus_live) == BUS_FPU) ||
+        (woken_by(fp_grant.src2_tag, bus, bus_live) == BUS_FPU));
+    fp_load_hit_use = 1'b0;
+    for (int g = 0; g < 2; g++) begin
+      if (fp_grant.valid && !fp_grant.fix && bus_live[BUS_LD0+g] &&
+          (bus[BUS_LD0+g].shadow[LoadSlotMsb:0] != '0) && (bus[BUS_LD0+g].tag != '0) &&
+          ((bus[BUS_LD0+g].tag == fp_grant.src1_tag) || (bus[BUS_LD0+g].tag == fp_grant.src2_tag) ||
+           (bus[BUS_LD0+g].tag == fp_grant.src3_tag))) begin
+        fp_load_hit_use = 1'b1;
+      end
+    end
+  end
+
+  // An FP op selected in the cycle after the fill notice of one of its
+  // sources was taken, which is the first cycle the fill allows
+  logic  [1:0] fp_fill_taken_q;
+  preg_t [1:0] fp_fill_tag_q;
+  logic        fp_woken_by_fill;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fp_spec_q        <= '0;
-      fp_spec_shadow_q <= '0;
+      fp_fill_taken_q <= '0;
+      fp_fill_tag_q   <= '0;
     end else begin
-      fp_spec_q[0]        <= fp_grant.valid && (fp_grant.shadow[NUM_LD_TRACK-1:0] != '0) &&
-          !shadow_hit(fp_grant.shadow, cancel) && !flush;
-      fp_spec_shadow_q[0] <= fp_grant.shadow;
-      for (int k = 1; k < FpShadowCycles; k++) begin
-        fp_spec_q[k] <= fp_spec_q[k-1] && !shadow_hit(fp_spec_shadow_q[k-1], cancel) && !flush;
-        fp_spec_shadow_q[k] <= fp_spec_shadow_q[k-1];
+      for (int g = 0; g < 2; g++) begin
+        fp_fill_taken_q[g] <= lsu_cls_fill_notice[g].valid && cls_lsu_fill_ready[g] && !flush;
+        fp_fill_tag_q[g]   <= lsu_cls_fill_notice[g].dest_tag;
       end
     end
   end
 
   always_comb begin
+    fp_woken_by_fill = 1'b0;
+    for (int g = 0; g < 2; g++) begin
+      if (fp_grant.valid && !fp_grant.fix && fp_fill_taken_q[g] && (fp_fill_tag_q[g] != '0) &&
+          ((fp_fill_tag_q[g] == fp_grant.src1_tag) || (fp_fill_tag_q[g] == fp_grant.src2_tag) ||
+           (fp_fill_tag_q[g] == fp_grant.src3_tag))) begin
+        fp_woken_by_fill = 1'b1;
+      end
+    end
+  end
+
+  // A grant that a cancel reverts within the three cycles of its shadow
+  localparam int FpShadowCycles = 3;
+  logic    [FpShadowCycles-1:0] fp_spec_q;
+  logic    [FpShadowCycles-1:0] fp_spec_addend_q;
+  shadow_t [FpShadowCycles-1:0] fp_spec_shadow_q;
+  logic                         fp_grant_cancelled;
+  logic                         fp_addend_miss_reverted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_spec_q        <= '0;
+      fp_spec_addend_q <= '0;
+      fp_spec_shadow_q <= '0;
+    end else begin
+      fp_spec_q[0]        <= fp_grant.valid && (fp_grant.shadow[NUM_LD_TRACK-1:0] != '0) &&
+          !shadow_hit(fp_grant.shadow, cancel) && !flush;
+      fp_spec_addend_q[0] <= (fp_grant.src3_tag != '0) && (fp_grant.src_spec == 3'b100);
+      fp_spec_shadow_q[0] <= fp_grant.shadow;
+      for (int k = 1; k < FpShadowCycles; k++) begin
+        fp_spec_q[k] <= fp_spec_q[k-1] && !shadow_hit(fp_spec_shadow_q[k-1], cancel) && !flush;
+        fp_spec_addend_q[k] <= fp_spec_addend_q[k-1];
+        fp_spec_shadow_q[k] <= fp_spec_shadow_q[k-1];
+      end
+    end
+  end
+
+  // The addend-only case counts a miss of the addend's load while both
+  // multiplicands were ready without a shadow.
+  always_comb begin
     fp_grant_cancelled = 1'b0;
+    fp_addend_miss_reverted = 1'b0;
     for (int k = 0; k < FpShadowCycles; k++) begin
       fp_grant_cancelled = fp_grant_cancelled ||
           (fp_spec_q[k] && shadow_hit(fp_spec_shadow_q[k], cancel & shadow_t'((1 << NUM_LD_TRACK) - 1)));
+      fp_addend_miss_reverted = fp_addend_miss_reverted ||
+          (fp_spec_q[k] && fp_spec_addend_q[k] && shadow_hit(fp_spec_shadow_q[k], miss_cancel));
     end
   end
 
@@ -1230,6 +1301,7 @@ module rn_cover_points
   // corrects all three of its sources
   logic     fp_fix_pending_q;
   logic     fp_fix_three_q;
+  logic     fp_fix_fma_q;
   rob_idx_t fp_fix_rob_q;
   thread_t  fp_fix_thread_q;
   logic     fp_fix_done;
@@ -1242,6 +1314,7 @@ module rn_cover_points
     if (!rst_n) begin
       fp_fix_pending_q <= 1'b0;
       fp_fix_three_q   <= 1'b0;
+      fp_fix_fma_q     <= 1'b0;
       fp_fix_rob_q     <= '0;
       fp_fix_thread_q  <= '0;
     end else if (flush) begin
@@ -1249,6 +1322,7 @@ module rn_cover_points
     end else if (fp_grant.valid && fp_grant.fix) begin
       fp_fix_pending_q <= 1'b1;
       fp_fix_three_q   <= fp_grant.src_fix == '1;
+      fp_fix_fma_q     <= fp_grant.src3_tag != '0;
       fp_fix_rob_q     <= fp_grant.rob_idx;
       fp_fix_thread_q  <= fp_grant.thread;
     end else if (fp_fix_done) begin
@@ -1256,20 +1330,32 @@ module rn_cover_points
     end
   end
 
-  // Errors found by the FP port, by file and kind
-  logic fp_single_int;
-  logic fp_single_fp;
+  // Errors found by the FP port, by file, kind and source
+  logic               fp_single_int;
+  logic               fp_single_fp;
+  logic [MAX_SRC-1:0] fp_single_source;
 
   always_comb begin
-    fp_single_int = 1'b0;
-    fp_single_fp  = 1'b0;
+    fp_single_int    = 1'b0;
+    fp_single_fp     = 1'b0;
+    fp_single_source = '0;
     for (int s = 0; s < MAX_SRC; s++) begin
       if (port_error[PART_FP].valid && port_error[PART_FP].single_valid[s]) begin
-        if (tag_is_fp(port_error[PART_FP].single_tag[s])) fp_single_fp = 1'b1;
-        else fp_single_int = 1'b1;
+        if (tag_is_fp(port_error[PART_FP].single_tag[s])) begin
+          fp_single_fp = 1'b1;
+          fp_single_source[s] = 1'b1;
+        end else begin
+          fp_single_int = 1'b1;
+        end
       end
     end
   end
+
+  // Scrub write of a corrected word into the FP file
+  logic fp_scrub_fp_file;
+
+  assign fp_scrub_fp_file = u_fpu.fprf_fpu_scrub_notice[0].valid &&
+      tag_is_fp(u_fpu.fprf_fpu_scrub_notice[0].tag);
 
   // The divider claims past the slots that pipelined ops have reserved
   logic fp_divide_past_reserved;
@@ -1305,6 +1391,42 @@ module rn_cover_points
   end
 
   assign fp_flush_divider = one_flush && u_fpu.exe_fpu_div_busy;
+
+  // Every stage of the port from select to R1 holds an FP op
+  logic fp_port_full;
+
+  assign fp_port_full = fp_grant.valid && (&fp_grant_hist_q[FP_SLOT_OFS-1:0]);
+
+  // A corrected pipelined op selected in the cycle after a pipelined op, and
+  // a short op selected in the cycle after an FMA of the other thread
+  logic [NUM_THREADS-1:0][(1<<ROB_IDX_W)-1:0] fp_short_q;
+  logic    fp_pipe_grant_q;
+  logic    fp_fma_grant_q;
+  logic    fp_corrected_after_pipe;
+  logic    fp_short_after_other_fma;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fp_short_q      <= '0;
+      fp_pipe_grant_q <= 1'b0;
+      fp_fma_grant_q  <= 1'b0;
+    end else begin
+      for (int i = 0; i < Width; i++) begin
+        if (ds2_write[i] && uop_is_fp(ds2_group[i].uop)) begin
+          fp_short_q[thread_of(ds2_group[i].thread)][ds2_group[i].rob_idx] <=
+              ds2_group[i].uop inside {[UOP_FSGNJ : UOP_FMV_F_X]};
+        end
+      end
+      fp_pipe_grant_q <= fp_grant.valid && fp_grant.kind.is_mul && !fp_grant.fix;
+      fp_fma_grant_q  <= fp_grant.valid && !fp_grant.fix && (fp_grant.src3_tag != '0);
+    end
+  end
+
+  assign fp_corrected_after_pipe = fp_grant.valid && fp_grant.fix && fp_grant.kind.is_mul &&
+      fp_pipe_grant_q;
+  assign fp_short_after_other_fma = TwoThreads && fp_grant.valid && !fp_grant.fix &&
+      fp_short_q[thread_of(fp_grant.thread)][fp_grant.rob_idx] && fp_fma_grant_q &&
+      (fp_grant.thread != fp_grant_thread_q[0]);
 
   c_dispatch_meets_broadcast :
   cover property (@(posedge clk) disable iff (!rst_n) dispatch_meets_broadcast);
@@ -1530,7 +1652,7 @@ module rn_cover_points
   cover property (@(posedge clk) disable iff (!rst_n) kind_grant_switch[KindFp]);
 
   c_fp_three_buses_one_cycle :
-  cover property (@(posedge clk) disable iff (!rst_n) fp_three_buses && !fp_grant_written_q);
+  cover property (@(posedge clk) disable iff (!rst_n) fp_three_buses);
 
   c_fp_three_buses_in_ds2 :
   cover property (@(posedge clk) disable iff (!rst_n) fp_three_buses_ds2);
@@ -1569,6 +1691,45 @@ module rn_cover_points
 
   c_fp_flush_divider :
   cover property (@(posedge clk) disable iff (!rst_n) fp_flush_divider);
+
+  c_fp_chain_addend :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_chain_addend);
+
+  c_fp_chain_multiplicand :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_chain_multiplicand);
+
+  c_fp_port_full :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_port_full);
+
+  c_fp_load_hit_use :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_load_hit_use);
+
+  c_fp_woken_by_fill :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_woken_by_fill);
+
+  c_fp_addend_miss_reverted :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_addend_miss_reverted);
+
+  c_fp_single_error_source1 :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_single_source[0]);
+
+  c_fp_single_error_source2 :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_single_source[1]);
+
+  c_fp_single_error_source3 :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_single_source[2]);
+
+  c_fp_corrected_fma :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_fix_done && fp_fix_fma_q);
+
+  c_fp_scrub_fp_file :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_scrub_fp_file);
+
+  c_fp_corrected_after_pipelined :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_corrected_after_pipe);
+
+  c_fp_short_after_other_fma :
+  cover property (@(posedge clk) disable iff (!rst_n) fp_short_after_other_fma);
 
 endmodule
 

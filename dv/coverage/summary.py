@@ -93,6 +93,19 @@ COVER_POINTS = (
     "c_fp_divide_past_reserved_slot",
     "c_fp_flush_full_port",
     "c_fp_flush_divider",
+    "c_fp_chain_addend",
+    "c_fp_chain_multiplicand",
+    "c_fp_port_full",
+    "c_fp_load_hit_use",
+    "c_fp_woken_by_fill",
+    "c_fp_addend_miss_reverted",
+    "c_fp_single_error_source1",
+    "c_fp_single_error_source2",
+    "c_fp_single_error_source3",
+    "c_fp_corrected_fma",
+    "c_fp_scrub_fp_file",
+    "c_fp_corrected_after_pipelined",
+    "c_fp_short_after_other_fma",
 )
 
 # Verilator puts if and else outcomes and the arms of ?: in branch points. Case
