@@ -310,15 +310,19 @@ class rn_test_fp_three_wake extends rn_test_fp;
       if (first_grant(consumer) - last > worst && last + 1 >= consumer.dispatch_cycle + 3)
         worst = first_grant(consumer) - last;
 
+      // The bus is a register, so tags launched in the last cycle are
+      // compared in the next. An FMA written by the second dispatch stage
+      // (dispatch + 2) up to the launch cycle compares them in its entry, and
+      // one written in the cycle after has that stage compare them.
       if (at_last == 3 && load_ports_differ) begin
         note_reached("three buses in one cycle, woken in the entry",
-                     consumer.dispatch_cycle + 2 < last);
+                     consumer.dispatch_cycle + 2 <= last);
         note_reached("three buses in one cycle, closed in the second dispatch stage",
-                     consumer.dispatch_cycle + 2 == last);
+                     consumer.dispatch_cycle + 2 == last + 1);
       end
       if (at_last == 1)
         note_reached("last source closed in the second dispatch stage",
-                     consumer.dispatch_cycle + 2 == last);
+                     consumer.dispatch_cycle + 2 == last + 1);
     end
     env.figure("fp_three_wake_select_cycles", real'(worst), "cycles");
     require_reached("three buses in one cycle, woken in the entry");
