@@ -747,6 +747,11 @@ class rn_test_fp_slots extends rn_test_fp;
     for (int i = 0; i < 3; i++) short_round();
   endtask
 
+  // Select to completion of the divide and square-root unit
+  static function int divide_bound(fp_fmt_e fmt);
+    return fmt == FMT_D ? 32 : 18;
+  endfunction
+
   // Older entries that were ready and not yet granted when the op became
   // ready, in dispatch order across both threads
   function int older_ready(rn_uop uop, int ready);
@@ -779,8 +784,23 @@ class rn_test_fp_slots extends rn_test_fp;
       if (divide.complete_cycle > last)
         book.error($sformatf("%s completes in cycle %0d, after the whole FMA stream (%0d)",
                              divide.fields.uop.name(), divide.complete_cycle, last));
+      if (divide.complete_cycle - first_grant(divide) > divide_bound(divide.fields.fmt))
+        book.error($sformatf("%s.%s completes %0d cycles after its select, the bound is %0d",
+                             divide.fields.uop.name(), divide.fields.fmt.name(),
+                             divide.complete_cycle - first_grant(divide),
+                             divide_bound(divide.fields.fmt)));
       if (divide.complete_cycle - first_grant(divide) > worst_divide)
         worst_divide = divide.complete_cycle - first_grant(divide);
+    end
+    // The corrected FMAs take their slot one cycle after a plain op, so the
+    // case of the write-slot rule is a corrected grant right after another
+    foreach (stream[i]) begin
+      rn_uop uop = uop_of(stream[i]);
+      if (uop == null) continue;
+      foreach (uop.fp_grant_cycles[j])
+      if (uop.fp_grant_fixes[j])
+        note_reached("corrected FMA selected in the cycle after an FMA",
+                     grant_thread.exists(uop.fp_grant_cycles[j] - 1));
     end
     foreach (short_ops[i]) begin
       rn_uop uop = uop_of(short_ops[i]);
@@ -800,6 +820,7 @@ class rn_test_fp_slots extends rn_test_fp;
     env.figure("fp_divide_under_fma_stream_cycles", real'(worst_divide), "cycles");
     env.figure("fp_short_op_select_wait_cycles", real'(worst_wait), "cycles");
     require_reached("short op behind older FMAs");
+    require_reached("corrected FMA selected in the cycle after an FMA");
   endfunction
 endclass
 
