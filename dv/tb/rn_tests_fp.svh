@@ -475,10 +475,12 @@ class rn_test_fp_load_miss_chain extends rn_test_fp;
       expect_cycle({where, ": second FMA completes"}, second.complete_cycle, expected);
 
       // Selected on the load's speculative broadcast in A + 1, reverted by
-      // the miss
+      // the miss. The two names are cast to strings, because a choice
+      // between literals of unequal length pads the shorter one with
+      // zero bytes in some simulators, and the key would then not match.
       if (grant_count(first) >= 2 && first_grant(first) == address + 2)
         note_reached($sformatf("FMA with a missed %s reverted and reissued",
-                               entry.role == 0 ? "addend" : "multiplicand"));
+                               entry.role == 0 ? string'("addend") : string'("multiplicand")));
       if (grant_count(first) > 2)
         book.error($sformatf("%s: first FMA granted %0d times", where, grant_count(first)));
     end
