@@ -106,6 +106,13 @@ class rn_test;
   function void require(bit condition, string what);
     if (!condition) book.error({"case not reached: ", what});
   endfunction
+
+  // Every thread that draws an FP share retires FP ops of the FP port
+  function void require_fp_traffic();
+    for (int thread = 0; thread < env.num_threads; thread++)
+    if (env.thread_on(thread) && env.thread_knobs[thread].fp_pct > 0)
+      require(env.robs[thread].fp_retired > 0, $sformatf("FP ops retired by thread %0d", thread));
+  endfunction
 endclass
 
 // ALU CHAIN
@@ -1043,6 +1050,10 @@ class rn_test_random extends rn_test;
   virtual task body();
     random_traffic(20000);
   endtask
+
+  virtual function void final_check();
+    require_fp_traffic();
+  endfunction
 endclass
 
 function automatic rn_test create_test(string name, rn_env env);

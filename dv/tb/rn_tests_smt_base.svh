@@ -64,6 +64,7 @@ class rn_test_smt extends rn_test;
               $sformatf("a completion for every retired micro-op of thread %0d", thread));
       require(book.thread_mispredicts[thread] > 0, $sformatf("a mispredict of thread %0d", thread));
     end
+    require_fp_traffic();
     if (two_threads()) begin
       require(book.thread_groups[0] > 0 && book.thread_groups[1] > 0, "groups of both threads");
       require(switches > 0, "groups of the two threads taken one after the other");

@@ -1337,6 +1337,7 @@ class rn_test_stress extends rn_test;
     require(fill_refusals > 0, "a fill notice refused");
     require(model.exact_counter_reads > 0 && model.exact_log_reads > 0,
             "counter and log reads with exact expectations");
+    require_fp_traffic();
     env.figure("stress_scrub_latency_cycles", real'(worst_scrub), "cycles");
   endfunction
 endclass
