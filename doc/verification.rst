@@ -279,8 +279,9 @@ for every op. Part of the share loads chosen values: a value of any class
 infinities, quiet and signaling NaNs, and singles that are not properly
 boxed), the three operands of an FMA whose addend cancels the rounded
 product, or two addends whose exact sum lies halfway between two
-neighbours. The plusarg ``+FP_PCT=0`` turns the share off. The other tests
-draw no FP traffic, so their seeds run as before.
+neighbours. The plusarg ``+FP_PCT=0`` turns the share off. Each thread
+that draws a share must retire FP ops of the FP port, or the run fails. The
+other tests draw no FP traffic, so their seeds run as before.
 
 Tests
 ~~~~~
@@ -317,7 +318,10 @@ completion less ``FP_EX_STAGES``.
        ``fp_three_wake_select_cycles`` is the worst distance from the last
        broadcast. The rounds must include the three broadcasts woken in the
        entry, the three met in the second dispatch stage, and the last
-       source alone closed there.
+       source alone closed there. The bus is a register, so a tag launched
+       in ``B`` is compared in ``B + 1``. The entry compares it when the
+       second dispatch stage wrote the FMA in ``B`` or earlier, and that
+       stage compares it when it writes the FMA in ``B + 1``.
    * - ``fp_load_hit_use``
      - An FP load hit feeding each source of an FMA in turn
      - ``fp_load_hit_use_cycles``. The FMA must execute four cycles after
@@ -349,10 +353,11 @@ completion less ``FP_EX_STAGES``.
        corrected, then FEQ, FMV.X.D and FSGNJX of thread 0 among FMAs
        streamed by thread 1
      - ``fp_divide_under_fma_stream_cycles``. A divide must complete before
-       its stream ends. ``fp_short_op_select_wait_cycles``. A short op must
-       be granted within as many cycles as there were older ready FP
-       entries when it became ready, and complete six cycles after its
-       grant.
+       its stream ends and within 32 cycles of its select (18 for S). A
+       corrected FMA must be selected in the cycle after another FMA at
+       least once. ``fp_short_op_select_wait_cycles``. A short op must be
+       granted within as many cycles as there were older ready FP entries
+       when it became ready, and complete six cycles after its grant.
    * - ``fp_kill_flush``
      - Wrong-path FMAs and FLT behind a mispredicted branch at distances
        that put their grant into the kill cycle, and six one-thread flushes

@@ -247,7 +247,8 @@ the two-thread cluster.
 | Reset release to dispatch ready, cycles (both register files cleared) | | 43 | 22 | 64 to 65 | `make test` |
 
 FP partition figures, measured in every seed and build of the FP tests of the
-test list:
+test list. Only `fp_slots` and `fp_kill_flush` run both threads of the default
+and max builds, and the other FP tests run thread 0 alone:
 
 | Figure | Target | default | min | max | Measured by |
 |---|---|---|---|---|---|
@@ -257,7 +258,7 @@ test list:
 | FP load hit to dependent FMA execute, cycles after the address cycle | 4 | 4 | 4 | 4 | `make test` (`fp_load_hit_use`) |
 | Fill data in the bypass to first dependent FMA execute, missed addend or multiplicand, cycles | at most 1 | 1 | 1 | 1 | `make test` (`fp_load_miss_chain`) |
 | Delay of an FP op by a corrected error on each of its three sources, on all three and on its integer source, cycles | at most 5 | 5 | 5 | 5 | `make test` (`fp_ecc`) |
-| FP divide or square root beside an FMA stream with corrected FMAs, select to completion, cycles | at most 32 (D) | 32 | 32 | 32 | `make test` (`fp_slots`) |
+| FP divide or square root beside an FMA stream with corrected FMAs, select to completion, cycles | at most 32 (D), 18 (S) | 32 | 32 | 32 | `make test` (`fp_slots`) |
 | Compare, move and sign injection of one thread among FMAs of the other, wait to grant, cycles (bound: older ready entries) | within the bound | 8 | 1 | 11 | `make test` (`fp_slots`) |
 | One-thread flushes with that thread's FP ops in every FP port stage and the divider, the other thread's FMAs waiting | all pass, 6 a run | 6 | 6 | 6 | `make test` (`fp_kill_flush`) |
 | FP results and flags against the reference model, every rounding mode | bit for bit | pass | pass | pass | `make test` (units `fp_exec`, `fdiv`, `fpu`, the FP tests and the FP share of the random tests), `make regress` (100,000 ops of each FP execute unit, 100,000 divides) |
@@ -294,7 +295,7 @@ taken in the second cycle after resolution.
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
 | A multiply of one thread flushed at every offset from its dispatch through one cycle past its completion, the MDU write-slot table empty from `F + 2` to `F + 7` of each flush | pass, default and max | `make test` (`smt_flush_slot`) |
 | Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | every seed of the test list passes on this tree. The further seeds of `smt_stress`, with errors on both threads, passed in `make regress` on release 1.1, which was not run again | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
-| Line and branch coverage of `rtl/`, on the integer tree before the FP partition | 99.7% of lines (2,293 of 2,299), 99.0% of branches (795 of 803), 71 of the 72 cover points of the test plan hit. Not run to its end on this tree, so the FP units' coverage and the 14 FP cover points are not measured. `ecc_corr_slot_reuse` reaches `c_corrected_launch_slot_reused` by its own check and in one coverage build of an earlier state of this tree, and `dv/coverage/known_not_hit` is empty | `make coverage` |
+| Line and branch coverage of `rtl/`, on the integer tree before the FP partition | 99.7% of lines (2,293 of 2,299), 99.0% of branches (795 of 803), 71 of the 72 cover points of the test plan hit. Not run to its end on this tree, so the FP units' line and branch coverage is not measured. The 27 FP cover points, counted over the FP rows of the test list in each build, are all hit (see FP cover points). `ecc_corr_slot_reuse` reaches `c_corrected_launch_slot_reused` by its own check and in one coverage build of an earlier state of this tree, and `dv/coverage/known_not_hit` is empty | `make coverage` |
 | One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic, six on the entry hold, the scrub notice and the check-only records, and ten on the FP units and the FP port | 55 rows, 53 killed, `m005` and `m050` waived as equivalent on eqy proofs. `m011`, `m018`, `m028`, `m042` and `m077` left when the partition's per-source lines became a loop over two or three sources and the register status covered both files, `m020` when the store-data port read either file, and `m036`, `m039` and `m041` when the scrub queue moved into a module of its own per file. `m078` to `m086` were drawn in their place and `m087` to `m096` on the FP units and port. `m083` moved to `ecc_corr_ports`, whose corrected store data reaches its line. `m005` became equivalent when the all-ones tag left both files | `make mutants` |
 | Partition proofs, one thread (4 entries, 4-bit tags with the class bit): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
 | Partition proofs, two threads (4 entries, 4-bit tags with the class bit, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
@@ -395,6 +396,52 @@ times through the corrected-path rounds of `smt_flush_position`.
 | `c_smt_flush_beside_corrected` | A one-thread flush request within a cycle of a corrected-path op (select to RC) of the other thread | `smt_flush_beside` |
 | `c_smt_flush_beside_divide` | A one-thread flush request within a cycle of a divide completion of the other thread | `smt_flush_beside` |
 | `c_smt_flush_beside_error` | A one-thread flush request within a cycle of an error event of the other thread | `smt_flush_beside` |
+
+### FP cover points
+
+The cover module counts these points beside the others, and
+`dv/coverage/summary.py` lists them all. The bus is a register, so an entry
+compares a tag in the cycle after its launch and can be selected in that
+cycle, and a wakeup point names the buses of the grant's own cycle. An entry
+that the second dispatch stage wrote in the cycle before was closed there by
+the buses of that cycle. The hits below come from the coverage models of
+`make coverage` in the default, min and max builds, built from this tree
+and run on the rows of the FP tests in `dv/tests/testlist`, every row
+passing but `fp_throughput` in the min build, which fails as listed and
+counts nothing. The default and max models were compiled at `-O0`, because
+the compiler ran out of memory at `-O1` on a shared machine. Every point is
+hit, those of two threads in the default and max builds only. `make coverage`
+over the whole list was not run.
+
+| Cover point | Counted when | Hit by |
+|---|---|---|
+| `c_smt_grant_switch_fp` | Grants of both threads in consecutive cycles in the FP partition | `fp_slots`, `fp_kill_flush` |
+| `c_fp_three_buses_one_cycle` | An FMA granted in the cycle its entry finds its three sources on three different buses | `fp_three_wake` (12 a run in each build) |
+| `c_fp_three_buses_in_ds2` | An FMA granted in the cycle after the second dispatch stage wrote it and found its three sources on three different buses | `fp_three_wake` (3 a run in each build) |
+| `c_fp_chain_addend` | An FMA granted in the cycle its addend is on the FP port's bus | `fp_fma_chain`, `fp_three_wake` |
+| `c_fp_chain_multiplicand` | An FMA granted in the cycle a multiplicand is on the FP port's bus | `fp_fma_chain`, `fp_three_wake`, `fp_load_miss_chain`, `fp_kill_flush` |
+| `c_fp_port_full` | FP grants in seven consecutive cycles, so that every stage from select to R1 holds an FP op | `fp_throughput`, `fp_slots`, `fp_kill_flush` |
+| `c_fp_load_hit_use` | An FP op granted in the cycle a load's speculative broadcast of one of its sources is on a load bus | `fp_load_hit_use`, `fp_three_wake`, `fp_load_miss_chain`, `fp_ecc`, `fp_kill_flush` |
+| `c_fp_woken_by_fill` | An FP op granted in the cycle after the fill notice of one of its sources was taken | `fp_load_miss_chain`, `fp_ecc`, `fp_kill_flush` |
+| `c_fp_grant_cancelled_by_miss` | An FP grant under a load's shadow reverted by a cancel of that load within three cycles | `fp_load_miss_chain`, `fp_ecc`, `fp_kill_flush` |
+| `c_fp_addend_miss_reverted` | The same for an FMA whose addend alone was woken under a shadow, reverted by a miss | `fp_load_miss_chain` |
+| `c_fp_corrected_op` | A corrected FP op completes without a machine check | `fp_ecc`, `fp_slots` |
+| `c_fp_corrected_fma` | The same for an FMA | `fp_ecc`, `fp_slots` |
+| `c_fp_corrected_three_sources` | The same for an FMA with all three sources corrected | `fp_ecc` |
+| `c_fp_single_error_fp_file` | The FP port finds a single-bit error in a word of the FP file | `fp_ecc`, `fp_slots` |
+| `c_fp_single_error_source1` | The same on source 1 | `fp_ecc`, `fp_slots` |
+| `c_fp_single_error_source2` | The same on source 2 | `fp_ecc`, `fp_slots` |
+| `c_fp_single_error_source3` | The same on source 3, the addend | `fp_ecc`, `fp_slots` |
+| `c_fp_single_error_int_source` | The FP port finds a single-bit error in its integer source | `fp_ecc` |
+| `c_fp_double_error` | The FP port reports a double-bit error | `fp_ecc` |
+| `c_fp_parity_error` | The FP port reports a payload parity error | `fp_ecc` |
+| `c_fp_scrub_fp_file` | The scrub writes a corrected word into the FP file | `fp_ecc`, `fp_slots` |
+| `c_fp_corrected_after_pipelined` | A corrected pipelined FP op granted in the cycle after a plain one (design-review row 48) | `fp_slots` |
+| `c_fp_short_after_other_fma` | A compare, move, sign injection, minimum, maximum or FCLASS granted in the cycle after an FMA of the other thread (design-review row 49) | `fp_slots` (default and max) |
+| `c_fp_divide_past_reserved_slot` | The FP divider claims a slot beyond the corrected offset while the three slots three to five cycles ahead are reserved (design-review row 52) | `fp_slots` (default and max) |
+| `c_fp_killed_grant` | An FP grant killed in its select cycle | `fp_kill_flush` |
+| `c_fp_flush_full_port` | A one-thread flush with that thread's FP ops granted in each of the seven cycles from select to R1 | `fp_kill_flush` (default and max) |
+| `c_fp_flush_divider` | A one-thread flush with the FP divider busy | `fp_kill_flush` (default and max) |
 
 ## Known issues
 
@@ -530,12 +577,17 @@ Each item that has a test or check is also listed where it lives
   of the min build cannot keep the port busy. The layout build has eight
   entries too. The rows of `fp_throughput` in the min build are listed.
 - `make coverage` has not run to its end on this tree, so the line and branch
-  coverage of the FP units and the 14 FP cover points are not measured. In
-  a few Verilator runs of the min build, `c_fp_three_buses_one_cycle` was
-  not hit although `fp_three_wake` reaches that case by its own check, so
-  the point's condition may be too narrow. Coverage now runs in
-  `make regress` only, because `.ci/run` with the FP partition exceeded its
-  time and CPU limits (see Building and testing).
+  coverage of the FP units is not measured, and the 27 FP cover points were
+  counted over the rows of the FP tests only (see FP cover points).
+  Coverage now runs in `make regress` only, because `.ci/run` with the FP
+  partition exceeded its time and CPU limits (see Building and testing).
+- `fp_slots` cannot see whether the FP divider found its nearest write
+  slots reserved, the case of design-review row 52, so only
+  `c_fp_divide_past_reserved_slot` shows that the case is reached. It was
+  hit in both rows of the default build and in the max build, and never in
+  the min build, whose eight FP entries cannot keep the port busy every
+  cycle. A divide there must still complete within the unit's 32 or 18
+  cycles.
 - The FP port, its issue and execute halves, the FP divider and their
   checkers and unit benches repeat much of the MDU port's structure and
   slot rules, file by file. A shared module for the two ports' slot and
