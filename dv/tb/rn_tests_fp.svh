@@ -310,15 +310,19 @@ class rn_test_fp_three_wake extends rn_test_fp;
       if (first_grant(consumer) - last > worst && last + 1 >= consumer.dispatch_cycle + 3)
         worst = first_grant(consumer) - last;
 
+      // The bus is a register, so tags launched in the last cycle are
+      // compared in the next. An FMA written by the second dispatch stage
+      // (dispatch + 2) up to the launch cycle compares them in its entry, and
+      // one written in the cycle after has that stage compare them.
       if (at_last == 3 && load_ports_differ) begin
         note_reached("three buses in one cycle, woken in the entry",
-                     consumer.dispatch_cycle + 2 < last);
+                     consumer.dispatch_cycle + 2 <= last);
         note_reached("three buses in one cycle, closed in the second dispatch stage",
-                     consumer.dispatch_cycle + 2 == last);
+                     consumer.dispatch_cycle + 2 == last + 1);
       end
       if (at_last == 1)
         note_reached("last source closed in the second dispatch stage",
-                     consumer.dispatch_cycle + 2 == last);
+                     consumer.dispatch_cycle + 2 == last + 1);
     end
     env.figure("fp_three_wake_select_cycles", real'(worst), "cycles");
     require_reached("three buses in one cycle, woken in the entry");
@@ -471,10 +475,12 @@ class rn_test_fp_load_miss_chain extends rn_test_fp;
       expect_cycle({where, ": second FMA completes"}, second.complete_cycle, expected);
 
       // Selected on the load's speculative broadcast in A + 1, reverted by
-      // the miss
+      // the miss. The two names are cast to strings, because a choice
+      // between literals of unequal length pads the shorter one with
+      // zero bytes in some simulators, and the key would then not match.
       if (grant_count(first) >= 2 && first_grant(first) == address + 2)
         note_reached($sformatf("FMA with a missed %s reverted and reissued",
-                               entry.role == 0 ? "addend" : "multiplicand"));
+                               entry.role == 0 ? string'("addend") : string'("multiplicand")));
       if (grant_count(first) > 2)
         book.error($sformatf("%s: first FMA granted %0d times", where, grant_count(first)));
     end
@@ -743,6 +749,11 @@ class rn_test_fp_slots extends rn_test_fp;
     for (int i = 0; i < 3; i++) short_round();
   endtask
 
+  // Select to completion of the divide and square-root unit
+  static function int divide_bound(fp_fmt_e fmt);
+    return fmt == FMT_D ? 32 : 18;
+  endfunction
+
   // Older entries that were ready and not yet granted when the op became
   // ready, in dispatch order across both threads
   function int older_ready(rn_uop uop, int ready);
@@ -775,8 +786,23 @@ class rn_test_fp_slots extends rn_test_fp;
       if (divide.complete_cycle > last)
         book.error($sformatf("%s completes in cycle %0d, after the whole FMA stream (%0d)",
                              divide.fields.uop.name(), divide.complete_cycle, last));
+      if (divide.complete_cycle - first_grant(divide) > divide_bound(divide.fields.fmt))
+        book.error($sformatf("%s.%s completes %0d cycles after its select, the bound is %0d",
+                             divide.fields.uop.name(), divide.fields.fmt.name(),
+                             divide.complete_cycle - first_grant(divide),
+                             divide_bound(divide.fields.fmt)));
       if (divide.complete_cycle - first_grant(divide) > worst_divide)
         worst_divide = divide.complete_cycle - first_grant(divide);
+    end
+    // The corrected FMAs take their slot one cycle after a plain op, so the
+    // case of the write-slot rule is a corrected grant right after another
+    foreach (stream[i]) begin
+      rn_uop uop = uop_of(stream[i]);
+      if (uop == null) continue;
+      foreach (uop.fp_grant_cycles[j])
+      if (uop.fp_grant_fixes[j])
+        note_reached("corrected FMA selected in the cycle after an FMA",
+                     grant_thread.exists(uop.fp_grant_cycles[j] - 1));
     end
     foreach (short_ops[i]) begin
       rn_uop uop = uop_of(short_ops[i]);
@@ -796,6 +822,7 @@ class rn_test_fp_slots extends rn_test_fp;
     env.figure("fp_divide_under_fma_stream_cycles", real'(worst_divide), "cycles");
     env.figure("fp_short_op_select_wait_cycles", real'(worst_wait), "cycles");
     require_reached("short op behind older FMAs");
+    require_reached("corrected FMA selected in the cycle after an FMA");
   endfunction
 endclass
 
