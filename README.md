@@ -200,7 +200,10 @@ took 93.1 CPU minutes. So `make coverage` left CI for `make regress`, as a
 release-time run, and the second and third seeds of `random`, `smt_random`,
 `stress` and `smt_stress` in each build, which now carry FP ops, moved to
 `dv/tests/regresslist`. `make coverage` has not run to its end on this
-tree. The tools behind each target, their
+tree. Since that run the mutant step also runs the rows of the FP units,
+63 rows instead of 45. On a shared machine `make mutants JOBS=3` took 4 min 2 s and
+7.1 CPU minutes for the 63, and 3 min 17 s and 5.9 CPU minutes for the 45
+before. The tools behind each target, their
 versions and notes on them are in `tools/README.rst`.
 
 ## Measured results
@@ -295,7 +298,7 @@ taken in the second cycle after resolution.
 | A multiply of one thread flushed at every offset from its dispatch through one cycle past its completion, the MDU write-slot table empty from `F + 2` to `F + 7` of each flush | pass, default and max | `make test` (`smt_flush_slot`) |
 | Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | every seed of the test list passes on this tree. The further seeds of `smt_stress`, with errors on both threads, passed in `make regress` on release 1.1, which was not run again | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
 | Line and branch coverage of `rtl/`, on the integer tree before the FP partition | 99.7% of lines (2,293 of 2,299), 99.0% of branches (795 of 803), 71 of the 72 cover points of the test plan hit. Not run to its end on this tree, so the FP units' coverage and the 14 FP cover points are not measured. `ecc_corr_slot_reuse` reaches `c_corrected_launch_slot_reused` by its own check and in one coverage build of an earlier state of this tree, and `dv/coverage/known_not_hit` is empty | `make coverage` |
-| One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic, six on the entry hold, the scrub notice and the check-only records, and ten on the FP units and the FP port | 55 rows, 53 killed, `m005` and `m050` waived as equivalent on eqy proofs. `m011`, `m018`, `m028`, `m042` and `m077` left when the partition's per-source lines became a loop over two or three sources and the register status covered both files, `m020` when the store-data port read either file, and `m036`, `m039` and `m041` when the scrub queue moved into a module of its own per file. `m078` to `m086` were drawn in their place and `m087` to `m096` on the FP units and port. `m083` moved to `ecc_corr_ports`, whose corrected store data reaches its line. `m005` became equivalent when the all-ones tag left both files | `make mutants` |
+| One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic, six on the entry hold, the scrub notice and the check-only records, and eighteen on the FP logic | 63 rows, 61 killed, `m005` and `m050` waived as equivalent on eqy proofs. `m011`, `m018`, `m028`, `m042` and `m077` left when the partition's per-source lines became a loop over two or three sources and the register status covered both files, `m020` when the store-data port read either file, and `m036`, `m039` and `m041` when the scrub queue moved into a module of its own per file. `m078` to `m086` were drawn in their place and `m087` to `m096` on the FP units and port. The FP units joined the mutant step only with `m097` to `m104`, which were drawn one FP area at a time: three-source ready, the class compare of tags, the FP slot table, the FP divider's slot claim, the third-source read of dispatch, the flags and the FP file's scrub. Of these eight, a bound checker assertion of the write-slot table catches `m100` and the testbench checks catch the rest. `m083` moved to `ecc_corr_ports`, whose corrected store data reaches its line. `m005` became equivalent when the all-ones tag left both files, and its proof covers the steering alone, in the default, min, max and pnr builds, with DS2 destination tags inside their files | `make mutants`, `dv/mutants/equiv/prove.py` |
 | Partition proofs, one thread (4 entries, 4-bit tags with the class bit): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
 | Partition proofs, two threads (4 entries, 4-bit tags with the class bit, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
 | Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, and a two-thread pipeline model with a flush per thread | pass, 1,348,708, 241,084 and 274,715 states, 2 min 10 s with every verifier on every core of a shared eight-core machine | `make model` |
