@@ -328,9 +328,10 @@ rename, so the cluster never sees the dynamic mode or a reserved encoding.
 
 Each FP completion carries the five exception flags in ``cmp_t.fflags``
 (bit 4 to 0: NV, DZ, OF, UF, NX). The flags of every other completion are
-zero. A micro-op that is killed, flushed or squashed reports nothing, and a
-micro-op that completes with ``mcheck`` reports no flags. The ROB accrues the
-flags at retirement.
+zero, and so are the flags of a channel whose valid is low, a completion
+muted by a flush included. A micro-op that is killed, flushed or squashed
+reports nothing, and a micro-op that completes with ``mcheck`` reports no
+flags. The ROB accrues the flags at retirement.
 
 Dispatch
 --------

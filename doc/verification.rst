@@ -362,4 +362,6 @@ completion less ``FP_EX_STAGES``.
      - ``fp_flushes_with_full_port``. A killed or flushed op never
        completes, the next FMA completes six cycles after its grant, and
        each of thread 1's FMAs completes six cycles after its last grant,
-       granted once (twice for the reader of the miss).
+       granted once (twice for the reader of the miss). The FMA in R1 in
+       the flush request cycle is muted with zero flags, which every test
+       checks on every channel whose valid is low.

@@ -52,7 +52,8 @@ module rn_flush
 
   // OUTPUT SUPPRESSION
   // The request cycle uses the raw input, the next cycle a registered copy.
-  // Only records of a flushed thread are muted.
+  // Only records of a flushed thread are muted. A muted completion also drops
+  // its FP flags, because the FP port sees the request only a cycle later.
   thread_vec_t mute;
 
   assign mute = rob_fls_flush | flush_q[FLUSH_OUT];
@@ -61,6 +62,7 @@ module rn_flush
     cls_rob_cmp = int_rob_cmp;
     for (int c = 0; c < NUM_CMP; c++) begin
       cls_rob_cmp[c].valid = int_rob_cmp[c].valid && !thread_flushed(mute, int_rob_cmp[c].thread);
+      if (!cls_rob_cmp[c].valid) cls_rob_cmp[c].fflags = '0;
     end
 
     cls_all_kill_mask  = '0;

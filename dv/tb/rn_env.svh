@@ -511,6 +511,21 @@ class rn_env;
     return cmp;
   endfunction
 
+  // FP flags travel only with a live completion, also on a record that a
+  // flush mutes
+  function void check_idle_flags();
+    foreach (sample_cmp[i])
+    if (!sample_cmp[i].valid && sample_cmp[i].fflags !== '0)
+      book.error($sformatf(
+                 "%s fflags %b without a completion, flush request %b",
+                 rn_rob::channel_name(
+                     i
+                 ),
+                 sample_cmp[i].fflags,
+                 flush_now
+                 ));
+  endfunction
+
   // Records with the thread bit of a thread this build does not have
   function void check_thread_bits();
     if (num_threads > 1) return;
@@ -576,6 +591,7 @@ class rn_env;
 
     if (any_unknown_out()) book.error("an output valid, ready or mask is unknown");
     check_thread_bits();
+    check_idle_flags();
     note_fp_grant();
 
     // Register-file initialization

@@ -162,12 +162,16 @@ module rn_cluster_chk
   end
 
   // FP RESULTS AND LOADS
-  // Only the FP port reports flags, and never beside a machine check.
+  // Only the FP port reports flags, never beside a machine check and never
+  // on a muted or idle channel.
   for (genvar c = 0; c < NUM_CMP; c++) begin : g_flags
     if (c == CMP_FPU) begin : g_fpu
       a_no_flags_on_mcheck :
       assert property (@(posedge clk) disable iff (!rst_n)
           cls_rob_cmp[c].valid && cls_rob_cmp[c].mcheck |-> cls_rob_cmp[c].fflags == '0);
+      a_flags_live_only :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cls_rob_cmp[c].fflags != '0 |-> cls_rob_cmp[c].valid);
     end else begin : g_other
       a_no_flags :
       assert property (@(posedge clk) disable iff (!rst_n)
