@@ -99,7 +99,7 @@ module rn_fp_cvt
   // Leading zeros of a 64-bit word, 64 for zero, in two levels of bytes
   function automatic logic [ShiftW-1:0] leading_zeros(xdata_t value);
     logic [XLEN/8-1:0] byte_zero;
-    logic [2:0] byte_count[XLEN/8];
+    logic [XLEN/8-1:0][2:0] byte_count;
     logic [ShiftW-1:0] count;
 
     for (int index = 0; index < XLEN / 8; index++) begin

@@ -104,7 +104,7 @@ module rn_fp_short
 
   // EX2 COMPARE
   logic is_double_ex2;
-  logic [XLEN-2:0] magnitude_ex2[2];
+  logic [1:0][XLEN-2:0] magnitude_ex2;
   operand_class_t a_ex2;
   operand_class_t b_ex2;
   logic a_nan_ex2;
