@@ -86,7 +86,6 @@ module rn_fma_round
   assign single = stage_ex4.fmt == FMT_S;
 
   // ROUND
-  // The incremented significand is formed beside the round decision.
   assign keep_s = normalized[MAG_W-1-:SPrec];
   assign guard_s = normalized[STop-1];
   assign sticky_s = |(stage_ex4.magnitude & below_s) || stage_ex4.sticky;

@@ -14,7 +14,6 @@ module rn_fma_unpack
   localparam int AlignBias = ADDEND_TOP_OFS - PROD_OFS - (SIG_W - 1);
   localparam int ProductTopOfs = MAG_W - 1 - PROD_OFS - 2 * (SIG_W - 1);
   localparam int AddendTopOfs = MAG_W - 1 - ADDEND_TOP_OFS - (SIG_W - 1);
-  localparam int DBias = 1023;
   localparam int DigitBits = 2 * DIGITS;  // top bit index of the padded multiplier
 
   typedef struct packed {
@@ -29,7 +28,7 @@ module rn_fma_unpack
 
   localparam unpacked_t One = '{
       sign: 1'b0,
-      exponent: exp_t'(DBias),
+      exponent: exp_t'(D_BIAS),
       significand: sig_t'(1) << (SIG_W - 1),
       zero: 1'b0,
       infinite : 1'b0,
@@ -101,8 +100,7 @@ module rn_fma_unpack
   end
 
   // OPERAND ROLES
-  // FADD and FSUB multiply rs1 by one and take rs2 as the addend. FMUL has
-  // no addend, which is a zero of the product's sign, so that an exact zero
+  // The addend of FMUL is a zero of the product's sign, so that an exact zero
   // product keeps its sign in every rounding mode.
   assign is_add = (op_ex1.uop == UOP_FADD) || (op_ex1.uop == UOP_FSUB);
   assign is_mul = op_ex1.uop == UOP_FMUL;
@@ -150,7 +148,7 @@ module rn_fma_unpack
   // ALIGNMENT
   // The addend starts at the top of the window and shifts right. A zero
   // product leaves it there, and a zero addend shifts out completely.
-  assign exp_product = mul_a.exponent + mul_b.exponent - exp_t'(DBias);
+  assign exp_product = mul_a.exponent + mul_b.exponent - exp_t'(D_BIAS);
   assign shift_raw = exp_product - addend.exponent + exp_t'(AlignBias);
 
   always_comb begin
