@@ -110,8 +110,6 @@ module rn_fpu_exec
   assign div_take = ex_op.valid && ex_op.is_div;
 
   // PIPELINED UNITS
-  // Each unit loads its first stage from the operand mux and gives its result
-  // in the last EX stage, where the pipe record picks it.
   rn_fma u_fma (
       .clk        (clk),
       .rst_n      (rst_n),

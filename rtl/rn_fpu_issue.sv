@@ -111,16 +111,12 @@ module rn_fpu_issue
   function automatic logic source_scrubbed(scrub_notice_pair_t int_notice,
                                            scrub_notice_pair_t fp_notice, preg_t tag);
     scrub_notice_pair_t notice;
+    logic [1:0] hit;
     notice = tag_is_fp(tag) ? fp_notice : int_notice;
-    return (notice[0].valid && tag_idx(
-        notice[0].tag
-    ) == tag_idx(
-        tag
-    )) || (notice[1].valid && tag_idx(
-        notice[1].tag
-    ) == tag_idx(
-        tag
-    ));
+    for (int n = 0; n < 2; n++) begin
+      hit[n] = notice[n].valid && (tag_idx(notice[n].tag) == tag_idx(tag));
+    end
+    return |hit;
   endfunction
 
   op_rec_t                     rr_d;
@@ -241,7 +237,7 @@ module rn_fpu_issue
       .stage_rec_q       (rr_q)
   );
 
-  // A grant that entered RR and was then dropped by the late kill
+  // Grant dropped by the late kill
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) rr_taken_q <= 1'b0;
     else rr_taken_q <= rr_load;
@@ -340,9 +336,8 @@ module rn_fpu_issue
   end
 
   // INTO EX
-  // EX takes a plain op from RR or a corrected op from RC. The partition
-  // selects only corrected ops in the cycle after a corrected grant, so the
-  // two never arrive together.
+  // The partition selects only corrected ops in the cycle after a corrected
+  // grant, so a plain op in RR and a corrected op in RC never meet here.
   assign ex_in_valid = rr_plain || rc_valid_q;
   assign ex_in_rec   = rc_valid_q ? rc_q : rr_q;
 
@@ -373,8 +368,7 @@ module rn_fpu_issue
   end
 
   // EX AND OPERAND CHECK
-  // A plain op checks its register-file operands here. A corrected op uses
-  // the operands registered in RC and only their uncorrectable flags, so a
+  // A corrected op takes only the uncorrectable flags of its RC words, so a
   // single-bit error never replays it.
   assign ex_flushed = thread_flushed(rob_all_flush, ex_ctl_q.thread);
   assign ex_run = ex_valid_q && !ex_flushed && !shadow_hit(ex_ctl_q.shadow, rpl_all_cancel);
@@ -416,7 +410,7 @@ module rn_fpu_issue
     end
   end
 
-  // Logged source: the first uncorrectable one, or else the first named single-bit one
+  // Logged source
   always_comb begin
     ex_logged = '0;
     check_logged = '0;

@@ -2,6 +2,7 @@
 package rn_fpu_pkg;
   import rn_pkg::*;
 
+  // RECORDS
   // Pipelined unit of an op, decoded from the payload in RR
   typedef enum logic [1:0] {
     FPU_FMA   = 2'd0,
@@ -40,6 +41,7 @@ package rn_fpu_pkg;
     logic [2:0] result_sel;  // FMA, short, conversion; none under a machine check
   } fpu_pipe_t;
 
+  // UNIT DECODE
   function automatic fpu_unit_e fpu_unit_of(uop_e uop);
     if (uop inside {UOP_FMADD, UOP_FMSUB, UOP_FNMSUB, UOP_FNMADD, UOP_FADD, UOP_FSUB, UOP_FMUL}) begin
       return FPU_FMA;
