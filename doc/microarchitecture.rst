@@ -1208,7 +1208,9 @@ sees the freed entry in ``S + 7`` because credits and picks start from flops,
 and the next op written there can be selected in ``S + 9``. An FP partition
 of ``N`` entries therefore sustains at most ``N / 9`` issues per cycle, which
 is 0.89 with the eight entries of the min and layout builds and more than one
-from twelve entries up.
+from twelve entries up. A group of two FMAs waits for two free
+entries, which brings the rate of a stream of such groups in eight entries
+down to 0.80.
 
 Verification
 ^^^^^^^^^^^^

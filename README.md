@@ -581,11 +581,13 @@ Each item that has a test or check is also listed where it lives
 - The recovery testbench has no one-thread row. Run once in the min build
   outside the lists on release 1.1, it passed seeds 1 and 2.
 - Independent FMAs issue at 0.80 a cycle in the min build, below the 0.95
-  target, which the default and max builds meet (1.00). An FP entry is held
-  from its write in the second dispatch stage to its release in R1 and is
-  written again about ten cycles after its last write, so the eight entries
-  of the min build cannot keep the port busy. The layout build has eight
-  entries too. The rows of `fp_throughput` in the min build are listed.
+  target, which the default and max builds meet (1.00). An FP entry is busy
+  from its write in the second dispatch stage until nine cycles after its
+  select, so eight entries allow at most 0.89 a cycle, and the test's
+  rename sends the FMAs two a group, which waits for two free entries, so
+  the rate measured is 0.80 (`make test`, `fp_throughput`). The layout build
+  has eight entries too. The rows of `fp_throughput` in the min build are
+  listed.
 - `make coverage` has not run to its end on this tree, so the line and branch
   coverage of the FP units is not measured, and the 27 FP cover points were
   counted over the rows of the FP tests only (see FP cover points).
