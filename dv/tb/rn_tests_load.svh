@@ -8,6 +8,7 @@ class rn_test_load extends rn_test;
   int window_requests[$];  // cycles of the load requests of the last four cycles
   int blocked[2][$];  // cycles in which a port must send no load
   int last_load_request[2] = '{-100, -100};
+  int granted_a1[2][$];  // A + 1 cycles of the loads granted on each port, sent or not
   bit last_flush;
   int refusals;
   int offered_notices;
@@ -34,6 +35,7 @@ class rn_test_load extends rn_test;
     if (env.in_reset) begin
       last_flush = 1'b0;
       window_requests.delete();
+      foreach (granted_a1[port]) granted_a1[port].delete();
       return;
     end
 
@@ -42,6 +44,15 @@ class rn_test_load extends rn_test;
     if (env.sample_pc_req[port].valid && !flushing && !last_flush) begin
       rn_uop uop = book.lookup(env.sample_pc_req[port].rob_idx, 1'b0);
       if (uop != null) pc_log[uop.seq].push_back(cycle);
+    end
+
+    // Load grants, with A one cycle later on the corrected path
+    for (int port = 0; port < 2; port++) begin
+      sel_t grant = env.probe_grant[PART_AGU0+port];
+      while (granted_a1[port].size() > 0 && granted_a1[port][0] < cycle)
+        void'(granted_a1[port].pop_front());
+      if (grant.valid === 1'b1 && grant.kind.is_load)
+        granted_a1[port].push_back(cycle + 3 + int'(grant.fix));
     end
 
     // Fill ready follows the load in A + 1 on its port
@@ -53,10 +64,11 @@ class rn_test_load extends rn_test;
       if (last_load_request[port] == cycle - 1 && env.sample_fill_ready[port]
           && env.sample_kill == '0)
         book.error($sformatf("LD%0d takes a fill notice while a load is in A + 1", port));
-      // A load squashed before its request may still hold the port, which the
-      // specification leaves open, so random traffic is left out here.
+      // A load granted and then squashed or killed before its request may still hold the
+      // port in its A + 1, which the specification leaves open. Such a refusal is let
+      // through, and random traffic is left out here.
       if (last_load_request[port] != cycle - 1 && !env.sample_fill_ready[port]
-          && !env.generator.random_enable)
+          && !(cycle inside {granted_a1[port]}) && !env.generator.random_enable)
         book.error($sformatf("LD%0d refuses a fill notice with no load in A + 1", port));
       if (!env.sample_fill_ready[port]) begin
         refusals++;
