@@ -599,7 +599,9 @@ Store data
 Fill ready
   A notice is refused while a load hit owns the load port's broadcast slot
   (a load in ``A + 1`` on that port), and a pending notice holds new loads off
-  that port, so a notice waits a few cycles at most.
+  that port, so a notice waits a few cycles at most. The slot is reserved at
+  the load's grant, so a load squashed, killed or flushed before its request
+  still refuses a notice in the cycle that would have been its ``A + 1``.
 
 Flush
 -----

@@ -586,7 +586,9 @@ yet and holds its result, so nothing is lost.
 
 A multiply that is killed, flushed or squashed, and a divide that is killed,
 give their slot back in the same cycle, so no slot is held by work that will
-not write. The load ports keep the same kind of table for hits and fills.
+not write. The load ports keep a table of the same kind for hits and fills,
+but a load squashed before its request keeps its slot, so a fill notice in
+that cycle waits one cycle.
 
 The MDU partition may grant an entry that is killed in the same cycle, because
 the kill mask does not gate its pick. RR registers that kill and drops the
