@@ -137,6 +137,7 @@ module rn_fdiv_tb;
   divide_t    divide;
   div_phase_e div_phase = PH_QUIET;
   int         issued = 0;
+  int         compared = 0;  // divides checked against the model
   int         reserved [int];  // absolute R1 cycle to its owner
   int         last_other_reservation = -100;
   int         idle_busy_cycles;
@@ -270,6 +271,7 @@ module rn_fdiv_tb;
     int span = divide.slot - select_cycle;
     int limit = (divide.op.fmt == FMT_D) ? DivLimitD : DivLimitS;
     br_mask_t mask = divide.br_mask & ~rcv_all_clear_mask;  // clears of the last cycle included
+    compared++;
     if (div_result.data !== divide.data || div_result.flags !== divide.flags)
       fail($sformatf("@fdiv: %s a %h b %h mcheck %0b: expected %h flags %b, seen %h flags %b",
                      op_text(divide.op), divide.a, divide.b, divide.mcheck, divide.data, divide.flags,
@@ -506,7 +508,7 @@ module rn_fdiv_tb;
 
     check_drawn("fdiv", div_uops);
     check_reached(required_cases);
-    $display("  divides: %0d", issued);
+    $display("  divides: %0d, results compared: %0d", issued, compared);
 
     if (errors == 0) $display("RN_TEST PASS fdiv");
     else $display("RN_TEST FAIL fdiv %0d mismatches", errors);

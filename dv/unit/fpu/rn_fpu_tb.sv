@@ -2,6 +2,9 @@
 `ifndef RN_FPU_TB_SCALE
 `define RN_FPU_TB_SCALE 1
 `endif
+`ifndef RN_FPU_MIN_OPS
+`define RN_FPU_MIN_OPS 0
+`endif
 
 module rn_fpu_tb;
   import rn_pkg::*;
@@ -18,6 +21,7 @@ module rn_fpu_tb;
   );
 
   localparam int Scale = `RN_FPU_TB_SCALE;  // longer runs repeat every phase this many times
+  localparam int MinOps = `RN_FPU_MIN_OPS;  // checked completions the run must reach
   localparam int RandomCycles = 8000;
   localparam int FixCycles = 5000;
   localparam int WatchdogCycles = 100000 * Scale;
@@ -1666,6 +1670,21 @@ module rn_fpu_tb;
       end
     end
     foreach (seen[name]) $display("  %s: %0d", name, seen[name]);
+
+    // Checked completions
+    begin
+      automatic int pipe_ops = 0;
+      automatic int div_ops = 0;
+      foreach (pipe_uops[i])
+      if (seen.exists(pipe_uops[i].name())) pipe_ops += seen[pipe_uops[i].name()];
+      foreach (div_uops[i])
+      if (seen.exists(div_uops[i].name())) div_ops += seen[div_uops[i].name()];
+      $display("  ops: pipelined %0d, divides %0d, total %0d", pipe_ops, div_ops,
+               pipe_ops + div_ops);
+      if (pipe_ops + div_ops < MinOps)
+        fail($sformatf(
+             "%0d checked completions, under the %0d of this build", pipe_ops + div_ops, MinOps));
+    end
 
     if (errors == 0) $display("RN_TEST PASS fpu");
     else $display("RN_TEST FAIL fpu %0d mismatches", errors);
