@@ -159,7 +159,7 @@ FP tests, then `make coverage`:
 | `stress` | 1 to 3 in default, min and max | 4 to 10 in default, min and max, and 39 and 61 in max |
 | `smt_stress` | 1 to 3 (default), 11 to 13 (min), 21 to 23 (max) | 4 to 10 and 33 (default), 14 to 20 (min), 24 to 30, 34, 48 and 62 (max) |
 | `random`, `smt_random`, `smt_flush_random` | all, three in each build | none |
-| `fp_exec`, `fdiv`, `fpu` (unit rows) | as above | seed 11 of each in default: 100,000 ops of each FP execute unit, 100,000 divides and square roots, and every phase of the port bench four times |
+| `fp_exec`, `fdiv`, `fpu` (unit rows) | as above | seed 11 of each in default: 100,000 ops of each FP execute unit, 100,000 divides and square roots issued (93,337 of them compared with the model in seed 11, the rest killed), and every phase of the port bench eight times, which must reach 100,000 checked completions |
 | `fp_fma_chain`, `fp_throughput`, `fp_three_wake`, `fp_load_hit_use`, `fp_load_miss_chain`, `fp_ecc`, `fp_slots`, `fp_kill_flush` | one seed in each build | three more seeds in each build |
 
 Both targets take `TEST`, `SEED` and `PARAMS` alike and honour
