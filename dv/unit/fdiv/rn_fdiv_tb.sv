@@ -5,8 +5,12 @@ module rn_fdiv_tb;
 `ifndef RN_FDIV_OPS
   `define RN_FDIV_OPS 1500
 `endif
+`ifndef RN_FDIV_MIN_COMPARED
+  `define RN_FDIV_MIN_COMPARED 0
+`endif
 
   localparam int DivideOps = `RN_FDIV_OPS;
+  localparam int MinCompared = `RN_FDIV_MIN_COMPARED;  // killed divides are never compared
   localparam int SelectToEx1 = 2;
   localparam int DivLimitS = 18;  // select to R1 with the slot free
   localparam int DivLimitD = 32;
@@ -509,6 +513,8 @@ module rn_fdiv_tb;
     check_drawn("fdiv", div_uops);
     check_reached(required_cases);
     $display("  divides: %0d, results compared: %0d", issued, compared);
+    if (compared < MinCompared)
+      fail($sformatf("%0d results compared, under the %0d of this build", compared, MinCompared));
 
     if (errors == 0) $display("RN_TEST PASS fdiv");
     else $display("RN_TEST FAIL fdiv %0d mismatches", errors);

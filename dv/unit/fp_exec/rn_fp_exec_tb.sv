@@ -71,6 +71,7 @@ module rn_fp_exec_tb;
   expect_t short_due[Ring];
   expect_t cvt_due  [Ring];
   int      issued   [3] = '{default: 0};
+  int      checked  [3] = '{default: 0};
 
   uop_e fma_uops[$] = '{UOP_FMADD, UOP_FMSUB, UOP_FNMSUB, UOP_FNMADD, UOP_FADD, UOP_FSUB, UOP_FMUL};
   uop_e short_uops[$] = '{UOP_FSGNJ, UOP_FSGNJN, UOP_FSGNJX, UOP_FMIN, UOP_FMAX, UOP_FEQ, UOP_FLT,
@@ -168,9 +169,18 @@ module rn_fp_exec_tb;
 
   task automatic check_pipes();
     int slot = cycle % Ring;
-    if (fma_due[slot].valid) check_result("fma", fma_due[slot], fma_result);
-    if (short_due[slot].valid) check_result("fpops", short_due[slot], short_result);
-    if (cvt_due[slot].valid) check_result("fpops", cvt_due[slot], cvt_result);
+    if (fma_due[slot].valid) begin
+      check_result("fma", fma_due[slot], fma_result);
+      checked[UnitFma]++;
+    end
+    if (short_due[slot].valid) begin
+      check_result("fpops", short_due[slot], short_result);
+      checked[UnitShort]++;
+    end
+    if (cvt_due[slot].valid) begin
+      check_result("fpops", cvt_due[slot], cvt_result);
+      checked[UnitCvt]++;
+    end
     fma_due[slot].valid = 1'b0;
     short_due[slot].valid = 1'b0;
     cvt_due[slot].valid = 1'b0;
@@ -218,6 +228,13 @@ module rn_fp_exec_tb;
     #1;
     rst_n = 1'b0;
     quiet_inputs();
+
+    // Ops in flight are dropped unchecked, so they are drawn again
+    foreach (fma_due[i]) begin
+      if (fma_due[i].valid) issued[UnitFma]--;
+      if (short_due[i].valid) issued[UnitShort]--;
+      if (cvt_due[i].valid) issued[UnitCvt]--;
+    end
     clear_expected();
     repeat (3) begin
       @(posedge clk);
@@ -261,6 +278,9 @@ module rn_fp_exec_tb;
     check_drawn("cvt", cvt_uops);
     check_reached(required_cases);
     $display("  ops: fma %0d, short %0d, cvt %0d", issued[UnitFma], issued[UnitShort], issued[UnitCvt]);
+    $display("  checked: fma %0d, short %0d, cvt %0d", checked[UnitFma], checked[UnitShort],
+             checked[UnitCvt]);
+    if (checked != issued) fail("an issued op was not checked");
 
     if (errors == 0) $display("RN_TEST PASS fp_exec");
     else $display("RN_TEST FAIL fp_exec %0d mismatches", errors);

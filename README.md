@@ -160,7 +160,7 @@ tests and of the FP tests, then `make coverage`:
 | `random` | 11 in default, min and max | 12 and 13 in each build |
 | `smt_random` | 1 (default), 4 (min), 7 (max) | 2, 3 (default), 5, 6 (min), 8, 9 (max) |
 | `smt_flush_random` | three in each build | none |
-| `fp_exec`, `fdiv`, `fpu` (unit rows) | as above | seed 11 of each in default: 100,000 ops of each FP execute unit, 100,000 divides and square roots, and every phase of the port bench eight times, which must reach 100,000 checked completions |
+| `fp_exec`, `fdiv`, `fpu` (unit rows) | as above | seed 11 of each in default: 100,000 checked ops of each FP execute unit, 110,000 divides and square roots of which at least 100,000 must complete and be checked, and every phase of the port bench eight times, which must reach 100,000 checked completions |
 | `fp_fma_chain`, `fp_throughput`, `fp_three_wake`, `fp_load_hit_use`, `fp_load_miss_chain`, `fp_ecc`, `fp_slots`, `fp_kill_flush` | one seed in each build | three more seeds in each build |
 
 Both targets take `TEST`, `SEED` and `PARAMS` alike and honour
