@@ -209,11 +209,19 @@ The figures below come from the make target named with each, run on this
 tree. The test figures hold for every seed of `dv/tests/testlist` that a
 `.ci/run` of this tree ran, the long random tests at three seeds a build
 before their second and third seeds moved to `dv/tests/regresslist`.
-`make regress` ran on the RTL of release 1.1 with eight jobs in 9 minutes 26
-seconds (310 runs passed and the 12 listed runs failed as listed) and was not
-run again on this tree, and neither was `make coverage` to its end. So
-were the protocol models (`make model`, its copies and planted faults) and
-the layout build (`make pnr`), whose rows below are those of release 1.1.
+The test part of `make regress` (the test lists and `dv/tests/regresslist`,
+without `make coverage`) ran on this tree with four jobs on a shared
+eight-core machine in 43 minutes 50 seconds: 454 of its 464 runs passed and
+the 10 listed runs failed as listed. The FP execute-unit and divider benches
+were then changed to check 100,000 results in their regress seeds, and their
+ten rows passed when run alone. An earlier run of the test part on the same
+RTL, under a load average of 12 to 38, took 1 hour 46 minutes, and 37 long
+random runs (`stress`, `smt_stress`, `random_xinit`) reached the limit of 300
+seconds a run. Each of the 37 passed when run alone with the same seed and
+build, in 30 to 56 seconds. `make coverage` has not run to its end on this
+tree, and neither were the protocol models (`make model`, its copies and
+planted faults) or the layout build (`make pnr`), whose rows below are those
+of release 1.1.
 The default and max builds have two threads, and the figures of the first table
 are measured there with thread 0 alone, so they are the one-thread figures of
 the two-thread cluster.
@@ -260,7 +268,7 @@ test list:
 | FP divide or square root beside an FMA stream with corrected FMAs, select to completion, cycles | at most 32 (D) | 32 | 32 | 32 | `make test` (`fp_slots`) |
 | Compare, move and sign injection of one thread among FMAs of the other, wait to grant, cycles (bound: older ready entries) | within the bound | 8 | 1 | 11 | `make test` (`fp_slots`) |
 | One-thread flushes with that thread's FP ops in every FP port stage and the divider, the other thread's FMAs waiting | all pass, 6 a run | 6 | 6 | 6 | `make test` (`fp_kill_flush`) |
-| FP results and flags against the reference model, every rounding mode | bit for bit | pass | pass | pass | `make test` (units `fp_exec`, `fdiv`, `fpu`, the FP tests and the FP share of the random tests), `make regress` (100,000 ops of each FP execute unit, 100,000 divides) |
+| FP results and flags against the reference model, every rounding mode | bit for bit | pass | pass | pass | `make test` (units `fp_exec`, `fdiv`, `fpu`, the FP tests and the FP share of the random tests), `make regress` (seed 11 of the units: 100,000 checked ops of each FP execute unit, 102,528 checked divides and square roots, 116,827 checked completions of the port) |
 
 Two-thread figures, from the default and max builds (the min build has one
 thread):
@@ -285,15 +293,15 @@ taken in the second cycle after resolution.
 | Error registers one cycle after the event for every kind, saturation, the scrub queue across a flush, a new flip on the corrected path counted once, parity beside two single-bit sources, a scrub whose register is rewritten in each of its cycles | pass in default, min and max | `make test` (`ecc_count_timing`, `apb_regs`, `scrub_flush`, `ecc_corr_new_flip`, `parity_two_single`, `scrub_rewrite`) |
 | A reader on the store-data, ALU, load and multiply ports whose execute cycle falls in each cycle from three before to four after the scrub's write of its flipped register, found first by another port | pass in default, min and max, every port four cycles late where the write falls in its execute cycle or the next, five where it falls later, on time where it falls earlier | `make test` (`scrub_revert`) |
 | A store whose address half finds a flip on its base while older stores hold its data half back, so that the data half reads the same register in the scrub's write cycle or later | pass in default, min and max, CNT_CORR counting the register once, for the address half only | `make test` (`scrub_revert`) |
-| Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | seeds 1 to 3 of each build pass on this tree in `make test`. All 10 seeds of each build and seed 61 of max passed in `make regress` on release 1.1, which was not run again. Seed 39 of max is listed | `make test` (`stress`), `make regress` for seeds 4 to 10 |
-| Seeds 31 to 60 of `stress`, `smt_stress`, `random`, `smt_random` and `smt_flush_random` in default, min and max, and 61 to 70 of the stress tests in default and max (490 runs) | 482 passed on the tree before the fixes of this release. The eight failures were the store-data checker's revert rule (five seeds), the stress model's count of a store's second reader (two seeds) and seed 39's missing case. With the fixes, each failing seed but 39 passes when run alone, and 39 is listed | the test runner's batch on a list of these seeds, then `make test TEST=… SEED=… PARAMS=…` for each failing seed |
+| Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | seed 1 of each build passes on this tree in `make test`, and seeds 2 to 10 of each build and seeds 39 and 61 of max pass on this tree in `make regress` | `make test` (`stress`), `make regress` for the other seeds |
+| Seeds 31 to 60 of `stress`, `smt_stress`, `random`, `smt_random` and `smt_flush_random` in default, min and max, and 61 to 70 of the stress tests in default and max (490 runs) | 482 passed on the tree before the fixes of this release. The eight failures were the store-data checker's revert rule (five seeds), the stress model's count of a store's second reader (two seeds) and seed 39's missing case. With the fixes, each failing seed but 39 passes when run alone, and 39, listed then, passes on this tree in `make regress` | the test runner's batch on a list of these seeds, then `make test TEST=… SEED=… PARAMS=…` for each failing seed |
 | Two-thread select: every grant the oldest eligible op of either thread, issue bound per op, in a partition of each kind | pass, default and max, 3 seeds each, every round with consumers waiting on grants of the other thread | `make test` (`smt_fair_select`) |
 | Dispatch reserve changed over APB while both threads run, a thread holding its limit in 12 to 18 partitions (default) and 6 to 8 (max) | pass, default and max | `make test` (`smt_reserve_apb`) |
 | Flush of one thread in each pipeline position of each port type (58 to 60 positions a run, corrected-path ops in RC among them) with the other thread's work beside it, and in the cycle of and after a kill, clear, cancel, confirm, fill notice, corrected-path op, divide completion and error event of the other thread, all 16 branch tags in use at the end | pass, default and max | `make test` (`smt_flush_position`, `smt_flush_beside`) |
 | Flush of one thread from SC to R1 of a multiply, a store and a divide (21 positions a run), with an op of the other thread eligible in the same cycle and granted one stage behind, a divide of the other thread waiting for the divider, and the two store addresses in one stage of the two address ports | pass, default and max, every position reached | `make test` (`smt_flush_position`) |
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
 | A multiply of one thread flushed at every offset from its dispatch through one cycle past its completion, the MDU write-slot table empty from `F + 2` to `F + 7` of each flush | pass, default and max | `make test` (`smt_flush_slot`) |
-| Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | every seed of the test list passes on this tree. The further seeds of `smt_stress`, with errors on both threads, passed in `make regress` on release 1.1, which was not run again | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
+| Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | every seed of the test list passes on this tree in `make test`, and the further seeds of `smt_stress`, with errors on both threads, and of `smt_random` pass on this tree in `make regress` | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
 | Line and branch coverage of `rtl/`, on the integer tree before the FP partition | 99.7% of lines (2,293 of 2,299), 99.0% of branches (795 of 803), 71 of the 72 cover points of the test plan hit. Not run to its end on this tree, so the FP units' coverage and the 14 FP cover points are not measured. `ecc_corr_slot_reuse` reaches `c_corrected_launch_slot_reused` by its own check and in one coverage build of an earlier state of this tree, and `dv/coverage/known_not_hit` is empty | `make coverage` |
 | One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic, six on the entry hold, the scrub notice and the check-only records, and ten on the FP units and the FP port | 55 rows, 53 killed, `m005` and `m050` waived as equivalent on eqy proofs. `m011`, `m018`, `m028`, `m042` and `m077` left when the partition's per-source lines became a loop over two or three sources and the register status covered both files, `m020` when the store-data port read either file, and `m036`, `m039` and `m041` when the scrub queue moved into a module of its own per file. `m078` to `m086` were drawn in their place and `m087` to `m096` on the FP units and port. `m083` moved to `ecc_corr_ports`, whose corrected store data reaches its line. `m005` became equivalent when the all-ones tag left both files | `make mutants` |
 | Partition proofs, one thread (4 entries, 4-bit tags with the class bit): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
@@ -310,8 +318,9 @@ taken in the second cycle after resolution.
 | Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both | `make pnr` |
 | Layout build, synthesized netlist in the simulator | `reset_traffic` from X passes with every control output known, `alu_chain` passes | `make pnr` |
 
-Lint, elaboration, the unit testbenches, every top-level test, the proofs,
-the mutants and coverage run in CI. `make pnr` ran the layout build whole,
+Lint, elaboration, the unit testbenches, the top-level tests of the test
+list, the proofs and the mutants run in CI, and the further seeds and
+coverage in `make regress`. `make pnr` ran the layout build whole,
 without the unit-by-unit fallback, on the final RTL of this tree with two
 threads, in 31 minutes on an eight-core machine that ran `.ci/run` beside it.
 Its equivalence checks took 201 s (synthesized netlist) and 659 s (routed
@@ -521,6 +530,13 @@ Each item that has a test or check is also listed where it lives
 - The stress tests hold a few flipped registers at a time, so the scrub
   queue never comes near its bound there, and a register that the queue
   loses goes unseen if it is written again before the bound runs out.
+- With four jobs on the shared eight-core machine, the long random runs of
+  `make regress` take far longer than alone: up to 156 s for `smt_stress` in
+  the max build at a load average up to 23, against 45 to 56 s alone. Under
+  a load average of 12 to 38, 37 of them reached the limit of 300 seconds a
+  run (`TIMEOUT`) and failed, and each passed when run alone with the same
+  seed and build. On a busy machine `make regress` can therefore fail on
+  time alone.
 - The recovery testbench has no one-thread row. Run once in the min build
   outside the lists on release 1.1, it passed seeds 1 and 2.
 - Independent FMAs issue at 0.80 a cycle in the min build, below the 0.95
