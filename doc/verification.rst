@@ -168,7 +168,9 @@ The divides run in four quarters: an empty table, random pipelined and
 corrected reservations, a pipelined reservation every cycle with
 take-backs, and kills and flushes. Both testbenches reset the units in
 mid-traffic halfway and send ops again in the first cycle after the
-release. The divider's control outputs must be idle during reset. A run
+release. Pipelined ops in flight at that reset are dropped unchecked and
+drawn again, and a run fails if a drawn pipelined op goes unchecked. The
+divider's control outputs must be idle during reset. A run
 fails if an op is not drawn in both formats and all five modes, or if a
 listed case was never reached: each flag that the unit can raise, a tie away
 from zero for the FMA and the conversions, and for the divider a kill in EX1
@@ -193,7 +195,8 @@ the random start state reaches each.
        each run alone by ``make test``
    * - ``make regress``
      - the rows above and seed 11 of each from its ``tb_default.f``
-     - 100,000 more of each unit, divides included
+     - 100,000 more of each pipelined unit, every one checked, and 110,000
+       divides, of which at least 100,000 must complete and be checked
 
 A regress row whose test names a unit of the unit list runs that unit from
 the ``tb_<build>.f`` of its build.
@@ -242,7 +245,9 @@ removed ops with their hold, error events over three sources, the slot table
 and port conditions, and the divider's claim offsets. About 35 cases must be
 reached in every row. The divider bound is checked only for a divide whose
 first claim took the nearest slot (``t + 3``) and that has no payload parity
-error.
+error. The log gives the checked completions, pipelined and divides, and the
+regress row from ``tb_default.f`` repeats every phase eight times and fails
+below 100,000 of them.
 
 FP at the top level
 -------------------
