@@ -495,12 +495,6 @@ Each item that has a test or check is also listed where it lives
   to three replays and a miss of its load, and the reader completes with the
   right value at most one cycle after the run with the same load outcomes and
   no flip, in the default, min and max builds.
-- The cover point `c_corrected_launch_slot_reused` (design-review row 18:
-  the tracker slot freed by a miss in a corrected op's late-launch cycle
-  taken by a new hit within three cycles) is not hit by the test list and
-  stands in `dv/coverage/known_not_hit`. `ecc_corr_shadow` reaches the late
-  launch in the miss cycle, but its hits after the miss were not seen to take
-  that slot in time.
 - `smt_fair_select` has the testbench's rename take the two loads of each
   round back to back, ahead of every consumer, because with the thread
   chosen at random one thread's consumers could all go in between and be
@@ -577,7 +571,9 @@ Each item that has a test or check is also listed where it lives
 - The stress tests reach their required error cases by biasing each draw
   towards a case still missing (seed 39 of the max build, listed before,
   now passes on its own merit). A case can still be missed by a seed whose
-  traffic never offers it, and the run then fails its own check.
+  traffic never offers it, and the run then fails its own check. Seed 52 of
+  `smt_stress` in the min build, run outside the lists, fails that way: no
+  single-bit error lands on a value written by a replayed load.
 - The stress tests hold a few flipped registers at a time, so the scrub
   queue never comes near its bound there, and a register that the queue
   loses goes unseen if it is written again before the bound runs out.
