@@ -218,7 +218,12 @@ when run alone. An earlier run of the test part, under a load average of 12
 to 38, took 1 hour 46 minutes, and 37 long random runs (`stress`,
 `smt_stress`, `random_xinit`) reached the limit of 300 seconds a run. Each of
 the 37 passed when run alone with the same seed and build, in 30 to 56
-seconds. @COVERAGE@ @PNR@
+seconds. `make coverage JOBS=4` ran on this tree beside other work in 65.4
+minutes and failed, because the Verilator model of the FP port's unit bench
+did not compile within its limit of 2,400 s, so that bench's two rows were
+not counted. The other 313 runs passed and 7 listed runs failed as listed,
+and over them the coverage of `rtl/` is 99.1% of lines and 97.8% of branches
+and every one of the 99 cover points of the test plan is hit. @PNR@
 The default and max builds have two threads, and the figures of the first table
 are measured there with thread 0 alone, so they are the one-thread figures of
 the two-thread cluster.
@@ -300,7 +305,7 @@ taken in the second cycle after resolution.
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
 | A multiply of one thread flushed at every offset from its dispatch through one cycle past its completion, the MDU write-slot table empty from `F + 2` to `F + 7` of each flush | pass, default and max | `make test` (`smt_flush_slot`) |
 | Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | every seed of the test list passes on this tree in `make test`, and the further seeds of `smt_stress`, with errors on both threads, and of `smt_random` pass on this tree in `make regress` | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
-| Line and branch coverage of `rtl/`, on the integer tree before the FP partition | 99.7% of lines (2,293 of 2,299), 99.0% of branches (795 of 803), 71 of the 72 cover points of the test plan hit. Not run to its end on this tree, so the FP units' line and branch coverage is not measured. The 27 FP cover points, counted over the FP rows of the test list in each build, are all hit (see FP cover points). `ecc_corr_slot_reuse` reaches `c_corrected_launch_slot_reused` by its own check and in one coverage build of an earlier state of this tree, and `dv/coverage/known_not_hit` is empty | `make coverage` |
+| Line and branch coverage of `rtl/`, and the cover points of the test plan | 99.1% of lines (3,372 of 3,403), 97.8% of branches (1,348 of 1,378), all 99 cover points hit, `dv/coverage/known_not_hit` empty, over 313 passing runs of the CI list. The run failed, because the model of the FP port's unit bench did not compile within 2,400 s, so its two rows are not counted. On the integer tree before the FP partition: 99.7% of lines and 99.0% of branches | `make coverage` |
 | One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic, six on the entry hold, the scrub notice and the check-only records, and eighteen on the FP logic | 63 rows, 61 killed, `m005` and `m050` waived as equivalent on eqy proofs. `m011`, `m018`, `m028`, `m042` and `m077` left when the partition's per-source lines became a loop over two or three sources and the register status covered both files, `m020` when the store-data port read either file, and `m036`, `m039` and `m041` when the scrub queue moved into a module of its own per file. `m078` to `m086` were drawn in their place and `m087` to `m096` on the FP units and port. The FP units joined the mutant step only with `m097` to `m104`, which were drawn one FP area at a time: three-source ready, the class compare of tags, the FP slot table, the FP divider's slot claim, the third-source read of dispatch, the flags and the FP file's scrub. Of these eight, a bound checker assertion of the write-slot table catches `m100` and the testbench checks catch the rest. `m083` moved to `ecc_corr_ports`, whose corrected store data reaches its line. `m005` became equivalent when the all-ones tag left both files, and its proof covers the steering alone, in the default, min, max and pnr builds, with DS2 destination tags inside their files | `make mutants`, `dv/mutants/equiv/prove.py` |
 | Partition proofs, one thread (4 entries, 4-bit tags with the class bit): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
 | Partition proofs, two threads (4 entries, 4-bit tags with the class bit, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
@@ -345,7 +350,6 @@ under the known issues with its best figure:
 - The five-minute limit of a protocol model, for the liveness pass of the
   two-thread pipeline model: 431 s on a shared machine
   (`model/run.sh --liveness`), which therefore runs outside `make model`.
-
 - Independent FMAs at 0.95 issues per cycle in the min build: 0.80
   (`make test`, `fp_throughput`, listed).
 
@@ -410,14 +414,11 @@ The cover module counts these points beside the others, and
 compares a tag in the cycle after its launch and can be selected in that
 cycle, and a wakeup point names the buses of the grant's own cycle. An entry
 that the second dispatch stage wrote in the cycle before was closed there by
-the buses of that cycle. The hits below come from the coverage models of
-`make coverage` in the default, min and max builds, built from this tree
-and run on the rows of the FP tests in `dv/tests/testlist`, every row
-passing but `fp_throughput` in the min build, which fails as listed and
-counts nothing. The default and max models were compiled at `-O0`, because
-the compiler ran out of memory at `-O1` on a shared machine. Every point is
-hit, those of two threads in the default and max builds only. `make coverage`
-over the whole list was not run.
+the buses of that cycle. The tests named below hit each point in Verilator
+coverage models of the default, min and max builds run on the rows of the FP
+tests, and `make coverage` over the CI list hits every point (its run failed
+only on the compile of the FP port bench, see Known issues). The two-thread
+points are hit in the default and max builds only.
 
 | Cover point | Counted when | Hit by |
 |---|---|---|
@@ -594,11 +595,14 @@ Each item that has a test or check is also listed where it lives
   the rate measured is 0.80 (`make test`, `fp_throughput`). The layout build
   has eight entries too. The rows of `fp_throughput` in the min build are
   listed.
-- `make coverage` has not run to its end on this tree, so the line and branch
-  coverage of the FP units is not measured, and the 27 FP cover points were
-  counted over the rows of the FP tests only (see FP cover points).
-  Coverage now runs in `make regress` only, because `.ci/run` with the FP
-  partition exceeded its time and CPU limits (see Building and testing).
+- `make coverage` fails on this tree: the Verilator model of the FP port's
+  unit bench (`fpu`) puts most of its code in one C++ file of 122 MB, which
+  did not compile within the build limit of 2,400 s, so that bench's rows
+  are not counted in the coverage figures. The line and branch coverage and
+  the cover points are those of the other 313 runs. The top-level models
+  take about 2 GB a compile, and eight at once ran an eight-core machine
+  with 24 GB out of memory, so the run now compiles two models a time for
+  every four jobs. Coverage runs in `make regress` and not in `.ci/run`.
 - `fp_slots` cannot see whether the FP divider found its nearest write
   slots reserved, the case of design-review row 52, so only
   `c_fp_divide_past_reserved_slot` shows that the case is reached. It was
