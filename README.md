@@ -323,11 +323,12 @@ taken in the second cycle after resolution.
 
 Lint, elaboration, the unit testbenches, the top-level tests of the test
 list, the proofs and the mutants run in CI, and the further seeds and
-coverage in `make regress`. `make pnr` ran the layout build whole,
-without the unit-by-unit fallback, on the final RTL of this tree with two
-threads, in 31 minutes on an eight-core machine that ran `.ci/run` beside it.
-Its equivalence checks took 201 s (synthesized netlist) and 659 s (routed
-netlist), and the two netlist simulations 5 s and 117 s. `make synth`, `make pnr`,
+coverage in `make regress`. On release 1.1 `make pnr` ran the layout build
+whole, without the unit-by-unit fallback, with two threads, in 31 minutes on
+an eight-core machine that ran `.ci/run` beside it. Its equivalence checks
+took 201 s (synthesized netlist) and 659 s (routed netlist), and the two
+netlist simulations 5 s and 117 s. The layout build with the FP partition
+has not finished `make pnr`, so its rows are still those of release 1.1. `make synth`, `make pnr`,
 `make pnr-flow` and `make model` run outside CI.
 
 This tree is release 1.1 (release 1.0 with two-way SMT, per-thread flush
