@@ -473,9 +473,9 @@ Each item that has a test or check is also listed where it lives
   same RTL also met by the estimate at 1.4 ns.
 - The layout build with the FP partition and two threads has not finished
   `make pnr`, so its 96 FP registers, routing and sign-off are not shown
-  yet. The one run started on this tree synthesized 415,235 cells with a
-  netlist worst slack of −733.3 ps before repair, and the equivalence check
-  of that netlist passed. Its layout and the later checks were not finished
+  yet. The one run started on an earlier state of this tree synthesized
+  415,235 cells with a netlist worst slack of −733.3 ps before repair, and
+  the equivalence check of that netlist passed. Its layout and the later checks were not finished
   when this tree was taken.
 - Two cases miss the five-cycle bound of a corrected error by one cycle,
   both only when two or three registers are found in one cycle, so that the
