@@ -223,7 +223,7 @@ minutes and failed, because the Verilator model of the FP port's unit bench
 did not compile within its limit of 2,400 s, so that bench's two rows were
 not counted. The other 313 runs passed and 7 listed runs failed as listed,
 and over them the coverage of `rtl/` is 99.1% of lines and 97.8% of branches
-and every one of the 99 cover points of the test plan is hit. @PNR@
+and every one of the 99 cover points of the test plan is hit.
 The default and max builds have two threads, and the figures of the first table
 are measured there with thread 0 alone, so they are the one-thread figures of
 the two-thread cluster.
