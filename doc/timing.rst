@@ -272,7 +272,7 @@ estimate of both attempts is positive, because these nets are left to
 layout to buffer.
 
 Final RTL of the integer tree
-----------------------------
+-----------------------------
 
 The placed second attempt missed by 96.6 ps in the execute loop of the ALU
 ports, with most of the worst path spent on buffers that carried ALU0's R1
@@ -580,3 +580,126 @@ without it. Its data paths had +155.5 ps, but the reset release missed by
 electrical repair had built along the reset net without timing it. The same
 netlist met with +377.9 ps once the repair had run with the reset timed. No
 clock tree or routing was run on the full-size build.
+
+Layout build
+------------
+
+``make pnr`` takes the layout build (two ALU partitions, eight entries in
+every partition including the FP partition, 96 integer and 96 FP registers,
+two threads) from synthesis to GDS at the slow (WC) and fast (BC) corners,
+proves the synthesized and the routed netlist equal to the RTL, and runs the
+synthesized netlist in the simulator. It uses the config and SDC of every
+layout run, with the clock at 2.5 ns and separate minimum and maximum delays
+on every port. We ran it whole on this tree with ``JOBS=6``, so that the
+flow, the proofs and the netlist compile used six threads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Release 1.1, no FP partition
+     - This tree, with the FP partition
+   * - Cells after synthesis
+     -
+     - 415,235
+   * - Netlist worst slack before repair (ps)
+     -
+     - −733.3 (1,447 of 45,225 endpoints failing)
+   * - Layout estimate of synthesis (ps)
+     -
+     - +25.5
+   * - Cells after routing, less fill and tap cells
+     - 318,681
+     - 529,644
+   * - Unrouted nets
+     - 0
+     - 0
+   * - Router DRC violations
+     - 0
+     - 0
+   * - Setup slack, slow corner (ps)
+     - +207.7
+     - +149.5
+   * - Setup slack, fast corner (ps)
+     - +906.2
+     - +948.2
+   * - Hold slack, slow corner (ps)
+     - +58.0
+     - +49.8
+   * - Hold slack, fast corner (ps)
+     - +18.7
+     - +16.5
+   * - Synthesized netlist equal to the RTL
+     - yes
+     - yes
+   * - Routed netlist equal to the RTL
+     - yes
+     - yes
+   * - ``reset_traffic`` from X, ``alu_chain`` on the synthesized netlist
+     - pass, pass
+     - pass, pass
+
+The synthesized netlist fails by up to 733.3 ps before repair, worst in the
+FMA's last stage into R1 (``u_fpu.u_exec.u_fma.stage_ex4_q`` to
+``u_fpu.u_exec.r1_q``), then dispatch's credit check into the first stage
+(−608.4 ps), the FP divider's rounding (−578.4 ps) and the integer scrub
+queue's pick (−473.8 ps). These are the paths of the full-size build, and
+layout repairs every one of them. After detailed placement the setup slack
+is +191.9 ps at the slow corner and +1,033.1 ps at the fast corner, and after
+routing it is +149.5 ps and +948.2 ps. The worst routed path at the slow
+corner runs from the rename group input (``ren_dsp_group``) into the first
+dispatch stage's producer-partition read (``u_dispatch.ds1_read_part_q``).
+
+The clock tree has 44,092 sinks, a latency of 470 ps at the slow corner and
+3.8 ps of skew. The input ports have a minimum delay of 50 ps against the
+ideal clock edge, so 6,197 endpoints missed hold after the clock tree, the
+worst by 399.7 ps from the LSU's data inputs into a load result register. The
+repair after the clock tree inserted 27,099 hold buffers, and the thinnest
+hold margin left is +16.5 ps at the fast corner, between two bits of the
+multiplier's product register (``u_mdu.u_exec.mul_q``).
+
+No FP op runs on the netlist. The FP tests time each completion from the FP
+partition's grant, which the testbench reads from a combinational net that
+the netlist does not keep, so the two netlist runs are the integer tests
+``reset_traffic`` and ``alu_chain``. The equivalence proofs cover the FP
+partition with the rest of the design.
+
+The run that counts took 16 minutes 22 seconds on an eight-core machine that
+was otherwise nearly idle. Its peak memory was 14.1 GB, in the equivalence
+proofs, and the layout's own peak was 7.1 GB, in detailed routing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+   * - Synthesis
+     - 1 min 58 s
+     - 2.9 GB
+   * - ``reset_traffic`` from X on the synthesized netlist
+     - 4 s
+     -
+   * - ``alu_chain`` on the synthesized netlist
+     - 106 s
+     -
+   * - Proof of the synthesized netlist
+     - 149 s
+     - 14.1 GB
+   * - Layout, floorplan to GDS
+     - 7 min 33 s
+     - 7.1 GB
+   * - Proof of the routed netlist
+     - 152 s
+     - 14.0 GB
+
+Three earlier runs of the same tree, with the machine loaded by other jobs
+whose builds filled its memory, did not finish. The first lost the router to
+the kernel's out-of-memory kill during the clock tree step, after 27
+minutes. In the second the proof of the synthesized netlist, and in the
+third that of the routed netlist, gave no answer within the checker's
+1,800 s budget, after 43 and 61 minutes. Short of memory, the checker had
+left out the part of its search that needs about 14 GB. The routed netlist
+of the third run was proved equal when the same command ran again alone
+(169 s), and every figure of the third run that finished equals that of the
+run above, so the flow gave the same layout each time.
