@@ -212,8 +212,7 @@ before their second and third seeds moved to `dv/tests/regresslist`.
 `make regress` ran on the RTL of release 1.1 with eight jobs in 9 minutes 26
 seconds (310 runs passed and the 12 listed runs failed as listed) and was not
 run again on this tree, and neither was `make coverage` to its end. So
-were the protocol models (`make model`, its copies and planted faults) and
-the layout build (`make pnr`), whose rows below are those of release 1.1.
+were the protocol models (`make model`, its copies and planted faults).
 The default and max builds have two threads, and the figures of the first table
 are measured there with thread 0 alone, so they are the one-thread figures of
 the two-thread cluster.
@@ -305,18 +304,20 @@ taken in the second cycle after resolution.
 | The FP units alone at 2.5 ns: FMA (four stages), short ops, conversions, divide and square root | netlist −287.0, −54.6, −221.4 and −294.3 ps before repair, layout estimate 0.0, +53.6, +34.7 and +15.3 ps | `make synth-unit UNIT=rn_fma` (and `rn_fp_short`, `rn_fp_cvt`, `rn_fdiv`) |
 | Integer tree before the FP partition, synthesis at 2.5 ns | 655,119 cells, netlist worst slack −497.7 ps before any repair, layout estimate slack +10.9 ps | `make synth` |
 | Integer tree before the FP partition, after global placement, resizing, detailed placement and the timing repair after placement, layout build's config and SDC | 795,071 cells after repair; setup slack +415.5 ps at the slow corner and +995.0 ps at the fast corner, no failing endpoint. Not run on this tree | `make pnr-place PNR_BUILD=default` |
-| Layout build, synthesis at 2.5 ns, two threads, on this tree | 254,616 cells, netlist worst slack −315.6 ps (578 of 29,173 endpoints failing), layout estimate slack +6.9 ps | `make pnr` |
-| Layout build (2 ALU partitions, 8 entries, 96 registers), two threads, run whole on this tree | 318,681 cells, every net routed, 0 router DRC violations, setup slack +207.7 ps (slow) and +906.2 ps (fast), hold slack +58.0 ps (slow) and +18.7 ps (fast) | `make pnr` |
-| Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both | `make pnr` |
-| Layout build, synthesized netlist in the simulator | `reset_traffic` from X passes with every control output known, `alu_chain` passes | `make pnr` |
+| Layout build with the FP partition, synthesis at 2.5 ns, two threads | 415,235 cells, netlist worst slack −733.3 ps before any repair (1,447 of 45,225 endpoints failing; the FMA's last stage into R1), layout estimate slack +25.5 ps | `make pnr` |
+| Layout build (2 ALU partitions, 8 entries in every partition, 96 integer and 96 FP registers) with the FP partition, two threads, run whole | 529,644 cells, every net routed, 0 router DRC violations, setup slack +149.5 ps (slow) and +948.2 ps (fast), hold slack +49.8 ps (slow) and +16.5 ps (fast); 16 min 22 s with six threads, peak memory 14.1 GB | `make pnr` |
+| Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both (149 s and 152 s) | `make pnr` |
+| Layout build, synthesized netlist in the simulator | `reset_traffic` from X passes with every control output known (4 s), `alu_chain` passes (106 s). No FP op runs on the netlist | `make pnr` |
 
-Lint, elaboration, the unit testbenches, every top-level test, the proofs,
-the mutants and coverage run in CI. `make pnr` ran the layout build whole,
-without the unit-by-unit fallback, on the final RTL of this tree with two
-threads, in 31 minutes on an eight-core machine that ran `.ci/run` beside it.
-Its equivalence checks took 201 s (synthesized netlist) and 659 s (routed
-netlist), and the two netlist simulations 5 s and 117 s. `make synth`, `make pnr`,
-`make pnr-flow` and `make model` run outside CI.
+Lint, elaboration, the unit testbenches, every top-level test, the proofs
+and the mutants run in CI, and coverage in `make regress`. `make pnr JOBS=6`
+ran the layout build with the FP partition whole, without the unit-by-unit
+fallback, on this tree with two threads, in 16 minutes 22 seconds on an
+eight-core machine that was otherwise nearly idle. Three earlier runs of the
+same tree on the machine loaded by other jobs did not finish, for lack of
+memory (see the known issues), and `doc/timing.rst` gives each step's time
+and memory. `make synth`, `make pnr`, `make pnr-flow` and `make model` run
+outside CI.
 
 This tree is release 1.1 (release 1.0 with two-way SMT, per-thread flush
 and fair select, and the ID register reads 1.1, `0x524E0101`) with the
@@ -325,9 +326,7 @@ partition: three-source entries, the FP register file, the FP port with its
 FMA, short ops, conversions and divide and square-root unit, FP loads and
 stores, and errors counted and logged by file. The rows above were measured on
 this tree, with two threads in the default and max builds, except where a row
-says otherwise. The layout build
-rows (`make pnr`) were measured on the RTL of release 1.1 and were not run
-again on this tree. This tree misses these requirement figures, each listed
+says otherwise. This tree misses these requirement figures, each listed
 under the known issues with its best figure:
 
 - The five-cycle bound of a corrected error, for a reader that first reads
@@ -346,7 +345,10 @@ The integer tree before the FP partition met 2.5 ns at both corners after
 placement and repair. The build with the FP partition meets it by the layout
 estimate of synthesis (+4.4 ps), and its synthesized netlist, taken before
 any repair, has a worst slack of −731.2 ps. Its placement has not been run,
-so whether it meets the clock after placement and repair is not known.
+so whether it meets the clock after placement and repair is not known. The
+layout build with the FP partition meets 2.5 ns at both corners after
+routing (`make pnr`, +149.5 ps setup at the slow corner), from a synthesized
+netlist that missed by 733.3 ps before repair.
 
 ### Two-thread cover points
 
@@ -416,9 +418,6 @@ Each item that has a test or check is also listed where it lives
   misses in its netlist before repair (`make synth-unit`). The FMA's
   estimate is 0.0 ps, because synthesis spends spare time on area, and the
   same RTL also met by the estimate at 1.4 ns.
-- The layout build with the FP partition and two threads has not been
-  through `make pnr`, so its 96 FP registers, routing and sign-off are not
-  shown yet.
 - Two cases miss the five-cycle bound of a corrected error by one cycle,
   both only when two or three registers are found in one cycle, so that the
   one scrub port writes the micro-op's own register after it reads it. A
@@ -468,8 +467,19 @@ Each item that has a test or check is also listed where it lives
   unknown value in the RTL as any value. The netlist simulations run without
   timing, on the synthesized netlist only. `reset_traffic` has no flush, and
   the tests that use the register-file backdoor cannot run on a netlist.
-- The hold slack of the layout build at the fast corner is +18.7 ps with two
-  threads (+19.0 ps on release 1.0), the thinnest margin of its sign-off.
+- No FP op runs in the netlist simulations of `make pnr`. The FP tests time
+  every FP completion from the FP partition's grant, which the testbench
+  reads from a net that the netlist does not keep, so only the equivalence
+  proofs cover the FP partition in the netlist.
+- The equivalence proofs of the layout build with the FP partition need about
+  14 GB each. On the shared machine, with other jobs' builds filling its
+  memory, one run of `make pnr` lost the router to an out-of-memory kill in
+  the clock tree step, and two more ended with a proof that gave no answer
+  within its 1,800 s budget (once each netlist). The routed netlist of the
+  second of these was proved equal when the proof ran again alone.
+- The hold slack of the layout build at the fast corner is +16.5 ps with the
+  FP partition (+18.7 ps on release 1.1), the thinnest margin of its
+  sign-off.
 - The pipeline model is cut down to stay within the five-minute limit of
   `make model`, and `doc/protocol_model.rst` lists what each model leaves
   out. The liveness passes of the pipeline and two-thread models and the
