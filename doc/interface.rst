@@ -87,12 +87,20 @@ both are done ``dsp_ren_ready`` and
 high accepts a group like any later cycle, and a consumer of any register
 (every register reads zero and is ready) can be dispatched in it.
 
-APB accesses are refused (``apb_pready`` low) while ``rst_n`` is low and are
-served from the first rising edge after its release. Register-file
-initialization does not hold APB back.
+APB accesses are held off (``apb_pready`` low) while ``rst_n`` is low and in
+the first cycle after its release. Register-file initialization does not hold
+APB back.
 
 Every valid output (completions, requests, resolutions, kill and clear masks,
 ``cls_irq``) is low during reset.
+
+The ports are timed against the ideal ``clk`` edge at the block's pin. Data
+inputs and the release of ``rst_n`` arrive 50 ps to 500 ps after that edge.
+Outputs are valid 500 ps before the next edge and held at least 25 ps after
+it. The
+integrator must bring ``clk`` to the pin aligned with the neighbouring flops,
+so the block's own clock-tree latency (470 ps at the slow corner in the layout
+build) stays inside its timing.
 
 Ports
 -----
@@ -128,7 +136,7 @@ Ports
    * - ``cls_rob_cmp[NUM_CMP]``
      - out
      - ``cmp_t``
-     - Completion channels (below)
+     - Completion channels (below), ``NUM_CMP`` = ``NUM_ALU + 7``
    * - ``cls_all_kill_mask``
      - out
      - ``br_mask_t``
@@ -182,6 +190,9 @@ Ports
      - logic
      - Error interrupt, level
 
+Apart from ``fflags``, the fields of a record whose valid is low carry no
+meaning.
+
 Threads
 -------
 
@@ -191,7 +202,8 @@ crosses the ports carries the thread in a field named ``thread``: the
 micro-op slots, completions, resolutions, PC requests, LSU requests and
 outcomes, fill notices and store data. The threads share every partition,
 port, physical register, write slot, tracked load and read epoch. In the
-one-thread build the field is ignored on inputs and driven zero on outputs.
+one-thread build the field is ignored on inputs and driven zero in every valid
+output record.
 
 * Every valid slot of one group must carry the same thread. Rename chooses
   which thread to offer in each cycle.
@@ -349,6 +361,15 @@ stalled first dispatch stage. The cluster can therefore take one more group of
 each thread while the first dispatch stage is stalled. In the one-thread build
 this is the single ready bit of the one-thread cluster.
 
+ALU ops are steered by occupancy, from the free entries of each ALU partition
+not yet promised at the start of the cycle. An op goes to the ALU partition of
+its first source's producer, or else of its second, while that partition has
+at most two free entries fewer than the lightest, also when it is full, so a
+group can wait while another ALU partition still has one or two free entries.
+An op whose producer is an older op of its own group goes to that op's
+partition. The other ALU ops take the partitions in order of free entries, and
+PC ops (branches, JAL, JALR, AUIPC) go only to ALU0 and ALU1.
+
 A group that needs a partition without enough free entries waits whole in the
 first dispatch stage. When a group of the other thread is waiting, the
 stalled group steps aside into a park register, and the first stage takes the
@@ -422,7 +443,8 @@ fixed distance from it.
      - ``S + 7``
    * - Divide
      -
-     - ``F + 1``, ``F >= S + 5``
+     - ``F + 1``, ``F >= S + 5``; at most ``S + 38`` (``S + 22`` for the W
+       forms) when the write slot is free
      - ``F + 2``
    * - Load hit
      - request in ``A = S + 2``, outcome in ``A + 3``
@@ -476,31 +498,32 @@ exactly once, on the channel of its port.
      - ALU ops, branches, JAL, JALR, AUIPC
      - Result, or 0 for a branch
    * - MDU
-     - ``CMP_MDU``
+     - ``CMP_MDU`` (``NUM_ALU``)
      - Multiply and divide
      - Result
    * - LD0, LD1
-     - ``CMP_LD0``, ``CMP_LD1``
+     - ``CMP_LD0``, ``CMP_LD1`` (``NUM_ALU + 1``, ``+ 2``)
      - Loads, by hit or by fill on that load port
      - Loaded value, extended
    * - STA0, STA1
-     - ``CMP_STA0``, ``CMP_STA1``
+     - ``CMP_STA0``, ``CMP_STA1`` (``NUM_ALU + 3``, ``+ 4``)
      - Store addresses
      - Address
    * - STD
-     - ``CMP_STD``
+     - ``CMP_STD`` (``NUM_ALU + 5``)
      - Store data
      - Store data
    * - FPU
-     - ``CMP_FPU``
+     - ``CMP_FPU`` (``NUM_ALU + 6``)
      - FP ops
      - Result, integer or FP by the destination's class
 
 ``thread`` and ``rob_idx`` name the micro-op in its thread's ROB.
 ``dest_tag`` is the destination of the micro-op, and ``data`` is exactly what
-was written to it. ``mcheck`` marks a micro-op that saw an uncorrectable
-register-file error or a payload parity error. Such a micro-op writes 0,
-sends nothing to the LSU, resolves no branch, and must cause a precise
+was written to it. A micro-op with destination tag 0 writes no register and
+reports its result in ``data``. ``mcheck`` marks a micro-op that saw an
+uncorrectable register-file error or a payload parity error. Such a micro-op
+writes 0, sends nothing to the LSU, resolves no branch, and must cause a precise
 machine-check flush when it reaches the head of the ROB. Completions arrive out
 of program order. Several channels can complete in one cycle.
 
@@ -529,10 +552,11 @@ predicted one.
   stage in the next cycle. A group taken in the kill cycle can already use
   them, so the first correct-path group, taken in the cycle after the kill
   (the second cycle after the branch executes), never waits for them.
-* When both branch ALUs resolve in one cycle, both kills apply. A resolution
-  whose branch mask holds the tag of the other, mispredicted, branch is on the
-  wrong path and is not reported. Branches of different threads never order
-  each other, so both are reported.
+* When both branch ALUs resolve in one cycle, each reported resolution kills
+  or clears its own tag. A resolution whose branch mask holds the tag of the
+  other, mispredicted, branch is on the wrong path. It is not reported and its
+  tag is in neither mask, and its micro-ops are removed by the other kill.
+  Branches of different threads never order each other, so both are reported.
 * A resolution carries the thread of its branch. The kill and clear masks
   need no thread, because the tags are unique across both threads.
 * A resolution is not reported when the branch is to be reissued (its read
@@ -559,9 +583,9 @@ Load-store unit
 Requests
   In the address cycle ``A`` an AGU port drives ``cls_lsu_req`` with the
   thread, ROB index, destination, branch mask, size, signedness, the FP-single
-  flag and address. The LSU takes
-  every request. ``fp_single`` is set for ``UOP_FLW``, whose data the LSU
-  must return NaN-boxed (bits 63 to 32 all ones) in its hit outcome and its
+  flag and address. The LSU takes every request. ``is_unsigned`` is set for
+  LBU, LHU and LWU only. ``fp_single`` is set for ``UOP_FLW``, whose data the
+  LSU must return NaN-boxed (bits 63 to 32 all ones) in its hit outcome and its
   fill. ``UOP_FLD`` returns the whole doubleword. The destination's class bit
   says which register file the data is written to. A request is not made when the micro-op was cancelled or
   killed, when its base showed an uncorrectable error or its payload a parity
@@ -582,7 +606,10 @@ Miss and fill
   no earlier than ``A + 4``. Exactly two cycles after a notice is taken the
   LSU must drive ``lsu_cls_fill_data`` on the same port with valid set. The
   cluster applies the kill of the cycle in which a notice is taken, so a
-  notice for a load killed in that cycle is taken and dropped.
+  notice for a load killed in that cycle is taken and dropped. The LSU must
+  also remove the tags of the clear mask of cycle ``c`` from the branch masks
+  of its loads from ``c + 1`` on. A request carries its mask with the clear of
+  its own cycle already applied.
 
 Replay
   After ``LD_REPLAY`` the load returns to waiting in its entry and sends a new
@@ -599,9 +626,9 @@ Store data
 Fill ready
   A notice is refused while a load hit owns the load port's broadcast slot
   (a load in ``A + 1`` on that port), and a pending notice holds new loads off
-  that port, so a notice waits a few cycles at most. The slot is reserved at
-  the load's grant, so a load squashed, killed or flushed before its request
-  still refuses a notice in the cycle that would have been its ``A + 1``.
+  that port, so a notice of a thread not being flushed is taken at most four
+  cycles after it is first offered. The slot is reserved at the load's grant,
+  so a load squashed, killed or flushed before its request still refuses a notice in the cycle that would have been its ``A + 1``.
 
 Flush
 -----
@@ -692,10 +719,12 @@ reissues only that micro-op, which then corrects up to three words.
   so it completes with the correct result exactly five cycles later than it
   would have without the error. Every visible event of the micro-op (PC
   request aside) moves by the same five cycles: its completion, its branch
-  resolution and kill or clear, its LSU request and its store data. The
-  bound holds however many registers with errors are found in one cycle and
-  however many micro-ops of one partition read a flipped register, because
-  every read port corrects its own words. The delay of a micro-op is the
+  resolution and kill or clear, its LSU request and its store data. A PC op
+  whose issue in ``S`` found the error makes its PC request again in
+  ``S + 4``, as its corrected reissue is selected, four cycles before its
+  resolution in ``S + 8``. The bound holds however many registers with errors
+  are found in one cycle and however many micro-ops of one partition read a
+  flipped register, because every read port corrects its own words. The delay of a micro-op is the
   number of cycles between its completion and its completion in the same run
   with every flipped word clean. The bound covers every micro-op that reads a
   flipped register and every micro-op reissued because of such an error (an
@@ -836,7 +865,8 @@ Where requests meet
      - The micro-op is removed. Only its PC request and its register write
        in that cycle can happen, as described under kill and clear.
    * - Two branches resolve in one cycle
-     - Both kills apply. A wrong-path resolution is not reported.
+     - Each reported resolution kills or clears its tag. A wrong-path
+       resolution is not reported, and its tag is in neither mask.
    * - Scrub of a register and a normal write to it in any cycle from the
        scrub's read to its write
      - The scrub is dropped and the normal write stands.
