@@ -589,8 +589,9 @@ every partition including the FP partition, 96 integer and 96 FP registers,
 two threads) from synthesis to GDS at the slow (WC) and fast (BC) corners,
 proves the synthesized and the routed netlist equal to the RTL, and runs the
 synthesized netlist in the simulator. It uses the config and SDC of every
-layout run, with the clock at 2.5 ns and separate minimum and maximum delays
-on every port. We ran it whole with ``JOBS=6``, so that the
+layout run, with the clock at 2.5 ns, separate minimum and maximum delays on
+every port, and no clock uncertainty, derate or repair margin in the
+constraints. We ran it whole with ``JOBS=6``, so that the
 flow, the proofs and the netlist compile used six threads. The run was on
 an earlier state of this tree, whose RTL differs only in the one-line fix
 that drops the FP flags of a completion muted by a flush request.

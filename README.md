@@ -317,7 +317,7 @@ taken in the second cycle after resolution.
 | Integer tree before the FP partition, synthesis at 2.5 ns | 655,119 cells, netlist worst slack −497.7 ps before any repair, layout estimate slack +10.9 ps | `make synth` |
 | Integer tree before the FP partition, after global placement, resizing, detailed placement and the timing repair after placement, layout build's config and SDC | 795,071 cells after repair; setup slack +415.5 ps at the slow corner and +995.0 ps at the fast corner, no failing endpoint. Not run on this tree | `make pnr-place PNR_BUILD=default` |
 | Layout build with the FP partition, synthesis at 2.5 ns, two threads | 415,235 cells, netlist worst slack −733.3 ps before any repair (1,447 of 45,225 endpoints failing; the FMA's last stage into R1), layout estimate slack +25.5 ps | `make pnr` |
-| Layout build (2 ALU partitions, 8 entries in every partition, 96 integer and 96 FP registers) with the FP partition, two threads, run whole | 529,644 cells, every net routed, 0 router DRC violations, setup slack +149.5 ps (slow) and +948.2 ps (fast), hold slack +49.8 ps (slow) and +16.5 ps (fast); 16 min 22 s with six threads, peak memory 14.1 GB | `make pnr` |
+| Layout build (2 ALU partitions, 8 entries in every partition, 96 integer and 96 FP registers) with the FP partition, two threads, run whole | 529,644 cells, every net routed, 0 router DRC violations, setup slack +149.5 ps (slow) and +948.2 ps (fast), hold slack +49.8 ps (slow) and +16.5 ps (fast), with no clock uncertainty, derate or repair margin in the constraints; 16 min 22 s with six threads, peak memory 14.1 GB | `make pnr` |
 | Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both (149 s and 152 s) | `make pnr` |
 | Layout build, synthesized netlist in the simulator | `reset_traffic` from X passes with every control output known (4 s), `alu_chain` passes (106 s). No FP op runs on the netlist | `make pnr` |
 
