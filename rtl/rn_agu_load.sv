@@ -410,8 +410,8 @@ module rn_agu_load
   assign agu_all_wb_r2.data  = r2_data_q;
 
   // SELECT CONDITIONS
-  // A fill notice that is offered and not taken holds off new loads, so the port drains
-  // within three cycles. A notice taken this cycle no longer blocks.
+  // A fill notice that is offered and not taken holds off new loads, so it is taken
+  // within four cycles. A notice taken this cycle no longer blocks.
   always_comb begin
     agu_prt_open = '0;
     agu_prt_open.any_open = 1'b1;
