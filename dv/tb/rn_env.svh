@@ -526,22 +526,25 @@ class rn_env;
                  ));
   endfunction
 
-  // Records with the thread bit of a thread this build does not have
+  // Valid records whose thread is not zero in a one-thread build. The compare
+  // with !== also catches an unknown thread bit.
   function void check_thread_bits();
     if (num_threads > 1) return;
     foreach (sample_cmp[i])
-    if (sample_cmp[i].valid && sample_cmp[i].thread)
-      book.error($sformatf("%s completion with thread 1", rn_rob::channel_name(i)));
+    if (sample_cmp[i].valid && sample_cmp[i].thread !== '0)
+      book.error($sformatf("%s completion with thread %b", rn_rob::channel_name(i),
+                           sample_cmp[i].thread));
     foreach (sample_resolve[i])
-    if (sample_resolve[i].valid && sample_resolve[i].thread)
-      book.error($sformatf("ALU%0d resolution with thread 1", i));
+    if (sample_resolve[i].valid && sample_resolve[i].thread !== '0)
+      book.error($sformatf("ALU%0d resolution with thread %b", i, sample_resolve[i].thread));
     foreach (sample_pc_req[i])
-    if (sample_pc_req[i].valid && sample_pc_req[i].thread)
-      book.error($sformatf("ALU%0d PC request with thread 1", i));
+    if (sample_pc_req[i].valid && sample_pc_req[i].thread !== '0)
+      book.error($sformatf("ALU%0d PC request with thread %b", i, sample_pc_req[i].thread));
     foreach (sample_lsu_req[i])
-    if (sample_lsu_req[i].valid && sample_lsu_req[i].thread)
-      book.error($sformatf("AGU%0d request with thread 1", i));
-    if (sample_std.valid && sample_std.thread) book.error("store data with thread 1");
+    if (sample_lsu_req[i].valid && sample_lsu_req[i].thread !== '0)
+      book.error($sformatf("AGU%0d request with thread %b", i, sample_lsu_req[i].thread));
+    if (sample_std.valid && sample_std.thread !== '0)
+      book.error($sformatf("store data with thread %b", sample_std.thread));
   endfunction
 
   // The FP partition's grant of this cycle, which times every FP completion.

@@ -123,7 +123,6 @@ class rn_uop;
   xdata_t result;
   fflags_t flags = '0;  // FP exception flags, zero for every other op
   xdata_t address;
-  bit check_data;
 
   // Rename and undo
   int arch_dest;

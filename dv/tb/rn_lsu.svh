@@ -14,7 +14,7 @@ class rn_lsu_response;
 endclass
 
 class rn_lsu;
-  localparam int NOTICE_WAIT_LIMIT = 8;  // cycles a notice may wait for ready
+  localparam int NOTICE_WAIT_LIMIT = 4;  // cycles a notice may be refused
 
   rn_book book;
   rn_knobs knobs[MAX_THREADS];  // each load takes the outcome knobs of its thread
@@ -120,10 +120,14 @@ class rn_lsu;
                    ),
                    uop.describe()
                    ));
-      // A tag cleared in this cycle may still be in the request
-      if ((entry.br_mask & ~clear) != (uop.fields.br_mask & ~clear))
+      // The clear of this cycle is already applied to the request
+      if (entry.br_mask != (uop.fields.br_mask & ~clear))
         book.error($sformatf(
-                   "%s: branch mask %h, expected %h", where, entry.br_mask, uop.fields.br_mask));
+                   "%s: branch mask %h, expected %h",
+                   where,
+                   entry.br_mask,
+                   uop.fields.br_mask & ~clear
+                   ));
       uop.lsu_requests++;
       uop.last_lsu_request = cycle;
       uop.lsu_port = port;

@@ -50,7 +50,6 @@ class rn_ref_model;
       uop.fields.fmt = instr.fmt;
       uop.fields.rm  = instr.rm;
     end
-    uop.check_data = 1'b1;
 
     // Value
     if (uop_is_branch(instr.uop)) begin
@@ -90,11 +89,6 @@ class rn_ref_model;
       uop.result = ref_alu(instr.uop, a, operand);
     end
 
-    // A destination of register 0 is written nowhere, so only branches and
-    // stores, which define their data, are checked without one.
-    if (uop.arch_dest == 0 && !uop_is_branch(instr.uop) && !uop_is_store(instr.uop))
-      uop.check_data = 1'b0;
-
     // Prediction
     uop.pred_next_pc = uop.next_pc;
     if ((uop_is_branch(instr.uop) || uop_is_jump(instr.uop)) && instr.mispredict) begin
@@ -122,7 +116,6 @@ class rn_ref_model;
       data.next_pc = uop.next_pc;
       data.pred_next_pc = uop.pred_next_pc;
       data.result = b;
-      data.check_data = 1'b1;
       data.arch_dest = 0;
       data.memory_address = uop.address;
       data.memory_count = bytes;

@@ -132,7 +132,7 @@ class rn_rob;
           book.error($sformatf("%s: machine check with data %h", where, entry.data));
         if (!mcheck_pending || uop.seq < mcheck_seq) mcheck_seq = uop.seq;
         mcheck_pending = 1'b1;
-      end else if (uop.check_data && !(mcheck_pending && uop.seq > mcheck_seq)) begin
+      end else if (!(mcheck_pending && uop.seq > mcheck_seq)) begin
         if (entry.data != uop.result)
           book.error($sformatf(
                      "%s: data %h, expected %h, %s", where, entry.data, uop.result, uop.describe()

@@ -540,7 +540,7 @@ class rn_test_stress extends rn_test;
         rn_uop producer = flip.producer;
         if (producer.dead()) release_flip(flip, cycle, 1'b0);
         else if (producer.completed && producer.complete_cycle < cycle) begin
-          if (!producer.mcheck && producer.check_data && !env.robs[producer.thread].mcheck_pending
+          if (!producer.mcheck && !env.robs[producer.thread].mcheck_pending
               && word[XLEN-1:0] !== producer.result)
             book.error($sformatf(
                        "register %0d holds %h after its producer's write over a flip, expected %h",
@@ -679,7 +679,7 @@ class rn_test_stress extends rn_test;
     flip.clean_word = env.backdoor.read_prf(flip.tag);
     if (flip.producer != null) expected = flip.producer.mcheck ? '0 : flip.producer.result;
     else expected = env.ref_models[flip_thread].regs[arch];
-    if ((flip.producer == null || flip.producer.check_data) && flip.clean_word[XLEN-1:0] !== expected)
+    if (flip.clean_word[XLEN-1:0] !== expected)
       book.error($sformatf(
                  "register %0d (x%0d) holds %h before a flip, expected %h",
                  flip.tag,
