@@ -26,4 +26,5 @@ package rn_tb_pkg;
   `include "rn_tests_smt.svh"
   `include "rn_tests_fp.svh"
   `include "rn_tests_corr_once.svh"
+  `include "rn_tests_contend.svh"
 endpackage

@@ -239,6 +239,6 @@ function automatic rn_test create_corr_once_test(string name, rn_env env);
       rn_test_ecc_stuck_removed test = new(env);
       return test;
     end
-    default: return null;
+    default: return create_contend_test(name, env);
   endcase
 endfunction
