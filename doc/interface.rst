@@ -729,14 +729,20 @@ reissues only that micro-op, which then corrects up to three words.
   with every flipped word clean. The bound covers every micro-op that reads a
   flipped register and every micro-op reissued because of such an error (an
   epoch sibling, a dependent of either), however many registers are found in
-  one cycle. A micro-op whose two sources are flipped pays once. Two cases
-  are delayed past the bound, and are known issues. Both need two or three
-  registers found in one cycle, so that the scrub of the micro-op's own
+  one cycle. A micro-op whose two sources are flipped pays once. Four cases
+  are delayed past the bound, and are known issues. Two of them need two or
+  three registers found in one cycle, so that the scrub of the micro-op's own
   register comes after its read. One is a micro-op that first reads its
   flipped register after the revert that another error caused (held back by
   port contention or by a second source), which is delayed by that revert
   and then by its own error, six cycles in all. The other is the dependent of
-  an erring ALU micro-op described below. Where two flipped registers lie on
+  an erring ALU micro-op described below. The other two need only one flipped
+  register. The corrected reissue takes part in oldest-first select like any
+  micro-op, so it loses ``S + 4`` to an older micro-op of its partition that
+  becomes eligible in that cycle. A corrected load is held off its port in
+  ``S + 4`` by a fill notice refused in that cycle. Either way the reissue is
+  selected in ``S + 5`` and completes six cycles late, and so does its
+  dependent. Where two flipped registers lie on
   one chain of dependent micro-ops, the later micro-op is delayed by both,
   and the bound is not stated for it.
 * The one exception is a micro-op whose execute cycle ``E`` found the error

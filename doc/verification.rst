@@ -1,9 +1,9 @@
 Verification notes
 ==================
 
-These notes cover the FP reference model, the FP unit benches, the two
-corrected-path cases added beside the FP partition, and the FP tests at the
-top level. The other unit benches and top-level tests are listed in the
+These notes cover the FP reference model, the FP unit benches, the
+corrected-path cases added beside the FP partition and after it, and the FP
+tests at the top level. The other unit benches and top-level tests are listed in the
 README. Every expected FP result and flag comes from the reference model
 below, which never looks at the design.
 
@@ -213,6 +213,24 @@ The reader must complete with its right value at most nine cycles after the
 run with the same load outcomes and no flip, and the bit must flip again at
 least twice a round. The figure ``ecc_stuck_removed_delay_cycles`` is 1 in
 the default, min and max builds.
+
+Corrected reissue against a busy port
+-------------------------------------
+
+``ecc_contend_alu`` and ``ecc_contend_load`` run one flipped register
+against a port that is busy in the corrected reissue's select cycle
+``S + 4``, each stream once clean and once with the flip. In the ALU test an
+older op of the reader's partition becomes eligible in ``S + 4``, as a plain
+op, a branch or another corrected reissue, four rounds of each. The load
+test sweeps the first offer of an earlier miss's fill notice on the load's
+port from ``S + 2`` to ``S + 8``, with and without a hit on that port whose
+``A + 1`` falls in ``S + 4``. Both tests read the cycles of the case from the
+clean run's port events, fail when a case is not reached, and require the
+reader, its dependent and the load's request at most five cycles after the
+clean run. The older ops must not move. Both fail in every build with 6
+cycles, and are listed (see the README's known issues). In the load test
+only a notice refused in ``S + 4`` delays the load past five cycles, and a
+notice taken in that cycle does not.
 
 Reused tracker slot beside a corrected launch
 ---------------------------------------------

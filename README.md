@@ -249,6 +249,8 @@ the two-thread cluster.
 | The same, a reader kept out of select past that revert by a second source | at most 5 | 4 | 2 | 4 | `make test` (`ecc_held_back_after_revert`, listed) |
 | The same, the erring ALU op's dependent that reads the same flipped register, a lone register | at most 5 | 5 | 5 | 5 | `make test` (`ecc_bound_dependent`) |
 | The same, that dependent with two or three registers found in one cycle | at most 5 | 6 | 6 | 6 | `make test` (`ecc_bound_dependent_queued`, listed) |
+| The same, a corrected reissue that loses its select cycle to an older op of its partition eligible in that cycle, one register | at most 5 | 6 | 6 | 6 | `make test` (`ecc_contend_alu`, listed) |
+| The same, a corrected load held off its port by a fill notice refused in its select cycle, one register | at most 5 | 6 | 6 | 6 | `make test` (`ecc_contend_load`, listed) |
 | The same, a miss cancelling a corrected issue, against the run without the flip | at most 5 | 1 | 1 | 1 | `make test` (`ecc_bound_miss`) |
 | A bit that flips back after each scrub: a reader of two such registers, and the second of two readers of one, cycles late (one return to the plain path, then the corrected path) | at most 9 (the test's bound) | 9 | 9 | 9 | `make test` (`scrub_reflip`, `scrub_reflip_lone`) |
 | Kill output to the first correct-path group taken, cycles | second cycle after resolution | 1 | 1 | 1 | `make test` (`branch_mispredict`) |
@@ -349,6 +351,9 @@ under the known issues with its best figure:
   an erring ALU op that reads the same flipped register, both when two or
   three registers are found in one cycle: 6 cycles (`make test`,
   `ecc_held_back_after_revert` and `ecc_bound_dependent_queued`).
+- The same bound with one flipped register, for a corrected reissue that an
+  older op of its partition or a refused fill notice keeps out of its select
+  cycle: 6 cycles (`make test`, `ecc_contend_alu` and `ecc_contend_load`).
 - The five-minute limit of a protocol model, for the liveness pass of the
   two-thread pipeline model: 431 s on a shared machine
   (`model/run.sh --liveness`), which therefore runs outside `make model`.
@@ -488,6 +493,22 @@ Each item that has a test or check is also listed where it lives
   port of the squashed op would meet the second case and was not built. By
   reasoning, with no test, a corrected load replayed by forwarding while the
   scrub queue is busy with other registers is 6 cycles late too.
+- Two more cases miss the five-cycle bound of a corrected error by one
+  cycle with a single flipped register. The corrected reissue of a reader
+  selected in S wants S + 4, but select is oldest first and gives it no
+  priority, so an older op of its partition that becomes eligible in S + 4
+  (a plain op, a branch or another corrected reissue) takes that cycle. A
+  corrected load is held off its port in S + 4 by a fill notice that a hit
+  in its A + 1 makes the port refuse. Either way the reissue is selected in
+  S + 5 and it and its dependent complete 6 cycles late
+  (`ecc_contend_alu` and `ecc_contend_load`, listed in all three builds).
+  Giving the corrected reissue the port in S + 4 would change the
+  oldest-first select and the partition's issue bound, which the proofs
+  carry, so it was not done here.
+- The random generator never gives a load destination x0, and no directed
+  test does, so the rule that a micro-op with destination tag 0 reports its
+  result is checked at the top level for ALU, jump, MDU and FP ops, not for
+  loads.
 - A scrub sends a source of a micro-op back to the plain path at most once,
   so a bit that flips back after each scrub ends on the corrected path
   (`scrub_reflip`, `scrub_reflip_lone`). The check of a micro-op that a
