@@ -363,12 +363,13 @@ this is the single ready bit of the one-thread cluster.
 
 ALU ops are steered by occupancy, from the free entries of each ALU partition
 not yet promised at the start of the cycle. An op goes to the ALU partition of
-its first source's producer, or else of its second, while that partition has
-at most two free entries fewer than the lightest, also when it is full, so a
-group can wait while another ALU partition still has one or two free entries.
-An op whose producer is an older op of its own group goes to that op's
-partition. The other ALU ops take the partitions in order of free entries, and
-PC ops (branches, JAL, JALR, AUIPC) go only to ALU0 and ALU1.
+its first source's producer while that partition has at most two free entries
+fewer than the lightest, and otherwise by the same test to that of its second
+source's producer. It does so also when that partition is full, so a group can
+wait while another ALU partition still has one or two free entries. An op
+whose producer is an older op of its own group goes to that op's partition.
+The other ALU ops take the partitions in order of free entries, and PC ops
+(branches, JAL, JALR, AUIPC) go only to ALU0 and ALU1.
 
 A group that needs a partition without enough free entries waits whole in the
 first dispatch stage. When a group of the other thread is waiting, the
