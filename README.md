@@ -208,13 +208,10 @@ versions and notes on them are in `tools/README.rst`.
 The figures below come from the make target named with each, run on this
 tree. The test figures hold for every seed of `dv/tests/testlist`, which a
 `.ci/run` of this tree ran. The test part of `make regress` (the test lists
-and `dv/tests/regresslist`, without `make coverage`) ran on an earlier state
-of this tree, before the fix that drops the FP flags of a muted completion
-and the test changes after it, with four jobs on a shared eight-core machine
-in 43 minutes 50 seconds: 454 of its 464 runs passed and the 10 listed runs
-failed as listed. The FP execute-unit and divider benches were then changed
-to check 100,000 results in their regress seeds, and their ten rows passed
-when run alone. An earlier run of the test part, under a load average of 12
+and `dv/tests/regresslist`, without `make coverage`) ran on this tree with
+seven jobs on an otherwise quiet eight-core machine in 46 minutes 9 seconds:
+454 of its 471 runs passed and the 17 listed runs failed as listed. An
+earlier run of the test part, under a load average of 12
 to 38, took 1 hour 46 minutes, and 37 long random runs (`stress`,
 `smt_stress`, `random_xinit`) reached the limit of 300 seconds a run. Each of
 the 37 passed when run alone with the same seed and build, in 30 to 56
