@@ -187,12 +187,17 @@ does not fail the target either. Other targets:
 `make mutants`, and prints the wall time and the CPU time of each step and
 their totals. It must finish within 30 minutes on eight cores, and its CPU
 time within what two cores finish in 90 minutes. The last `.ci/run` of this
-tree, on a clean clone with an empty HOME and eight cores shared with a
-coverage run and an equivalence check, passed in 20.7 minutes and 77.1 CPU
-minutes: lint 133 s, elab 7 s, test 880 s, formal 138 s and mutants 84 s
-(3.8, 0.2, 56.9, 8.8 and 7.4 CPU minutes). The test step had 334 runs pass
-and the 7 listed runs fail as listed, and the mutant step 61 rows killed
-and the two waived. `make coverage` is not part of it. With the FP
+tree, on a clean clone with an empty HOME and eight cores with nothing else
+running, passed in 32.3 minutes and 216.7 CPU minutes: lint 112 s, elab
+11 s, test 1,418 s, formal 209 s and mutants 188 s (5.5, 0.5, 176.2, 15.3
+and 19.2 CPU minutes). That is over both limits, and it is listed under the
+known issues. The test step had 334 runs pass and the 13 listed runs fail
+as listed, and the mutant step 61 rows killed and the two waived. The same
+machine was slower than the one of the earlier figures: the test step of
+the tree before the six `ecc_contend` rows and the stricter checks took
+1,163 s and 148.1 CPU minutes there, against 880 s and 56.9 CPU minutes
+when it was first measured beside a coverage run, and one `stress` run of
+either tree alone took 53 s to 94 s from one try to the next. `make coverage` is not part of it. With the FP
 partition its Verilator models take about 2 GB a compile and a model of
 the FP port bench alone compiles for over half an hour, so it runs in
 `make regress` as a release-time run. An earlier state of this tree ran
@@ -502,6 +507,12 @@ Each item that has a test or check is also listed where it lives
   Giving the corrected reissue the port in S + 4 would change the
   oldest-first select and the partition's issue bound, which the proofs
   carry, so it was not done here.
+- `.ci/run` took 32.3 minutes and 216.7 CPU minutes on this tree's last
+  run, over its limits of 30 minutes on eight cores and of 180 CPU minutes.
+  The machine was slow and uneven that day, and the tree before this
+  change took 148.1 CPU minutes in its test step there against 176.2, so
+  how much of the rise comes from the six new rows and the stricter checks,
+  and how much from the machine, was not settled.
 - The random generator never gives a load destination x0, and no directed
   test does, so the rule that a micro-op with destination tag 0 reports its
   result is checked at the top level for ALU, jump, MDU and FP ops, not for
