@@ -76,6 +76,10 @@ var
   slot: array [0..TRACK-1] of 0..NONE;
   selh: array [0..2] of 0..2;            -- loads charged one, two, three cycles ago
   fixload: 0..2;                         -- corrected loads selected last cycle
+  resv: 0..2;                            -- loads squashed in A+1 last cycle, charged once more
+  due: array [0..1] of boolean;          -- load reverted in A+1 last cycle, may pass the budget
+  chain: array [0..1] of array [0..3] of boolean;  -- step k: a selected load in A+1 in 3 - k cycles
+  nwait: array [0..1] of 0..4;           -- cycles the offered notice was refused
   swap: boolean;
   eperr: boolean;
 
@@ -255,6 +259,15 @@ begin
   undefine fixage[o];
 end;
 
+procedure clearloadport();
+begin
+  resv := 0;
+  for q := 0 to 1 do
+    due[q] := false;
+    for k := 0 to 3 do chain[q][k] := false; endfor;
+  endfor;
+end;
+
 -- A run that is over has no successor but "finished", so what it leaves in
 -- the pipeline and the replay unit is reset to keep such states few.
 procedure settle();
@@ -274,6 +287,7 @@ begin
   endfor;
   for i := 0 to 2 do selh[i] := 0; endfor;
   fixload := 0;
+  clearloadport();
   swap := false;
   eperr := false;
   idle := 0;
@@ -308,6 +322,13 @@ begin
     for i := 0 to 2 do selh[i] := 0; endfor;
     fixload := 0;
     swap := false;
+    resv := 0;
+    for q := 0 to 1 do due[q] := false; endfor;
+  endif;
+  if forall o: 0..1 do phase[o] != PRE & phase[o] != ENTRY & fill[o] = FNONE endforall then
+    for q := 0 to 1 do
+      for k := 0 to 3 do chain[q][k] := false; endfor;
+    endfor;
   endif;
   for r: reg_t do
     if !exists o: op_t do
@@ -336,7 +357,12 @@ var
   exslot: array [0..3] of boolean;
   accept: array [0..1] of 0..NONE;
   a1busy: array [0..1] of boolean;
-  budget: -6..TRACK;
+  budget: -8..TRACK;
+  pending: array [0..1] of boolean;
+  elig: array [op_t] of boolean;
+  nresv: 0..2;
+  ndue: array [0..1] of boolean;
+  nchain: array [0..1] of array [0..3] of boolean;
   loads: 0..2;
   fixloads: 0..2;
   nerr: boolean;
@@ -366,6 +392,7 @@ begin
     undefine fport;
     for i := 0 to 3 do undefine bus[i]; bus[i].v := false; endfor;
     for i := 0 to TRACK - 1 do slot[i] := NONE; endfor;
+    undefine nwait;
     flushed := true;
     ndisp := NOPS;
     settle();
@@ -470,14 +497,17 @@ begin
   endfor;
 
   -- FILL NOTICE ACCEPT
-  -- A corrected load is in A + 1 one cycle later than a plain load selected
-  -- with it, and blocks the notice in that cycle.
+  -- The port's A+1 chain counts every load selected three cycles ago (a
+  -- corrected one four), also one squashed or killed since, and refuses the
+  -- notice in that cycle.
   for q := 0 to 1 do
-    a1busy[q] := false;
+    a1busy[q] := chain[q][3];
     accept[q] := NONE;
   endfor;
   for o: op_t do
-    if isload(o) & orec[o].pos = A1 then a1busy[port(o)] := true; endif;
+    if isload(o) & orec[o].pos = A1 then
+      assert a1busy[port(o)] "load in A+1 missing from the chain";
+    endif;
   endfor;
   for o: op_t do
     if isload(o) & fill[o] = FVALID & !kill[o] then
@@ -485,12 +515,17 @@ begin
         cover "fill notice waits for a load in A+1" true;
         cover "fill notice waits for a corrected load in A+1"
           exists f: 0..1 do orec[f].pos = A1 & orec[f].fix & port(f) = fport[o] endexists;
+        assert nwait[o] < 4 "fill notice taken more than four cycles after its first offer";
+        nwait[o] := nwait[o] + 1;
       else
         accept[fport[o]] := o;
         cover "fill notice on the other load port" fport[o] != port(o);
         cover "fill notice taken in its own load's cancel cycle" orec[o].pos = A4;
       endif;
     endif;
+  endfor;
+  for q := 0 to 1 do
+    pending[q] := exists f: 0..1 do fill[f] = FVALID & fport[f] = q & accept[q] != f endexists;
   endfor;
 
   -- SELECT
@@ -499,6 +534,7 @@ begin
   -- see the kill of its own cycle, so a killed entry can still be granted and
   -- a killed load is charged like a squashed one.
   budget := TRACK - selh[0] - selh[1] - selh[2];
+  budget := budget - resv;
   for i := 0 to 3 do sel[i] := NONE; endfor;
   for o: op_t do
     closed[o] := false;
@@ -509,7 +545,13 @@ begin
           if !nent[o][s].rdy then ok := false; endif;
         endif;
       endfor;
-      if isload(o) then
+      -- A corrected load in its due cycle passes the budget, which holds its
+      -- slot. It passes a pending notice when the port's A+1 is free in one of
+      -- the next three cycles, ahead of its own A+1, so the notice is taken
+      -- no later.
+      if isload(o) & fixentry(o) & due[o] then
+        cover "corrected load due with the budget closed" ok & budget < 1;
+      elsif isload(o) then
         if (port(o) = 0) = swap then
           if budget < 2 then
             cover "load held off by the budget" ok;
@@ -522,12 +564,16 @@ begin
             ok := false;
           endif;
         endif;
-        for f: op_t do
-          if isload(f) & fill[f] = FVALID & fport[f] = port(o) & accept[port(o)] != f then
+      endif;
+      if isload(o) then
+        if pending[port(o)] then
+          if fixentry(o) & !(chain[port(o)][0] & chain[port(o)][1] & chain[port(o)][2]) then
+            cover "corrected load passes a pending fill" ok;
+          else
             cover "load held off by a pending fill" ok;
             ok := false;
           endif;
-        endfor;
+        endif;
         cover "AGU1 takes the last slot" ok & port(o) = 1 & budget = 1;
       endif;
 
@@ -538,24 +584,38 @@ begin
         closed[o] := true;
         ok := false;
       endif;
-      if ok & sel[part[o]] = NONE then
+      elig[o] := ok;
+    else
+      elig[o] := false;
+    endif;
+  endfor;
+
+  -- Entries with fix bits go ahead of older plain entries.
+  for pass := 0 to 1 do
+    for o: op_t do
+      if elig[o] & sel[part[o]] = NONE & (pass = 1 | fixentry(o)) then
         sel[part[o]] := o;
+        cover "corrected grant ahead of an older entry"
+          pass = 0 & exists f: op_t do f < o & elig[f] & part[f] = part[o] endexists;
         cover "corrected grant right after a corrected grant" fixonly[part[o]] & fixentry(o);
         cover "entry granted in its kill cycle" kill[o];
         cover "load granted in its kill cycle" kill[o] & isload(o);
         cover "corrected entry granted in its kill cycle" kill[o] & fixentry(o);
       endif;
-    endif;
+    endfor;
   endfor;
 
-  -- An op that found an error in S + 2 is due for select in S + 4. It may
-  -- miss that cycle only for a reason other than the error: a cancel, a kill,
-  -- a load port condition or an older entry.
+  -- An op that found an error in S + 2 is due for select in S + 4. Only an
+  -- older entry with fix bits may take that cycle. Two loads never fill the
+  -- A+1 chain, so a pending notice cannot hold it off here.
   for o: op_t do
     if !isundefined(fixage[o]) then
-      if fixage[o] = 2 & sel[part[o]] != o & !closed[o] then
-        cover "corrected op delayed by another cause" true;
-        undefine fixage[o];
+      if fixage[o] = 2 & sel[part[o]] != o then
+        if sel[part[o]] < o & fixentry(sel[part[o]]) then
+          undefine fixage[o];
+        else
+          error "corrected op not selected in S + 4";
+        endif;
       endif;
     endif;
   endfor;
@@ -577,6 +637,8 @@ begin
   nerr := false;
   loads := fixload;
   fixloads := 0;
+  nresv := 0;
+  for q := 0 to 1 do ndue[q] := false; endfor;
 
   for o: op_t do
     if kill[o] then
@@ -717,6 +779,8 @@ begin
           fixage[o] := 1;
           issued[o] := false;
           droprec(o);
+          nresv := nresv + 1;
+          ndue[o] := true;
         else
           -- Only a slot free at the start of the cycle can be taken, so a
           -- slot freed in A + 4 is taken again from A + 5.
@@ -794,6 +858,7 @@ begin
       assert !nbus[2 + q].v "fill notice and load broadcast on one bus";
       fill[p] := FNONE;
       undefine fport[p];
+      undefine nwait[p];
       undefine rec[p];
       rec[p].pos := F1;
       rec[p].sh := 0;
@@ -807,6 +872,22 @@ begin
   -- ISSUE
   -- A plain ALU op launches its tag in its select cycle with this cycle's
   -- read epoch. A corrected op launches from RR and adds no epoch.
+  for q := 0 to 1 do
+    nchain[q][0] := false;
+    nchain[q][1] := chain[q][0];
+    nchain[q][2] := chain[q][1];
+    nchain[q][3] := chain[q][2];
+    if sel[2 + q] != NONE then
+      if isload(sel[2 + q]) then
+        if fixentry(sel[2 + q]) then
+          nchain[q][0] := true;
+        else
+          assert !chain[q][0] "plain and corrected load in one step of the chain";
+          nchain[q][1] := true;
+        endif;
+      endif;
+    endif;
+  endfor;
   for i := 0 to 3 do
     fixonly[i] := false;
     if sel[i] != NONE then
@@ -888,7 +969,7 @@ begin
       if kill[o] then
         phase[o] := KILLED;
         clearentry(o);
-        if isload(o) then undefine fport[o]; endif;
+        if isload(o) then undefine fport[o]; undefine nwait[o]; endif;
         fill[o] := FNONE;
       endif;
     endfor;
@@ -914,6 +995,9 @@ begin
   selh[1] := selh[0];
   selh[0] := loads;
   fixload := fixloads;
+  resv := nresv;
+  due := ndue;
+  chain := nchain;
   swap := !swap;
   age();
   fold();
@@ -950,6 +1034,7 @@ ruleset o: 0..1; q: 0..1 do
   begin
     fill[o] := FVALID;
     fport[o] := q;
+    nwait[o] := 0;
   end;
 end;
 
@@ -1032,6 +1117,8 @@ ruleset shape: 0..4; l1port: 0..1 do
     for i := 0 to TRACK - 1 do slot[i] := NONE; endfor;
     for i := 0 to 2 do selh[i] := 0; endfor;
     fixload := 0;
+    clearloadport();
+    undefine nwait;
     for i := 0 to 3 do fixonly[i] := false; endfor;
     swap := false;
     eperr := false;

@@ -11,6 +11,7 @@ module rn_age_matrix #(
     input logic [ NUM_WRITES-1:0]            wr_valid,   // lower write slots are older
     input logic [ NUM_WRITES-1:0][IDX_W-1:0] wr_idx,
 
+    input  logic [NUM_ENTRIES-1:0] urgent,   // goes ahead of every plain entry
     input  logic [NUM_ENTRIES-1:0] request,
     output logic [NUM_ENTRIES-1:0] grant
 );
@@ -60,12 +61,24 @@ module rn_age_matrix #(
     end
   end
 
-  // PICK
-  // An entry wins when no older entry requests; this keeps the loop two gates
-  // deep after the request vector.
+  // BLOCKER ROWS
+  // An urgent entry yields to older urgent entries only, and a plain entry to every
+  // urgent entry and to older plain ones. The urgent vector comes from flops and from
+  // the scrub compare beside the CAM, so the rows settle before the request vector.
+  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] blocker;
+
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
-      grant[i] = request[i] & ~|(request & older_q[i]);
+      blocker[i] = urgent[i] ? (older_q[i] & urgent) : (older_q[i] | urgent);
+    end
+  end
+
+  // PICK
+  // An entry wins when no blocker requests, which keeps the loop two gates deep
+  // after the request vector.
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      grant[i] = request[i] & ~|(request & blocker[i]);
     end
   end
 

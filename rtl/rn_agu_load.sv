@@ -21,12 +21,14 @@ module rn_agu_load
     input  fill_data_t   lsu_agu_fill_data,
     input  logic         prf_agu_init_done,
 
-    input  logic           wbs_agu_fill_open,
-    input  logic           rpl_agu_load_open,
-    output logic           agu_rpl_slot_req,
-    output thread_t        agu_rpl_slot_thread,
-    input  ld_slot_grant_t rpl_agu_slot_grant,
-    output ld_resolve_t    agu_rpl_resolve,
+    input logic wbs_agu_fill_open,
+    input logic [2:0] wbs_agu_a1_busy,  // bit k: A+1 taken k+1 cycles on
+    input logic rpl_agu_load_open,
+    output logic agu_rpl_reserve,  // budget charge for the reissue of a squashed load
+    output logic agu_rpl_slot_req,
+    output thread_t agu_rpl_slot_thread,
+    input ld_slot_grant_t rpl_agu_slot_grant,
+    output ld_resolve_t agu_rpl_resolve,
 
     output bus_t                            agu_all_bus,
     output bus_t       [NUM_BUS_COPIES-1:1] agu_all_bus_copy,  // copies of the bus for other loads
@@ -87,6 +89,10 @@ module rn_agu_load
   assign load1_killed = br_killed(load_a1.br_mask, rcv_all_kill_mask);
   assign load1_flushed = thread_flushed(rob_all_flush, load_a1.thread);
   assign agu_rpl_slot_req = load_valid_a1 && !load_a1.replay && !load1_flushed;
+
+  // The squashed load is charged once more, so that the budget of the next cycle holds a slot
+  // for its corrected reissue, which the partition then grants without the budget.
+  assign agu_rpl_reserve = load_valid_a1 && load_a1.replay && !load1_flushed;
   assign agu_rpl_slot_thread = load_a1.thread;
 
   always_comb begin
@@ -412,10 +418,20 @@ module rn_agu_load
   // SELECT CONDITIONS
   // A fill notice that is offered and not taken holds off new loads, so it is taken
   // within four cycles. A notice taken this cycle no longer blocks.
+  // A corrected load selected now reaches A+1 four cycles on, and an urgent plain load three
+  // cycles on. Either may pass a pending notice when an A+1 cycle before its own is still free,
+  // because no load selected later can take that cycle and the notice is taken there.
+  logic notice_pending;
+
+  assign notice_pending = lsu_agu_fill_notice.valid && !agu_lsu_fill_ready;
+
   always_comb begin
     agu_prt_open = '0;
     agu_prt_open.any_open = 1'b1;
-    agu_prt_open.load_open = rpl_agu_load_open && !(lsu_agu_fill_notice.valid && !agu_lsu_fill_ready);
+    agu_prt_open.load_open = rpl_agu_load_open && !notice_pending;
+    agu_prt_open.load_budget_open = rpl_agu_load_open;
+    agu_prt_open.load_fix_pass = !notice_pending || !(&wbs_agu_a1_busy);
+    agu_prt_open.load_urgent_pass = !notice_pending || !(&wbs_agu_a1_busy[1:0]);
   end
 
   // UNUSED INPUTS

@@ -739,6 +739,9 @@ module rn_alu
           mul_fix_open: 1'b0,
           div_open: 1'b0,
           load_open: 1'b0,
+          load_budget_open: 1'b0,
+          load_fix_pass: 1'b0,
+          load_urgent_pass: 1'b0,
           any_open: 1'b1
       };
 

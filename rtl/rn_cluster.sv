@@ -143,6 +143,8 @@ module rn_cluster
   logic               [       WBS_SLOTS-1:0]                     fpu_wbs_slot_free;
   slot_claim_t                                                   fpu_wbs_div_claim;
   logic               [                 1:0]                     wbs_agu_fill_open;
+  logic               [                 1:0][               2:0] wbs_agu_a1_busy;
+  logic               [                 1:0]                     agu_rpl_reserve;
 
   // LOADS
   logic               [                 1:0]                     agu_rpl_slot_req;
@@ -417,7 +419,8 @@ module rn_cluster
       .fpu_wbs_slot_free(fpu_wbs_slot_free),
       .wbs_fpu_slot_busy(wbs_fpu_slot_busy),
       .prt_wbs_agu_sel  (prt_port_sel[PART_AGU1:PART_AGU0]),
-      .wbs_agu_fill_open(wbs_agu_fill_open)
+      .wbs_agu_fill_open(wbs_agu_fill_open),
+      .wbs_agu_a1_busy  (wbs_agu_a1_busy)
   );
 
   // ADDRESS-GENERATION PORTS
@@ -460,7 +463,9 @@ module rn_cluster
         .agu_lsu_fill_ready  (cls_lsu_fill_ready[g]),
         .lsu_agu_fill_data   (lsu_cls_fill_data[g]),
         .wbs_agu_fill_open   (wbs_agu_fill_open[g]),
+        .wbs_agu_a1_busy     (wbs_agu_a1_busy[g]),
         .rpl_agu_load_open   (rpl_agu_load_open[g]),
+        .agu_rpl_reserve     (agu_rpl_reserve[g]),
         .agu_rpl_slot_req    (agu_rpl_slot_req[g]),
         .agu_rpl_slot_thread (agu_rpl_slot_thread[g]),
         .rpl_agu_slot_grant  (rpl_agu_slot_grant[g]),
@@ -645,6 +650,7 @@ module rn_cluster
       .rst_n               (rst_n),
       .rob_all_flush       (fls_all_flush[FLUSH_RPL]),
       .prt_rpl_agu_sel     (prt_port_sel[PART_AGU1:PART_AGU0]),
+      .agu_rpl_reserve     (agu_rpl_reserve),
       .agu_rpl_slot_req    (agu_rpl_slot_req),
       .agu_rpl_slot_thread (agu_rpl_slot_thread),
       .rpl_agu_slot_grant  (rpl_agu_slot_grant),

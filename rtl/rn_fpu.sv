@@ -127,6 +127,9 @@ module rn_fpu
   assign fpu_prt_open.mul_fix_open = !wbs_fpu_slot_busy[FP_FIX_SLOT_OFS] || div_fix_slot;
   assign fpu_prt_open.div_open = !exe_fpu_div_busy && !iss_fpu_div_pending;
   assign fpu_prt_open.load_open = 1'b0;
+  assign fpu_prt_open.load_budget_open = 1'b0;
+  assign fpu_prt_open.load_fix_pass = 1'b0;
+  assign fpu_prt_open.load_urgent_pass = 1'b0;
   assign fpu_prt_open.any_open = 1'b0;
 
 endmodule

@@ -117,6 +117,9 @@ module rn_mdu
   assign mdu_prt_open.mul_fix_open = !wbs_mdu_slot_busy[MUL_FIX_SLOT_OFS] || div_fix_slot;
   assign mdu_prt_open.div_open = !exe_mdu_div_busy && !iss_mdu_div_pending;
   assign mdu_prt_open.load_open = 1'b0;
+  assign mdu_prt_open.load_budget_open = 1'b0;
+  assign mdu_prt_open.load_fix_pass = 1'b0;
+  assign mdu_prt_open.load_urgent_pass = 1'b0;
   assign mdu_prt_open.any_open = 1'b0;
 
 endmodule

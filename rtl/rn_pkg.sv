@@ -435,11 +435,14 @@ package rn_pkg;
 
   // Port conditions that gate select
   typedef struct packed {
-    logic mul_open;      // MDU, FP: R1 slot of a multiply or pipelined FP op selected now is free
+    logic mul_open;  // MDU, FP: R1 slot of a multiply or pipelined FP op selected now is free
     logic mul_fix_open;  // MDU, FP: R1 slot of such an op on the corrected path can be taken
-    logic div_open;      // MDU, FP: the port's divider can take a divide
-    logic load_open;     // AGU: tracker budget and no pending fill
-    logic any_open;      // every other op
+    logic div_open;  // MDU, FP: the port's divider can take a divide
+    logic load_open;  // AGU: tracker budget and no pending fill
+    logic load_budget_open;  // AGU: tracker budget alone
+    logic load_fix_pass;  // AGU: no pending fill, or A+1 free in one of the next three cycles
+    logic load_urgent_pass;  // AGU: no pending fill, or A+1 free in one of the next two cycles
+    logic any_open;  // every other op
   } port_open_t;
 
   // Release of an entry at completion, and revert to waiting

@@ -8,6 +8,7 @@ module rn_replay
     input thread_vec_t rob_all_flush,
 
     input  sel_t           [1:0] prt_rpl_agu_sel,
+    input  logic           [1:0] agu_rpl_reserve,
     input  logic           [1:0] agu_rpl_slot_req,
     input  thread_t        [1:0] agu_rpl_slot_thread,
     output ld_slot_grant_t [1:0] rpl_agu_slot_grant,
@@ -153,6 +154,10 @@ module rn_replay
   //
   // A flushed thread's loads never take a slot, so their charges are dropped in the flush
   // cycle. The partition grants no entry of a thread in its flush cycle.
+  //
+  // A load squashed in A+1 for a single-bit base error is charged once more there, so the
+  // budget of the next cycle keeps a slot for its corrected reissue. The partition grants that
+  // reissue in the next cycle without the budget. The port drops the charge of a flushed load.
   logic [1:0] load_sel;  // loads selected now, corrected ones included
   logic [1:0] fix_sel;
   thread_t [1:0] sel_thread;
@@ -189,7 +194,8 @@ module rn_replay
   always_comb begin
     int left;
     left = NUM_LD_TRACK - $countones(load_kept[0]) - $countones(load_kept[1]) -
-        $countones(fix_kept[0]) - $countones(fix_kept[1]) - $countones(fix_kept[2]);
+        $countones(fix_kept[0]) - $countones(fix_kept[1]) - $countones(fix_kept[2]) -
+        $countones(agu_rpl_reserve);
     for (int n = 0; n < 3; n++) begin
       one_left[n] = left - n >= 1;
       two_left[n] = left - n >= 2;

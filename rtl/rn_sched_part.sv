@@ -38,6 +38,7 @@ module rn_sched_part
 );
 
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
+  localparam shadow_t EPOCH_MASK = shadow_t'({NUM_EPOCHS{1'b1}}) << EPOCH_LSB;
 
   if (NUM_SRC < 2 || NUM_SRC > MAX_SRC) begin : g_bad_sources
     $error("rn_sched_part: NUM_SRC must be 2 or 3");
@@ -56,6 +57,7 @@ module rn_sched_part
   logic [NUM_ENTRIES-1:0] ent_issued_q;
   thread_t [NUM_ENTRIES-1:0] ent_thread_q;
   epoch_t [NUM_ENTRIES-1:0] ent_own_epoch_q;  // epoch of an issued ALU op
+  logic [NUM_ENTRIES-1:0] ent_epoch_hit_q;  // read-epoch cancel since the last grant or write
   br_mask_t [NUM_ENTRIES-1:0] ent_br_mask_q;
   ent_fixed_t [NUM_ENTRIES-1:0] ent_fixed_q;
   preg_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_tag_q;
@@ -68,6 +70,7 @@ module rn_sched_part
   logic [NUM_ENTRIES-1:0] ent_valid_d;
   logic [NUM_ENTRIES-1:0] ent_issued_d;
   epoch_t [NUM_ENTRIES-1:0] ent_own_epoch_d;
+  logic [NUM_ENTRIES-1:0] ent_epoch_hit_d;
   br_mask_t [NUM_ENTRIES-1:0] ent_br_mask_d;
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_d;
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_fix_d;
@@ -148,6 +151,24 @@ module rn_sched_part
     end
   end
 
+  // DUE LOADS
+  // A load squashed in A + 1 for a single-bit base error is reverted with its fix bit,
+  // and in the next cycle it is selected without the budget, because the tracker charged
+  // it once more in the squash cycle. Only that revert carries fix bits on a load port.
+  logic [NUM_ENTRIES-1:0] ent_due_q;
+
+  if (PART_CLASS == CLASS_AGU) begin : g_due
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ent_due_q <= '0;
+      end else begin
+        for (int i = 0; i < NUM_ENTRIES; i++) ent_due_q[i] <= |revert_fix[i];
+      end
+    end
+  end else begin : g_no_due
+    assign ent_due_q = '0;
+  end
+
   // SCRUB NOTICE AND HOLD
   // A scrub write of a source's register clears its fix bit at the end of the cycle, and
   // the source counts as plain in this cycle's pick already, because its read in the next
@@ -175,16 +196,22 @@ module rn_sched_part
   end
 
   // WAKEUP
-  // A bus whose shadow meets this cycle's cancel wakes nobody.
+  // A bus whose shadow meets this cycle's cancel wakes nobody. When that cancel is a
+  // read epoch's, the sources it names still mark their entries urgent, because they
+  // are dependents the error returned to waiting before their first grant.
   logic [NUM_BUS-1:0] bus_live;
+  logic [NUM_BUS-1:0] bus_epoch_dead;
 
   always_comb begin
     for (int b = 0; b < NUM_BUS; b++) begin
       bus_live[b] = wkup_bus[b].valid & ~shadow_hit(wkup_bus[b].shadow, rpl_all_cancel);
+      bus_epoch_dead[b] = wkup_bus[b].valid &
+          shadow_hit(wkup_bus[b].shadow & EPOCH_MASK, rpl_all_cancel);
     end
   end
 
   logic    [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_wake;
+  logic    [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_epoch_dead;  // named by a bus the epoch cancel stops
   shadow_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_wake_shadow;
   logic    [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_cancel;
   logic    [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_sc;
@@ -194,11 +221,15 @@ module rn_sched_part
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       for (int s = 0; s < NUM_SRC; s++) begin
         src_wake[i][s]        = 1'b0;
+        src_epoch_dead[i][s]  = 1'b0;
         src_wake_shadow[i][s] = '0;
         for (int b = 0; b < NUM_BUS; b++) begin
           if (bus_live[b] && (wkup_bus[b].tag == src_tag_q[i][s])) begin
             src_wake[i][s]        = 1'b1;
             src_wake_shadow[i][s] = src_wake_shadow[i][s] | wkup_bus[b].shadow;
+          end
+          if (bus_epoch_dead[b] && (wkup_bus[b].tag == src_tag_q[i][s])) begin
+            src_epoch_dead[i][s] = 1'b1;
           end
         end
 
@@ -215,14 +246,19 @@ module rn_sched_part
     end
   end
 
-  // ELIGIBILITY
+  // ELIGIBILITY AND URGENCY
   // The cancel test takes the shadows held at the start of the cycle, own epoch included.
   // The fix bits, the closed cycle after a corrected grant and the hold of an entry whose
   // fix bits are written in this cycle add one AND term each and no depth to the
   // wakeup-select loop. The kill of this cycle is left out because it arrives too late
   // for the pick. A killed entry can still be granted, and its port drops it in RR.
+  // An entry is urgent while it has fix bits or a read-epoch cancel has hit it since its
+  // last grant. Both come from flops and the scrub compare, so the urgent vector settles
+  // beside the CAM.
   logic    [NUM_ENTRIES-1:0] ent_fix;
+  logic    [NUM_ENTRIES-1:0] ent_urgent;
   logic    [NUM_ENTRIES-1:0] ent_cancel;
+  logic    [NUM_ENTRIES-1:0] ent_epoch_cancel;
   logic    [NUM_ENTRIES-1:0] ent_killed;
   logic    [NUM_ENTRIES-1:0] ent_port_open;
   logic    [NUM_ENTRIES-1:0] ent_path_open;
@@ -241,6 +277,9 @@ module rn_sched_part
       ent_shadow_start[i][EPOCH_LSB+:NUM_EPOCHS] =
           ent_shadow_start[i][EPOCH_LSB+:NUM_EPOCHS] | ent_own_epoch_q[i];
       ent_cancel[i] = shadow_hit(ent_shadow_start[i], rpl_all_cancel);
+      ent_epoch_cancel[i] = shadow_hit(ent_shadow_start[i] & EPOCH_MASK, rpl_all_cancel) |
+          (|src_epoch_dead[i]);
+      ent_urgent[i] = ent_fix[i] | ent_epoch_hit_q[i];
       ent_killed[i] = br_killed(ent_br_mask_q[i], rcv_all_kill_mask);
       ent_thread_flush[i] = thread_flushed(rob_ent_flush[i/FLUSH_GROUP], ent_thread_q[i]);
       ent_flush[i] = ent_valid_q[i] & ent_thread_flush[i];
@@ -256,10 +295,15 @@ module rn_sched_part
           end
         end
         CLASS_AGU: begin
-          if (ent_fixed_q[i].kind.is_load) begin
-            ent_port_open[i] = port_prt_open.load_open;
-          end else begin
+          if (!ent_fixed_q[i].kind.is_load) begin
             ent_port_open[i] = port_prt_open.any_open;
+          end else if (ent_fix[i]) begin
+            ent_port_open[i] = (port_prt_open.load_budget_open | ent_due_q[i]) &
+                port_prt_open.load_fix_pass;
+          end else if (ent_epoch_hit_q[i]) begin
+            ent_port_open[i] = port_prt_open.load_budget_open & port_prt_open.load_urgent_pass;
+          end else begin
+            ent_port_open[i] = port_prt_open.load_open;
           end
         end
         default: ent_port_open[i] = port_prt_open.any_open;
@@ -280,6 +324,7 @@ module rn_sched_part
   end
 
   // AGE-MATRIX SELECT
+  // The oldest eligible urgent entry wins, and the oldest eligible entry when none is urgent
   logic [NUM_ENTRIES-1:0] ent_grant_sc;
 
   rn_age_matrix #(
@@ -292,6 +337,7 @@ module rn_sched_part
       .valid_vec(ent_valid_q),
       .wr_valid (dsp_write_valid),
       .wr_idx   (dsp_write_idx),
+      .urgent   (ent_urgent),
       .request  (ent_eligible_sc),
       .grant    (ent_grant_sc)
   );
@@ -387,6 +433,13 @@ module rn_sched_part
         ent_own_epoch_d[i] = ent_own_epoch_q[i] & ~rpl_all_confirm[EPOCH_LSB+:NUM_EPOCHS];
       end
 
+      // The epoch flag lasts for one reissue
+      if (ent_flush[i] || dsp_write_en[i] || ent_grant_sc[i]) begin
+        ent_epoch_hit_d[i] = 1'b0;
+      end else begin
+        ent_epoch_hit_d[i] = ent_epoch_hit_q[i] | ent_epoch_cancel[i];
+      end
+
       // branch mask
       if (dsp_write_en[i]) begin
         ent_br_mask_d[i] = dsp_write_data[i].br_mask;
@@ -430,6 +483,7 @@ module rn_sched_part
       ent_valid_q         <= '0;
       ent_issued_q        <= '0;
       ent_own_epoch_q     <= '0;
+      ent_epoch_hit_q     <= '0;
       src_ready_q         <= '0;
       src_fix_q           <= '0;
       src_scrubbed_once_q <= '0;
@@ -440,6 +494,7 @@ module rn_sched_part
           ent_valid_q[i]         <= ent_valid_d[i];
           ent_issued_q[i]        <= ent_issued_d[i];
           ent_own_epoch_q[i]     <= ent_own_epoch_d[i];
+          ent_epoch_hit_q[i]     <= ent_epoch_hit_d[i];
           src_ready_q[i]         <= src_ready_d[i];
           src_fix_q[i]           <= src_fix_d[i];
           src_scrubbed_once_q[i] <= src_scrubbed_once_d[i];

@@ -17,8 +17,9 @@ module rn_wbsched
     input  logic        [WBS_SLOTS-1:0] fpu_wbs_slot_free,
     output logic        [WBS_SLOTS-1:0] wbs_fpu_slot_busy,
 
-    input  sel_t [1:0] prt_wbs_agu_sel,
-    output logic [1:0] wbs_agu_fill_open
+    input  sel_t [1:0]      prt_wbs_agu_sel,
+    output logic [1:0]      wbs_agu_fill_open,
+    output logic [1:0][2:0] wbs_agu_a1_busy     // bit k: a selected load is in A+1 k+1 cycles on
 );
 
   localparam int LoadBusDelay = 4;  // corrected select to A+1, one more than a plain select
@@ -94,13 +95,13 @@ module rn_wbsched
   assign unused_fp_free_now = fpu_wbs_slot_free[0];
 
   // LOAD PORTS
-  // A load selected three cycles ago, or a corrected load selected four
-  // cycles ago, is in A+1 now and owns the bus and the write port that a
-  // fill notice taken now would use. A plain load enters the age chain one
-  // step further on. The partition selects no plain load in the cycle after
-  // a corrected grant, so the two never meet in one step.
-  // Each step of the chain keeps the thread of its load, so that a flush of
-  // one thread opens the fill slots of that thread's loads only.
+  // Step k of the chain holds a load that is in A+1 in 3 - k cycles, so the
+  // last step owns the bus and the write port that a fill notice taken now
+  // would use. A corrected load enters at step 0 and a plain load at step 1.
+  // The partition selects no plain load in the cycle after a corrected grant,
+  // so the two never meet in one step. Each step keeps the thread of its load,
+  // so that a flush of one thread opens the fill slots of that thread's loads
+  // only.
   for (genvar port = 0; port < 2; port++) begin : g_load
     logic                       plain_load;
     logic                       fix_load;
@@ -140,6 +141,11 @@ module rn_wbsched
     end
 
     assign wbs_agu_fill_open[port] = !load_age_q[port][LoadBusDelay-1];
+
+    // The look-ahead ignores this cycle's flush, which only frees steps.
+    for (genvar ahead = 0; ahead < LoadBusDelay - 1; ahead++) begin : g_ahead
+      assign wbs_agu_a1_busy[port][ahead] = load_age_q[port][LoadBusDelay-2-ahead];
+    end
   end
 
 endmodule

@@ -144,6 +144,7 @@ module rn_sched_part_fv_props
 
     input logic     [NUM_ENTRIES-1:0]      ent_issued_q,
     input epoch_t   [NUM_ENTRIES-1:0]      ent_own_epoch_q,
+    input logic     [NUM_ENTRIES-1:0]      ent_epoch_hit_q,
     input br_mask_t [NUM_ENTRIES-1:0]      ent_br_mask_q,
     input preg_t    [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_tag_q,
     input logic     [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_q,
@@ -154,6 +155,7 @@ module rn_sched_part_fv_props
   localparam int COUNT_MAX = (1 << COUNT_W) - 1;
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
   localparam bit HAS_SLOTS = (PART_CLASS == CLASS_MDU) || (PART_CLASS == CLASS_FP);
+  localparam shadow_t EPOCH_MASK = shadow_t'({NUM_EPOCHS{1'b1}}) << EPOCH_LSB;
 
   logic [NUM_ENTRIES-1:0] valid;
 
@@ -186,6 +188,7 @@ module rn_sched_part_fv_props
   logic [NUM_ENTRIES-1:0]      held;
   logic [NUM_ENTRIES-1:0]      killed;
   logic [NUM_ENTRIES-1:0]      cancel_hit;
+  logic [NUM_ENTRIES-1:0]      epoch_hit;  // the cancel names a read epoch it holds
   logic [NUM_ENTRIES-1:0]      grant;
 
   always_comb begin
@@ -218,6 +221,17 @@ module rn_sched_part_fv_props
       flushed[i] = valid[i] && thread_flushed(rob_all_flush, thread_q[i]);
       cancel_hit[i] = ((src_shadow_q[i][0] | src_shadow_q[i][1] | src_shadow_q[i][NUM_SRC-1] |
                         (shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB)) & rpl_all_cancel) != '0;
+      epoch_hit[i] = ((src_shadow_q[i][0] | src_shadow_q[i][1] | src_shadow_q[i][NUM_SRC-1] |
+                       (shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB)) & rpl_all_cancel &
+                      EPOCH_MASK) != '0;
+      for (int s = 0; s < NUM_SRC; s++) begin
+        for (int b = 0; b < NUM_BUS; b++) begin
+          if (wkup_bus[b].valid && ((wkup_bus[b].shadow & rpl_all_cancel & EPOCH_MASK) != '0) &&
+              wkup_bus[b].tag == src_tag_q[i][s]) begin
+            epoch_hit[i] = 1'b1;
+          end
+        end
+      end
       grant[i] = prt_port_sel.valid && int'(prt_port_sel.idx) == i;
       held[i] = port_prt_hold.valid && int'(port_prt_hold.idx) == i;
     end
@@ -241,6 +255,9 @@ module rn_sched_part_fv_props
   logic     [NUM_ENTRIES-1:0]                  corrected_q;  // granted on the corrected path
   logic                                        closed_q;
   logic                                        late_q;
+  logic     [NUM_ENTRIES-1:0]                  epoch_flag_q;  // epoch cancel since the last grant
+  logic     [NUM_ENTRIES-1:0]                  due_q;  // reverted with fix bits in the last cycle
+  logic     [NUM_ENTRIES-1:0]                  urgent;
 
   // A scrub write of a source's register makes the source plain in the write cycle's pick,
   // once per source and write
@@ -248,6 +265,7 @@ module rn_sched_part_fv_props
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       notice_takes[i] = scrubbed[i] & ~once_q[i];
       fix_now[i] = fix_q[i] & ~notice_takes[i];
+      urgent[i] = (|fix_now[i]) || epoch_flag_q[i];
     end
   end
 
@@ -266,6 +284,8 @@ module rn_sched_part_fv_props
       corrected_q   <= '0;
       closed_q      <= 1'b0;
       late_q        <= 1'b0;
+      epoch_flag_q  <= '0;
+      due_q         <= '0;
     end else begin
       logic [NUM_ENTRIES-1:0] earlier;
       earlier = '0;
@@ -283,6 +303,9 @@ module rn_sched_part_fv_props
         end
       end
       for (int i = 0; i < NUM_ENTRIES; i++) begin
+        due_q[i] <= |revert_fix[i];
+        if (written[i] || grant[i]) epoch_flag_q[i] <= 1'b0;
+        else if (epoch_hit[i]) epoch_flag_q[i] <= 1'b1;
         if (written[i] || (valid[i] && (flushed[i] || killed[i] || released[i]))) begin
           fix_q[i]         <= 1'b0;
           once_q[i]        <= 1'b0;
@@ -347,6 +370,10 @@ module rn_sched_part_fv_props
         port_open = (|fix_now[i]) ? port_prt_open.mul_fix_open : port_prt_open.mul_open;
       end else if (HAS_SLOTS && kind_q[i].is_div) begin
         port_open = port_prt_open.div_open;
+      end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load && (|fix_now[i])) begin
+        port_open = (port_prt_open.load_budget_open || due_q[i]) && port_prt_open.load_fix_pass;
+      end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load && urgent[i]) begin
+        port_open = port_prt_open.load_budget_open && port_prt_open.load_urgent_pass;
       end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load) begin
         port_open = port_prt_open.load_open;
       end else begin
@@ -458,6 +485,32 @@ module rn_sched_part_fv_props
 
   a_closed_cycle :
   assert property (@(posedge clk) !rst_n || !closed_q || !prt_port_sel.valid || prt_port_sel.fix);
+
+  // URGENT FIRST
+  // A plain entry is never granted while an urgent one is eligible, and of the
+  // eligible entries of the grant's urgency the oldest is granted.
+  logic [NUM_ENTRIES-1:0] passed;  // an older eligible entry of its urgency
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      passed[i] = 1'b0;
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        if (j != i && eligible[j] && older_q[i][j] && urgent[j] == urgent[i]) passed[i] = 1'b1;
+      end
+    end
+  end
+
+  a_urgent_first :
+  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid || urgent[prt_port_sel.idx] ||
+                   (eligible & urgent) == '0);
+
+  a_grant_oldest :
+  assert property (@(posedge clk) !rst_n || !prt_port_sel.valid || !passed[prt_port_sel.idx]);
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_epoch_flag
+    a_epoch_flag_state :
+    assert property (@(posedge clk) !rst_n || !valid[i] || ent_epoch_hit_q[i] == epoch_flag_q[i]);
+  end
 
   // A plain ALU op adds the read epoch to its select shadow and its entry, a
   // corrected op adds it to neither.
@@ -574,9 +627,13 @@ module rn_sched_part_fv_props
                      (!launch_q.valid || prt_bus_launch == launch_q)));
   end
 
-  // WAITING CYCLES AGAINST OLDER ELIGIBLE RUNS
+  // WAITING CYCLES AGAINST OLDER ELIGIBLE RUNS OF THE SAME URGENCY
+  // A run is counted again when the entry or its rival changes urgency. For a plain
+  // entry a cycle with an urgent grant counts like a closed cycle.
   logic [NUM_ENTRIES-1:0]              candidate_q;
-  logic [NUM_ENTRIES-1:0]              eligible_q;
+  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] rival;
+  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] rival_q;
+  logic                                urgent_granted;
   logic [NUM_ENTRIES-1:0][COUNT_W-1:0] wait_q;
   logic [NUM_ENTRIES-1:0][COUNT_W-1:0] token_q;
 
@@ -584,28 +641,36 @@ module rn_sched_part_fv_props
     return (int'(base) + step > COUNT_MAX) ? COUNT_W'(COUNT_MAX) : COUNT_W'(int'(base) + step);
   endfunction
 
+  always_comb begin
+    urgent_granted = prt_port_sel.valid && urgent[prt_port_sel.idx];
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        rival[i][j] = j != i && eligible[j] && older_q[i][j] && urgent[j] == urgent[i];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       candidate_q <= '0;
-      eligible_q  <= '0;
+      rival_q     <= '0;
       wait_q      <= '0;
       token_q     <= '0;
     end else begin
       candidate_q <= candidate;
-      eligible_q  <= eligible;
+      rival_q     <= rival;
       for (int i = 0; i < NUM_ENTRIES; i++) begin
         int tokens;
         tokens = 0;
         for (int j = 0; j < NUM_ENTRIES; j++) begin
-          if (j != i && eligible[j] && older_q[i][j] && (!candidate_q[i] || !eligible_q[j])) begin
-            tokens++;
-          end
+          if (rival[i][j] && (!candidate_q[i] || !rival_q[i][j])) tokens++;
         end
         if (!candidate[i]) begin
           wait_q[i]  <= '0;
           token_q[i] <= '0;
         end else begin
-          wait_q[i]  <= add_sat(candidate_q[i] ? wait_q[i] : '0, int'(eligible[i] && !grant[i]));
+          wait_q[i] <= add_sat(candidate_q[i] ? wait_q[i] : '0,
+                               int'(eligible[i] && !grant[i] && (urgent[i] || !urgent_granted)));
           token_q[i] <= add_sat(candidate_q[i] ? token_q[i] : '0, tokens);
         end
       end
@@ -646,6 +711,7 @@ bind rn_sched_part rn_sched_part_fv_props #(
     .prt_dsp_thread_count(prt_dsp_thread_count),
     .ent_issued_q      (ent_issued_q),
     .ent_own_epoch_q   (ent_own_epoch_q),
+    .ent_epoch_hit_q   (ent_epoch_hit_q),
     .ent_br_mask_q     (ent_br_mask_q),
     .src_tag_q         (src_tag_q),
     .src_ready_q       (src_ready_q),

@@ -6,6 +6,7 @@ module rn_age_matrix_chk #(
     input logic rst_n,
 
     input logic [NUM_ENTRIES-1:0]                  valid_vec,
+    input logic [NUM_ENTRIES-1:0]                  urgent,
     input logic [NUM_ENTRIES-1:0]                  request,
     input logic [NUM_ENTRIES-1:0]                  grant,
     input logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_q
@@ -42,6 +43,11 @@ module rn_age_matrix_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (|(request & valid_vec)) |-> (|grant))
   else $error("age matrix: requests but no grant");
 
+  a_urgent_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|(request & valid_vec & urgent)) |-> (|(grant & urgent)))
+  else $error("age matrix: plain grant beside an urgent request");
+
 endmodule
 
 bind rn_age_matrix rn_age_matrix_chk #(
@@ -50,6 +56,7 @@ bind rn_age_matrix rn_age_matrix_chk #(
     .clk      (clk),
     .rst_n    (rst_n),
     .valid_vec(valid_vec),
+    .urgent   (urgent),
     .request  (request),
     .grant    (grant),
     .older_q  (older_q)

@@ -34,6 +34,7 @@ module rn_sched_part_chk
     input logic     [NUM_ENTRIES-1:0]              ent_valid_q,
     input logic     [NUM_ENTRIES-1:0]              ent_issued_q,
     input epoch_t   [NUM_ENTRIES-1:0]              ent_own_epoch_q,
+    input logic     [NUM_ENTRIES-1:0]              ent_epoch_hit_q,
     input br_mask_t [NUM_ENTRIES-1:0]              ent_br_mask_q,
     input preg_t    [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_tag_q,
     input logic     [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_q,
@@ -44,6 +45,7 @@ module rn_sched_part_chk
 
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
   localparam bit HAS_SLOTS = (PART_CLASS == CLASS_MDU) || (PART_CLASS == CLASS_FP);
+  localparam shadow_t EPOCH_MASK = shadow_t'({NUM_EPOCHS{1'b1}}) << EPOCH_LSB;
 
   // KIND, THREAD AND AGE, TRACKED FROM THE WRITES
   // Age is a dispatch sequence number here, independent of the age matrix.
@@ -87,6 +89,7 @@ module rn_sched_part_chk
   logic [NUM_ENTRIES-1:0]              held;
   logic [NUM_ENTRIES-1:0]              killed;
   logic [NUM_ENTRIES-1:0]              cancel_hit;
+  logic [NUM_ENTRIES-1:0]              epoch_hit;  // the cancel names a read epoch it holds
   logic [NUM_ENTRIES-1:0]              grant;
 
   always_comb begin
@@ -124,6 +127,16 @@ module rn_sched_part_chk
         held_shadow = shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB;
         for (int s = 0; s < NUM_SRC; s++) held_shadow |= src_shadow_q[i][s];
         cancel_hit[i] = shadow_hit(held_shadow, rpl_all_cancel);
+        epoch_hit[i]  = shadow_hit(held_shadow & EPOCH_MASK, rpl_all_cancel);
+        for (int s = 0; s < NUM_SRC; s++) begin
+          for (int b = 0; b < NUM_BUS; b++) begin
+            if (wkup_bus[b].valid && shadow_hit(
+                    wkup_bus[b].shadow & EPOCH_MASK, rpl_all_cancel
+                ) && wkup_bus[b].tag == src_tag_q[i][s]) begin
+              epoch_hit[i] = 1'b1;
+            end
+          end
+        end
       end
       grant[i] = prt_port_sel.valid && int'(prt_port_sel.idx) == i;
       held[i]  = port_prt_hold.valid && int'(port_prt_hold.idx) == i;
@@ -143,11 +156,15 @@ module rn_sched_part_chk
   logic [NUM_ENTRIES-1:0]              outstanding_q;
   logic [NUM_ENTRIES-1:0]              released_q;
   logic                                closed_q;  // the last grant took the corrected path
+  logic [NUM_ENTRIES-1:0]              epoch_flag_q;  // epoch cancel since the last grant
+  logic [NUM_ENTRIES-1:0]              due_q;  // reverted with fix bits in the last cycle
+  logic [NUM_ENTRIES-1:0]              urgent;
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       notice_takes[i] = scrubbed[i] & ~once_q[i];
       fix_now[i] = fix_q[i] & ~notice_takes[i];
+      urgent[i] = (|fix_now[i]) || epoch_flag_q[i];
     end
   end
 
@@ -158,9 +175,14 @@ module rn_sched_part_chk
       outstanding_q <= '0;
       released_q    <= '0;
       closed_q      <= 1'b0;
+      epoch_flag_q  <= '0;
+      due_q         <= '0;
     end else begin
       closed_q <= prt_port_sel.valid && prt_port_sel.fix;
       for (int i = 0; i < NUM_ENTRIES; i++) begin
+        due_q[i] <= |revert_fix[i];
+        if (written[i] || grant[i]) epoch_flag_q[i] <= 1'b0;
+        else if (epoch_hit[i]) epoch_flag_q[i] <= 1'b1;
         if (written[i] || (ent_valid_q[i] && (flushed[i] || killed[i] || released[i]))) begin
           fix_q[i]         <= '0;
           once_q[i]        <= '0;
@@ -179,12 +201,13 @@ module rn_sched_part_chk
   end
 
   // ELIGIBILITY AND SELECT SHADOW, RECOMPUTED
-  // The kill of the cycle is not part of eligibility. A held entry is not eligible.
+  // The kill of the cycle is not part of eligibility. A held entry is not eligible. A
+  // load with fix bits passes the budget in the cycle after the revert that set them.
   logic [NUM_ENTRIES-1:0] eligible;
   shadow_t [NUM_ENTRIES-1:0] entry_shadow;  // after this cycle's wakeup, cancel and confirm
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] source_ready;
   shadow_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] source_shadow;
-  int older_eligible_count[NUM_ENTRIES];
+  int older_eligible_count[NUM_ENTRIES];  // of its own urgency
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
@@ -221,6 +244,10 @@ module rn_sched_part_chk
         port_open = has_fix ? port_prt_open.mul_fix_open : port_prt_open.mul_open;
       end else if (HAS_SLOTS && kind_q[i].is_div) begin
         port_open = port_prt_open.div_open;
+      end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load && has_fix) begin
+        port_open = (port_prt_open.load_budget_open || due_q[i]) && port_prt_open.load_fix_pass;
+      end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load && urgent[i]) begin
+        port_open = port_prt_open.load_budget_open && port_prt_open.load_urgent_pass;
       end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load) begin
         port_open = port_prt_open.load_open;
       end else begin
@@ -234,7 +261,9 @@ module rn_sched_part_chk
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       older_eligible_count[i] = 0;
       for (int j = 0; j < NUM_ENTRIES; j++) begin
-        if (j != i && ent_valid_q[j] && eligible[j] && older(j, i)) older_eligible_count[i]++;
+        if (j != i && ent_valid_q[j] && eligible[j] && older(j, i) && urgent[j] == urgent[i]) begin
+          older_eligible_count[i]++;
+        end
       end
     end
   end
@@ -291,13 +320,54 @@ module rn_sched_part_chk
   assert property (@(posedge clk) disable iff (!rst_n) (|eligible) |-> prt_port_sel.valid)
   else $error("partition %0d: eligible entries but no grant", PART_ID);
 
+  a_urgent_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prt_port_sel.valid && (|(eligible & urgent)) |-> urgent[prt_port_sel.idx])
+  else
+    $error(
+        "partition %0d: plain entry %0d granted beside an urgent one", PART_ID, prt_port_sel.idx
+    );
+
   a_grant_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
       prt_port_sel.valid |-> older_eligible_count[prt_port_sel.idx] == 0)
   else
     $error(
-        "partition %0d: entry %0d granted over an older eligible entry", PART_ID, prt_port_sel.idx
+        "partition %0d: entry %0d granted over an older eligible entry of its urgency",
+        PART_ID,
+        prt_port_sel.idx
     );
+
+  // An urgent grant passes an older eligible plain entry, by the epoch flag alone too
+  logic [NUM_ENTRIES-1:0] older_plain_eligible;
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      older_plain_eligible[i] = 1'b0;
+      for (int j = 0; j < NUM_ENTRIES; j++) begin
+        if (j != i && ent_valid_q[j] && eligible[j] && !urgent[j] && older(j, i)) begin
+          older_plain_eligible[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_urgent_over_older :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prt_port_sel.valid && urgent[prt_port_sel.idx] && older_plain_eligible[prt_port_sel.idx]);
+
+  c_epoch_urgent_over_older :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      prt_port_sel.valid && !prt_port_sel.fix && urgent[prt_port_sel.idx] &&
+      older_plain_eligible[prt_port_sel.idx]);
+
+  // A valid entry holds the epoch flag of the model
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_epoch_flag
+    a_epoch_flag_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ent_valid_q[i] |-> ent_epoch_hit_q[i] == epoch_flag_q[i])
+    else $error("partition %0d: entry %0d holds epoch flag %b", PART_ID, i, ent_epoch_hit_q[i]);
+  end
 
   // GRANT FLAGS
   // A grant never belongs to a flushed thread and its select shadow never meets the
@@ -744,35 +814,38 @@ module rn_sched_part_chk
 
   // ISSUE BOUND
   // While an entry stays ready, every cycle it is eligible and not granted must
-  // be matched by a distinct eligibility run of an older entry. Runs are counted
-  // when they are under way as the wait starts and when they begin later, so an
-  // older entry that is reverted and becomes eligible again counts again. Port
-  // closures, kills and cancels only remove cycles from the wait.
+  // be matched by a distinct eligibility run of an older entry of its own urgency.
+  // Runs are counted when they are under way as the wait starts and when they begin
+  // later, so an older entry that is reverted and becomes eligible again counts again,
+  // and so does one that changes urgency. Port closures, kills and cancels only remove
+  // cycles from the wait, and for a plain entry so does an urgent grant.
   logic [NUM_ENTRIES-1:0] candidate;
   logic [NUM_ENTRIES-1:0] candidate_q;
-  logic [NUM_ENTRIES-1:0] eligible_q;
-  int                     wait_count_q [NUM_ENTRIES];
-  int                     wait_count_d [NUM_ENTRIES];
-  int                     token_count_q[NUM_ENTRIES];
-  int                     token_count_d[NUM_ENTRIES];
+  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] rival;  // older, eligible and of its urgency
+  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] rival_q;
+  logic urgent_granted;
+  int wait_count_q[NUM_ENTRIES];
+  int wait_count_d[NUM_ENTRIES];
+  int token_count_q[NUM_ENTRIES];
+  int token_count_d[NUM_ENTRIES];
 
   always_comb begin
+    urgent_granted = prt_port_sel.valid && urgent[prt_port_sel.idx];
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       int tokens;
       candidate[i] = ent_valid_q[i] && !outstanding_q[i];
       tokens = 0;
       for (int j = 0; j < NUM_ENTRIES; j++) begin
-        if (j != i && ent_valid_q[j] && eligible[j] && older(
-                j, i
-            ) && (!candidate_q[i] || !eligible_q[j])) begin
-          tokens++;
-        end
+        rival[i][j] = j != i && ent_valid_q[j] && eligible[j] && older(j, i) &&
+            urgent[j] == urgent[i];
+        if (rival[i][j] && (!candidate_q[i] || !rival_q[i][j])) tokens++;
       end
       if (!candidate[i]) begin
         wait_count_d[i]  = 0;
         token_count_d[i] = 0;
       end else begin
-        wait_count_d[i]  = (candidate_q[i] ? wait_count_q[i] : 0) + int'(eligible[i] && !grant[i]);
+        wait_count_d[i] = (candidate_q[i] ? wait_count_q[i] : 0) +
+            int'(eligible[i] && !grant[i] && (urgent[i] || !urgent_granted));
         token_count_d[i] = (candidate_q[i] ? token_count_q[i] : 0) + tokens;
       end
     end
@@ -781,14 +854,14 @@ module rn_sched_part_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       candidate_q <= '0;
-      eligible_q  <= '0;
+      rival_q     <= '0;
       for (int i = 0; i < NUM_ENTRIES; i++) begin
         wait_count_q[i]  <= 0;
         token_count_q[i] <= 0;
       end
     end else begin
       candidate_q <= candidate;
-      eligible_q  <= eligible;
+      rival_q     <= rival;
       for (int i = 0; i < NUM_ENTRIES; i++) begin
         wait_count_q[i]  <= wait_count_d[i];
         token_count_q[i] <= token_count_d[i];
@@ -840,6 +913,7 @@ bind rn_sched_part rn_sched_part_chk #(
     .ent_valid_q            (ent_valid_q),
     .ent_issued_q           (ent_issued_q),
     .ent_own_epoch_q        (ent_own_epoch_q),
+    .ent_epoch_hit_q        (ent_epoch_hit_q),
     .ent_br_mask_q          (ent_br_mask_q),
     .src_tag_q              (src_tag_q),
     .src_ready_q            (src_ready_q),

@@ -120,6 +120,8 @@ module rn_agu_tb;
     lsu_state_e  lsu_state;
     int          create_cycle;
     thread_t     thread;
+    int          due_cycle;     // select cycle that may pass the budget, after an A+1 replay
+    bit          urgent;        // squashed by a read-epoch cancel since its last grant
   } op_t;
 
   typedef struct {
@@ -138,6 +140,7 @@ module rn_agu_tb;
     rd_req_t      rd_req;
     ent_idx_t     pld_idx;
     logic         fill_ready;
+    logic         reserve;
   } expect_t;
 
   typedef struct {
@@ -200,7 +203,9 @@ module rn_agu_tb;
   logic [1:0] agu_fill_ready;
   fill_data_t [1:0] fill_data;
   logic [1:0] wbs_fill_open;
+  logic [1:0][2:0] wbs_a1_busy;
   logic [1:0] rpl_agu_load_open;
+  logic [1:0] agu_rpl_reserve;
   logic [1:0] agu_rpl_slot_req;
   thread_t [1:0] agu_rpl_slot_thread;
   ld_slot_grant_t [1:0] rpl_agu_slot_grant;
@@ -292,7 +297,9 @@ module rn_agu_tb;
         .agu_lsu_fill_ready (agu_fill_ready[g]),
         .lsu_agu_fill_data  (fill_data[g]),
         .wbs_agu_fill_open  (wbs_fill_open[g]),
+        .wbs_agu_a1_busy    (wbs_a1_busy[g]),
         .rpl_agu_load_open  (rpl_agu_load_open[g]),
+        .agu_rpl_reserve    (agu_rpl_reserve[g]),
         .agu_rpl_slot_req   (agu_rpl_slot_req[g]),
         .agu_rpl_slot_thread(agu_rpl_slot_thread[g]),
         .rpl_agu_slot_grant (rpl_agu_slot_grant[g]),
@@ -354,6 +361,7 @@ module rn_agu_tb;
       .rst_n              (rst_n),
       .rob_all_flush      (rob_all_flush),
       .prt_rpl_agu_sel    (prt_sel[1:0]),
+      .agu_rpl_reserve    (agu_rpl_reserve),
       .agu_rpl_slot_req   (agu_rpl_slot_req),
       .agu_rpl_slot_thread(agu_rpl_slot_thread),
       .rpl_agu_slot_grant (rpl_agu_slot_grant),
@@ -367,6 +375,28 @@ module rn_agu_tb;
       .rpl_prt_epoch      (rpl_prt_epoch),
       .rpl_all_cancel     (rpl_all_cancel),
       .rpl_all_confirm    (rpl_all_confirm)
+  );
+
+  // LOAD WRITE-SLOT TABLE
+  // Only the load ports' chains are used. The model below checks their outputs.
+  logic [WBS_SLOTS-1:0] wbs_mdu_busy_unused;
+  logic [WBS_SLOTS-1:0] wbs_fpu_busy_unused;
+
+  rn_wbsched u_wbsched (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .rob_all_flush    (rob_all_flush),
+      .prt_wbs_mdu_sel  ('0),
+      .mdu_wbs_div_claim('0),
+      .mdu_wbs_slot_free('0),
+      .wbs_mdu_slot_busy(wbs_mdu_busy_unused),
+      .prt_wbs_fpu_sel  ('0),
+      .fpu_wbs_div_claim('0),
+      .fpu_wbs_slot_free('0),
+      .wbs_fpu_slot_busy(wbs_fpu_busy_unused),
+      .prt_wbs_agu_sel  (prt_sel[1:0]),
+      .wbs_agu_fill_open(wbs_fill_open),
+      .wbs_agu_a1_busy  (wbs_a1_busy)
   );
 
   // BYPASS
@@ -450,6 +480,8 @@ module rn_agu_tb;
   int plain_loads_now[NUM_THREADS];
   int fix_loads_now[NUM_THREADS];
   int fix_loads_last[NUM_THREADS];
+  int reserve_now;  // loads squashed in A+1 now, charged in the next cycle only
+  int reserve_last;
   bit m_swap;
   epoch_t epoch_hist[$];
   int cycles_since_reset;
@@ -462,6 +494,10 @@ module rn_agu_tb;
   thread_vec_t lsu_drop_pending;
   int notice_id[2];  // notice offered now
   int hold_id[2];  // notice offered and not taken, to offer again
+  int notice_waits[2];  // cycles the held notice was refused for a load in A+1
+  bit m_fill_open[2];
+  bit [2:0] m_a1_busy[2];
+  bit m_pending[2];
 
   int rsp_op[2][4];  // LSU outcomes due, by cycle modulo four
   int fill_data_op[2][4];
@@ -731,6 +767,8 @@ module rn_agu_tb;
     op.data_sends = 0;
     op.has_slot = 1'b0;
     op.lsu_state = LSU_NONE;
+    op.due_cycle = -1;
+    op.urgent = 1'b0;
     ops[id] = op;
     entry_busy[port][entry] = 1'b1;
     pld_table[port][entry] = '{
@@ -943,8 +981,12 @@ module rn_agu_tb;
         fill_notice[p].thread = ops[id].thread;
       end
 
-      // Write-slot model: a notice waits while a load is in A+1 on its port
-      wbs_fill_open[p] = load_a1[p][cycle%HistWindow] == '0;
+      // Write-slot model: a notice waits while a load is in A+1 on its port. Loads already
+      // selected give the A+1 cycles ahead.
+      m_fill_open[p] = load_a1[p][cycle%HistWindow] == '0;
+      for (int k = 0; k < 3; k++) m_a1_busy[p][k] = load_a1[p][(cycle+k+1)%HistWindow] != '0;
+      m_pending[p] = fill_notice[p].valid && !(prf_init_done && m_fill_open[p] &&
+          !thread_flushed(flush_req | rob_all_flush, thread_of(fill_notice[p].thread)));
     end
   endtask
 
@@ -1023,28 +1065,63 @@ module rn_agu_tb;
     ops[id].after_single = 1'b0;
   endfunction
 
+  // Port conditions as the partition reads them. A corrected load passes the budget in the
+  // cycle after its replay in A+1, whose budget holds the slot for it.
+  function automatic bit select_eligible(int p, int id, bit fix_only);
+    bit is_load;
+    is_load = ops[id].kind == KIND_LOAD;
+    if (ops[id].ready_cycle > cycle) return 1'b0;
+    // The partition grants no entry of a thread flushed in this cycle.
+    if (op_flushed(id)) return 1'b0;
+    // The partition may grant an entry killed in this cycle, and the port drops it in RR.
+    if (br_killed(ops[id].mask, kill_now) && $urandom_range(0, 1) == 0) return 1'b0;
+    // The cycle after a corrected grant takes only another corrected op
+    if (fix_only && !ops[id].fix) return 1'b0;
+    if (!is_load) return port_open[p].any_open;
+    if (ops[id].fix) begin
+      return (ops[id].due_cycle == cycle || port_open[p].load_budget_open) &&
+          port_open[p].load_fix_pass;
+    end
+    if (ops[id].urgent) return port_open[p].load_budget_open && port_open[p].load_urgent_pass;
+    return port_open[p].load_open;
+  endfunction
+
   task automatic select_ops();
     for (int p = 0; p < NumPorts; p++) begin
+      int pick;
       bit fix_only;
       fix_only = last_grant_fix[p];
       last_grant_fix[p] = 1'b0;
       prt_sel[p] = sel_t'({$urandom(), $urandom(), $urandom(), $urandom()});
       prt_sel[p].valid = 1'b0;
+      pick = -1;
       if (in_reset) continue;
-      for (int i = 0; i < waitq[p].size(); i++) begin
+      // Urgent entries (fix bits, or a read-epoch cancel since the last grant) go first.
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int i = 0; i < waitq[p].size(); i++) begin
+          int id;
+          id = waitq[p][i];
+          if (pass == 0 && !ops[id].fix && !ops[id].urgent) continue;
+          if (!select_eligible(p, id, fix_only)) continue;
+          pick = i;
+          break;
+        end
+        if (pick >= 0) break;
+      end
+      if (pick >= 0) begin
         int id;
         bit is_load;
+        int i;
+        i = pick;
         id = waitq[p][i];
         is_load = ops[id].kind == KIND_LOAD;
-        if (ops[id].ready_cycle > cycle) continue;
-        // The partition grants no entry of a thread flushed in this cycle.
-        if (op_flushed(id)) continue;
-        // The partition may grant an entry killed in this cycle, and the port drops it in RR.
-        if (br_killed(ops[id].mask, kill_now) && $urandom_range(0, 1) == 0) continue;
-        // The cycle after a corrected grant takes only another corrected op
-        if (fix_only && !ops[id].fix) continue;
-        if (is_load && !port_open[p].load_open) continue;
-        if (!is_load && !port_open[p].any_open) continue;
+        if (is_load && !port_open[p].load_open) begin
+          if (ops[id].fix && m_pending[p]) hit_cover("fix_load_past_notice");
+          if (!ops[id].fix && m_pending[p]) hit_cover("urgent_load_past_notice");
+          if (ops[id].due_cycle == cycle && !port_open[p].load_budget_open) begin
+            hit_cover("due_load_past_budget");
+          end
+        end
         if (br_killed(ops[id].mask, kill_now)) begin
           hit_cover($sformatf("%s%s_granted_killed", path_prefix(id), op_kind(id)));
         end
@@ -1055,6 +1132,7 @@ module rn_agu_tb;
         if (fix_only) hit_cover("fix_back_to_back");
         ops[id].state = OP_PIPE;
         ops[id].sel_cycle = cycle;
+        ops[id].urgent = 1'b0;
         ops[id].live = 1'b1;
         ops[id].sent = 1'b0;
         ops[id].has_slot = 1'b0;
@@ -1098,7 +1176,6 @@ module rn_agu_tb;
           waited = cycle - ops[id].create_cycle;
           if (waited > max_starve_wait[p]) max_starve_wait[p] = waited;
         end
-        break;
       end
     end
   endtask
@@ -1415,7 +1492,7 @@ module rn_agu_tb;
 
     for (int p = 0; p < 2; p++) begin
       exp[p] = '{default: '0};
-      exp[p].fill_ready = prf_init_done && wbs_fill_open[p] &&
+      exp[p].fill_ready = prf_init_done && m_fill_open[p] &&
           !thread_flushed(flush_req | rob_all_flush, thread_of(fill_notice[p].thread));
       bus_next[p] = '0;
       keep_r2[p] = 1'b0;
@@ -1446,7 +1523,12 @@ module rn_agu_tb;
       for (int t = 0; t < NUM_THREADS; t++) begin
         budget = budget - charge_hist[t][0] - charge_hist[t][1] - charge_hist[t][2];
       end
-      if (budget < 0) budget = 0;
+      budget = budget - reserve_last;
+      if (reserve_last != 0) hit_cover("budget_reserved");
+      if (budget < 0) begin
+        hit_cover("budget_below_zero");
+        budget = 0;
+      end
       for (int p = 0; p < 2; p++) begin
         int threshold;
         threshold = ((p == 0) ^ m_swap) ? 1 : 2;
@@ -1463,8 +1545,37 @@ module rn_agu_tb;
                                         !(fill_notice[p].valid && !exp[p].fill_ready))) begin
           fail($sformatf("port %0d load_open with notice", p));
         end
+        if (port_open[p].load_budget_open !== (budget >= threshold)) begin
+          fail($sformatf("port %0d load_budget_open %b", p, port_open[p].load_budget_open));
+        end
       end
       if (budget == 0) hit_cover("budget_empty");
+    end
+
+    // Write-slot table and the pass conditions of a pending notice
+    for (int p = 0; p < 2; p++) begin
+      bit fix_pass;
+      bit urgent_pass;
+      if (wbs_fill_open[p] !== m_fill_open[p]) begin
+        fail($sformatf("port %0d fill open %b want %b", p, wbs_fill_open[p], m_fill_open[p]));
+      end
+      if (wbs_a1_busy[p] !== m_a1_busy[p]) begin
+        fail($sformatf("port %0d A+1 look-ahead %b want %b", p, wbs_a1_busy[p], m_a1_busy[p]));
+      end
+      fix_pass = !m_pending[p] || m_a1_busy[p] != 3'b111;
+      urgent_pass = !m_pending[p] || m_a1_busy[p][1:0] != 2'b11;
+      if (port_open[p].load_fix_pass !== fix_pass) begin
+        fail($sformatf("port %0d load_fix_pass %b want %b", p, port_open[p].load_fix_pass, fix_pass));
+      end
+      if (port_open[p].load_urgent_pass !== urgent_pass) begin
+        fail($sformatf(
+             "port %0d load_urgent_pass %b want %b", p, port_open[p].load_urgent_pass, urgent_pass
+             ));
+      end
+      if (m_pending[p] && fix_pass) hit_cover("fix_pass_with_notice");
+      if (m_pending[p] && !fix_pass) hit_cover("fix_pass_closed");
+      if (m_pending[p] && urgent_pass) hit_cover("urgent_pass_with_notice");
+      if (m_pending[p] && fix_pass && !urgent_pass) hit_cover("urgent_pass_closed_fix_open");
     end
 
     // Loads and stores in the pipeline, port 0 first for slot order
@@ -1533,6 +1644,11 @@ module rn_agu_tb;
               hit_cover($sformatf("fix_parity_%s", op_kind(id)));
             if (agu_replay(id)) begin
               if (!removed) exp[p].rev1 = '{valid: 1'b1, idx: ops[id].idx, fix: revert_fix(id)};
+              if (ops[id].kind == KIND_LOAD && !op_flushed(id)) begin
+                exp[p].reserve = 1'b1;
+                reserve_now++;
+                if (killed) hit_cover("reserve_when_killed");
+              end
             end else if (ops[id].kind == KIND_STORE) begin
               if (!removed) begin
                 exp[p].sta_cmp = '{
@@ -1747,7 +1863,7 @@ module rn_agu_tb;
       if (agu_fill_ready[p] !== exp[p].fill_ready) begin
         fail($sformatf("port %0d fill ready %b want %b", p, agu_fill_ready[p], exp[p].fill_ready));
       end
-      if (fill_notice[p].valid && !wbs_fill_open[p] && prf_init_done && !thread_flushed(
+      if (fill_notice[p].valid && !m_fill_open[p] && prf_init_done && !thread_flushed(
               flush_req | rob_all_flush, fill_notice[p].thread
           )) begin
         hit_cover("fill_blocked_by_load");
@@ -1759,6 +1875,23 @@ module rn_agu_tb;
       if (fill_notice[p].valid && thread_flushed(rob_all_flush, fill_notice[p].thread)) begin
         hit_cover("fill_notice_after_flush");
       end
+      // A notice is taken at most four cycles after it is first offered. Only refusals for a
+      // load in A+1 count, because a flush of its thread withdraws it.
+      if (fill_notice[p].valid && !exp[p].fill_ready && notice_id[p] == hold_id[p] &&
+          notice_waits[p] > 0 && !m_fill_open[p] && prf_init_done && !thread_flushed(
+          flush_req | rob_all_flush, fill_notice[p].thread)) begin
+        notice_waits[p]++;
+      end else if (fill_notice[p].valid && !exp[p].fill_ready && !m_fill_open[p] &&
+                   prf_init_done && !thread_flushed(
+          flush_req | rob_all_flush, fill_notice[p].thread)) begin
+        notice_waits[p] = 1;
+      end else begin
+        notice_waits[p] = 0;
+      end
+      if (notice_waits[p] > 4) begin
+        fail($sformatf("port %0d fill notice refused %0d cycles running", p, notice_waits[p]));
+      end
+      if (notice_waits[p] == 4) hit_cover("notice_refused_four");
       hold_id[p] = -1;
       if (fill_notice[p].valid && !exp[p].fill_ready && !thread_flushed(
               flush_req | rob_all_flush, fill_notice[p].thread
@@ -1799,6 +1932,7 @@ module rn_agu_tb;
     for (int p = 0; p < 2; p++) begin
       check_struct("lsu_req", p, agu_lsu_req[p].valid ? agu_lsu_req[p] : '0, exp[p].req);
       check_struct("slot_req", p, agu_rpl_slot_req[p], exp[p].slot_req);
+      check_struct("reserve", p, agu_rpl_reserve[p], exp[p].reserve);
       check_struct("resolve", p, agu_rpl_resolve[p].valid ? agu_rpl_resolve[p] : '0,
                    exp[p].resolve);
       check_struct("wb_ex", p, agu_wb_ex[p].valid ? agu_wb_ex[p] : '0, exp[p].wb_ex);
@@ -1959,6 +2093,9 @@ module rn_agu_tb;
               hit_cover($sformatf("%s_cancel_%s_flipped", op_kind(id), stage_name(id, age)));
             end
             if (one_thread_flush()) hit_cover("cancel_beside_flush");
+            if ((ops[id].shadow[SHADOW_W-1:EPOCH_LSB] & m_cancel[SHADOW_W-1:EPOCH_LSB]) != '0) begin
+              ops[id].urgent = 1'b1;
+            end
             requeue(id, $urandom_range(0, 3));
           end else if (age == ex + 1) begin
             if (agu_replay(id)) begin
@@ -1967,6 +2104,7 @@ module rn_agu_tb;
               ops[id].base_fix = 1'b1;
               ops[id].after_single = 1'b1;
               requeue(id, 0);
+              ops[id].due_cycle = cycle + 1;
             end else if (ops[id].kind != KIND_LOAD) begin
               retire(id, OP_DONE);
             end
@@ -2087,6 +2225,8 @@ module rn_agu_tb;
     end
     m_slot_cancel_next  = slot_cancel_next;
     m_slot_confirm_next = slot_confirm_next;
+    reserve_last = reserve_now;
+    reserve_now  = 0;
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (rob_all_flush[t]) begin
         charge_hist[t] = '{default: 0};
@@ -2156,6 +2296,7 @@ module rn_agu_tb;
       end
       notice_id[p] = -1;
       hold_id[p]   = -1;
+      notice_waits[p] = 0;
     end
     for (int c = 0; c < HistWindow; c++) flush_hist[c] = '0;
     for (int w = 0; w < NumProducers; w++) begin
@@ -2175,6 +2316,8 @@ module rn_agu_tb;
     plain_loads_now = '{default: 0};
     fix_loads_now = '{default: 0};
     fix_loads_last = '{default: 0};
+    reserve_now = 0;
+    reserve_last = 0;
     flush_copy_next = '0;
     lsu_late_drop = 1'b0;
     lsu_drop_pending = '0;
@@ -2283,7 +2426,6 @@ module rn_agu_tb;
     lsu_rsp = '0;
     fill_notice = '0;
     fill_data = '0;
-    wbs_fill_open = '0;
     prf_init_done = 1'b0;
     scrub_ready = 1'b0;
     prf_ecc = '0;

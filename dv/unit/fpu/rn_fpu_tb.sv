@@ -195,7 +195,8 @@ module rn_fpu_tb;
       .fpu_wbs_slot_free(slot_free),
       .wbs_fpu_slot_busy(slot_busy),
       .prt_wbs_agu_sel  ('0),
-      .wbs_agu_fill_open(fill_open)
+      .wbs_agu_fill_open(fill_open),
+      .wbs_agu_a1_busy  ()
   );
 
   // The partition grants no entry of a flushed thread or with a cancelled shadow, and

@@ -158,7 +158,8 @@ module rn_mdu_tb;
       .fpu_wbs_slot_free('0),
       .wbs_fpu_slot_busy(),
       .prt_wbs_agu_sel  (agu_sel_in),
-      .wbs_agu_fill_open(fill_open)
+      .wbs_agu_fill_open(fill_open),
+      .wbs_agu_a1_busy  ()
   );
 
   // STORE-DATA PORT

@@ -268,6 +268,9 @@ module rn_sched_part_env
     in.open.mul_fix_open = 1'(chance(70));
     in.open.div_open = 1'(chance(50));
     in.open.load_open = 1'(chance(70));
+    in.open.load_budget_open = 1'(chance(70));
+    in.open.load_fix_pass = 1'(chance(75));
+    in.open.load_urgent_pass = 1'(chance(65));
 
     // completion and revert of issued entries
     for (int c = 0; c < 2 && issued_list.size() > 0; c++) begin
@@ -570,6 +573,187 @@ module rn_sched_part_env
     cycle_expect(idle_in(), "corrected D in the closed cycle", 1'b1, 3, 1'b1);
     cycle_expect(idle_in(), "closed again", 1'b0, 0);
     cycle_expect(idle_in(), "plain E", 1'b1, 5);
+  endtask
+
+  // An urgent entry goes ahead of an older plain one, first by its fix bit and then by
+  // the epoch flag alone, which its grant clears
+  task automatic directed_urgent();
+    part_in_t in;
+    int       epoch_bit;
+    empty_partition();
+    in = idle_in();
+    in.open.any_open = 1'b0;
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(4);
+    in.write[0].ent = ready_entry(DIRECTED_TAG + 100);
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 101;
+    in.write[0].ent.src1.ready = 1'b0;
+    in.write[1].valid = 1'b1;
+    in.write[1].idx = ent_idx_t'(1);
+    in.write[1].ent = ready_entry(DIRECTED_TAG + 102);
+    in.write[1].ent.src2.tag = DIRECTED_TAG + 103;
+    step(in);
+    cycle_expect(idle_in(), "younger entry alone", 1'b1, 1);
+    in = idle_in();
+    in.open.any_open = 1'b0;
+    in.revert[1] = '{valid: 1'b1, idx: ent_idx_t'(1), fix: 3'b010};
+    in.bus[BUS_LD0] = '{valid: 1'b1, tag: DIRECTED_TAG + 101, shadow: '0};
+    cycle_expect(in, "revert with fix, older entry woken", 1'b0, 0);
+    cycle_expect(idle_in(), "corrected entry ahead of the older one", 1'b1, 1, 1'b1);
+    cycle_expect(idle_in(), "closed to the older entry", 1'b0, 0);
+    cycle_expect(idle_in(), "older entry", 1'b1, 4);
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(1)};
+    in.rel[1] = '{valid: 1'b1, idx: ent_idx_t'(4)};
+    cycle_expect(in, "release", 1'b0, 0);
+
+    // entry 6 is older and ready, entry 2 is woken under a read epoch that is then
+    // cancelled, which the tracker does for the epoch due, one ahead of the current one
+    in = idle_in();
+    in.open.any_open = 1'b0;
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(6);
+    in.write[0].ent = ready_entry(DIRECTED_TAG + 104);
+    in.write[1].valid = 1'b1;
+    in.write[1].idx = ent_idx_t'(2);
+    in.write[1].ent = ready_entry(DIRECTED_TAG + 105);
+    in.write[1].ent.src1.tag = DIRECTED_TAG + 106;
+    in.write[1].ent.src1.ready = 1'b0;
+    step(in);
+    epoch_bit = (cycle_count + 2 + 1) % NUM_EPOCHS;
+    in = idle_in();
+    in.open.any_open = 1'b0;
+    in.bus[BUS_MDU] = '{
+        valid: 1'b1,
+        tag: DIRECTED_TAG + 106,
+        shadow: shadow_t'(1) << (EPOCH_LSB + epoch_bit)
+    };
+    cycle_expect(in, "woken under a read epoch", 1'b0, 0);
+    in = idle_in();
+    in.open.any_open = 1'b0;
+    cycle_expect(in, "port closed", 1'b0, 0);
+    in = idle_in();
+    in.open.any_open = 1'b0;
+    in.cancel = shadow_t'(1) << (EPOCH_LSB + epoch_bit);
+    cycle_expect(in, "epoch cancel", 1'b0, 0);
+    in = idle_in();
+    in.bus[BUS_MDU] = '{valid: 1'b1, tag: DIRECTED_TAG + 106, shadow: '0};
+    cycle_expect(in, "epoch-cancelled entry ahead of the older one", 1'b1, 2);
+    in = idle_in();
+    in.open.any_open = 1'b0;
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(2), fix: '0};
+    cycle_expect(in, "plain revert", 1'b0, 0);
+    cycle_expect(idle_in(), "flag spent, older entry first", 1'b1, 6);
+    cycle_expect(idle_in(), "younger entry", 1'b1, 2);
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(2)};
+    in.rel[1] = '{valid: 1'b1, idx: ent_idx_t'(6)};
+    cycle_expect(in, "release", 1'b0, 0);
+  endtask
+
+  // A load reverted with a fix bit passes the budget in the next cycle only, and
+  // needs its own pass then and later. A load urgent by the epoch flag alone needs
+  // the budget and its own pass, and not load_open.
+  task automatic directed_due_load();
+    part_in_t in;
+    int       epoch_bit;
+    empty_partition();
+    in = idle_in();
+    in.open.load_open = 1'b0;
+    in.open.load_budget_open = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      in.write[k].valid = 1'b1;
+      in.write[k].ent = ready_entry('0);
+      in.write[k].ent.kind.is_load = 1'b1;
+    end
+    in.write[0].idx = ent_idx_t'(3);
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 110;
+    in.write[0].ent.src1.ready = 1'b0;
+    in.write[1].idx = ent_idx_t'(0);
+    in.write[1].ent.src1.tag = DIRECTED_TAG + 111;
+    in.write[2].idx = ent_idx_t'(5);
+    in.write[2].ent.src1.tag = DIRECTED_TAG + 112;
+    in.write[2].ent.src1.ready = 1'b0;
+    step(in);
+    cycle_expect(idle_in(), "younger load alone", 1'b1, 0);
+    in = idle_in();
+    in.open.load_open = 1'b0;
+    in.open.load_budget_open = 1'b0;
+    in.revert[1] = '{valid: 1'b1, idx: ent_idx_t'(0), fix: 3'b001};
+    cycle_expect(in, "squashed with its fix bit", 1'b0, 0);
+    in = idle_in();
+    in.open.load_open = 1'b0;
+    in.open.load_budget_open = 1'b0;
+    in.bus[BUS_LD1] = '{valid: 1'b1, tag: DIRECTED_TAG + 110, shadow: '0};
+    cycle_expect(in, "due load without the budget", 1'b1, 0, 1'b1);
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(0)};
+    cycle_expect(in, "closed cycle", 1'b0, 0);
+    cycle_expect(idle_in(), "older plain load", 1'b1, 3);
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(3)};
+    cycle_expect(in, "release", 1'b0, 0);
+
+    // rewritten as entry 0, squashed again, and not taken in the due cycle
+    in = idle_in();
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(0);
+    in.write[0].ent = ready_entry('0);
+    in.write[0].ent.kind.is_load = 1'b1;
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 113;
+    in.open.load_open = 1'b0;
+    in.open.load_budget_open = 1'b0;
+    cycle_expect(in, "rewrite", 1'b0, 0);
+    cycle_expect(idle_in(), "plain load", 1'b1, 0);
+    in = idle_in();
+    in.revert[1] = '{valid: 1'b1, idx: ent_idx_t'(0), fix: 3'b001};
+    cycle_expect(in, "squashed with its fix bit", 1'b0, 0);
+    in = idle_in();
+    in.open.load_fix_pass = 1'b0;
+    cycle_expect(in, "due, held by its pass", 1'b0, 0);
+    in = idle_in();
+    in.open.load_budget_open = 1'b0;
+    cycle_expect(in, "no longer due, held by the budget", 1'b0, 0);
+    in = idle_in();
+    in.open.load_open = 1'b0;
+    cycle_expect(in, "budget and pass without load_open", 1'b1, 0, 1'b1);
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(0)};
+    cycle_expect(in, "release", 1'b0, 0);
+
+    // entry 5 woken under a read epoch that is then cancelled
+    epoch_bit = (cycle_count + 1 + 1) % NUM_EPOCHS;
+    in = idle_in();
+    in.open.load_open = 1'b0;
+    in.open.load_budget_open = 1'b0;
+    in.bus[BUS_MDU] = '{
+        valid: 1'b1,
+        tag: DIRECTED_TAG + 112,
+        shadow: shadow_t'(1) << (EPOCH_LSB + epoch_bit)
+    };
+    cycle_expect(in, "woken under a read epoch", 1'b0, 0);
+    in = idle_in();
+    in.open.load_open = 1'b0;
+    in.open.load_budget_open = 1'b0;
+    in.cancel = shadow_t'(1) << (EPOCH_LSB + epoch_bit);
+    cycle_expect(in, "epoch cancel", 1'b0, 0);
+    in = idle_in();
+    in.bus[BUS_MDU] = '{valid: 1'b1, tag: DIRECTED_TAG + 112, shadow: '0};
+    in.open.load_urgent_pass = 1'b0;
+    cycle_expect(in, "urgent load held by its pass", 1'b0, 0);
+    in = idle_in();
+    in.open.load_budget_open = 1'b0;
+    cycle_expect(in, "urgent load held by the budget", 1'b0, 0);
+    in = idle_in();
+    in.open.load_open = 1'b0;
+    cycle_expect(in, "urgent load on budget and pass", 1'b1, 5);
+    in = idle_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(5), fix: '0};
+    cycle_expect(in, "plain revert", 1'b0, 0);
+    in = idle_in();
+    in.open.load_open = 1'b0;
+    cycle_expect(in, "flag spent, a plain load waits for load_open", 1'b0, 0);
+    cycle_expect(idle_in(), "plain load", 1'b1, 5);
   endtask
 
   // A held entry sits out its cycle while a younger one is granted. The hold of an
@@ -1078,6 +1262,8 @@ module rn_sched_part_env
     if (PART_CLASS inside {CLASS_MDU, CLASS_FP}) directed_mul_fix();
     if (NUM_SRC > 2) directed_three_sources();
     directed_fix();
+    directed_urgent();
+    if (PART_CLASS == CLASS_AGU) directed_due_load();
     directed_hold();
     directed_scrub();
     if (NUM_THREADS > 1) begin

@@ -87,6 +87,14 @@ package rn_sched_part_tb_pkg;
     int fp_scrub_cleared;    // fix bit cleared by a notice of the FP file
     int class_apart;         // bus or notice with a tag that differs from a source only in its class
     int three_wake;          // three sources woken by three buses in one cycle, granted in it
+    int epoch_flags;         // entries marked by a read-epoch cancel
+    int urgent_over_older;   // urgent grant with an older plain entry eligible
+    int epoch_over_older;    // the same, urgent by the epoch flag alone
+    int urgent_contend;      // urgent grant with a younger urgent entry eligible
+    int due_granted;         // load with fix bits granted in its due cycle with the budget closed
+    int fix_load_held;       // load with fix bits held by its own pass with load_open set
+    int urgent_load_taken;   // load urgent by the epoch flag granted with load_open clear
+    int urgent_load_held;    // the same held by the budget or its pass with load_open set
   } part_events_t;
 
   class rn_sched_part_model;
@@ -118,6 +126,8 @@ package rn_sched_part_tb_pkg;
     late_rec_t late;
     bit closed;  // the last grant took the corrected path
     int held_last;  // entry held in the last cycle, -1 for none
+    bit epoch_flag[MAX_ENTRIES];  // a read-epoch cancel has hit it since its last grant or write
+    bit due[MAX_ENTRIES];  // reverted with fix bits in the last cycle
 
     // results of evaluate()
     bit eligible[MAX_ENTRIES];
@@ -125,6 +135,8 @@ package rn_sched_part_tb_pkg;
     bit fix_now[MAX_ENTRIES][MAX_SRC];  // fix bits as this cycle's pick sees them
     shadow_t shadow_now[MAX_ENTRIES][MAX_SRC];
     bit hit[MAX_ENTRIES];
+    bit epoch_hit[MAX_ENTRIES];  // the cancel names a read epoch it holds
+    bit urgent[MAX_ENTRIES];
     bit woken_any[MAX_ENTRIES];
     bit three_woken[MAX_ENTRIES];  // waiting on three sources, each woken by its own bus
     sel_t expected;
@@ -147,6 +159,8 @@ package rn_sched_part_tb_pkg;
         own[i]         = '0;
         fix_granted[i] = 0;
         thread[i]      = '0;
+        epoch_flag[i]  = 0;
+        due[i]         = 0;
         for (int s = 0; s < MAX_SRC; s++) begin
           tag[i][s]    = '0;
           ready[i][s]  = 0;
@@ -202,6 +216,8 @@ package rn_sched_part_tb_pkg;
       return in.hold.valid && int'(in.hold.idx) == i;
     endfunction
 
+    // A load with fix bits may pass the budget in the cycle after its revert, and a load
+    // urgent by the epoch flag alone has a pass of its own
     function bit port_ok(int i, port_open_t open);
       bit slots;
       slots = part_class == CLASS_MDU || part_class == CLASS_FP;
@@ -209,8 +225,18 @@ package rn_sched_part_tb_pkg;
         return has_fix_now(i) ? open.mul_fix_open : open.mul_open;
       end
       if (slots && kind[i].is_div) return open.div_open;
-      if (part_class == CLASS_AGU && kind[i].is_load) return open.load_open;
+      if (part_class == CLASS_AGU && kind[i].is_load) begin
+        if (has_fix_now(i)) return (open.load_budget_open || due[i]) && open.load_fix_pass;
+        if (epoch_flag[i]) return open.load_budget_open && open.load_urgent_pass;
+        return open.load_open;
+      end
       return open.any_open;
+    endfunction
+
+    // Urgent entries go first, and the oldest wins within each group
+    function bit goes_first(int a, int b);
+      if (urgent[a] != urgent[b]) return urgent[a];
+      return age[a] < age[b];
     endfunction
 
     // Wakeup, cancel and the oldest eligible entry of this cycle
@@ -264,6 +290,17 @@ package rn_sched_part_tb_pkg;
           all_ready &= ready_now[i][s];
         end
         hit[i] = (start & in.cancel) != '0;
+        epoch_hit[i] = (start & in.cancel & (shadow_t'((1 << NUM_EPOCHS) - 1) << EPOCH_LSB)) != '0;
+        // a wakeup that the epoch cancel stops marks its consumer too
+        for (int s = 0; s < num_src; s++) begin
+          for (int b = 0; b < NUM_BUS; b++) begin
+            if (in.bus[b].valid && in.bus[b].tag == tag[i][s] &&
+                (in.bus[b].shadow & in.cancel & (shadow_t'((1 << NUM_EPOCHS) - 1) << EPOCH_LSB)) != '0) begin
+              epoch_hit[i] = 1;
+            end
+          end
+        end
+        urgent[i] = has_fix_now(i) || epoch_flag[i];
         // the kill of this cycle does not gate select
         waiting_ready = valid[i] && !issued[i] && all_ready && !hit[i] && !flushed(i, in);
         three_woken[i] = num_src == 3 && valid[i] && !ready[i][0] && !ready[i][1] &&
@@ -282,7 +319,14 @@ package rn_sched_part_tb_pkg;
             has_fix_now(i)) begin
           if (in.open.mul_open && !in.open.mul_fix_open) events.mul_fix_blocked++;
         end
-        if (eligible[i] && (pick < 0 || age[i] < age[pick])) pick = i;
+        if (part_class == CLASS_AGU && waiting_ready && kind[i].is_load && !held(i, in) &&
+            (has_fix_now(i) || !closed)) begin
+          if (has_fix_now(i) && in.open.load_open && !port_ok(i, in.open)) events.fix_load_held++;
+          if (!has_fix_now(i) && epoch_flag[i] && in.open.load_open && !port_ok(i, in.open)) begin
+            events.urgent_load_held++;
+          end
+        end
+        if (eligible[i] && (pick < 0 || goes_first(i, pick))) pick = i;
       end
 
       expected = '0;
@@ -309,6 +353,17 @@ package rn_sched_part_tb_pkg;
         expected.kind = kind[pick];
         expected.thread = thread[pick];
         expected.mul_fix_kept = kind[pick].is_mul && expected.fix;
+        for (int i = 0; i < num_entries; i++) begin
+          if (eligible[i] && i != pick && urgent[pick] && !urgent[i] && age[i] < age[pick]) begin
+            events.urgent_over_older++;
+            if (!expected.fix) events.epoch_over_older++;
+          end
+          if (eligible[i] && i != pick && urgent[i]) events.urgent_contend++;
+        end
+        if (part_class == CLASS_AGU && kind[pick].is_load) begin
+          if (expected.fix && due[pick] && !in.open.load_budget_open) events.due_granted++;
+          if (!expected.fix && epoch_flag[pick] && !in.open.load_open) events.urgent_load_taken++;
+        end
         for (int i = 0; i < num_entries; i++) begin
           if (eligible[i] && i != pick) events.waits_behind_older++;
           if (eligible[i] && i != pick && thread[i] != thread[pick]) begin
@@ -346,6 +401,8 @@ package rn_sched_part_tb_pkg;
       if (one_thread_flush(in)) events.flushes_one++;
       held_last = in.hold.valid ? int'(in.hold.idx) : -1;
       for (int i = 0; i < num_entries; i++) begin
+        bit was_flagged;
+        was_flagged = epoch_flag[i];
         bit granted;
         bit reverted;
         bit released;
@@ -369,8 +426,10 @@ package rn_sched_part_tb_pkg;
           if (in.write[k].valid && int'(in.write[k].idx) == i) slot = k;
         end
 
+        due[i] = fix_set != '0;
         if (flushed(i, in)) begin
           events.flushed_entries++;
+          epoch_flag[i]  = 0;
           valid[i]       = 0;
           issued[i]      = 0;
           own[i]         = '0;
@@ -394,6 +453,7 @@ package rn_sched_part_tb_pkg;
           issued[i]      = 0;
           own[i]         = '0;
           fix_granted[i] = 0;
+          epoch_flag[i]  = 0;
           mask[i]        = e.br_mask;
           for (int s = 0; s < MAX_SRC; s++) begin
             src_state_t src;
@@ -438,6 +498,8 @@ package rn_sched_part_tb_pkg;
             if (reverted) events.flush_other_revert++;
           end
 
+          if (valid[i] && epoch_hit[i] && !was_flagged) events.epoch_flags++;
+          epoch_flag[i] = !granted && (was_flagged || epoch_hit[i]);
           valid[i] = valid[i] && (mask[i] & in.kill) == '0 && !released;
           if (granted) begin
             issued[i] = 1;

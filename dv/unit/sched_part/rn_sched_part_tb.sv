@@ -204,12 +204,21 @@ module rn_sched_part_tb;
     $display("  %0d FP notices clearing a fix bit, %0d tags of the other class met,",
              ev.fp_scrub_cleared, ev.class_apart);
     $display("  %0d grants with three sources woken by three buses in their cycle", ev.three_wake);
+    $display(
+        "  %0d epoch flags set, %0d urgent grants over an older entry (%0d by the flag alone),",
+        ev.epoch_flags, ev.urgent_over_older, ev.epoch_over_older);
+    $display("  %0d urgent grants over a younger urgent entry", ev.urgent_contend);
+    $display(
+        "  loads: %0d due granted with the budget closed, %0d with fix bits held by their pass,",
+        ev.due_granted, ev.fix_load_held);
+    $display("  %0d urgent by the flag granted without load_open, %0d held with load_open set",
+             ev.urgent_load_taken, ev.urgent_load_held);
   endtask
 
   // Every case the stimulus must reach in a run, checked by name at the end
   function automatic string missing_events(string name, rn_sched_part_tb_pkg::part_events_t ev,
                                            bit is_alu, bit has_port_kinds, bit is_mdu,
-                                           bit three_sources = 0);
+                                           bit three_sources = 0, bit is_agu = 0);
     string missing;
     missing = "";
     if (ev.grants == 0) missing = {missing, " grants"};
@@ -251,6 +260,16 @@ module rn_sched_part_tb;
     if (ev.fp_scrub_cleared == 0) missing = {missing, " fp_scrub_cleared"};
     if (ev.class_apart == 0) missing = {missing, " class_apart"};
     if (three_sources && ev.three_wake == 0) missing = {missing, " three_wake"};
+    if (ev.epoch_flags == 0) missing = {missing, " epoch_flags"};
+    if (ev.urgent_over_older == 0) missing = {missing, " urgent_over_older"};
+    if (ev.epoch_over_older == 0) missing = {missing, " epoch_over_older"};
+    if (ev.urgent_contend == 0) missing = {missing, " urgent_contend"};
+    if (is_agu) begin
+      if (ev.due_granted == 0) missing = {missing, " due_granted"};
+      if (ev.fix_load_held == 0) missing = {missing, " fix_load_held"};
+      if (ev.urgent_load_taken == 0) missing = {missing, " urgent_load_taken"};
+      if (ev.urgent_load_held == 0) missing = {missing, " urgent_load_held"};
+    end
     if (NUM_THREADS > 1) begin
       if (ev.thread_writes[0] == 0 || ev.thread_writes[1] == 0) begin
         missing = {missing, " thread_writes"};
@@ -301,7 +320,7 @@ module rn_sched_part_tb;
       missing_events("alu8", u_alu8.model.events, 1, 1, 0),
       missing_events("alu32", u_alu32.model.events, 1, 1, 0),
       missing_events("mdu16", u_mdu16.model.events, 0, 1, 1),
-      missing_events("agu32", u_agu32.model.events, 0, 1, 0),
+      missing_events("agu32", u_agu32.model.events, 0, 1, 0, 0, 1),
       missing_events("std8", u_std8.model.events, 0, 1, 0),
       missing_events("fp", u_fp.model.events, 0, 1, 1, 1)
     };
