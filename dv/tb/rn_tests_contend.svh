@@ -1,57 +1,27 @@
 // CORRECTED REISSUE AGAINST A BUSY PORT
-// Y's corrected reissue wants S + 4. In the ALU case an older op of its
-// partition becomes eligible in that cycle, and in the load case a fill notice
-// refused in that cycle holds the corrected load off its port.
-class rn_test_ecc_contend extends rn_test_corr_base;
-  localparam int ROUNDS = 4;
+// The reader's corrected reissue wants S + 4, and its dependents want the
+// cycles five after their clean selects. Each test runs one stream clean and
+// once with the flip, and measures every item against the clean run.
+class rn_test_contend_base extends rn_test_corr_base;
   localparam int LOAD_GAP = 3;  // empty cycles between the groups of M and L
-  localparam int FIRST_LATENCY = 4;
-  localparam int LAST_LATENCY = 10;
-  localparam string ALU_NAMES[3] = '{"plain", "branch", "corrected"};
 
-  bit load_case;
   int worst = -1;
-  int grant_log[int][$];  // select cycles by sequence number, from the partition grants
-  bit fix_log[int][$];
+  string delay_figure;
   int notice_log[int][$];  // cycles a fill notice is offered, by sequence number
   bit refused_log[int][$];
   string results[$];
   int over[string];  // worst delay outside its range, by case and item, reported at the end
   string over_range[string];
 
-  function new(rn_env env, bit load_case);
+  function new(rn_env env);
     super.new(env);
-    this.load_case = load_case;
     figure_name = "";
-    if (load_case) begin
-      must_reach("notice just offered in L's corrected select cycle");
-      must_reach("notice refused in L's corrected select cycle");
-    end else begin
-      foreach (ALU_NAMES[v]) must_reach(alu_case(v));
-    end
   endfunction
 
-  static function string alu_case(int variant);
-    case (variant)
-      0: return "older ALU op eligible in the corrected select cycle";
-      1: return "older branch eligible in the corrected select cycle";
-      default: return "older corrected reissue in the corrected select cycle";
-    endcase
-  endfunction
-
-  // GRANT AND NOTICE LOG
+  // NOTICE LOG
   virtual function void cycle_hook(int cycle);
     super.cycle_hook(cycle);
     if (env.in_reset) return;
-    for (int part = 0; part < NUM_PARTS; part++) begin
-      sel_t grant = env.probe_grant[part];
-      rn_uop uop;
-      if (grant.valid !== 1'b1) continue;
-      uop = book.lookup(grant.rob_idx, grant.part, int'(grant.thread));
-      if (uop == null) continue;
-      grant_log[uop.seq].push_back(cycle);
-      fix_log[uop.seq].push_back(grant.fix);
-    end
     for (int port = 0; port < 2; port++) begin
       rn_uop uop;
       if (!env.lsu.notice_drive[port].valid) continue;
@@ -93,11 +63,41 @@ class rn_test_ecc_contend extends rn_test_corr_base;
     return notice_log[uop.seq][0];
   endfunction
 
+  // Cycles from the first offer of a notice to the cycle it is taken
+  function int notice_wait(rn_uop uop);
+    if (uop == null || !notice_log.exists(uop.seq)) return -1;
+    foreach (notice_log[uop.seq][i])
+    if (!refused_log[uop.seq][i]) return notice_log[uop.seq][i] - notice_log[uop.seq][0];
+    return -1;
+  endfunction
+
+  // Cycles from first on that a plain entry with no older one ready loses
+  // in a row: the reissues of the urgent entries of its partition and the
+  // closed cycle after each corrected one
+  function int lost_from(int first, rn_uop urgent[$], rn_uop corrected[$]);
+    bit lost[int];
+    int count = 0;
+    foreach (urgent[i])
+    if (urgent[i] != null && grant_log.exists(urgent[i].seq))
+      for (int k = 1; k < grant_log[urgent[i].seq].size(); k++) lost[grant_log[urgent[i].seq][k]] = 1'b1;
+    foreach (corrected[i])
+    if (corrected[i] != null && grant_log.exists(corrected[i].seq))
+      for (int k = 1; k < grant_log[corrected[i].seq].size(); k++)
+        lost[grant_log[corrected[i].seq][k] + 1] = 1'b1;
+    while (lost.exists(first + count)) count++;
+    return count;
+  endfunction
+
   // Completion against the clean run, both taken from the round's first item
   function int late_of(rn_instr clean, rn_instr dirty, int clean_origin, int dirty_origin);
     if (!done(clean) || !done(dirty)) return -100;
     return uop_of(dirty).complete_cycle - dirty_origin
         - (uop_of(clean).complete_cycle - clean_origin);
+  endfunction
+
+  function int request_late(rn_instr clean, rn_instr dirty, int clean_origin, int dirty_origin);
+    if (request_count(uop_of(clean)) == 0 || request_count(uop_of(dirty)) == 0) return -100;
+    return request_at(uop_of(dirty), 0) - dirty_origin - (request_at(uop_of(clean), 0) - clean_origin);
   endfunction
 
   // Every round runs to the end, so a miss is kept and reported once per
@@ -110,13 +110,76 @@ class rn_test_ecc_contend extends rn_test_corr_base;
     over_range[key] = low == high ? $sformatf("%0d", low) : $sformatf("%0d to %0d", low, high);
   endfunction
 
+  // A corrected item and its measure of the figure
+  function void judge_corrected(string what, string item, int late);
+    judge(what, item, late, DELAY_BOUND - 1, DELAY_BOUND);
+    if (late > worst) worst = late;
+  endfunction
+
+  function void judge_notice(string what, rn_uop uop, int dirty_select);
+    int waited = notice_wait(uop);
+    if (uop == null || !notice_log.exists(uop.seq)) return;
+    book.note($sformatf("%s: notice offers %s", what, notices_of(uop, dirty_select)));
+    judge(what, "notice wait", waited, 0, rn_lsu::NOTICE_WAIT_LIMIT);
+  endfunction
+
+  // A round whose clean run misses its shape is listed and not run flipped
+  function bit keep_shape(string text, bit shape);
+    book.note(text);
+    if (!shape) results.push_back({text, ", not run flipped"});
+    return shape;
+  endfunction
+
+  virtual function void final_check();
+    super.final_check();
+    foreach (results[i]) $display("RN_INFO %s", results[i]);
+    foreach (over[key])
+      book.error($sformatf("%s: up to %0d cycles later than in the clean run, expected %s", key,
+                           over[key], over_range[key]));
+    if (worst < 0) book.error("no delay measured");
+    else env.figure(delay_figure, real'(worst), "cycles");
+  endfunction
+endclass
+
+// Y's corrected reissue wants S + 4. In the ALU case an older op of its
+// partition becomes eligible in that cycle, and in the load case a fill notice
+// refused in that cycle holds the corrected load off its port.
+class rn_test_ecc_contend extends rn_test_contend_base;
+  localparam int ROUNDS = 4;
+  localparam int FIRST_LATENCY = 4;
+  localparam int LAST_LATENCY = 10;
+  localparam string ALU_NAMES[3] = '{"plain", "branch", "corrected"};
+
+  bit load_case;
+  int displaced = -1;  // worst delay of an older plain op in the ALU cases
+
+  function new(rn_env env, bit load_case);
+    super.new(env);
+    this.load_case = load_case;
+    delay_figure = load_case ? "ecc_contend_load_delay_cycles" : "ecc_contend_alu_delay_cycles";
+    if (load_case) begin
+      must_reach("notice just offered in L's corrected select cycle");
+      must_reach("notice refused in L's corrected select cycle");
+    end else begin
+      foreach (ALU_NAMES[v]) must_reach(alu_case(v));
+    end
+  endfunction
+
+  static function string alu_case(int variant);
+    case (variant)
+      0: return "older ALU op eligible in the corrected select cycle";
+      1: return "older branch eligible in the corrected select cycle";
+      default: return "older corrected reissue in the corrected select cycle";
+    endcase
+  endfunction
+
   // ALU CASES
   // R roots the stream in one ALU partition and every ALU op follows it.
   // Y reads flipped register 5 in S = R + 1. P waits on a multiply and is
   // selected in S + 3, so X, or branch X, becomes eligible in S + 4. In the
   // corrected variant X reads flipped register 6 in S - 1 = R + 1, Y follows
-  // in S, and O, older than both, waits on a multiply woken by R and takes
-  // S + 3, where X's corrected reissue would go.
+  // in S, and P, older than both, waits on a multiply woken by R and becomes
+  // eligible in S + 3, where X's corrected reissue goes ahead of it.
   function void alu_round(int variant, bit flipped, ref rn_instr items[string]);
     items.delete();
     wait_idle();
@@ -151,6 +214,10 @@ class rn_test_ecc_contend extends rn_test_corr_base;
     int late_y;
     int late_w;
     int late_p;
+    int lost_x;
+    int lost_p;
+    rn_uop urgent[$];
+    rn_uop corrected_uops[$];
     rn_uop y;
 
     load_values(5, 8);
@@ -185,27 +252,52 @@ class rn_test_ecc_contend extends rn_test_corr_base;
     late_y = late_of(clean["y"], dirty["y"], clean_origin, dirty_origin);
     late_w = late_of(clean["w"], dirty["w"], clean_origin, dirty_origin);
     late_p = late_of(clean["p"], dirty["p"], clean_origin, dirty_origin);
+
+    // Urgent entries of the partition: Y, W issued under Y's read epoch, and
+    // the corrected X
+    urgent = '{uop_of(dirty["y"]), uop_of(dirty["w"])};
+    corrected_uops = '{uop_of(dirty["y"])};
+    if (variant == 2) begin
+      urgent.push_back(uop_of(dirty["x"]));
+      corrected_uops.push_back(uop_of(dirty["x"]));
+    end
+    lost_x = lost_from(select_cycle(uop_of(clean["x"])) - clean_origin + dirty_origin, urgent,
+                       corrected_uops);
+    lost_p = lost_from(select_cycle(uop_of(clean["p"])) - clean_origin + dirty_origin, urgent,
+                       corrected_uops);
     results.push_back($sformatf(
-                      "%s: S %0d (cycle %0d, flipped run %0d), late X %0d Y %0d W %0d P %0d, grants X %s Y %s P %s (c corrected)",
+                      "%s: S %0d (cycle %0d, flipped run %0d), late X %0d Y %0d W %0d P %0d, lost X %0d P %0d, grants X %s Y %s W %s P %s (c corrected)",
                       what, select - clean_origin, select, select - clean_origin + dirty_origin, late_x, late_y, late_w, late_p,
+                      lost_x, lost_p,
                       grants_of(uop_of(dirty["x"]), dirty_origin),
                       grants_of(uop_of(dirty["y"]), dirty_origin),
+                      grants_of(uop_of(dirty["w"]), dirty_origin),
                       grants_of(uop_of(dirty["p"]), dirty_origin)));
 
-    // X is older and reads nothing flipped unless it is corrected itself
+    // The older plain ops read nothing flipped and stay eligible from their
+    // clean select on, so each is late by exactly the cycles its partition
+    // spends on urgent grants and closed cycles from then on
     judge(alu_case(variant), "Y", late_y, DELAY_BOUND - 1, DELAY_BOUND);
     judge(alu_case(variant), "W", late_w, DELAY_BOUND - 1, DELAY_BOUND);
     if (variant == 2) judge(alu_case(variant), "X", late_x, DELAY_BOUND - 1, DELAY_BOUND);
-    else judge(alu_case(variant), "X", late_x, 0, 0);
-    judge(alu_case(variant), "P", late_p, 0, 0);
+    else begin
+      judge(alu_case(variant), "X, against its lost cycles", late_x, lost_x, lost_x);
+      if (late_x > displaced) displaced = late_x;
+    end
+    judge(alu_case(variant), "P, against its lost cycles", late_p, lost_p, lost_p);
+    if (late_p > displaced) displaced = late_p;
     if (late_y > worst) worst = late_y;
+    if (late_w > worst) worst = late_w;
     if (variant == 2 && late_x > worst) worst = late_x;
     if (variant == 1) begin
       rn_uop clean_branch = uop_of(clean["x"]);
       rn_uop dirty_branch = uop_of(dirty["x"]);
-      if (!clean_branch.resolved || !dirty_branch.resolved
-          || dirty_branch.resolve_cycle - dirty_origin != clean_branch.resolve_cycle - clean_origin)
-        book.error({what, ": the branch does not resolve as in the clean run"});
+      if (!clean_branch.resolved || !dirty_branch.resolved)
+        book.error({what, ": the branch does not resolve in both runs"});
+      else if (dirty_branch.resolve_cycle - dirty_origin - (clean_branch.resolve_cycle - clean_origin) != late_x)
+        book.error($sformatf("%s: the branch resolves %0d cycles later than in the clean run, its completion %0d",
+                             what, dirty_branch.resolve_cycle - dirty_origin
+                             - (clean_branch.resolve_cycle - clean_origin), late_x));
     end
   endtask
 
@@ -237,11 +329,6 @@ class rn_test_ecc_contend extends rn_test_corr_base;
     group_end();
     if (flipped) void'(flip_on(items["l"], 1, single_mask()));
   endfunction
-
-  task start_on(int parity);
-    env.run_until_idle();
-    while (env.cycle % 2 != parity) env.step();
-  endtask
 
   task run_load(int latency, bit with_hit, int round);
     string what = $sformatf("load, latency %0d%s, round %0d", latency, with_hit ? ", H" : "", round);
@@ -331,6 +418,7 @@ class rn_test_ecc_contend extends rn_test_corr_base;
     judge(kind, "C", late_c, DELAY_BOUND - 1, DELAY_BOUND);
     if (with_hit) judge(kind, "H", late_of(clean["h"], dirty["h"], clean_origin, dirty_origin), 0, 0);
     if (late_l > worst) worst = late_l;
+    if (late_c > worst) worst = late_c;
     if (late_request > worst) worst = late_request;
   endtask
 
@@ -353,13 +441,502 @@ class rn_test_ecc_contend extends rn_test_corr_base;
 
   virtual function void final_check();
     super.final_check();
-    foreach (results[i]) $display("RN_INFO %s", results[i]);
-    foreach (over[key])
-      book.error($sformatf("%s: up to %0d cycles later than in the clean run, expected %s", key,
-                           over[key], over_range[key]));
-    if (worst < 0) book.error("no delay measured");
-    else env.figure(load_case ? "ecc_contend_load_delay_cycles" : "ecc_contend_alu_delay_cycles",
-                    real'(worst), "cycles");
+    if (load_case) return;
+    if (displaced < 0) book.error("no older plain op measured");
+    else env.figure("ecc_contend_alu_displaced_cycles", real'(displaced), "cycles");
+  endfunction
+endclass
+
+// DEPENDENT CHAIN
+// R roots the stream in one ALU partition. Y reads flipped register 5 in
+// S = R + 1, and D, D2 and D3 follow it one a cycle. O is older than Y and
+// waits on a multiply woken by R, so it becomes eligible in S + 4 and stays
+// eligible while Y and its chain reissue.
+class rn_test_ecc_contend_chain extends rn_test_contend_base;
+  localparam int ROUNDS = 4;
+  localparam string CASE_NAME = "older ALU op eligible in S + 4 beside three dependents";
+  localparam string CHAIN[4] = '{"y", "d", "d2", "d3"};
+
+  function new(rn_env env);
+    super.new(env);
+    delay_figure = "ecc_contend_chain_delay_cycles";
+    must_reach(CASE_NAME);
+  endfunction
+
+  function void chain_round(bit flipped, ref rn_instr items[string]);
+    items.delete();
+    wait_idle();
+    group_end();
+    items["r"] = op_imm(UOP_ADD, 17, 8, 32'd9);
+    items["m"] = op(UOP_MUL, 9, 17, 4);
+    items["o"] = op(UOP_ADD, 20, 17, 9);
+    group_end();
+    items["y"] = op(UOP_ADD, 22, 17, 5);
+    items["d"] = op_imm(UOP_ADD, 23, 22, 32'd1);
+    items["d2"] = op_imm(UOP_XOR, 24, 23, 32'd6);
+    items["d3"] = op_imm(UOP_ADD, 25, 24, 32'd3);
+    group_end();
+    if (flipped) void'(flip_on(items["y"], 2, single_mask()));
+  endfunction
+
+  task run_chain(int round);
+    string what = $sformatf("chain, round %0d", round);
+    rn_instr clean[string];
+    rn_instr dirty[string];
+    int late[string];
+    int clean_origin;
+    int dirty_origin;
+    int select;
+    int channel;
+    bit shape;
+
+    load_values(5, 8);
+    chain_round(1'b0, clean);
+    settle();
+    foreach (clean[name]) if (!done(clean[name])) return;
+    select = select_cycle(uop_of(clean["y"]));
+    channel = uop_of(clean["y"]).complete_channel;
+    shape = select_cycle(uop_of(clean["r"])) == select - 1
+        && select_cycle(uop_of(clean["m"])) == select
+        && select_cycle(uop_of(clean["o"])) == select + 4;
+    foreach (CHAIN[k]) if (select_cycle(uop_of(clean[CHAIN[k]])) != select + k) shape = 1'b0;
+    foreach (clean[name])
+    if (name != "m" && uop_of(clean[name]).complete_channel != channel) shape = 1'b0;
+    clean_origin = uop_of(clean["r"]).dispatch_cycle;
+    if (!keep_shape($sformatf("%s: clean selects R %0d Y %0d D %0d D2 %0d D3 %0d O %0d on %s, shape %0d",
+                        what, select_cycle(uop_of(clean["r"])) - clean_origin, select - clean_origin,
+                        select_cycle(uop_of(clean["d"])) - clean_origin,
+                        select_cycle(uop_of(clean["d2"])) - clean_origin,
+                        select_cycle(uop_of(clean["d3"])) - clean_origin,
+                        select_cycle(uop_of(clean["o"])) - clean_origin,
+                        rn_rob::channel_name(channel), shape), shape)) return;
+
+    zero_count();
+    chain_round(1'b1, dirty);
+    settle();
+    foreach (dirty[name]) if (!done(dirty[name])) return;
+    dirty_origin = uop_of(dirty["r"]).dispatch_cycle;
+    corrected++;
+    check_counters(what);
+    note_reached(CASE_NAME);
+
+    foreach (clean[name]) late[name] = late_of(clean[name], dirty[name], clean_origin, dirty_origin);
+    results.push_back($sformatf(
+                      "%s: S %0d (cycle %0d), late Y %0d D %0d D2 %0d D3 %0d O %0d, grants Y %s D %s D2 %s D3 %s O %s (c corrected)",
+                      what, select - clean_origin, select, late["y"], late["d"], late["d2"],
+                      late["d3"], late["o"],
+                      grants_of(uop_of(dirty["y"]), select - clean_origin + dirty_origin),
+                      grants_of(uop_of(dirty["d"]), select - clean_origin + dirty_origin),
+                      grants_of(uop_of(dirty["d2"]), select - clean_origin + dirty_origin),
+                      grants_of(uop_of(dirty["d3"]), select - clean_origin + dirty_origin),
+                      grants_of(uop_of(dirty["o"]), select - clean_origin + dirty_origin)));
+
+    // O reads nothing flipped, and the issue bound lets the reissues pass it
+    foreach (CHAIN[k]) judge_corrected(CASE_NAME, CHAIN[k].toupper(), late[CHAIN[k]]);
+    judge(CASE_NAME, "R", late["r"], 0, 0);
+    judge(CASE_NAME, "M", late["m"], 0, 0);
+  endtask
+
+  virtual task body();
+    set_register(2, random_value());
+    set_register(3, random_value());
+    set_register(4, random_value());
+    wait_idle();
+    for (int round = 0; round < ROUNDS && !env.stopped(); round++) run_chain(round);
+    require_flips_done();
+  endtask
+endclass
+
+// DEPENDENT IN ANOTHER PARTITION
+// Q roots a second ALU partition, and D goes there by its first source while
+// it reads Y's result. Three multiplies woken by R are selected in S, S + 1
+// and S + 2, so O, older than D in Q's partition, becomes eligible in S + 6,
+// the first cycle D is eligible after Y's corrected reissue.
+class rn_test_ecc_contend_other extends rn_test_contend_base;
+  localparam int ROUNDS = 4;
+  localparam string CASE_NAME = "older ALU op eligible with the dependent in another partition";
+
+  function new(rn_env env);
+    super.new(env);
+    delay_figure = "ecc_contend_other_delay_cycles";
+    must_reach(CASE_NAME);
+  endfunction
+
+  function void other_round(bit flipped, ref rn_instr items[string]);
+    items.delete();
+    wait_idle();
+    group_end();
+    items["r"] = op_imm(UOP_ADD, 17, 8, 32'd9);
+    items["q"] = op_imm(UOP_ADD, 18, 7, 32'd5);
+    items["ma"] = op(UOP_MUL, 11, 17, 3);
+    items["mb"] = op(UOP_MUL, 12, 17, 4);
+    items["mc"] = op(UOP_MUL, 13, 17, 2);
+    group_end();
+    items["o"] = op(UOP_ADD, 20, 18, 13);
+    items["y"] = op(UOP_ADD, 22, 17, 5);
+    items["d"] = op(UOP_ADD, 23, 18, 22);
+    group_end();
+    if (flipped) void'(flip_on(items["y"], 2, single_mask()));
+  endfunction
+
+  task run_other(int round);
+    string what = $sformatf("other partition, round %0d", round);
+    rn_instr clean[string];
+    rn_instr dirty[string];
+    int late[string];
+    int clean_origin;
+    int dirty_origin;
+    int select;
+    bit shape;
+
+    load_values(5, 8);
+    other_round(1'b0, clean);
+    settle();
+    foreach (clean[name]) if (!done(clean[name])) return;
+    select = select_cycle(uop_of(clean["y"]));
+    shape = select_cycle(uop_of(clean["r"])) == select - 1
+        && select_cycle(uop_of(clean["d"])) == select + 1
+        && select_cycle(uop_of(clean["mc"])) == select + 2
+        && select_cycle(uop_of(clean["o"])) == select + 6
+        && uop_of(clean["r"]).complete_channel == uop_of(clean["y"]).complete_channel
+        && uop_of(clean["d"]).complete_channel != uop_of(clean["y"]).complete_channel
+        && uop_of(clean["o"]).complete_channel == uop_of(clean["d"]).complete_channel;
+    clean_origin = uop_of(clean["r"]).dispatch_cycle;
+    if (!keep_shape($sformatf("%s: clean selects R %0d Y %0d D %0d MC %0d O %0d, Y on %s, D on %s, O on %s, shape %0d",
+                        what, select_cycle(uop_of(clean["r"])) - clean_origin, select - clean_origin,
+                        select_cycle(uop_of(clean["d"])) - clean_origin,
+                        select_cycle(uop_of(clean["mc"])) - clean_origin,
+                        select_cycle(uop_of(clean["o"])) - clean_origin,
+                        rn_rob::channel_name(uop_of(clean["y"]).complete_channel),
+                        rn_rob::channel_name(uop_of(clean["d"]).complete_channel),
+                        rn_rob::channel_name(uop_of(clean["o"]).complete_channel), shape), shape)) return;
+
+    zero_count();
+    other_round(1'b1, dirty);
+    settle();
+    foreach (dirty[name]) if (!done(dirty[name])) return;
+    dirty_origin = uop_of(dirty["r"]).dispatch_cycle;
+    corrected++;
+    check_counters(what);
+    note_reached(CASE_NAME);
+
+    foreach (clean[name]) late[name] = late_of(clean[name], dirty[name], clean_origin, dirty_origin);
+    results.push_back($sformatf(
+                      "%s: S %0d (cycle %0d), late Y %0d D %0d O %0d, grants Y %s D %s O %s (c corrected)",
+                      what, select - clean_origin, select, late["y"], late["d"], late["o"],
+                      grants_of(uop_of(dirty["y"]), select - clean_origin + dirty_origin),
+                      grants_of(uop_of(dirty["d"]), select - clean_origin + dirty_origin),
+                      grants_of(uop_of(dirty["o"]), select - clean_origin + dirty_origin)));
+    judge_corrected(CASE_NAME, "Y", late["y"]);
+    judge_corrected(CASE_NAME, "D", late["d"]);
+    foreach (clean[name])
+    if (!(name inside {"y", "d", "o"})) judge(CASE_NAME, name.toupper(), late[name], 0, 0);
+  endtask
+
+  virtual task body();
+    set_register(2, random_value());
+    set_register(3, random_value());
+    set_register(4, random_value());
+    wait_idle();
+    for (int round = 0; round < ROUNDS && !env.stopped(); round++) run_other(round);
+    require_flips_done();
+  endtask
+endclass
+
+// LOAD BUDGET
+// L reads flipped register 5, and six hits behind it, three for each AGU
+// port, are eligible from S + 1 and charge the budget of S + 4. M comes
+// before them and either hits or misses with its fill notice on L's port at
+// a swept latency.
+class rn_test_ecc_contend_budget extends rn_test_contend_base;
+  localparam int FLOOD = 6;
+  localparam int FIRST_LATENCY = 4;
+  localparam int LAST_LATENCY = 10;
+  localparam string BUDGET_CASE = "loads of S + 1 to S + 3 leave at most one tracker slot";
+  localparam string NOTICE_CASE = "notice first offered on L's port in S + 3 to S + 6";
+
+  int least_left = NUM_LD_TRACK;  // tracker slots the loads of S + 1 to S + 3 left, over all rounds
+
+  function new(rn_env env);
+    super.new(env);
+    delay_figure = "ecc_contend_budget_delay_cycles";
+    must_reach(NOTICE_CASE);
+    // Six plain loads in three cycles leave two of eight slots, so only the
+    // smallest tracker closes the budget of S + 4
+    if (NUM_LD_TRACK <= 4) must_reach(BUDGET_CASE);
+  endfunction
+
+  function void budget_round(int latency, int fill_other, bit flipped, ref rn_instr items[string]);
+    items.delete();
+    wait_idle();
+    group_end();
+    items["m"] = op_imm(UOP_LD, 9, 1, 32'd64);
+    items["m"].outcome = latency > 0 ? OUTCOME_MISS : OUTCOME_HIT;
+    items["m"].fill_latency = latency;
+    items["m"].fill_other = fill_other;
+    group_end();
+    wait_cycles(LOAD_GAP);
+    items["l"] = op_imm(UOP_LD, 10, 5, 32'd40);
+    items["l"].outcome = OUTCOME_HIT;
+    items["c"] = op_imm(UOP_ADD, 11, 10, 32'd1);
+    group_end();
+    for (int k = 0; k < FLOOD; k++) begin
+      string name = $sformatf("f%0d", k);
+      items[name] = op_imm(UOP_LD, 12 + k, 1, 32'(128 + 8 * k));
+      items[name].outcome = OUTCOME_HIT;
+    end
+    group_end();
+    if (flipped) void'(flip_on(items["l"], 1, single_mask()));
+  endfunction
+
+  task run_budget(int latency, int parity, int round);
+    string what = $sformatf("budget, %s, parity %0d", latency > 0 ? $sformatf(
+                            "latency %0d", latency) : "M hits", parity);
+    rn_instr probe[string];
+    rn_instr clean[string];
+    rn_instr dirty[string];
+    rn_uop l;
+    int fill_other;
+    int clean_origin;
+    int dirty_origin;
+    int select;
+    int offset = -1;
+    int charged = 0;
+    int late_request;
+    int late_l;
+    int late_c;
+    string kind;
+
+    set_register(1, 64'h0000_0000_7000_0000 + 64'(1024 * round));
+    load_values(5, 5);
+    settle();
+
+    // The probe run finds the ports of M and L
+    start_on(parity);
+    budget_round(latency, 0, 1'b0, probe);
+    settle();
+    foreach (probe[name]) if (!done(probe[name])) return;
+    fill_other = uop_of(probe["m"]).lsu_port != uop_of(probe["l"]).lsu_port;
+
+    start_on(parity);
+    budget_round(latency, fill_other, 1'b0, clean);
+    settle();
+    foreach (clean[name]) if (!done(clean[name])) return;
+    l = uop_of(clean["l"]);
+    clean_origin = l.dispatch_cycle;
+    select = request_at(l, 0) - 2;
+    foreach (clean[name])
+    if (uop_of(clean[name]).is_load() && request_count(uop_of(clean[name])) > 0
+        && request_at(uop_of(clean[name]), 0) - 2 inside {[select + 1 : select + 3]})
+      charged++;
+    if (latency > 0) offset = first_notice(uop_of(clean["m"])) - select;
+    if (!keep_shape($sformatf("%s: clean S %0d, L on AGU%0d, %0d loads in S + 1 to S + 3, notices %s",
+                              what, select - clean_origin, l.lsu_port, charged,
+                              notices_of(uop_of(clean["m"]), select)),
+                    request_count(l) == 1 && (latency == 0
+                                              || uop_of(clean["m"]).complete_channel == CMP_LD0 + l.lsu_port)))
+      return;
+
+    zero_count();
+    start_on(parity);
+    budget_round(latency, fill_other, 1'b1, dirty);
+    settle();
+    foreach (dirty[name]) if (!done(dirty[name])) return;
+    dirty_origin = uop_of(dirty["l"]).dispatch_cycle;
+    if (latency > 0 && first_notice(uop_of(dirty["m"])) - dirty_origin
+        != first_notice(uop_of(clean["m"])) - clean_origin) begin
+      results.push_back({what, ": the flipped run's notice moved to another cycle, not measured"});
+      return;
+    end
+    corrected++;
+    check_counters(what);
+    note_reached(BUDGET_CASE, NUM_LD_TRACK - charged <= 1);
+    note_reached(NOTICE_CASE, offset >= 3 && offset <= 6);
+    if (NUM_LD_TRACK - charged < least_left) least_left = NUM_LD_TRACK - charged;
+
+    kind = latency > 0 ? $sformatf("budget, notice at S + %0d", offset) : "budget, M hits";
+    late_request = request_late(clean["l"], dirty["l"], clean_origin, dirty_origin);
+    late_l = late_of(clean["l"], dirty["l"], clean_origin, dirty_origin);
+    late_c = late_of(clean["c"], dirty["c"], clean_origin, dirty_origin);
+    results.push_back($sformatf(
+                      "%s: S cycle %0d, %0d loads in S + 1 to S + 3, notice at S + %0d (clean %s, flipped %s), late request %0d L %0d C %0d, L grants %s",
+                      what, select, charged, offset, notices_of(uop_of(clean["m"]), select),
+                      notices_of(uop_of(dirty["m"]), select - clean_origin + dirty_origin),
+                      late_request, late_l, late_c,
+                      grants_of(uop_of(dirty["l"]), select - clean_origin + dirty_origin)));
+    judge_corrected(kind, "L's request", late_request);
+    judge_corrected(kind, "L", late_l);
+    judge_corrected(kind, "C", late_c);
+    if (latency > 0) judge_notice(kind, uop_of(dirty["m"]), select - clean_origin + dirty_origin);
+  endtask
+
+  virtual task body();
+    int round = 0;
+    wait_idle();
+    for (int parity = 0; parity < 2; parity++) begin
+      run_budget(0, parity, round++);
+      for (int latency = FIRST_LATENCY; latency <= LAST_LATENCY && !env.stopped(); latency++)
+        run_budget(latency, parity, round++);
+    end
+    require_flips_done();
+  endtask
+
+  virtual function void final_check();
+    super.final_check();
+    env.figure("ecc_contend_budget_slots_left", real'(least_left), "slots");
+  endfunction
+endclass
+
+// FOUR CORRECTED LOADS ON ONE PORT
+// L1 to L4 read flipped registers 5 to 8 and are selected in S to S + 3 on
+// one AGU port, with store addresses between them on the other port. M misses
+// before them, and its fill notice comes on their port at a swept latency.
+// With the first offer in S + 4 the notice is refused in the reserved A + 1
+// cycles of the squashed L2 to L4, so it is pending in the corrected select
+// cycles of L1 to L3 and can be taken in that of L4.
+class rn_test_ecc_contend_notice_chain extends rn_test_contend_base;
+  localparam int LOADS = 4;
+  localparam int FIRST_LATENCY = 4;
+  localparam int LAST_LATENCY = 10;
+  localparam string CASE_NAME = "notice refused from S + 4 to S + 6 beside four corrected loads";
+
+  int load_worst[LOADS] = '{default: -1};
+  int wait_worst = -1;
+
+  function new(rn_env env);
+    super.new(env);
+    delay_figure = "ecc_contend_notice_chain_delay_cycles";
+    must_reach(CASE_NAME);
+  endfunction
+
+  function void chain_round(int latency, int fill_other, bit flipped, ref rn_instr items[string]);
+    items.delete();
+    wait_idle();
+    group_end();
+    items["m"] = op_imm(UOP_LD, 9, 1, 32'd64);
+    items["m"].outcome = OUTCOME_MISS;
+    items["m"].fill_latency = latency;
+    items["m"].fill_other = fill_other;
+    group_end();
+    wait_cycles(LOAD_GAP);
+    for (int k = 0; k < LOADS; k++) begin
+      string name = $sformatf("l%0d", k + 1);
+      items[name] = op_imm(UOP_LD, 12 + k, 5 + k, 32'(40 + 8 * k));
+      items[name].outcome = OUTCOME_HIT;
+      if (k < LOADS - 1) items[$sformatf("t%0d", k + 1)] = store(UOP_SD, 1, 2, 32'(512 + 8 * k));
+    end
+    group_end();
+    if (!flipped) return;
+    for (int k = 0; k < LOADS; k++) void'(flip_on(items[$sformatf("l%0d", k + 1)], 1, single_mask()));
+  endfunction
+
+  task run_chain(int latency, int parity, int round);
+    string what = $sformatf("notice chain, latency %0d, parity %0d", latency, parity);
+    rn_instr probe[string];
+    rn_instr clean[string];
+    rn_instr dirty[string];
+    int late[LOADS];
+    int fill_other;
+    int clean_origin;
+    int dirty_origin;
+    int select;
+    int offset;
+    int port;
+    int waited;
+    bit shape;
+    bit full;
+    string kind;
+
+    set_register(1, 64'h0000_0000_7000_0000 + 64'(1024 * round));
+    load_values(5, 8);
+    settle();
+
+    start_on(parity);
+    chain_round(latency, 0, 1'b0, probe);
+    settle();
+    foreach (probe[name]) if (!done(probe[name])) return;
+    fill_other = uop_of(probe["m"]).lsu_port != uop_of(probe["l1"]).lsu_port;
+
+    start_on(parity);
+    chain_round(latency, fill_other, 1'b0, clean);
+    settle();
+    foreach (clean[name]) if (!done(clean[name])) return;
+    clean_origin = uop_of(clean["m"]).dispatch_cycle;
+    port = uop_of(clean["l1"]).lsu_port;
+    select = request_at(uop_of(clean["l1"]), 0) - 2;
+    shape = uop_of(clean["m"]).complete_channel == CMP_LD0 + port;
+    for (int k = 0; k < LOADS; k++) begin
+      rn_uop load = uop_of(clean[$sformatf("l%0d", k + 1)]);
+      if (load.lsu_port != port || request_count(load) != 1 || request_at(load, 0) - 2 != select + k)
+        shape = 1'b0;
+    end
+    offset = first_notice(uop_of(clean["m"])) - select;
+    full = offset == 4;
+    for (int c = select + 4; c <= select + 6; c++) if (!refused_at(uop_of(clean["m"]), c)) full = 1'b0;
+    if (!keep_shape($sformatf("%s: clean S %0d, loads on AGU%0d, requests %0d %0d %0d %0d, notices %s, shape %0d",
+                        what, select - clean_origin, port,
+                        request_at(uop_of(clean["l1"]), 0) - select,
+                        request_at(uop_of(clean["l2"]), 0) - select,
+                        request_at(uop_of(clean["l3"]), 0) - select,
+                        request_at(uop_of(clean["l4"]), 0) - select,
+                        notices_of(uop_of(clean["m"]), select), shape), shape)) return;
+
+    zero_count();
+    start_on(parity);
+    chain_round(latency, fill_other, 1'b1, dirty);
+    settle();
+    foreach (dirty[name]) if (!done(dirty[name])) return;
+    dirty_origin = uop_of(dirty["m"]).dispatch_cycle;
+    if (first_notice(uop_of(dirty["m"])) - dirty_origin != first_notice(uop_of(clean["m"])) - clean_origin)
+    begin
+      results.push_back({what, ": the flipped run's notice moved to another cycle, not measured"});
+      return;
+    end
+    corrected += LOADS;
+    check_counters(what);
+    note_reached(CASE_NAME, full);
+
+    kind = $sformatf("notice chain, notice at S + %0d", offset);
+    for (int k = 0; k < LOADS; k++) begin
+      string name = $sformatf("l%0d", k + 1);
+      late[k] = late_of(clean[name], dirty[name], clean_origin, dirty_origin);
+      judge_corrected(kind, name.toupper(), late[k]);
+      judge_corrected(kind, {name.toupper(), "'s request"},
+                      request_late(clean[name], dirty[name], clean_origin, dirty_origin));
+      if (late[k] > load_worst[k]) load_worst[k] = late[k];
+    end
+    judge_notice(kind, uop_of(dirty["m"]), select - clean_origin + dirty_origin);
+    waited = notice_wait(uop_of(dirty["m"]));
+    if (waited > wait_worst) wait_worst = waited;
+    results.push_back($sformatf(
+                      "%s: S cycle %0d, notice at S + %0d (clean %s, flipped %s), late L1 %0d L2 %0d L3 %0d L4 %0d, grants L1 %s L2 %s L3 %s L4 %s",
+                      what, select, offset, notices_of(uop_of(clean["m"]), select),
+                      notices_of(uop_of(dirty["m"]), select - clean_origin + dirty_origin),
+                      late[0], late[1], late[2], late[3],
+                      grants_of(uop_of(dirty["l1"]), select - clean_origin + dirty_origin),
+                      grants_of(uop_of(dirty["l2"]), select - clean_origin + dirty_origin),
+                      grants_of(uop_of(dirty["l3"]), select - clean_origin + dirty_origin),
+                      grants_of(uop_of(dirty["l4"]), select - clean_origin + dirty_origin)));
+  endtask
+
+  virtual task body();
+    int round = 0;
+    set_register(2, random_value());
+    wait_idle();
+    for (int parity = 0; parity < 2; parity++)
+      for (int latency = FIRST_LATENCY; latency <= LAST_LATENCY && !env.stopped(); latency++)
+        run_chain(latency, parity, round++);
+    require_flips_done();
+  endtask
+
+  virtual function void final_check();
+    super.final_check();
+    for (int k = 0; k < LOADS; k++)
+    if (load_worst[k] >= 0)
+      env.figure($sformatf("ecc_contend_notice_chain_load%0d_delay_cycles", k + 1),
+                 real'(load_worst[k]), "cycles");
+    if (wait_worst < 0) book.error("no fill notice taken in a flipped run");
+    else env.figure("ecc_contend_notice_chain_notice_wait_cycles", real'(wait_worst), "cycles");
   endfunction
 endclass
 
@@ -367,6 +944,22 @@ function automatic rn_test create_contend_test(string name, rn_env env);
   case (name)
     "ecc_contend_alu", "ecc_contend_load": begin
       rn_test_ecc_contend test = new(env, name == "ecc_contend_load");
+      return test;
+    end
+    "ecc_contend_chain": begin
+      rn_test_ecc_contend_chain test = new(env);
+      return test;
+    end
+    "ecc_contend_other": begin
+      rn_test_ecc_contend_other test = new(env);
+      return test;
+    end
+    "ecc_contend_budget": begin
+      rn_test_ecc_contend_budget test = new(env);
+      return test;
+    end
+    "ecc_contend_notice_chain": begin
+      rn_test_ecc_contend_notice_chain test = new(env);
       return test;
     end
     default: return null;

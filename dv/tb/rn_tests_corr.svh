@@ -31,6 +31,8 @@ class rn_test_corr_base extends rn_test_ecc_base;
   localparam logic [APB_ADDR_W-1:0] CNT_UNCORR = 12'h010;
 
   int lsu_log[int][$];  // request cycles by sequence number
+  int grant_log[int][$];  // select cycles by sequence number, from the partition grants
+  bit fix_log[int][$];
   int load_window[$];  // load request cycles of the last four cycles
   int corrected;  // expected counter values
   int uncorrected;
@@ -56,7 +58,17 @@ class rn_test_corr_base extends rn_test_ecc_base;
   // PORT LOG
   virtual function void cycle_hook(int cycle);
     super.cycle_hook(cycle);
-    if (env.in_reset || env.rob.flush_driven) return;
+    if (env.in_reset) return;
+    for (int part = 0; part < NUM_PARTS; part++) begin
+      sel_t grant = env.probe_grant[part];
+      rn_uop uop;
+      if (grant.valid !== 1'b1) continue;
+      uop = book.lookup(grant.rob_idx, grant.part, int'(grant.thread));
+      if (uop == null) continue;
+      grant_log[uop.seq].push_back(cycle);
+      fix_log[uop.seq].push_back(grant.fix);
+    end
+    if (env.rob.flush_driven) return;
     while (load_window.size() > 0 && load_window[0] < cycle - 3) void'(load_window.pop_front());
     for (int port = 0; port < 2; port++) begin
       lsu_req_t request = env.sample_lsu_req[port];
@@ -117,6 +129,22 @@ class rn_test_corr_base extends rn_test_ecc_base;
   function int request_at(rn_uop uop, int index);
     if (request_count(uop) <= index) return -1;
     return lsu_log[uop.seq][index];
+  endfunction
+
+  task start_on(int parity);
+    env.run_until_idle();
+    while (env.cycle % 2 != parity) env.step();
+  endtask
+
+  function int first_grant(rn_uop uop);
+    if (uop == null || !grant_log.exists(uop.seq)) return -1;
+    return grant_log[uop.seq][0];
+  endfunction
+
+  function bit corrected_grant_at(rn_uop uop, int cycle);
+    if (uop == null || !grant_log.exists(uop.seq)) return 1'b0;
+    foreach (grant_log[uop.seq][i]) if (grant_log[uop.seq][i] == cycle) return fix_log[uop.seq][i];
+    return 1'b0;
   endfunction
 
   // Select cycle of the first issue, from the visible events of a clean run
@@ -1440,15 +1468,17 @@ class rn_test_ecc_corr_shadow extends rn_test_corr_base;
 
   // Load L misses on its last request. C reads the flipped register 5 and
   // L. P writes register 5 in L's group and P2 copies it, so C follows P's
-  // partition and the blocker Z follows it through P2. With a blocker, Z
-  // takes C's partition in the cycle the reissued L wakes C, so C is
-  // selected one cycle later, in the cycle before the miss. A second bit in
-  // register 5 from A + 4 to A + 7 makes the scrub of this lone register
-  // read two bits and leave it, so C's fix bit stands until its reissues,
-  // which read one bit again.
+  // partition and the blocker Z, older than C, follows it through P2. When
+  // the clean run selects Z in A - 2 of L's last request, the flipped run
+  // also flips a bit in P2's register. Z's corrected reissue then takes C's
+  // partition in A + 2, the cycle the reissued L wakes C, so C is selected
+  // one cycle later, in the cycle before the miss. A second bit in register
+  // 5 from A + 4 to A + 7 of L's first request makes the scrub of that
+  // register read two bits and leave it, so C's fix bit stands until its
+  // reissues, which read one bit again.
   function void miss_round(int replays, int multiplies, int wait_count, bit flipped,
-                           logic [IMM_W-1:0] value, rn_corr_pair pair, ref rn_instr load,
-                           ref rn_instr consumer, ref rn_instr blocker,
+                           bit flip_blocker, logic [IMM_W-1:0] value, rn_corr_pair pair,
+                           ref rn_instr load, ref rn_instr consumer, ref rn_instr blocker,
                            ref rn_scrub_block block);
     rn_instr item;
     wait_idle();
@@ -1482,24 +1512,34 @@ class rn_test_ecc_corr_shadow extends rn_test_corr_base;
     group_end();
     slot_reuse(pair, flipped);
     group_end();
-    if (flipped) block = block_scrub(flip_on(consumer, 1, single_mask()), load, 4, 8);
+    if (!flipped) return;
+    block = block_scrub(flip_on(consumer, 1, single_mask()), load, 4, 8);
+    if (flip_blocker) void'(flip_on(blocker, 1, single_mask()));
   endfunction
 
-  task run_miss(int replays, int multiplies, int wait_count);
-    rn_corr_pair pair = new_pair($sformatf("load miss after %0d replays, %0d multiplies, wait %0d",
-                                           replays, multiplies, wait_count));
+  task run_miss(int replays, int multiplies, int wait_count, int parity = -1);
+    rn_corr_pair pair = new_pair($sformatf("load miss after %0d replays, %0d multiplies, wait %0d%s",
+                                           replays, multiplies, wait_count,
+                                           parity < 0 ? "" : $sformatf(", parity %0d", parity)));
     rn_instr clean_load, clean_consumer, clean_blocker;
     rn_instr dirty_load, dirty_consumer, dirty_blocker;
     rn_scrub_block block;
     int fill;
     int last_request;
     bit had_fix;
+    bit flip_blocker = 1'b0;
     logic [IMM_W-1:0] value = $urandom();
     load_values(6, 6);
-    miss_round(replays, multiplies, wait_count, 1'b0, value, pair, clean_load, clean_consumer,
-               clean_blocker, block);
-    miss_round(replays, multiplies, wait_count, 1'b1, value, pair, dirty_load, dirty_consumer,
-               dirty_blocker, block);
+    if (parity >= 0) start_on(parity);
+    miss_round(replays, multiplies, wait_count, 1'b0, 1'b0, value, pair, clean_load,
+               clean_consumer, clean_blocker, block);
+    if (clean_blocker != null) begin
+      settle();
+      flip_blocker = first_grant(uop_of(clean_blocker)) == request_at(uop_of(clean_load), replays) - 2;
+      if (parity >= 0) start_on(parity);
+    end
+    miss_round(replays, multiplies, wait_count, 1'b1, flip_blocker, value, pair, dirty_load,
+               dirty_consumer, dirty_blocker, block);
     settle();
     compare_pair(pair);
     if (!done(clean_consumer) || !done(dirty_consumer) || !done(dirty_load)) return;
@@ -1526,14 +1566,11 @@ class rn_test_ecc_corr_shadow extends rn_test_corr_base;
       book.error($sformatf("%s: consumer completes %0d cycles after the fill notice, not 5 or 9",
                            pair.what, uop_of(dirty_consumer).complete_cycle - fill));
     endcase
-    corrected++;
+    corrected += flip_blocker ? 2 : 1;
     uncorrected += int'(scrub_blocked(block));
     if (replays > 0 && multiplies == 0) note_reached(MISS_RC, had_fix);
-    if (dirty_blocker != null && done(dirty_blocker)) begin
-      rn_uop blocker = uop_of(dirty_blocker);
-      note_reached(MISS_LAUNCH, had_fix && blocker.complete_cycle == last_request + 5
-                   && blocker.complete_channel == uop_of(dirty_consumer).complete_channel);
-    end
+    if (dirty_blocker != null)
+      note_reached(MISS_LAUNCH, had_fix && corrected_grant_at(uop_of(dirty_consumer), last_request + 3));
   endtask
 
   // P reads the flipped register 5 and C reads P and the flipped register
@@ -1604,8 +1641,10 @@ class rn_test_ecc_corr_shadow extends rn_test_corr_base;
       run_miss(1, 0, 0);
       run_miss(2, 0, 0);
     end
-    for (int multiplies = 2; multiplies <= 4; multiplies++)
-      for (int wait_count = 0; wait_count <= 4; wait_count++) run_miss(1, multiplies, wait_count);
+    for (int parity = 0; parity < 2; parity++)
+      for (int multiplies = 2; multiplies <= 4; multiplies++)
+        for (int wait_count = 0; wait_count <= 4; wait_count++)
+          run_miss(1, multiplies, wait_count, parity);
     for (int round = 0; round < 3; round++) begin
       run_bypass(1'b0);
       run_bypass(1'b1);

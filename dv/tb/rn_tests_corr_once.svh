@@ -25,11 +25,13 @@ class rn_test_ecc_corr_slot_reuse extends rn_test_corr_base;
   endfunction
 
   // The round of the shadow test: load L misses on its last request, C reads
-  // the flipped register 5 and L, and the blocker Z delays C by one select so
-  // that C is in RR in the miss cycle. The hits follow in the same group.
-  function void miss_round(int multiplies, int wait_count, bit flipped, logic [IMM_W-1:0] value,
-                           rn_corr_pair pair, ref rn_instr load, ref rn_instr consumer,
-                           ref rn_instr blocker, ref rn_scrub_block block);
+  // the flipped register 5 and L, and the older blocker Z, flipped when the
+  // clean run selects it in A - 2, takes A + 2 with its corrected reissue and
+  // so delays C by one select, which puts C in RR in the miss cycle. The hits
+  // follow in the same group.
+  function void miss_round(int multiplies, int wait_count, bit flipped, bit flip_blocker,
+                           logic [IMM_W-1:0] value, rn_corr_pair pair, ref rn_instr load,
+                           ref rn_instr consumer, ref rn_instr blocker, ref rn_scrub_block block);
     rn_instr item;
     wait_idle();
     group_end();
@@ -56,7 +58,9 @@ class rn_test_ecc_corr_slot_reuse extends rn_test_corr_base;
     group_end();
     hit_stream(pair, flipped);
     group_end();
-    if (flipped) block = block_scrub(flip_on(consumer, 1, single_mask()), load, 4, 8);
+    if (!flipped) return;
+    block = block_scrub(flip_on(consumer, 1, single_mask()), load, 4, 8);
+    if (flip_blocker) void'(flip_on(blocker, 1, single_mask()));
   endfunction
 
   // Load requests in the four cycles that end in cycle last, the slots held
@@ -67,19 +71,23 @@ class rn_test_ecc_corr_slot_reuse extends rn_test_corr_base;
     return count;
   endfunction
 
-  task run_miss(int multiplies, int wait_count);
-    rn_corr_pair pair = new_pair($sformatf("slot reuse after %0d multiplies, wait %0d", multiplies,
-                                           wait_count));
+  task run_miss(int multiplies, int wait_count, int parity);
+    rn_corr_pair pair = new_pair($sformatf("slot reuse after %0d multiplies, wait %0d, parity %0d",
+                                           multiplies, wait_count, parity));
     rn_instr clean_load, clean_consumer, clean_blocker, dirty_load, dirty_consumer, dirty_blocker;
     rn_scrub_block block;
     int fill, last_request, miss;
-    bit had_fix, launch_in_miss;
+    bit had_fix, launch_in_miss, flip_blocker;
     logic [IMM_W-1:0] value = $urandom();
     load_values(6, 6);
-    miss_round(multiplies, wait_count, 1'b0, value, pair, clean_load, clean_consumer, clean_blocker,
-               block);
-    miss_round(multiplies, wait_count, 1'b1, value, pair, dirty_load, dirty_consumer, dirty_blocker,
-               block);
+    start_on(parity);
+    miss_round(multiplies, wait_count, 1'b0, 1'b0, value, pair, clean_load, clean_consumer,
+               clean_blocker, block);
+    settle();
+    flip_blocker = first_grant(uop_of(clean_blocker)) == request_at(uop_of(clean_load), 1) - 2;
+    start_on(parity);
+    miss_round(multiplies, wait_count, 1'b1, flip_blocker, value, pair, dirty_load, dirty_consumer,
+               dirty_blocker, block);
     settle();
     compare_pair(pair);
     if (!done(clean_consumer) || !done(dirty_consumer) || !done(dirty_load) || !done(dirty_blocker))
@@ -104,10 +112,9 @@ class rn_test_ecc_corr_slot_reuse extends rn_test_corr_base;
       book.error($sformatf("%s: consumer completes %0d cycles after the fill notice, over the bound",
                            pair.what, uop_of(dirty_consumer).complete_cycle - fill));
     had_fix = uop_of(dirty_consumer).complete_cycle - fill == 5;
-    corrected++;
+    corrected += flip_blocker ? 2 : 1;
     uncorrected += int'(scrub_blocked(block));
-    launch_in_miss = had_fix && uop_of(dirty_blocker).complete_cycle == last_request + 5 &&
-        uop_of(dirty_blocker).complete_channel == uop_of(dirty_consumer).complete_channel;
+    launch_in_miss = had_fix && corrected_grant_at(uop_of(dirty_consumer), last_request + 3);
     note_reached(MISS_LAUNCH, launch_in_miss);
 
     // The miss cancels and frees its slot in A + 4. When every slot is held
@@ -121,8 +128,9 @@ class rn_test_ecc_corr_slot_reuse extends rn_test_corr_base;
     set_register(1, 64'h0000_0000_5000_0000);
     set_register(2, random_value());
     wait_idle();
-    for (int multiplies = 2; multiplies <= 4; multiplies++)
-      for (int wait_count = 0; wait_count <= 4; wait_count++) run_miss(multiplies, wait_count);
+    for (int parity = 0; parity < 2; parity++)
+      for (int multiplies = 2; multiplies <= 4; multiplies++)
+        for (int wait_count = 0; wait_count <= 4; wait_count++) run_miss(multiplies, wait_count, parity);
     check_counters("after every round");
     require_flips_done();
   endtask
