@@ -19,7 +19,9 @@ its RTL (rows 38 to 41). The rule that checks the reads of an op removed by a
 cancel, with its entry hold, was reviewed before its RTL (rows 42 to 47). The
 floating-point partition was reviewed before its RTL, together with the fix
 bits of an op that a cancel removes while its own check finds an error (rows
-48 to 52). The plan at first shared one register file between integer and
+48 to 52). The rule that lets corrected reissues and the ops of their epoch
+cancel go first in select, with the load-port passes that go with it, was
+reviewed before its RTL against the requirements alone (rows 53 to 59). The plan at first shared one register file between integer and
 FP registers and had a two-cycle class of short FP ops with a read epoch. The
 kill change held up in every case worked through, because a launch of a killed
 op reaches the CAMs and the register status by the next cycle, and a reused tag
@@ -511,6 +513,77 @@ covers it. Test names are runs of ``make test``.
      - ``fp_slots`` (an FP divide completing into a slot already reserved
        beside an FMA stream and corrected FMAs), unit ``fdiv``, checker of
        ``rn_fdiv``, ``make synth-unit UNIT=rn_fma``
+   * - 53
+     - A corrected reissue takes part in oldest-first select like any op, so
+       an older op of its partition that becomes eligible in ``S + 4`` takes
+       that cycle, and the reader and its dependent are six cycles late with
+       one flipped register. Found by a directed test before this review.
+     - Serious
+     - Entries with fix bits are urgent and go ahead of every plain entry,
+       oldest first among themselves. The blocker rows are masked from flops
+       beside the CAM, so the pick stays two gates deep.
+     - ``ecc_contend_alu``, unit ``sched_part``, ``make formal``
+       (``a_urgent_first``, ``a_grant_oldest``)
+   * - 54
+     - With only the reader urgent, the older op it displaced is held by the
+       closed cycle ``S + 5`` and then takes ``S + 6`` from the reader's
+       dependent, woken by the late launch. The same happens to a dependent
+       in another partition, where an older op becomes eligible in ``S + 6``.
+     - Serious
+     - An entry that a read-epoch cancel hits is urgent until its next
+       grant, which covers epoch siblings and the three levels of dependents
+       the cancel returns to waiting. Later dependents are woken five cycles
+       late and are selected oldest first, and the interface says so.
+     - ``ecc_contend_alu``, ``ecc_contend_chain``, ``ecc_contend_other``
+   * - 55
+     - A corrected load is held off its port in ``S + 4`` by a fill notice
+       refused in that cycle, and the load budget can close in ``S + 4`` too.
+     - Serious
+     - A load with fix bits passes a pending notice when its port's
+       ``A + 1`` is free in one of the next three cycles, and an urgent
+       plain-path load when it is free in one of the next two, from the
+       registered chain of selected loads. The squashed load is charged once
+       more in ``A + 1``, and in ``S + 4`` it goes without the budget.
+     - ``ecc_contend_load``, ``ecc_contend_budget``,
+       ``ecc_contend_notice_chain``, unit ``agu``, ``make model``
+   * - 56
+     - The review asked whether the passes can break the four-cycle notice
+       promise. It took the pending notice as a flop, and found five
+       corrected loads in a row refusing a notice for five cycles. The
+       notice is pending in the cycle it is refused, so the first pending
+       cycle already blocks a corrected load whose chain is full, and the
+       case does not arise.
+     - None
+     - None. The chain argument is in the microarchitecture notes.
+     - ``ecc_contend_notice_chain``, unit ``agu`` (notice bound check),
+       ``make model`` (four-cycle assertion)
+   * - 57
+     - The reservation lets the budget count go below zero. An unsigned
+       count would wrap and open both ports.
+     - Serious if unsigned
+     - The count is a signed integer, and below zero only closes select.
+     - Unit ``agu`` (a run with the count below zero)
+   * - 58
+     - Two error reissues of one partition that become eligible two cycles
+       apart (a second reader of the flipped register selected two cycles
+       after the first, with the first reader's dependent in between) cannot
+       both be on time, because a corrected grant uses two select cycles. One
+       of them is six or seven cycles late. The same holds when an older
+       corrected op, delayed by a cancel, is eligible in ``S + 4``.
+     - Minor
+     - None. Listed as a known issue of the five-cycle bound.
+     - None, from the review's reasoning
+   * - 59
+     - The issue bound now excuses every cycle with an urgent grant, so the
+       proof no longer shows that a plain entry cannot wait without end
+       while errors keep arriving. The blocker rows also take the scrub
+       compare, which sits beside the CAM.
+     - Minor
+     - Urgent entries arise only from errors, and the epoch flag lasts one
+       grant. Liveness under repeated errors is not proved and is listed.
+       The scrub compare is no deeper than the CAM compare that feeds the
+       request vector, and the pick after the request keeps its depth.
+     - ``make formal``, ``make pnr``
 
 The failing cases of rows 18 and 22 could not be built at the ports until
 the check of row 42. Before it an entry got its fix bits only in R1 of an op

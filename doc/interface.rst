@@ -212,8 +212,9 @@ output record.
   released by one thread may be handed to the other under the usual rules.
 * ROB indices of the two threads are independent.
 * Select is oldest first over both threads in each partition, so no
-  micro-op is passed by a younger micro-op of either thread and every issue
-  bound of the one-thread cluster holds with two.
+  micro-op is passed by a younger micro-op of either thread, other than by
+  the reissues of a register-file error (see Register-file errors), and every
+  issue bound of the one-thread cluster holds with two.
 
 Micro-ops
 ---------
@@ -725,31 +726,54 @@ reissues only that micro-op, which then corrects up to three words.
   ``S + 4``, as its corrected reissue is selected, four cycles before its
   resolution in ``S + 8``. The bound holds however many registers with errors
   are found in one cycle and however many micro-ops of one partition read a
-  flipped register, because every read port corrects its own words. The delay of a micro-op is the
-  number of cycles between its completion and its completion in the same run
-  with every flipped word clean. The bound covers every micro-op that reads a
-  flipped register and every micro-op reissued because of such an error (an
-  epoch sibling, a dependent of either), however many registers are found in
-  one cycle. A micro-op whose two sources are flipped pays once. Four cases
-  are delayed past the bound, and are known issues. Two of them need two or
-  three registers found in one cycle, so that the scrub of the micro-op's own
-  register comes after its read. One is a micro-op that first reads its
-  flipped register after the revert that another error caused (held back by
-  port contention or by a second source), which is delayed by that revert
-  and then by its own error, six cycles in all. The other is the dependent of
-  an erring ALU micro-op described below. The other two need only one flipped
-  register. The corrected reissue takes part in oldest-first select like any
-  micro-op, so it loses ``S + 4`` to an older micro-op of its partition that
-  becomes eligible in that cycle. A corrected load is held off its port in
-  ``S + 4`` by a fill notice refused in that cycle. Either way the reissue is
-  selected in ``S + 5`` and completes six cycles late, and so does its
-  dependent. Where two flipped registers lie on
-  one chain of dependent micro-ops, the later micro-op is delayed by both,
-  and the bound is not stated for it.
-* The one exception is a micro-op whose execute cycle ``E`` found the error
-  when the scrub writes the corrected word of that register into the array
+  flipped register, because every read port corrects its own words. The
+  delay of a micro-op is the number of cycles between its completion and its
+  completion in the same run with every flipped word clean. The bound covers
+  every micro-op that reads a flipped register and every micro-op that the
+  error's read-epoch cancel returns to waiting (an epoch sibling, a dependent
+  of either, three levels deep at most), however many registers are found in
+  one cycle. These micro-ops go ahead of every other micro-op of their
+  partition in select until their reissue is granted, so an older micro-op
+  that becomes eligible at the same time does not delay them. A corrected
+  load may also pass a pending fill notice when that cannot delay the notice,
+  and in ``S + 4`` it is not held by the load budget, which kept a slot for
+  it. A micro-op whose two sources are flipped pays once.
+* Every other micro-op that depends on an erring one (a dependent of a
+  multiply, load, store-data or FP micro-op, which broadcast only after their
+  check, or a fourth level of dependents) is woken exactly five cycles late
+  and is then selected oldest first like any micro-op, so the bound is not
+  stated for it. A micro-op that loses select cycles to these reissues is
+  delayed by them and is not a consumer of the error. Where two flipped
+  registers lie on one chain of dependent micro-ops, the later micro-op is
+  delayed by both, and the bound is not stated for it.
+* These cases are delayed past the bound and are known issues:
+
+  * A micro-op that first reads its flipped register after the revert that
+    another error caused (held back by port contention or by a second
+    source), with two or three registers found in one cycle, so that the
+    scrub of its register comes after its read. It is delayed by that revert
+    and then by its own error, six cycles in all.
+  * The dependent of an erring ALU micro-op that reads the same flipped
+    register, with two or three registers found in one cycle (described
+    below).
+  * Two reissues of one partition that become eligible two cycles apart, such
+    as a second reader of a flipped register selected two cycles after the
+    first with the first reader's dependent between them. A corrected grant
+    closes the next cycle to other micro-ops, so one of the two reissues is
+    six or seven cycles late.
+  * A corrected load whose port has a load in ``A + 1`` in this cycle and
+    each of the next three while a fill notice is offered. The four selects
+    before it on that port must then all be corrected loads, which needs one
+    that a cancel had already delayed past its own ``S + 4``. It waits for
+    the notice.
+  * A load returned to waiting by an epoch cancel, on the plain path, whose
+    port has a load in ``A + 1`` in each of the next two cycles while a fill
+    notice is pending, or whose port's load budget is closed. It waits like
+    any load.
+* A micro-op is four cycles late instead of five when its execute cycle
+  ``E`` found the error and the scrub writes the corrected word of that register into the array
   at the end of ``E``, ``E + 1`` or ``E + 2``. It reissues without the
-  correction and its events move by four cycles instead of five, unless a
+  correction and its events move by four cycles, unless a
   scrub of the same register has already sent that source back once while
   the micro-op was in flight. A scrub
   sends a source of a micro-op back to the plain path in this way at most
@@ -847,7 +871,8 @@ Where requests meet
      - Flush wins for the flushed thread. Nothing of that thread is seen at
        the ports. The other thread is served as usual.
    * - Eligible micro-ops of both threads in one partition
-     - The oldest is selected, whichever its thread.
+     - The oldest is selected, whichever its thread, with the reissues of a
+       register-file error of either thread ahead of the others.
    * - Groups of both threads waiting for dispatch
      - The first dispatch stage serves the threads in turn. A group that
        does not fit steps aside for the other thread's group. A thread

@@ -314,12 +314,30 @@ An entry is eligible when both sources are ready, it is not issued, its
 shadow is not hit by this cycle's cancel, it is not flushed, it is not held,
 and its port condition is open. The port conditions are a free write slot for
 a multiply, an idle divider for a divide, and tracker budget with no pending
-fill for a load. The age matrix picks the oldest eligible entry. Select sets issued, and
-the entry is freed only at completion, on a kill or on a flush. An entry with a
-fix bit is granted on the corrected path, and in the cycle after such a grant
-the partition grants only entries with fix bits. That restriction is a
-registered bit in the eligibility term, so the wakeup-select loop keeps its
-length. The grant carries the fix bit of each source (``src_fix``) to the port.
+fill for a load (see Loads and the LSU for the loads that may pass them).
+Select sets issued, and the entry is freed only at completion, on a kill or on
+a flush. An entry with a fix bit is granted on the corrected path, and in the
+cycle after such a grant the partition grants only entries with fix bits. That
+restriction is a registered bit in the eligibility term, so the wakeup-select
+loop keeps its length. The grant carries the fix bit of each source
+(``src_fix``) to the port.
+
+The age matrix grants the oldest eligible urgent entry, and the oldest eligible
+entry when no urgent entry is eligible. An entry is urgent while it has a fix
+bit, or when a read-epoch cancel has hit it (its own epoch or a source's
+shadow) since its last grant or dispatch write. The second condition is a flop
+per entry, cleared by the grant, so it covers one reissue. Without it the
+corrected reissue would lose ``S + 4`` to an older op that becomes eligible in
+that cycle, and an older op displaced by the reissue would then take the
+select of the reader's dependent, woken by the late launch in ``S + 6``. Each
+row of the matrix is masked into a blocker row before the request arrives (an
+urgent entry yields only to older urgent entries, a plain entry to every
+urgent entry and to older plain ones). The urgent vector comes from flops and
+the scrub compare beside the CAM, so the pick stays two gates deep after the
+request vector. A plain entry therefore also loses the cycles in which an
+urgent entry is granted, and the issue bound counts those cycles like the
+closed cycle after a corrected grant. Urgent entries arise only from errors,
+and the epoch flag lasts for one grant.
 
 A port holds an entry (``port_prt_hold``) in the cycle it writes the fix bits
 found by the check of an op that a cancel removed after its register read.
@@ -481,7 +499,27 @@ writes zero and completes with the machine-check flag, so its slot is resolved.
 
 A fill notice is taken only when no load is in ``A + 1`` on that port, because
 a fill and a hit use the same bus and write-port spacing. A pending notice
-keeps new loads off the port.
+keeps new loads off the port, so it is taken at most four cycles after its
+first offer. Two kinds of urgent load may pass it, because they cannot delay
+it:
+
+* A load with a fix bit, when ``A + 1`` of its port is free in one of the next
+  three cycles. Its own ``A + 1`` is four cycles on.
+* A load urgent by the epoch flag alone, when ``A + 1`` is free in one of the
+  next two cycles. It is on the plain path, and its ``A + 1`` is three cycles
+  on.
+
+No load selected later can take the free cycle, so the notice is taken there.
+The look-ahead is the write-slot scheduler's registered chain of loads
+already selected (``wbs_agu_a1_busy``), so the pass adds no depth to select.
+
+A load squashed in ``A + 1`` for a single-bit base error is charged by the load
+budget once more in that cycle (``agu_rpl_reserve``), so the budget of the
+next cycle, its ``S + 4``, holds a slot for its corrected reissue. In that
+cycle the partition grants the reverted entry without the budget. The entry
+knows it from a one-cycle flop set by the revert with fix bits, which only this
+squash sends on a load port. The budget is a signed count and may go below
+zero for a few cycles after such a reissue, which only closes select.
 
 Select does not wait for the kill of its own cycle, so a partition may grant
 an AGU entry that is killed in that cycle. The AGU's RR stage registers the
@@ -974,7 +1012,8 @@ then removes the thread logic, and the min build is the one-thread cluster.
 
 Select is oldest first over both threads. The thread plays no part in wakeup
 or select, so the one age matrix grants the oldest eligible entry of either
-thread and no micro-op is passed by a younger one. A thread priority would
+thread, and no micro-op is passed by a younger one except by an urgent entry
+of either thread. A thread priority would
 break the issue bound, delay a corrected op past five cycles and let one
 thread's multiplies starve the other's divide.
 

@@ -166,9 +166,10 @@ step. Every update in a cycle reads the state at the start of the cycle.
      - Contents
    * - Partitions
      - ALU0 (``C``, ``K``, and ``G`` in shape 4), ALU1 (``G``), AGU0
-       (``L0``), AGU0 or AGU1 (``L1``), oldest-first select, one per
-       partition per cycle, and the registered bit that closes the cycle
-       after a corrected grant to entries without fix bits
+       (``L0``), AGU0 or AGU1 (``L1``), select with entries with fix bits
+       ahead of the others and oldest first within each, one per partition
+       per cycle, and the registered bit that closes the cycle after a
+       corrected grant to entries without fix bits
    * - Entry
      - Valid, issued, per source ready, shadow and fix bit
    * - Register status
@@ -182,8 +183,12 @@ step. Every update in a cycle reads the state at the start of the cycle.
        kill of the select cycle
    * - Replay unit
      - One tracker slot, the loads charged in the last three cycles, the
-       corrected loads selected in the last cycle, the threshold swap bit,
+       corrected loads selected in the last cycle, the loads squashed in
+       ``A + 1`` in the last cycle and their due bit, the threshold swap bit,
        cycle mod 4, the registered epoch error flag
+   * - Load ports
+     - Per port the chain of selected loads by the step of their ``A + 1``,
+       and per offered notice the cycles it has been refused
    * - Register file
      - Final value present, one bit flip (in ``X``, ``Z`` or a result) that
        stays for the rest of the run
@@ -445,8 +450,13 @@ Properties
        ``A + 4``
    * - A corrected op executes five cycles after its first ``EX``
      - Not applicable
-     - Assertion in the corrected ``EX`` (or ``A``), unless the op was
-       cancelled, killed or held in ``S + 4`` for another reason (rule 15)
+     - Assertion in the corrected ``EX`` (or ``A``), and an error when the
+       op is not selected in ``S + 4`` unless an older entry with fix bits
+       took that cycle or it was cancelled or killed (rule 15)
+   * - A fill notice is taken at most four cycles after its first offer
+     - Not applicable
+     - Assertion in every cycle the notice is refused, and the chain covers
+       every load in ``A + 1`` (assertion)
    * - No corrected op raises a single-bit replay
      - By the issue rule
      - Assertion where a replay is raised (``R1``, ``A + 1``)
@@ -627,7 +637,10 @@ silent or open. Each is a rule of the specification.
    load squashed before ``A + 1`` takes no slot and does not broadcast.
 #. A notice is pending while the LSU offers it and it is not taken in that
    cycle. A pending notice on a port blocks AGU select of loads on that port in
-   that cycle. The LSU keeps a notice offered until it is taken and offers at
+   that cycle, except a load with fix bits when the port's ``A + 1`` chain
+   (loads selected earlier, by the step of their ``A + 1``) has a free step in
+   the next three cycles. A notice is taken at most four cycles after its
+   first offer. The LSU keeps a notice offered until it is taken and offers at
    most one notice per port. The notice may use either load port, and its data
    follows on the same port.
 #. A kill frees the slot of a killed load in the kill cycle with neither
@@ -647,7 +660,9 @@ silent or open. Each is a rule of the specification.
    takes no slot and makes no broadcast in ``A + 1``.
 #. An entry is granted on the corrected path when any of its fix bits is set.
    The grant sets a registered bit of the partition, and in the next cycle
-   only entries with fix bits are eligible there.
+   only entries with fix bits are eligible there. Eligible entries with fix
+   bits go ahead of older entries without them, and are oldest first among
+   themselves.
 #. A corrected ALU op launches its tag from its ``RR`` record in ``S' + 1``,
    with that record's shadow after the cycle's confirm and without a read
    epoch. The launch is dropped when the cycle's cancel meets the record or
@@ -658,12 +673,14 @@ silent or open. Each is a rule of the specification.
    cancel, confirm and kill.
 #. The budget charges a corrected load in ``S'`` and again in ``S' + 1``,
    whether or not it is squashed. It takes its slot in ``S' + 4``, and a fill
-   notice on its port is refused in that cycle.
-#. The five-cycle figure holds for an op that is eligible and the oldest
-   eligible entry of its partition in ``S + 4``. A cancel or kill of the op,
-   an older eligible entry, or a closed port condition (the load budget, a
-   pending fill) delays it like any micro-op, and the figure then no longer
-   applies to that reissue.
+   notice on its port is refused in that cycle. A load squashed in ``A + 1``
+   for a single-bit base error is charged once more in that cycle, and in the
+   next cycle (its ``S + 4``) its entry is selected without the budget.
+#. An op that found a single-bit error is selected in ``S + 4``, unless it is
+   cancelled or killed, or an older entry with fix bits of its partition is
+   eligible in that cycle. An older plain entry, a pending fill (with the
+   port's chain as the models have it, two loads never fill it) and the load
+   budget do not hold it off.
 #. Fix bits stay until the entry is freed. A corrected load reverted by a
    forwarding replay reissues on the corrected path.
 #. Select does not see the kill of its own cycle ``K``, so a killed entry may
@@ -793,7 +810,11 @@ with the listed message, or, where the table says equivalent, pass with
 exactly the states of the model, which shows that the changed line is never
 reached.
 
-On the current models every row was run in one pass (``MODEL_THREADS=2
+The last three rows were added with urgent select and run one at a time on
+copies. The first two were caught, and the third was not, which
+``model/run.sh --faults`` reports as a failure and the README lists. The
+rest of this paragraph is of the revision before them. On the models of that
+revision every row was run in one pass (``MODEL_THREADS=2
 model/run.sh --faults``, 26 minutes under a load average of 20 to 33). The 35
 rows with a message were caught with it, and both equivalent rows passed with
 exactly the pipeline model's 241,084 states. Each livelock row ran to the end
@@ -958,6 +979,16 @@ ready bits first, and the run fails on the watchdog.
        model)
      - Livelock
      - Liveness
+   * - A corrected load in its due cycle still waits for the budget
+     - Delay
+     - Corrected op not selected in ``S + 4``
+   * - Entries with fix bits do not go ahead of older entries
+     - Delay
+     - Corrected op not selected in ``S + 4``
+   * - A load squashed in ``A + 1`` is not charged again (two-slot copy)
+     - Over-subscribed tracker
+     - Not caught (243,064 states in the pipeline model, and the two-slot
+       copy passes too), because two loads cannot fill the tracker
 
 What the models leave out
 -------------------------
@@ -994,6 +1025,17 @@ What the models leave out
   fills and bypasses from the pipeline model.
 * The pipeline model runs one tracker slot, in which the port with threshold
   two never selects. The two-slot copy below covers that port.
+* The mark that an epoch cancel leaves on an entry, and the urgent select it
+  gives. In the pipeline model only entries with fix bits go first. The
+  two-thread and FP models keep plain oldest-first select, a pending notice
+  that holds off every load and no charge for a squashed load, as the design
+  had them before urgent entries.
+* A load port chain with more than two loads in it. With two loads the chain
+  never fills three steps, so a corrected load is never held by a notice in
+  the model, and the four-cycle notice bound is not stressed by it. The
+  reservation of a squashed load's charge is not needed with two loads
+  either, and its deliberate test bug is not caught (see Deliberate test
+  bugs).
 * What the cut of the pipeline model removed (see Cut to the time limit):
   three micro-ops in one DS2 cycle, a kill at ``C`` or at ``K`` alone, a flip
   in an ALU result, and ``L1`` on AGU0 in shapes 1 and 3 and on AGU1 in

@@ -227,10 +227,48 @@ port from ``S + 2`` to ``S + 8``, with and without a hit on that port whose
 ``A + 1`` falls in ``S + 4``. Both tests read the cycles of the case from the
 clean run's port events, fail when a case is not reached, and require the
 reader, its dependent and the load's request at most five cycles after the
-clean run. The older ops must not move. Both fail in every build with 6
-cycles, and are listed (see the README's known issues). In the load test
-only a notice refused in ``S + 4`` delays the load past five cycles, and a
-notice taken in that cycle does not.
+clean run. An op the reissues displace must be late by exactly the cycles
+its partition spends on urgent grants and the closed cycles after corrected
+grants, counted from its clean select, which the test works out from its own
+stimulus, and a displaced branch must resolve exactly as late as it
+completes. Before urgent entries went first, both tests failed in every
+build with 6 cycles.
+
+Four more tests run the same way against the dependents and the load port:
+
+* ``ecc_contend_chain`` gives the reader three dependents in its partition,
+  selected in ``S + 1`` to ``S + 3`` in the clean run, and an older op that
+  becomes eligible in ``S + 4``. The reader and each dependent must be at
+  most five cycles late.
+* ``ecc_contend_other`` steers the reader's dependent into another ALU
+  partition, where an older op waits on the third of three multiplies and
+  becomes eligible in ``S + 6``. The dependent must be at most five cycles
+  late.
+* ``ecc_contend_budget`` puts six hits behind a load with a flipped base,
+  three for each AGU port, so that the loads of ``S + 1`` to ``S + 3`` take
+  the budget of ``S + 4``, and sweeps an earlier miss's fill notice on the
+  load's port. With four tracker slots the test requires a round in which
+  those loads leave at most one slot. With eight, six plain loads leave two,
+  so that case is not reached there. The load, its request and its dependent
+  must be at most five cycles late, and every notice must be taken within
+  four cycles of its first offer.
+* ``ecc_contend_notice_chain`` selects four loads with flipped bases in four
+  consecutive cycles on one AGU port and sweeps a fill notice on that port.
+  It requires a round in which the notice is refused from ``S + 4`` to
+  ``S + 6``, reports the delay of each load as its own figure, and requires
+  each at most five cycles late and the notice taken within four cycles.
+
+Before urgent entries went first, all four failed in every build (6 cycles
+for the ALU tests, 7 for the load tests, 8 in the min build of the notice
+test).
+
+``ecc_corr_shadow`` and ``ecc_corr_slot_reuse`` need a corrected ALU op
+selected in the cycle before its load's miss. A plain older op can no longer
+push the corrected op there, so each blocker round runs clean first, and
+where the clean run selects the blocker two cycles before the load's last
+request, the flipped run also flips the blocker's source. The blocker's own
+corrected reissue, older and urgent, then pushes the op into that cycle. Both
+runs start on a fixed cycle parity, swept over both values.
 
 Reused tracker slot beside a corrected launch
 ---------------------------------------------
