@@ -246,7 +246,11 @@ time on one thread. We then cut behaviour:
 
 The model keeps both loads, the three levels of dependents, cancel and
 reissue, the corrected path and grants in their kill cycle, and still reaches
-all 28 cover points, in 241,084 states.
+all 28 cover points, in 241,084 states. With urgent select for entries with
+fix bits, the load-port chain and the budget reservation it reaches all 30
+of its cover points in 243,264 states (30 s with two threads,
+``MODEL_THREADS=2 model/run.sh build/model cancel_pipe``), and its two-slot
+copy passes with 459,495 states.
 
 Two-thread model
 ----------------
@@ -493,6 +497,10 @@ is never reached fails the run.
 
 Results
 -------
+
+The tables below are of the models before urgent select. Of the models
+changed with it, only the pipeline model and its two-slot copy were run
+again (see Cut to the time limit).
 
 ``make model`` with its default of every verifier on every core passed on
 the revision before the FP model in 2 minutes 10 seconds, on an 8-core

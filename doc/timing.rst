@@ -446,8 +446,9 @@ Full-size build with the FP partition
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` ran twice on the build with the FP partition. The second run
-is on the RTL of this tree (a later change moved checker helper functions
-into the dispatch package and touches no logic). It ran with four threads on
+is on the RTL before urgent select, which changed the partitions, the AGU
+ports, the replay unit and the write-slot scheduler, and was not run again
+on this tree's RTL. It ran with four threads on
 a shared eight-core machine in 16 minutes 27 seconds.
 
 .. list-table::
@@ -592,9 +593,9 @@ synthesized netlist in the simulator. It uses the config and SDC of every
 layout run, with the clock at 2.5 ns, separate minimum and maximum delays on
 every port, and no clock uncertainty, derate or repair margin in the
 constraints. We ran it whole with ``JOBS=6``, so that the
-flow, the proofs and the netlist compile used six threads. The run was on
-an earlier state of this tree, whose RTL differs only in the one-line fix
-that drops the FP flags of a completion muted by a flush request.
+flow, the proofs and the netlist compile used six threads, on the RTL of
+this tree with urgent select and the load-port passes. That RTL was laid out
+anew, and no earlier layout of the build was patched.
 
 .. list-table::
    :header-rows: 1
@@ -604,16 +605,16 @@ that drops the FP flags of a completion muted by a flush request.
      - This tree, with the FP partition
    * - Cells after synthesis
      -
-     - 415,235
+     - 416,216
    * - Netlist worst slack before repair (ps)
      -
-     - −733.3 (1,447 of 45,225 endpoints failing)
+     - −571.8 (1,498 of 45,294 endpoints failing)
    * - Layout estimate of synthesis (ps)
      -
-     - +25.5
+     - +2.1
    * - Cells after routing, less fill and tap cells
      - 318,681
-     - 529,644
+     - 525,670
    * - Unrouted nets
      - 0
      - 0
@@ -622,16 +623,16 @@ that drops the FP flags of a completion muted by a flush request.
      - 0
    * - Setup slack, slow corner (ps)
      - +207.7
-     - +149.5
+     - +103.9
    * - Setup slack, fast corner (ps)
      - +906.2
-     - +948.2
+     - +872.9
    * - Hold slack, slow corner (ps)
      - +58.0
-     - +49.8
+     - +45.6
    * - Hold slack, fast corner (ps)
      - +18.7
-     - +16.5
+     - +21.3
    * - Synthesized netlist equal to the RTL
      - yes
      - yes
@@ -642,24 +643,21 @@ that drops the FP flags of a completion muted by a flush request.
      - pass, pass
      - pass, pass
 
-The synthesized netlist fails by up to 733.3 ps before repair, worst in the
-FMA's last stage into R1 (``u_fpu.u_exec.u_fma.stage_ex4_q`` to
-``u_fpu.u_exec.r1_q``), then dispatch's credit check into the first stage
-(−608.4 ps), the FP divider's rounding (−578.4 ps) and the integer scrub
-queue's pick (−473.8 ps). These are the paths of the full-size build, and
-layout repairs every one of them. After detailed placement the setup slack
-is +191.9 ps at the slow corner and +1,033.1 ps at the fast corner, and after
-routing it is +149.5 ps and +948.2 ps. The worst routed path at the slow
-corner runs from the rename group input (``ren_dsp_group``) into the first
-dispatch stage's producer-partition read (``u_dispatch.ds1_read_part_q``).
+The synthesized netlist fails by up to 571.8 ps before repair, worst in the
+FP port, then dispatch (−564.9 ps), the replay unit's load budget and scrub
+pick (−463.1 ps) and the write-slot scheduler (−323.7 ps). The worst
+partition path misses by 230.9 ps. Layout repairs every one of them. After
+detailed placement the setup slack is +179.0 ps at the slow corner and
++950.6 ps at the fast corner, and after routing it is +103.9 ps and
++872.9 ps. The worst routed path at the slow corner runs, as before, from the
+rename group input (``ren_dsp_group``) into the first dispatch stage's
+producer-partition read (``u_dispatch.ds1_read_part_q``).
 
-The clock tree has 44,092 sinks, a latency of 470 ps at the slow corner and
-3.8 ps of skew. The input ports have a minimum delay of 50 ps against the
-ideal clock edge, so 6,197 endpoints missed hold after the clock tree, the
-worst by 399.7 ps from the LSU's data inputs into a load result register. The
-repair after the clock tree inserted 27,099 hold buffers, and the thinnest
-hold margin left is +16.5 ps at the fast corner, between two bits of the
-multiplier's product register (``u_mdu.u_exec.mul_q``).
+The repair after the clock tree inserted 19,859 hold buffers against the
+ports' minimum input delay of 50 ps, and the thinnest hold margin left is
++21.3 ps at the fast corner, from the FP port's correction stage register
+into its execute stage register (``u_fpu.u_issue.u_rc_stage.stage_q`` to
+``u_ex_stage.stage_q``).
 
 No FP op runs on the netlist. The FP tests time each completion from the FP
 partition's grant, which the testbench reads from a combinational net that
@@ -667,36 +665,35 @@ the netlist does not keep, so the two netlist runs are the integer tests
 ``reset_traffic`` and ``alu_chain``. The equivalence proofs cover the FP
 partition with the rest of the design.
 
-The run that counts took 16 minutes 22 seconds on an eight-core machine that
-was otherwise nearly idle. Its peak memory was 14.1 GB, in the equivalence
-proofs, and the layout's own peak was 7.1 GB, in detailed routing.
+The run that counts took 36 minutes 2 seconds on an eight-core machine with
+nothing else running. The layout's own peak memory was 7.1 GB, in detailed
+routing. The memory of synthesis and of the proofs was not sampled in this
+run, and in the earlier run of the tree before urgent select each proof
+peaked at about 14 GB.
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Wall time
-     - Peak memory
    * - Synthesis
-     - 1 min 58 s
-     - 2.9 GB
+     - 4 min 22 s
    * - ``reset_traffic`` from X on the synthesized netlist
-     - 4 s
-     -
+     - 12 s
    * - ``alu_chain`` on the synthesized netlist
-     - 106 s
-     -
+     - 362 s
    * - Proof of the synthesized netlist
-     - 149 s
-     - 14.1 GB
+     - 347 s
    * - Layout, floorplan to GDS
-     - 7 min 33 s
-     - 7.1 GB
+     - 14 min 11 s
    * - Proof of the routed netlist
-     - 152 s
-     - 14.0 GB
+     - 327 s
 
-Three earlier runs of the same tree, with the machine loaded by other jobs
+The same steps of the tree before urgent select took 16 minutes 22 seconds
+in all on a nearly idle machine. We did not find out why each step of
+this run took two to three and a half times as long.
+
+Three earlier runs of the tree before urgent select, with the machine loaded by other jobs
 whose builds filled its memory, did not finish. The first lost the router to
 the kernel's out-of-memory kill during the clock tree step, after 27
 minutes. In the second the proof of the synthesized netlist, and in the

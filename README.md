@@ -57,7 +57,11 @@ own.
   files alike. A single-bit error is corrected in line: the micro-op
   reissues from its own entry through a correction stage (RC) and completes
   at most five cycles late, for one register or several found in one cycle,
-  with two listed cases at six (see the known issues). An ALU or MDU
+  with the listed cases at six (see the known issues). The corrected reissue
+  and the ops its read-epoch cancel returned to waiting go ahead of every
+  other op of their partition in select, and a corrected load may pass a
+  pending fill notice and, in its first select cycle, the load budget, so
+  contention at the port does not add to the five cycles. An ALU or MDU
   micro-op that a cancel removes after its register read still has its final
   sources checked, so it reissues through the correction instead of reading
   the flipped word again. The scrub engine cleans the array behind it, from a
@@ -77,8 +81,8 @@ own.
 - Two hardware threads. Every micro-op and record carries a thread bit, each
   thread has its own ROB index space, and a flush names one thread or both.
   Select stays oldest first over both threads from one age matrix per
-  partition, so the issue bounds and the five-cycle corrected-error bound hold
-  with two threads. Dispatch has a ready bit and a holding register per thread
+  partition, with the reissues of an error ahead of it, so the issue bounds
+  and the five-cycle corrected-error bound hold with two threads. Dispatch has a ready bit and a holding register per thread
   and a park register, so a thread stalled on a miss steps aside for the
   other, and an APB field sets a per-thread reserve of entries in every
   partition. A flush of one thread leaves the other thread's work, kills,
@@ -188,16 +192,17 @@ does not fail the target either. Other targets:
 their totals. It must finish within 30 minutes on eight cores, and its CPU
 time within what two cores finish in 90 minutes. The last `.ci/run` of this
 tree, on a clean clone with an empty HOME and eight cores with nothing else
-running, passed in 32.3 minutes and 216.7 CPU minutes: lint 112 s, elab
-11 s, test 1,418 s, formal 209 s and mutants 188 s (5.5, 0.5, 176.2, 15.3
-and 19.2 CPU minutes). That is over both limits, and it is listed under the
-known issues. The test step had 334 runs pass and the 13 listed runs fail
-as listed, and the mutant step 61 rows killed and the two waived. The same
-machine was slower than the one of the earlier figures: the test step of
-the tree before the six `ecc_contend` rows and the stricter checks took
-1,163 s and 148.1 CPU minutes there, against 880 s and 56.9 CPU minutes
-when it was first measured beside a coverage run, and one `stress` run of
-either tree alone took 53 s to 94 s from one try to the next. `make coverage` is not part of it. With the FP
+running, passed in 29.4 minutes and 201.0 CPU minutes: lint 103 s, elab
+9 s, test 1,263 s, formal 214 s and mutants 176 s (4.8, 0.4, 160.0, 17.4
+and 18.4 CPU minutes). That is within the wall limit and over the CPU
+limit, and it is listed under the known issues. The test step had 352 runs
+pass and the 7 listed runs fail as listed, and the mutant step 69 rows
+killed and the two waived. The proofs took 17.4 CPU minutes, against 15.3
+before urgent select. The tree before the six `ecc_contend` rows of the earlier change
+and its stricter checks took 1,163 s and 148.1 CPU minutes in its test step
+on a machine as slow as this one, against 880 s and 56.9 CPU minutes when it
+was first measured beside a coverage run, and one `stress` run alone took
+53 s to 94 s from one try to the next there. `make coverage` is not part of it. With the FP
 partition its Verilator models take about 2 GB a compile and a model of
 the FP port bench alone compiles for over half an hour, so it runs in
 `make regress` as a release-time run. An earlier state of this tree ran
@@ -213,14 +218,14 @@ versions and notes on them are in `tools/README.rst`.
 The figures below come from the make target named with each, run on this
 tree. The test figures hold for every seed of `dv/tests/testlist`, which a
 `.ci/run` of this tree ran. The test part of `make regress` (the test lists
-and `dv/tests/regresslist`, without `make coverage`) ran on this tree with
-seven jobs on an otherwise quiet eight-core machine in 46 minutes 9 seconds:
+and `dv/tests/regresslist`, without `make coverage`) was not run on this
+tree. On the tree before urgent select it ran with seven jobs on an otherwise quiet eight-core machine in 46 minutes 9 seconds:
 454 of its 471 runs passed and the 17 listed runs failed as listed. An
 earlier run of the test part, under a load average of 12
 to 38, took 1 hour 46 minutes, and 37 long random runs (`stress`,
 `smt_stress`, `random_xinit`) reached the limit of 300 seconds a run. Each of
 the 37 passed when run alone with the same seed and build, in 30 to 56
-seconds. `make coverage JOBS=4` ran on this tree beside other work in 65.4
+seconds. `make coverage JOBS=4` ran on the tree before urgent select beside other work in 65.4
 minutes and failed, because the Verilator model of the FP port's unit bench
 did not compile within its limit of 2,400 s, so that bench's two rows were
 not counted. The other 313 runs passed and 7 listed runs failed as listed,
@@ -251,8 +256,12 @@ the two-thread cluster.
 | The same, a reader kept out of select past that revert by a second source | at most 5 | 4 | 2 | 4 | `make test` (`ecc_held_back_after_revert`, listed) |
 | The same, the erring ALU op's dependent that reads the same flipped register, a lone register | at most 5 | 5 | 5 | 5 | `make test` (`ecc_bound_dependent`) |
 | The same, that dependent with two or three registers found in one cycle | at most 5 | 6 | 6 | 6 | `make test` (`ecc_bound_dependent_queued`, listed) |
-| The same, a corrected reissue that loses its select cycle to an older op of its partition eligible in that cycle, one register | at most 5 | 6 | 6 | 6 | `make test` (`ecc_contend_alu`, listed) |
-| The same, a corrected load held off its port by a fill notice refused in its select cycle, one register | at most 5 | 6 | 6 | 6 | `make test` (`ecc_contend_load`, listed) |
+| The same, a corrected reissue and its dependent with an older op of its partition eligible in the reissue's select cycle, one register | at most 5 | 5 | 5 | 5 | `make test` (`ecc_contend_alu`) |
+| The same, the reader and three levels of dependents in its partition with that older op | at most 5 | 5 | 5 | 5 | `make test` (`ecc_contend_chain`) |
+| The same, the reader's dependent in another ALU partition, where an older op becomes eligible in the dependent's first select cycle | at most 5 | 5 | 5 | 5 | `make test` (`ecc_contend_other`) |
+| The same, a corrected load with a fill notice refused in its select cycle, one register | at most 5 | 5 | 5 | 5 | `make test` (`ecc_contend_load`) |
+| The same, a corrected load after loads on both AGU ports in the three cycles before its select cycle, and fill notices around it | at most 5 | 5 | 5 | 5 | `make test` (`ecc_contend_budget`) |
+| The same, four corrected loads selected in four consecutive cycles on one AGU port with a fill notice pending, each load | at most 5 | 5 | 5 | 5 | `make test` (`ecc_contend_notice_chain`) |
 | The same, a miss cancelling a corrected issue, against the run without the flip | at most 5 | 1 | 1 | 1 | `make test` (`ecc_bound_miss`) |
 | A bit that flips back after each scrub: a reader of two such registers, and the second of two readers of one, cycles late (one return to the plain path, then the corrected path) | at most 9 (the test's bound) | 9 | 9 | 9 | `make test` (`scrub_reflip`, `scrub_reflip_lone`) |
 | Kill output to the first correct-path group taken, cycles | second cycle after resolution | 1 | 1 | 1 | `make test` (`branch_mispredict`) |
@@ -300,43 +309,43 @@ taken in the second cycle after resolution.
 | Error registers one cycle after the event for every kind, saturation, the scrub queue across a flush, a new flip on the corrected path counted once, parity beside two single-bit sources, a scrub whose register is rewritten in each of its cycles | pass in default, min and max | `make test` (`ecc_count_timing`, `apb_regs`, `scrub_flush`, `ecc_corr_new_flip`, `parity_two_single`, `scrub_rewrite`) |
 | A reader on the store-data, ALU, load and multiply ports whose execute cycle falls in each cycle from three before to four after the scrub's write of its flipped register, found first by another port | pass in default, min and max, every port four cycles late where the write falls in its execute cycle or the next, five where it falls later, on time where it falls earlier | `make test` (`scrub_revert`) |
 | A store whose address half finds a flip on its base while older stores hold its data half back, so that the data half reads the same register in the scrub's write cycle or later | pass in default, min and max, CNT_CORR counting the register once, for the address half only | `make test` (`scrub_revert`) |
-| Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | seed 1 of each build passes on this tree in `make test`, and seeds 2 to 10 of each build and seeds 39 and 61 of max pass on this tree in `make regress` | `make test` (`stress`), `make regress` for the other seeds |
-| Seeds 31 to 60 of `stress`, `smt_stress`, `random`, `smt_random` and `smt_flush_random` in default, min and max, and 61 to 70 of the stress tests in default and max (490 runs) | 482 passed on the tree before the fixes of this release. The eight failures were the store-data checker's revert rule (five seeds), the stress model's count of a store's second reader (two seeds) and seed 39's missing case. With the fixes, each failing seed but 39 passes when run alone, and 39, listed then, passes on this tree in `make regress` | the test runner's batch on a list of these seeds, then `make test TEST=… SEED=… PARAMS=…` for each failing seed |
+| Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | seeds 1 to 3 of each build pass on this tree in `make test`, and seeds 4 to 10 of each build and seeds 39 and 61 of max passed in `make regress` on the tree before urgent select | `make test` (`stress`), `make regress` for the other seeds |
+| Seeds 31 to 60 of `stress`, `smt_stress`, `random`, `smt_random` and `smt_flush_random` in default, min and max, and 61 to 70 of the stress tests in default and max (490 runs) | 482 passed on the tree before the fixes of this release. The eight failures were the store-data checker's revert rule (five seeds), the stress model's count of a store's second reader (two seeds) and seed 39's missing case. With the fixes, each failing seed but 39 passes when run alone, and 39, listed then, passed in `make regress` on the tree before urgent select | the test runner's batch on a list of these seeds, then `make test TEST=… SEED=… PARAMS=…` for each failing seed |
 | Two-thread select: every grant the oldest eligible op of either thread, issue bound per op, in a partition of each kind | pass, default and max, 3 seeds each, every round with consumers waiting on grants of the other thread | `make test` (`smt_fair_select`) |
 | Dispatch reserve changed over APB while both threads run, a thread holding its limit in 12 to 18 partitions (default) and 6 to 8 (max) | pass, default and max | `make test` (`smt_reserve_apb`) |
 | Flush of one thread in each pipeline position of each port type (58 to 60 positions a run, corrected-path ops in RC among them) with the other thread's work beside it, and in the cycle of and after a kill, clear, cancel, confirm, fill notice, corrected-path op, divide completion and error event of the other thread, all 16 branch tags in use at the end | pass, default and max | `make test` (`smt_flush_position`, `smt_flush_beside`) |
 | Flush of one thread from SC to R1 of a multiply, a store and a divide (21 positions a run), with an op of the other thread eligible in the same cycle and granted one stage behind, a divide of the other thread waiting for the divider, and the two store addresses in one stage of the two address ports | pass, default and max, every position reached | `make test` (`smt_flush_position`) |
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
 | A multiply of one thread flushed at every offset from its dispatch through one cycle past its completion, the MDU write-slot table empty from `F + 2` to `F + 7` of each flush | pass, default and max | `make test` (`smt_flush_slot`) |
-| Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | every seed of the test list passes on this tree in `make test`, and the further seeds of `smt_stress`, with errors on both threads, and of `smt_random` pass on this tree in `make regress` | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
-| Line and branch coverage of `rtl/`, and the cover points of the test plan | 99.1% of lines (3,372 of 3,403), 97.8% of branches (1,348 of 1,378), all 99 cover points hit, `dv/coverage/known_not_hit` empty, over 313 passing runs of the CI list. The run failed, because the model of the FP port's unit bench did not compile within 2,400 s, so its two rows are not counted. On the integer tree before the FP partition: 99.7% of lines and 99.0% of branches | `make coverage` |
-| One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic, six on the entry hold, the scrub notice and the check-only records, and eighteen on the FP logic | 63 rows, 61 killed, `m005` and `m050` waived as equivalent on eqy proofs. `m011`, `m018`, `m028`, `m042` and `m077` left when the partition's per-source lines became a loop over two or three sources and the register status covered both files, `m020` when the store-data port read either file, and `m036`, `m039` and `m041` when the scrub queue moved into a module of its own per file. `m078` to `m086` were drawn in their place and `m087` to `m096` on the FP units and port. The FP units joined the mutant step only with `m097` to `m104`, which were drawn one FP area at a time: three-source ready, the class compare of tags, the FP slot table, the FP divider's slot claim, the third-source read of dispatch, the flags and the FP file's scrub. Of these eight, a bound checker assertion of the write-slot table catches `m100` and the testbench checks catch the rest. `m083` moved to `ecc_corr_ports`, whose corrected store data reaches its line. `m005` became equivalent when the all-ones tag left both files, and its proof covers the steering alone, in the default, min, max and pnr builds, with DS2 destination tags inside their files | `make mutants`, `dv/mutants/equiv/prove.py` |
-| Partition proofs, one thread (4 entries, 4-bit tags with the class bit): valid plus free equals size, issue bound, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
+| Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | every seed of the test list passes on this tree in `make test`, and the further seeds of `smt_stress`, with errors on both threads, and of `smt_random` passed in `make regress` on the tree before urgent select | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
+| Line and branch coverage of `rtl/`, and the cover points of the test plan | 99.1% of lines (3,372 of 3,403), 97.8% of branches (1,348 of 1,378), all 99 cover points hit, `dv/coverage/known_not_hit` empty, over 313 passing runs of the CI list, on the tree before urgent select (not run on this tree). The run failed, because the model of the FP port's unit bench did not compile within 2,400 s, so its two rows are not counted. On the integer tree before the FP partition: 99.7% of lines and 99.0% of branches | `make coverage` |
+| One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic, six on the entry hold, the scrub notice and the check-only records, eighteen on the FP logic and eight on the urgent select and the load-port passes | 71 rows, 69 killed, `m005` and `m050` waived as equivalent on eqy proofs. `m011`, `m018`, `m028`, `m042` and `m077` left when the partition's per-source lines became a loop over two or three sources and the register status covered both files, `m020` when the store-data port read either file, and `m036`, `m039` and `m041` when the scrub queue moved into a module of its own per file. `m078` to `m086` were drawn in their place and `m087` to `m096` on the FP units and port. The FP units joined the mutant step only with `m097` to `m104`, which were drawn one FP area at a time: three-source ready, the class compare of tags, the FP slot table, the FP divider's slot claim, the third-source read of dispatch, the flags and the FP file's scrub. Of these eight, a bound checker assertion of the write-slot table catches `m100` and the testbench checks catch the rest. `m083` moved to `ecc_corr_ports`, whose corrected store data reaches its line. `m005` became equivalent when the all-ones tag left both files, and its proof covers the steering alone, in the default, min, max and pnr builds, with DS2 destination tags inside their files `m105` to `m112`, on the blocker rows, the load eligibility terms, the epoch mark, the notice passes and the budget reservation, are killed by the partition and AGU unit benches | `make mutants`, `dv/mutants/equiv/prove.py` |
+| Partition proofs, one thread (4 entries, 4-bit tags with the class bit): valid plus free equals size, issue bound (cycles with an urgent grant count as closed for a plain entry), no plain grant while an urgent entry is eligible, every grant the oldest eligible entry of its urgency, the epoch mark set and cleared as specified, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
 | Partition proofs, two threads (4 entries, 4-bit tags with the class bit, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
-| Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, a two-thread pipeline model with a flush per thread, and an FP pipeline model with a three-source consumer of two loads and an FMA | pass, 1,348,708, 241,084, 274,715 and 177,730 states, the longest 154 s, 5 min 47 s in all with two threads per verifier (`MODEL_THREADS=2`) on a shared eight-core machine | `make model` |
-| Protocol model copies outside `make model`: liveness of the pipeline, two-thread and FP models, and the pipeline model with two tracker slots | pass, 482,162, 549,420, 355,457 and 443,122 states | `model/run.sh --liveness`, `model/run.sh --two-slot` |
-| Planted protocol model faults (deliberate test bugs) | 35 caught, two more shown unreachable at exactly the pipeline model's states | `model/run.sh --faults` |
-| Full-size default build with the FP partition, synthesis at 2.5 ns, RTL of this tree | 884,234 cells, netlist worst slack −731.2 ps before any repair (4,560 of 85,149 endpoints failing; dispatch's credit check −731.2 ps, the FMA's last stage into R1 −700.3 ps), layout estimate slack +4.4 ps; 16 min 27 s with four threads on a shared machine | `make synth` |
+| Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, a two-thread pipeline model with a flush per thread, and an FP pipeline model with a three-source consumer of two loads and an FMA | pass, 1,348,708, 274,715 and 177,730 states for the message, two-thread and FP models, the longest 154 s, 5 min 47 s in all with two threads per verifier (`MODEL_THREADS=2`) on a shared eight-core machine, on the models before urgent select, which these three keep. The pipeline model with urgent select for fix-bit entries, the load-port passes and the budget reservation: pass, 243,264 states, 30 s with two threads (`MODEL_THREADS=2 model/run.sh build/model cancel_pipe`) | `make model` |
+| Protocol model copies outside `make model`: liveness of the pipeline, two-thread and FP models, and the pipeline model with two tracker slots | pass, 482,162, 549,420, 355,457 and 443,122 states on the models before urgent select. The two-slot copy of this tree's pipeline model passes with 459,495 states, and the liveness copies were not run again | `model/run.sh --liveness`, `model/run.sh --two-slot` |
+| Planted protocol model faults (deliberate test bugs) | 35 caught, two more shown unreachable at exactly the pipeline model's states, on the models before urgent select. Of the three rows added with it, two are caught and the one that drops the budget reservation is not (listed) | `model/run.sh --faults` (the three new rows run one at a time) |
+| Full-size default build with the FP partition, synthesis at 2.5 ns, RTL before urgent select (not run on this tree) | 884,234 cells, netlist worst slack −731.2 ps before any repair (4,560 of 85,149 endpoints failing; dispatch's credit check −731.2 ps, the FMA's last stage into R1 −700.3 ps), layout estimate slack +4.4 ps; 16 min 27 s with four threads on a shared machine | `make synth` |
 | The FP units alone at 2.5 ns: FMA (four stages), short ops, conversions, divide and square root | netlist −287.0, −54.6, −221.4 and −294.3 ps before repair, layout estimate 0.0, +53.6, +34.7 and +15.3 ps | `make synth-unit UNIT=rn_fma` (and `rn_fp_short`, `rn_fp_cvt`, `rn_fdiv`) |
 | Integer tree before the FP partition, synthesis at 2.5 ns | 655,119 cells, netlist worst slack −497.7 ps before any repair, layout estimate slack +10.9 ps | `make synth` |
 | Integer tree before the FP partition, after global placement, resizing, detailed placement and the timing repair after placement, layout build's config and SDC | 795,071 cells after repair; setup slack +415.5 ps at the slow corner and +995.0 ps at the fast corner, no failing endpoint. Not run on this tree | `make pnr-place PNR_BUILD=default` |
-| Layout build with the FP partition, synthesis at 2.5 ns, two threads | 415,235 cells, netlist worst slack −733.3 ps before any repair (1,447 of 45,225 endpoints failing; the FMA's last stage into R1), layout estimate slack +25.5 ps | `make pnr` |
-| Layout build (2 ALU partitions, 8 entries in every partition, 96 integer and 96 FP registers) with the FP partition, two threads, run whole | 529,644 cells, every net routed, 0 router DRC violations, setup slack +149.5 ps (slow) and +948.2 ps (fast), hold slack +49.8 ps (slow) and +16.5 ps (fast), with no clock uncertainty, derate or repair margin in the constraints; 16 min 22 s with six threads, peak memory 14.1 GB | `make pnr` |
-| Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both (149 s and 152 s) | `make pnr` |
-| Layout build, synthesized netlist in the simulator | `reset_traffic` from X passes with every control output known (4 s), `alu_chain` passes (106 s). No FP op runs on the netlist | `make pnr` |
+| Layout build with the FP partition, synthesis at 2.5 ns, two threads | 416,216 cells, netlist worst slack −571.8 ps before any repair (1,498 of 45,294 endpoints failing; the FP port), layout estimate slack +2.1 ps | `make pnr` |
+| Layout build (2 ALU partitions, 8 entries in every partition, 96 integer and 96 FP registers) with the FP partition, two threads, run whole | 525,670 cells, every net routed, 0 router DRC violations, setup slack +103.9 ps (slow) and +872.9 ps (fast), hold slack +45.6 ps (slow) and +21.3 ps (fast), with no clock uncertainty, derate or repair margin in the constraints; 36 min 2 s with six threads, layout peak memory 7.1 GB | `make pnr` |
+| Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both (347 s and 327 s) | `make pnr` |
+| Layout build, synthesized netlist in the simulator | `reset_traffic` from X passes with every control output known (12 s), `alu_chain` passes (362 s). No FP op runs on the netlist | `make pnr` |
 
 Lint, elaboration, the unit testbenches, the top-level tests of the test
 list, the proofs and the mutants run in CI, and the further seeds and
 coverage in `make regress`. `make pnr JOBS=6`
 ran the layout build with the FP partition whole, without the unit-by-unit
-fallback, with two threads, in 16 minutes 22 seconds on an
-eight-core machine that was otherwise nearly idle. Three earlier runs of the
-same tree on the machine loaded by other jobs did not finish, for lack of
-memory (see the known issues), and `doc/timing.rst` gives each step's time
-and memory. It ran on an earlier state of this tree, whose RTL differs only
-in the one-line fix that drops the FP flags of a completion muted by a flush
-request. `make synth`, `make pnr`, `make pnr-flow` and `make model` run
-outside CI.
+fallback, with two threads, on the RTL of this tree, in 36 minutes 2 seconds
+on an eight-core machine with nothing else running. The layout was made anew
+from this RTL, with no patch of an earlier layout, so the tree holds no
+engineering-change scripts. The tree before urgent select took 16 minutes 22
+seconds for the same run, and three runs of that tree on the machine loaded
+by other jobs did not finish, for lack of memory (see the known issues).
+`doc/timing.rst` gives each step's time. `make synth`, `make pnr`,
+`make pnr-flow` and `make model` run outside CI.
 
 This tree is release 1.1 (release 1.0 with two-way SMT, per-thread flush
 and fair select, and the ID register reads 1.1, `0x524E0101`) with the
@@ -353,9 +362,10 @@ under the known issues with its best figure:
   an erring ALU op that reads the same flipped register, both when two or
   three registers are found in one cycle: 6 cycles (`make test`,
   `ecc_held_back_after_revert` and `ecc_bound_dependent_queued`).
-- The same bound with one flipped register, for a corrected reissue that an
-  older op of its partition or a refused fill notice keeps out of its select
-  cycle: 6 cycles (`make test`, `ecc_contend_alu` and `ecc_contend_load`).
+- The same bound, by reasoning and with no test, for two error reissues of
+  one partition that become eligible two cycles apart (one of them six or
+  seven cycles late), and for the other cases the interface lists under
+  register-file errors.
 - The five-minute limit of a protocol model, for the liveness pass of the
   two-thread pipeline model: 431 s on a shared machine
   (`model/run.sh --liveness`), which therefore runs outside `make model`.
@@ -363,13 +373,14 @@ under the known issues with its best figure:
   (`make test`, `fp_throughput`, listed).
 
 The integer tree before the FP partition met 2.5 ns at both corners after
-placement and repair. The build with the FP partition meets it by the layout
-estimate of synthesis (+4.4 ps), and its synthesized netlist, taken before
-any repair, has a worst slack of −731.2 ps. Its placement has not been run,
+placement and repair. The build with the FP partition, on the RTL before
+urgent select, meets it by the layout estimate of synthesis (+4.4 ps), and
+its synthesized netlist, taken before any repair, has a worst slack of
+−731.2 ps. The full-size build of this tree's RTL has not been synthesized. Its placement has not been run,
 so whether it meets the clock after placement and repair is not known. The
 layout build with the FP partition meets 2.5 ns at both corners after
-routing (`make pnr`, +149.5 ps setup at the slow corner), from a synthesized
-netlist that missed by 733.3 ps before repair.
+routing (`make pnr`, +103.9 ps setup at the slow corner), from a synthesized
+netlist that missed by 571.8 ps before repair.
 
 ### Two-thread cover points
 
@@ -468,8 +479,10 @@ Each item that has a test or check is also listed where it lives
 (`dv/tests/known_issues`, `dv/mutants/waived`).
 
 - The synthesized netlist of the full-size default build, taken before any
-  repair, misses 2.5 ns: worst slack −731.2 ps with the FP partition
-  (`make synth`), after −497.7 ps on the integer tree before it. Its worst
+  repair, misses 2.5 ns: worst slack −731.2 ps with the FP partition on the
+  RTL before urgent select (`make synth`), after −497.7 ps on the integer
+  tree before it. It was not run again on this tree's RTL, whose layout
+  build meets the clock after routing. Its worst
   paths are dispatch's credit check, the FMA's last stage into R1, the FP
   divider's rounding and the scrub queues' picks, and `doc/timing.rst` gives
   the worst path of every unit. The layout estimate of synthesis meets the
@@ -495,24 +508,27 @@ Each item that has a test or check is also listed where it lives
   port of the squashed op would meet the second case and was not built. By
   reasoning, with no test, a corrected load replayed by forwarding while the
   scrub queue is busy with other registers is 6 cycles late too.
-- Two more cases miss the five-cycle bound of a corrected error by one
-  cycle with a single flipped register. The corrected reissue of a reader
-  selected in S wants S + 4, but select is oldest first and gives it no
-  priority, so an older op of its partition that becomes eligible in S + 4
-  (a plain op, a branch or another corrected reissue) takes that cycle. A
-  corrected load is held off its port in S + 4 by a fill notice that a hit
-  in its A + 1 makes the port refuse. Either way the reissue is selected in
-  S + 5 and it and its dependent complete 6 cycles late
-  (`ecc_contend_alu` and `ecc_contend_load`, listed in all three builds).
-  Giving the corrected reissue the port in S + 4 would change the
-  oldest-first select and the partition's issue bound, which the proofs
-  carry, so it was not done here.
-- `.ci/run` took 32.3 minutes and 216.7 CPU minutes on this tree's last
-  run, over its limits of 30 minutes on eight cores and of 180 CPU minutes.
-  The machine was slow and uneven that day, and the tree before this
-  change took 148.1 CPU minutes in its test step there against 176.2, so
-  how much of the rise comes from the six new rows and the stricter checks,
-  and how much from the machine, was not settled.
+- With one flipped register, the reader and the dependents that the
+  read-epoch cancel returned to waiting go ahead of plain ops, but the
+  interface lists cases they do not cover, found by reasoning and reached by
+  no test. Two error reissues of
+  one partition that become eligible two cycles apart cannot both be on
+  time, because a corrected grant closes the next cycle, so one of them is
+  six or seven cycles late. A corrected load whose port has a load in
+  `A + 1` in each of the next three cycles while a fill notice is pending
+  waits for the notice, which needs four corrected loads before it on that
+  port, one of them already delayed by a cancel. A plain-path load returned
+  to waiting by the epoch cancel waits when the next two are taken or the
+  load budget is closed.
+  Dependents that were never woken before the error (those of a multiply,
+  load, store-data or FP reader, and a fourth level) are woken five cycles
+  late and then selected oldest first, so the bound is not stated for them.
+- `.ci/run` took 29.4 minutes and 201.0 CPU minutes on this tree's last
+  run, within its limit of 30 minutes on eight cores and over its limit of
+  180 CPU minutes. Its test step alone took 160.0 CPU minutes, and the
+  proofs 17.4. How much of the CPU time comes from the machine, which ran
+  the same steps of earlier trees at very different speeds, was not
+  settled.
 - The random generator never gives a load destination x0, and no directed
   test does, so the rule that a micro-op with destination tag 0 reports its
   result is checked at the top level for ALU, jump, MDU and FP ops, not for
@@ -533,10 +549,13 @@ Each item that has a test or check is also listed where it lives
   granted before the other thread's became ready. The consumers of the two
   threads therefore become ready in the same cycle or one apart, and the
   rounds never see them further apart.
-- A plain op in the partition of a corrected op can lose up to two select
-  cycles without an error of its own, because of the cycle after a corrected
-  grant that only fix-bit entries may use. The partition's issue bound counts
-  those cycles as closed.
+- A plain op in the partition of a corrected op loses select cycles without
+  an error of its own: the cycles in which an entry with fix bits or an entry
+  hit by a read-epoch cancel is granted ahead of it, and the cycle after each
+  corrected grant, which only fix-bit entries may use. The partition's issue
+  bound counts those cycles as closed, so the proofs do not show that a plain
+  op cannot wait without end while errors keep arriving. Urgent entries come
+  only from errors, and the epoch mark lasts one grant.
 - A run of corrected multiplies takes back every far divider claim, so the
   divider waits for the length of the run, at most the MDU partition's size.
 - A multiply killed in its select cycle gives back write slot `S + 6`, which
@@ -557,7 +576,7 @@ Each item that has a test or check is also listed where it lives
   the clock tree step, and two more ended with a proof that gave no answer
   within its 1,800 s budget (once each netlist). The routed netlist of the
   second of these was proved equal when the proof ran again alone.
-- The hold slack of the layout build at the fast corner is +16.5 ps with the
+- The hold slack of the layout build at the fast corner is +21.3 ps with the
   FP partition (+18.7 ps on release 1.1), the thinnest margin of its
   sign-off.
 - The pipeline and FP models are cut down to stay within the five-minute
@@ -565,6 +584,12 @@ Each item that has a test or check is also listed where it lives
   leaves out. The liveness passes of the pipeline, two-thread and FP models
   and the two-slot copy of the pipeline model run outside `make model`,
   because the liveness pass of the two-thread model took 431 s.
+- The protocol models do not show that the budget reservation of a squashed
+  load is needed: with two loads the tracker never fills, and the fault that
+  drops the reservation is not caught (`model/run.sh --faults`). The
+  two-thread and FP models keep plain oldest-first select and the load rules
+  from before urgent select, and no model has the epoch mark. The AGU unit
+  bench checks the reservation against its own budget model.
 - In the FP protocol model the three-source consumer reads the FMA, so the
   FP partition never has two eligible entries, and select contention, the
   closed cycle and the write slots of the FP port are not model-checked.
@@ -637,7 +662,10 @@ Each item that has a test or check is also listed where it lives
   the rate measured is 0.80 (`make test`, `fp_throughput`). The layout build
   has eight entries too. The rows of `fp_throughput` in the min build are
   listed.
-- `make coverage` fails on this tree: the Verilator model of the FP port's
+- `make regress` and `make coverage` were not run on this tree, only on the
+  tree before urgent select, so the further seeds and the coverage figures
+  are of that tree.
+- `make coverage` fails on the tree before urgent select: the Verilator model of the FP port's
   unit bench (`fpu`) puts most of its code in one C++ file of 122 MB, which
   did not compile within the build limit of 2,400 s, so that bench's rows
   are not counted in the coverage figures. The line and branch coverage and
