@@ -565,11 +565,14 @@ covers it. Test names are runs of ``make test``.
      - Unit ``agu`` (a run with the count below zero)
    * - 58
      - Two error reissues of one partition that become eligible two cycles
-       apart (a second reader of the flipped register selected two cycles
-       after the first, with the first reader's dependent in between) cannot
-       both be on time, because a corrected grant uses two select cycles. One
-       of them is six or seven cycles late. The same holds when an older
-       corrected op, delayed by a cancel, is eligible in ``S + 4``.
+       apart (a second reader selected two cycles after the first, with the
+       first reader's dependent in between) cannot both be on time, because a
+       corrected grant uses two select cycles. One of them is six or seven
+       cycles late when the second reader reads another register found in the
+       same cycle, whose scrub comes after its read. With one flipped register
+       the second reader reissues on the plain path and all three are five
+       cycles late. The same holds when an older corrected op, delayed by a
+       cancel, is eligible in ``S + 4``.
      - Minor
      - None. Listed as a known issue of the five-cycle bound.
      - None, from the review's reasoning

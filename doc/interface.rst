@@ -745,7 +745,11 @@ reissues only that micro-op, which then corrects up to three words.
   stated for it. A micro-op that loses select cycles to these reissues is
   delayed by them and is not a consumer of the error. Where two flipped
   registers lie on one chain of dependent micro-ops, the later micro-op is
-  delayed by both, and the bound is not stated for it.
+  delayed by both, and the bound is not stated for it. The same holds for a
+  micro-op that reads a second flipped register, found after the first, and
+  loses its select cycle to a reissue of the first error. A second reader of
+  another register, selected two cycles after the first reader with that
+  reader's dependent between them, is six cycles late in this way.
 * These cases are delayed past the bound and are known issues:
 
   * A micro-op that first reads its flipped register after the revert that
@@ -756,11 +760,13 @@ reissues only that micro-op, which then corrects up to three words.
   * The dependent of an erring ALU micro-op that reads the same flipped
     register, with two or three registers found in one cycle (described
     below).
-  * Two reissues of one partition that become eligible two cycles apart, such
-    as a second reader of a flipped register selected two cycles after the
-    first with the first reader's dependent between them. A corrected grant
-    closes the next cycle to other micro-ops, so one of the two reissues is
-    six or seven cycles late.
+  * Two reissues of one partition that become eligible two cycles apart, with
+    two or three registers found in one cycle. A second reader of another of
+    those registers, selected two cycles after the first reader with that
+    reader's dependent between them, reads its register before the scrub
+    writes it. A corrected grant closes the next cycle to other micro-ops, so
+    one of the two reissues is six or seven cycles late. With one flipped
+    register both readers and the dependent are five cycles late.
   * A corrected load whose port has a load in ``A + 1`` in this cycle and
     each of the next three while a fill notice is offered. The four selects
     before it on that port must then all be corrected loads, which needs one
@@ -773,7 +779,8 @@ reissues only that micro-op, which then corrects up to three words.
 * A micro-op is four cycles late instead of five when its execute cycle
   ``E`` found the error and the scrub writes the corrected word of that register into the array
   at the end of ``E``, ``E + 1`` or ``E + 2``. It reissues without the
-  correction and its events move by four cycles, unless a
+  correction and its events move by four cycles, or by five where an older
+  reissue of the same error takes its select cycle, unless a
   scrub of the same register has already sent that source back once while
   the micro-op was in flight. A scrub
   sends a source of a micro-op back to the plain path in this way at most

@@ -363,9 +363,9 @@ under the known issues with its best figure:
   three registers are found in one cycle: 6 cycles (`make test`,
   `ecc_held_back_after_revert` and `ecc_bound_dependent_queued`).
 - The same bound, by reasoning and with no test, for two error reissues of
-  one partition that become eligible two cycles apart (one of them six or
-  seven cycles late), and for the other cases the interface lists under
-  register-file errors.
+  one partition that become eligible two cycles apart when two or three
+  registers are found in one cycle (one of them six or seven cycles late),
+  and for the other cases the interface lists under register-file errors.
 - The five-minute limit of a protocol model, for the liveness pass of the
   two-thread pipeline model: 431 s on a shared machine
   (`model/run.sh --liveness`), which therefore runs outside `make model`.
@@ -508,13 +508,13 @@ Each item that has a test or check is also listed where it lives
   port of the squashed op would meet the second case and was not built. By
   reasoning, with no test, a corrected load replayed by forwarding while the
   scrub queue is busy with other registers is 6 cycles late too.
-- With one flipped register, the reader and the dependents that the
-  read-epoch cancel returned to waiting go ahead of plain ops, but the
-  interface lists cases they do not cover, found by reasoning and reached by
-  no test. Two error reissues of
-  one partition that become eligible two cycles apart cannot both be on
-  time, because a corrected grant closes the next cycle, so one of them is
-  six or seven cycles late. A corrected load whose port has a load in
+- The reader and the dependents that the read-epoch cancel returned to
+  waiting go ahead of plain ops, but the interface lists cases they do not
+  cover, found by reasoning and reached by no test. With two or three
+  registers found in one cycle, two error reissues of one partition that
+  become eligible two cycles apart cannot both be on time, because a
+  corrected grant closes the next cycle, so one of them is six or seven
+  cycles late. A corrected load whose port has a load in
   `A + 1` in each of the next three cycles while a fill notice is pending
   waits for the notice, which needs four corrected loads before it on that
   port, one of them already delayed by a cancel. A plain-path load returned
