@@ -418,20 +418,49 @@ module rn_agu_load
   // SELECT CONDITIONS
   // A fill notice that is offered and not taken holds off new loads, so it is taken
   // within four cycles. A notice taken this cycle no longer blocks.
-  // A corrected load selected now reaches A+1 four cycles on, and an urgent plain load three
-  // cycles on. Either may pass a pending notice when an A+1 cycle before its own is still free,
-  // because no load selected later can take that cycle and the notice is taken there.
   logic notice_pending;
 
   assign notice_pending = lsu_agu_fill_notice.valid && !agu_lsu_fill_ready;
 
+  // NOTICE AGE
+  // Cycles the offered notice has been refused, up to two. A notice refused for a flush of
+  // its thread or killed by this cycle's mask is withdrawn, so the next one is a first offer.
+  logic [1:0] notice_age_q;
+  logic       notice_withdrawn;
+
+  assign notice_withdrawn = thread_flushed(
+      rob_all_flush, notice_thread
+  ) || thread_flushed(
+      rob_agu_flush_now, notice_thread
+  ) || br_killed(
+      lsu_agu_fill_notice.br_mask, rcv_all_kill_mask
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      notice_age_q <= '0;
+    end else if (!notice_pending || notice_withdrawn) begin
+      notice_age_q <= '0;
+    end else if (notice_age_q != 2'd2) begin
+      notice_age_q <= notice_age_q + 2'd1;
+    end
+  end
+
+  // URGENT PASSES
+  // The notice is taken in the first cycle with A+1 free, and the loads already selected
+  // always leave one such cycle by four cycles after its first offer. An urgent load may pass
+  // it when another free cycle by then remains beside its own A+1, which is four cycles on
+  // for a corrected load and three for a plain one. A corrected load passes after the first
+  // offer cycle, or when A+1 is free in one of the next three cycles. A plain urgent load is
+  // held only one cycle after the first offer, when A+1 is taken in both of the next two.
   always_comb begin
     agu_prt_open = '0;
     agu_prt_open.any_open = 1'b1;
     agu_prt_open.load_open = rpl_agu_load_open && !notice_pending;
     agu_prt_open.load_budget_open = rpl_agu_load_open;
-    agu_prt_open.load_fix_pass = !notice_pending || !(&wbs_agu_a1_busy);
-    agu_prt_open.load_urgent_pass = !notice_pending || !(&wbs_agu_a1_busy[1:0]);
+    agu_prt_open.load_fix_pass = !notice_pending || (notice_age_q != 2'd0) || !(&wbs_agu_a1_busy);
+    agu_prt_open.load_urgent_pass = !notice_pending || (notice_age_q != 2'd1) ||
+        !(&wbs_agu_a1_busy[1:0]);
   end
 
   // UNUSED INPUTS

@@ -85,6 +85,8 @@ module rn_cluster
   logic               [       NUM_PARTS-1:0][   MAX_ENTRIES-1:0] prt_dsp_valid_vec;
   logic               [       NUM_PARTS-1:0][       ENT_IDX_W:0] prt_dsp_free_count;
   ent_count_t         [       NUM_PARTS-1:0][   NUM_THREADS-1:0] prt_dsp_thread_count;
+  ent_count_t         [       NUM_PARTS-1:0]                     prt_rpl_kept_count;
+  logic               [       NUM_PARTS-1:0]                     prt_rpl_fresh;
 
   reg_alloc_t         [  DISPATCH_WIDTH-1:0]                     dsp_rgs_alloc;
   preg_t              [2*DISPATCH_WIDTH-1:0]                     dsp_rgs_ds1_tag;
@@ -262,7 +264,9 @@ module rn_cluster
         .prt_bus_launch_copy    (prt_bus_launch_copy[p]),
         .prt_dsp_valid_vec      (prt_dsp_valid_vec[p]),
         .prt_dsp_free_count     (prt_dsp_free_count[p]),
-        .prt_dsp_thread_count   (prt_dsp_thread_count[p])
+        .prt_dsp_thread_count   (prt_dsp_thread_count[p]),
+        .prt_rpl_kept_count     (prt_rpl_kept_count[p]),
+        .prt_rpl_fresh          (prt_rpl_fresh[p])
     );
 
     rn_payload #(
@@ -651,6 +655,8 @@ module rn_cluster
       .rob_all_flush       (fls_all_flush[FLUSH_RPL]),
       .prt_rpl_agu_sel     (prt_port_sel[PART_AGU1:PART_AGU0]),
       .agu_rpl_reserve     (agu_rpl_reserve),
+      .prt_rpl_kept_count  (prt_rpl_kept_count[PART_AGU1:PART_AGU0]),
+      .prt_rpl_fresh       (prt_rpl_fresh[PART_AGU1:PART_AGU0]),
       .agu_rpl_slot_req    (agu_rpl_slot_req),
       .agu_rpl_slot_thread (agu_rpl_slot_thread),
       .rpl_agu_slot_grant  (rpl_agu_slot_grant),

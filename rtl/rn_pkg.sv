@@ -440,8 +440,8 @@ package rn_pkg;
     logic div_open;  // MDU, FP: the port's divider can take a divide
     logic load_open;  // AGU: tracker budget and no pending fill
     logic load_budget_open;  // AGU: tracker budget alone
-    logic load_fix_pass;  // AGU: no pending fill, or A+1 free in one of the next three cycles
-    logic load_urgent_pass;  // AGU: no pending fill, or A+1 free in one of the next two cycles
+    logic load_fix_pass;  // AGU: a corrected load cannot delay a pending fill
+    logic load_urgent_pass;  // AGU: a plain urgent load cannot delay a pending fill
     logic any_open;  // every other op
   } port_open_t;
 

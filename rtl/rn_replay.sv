@@ -9,6 +9,8 @@ module rn_replay
 
     input  sel_t           [1:0] prt_rpl_agu_sel,
     input  logic           [1:0] agu_rpl_reserve,
+    input  ent_count_t     [1:0] prt_rpl_kept_count,
+    input  logic           [1:0] prt_rpl_fresh,
     input  logic           [1:0] agu_rpl_slot_req,
     input  thread_t        [1:0] agu_rpl_slot_thread,
     output ld_slot_grant_t [1:0] rpl_agu_slot_grant,
@@ -158,6 +160,9 @@ module rn_replay
   // A load squashed in A+1 for a single-bit base error is charged once more there, so the
   // budget of the next cycle keeps a slot for its corrected reissue. The partition grants that
   // reissue in the next cycle without the budget. The port drops the charge of a flushed load.
+  //
+  // A load that a read-epoch cancel returned to waiting keeps its charge in its partition's
+  // count for five cycles at most, and the partition grants it without the budget.
   logic [1:0] load_sel;  // loads selected now, corrected ones included
   logic [1:0] fix_sel;
   thread_t [1:0] sel_thread;
@@ -195,7 +200,7 @@ module rn_replay
     int left;
     left = NUM_LD_TRACK - $countones(load_kept[0]) - $countones(load_kept[1]) -
         $countones(fix_kept[0]) - $countones(fix_kept[1]) - $countones(fix_kept[2]) -
-        $countones(agu_rpl_reserve);
+        $countones(agu_rpl_reserve) - int'(prt_rpl_kept_count[0]) - int'(prt_rpl_kept_count[1]);
     for (int n = 0; n < 3; n++) begin
       one_left[n] = left - n >= 1;
       two_left[n] = left - n >= 2;
@@ -238,9 +243,20 @@ module rn_replay
   end
 
   // The port with the lower threshold alternates every cycle, so a load stream on one port
-  // cannot keep the other port below its threshold.
-  assign rpl_agu_load_open[0] = swap_q ? budget_two_q : budget_one_q;
-  assign rpl_agu_load_open[1] = swap_q ? budget_one_q : budget_two_q;
+  // cannot keep the other port below its threshold. A port whose partition holds a load that a
+  // read-epoch cancel returned gets the lower threshold, for five cycles at most.
+  logic port1_low;
+
+  always_comb begin
+    unique case (prt_rpl_fresh)
+      2'b01:   port1_low = 1'b0;
+      2'b10:   port1_low = 1'b1;
+      default: port1_low = swap_q;
+    endcase
+  end
+
+  assign rpl_agu_load_open[0] = port1_low ? budget_two_q : budget_one_q;
+  assign rpl_agu_load_open[1] = port1_low ? budget_one_q : budget_two_q;
 
   // READ EPOCHS
   epoch_t epoch_q;

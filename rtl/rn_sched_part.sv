@@ -34,7 +34,9 @@ module rn_sched_part
     output bus_t [NUM_BUS_COPIES-1:1] prt_bus_launch_copy,  // copies of the launch for other loads
     output logic [MAX_ENTRIES-1:0] prt_dsp_valid_vec,
     output logic [ENT_IDX_W:0] prt_dsp_free_count,
-    output ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count
+    output ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count,
+    output ent_count_t prt_rpl_kept_count,  // waiting loads that keep their budget charge
+    output logic prt_rpl_fresh  // a load returned by an epoch cancel waits
 );
 
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
@@ -58,6 +60,7 @@ module rn_sched_part
   thread_t [NUM_ENTRIES-1:0] ent_thread_q;
   epoch_t [NUM_ENTRIES-1:0] ent_own_epoch_q;  // epoch of an issued ALU op
   logic [NUM_ENTRIES-1:0] ent_epoch_hit_q;  // read-epoch cancel since the last grant or write
+  logic [NUM_ENTRIES-1:0] ent_kept_q;  // load returned to waiting by an epoch cancel, still charged
   br_mask_t [NUM_ENTRIES-1:0] ent_br_mask_q;
   ent_fixed_t [NUM_ENTRIES-1:0] ent_fixed_q;
   preg_t [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_tag_q;
@@ -298,10 +301,11 @@ module rn_sched_part
           if (!ent_fixed_q[i].kind.is_load) begin
             ent_port_open[i] = port_prt_open.any_open;
           end else if (ent_fix[i]) begin
-            ent_port_open[i] = (port_prt_open.load_budget_open | ent_due_q[i]) &
+            ent_port_open[i] = (port_prt_open.load_budget_open | ent_due_q[i] | ent_kept_q[i]) &
                 port_prt_open.load_fix_pass;
           end else if (ent_epoch_hit_q[i]) begin
-            ent_port_open[i] = port_prt_open.load_budget_open & port_prt_open.load_urgent_pass;
+            ent_port_open[i] = (port_prt_open.load_budget_open | ent_kept_q[i]) &
+                port_prt_open.load_urgent_pass;
           end else begin
             ent_port_open[i] = port_prt_open.load_open;
           end
@@ -475,6 +479,68 @@ module rn_sched_part
         src_shadow_d[i] = src_shadow_sc[i];
       end
     end
+  end
+
+  // RETURNED LOADS
+  // A read-epoch cancel reaches a load at most in A, before it takes a tracker slot. The load
+  // is fresh for five cycles after the cancel, through the wake cycle of a third-level
+  // dependent, and while a load of the partition is fresh the port gets the lower budget
+  // threshold. A load that the cancel took back after its grant also keeps that grant's
+  // charge while fresh and passes the budget on it. The first charge lasts through the
+  // budget of the cycle after the cancel and the kept one enters the next, so the count must
+  // not be registered. Both end with the window, because a returned load can also wait for a
+  // load that a forwarding replay sent back, which needs the budget.
+  if (PART_CLASS == CLASS_AGU) begin : g_returned
+    logic [NUM_ENTRIES-1:0]      ent_fresh_q;
+    logic [NUM_ENTRIES-1:0][2:0] ent_fresh_age_q;
+    logic [NUM_ENTRIES-1:0]      ent_fresh_d;
+    logic [NUM_ENTRIES-1:0][2:0] ent_fresh_age_d;
+    logic [NUM_ENTRIES-1:0]      ent_kept_d;
+    logic [NUM_ENTRIES-1:0]      ent_returned;
+
+    always_comb begin
+      for (int i = 0; i < NUM_ENTRIES; i++) begin
+        ent_returned[i] = ent_fixed_q[i].kind.is_load & ent_epoch_cancel[i] &
+            (~ent_issued_q[i] | ent_cancel[i]);
+        if (!ent_valid_d[i] || dsp_write_en[i] || ent_grant_sc[i]) begin
+          ent_fresh_d[i]     = 1'b0;
+          ent_fresh_age_d[i] = '0;
+          ent_kept_d[i]      = 1'b0;
+        end else if (ent_returned[i]) begin
+          ent_fresh_d[i] = 1'b1;
+          ent_fresh_age_d[i] = '0;
+          ent_kept_d[i] = ent_kept_q[i] |
+              (ent_issued_q[i] & shadow_hit(ent_shadow_start[i] & EPOCH_MASK, rpl_all_cancel));
+        end else if (ent_fresh_age_q[i] == 3'd4) begin
+          ent_fresh_d[i]     = 1'b0;
+          ent_fresh_age_d[i] = '0;
+          ent_kept_d[i]      = 1'b0;
+        end else begin
+          ent_fresh_d[i]     = ent_fresh_q[i];
+          ent_fresh_age_d[i] = ent_fresh_age_q[i] + 3'(ent_fresh_q[i]);
+          ent_kept_d[i]      = ent_kept_q[i];
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ent_fresh_q     <= '0;
+        ent_fresh_age_q <= '0;
+        ent_kept_q      <= '0;
+      end else begin
+        ent_fresh_q     <= ent_fresh_d;
+        ent_fresh_age_q <= ent_fresh_age_d;
+        ent_kept_q      <= ent_kept_d;
+      end
+    end
+
+    assign prt_rpl_fresh = |ent_fresh_q;
+    assign prt_rpl_kept_count = ent_count_t'($countones(ent_kept_q));
+  end else begin : g_no_returned
+    assign ent_kept_q = '0;
+    assign prt_rpl_fresh = 1'b0;
+    assign prt_rpl_kept_count = '0;
   end
 
   // ENTRY REGISTERS

@@ -17,6 +17,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/rn_payload.sv" -match "*rst_n*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_dispatch.sv" -match "*ds2_pick_ok*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_dispatch.sv" -match "*park_need_q*"
 
+// rn_cluster: only the two AGU partitions keep load charges and returned loads, so the others
+// drive zero.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_cluster.sv" -match "*'prt_rpl_kept_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_cluster.sv" -match "*'prt_rpl_fresh'*"
 // rn_wbsched: only the valid and kind bits of a grant place a reservation.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/rn_wbsched.sv" -match "*'prt_wbs_*_sel'*"
 // rn_wbsched: bit 0 of the give-back names the slot in R1 now, which leaves the table anyway.
