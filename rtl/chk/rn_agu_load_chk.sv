@@ -14,18 +14,21 @@ module rn_agu_load_chk
     input logic load_valid_a1,
 
 
-    input lsu_rsp_t       lsu_agu_rsp,
-    input fill_notice_t   lsu_agu_fill_notice,
-    input logic           agu_lsu_fill_ready,
-    input fill_data_t     lsu_agu_fill_data,
-    input logic           wbs_agu_fill_open,
-    input logic           prf_agu_init_done,
-    input logic           agu_rpl_slot_req,
-    input ld_slot_grant_t rpl_agu_slot_grant,
-    input bus_t           agu_all_bus,
-    input wb_t            agu_all_wb_r1,
-    input cmp_t           agu_rob_ld_cmp,
-    input ent_revert_t    agu_prt_revert,
+    input lsu_rsp_t             lsu_agu_rsp,
+    input fill_notice_t         lsu_agu_fill_notice,
+    input logic                 agu_lsu_fill_ready,
+    input fill_data_t           lsu_agu_fill_data,
+    input logic                 wbs_agu_fill_open,
+    input logic           [2:0] wbs_agu_a1_busy,
+    input logic                 rpl_agu_load_open,
+    input port_open_t           agu_prt_open,
+    input logic                 prf_agu_init_done,
+    input logic                 agu_rpl_slot_req,
+    input ld_slot_grant_t       rpl_agu_slot_grant,
+    input bus_t                 agu_all_bus,
+    input wb_t                  agu_all_wb_r1,
+    input cmp_t                 agu_rob_ld_cmp,
+    input ent_revert_t          agu_prt_revert,
 
     input logic     load3_valid,
     input logic     load3_mcheck,
@@ -119,6 +122,88 @@ module rn_agu_load_chk
       lsu_agu_fill_notice.rob_idx
   ));
 
+  // NOTICE AGE
+  // Cycles the offered notice has been refused, up to two. A notice refused for a flush of
+  // its thread or killed is withdrawn, so an offer in the next cycle starts again from zero.
+  logic       notice_refused;
+  logic [1:0] refused_age_q;
+
+  assign notice_refused = lsu_agu_fill_notice.valid && !agu_lsu_fill_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_age_q <= '0;
+    end else if (notice_refused && !notice_flushed && !br_killed(
+            lsu_agu_fill_notice.br_mask, rcv_all_kill_mask
+        )) begin
+      refused_age_q <= (refused_age_q == 2'd0) ? 2'd1 : 2'd2;
+    end else begin
+      refused_age_q <= '0;
+    end
+  end
+
+  // SELECT CONDITIONS
+  a_load_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_prt_open.load_open == (rpl_agu_load_open && !notice_refused) &&
+      agu_prt_open.load_budget_open == rpl_agu_load_open);
+
+  a_fix_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_prt_open.load_fix_pass == (!notice_refused || (refused_age_q != 2'd0) ||
+                                     (wbs_agu_a1_busy != 3'b111)));
+
+  a_urgent_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      agu_prt_open.load_urgent_pass == (!notice_refused || (refused_age_q != 2'd1) ||
+                                        (wbs_agu_a1_busy[1:0] != 2'b11)));
+
+  // NOTICE DEADLINE
+  // Cycles since the first offer of the notice now offered. The LSU drops a notice refused
+  // under a kill of its branch, as it withdraws one refused for a flush, so an offer after
+  // either is a first offer.
+  logic [2:0] offer_wait_q;
+  logic       notice_offered_again;
+
+  assign notice_offered_again = notice_refused && !notice_flushed && prf_agu_init_done &&
+      !br_killed(
+      lsu_agu_fill_notice.br_mask, rcv_all_kill_mask
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_wait_q <= '0;
+    end else if (notice_offered_again) begin
+      offer_wait_q <= (offer_wait_q == 3'd7) ? 3'd7 : offer_wait_q + 3'd1;
+    end else begin
+      offer_wait_q <= '0;
+    end
+  end
+
+  // A+1 is free in some cycle from the next one to four cycles after the first offer,
+  // counting the loads already selected.
+  function automatic logic deadline_free(logic [2:0] busy, logic [2:0] waited);
+    case (waited)
+      3'd1: return busy != 3'b111;
+      3'd2: return busy[1:0] != 2'b11;
+      3'd3: return !busy[0];
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // These hold only while every load selected on the port obeys the pass outputs, as the
+  // partition's select does. A refused notice keeps a free cycle by its deadline.
+  a_notice_deadline_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      notice_refused && !notice_flushed && prf_agu_init_done |-> deadline_free(
+      wbs_agu_a1_busy, offer_wait_q
+  ));
+
+  a_notice_taken_in_four :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lsu_agu_fill_notice.valid && !notice_flushed && prf_agu_init_done && (offer_wait_q >= 3'd4) |->
+      agu_lsu_fill_ready);
+
   // COMPLETIONS
   a_no_squashed_load_completion :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -162,6 +247,9 @@ bind rn_agu_load rn_agu_load_chk u_chk (
     .agu_lsu_fill_ready (agu_lsu_fill_ready),
     .lsu_agu_fill_data  (lsu_agu_fill_data),
     .wbs_agu_fill_open  (wbs_agu_fill_open),
+    .wbs_agu_a1_busy    (wbs_agu_a1_busy),
+    .rpl_agu_load_open  (rpl_agu_load_open),
+    .agu_prt_open       (agu_prt_open),
     .prf_agu_init_done  (prf_agu_init_done),
     .agu_rpl_slot_req   (agu_rpl_slot_req),
     .rpl_agu_slot_grant (rpl_agu_slot_grant),

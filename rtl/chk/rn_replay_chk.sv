@@ -8,6 +8,10 @@ module rn_replay_chk
     input thread_vec_t rob_all_flush,
 
     input sel_t           [          1:0] prt_rpl_agu_sel,
+    input logic           [          1:0] agu_rpl_reserve,
+    input ent_count_t     [          1:0] prt_rpl_kept_count,
+    input logic           [          1:0] prt_rpl_fresh,
+    input logic           [          1:0] rpl_agu_load_open,
     input logic           [          1:0] agu_rpl_slot_req,
     input thread_t        [          1:0] agu_rpl_slot_thread,
     input ld_slot_grant_t [          1:0] rpl_agu_slot_grant,
@@ -176,6 +180,54 @@ module rn_replay_chk
   a_cancel_confirm_apart :
   assert property (@(posedge clk) disable iff (!rst_n) (rpl_all_cancel & rpl_all_confirm) == '0);
 
+  // LOAD BUDGET
+  // Charges per thread and cycle: every load selected, and a corrected load once more in the
+  // next cycle. The budget is the slots less the charges of the last three cycles and the
+  // reservations and kept charges of the last cycle. A flush of a thread drops its charges.
+  logic [NUM_THREADS-1:0][2:0] charge_q                                    [3];
+  int                          reserve_q;
+  int                          kept_q;
+  int                          budget;
+  logic                        phase_q;  // port 1 has the threshold of one
+  logic                        port1_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      charge_q  <= '{default: '0};
+      reserve_q <= 0;
+      kept_q    <= 0;
+      phase_q   <= 1'b0;
+    end else begin
+      for (int t = 0; t < NUM_THREADS; t++) begin
+        charge_q[0][t] <= rob_all_flush[t] ? '0 : 3'(plain_now[t]) + 3'(fix_now[t]) + 3'(fix_q[t]);
+        charge_q[1][t] <= rob_all_flush[t] ? '0 : charge_q[0][t];
+        charge_q[2][t] <= rob_all_flush[t] ? '0 : charge_q[1][t];
+      end
+      reserve_q <= int'(agu_rpl_reserve[0]) + int'(agu_rpl_reserve[1]);
+      kept_q    <= int'(prt_rpl_kept_count[0]) + int'(prt_rpl_kept_count[1]);
+      phase_q   <= !phase_q;
+    end
+  end
+
+  always_comb begin
+    budget = NUM_LD_TRACK - reserve_q - kept_q;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      budget -= int'(charge_q[0][t]) + int'(charge_q[1][t]) + int'(charge_q[2][t]);
+    end
+  end
+
+  // The port of the only partition holding a fresh load needs a budget of one, and the other
+  // port two. Otherwise the port that needs one alternates.
+  assign port1_first = (prt_rpl_fresh == 2'b10) || (prt_rpl_fresh != 2'b01 && phase_q);
+
+  a_load_open_port0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpl_agu_load_open[0] == (budget >= (port1_first ? 2 : 1)));
+
+  a_load_open_port1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rpl_agu_load_open[1] == (budget >= (port1_first ? 1 : 2)));
+
   // EPOCHS
   a_epoch_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot(rpl_prt_epoch));
@@ -225,6 +277,10 @@ bind rn_replay rn_replay_chk u_chk (
     .rst_n              (rst_n),
     .rob_all_flush      (rob_all_flush),
     .prt_rpl_agu_sel    (prt_rpl_agu_sel),
+    .agu_rpl_reserve    (agu_rpl_reserve),
+    .prt_rpl_kept_count (prt_rpl_kept_count),
+    .prt_rpl_fresh      (prt_rpl_fresh),
+    .rpl_agu_load_open  (rpl_agu_load_open),
     .agu_rpl_slot_req   (agu_rpl_slot_req),
     .agu_rpl_slot_thread(agu_rpl_slot_thread),
     .rpl_agu_slot_grant (rpl_agu_slot_grant),

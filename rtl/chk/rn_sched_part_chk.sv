@@ -25,16 +25,19 @@ module rn_sched_part_chk
     input scrub_notice_t                      prf_prt_scrub_notice,
     input scrub_notice_t                      prf_prt_fp_scrub_notice,
 
-    input sel_t                   prt_port_sel,
-    input bus_t                   prt_bus_launch,
-    input logic [MAX_ENTRIES-1:0] prt_dsp_valid_vec,
-    input logic [    ENT_IDX_W:0] prt_dsp_free_count,
+    input sel_t                         prt_port_sel,
+    input bus_t                         prt_bus_launch,
+    input logic       [MAX_ENTRIES-1:0] prt_dsp_valid_vec,
+    input logic       [    ENT_IDX_W:0] prt_dsp_free_count,
+    input ent_count_t                   prt_rpl_kept_count,
+    input logic                         prt_rpl_fresh,
 
     // start-of-cycle entry state
     input logic     [NUM_ENTRIES-1:0]              ent_valid_q,
     input logic     [NUM_ENTRIES-1:0]              ent_issued_q,
     input epoch_t   [NUM_ENTRIES-1:0]              ent_own_epoch_q,
     input logic     [NUM_ENTRIES-1:0]              ent_epoch_hit_q,
+    input logic     [NUM_ENTRIES-1:0]              ent_kept_q,
     input br_mask_t [NUM_ENTRIES-1:0]              ent_br_mask_q,
     input preg_t    [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_tag_q,
     input logic     [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_q,
@@ -45,6 +48,7 @@ module rn_sched_part_chk
 
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
   localparam bit HAS_SLOTS = (PART_CLASS == CLASS_MDU) || (PART_CLASS == CLASS_FP);
+  localparam bit IS_AGU = (PART_CLASS == CLASS_AGU);
   localparam shadow_t EPOCH_MASK = shadow_t'({NUM_EPOCHS{1'b1}}) << EPOCH_LSB;
 
   // KIND, THREAD AND AGE, TRACKED FROM THE WRITES
@@ -90,6 +94,7 @@ module rn_sched_part_chk
   logic [NUM_ENTRIES-1:0]              killed;
   logic [NUM_ENTRIES-1:0]              cancel_hit;
   logic [NUM_ENTRIES-1:0]              epoch_hit;  // the cancel names a read epoch it holds
+  logic [NUM_ENTRIES-1:0]              epoch_held;  // the same, by the shadow alone
   logic [NUM_ENTRIES-1:0]              grant;
 
   always_comb begin
@@ -127,7 +132,8 @@ module rn_sched_part_chk
         held_shadow = shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB;
         for (int s = 0; s < NUM_SRC; s++) held_shadow |= src_shadow_q[i][s];
         cancel_hit[i] = shadow_hit(held_shadow, rpl_all_cancel);
-        epoch_hit[i]  = shadow_hit(held_shadow & EPOCH_MASK, rpl_all_cancel);
+        epoch_held[i] = shadow_hit(held_shadow & EPOCH_MASK, rpl_all_cancel);
+        epoch_hit[i]  = epoch_held[i];
         for (int s = 0; s < NUM_SRC; s++) begin
           for (int b = 0; b < NUM_BUS; b++) begin
             if (wkup_bus[b].valid && shadow_hit(
@@ -158,13 +164,24 @@ module rn_sched_part_chk
   logic                                closed_q;  // the last grant took the corrected path
   logic [NUM_ENTRIES-1:0]              epoch_flag_q;  // epoch cancel since the last grant
   logic [NUM_ENTRIES-1:0]              due_q;  // reverted with fix bits in the last cycle
+  logic [NUM_ENTRIES-1:0]              fresh_q;  // load returned by a read-epoch cancel
+  logic [NUM_ENTRIES-1:0][        2:0] fresh_left_q;  // cycles of the window still to come
+  logic [NUM_ENTRIES-1:0]              kept_q;  // returned after its grant, still charged
   logic [NUM_ENTRIES-1:0]              urgent;
+  logic [NUM_ENTRIES-1:0]              returned;  // load the epoch cancel leaves waiting
+  logic [NUM_ENTRIES-1:0]              stopped_issued;  // issued load that a stopped wakeup names
 
   always_comb begin
     for (int i = 0; i < NUM_ENTRIES; i++) begin
       notice_takes[i] = scrubbed[i] & ~once_q[i];
       fix_now[i] = fix_q[i] & ~notice_takes[i];
       urgent[i] = (|fix_now[i]) || epoch_flag_q[i];
+
+      // An issued load becomes fresh only when the cancel itself sends it back
+      returned[i] = IS_AGU && kind_q[i].is_load && epoch_hit[i] &&
+          (!outstanding_q[i] || cancel_hit[i]);
+      stopped_issued[i] = IS_AGU && ent_valid_q[i] && kind_q[i].is_load && epoch_hit[i] &&
+          outstanding_q[i] && !cancel_hit[i];
     end
   end
 
@@ -177,6 +194,9 @@ module rn_sched_part_chk
       closed_q      <= 1'b0;
       epoch_flag_q  <= '0;
       due_q         <= '0;
+      fresh_q       <= '0;
+      fresh_left_q  <= '0;
+      kept_q        <= '0;
     end else begin
       closed_q <= prt_port_sel.valid && prt_port_sel.fix;
       for (int i = 0; i < NUM_ENTRIES; i++) begin
@@ -196,13 +216,34 @@ module rn_sched_part_chk
         end
         if (written[i]) released_q[i] <= 1'b0;
         else if (released[i]) released_q[i] <= 1'b1;
+
+        // A load that the read-epoch cancel finds waiting or sends back is fresh for the next
+        // five cycles, and a new hit starts them again. One sent back after its grant keeps
+        // that charge as long.
+        if (!IS_AGU || written[i] || grant[i] || !ent_valid_q[i] || flushed[i] || killed[i] ||
+            released[i]) begin
+          fresh_q[i]      <= 1'b0;
+          fresh_left_q[i] <= '0;
+          kept_q[i]       <= 1'b0;
+        end else if (returned[i]) begin
+          fresh_q[i]      <= 1'b1;
+          fresh_left_q[i] <= 3'd5;
+          kept_q[i]       <= kept_q[i] || (outstanding_q[i] && epoch_held[i]);
+        end else if (fresh_left_q[i] <= 3'd1) begin
+          fresh_q[i]      <= 1'b0;
+          fresh_left_q[i] <= '0;
+          kept_q[i]       <= 1'b0;
+        end else begin
+          fresh_left_q[i] <= fresh_left_q[i] - 3'd1;
+        end
       end
     end
   end
 
   // ELIGIBILITY AND SELECT SHADOW, RECOMPUTED
   // The kill of the cycle is not part of eligibility. A held entry is not eligible. A
-  // load with fix bits passes the budget in the cycle after the revert that set them.
+  // load with fix bits passes the budget in the cycle after the revert that set them, and
+  // a load with a kept charge passes it while the charge lasts.
   logic [NUM_ENTRIES-1:0] eligible;
   shadow_t [NUM_ENTRIES-1:0] entry_shadow;  // after this cycle's wakeup, cancel and confirm
   logic [NUM_ENTRIES-1:0][NUM_SRC-1:0] source_ready;
@@ -245,9 +286,10 @@ module rn_sched_part_chk
       end else if (HAS_SLOTS && kind_q[i].is_div) begin
         port_open = port_prt_open.div_open;
       end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load && has_fix) begin
-        port_open = (port_prt_open.load_budget_open || due_q[i]) && port_prt_open.load_fix_pass;
+        port_open = (port_prt_open.load_budget_open || due_q[i] || kept_q[i]) &&
+            port_prt_open.load_fix_pass;
       end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load && urgent[i]) begin
-        port_open = port_prt_open.load_budget_open && port_prt_open.load_urgent_pass;
+        port_open = (port_prt_open.load_budget_open || kept_q[i]) && port_prt_open.load_urgent_pass;
       end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load) begin
         port_open = port_prt_open.load_open;
       end else begin
@@ -367,6 +409,163 @@ module rn_sched_part_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         ent_valid_q[i] |-> ent_epoch_hit_q[i] == epoch_flag_q[i])
     else $error("partition %0d: entry %0d holds epoch flag %b", PART_ID, i, ent_epoch_hit_q[i]);
+  end
+
+  // RETURNED LOADS
+  // The tracker subtracts the kept count from the load budget and the replay unit gives the
+  // lower threshold to a port with a fresh load, so a window that never ends would close the
+  // budget or the port for good.
+  logic [NUM_ENTRIES-1:0] restarts;  // returned and staying
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      restarts[i] = ent_valid_q[i] && returned[i] && !written[i] && !grant[i] && !flushed[i] &&
+          !killed[i] && !released[i];
+    end
+  end
+
+  a_fresh_output :
+  assert property (@(posedge clk) disable iff (!rst_n) prt_rpl_fresh == (|fresh_q))
+  else $error("partition %0d: fresh output %b, expected %b", PART_ID, prt_rpl_fresh, |fresh_q);
+
+  a_kept_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(prt_rpl_kept_count) == $countones(
+      kept_q
+  ))
+  else
+    $error(
+        "partition %0d: kept count %0d, expected %0d",
+        PART_ID,
+        prt_rpl_kept_count,
+        $countones(
+            kept_q
+        )
+    );
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_kept
+    a_kept_state :
+    assert property (@(posedge clk) disable iff (!rst_n) ent_kept_q[i] == kept_q[i])
+    else
+      $error(
+          "partition %0d: entry %0d holds kept charge %b, expected %b",
+          PART_ID,
+          i,
+          ent_kept_q[i],
+          kept_q[i]
+      );
+  end
+
+  if (IS_AGU) begin : g_returned_agu
+    // The window state sits in a generate block of the partition, reached by name
+    logic [NUM_ENTRIES-1:0]      design_fresh;
+    logic [NUM_ENTRIES-1:0][2:0] design_age;
+    logic [NUM_ENTRIES-1:0][4:0] restart_history_q;  // returned in each of the last five cycles
+    logic [NUM_ENTRIES-1:0][4:0] fresh_history_q;
+
+    assign design_fresh = g_returned.ent_fresh_q;
+    assign design_age   = g_returned.ent_fresh_age_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        restart_history_q <= '0;
+        fresh_history_q   <= '0;
+      end else begin
+        for (int i = 0; i < NUM_ENTRIES; i++) begin
+          restart_history_q[i] <= {restart_history_q[i][3:0], restarts[i]};
+          fresh_history_q[i]   <= {fresh_history_q[i][3:0], design_fresh[i]};
+        end
+      end
+    end
+
+    for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_entry
+      a_fresh_state :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          design_fresh[i] == fresh_q[i] &&
+          design_age[i] == (fresh_q[i] ? 3'd5 - fresh_left_q[i] : 3'd0))
+      else
+        $error(
+            "partition %0d: entry %0d fresh %b age %0d, expected %b with %0d cycles left",
+            PART_ID,
+            i,
+            design_fresh[i],
+            design_age[i],
+            fresh_q[i],
+            fresh_left_q[i]
+        );
+
+      // Six fresh cycles in a row need a new hit in one of the first five
+      a_fresh_window :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          design_fresh[i] && (&fresh_history_q[i]) |-> |restart_history_q[i])
+      else $error("partition %0d: entry %0d fresh for more than five cycles", PART_ID, i);
+
+      a_fresh_waiting_load :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          design_fresh[i] |->
+          ent_valid_q[i] && !ent_issued_q[i] && kind_q[i].is_load && ent_epoch_hit_q[i])
+      else $error("partition %0d: entry %0d is fresh and no waiting flagged load", PART_ID, i);
+
+      a_kept_waiting_load :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ent_kept_q[i] |->
+          ent_valid_q[i] && !ent_issued_q[i] && kind_q[i].is_load && ent_epoch_hit_q[i])
+      else
+        $error(
+            "partition %0d: entry %0d keeps a charge and is no waiting flagged load", PART_ID, i
+        );
+
+      a_kept_fresh :
+      assert property (@(posedge clk) disable iff (!rst_n) ent_kept_q[i] |-> design_fresh[i])
+      else $error("partition %0d: entry %0d keeps a charge outside its window", PART_ID, i);
+
+      // The load stays issued, so it must not start a window or keep a charge
+      a_stopped_issued_stays :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          stopped_issued[i] && !fresh_q[i] |=> !design_fresh[i] && !ent_kept_q[i])
+      else
+        $error("partition %0d: issued load %0d made fresh by a stopped wakeup alone", PART_ID, i);
+
+      c_stopped_issued :
+      cover property (@(posedge clk) disable iff (!rst_n) stopped_issued[i]);
+
+      c_fresh_restart :
+      cover property (@(posedge clk) disable iff (!rst_n) fresh_q[i] && restarts[i]);
+
+      c_fresh_ends_waiting :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          fresh_q[i] && fresh_left_q[i] == 3'd1 && !restarts[i] && ent_valid_q[i] && !grant[i] &&
+          !killed[i] && !flushed[i] && !released[i]);
+
+      c_kept_ends_waiting :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          kept_q[i] && fresh_left_q[i] == 3'd1 && !restarts[i] && ent_valid_q[i] && !grant[i] &&
+          !killed[i] && !flushed[i] && !released[i]);
+
+      c_kept_grant_last :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          grant[i] && kept_q[i] && fresh_left_q[i] == 3'd1 && !port_prt_open.load_budget_open);
+    end
+
+    c_kept_set :
+    cover property (@(posedge clk) disable iff (!rst_n) |kept_q);
+
+    c_kept_grant_budget_closed :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        prt_port_sel.valid && kept_q[prt_port_sel.idx] && !port_prt_open.load_budget_open);
+
+    c_plain_load_beside_fresh :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        (|fresh_q) && prt_port_sel.valid && kind_q[prt_port_sel.idx].is_load &&
+        !urgent[prt_port_sel.idx]);
+
+    c_store_beside_fresh :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        (|fresh_q) && prt_port_sel.valid && !kind_q[prt_port_sel.idx].is_load);
+  end else begin : g_no_returned
+    a_no_returned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ent_kept_q == '0 && prt_rpl_kept_count == '0 && !prt_rpl_fresh)
+    else $error("partition %0d: returned load state outside an AGU partition", PART_ID);
   end
 
   // GRANT FLAGS
@@ -910,10 +1109,13 @@ bind rn_sched_part rn_sched_part_chk #(
     .prt_bus_launch         (prt_bus_launch),
     .prt_dsp_valid_vec      (prt_dsp_valid_vec),
     .prt_dsp_free_count     (prt_dsp_free_count),
+    .prt_rpl_kept_count     (prt_rpl_kept_count),
+    .prt_rpl_fresh          (prt_rpl_fresh),
     .ent_valid_q            (ent_valid_q),
     .ent_issued_q           (ent_issued_q),
     .ent_own_epoch_q        (ent_own_epoch_q),
     .ent_epoch_hit_q        (ent_epoch_hit_q),
+    .ent_kept_q             (ent_kept_q),
     .ent_br_mask_q          (ent_br_mask_q),
     .src_tag_q              (src_tag_q),
     .src_ready_q            (src_ready_q),
