@@ -38,6 +38,8 @@ module rn_sched_part_fv
   logic [MAX_ENTRIES-1:0] prt_dsp_valid_vec;
   logic [    ENT_IDX_W:0] prt_dsp_free_count;
   ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count;
+  ent_count_t prt_rpl_kept_count;
+  logic prt_rpl_fresh;
 
   rn_sched_part #(
       .PART_ID    (0),
@@ -67,7 +69,9 @@ module rn_sched_part_fv
       .prt_bus_launch_copy(prt_bus_launch_copy),
       .prt_dsp_valid_vec (prt_dsp_valid_vec),
       .prt_dsp_free_count(prt_dsp_free_count),
-      .prt_dsp_thread_count(prt_dsp_thread_count)
+      .prt_dsp_thread_count(prt_dsp_thread_count),
+      .prt_rpl_kept_count(prt_rpl_kept_count),
+      .prt_rpl_fresh(prt_rpl_fresh)
   );
 
   // ENVIRONMENT
@@ -141,10 +145,13 @@ module rn_sched_part_fv_props
     input bus_t                              prt_bus_launch,
     input logic         [   MAX_ENTRIES-1:0] prt_dsp_valid_vec,
     input ent_count_t   [   NUM_THREADS-1:0] prt_dsp_thread_count,
+    input ent_count_t                        prt_rpl_kept_count,
+    input logic                              prt_rpl_fresh,
 
     input logic     [NUM_ENTRIES-1:0]      ent_issued_q,
     input epoch_t   [NUM_ENTRIES-1:0]      ent_own_epoch_q,
     input logic     [NUM_ENTRIES-1:0]      ent_epoch_hit_q,
+    input logic     [NUM_ENTRIES-1:0]      ent_kept_q,
     input br_mask_t [NUM_ENTRIES-1:0]      ent_br_mask_q,
     input preg_t    [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_tag_q,
     input logic     [NUM_ENTRIES-1:0][NUM_SRC-1:0] src_ready_q,
@@ -155,6 +162,7 @@ module rn_sched_part_fv_props
   localparam int COUNT_MAX = (1 << COUNT_W) - 1;
   localparam bit IS_ALU = (PART_CLASS == CLASS_ALU);
   localparam bit HAS_SLOTS = (PART_CLASS == CLASS_MDU) || (PART_CLASS == CLASS_FP);
+  localparam bit IS_AGU = (PART_CLASS == CLASS_AGU);
   localparam shadow_t EPOCH_MASK = shadow_t'({NUM_EPOCHS{1'b1}}) << EPOCH_LSB;
 
   logic [NUM_ENTRIES-1:0] valid;
@@ -189,6 +197,7 @@ module rn_sched_part_fv_props
   logic [NUM_ENTRIES-1:0]      killed;
   logic [NUM_ENTRIES-1:0]      cancel_hit;
   logic [NUM_ENTRIES-1:0]      epoch_hit;  // the cancel names a read epoch it holds
+  logic [NUM_ENTRIES-1:0]      epoch_held;  // the same, by the shadow alone
   logic [NUM_ENTRIES-1:0]      grant;
 
   always_comb begin
@@ -221,9 +230,10 @@ module rn_sched_part_fv_props
       flushed[i] = valid[i] && thread_flushed(rob_all_flush, thread_q[i]);
       cancel_hit[i] = ((src_shadow_q[i][0] | src_shadow_q[i][1] | src_shadow_q[i][NUM_SRC-1] |
                         (shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB)) & rpl_all_cancel) != '0;
-      epoch_hit[i] = ((src_shadow_q[i][0] | src_shadow_q[i][1] | src_shadow_q[i][NUM_SRC-1] |
-                       (shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB)) & rpl_all_cancel &
-                      EPOCH_MASK) != '0;
+      epoch_held[i] = ((src_shadow_q[i][0] | src_shadow_q[i][1] | src_shadow_q[i][NUM_SRC-1] |
+                        (shadow_t'(ent_own_epoch_q[i]) << EPOCH_LSB)) & rpl_all_cancel &
+                       EPOCH_MASK) != '0;
+      epoch_hit[i] = epoch_held[i];
       for (int s = 0; s < NUM_SRC; s++) begin
         for (int b = 0; b < NUM_BUS; b++) begin
           if (wkup_bus[b].valid && ((wkup_bus[b].shadow & rpl_all_cancel & EPOCH_MASK) != '0) &&
@@ -257,7 +267,12 @@ module rn_sched_part_fv_props
   logic                                        late_q;
   logic     [NUM_ENTRIES-1:0]                  epoch_flag_q;  // epoch cancel since the last grant
   logic     [NUM_ENTRIES-1:0]                  due_q;  // reverted with fix bits in the last cycle
+  logic     [NUM_ENTRIES-1:0]                  fresh_q;  // load returned by a read-epoch cancel
+  logic     [NUM_ENTRIES-1:0][2:0]             fresh_left_q;  // cycles of the window to come
+  logic     [NUM_ENTRIES-1:0]                  kept_q;  // returned after its grant, charged
+  logic     [NUM_ENTRIES-1:0]                  granted_q;  // granted in the last cycle
   logic     [NUM_ENTRIES-1:0]                  urgent;
+  logic     [NUM_ENTRIES-1:0]                  returned;  // the epoch cancel leaves it waiting
 
   // A scrub write of a source's register makes the source plain in the write cycle's pick,
   // once per source and write
@@ -266,6 +281,8 @@ module rn_sched_part_fv_props
       notice_takes[i] = scrubbed[i] & ~once_q[i];
       fix_now[i] = fix_q[i] & ~notice_takes[i];
       urgent[i] = (|fix_now[i]) || epoch_flag_q[i];
+      returned[i] = IS_AGU && kind_q[i].is_load && epoch_hit[i] &&
+          (!outstanding_q[i] || cancel_hit[i]);
     end
   end
 
@@ -286,6 +303,10 @@ module rn_sched_part_fv_props
       late_q        <= 1'b0;
       epoch_flag_q  <= '0;
       due_q         <= '0;
+      fresh_q       <= '0;
+      fresh_left_q  <= '0;
+      kept_q        <= '0;
+      granted_q     <= '0;
     end else begin
       logic [NUM_ENTRIES-1:0] earlier;
       earlier = '0;
@@ -319,7 +340,29 @@ module rn_sched_part_fv_props
         end
         if (written[i]) released_q[i] <= 1'b0;
         else if (released[i]) released_q[i] <= 1'b1;
+
+        // A load that the read-epoch cancel finds waiting or sends back is fresh for the next
+        // five cycles, and a new hit starts them again. One sent back after its grant keeps
+        // that charge as long. An issued load that only a stopped wakeup names stays issued
+        // and is not fresh.
+        if (!IS_AGU || written[i] || grant[i] || !valid[i] || flushed[i] || killed[i] ||
+            released[i]) begin
+          fresh_q[i]      <= 1'b0;
+          fresh_left_q[i] <= '0;
+          kept_q[i]       <= 1'b0;
+        end else if (returned[i]) begin
+          fresh_q[i]      <= 1'b1;
+          fresh_left_q[i] <= 3'd5;
+          kept_q[i]       <= kept_q[i] || (outstanding_q[i] && epoch_held[i]);
+        end else if (fresh_left_q[i] <= 3'd1) begin
+          fresh_q[i]      <= 1'b0;
+          fresh_left_q[i] <= '0;
+          kept_q[i]       <= 1'b0;
+        end else begin
+          fresh_left_q[i] <= fresh_left_q[i] - 3'd1;
+        end
       end
+      granted_q <= grant;
       keep_q <= valid & ~released & ~killed & ~flushed;
       absent_q <= ~valid & ~written;
       taken_q <= written & ~write_killed & ~write_flushed;
@@ -371,9 +414,11 @@ module rn_sched_part_fv_props
       end else if (HAS_SLOTS && kind_q[i].is_div) begin
         port_open = port_prt_open.div_open;
       end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load && (|fix_now[i])) begin
-        port_open = (port_prt_open.load_budget_open || due_q[i]) && port_prt_open.load_fix_pass;
+        port_open = (port_prt_open.load_budget_open || due_q[i] || kept_q[i]) &&
+            port_prt_open.load_fix_pass;
       end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load && urgent[i]) begin
-        port_open = port_prt_open.load_budget_open && port_prt_open.load_urgent_pass;
+        port_open = (port_prt_open.load_budget_open || kept_q[i]) &&
+            port_prt_open.load_urgent_pass;
       end else if (PART_CLASS == CLASS_AGU && kind_q[i].is_load) begin
         port_open = port_prt_open.load_open;
       end else begin
@@ -510,6 +555,81 @@ module rn_sched_part_fv_props
   for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_epoch_flag
     a_epoch_flag_state :
     assert property (@(posedge clk) !rst_n || !valid[i] || ent_epoch_hit_q[i] == epoch_flag_q[i]);
+  end
+
+  // RETURNED LOADS
+  // The window and the kept flag follow the rules above. Only a waiting AGU load with the
+  // epoch flag holds them, a kept flag only inside its window, and a grant ends both.
+  logic [NUM_ENTRIES-1:0] restarts;  // returned and staying
+
+  always_comb begin
+    for (int i = 0; i < NUM_ENTRIES; i++) begin
+      restarts[i] = valid[i] && returned[i] && !written[i] && !grant[i] && !flushed[i] &&
+          !killed[i] && !released[i];
+    end
+  end
+
+  a_fresh_output :
+  assert property (@(posedge clk) !rst_n || prt_rpl_fresh == (|fresh_q));
+
+  a_kept_count :
+  assert property (@(posedge clk) !rst_n || int'(prt_rpl_kept_count) == $countones(kept_q));
+
+  for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_kept
+    a_kept_state :
+    assert property (@(posedge clk) !rst_n || ent_kept_q[i] == kept_q[i]);
+
+    a_kept_waiting_load :
+    assert property (@(posedge clk) !rst_n || !ent_kept_q[i] ||
+                     (IS_AGU && valid[i] && !ent_issued_q[i] && kind_q[i].is_load &&
+                      ent_epoch_hit_q[i]));
+
+    a_kept_grant_clears :
+    assert property (@(posedge clk) !rst_n || !granted_q[i] || !ent_kept_q[i]);
+  end
+
+  if (IS_AGU) begin : g_returned_agu
+    // The window state sits in a generate block of the partition, reached by name
+    logic [NUM_ENTRIES-1:0]      design_fresh;
+    logic [NUM_ENTRIES-1:0][2:0] design_age;
+    logic [NUM_ENTRIES-1:0][4:0] restart_history_q;
+    logic [NUM_ENTRIES-1:0][4:0] fresh_history_q;
+
+    assign design_fresh = g_returned.ent_fresh_q;
+    assign design_age   = g_returned.ent_fresh_age_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        restart_history_q <= '0;
+        fresh_history_q   <= '0;
+      end else begin
+        for (int i = 0; i < NUM_ENTRIES; i++) begin
+          restart_history_q[i] <= {restart_history_q[i][3:0], restarts[i]};
+          fresh_history_q[i]   <= {fresh_history_q[i][3:0], design_fresh[i]};
+        end
+      end
+    end
+
+    for (genvar i = 0; i < NUM_ENTRIES; i++) begin : g_entry
+      a_fresh_state :
+      assert property (@(posedge clk) !rst_n || (design_fresh[i] == fresh_q[i] &&
+                       design_age[i] == (fresh_q[i] ? 3'd5 - fresh_left_q[i] : 3'd0)));
+
+      a_fresh_waiting_load :
+      assert property (@(posedge clk) !rst_n || !design_fresh[i] ||
+                       (valid[i] && !ent_issued_q[i] && kind_q[i].is_load && ent_epoch_hit_q[i]));
+
+      a_kept_fresh :
+      assert property (@(posedge clk) !rst_n || !ent_kept_q[i] || design_fresh[i]);
+
+      a_fresh_grant_clears :
+      assert property (@(posedge clk) !rst_n || !granted_q[i] || !design_fresh[i]);
+
+      // Six fresh cycles in a row need a new hit in one of the first five
+      a_fresh_window :
+      assert property (@(posedge clk) !rst_n || !design_fresh[i] || !(&fresh_history_q[i]) ||
+                       (|restart_history_q[i]));
+    end
   end
 
   // A plain ALU op adds the read epoch to its select shadow and its entry, a
@@ -709,9 +829,12 @@ bind rn_sched_part rn_sched_part_fv_props #(
     .prt_bus_launch    (prt_bus_launch),
     .prt_dsp_valid_vec (prt_dsp_valid_vec),
     .prt_dsp_thread_count(prt_dsp_thread_count),
+    .prt_rpl_kept_count(prt_rpl_kept_count),
+    .prt_rpl_fresh     (prt_rpl_fresh),
     .ent_issued_q      (ent_issued_q),
     .ent_own_epoch_q   (ent_own_epoch_q),
     .ent_epoch_hit_q   (ent_epoch_hit_q),
+    .ent_kept_q        (ent_kept_q),
     .ent_br_mask_q     (ent_br_mask_q),
     .src_tag_q         (src_tag_q),
     .src_ready_q       (src_ready_q),

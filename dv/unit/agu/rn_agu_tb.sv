@@ -14,6 +14,17 @@ module rn_agu_tb;
   localparam int PhaseStarve0End = 950;
   localparam int PhaseStarve1End = 1200;
   localparam int PhaseFixStreamEnd = 1500;
+  localparam int PhaseNoticeEnd = 1800;
+  localparam int PhaseReturnedEnd = 2150;
+
+  // Directed notice cases, one every CaseSpacing cycles from the start of their phase
+  localparam int CaseSpacing = 37;
+  localparam int NumCases = 4;
+
+  // Directed returned-load cases
+  localparam int ReturnedStart = PhaseNoticeEnd + 10;
+  localparam int ReturnedSpacing = 50;
+  localparam int NumReturnedCases = 6;
 
   // Issue ports of the model: AGU0, AGU1, then store data
   localparam int NumPorts = 3;
@@ -122,6 +133,16 @@ module rn_agu_tb;
     thread_t     thread;
     int          due_cycle;     // select cycle that may pass the budget, after an A+1 replay
     bit          urgent;        // squashed by a read-epoch cancel since its last grant
+    bit          kept;          // a returned load that keeps its budget charge while fresh
+    int          fresh_start;   // first and last cycle of the window after a read-epoch cancel
+    int          fresh_end;
+    int          epoch_cycle;   // the select takes the read epoch of this cycle into its shadow
+    int          return_ready;  // ready cycle after a read-epoch cancel returns it
+    int          return_wait;   // op whose completion it waits for after that return
+    int          wait_for;
+    int          done_cycle;
+    bit          retry_hit;     // a forward replay retries at once and then hits
+    bit          flip_base;     // the next attempt reads its base from the file with one flip
   } op_t;
 
   typedef struct {
@@ -205,6 +226,8 @@ module rn_agu_tb;
   logic [1:0] wbs_fill_open;
   logic [1:0][2:0] wbs_a1_busy;
   logic [1:0] rpl_agu_load_open;
+  ent_count_t [1:0] kept_count;
+  logic [1:0] fresh_vec;
   logic [1:0] agu_rpl_reserve;
   logic [1:0] agu_rpl_slot_req;
   thread_t [1:0] agu_rpl_slot_thread;
@@ -362,6 +385,8 @@ module rn_agu_tb;
       .rob_all_flush      (rob_all_flush),
       .prt_rpl_agu_sel    (prt_sel[1:0]),
       .agu_rpl_reserve    (agu_rpl_reserve),
+      .prt_rpl_kept_count (kept_count),
+      .prt_rpl_fresh      (fresh_vec),
       .agu_rpl_slot_req   (agu_rpl_slot_req),
       .agu_rpl_slot_thread(agu_rpl_slot_thread),
       .rpl_agu_slot_grant (rpl_agu_slot_grant),
@@ -498,6 +523,19 @@ module rn_agu_tb;
   bit m_fill_open[2];
   bit [2:0] m_a1_busy[2];
   bit m_pending[2];
+  int m_notice_age[2];  // cycles the offered notice has been refused, up to two
+  int kept_extra[2];  // charges kept by entries outside the model
+  bit fresh_extra[2];  // a fresh load outside the model
+  bit m_fresh[2];  // the partition holds a fresh load in this cycle
+  int kept_last;  // both kept counts of the last cycle
+  bit notice_withdrawn_last[2];  // a pending notice was refused for a flush of its thread
+  int case_flush_cycle;
+  thread_vec_t case_flush;
+  int case_ops[$];  // ops of the running directed case
+  int case_cycles[$];  // the select or notice-take cycle each must see
+  int case_cancel_cycle;  // a directed read-epoch cancel
+  int case_kill_cycle;  // a directed branch kill
+  br_mask_t case_kill;
 
   int rsp_op[2][4];  // LSU outcomes due, by cycle modulo four
   int fill_data_op[2][4];
@@ -559,6 +597,8 @@ module rn_agu_tb;
     if (cycle < PhaseStarve0End) return "starve0";
     if (cycle < PhaseStarve1End) return "starve1";
     if (cycle < PhaseFixStreamEnd) return "fixstream";
+    if (cycle < PhaseNoticeEnd) return "notice";
+    if (cycle < PhaseReturnedEnd) return "returned";
     if (cycle < DrainStart) return "random";
     return "drain";
   endfunction
@@ -769,6 +809,16 @@ module rn_agu_tb;
     op.lsu_state = LSU_NONE;
     op.due_cycle = -1;
     op.urgent = 1'b0;
+    op.kept = 1'b0;
+    op.fresh_start = -1;
+    op.fresh_end = -1;
+    op.epoch_cycle = -1;
+    op.return_ready = -1;
+    op.return_wait = -1;
+    op.wait_for = -1;
+    op.done_cycle = -1;
+    op.retry_hit = 1'b0;
+    op.flip_base = 1'b0;
     ops[id] = op;
     entry_busy[port][entry] = 1'b1;
     pld_table[port][entry] = '{
@@ -807,6 +857,8 @@ module rn_agu_tb;
         end
       end
     end
+    if (phase == "notice" && cycle == case_flush_cycle) flush_req = case_flush;
+    if (phase == "returned" && cycle == case_kill_cycle) kill_now |= case_kill;
     flush_hist[cycle%HistWindow] = flush_req;
     if (flush_req != '0) lsu_late_drop = $urandom_range(0, 1);
     rcv_all_kill_mask = kill_now;
@@ -858,6 +910,20 @@ module rn_agu_tb;
           end
         end
       end
+    end
+
+    // Directed read-epoch cancel, from a corrected error on ALU0
+    if (cycle == case_cancel_cycle && !in_reset) begin
+      tb_port_err[0] = '0;
+      tb_port_err[0].valid = 1'b1;
+      tb_port_err[0].kind = ERR_ECC_SINGLE;
+      tb_port_err[0].replay = 1'b1;
+      tb_port_err[0].part = part_idx_t'(0);
+      tb_port_err[0].thread = random_thread();
+      tb_port_err[0].tag = preg_t'($urandom_range(1, 6));
+      tb_port_err[0].single_valid[0] = 1'b1;
+      tb_port_err[0].single_tag[0] = tb_port_err[0].tag;
+      alu_single_now = 1'b1;
     end
 
     scrub_ready = (phase == "drain") ? 1'b1 : ($urandom_range(0, 2) == 0);
@@ -952,15 +1018,15 @@ module rn_agu_tb;
       if (hold_id[p] >= 0 && ops[hold_id[p]].lsu_state == LSU_OWNED) begin
         notice_id[p] = hold_id[p];
       end else if (lsu_owned[p].size() > 0 && ops[lsu_owned[p][0]].notice_cycle <= cycle &&
-                   $urandom_range(
+                   (phase == "notice" || $urandom_range(
               0, 3
-          ) != 0) begin
+          ) != 0)) begin
         notice_id[p] = lsu_owned[p][0];
         if (thread_flushed(
                 flush_req | rob_all_flush, ops[notice_id[p]].thread
-            ) && $urandom_range(
+            ) && (phase == "notice" || $urandom_range(
                 0, 3
-            ) != 0) begin
+            ) != 0)) begin
           foreach (lsu_owned[p][i]) begin
             id = lsu_owned[p][i];
             if (ops[id].notice_cycle <= cycle && !thread_flushed(
@@ -987,8 +1053,75 @@ module rn_agu_tb;
       for (int k = 0; k < 3; k++) m_a1_busy[p][k] = load_a1[p][(cycle+k+1)%HistWindow] != '0;
       m_pending[p] = fill_notice[p].valid && !(prf_init_done && m_fill_open[p] &&
           !thread_flushed(flush_req | rob_all_flush, thread_of(fill_notice[p].thread)));
+
+      // Kept charges and fresh loads of the partition, with a few more now and then in
+      // random traffic. A kept charge outside the model comes with a fresh load there.
+      if (random_phase && !in_reset) begin
+        kept_extra[p] = ($urandom_range(0, 7) == 0) ? $urandom_range(1, 3) : 0;
+        fresh_extra[p] = kept_extra[p] != 0 || $urandom_range(0, 15) == 0;
+      end else if (phase != "notice") begin
+        kept_extra[p] = 0;
+        fresh_extra[p] = 1'b0;
+      end else begin
+        fresh_extra[p] = kept_extra[p] != 0;
+      end
+      begin
+        int count;
+        count = kept_extra[p];
+        m_fresh[p] = fresh_extra[p];
+        for (int i = 0; i < waitq[p].size(); i++) begin
+          int id;
+          id = waitq[p][i];
+          if (kept_now(id)) count++;
+          if (fresh_now(id)) m_fresh[p] = 1'b1;
+          if (ops[id].kept && ops[id].fresh_end == cycle - 1) hit_cover("kept_dropped_at_window_end");
+        end
+        kept_count[p] = ent_count_t'(count);
+        fresh_vec[p] = m_fresh[p];
+        if (kept_extra[p] != 0 && count > kept_extra[p]) hit_cover("kept_count_mixed");
+      end
     end
   endtask
+
+  // RETURNED LOADS
+  // A load that a read-epoch cancel returns is fresh in the five cycles after the cancel,
+  // and a charged one keeps its charge for as long.
+  function automatic bit fresh_now(int id);
+    return ops[id].fresh_start <= cycle && cycle <= ops[id].fresh_end;
+  endfunction
+
+  function automatic bit kept_now(int id);
+    return ops[id].kept && fresh_now(id);
+  endfunction
+
+  function automatic void mark_returned(int id, bit charged);
+    ops[id].urgent = 1'b1;
+    ops[id].kept = kept_now(id) || charged;
+    ops[id].fresh_start = cycle + 1;
+    ops[id].fresh_end = cycle + 5;
+  endfunction
+
+  // Model budget of this cycle, before the clamp at zero
+  function automatic int model_budget();
+    int budget;
+    budget = NUM_LD_TRACK - reserve_last - kept_last;
+    for (int t = 0; t < NUM_THREADS; t++) begin
+      budget = budget - charge_hist[t][0] - charge_hist[t][1] - charge_hist[t][2];
+    end
+    return budget;
+  endfunction
+
+  // Port with the budget threshold of one: the only partition with a fresh load, or else
+  // the alternating one
+  function automatic int low_port();
+    if (m_fresh[0] && !m_fresh[1]) return 0;
+    if (m_fresh[1] && !m_fresh[0]) return 1;
+    return m_swap ? 1 : 0;
+  endfunction
+
+  function automatic int threshold(int p);
+    return (p == low_port()) ? 1 : 2;
+  endfunction
 
   // SELECT, AS THE PARTITION DOES
   // An op inherits load bits only from loads of its own thread.
@@ -1030,6 +1163,13 @@ module rn_agu_tb;
   function automatic void start_attempt(int id);
     int roll;
     ops[id].ecc = ECC_NONE;
+    if (ops[id].flip_base) begin
+      ops[id].src = SRC_RF;
+      ops[id].ecc = ECC_SINGLE;
+      ops[id].flip_base = 1'b0;
+      ops[id].after_single = 1'b0;
+      return;
+    end
     if (ops[id].base_tag == '0) begin
       ops[id].src = SRC_ZERO;
     end else begin
@@ -1071,6 +1211,10 @@ module rn_agu_tb;
     bit is_load;
     is_load = ops[id].kind == KIND_LOAD;
     if (ops[id].ready_cycle > cycle) return 1'b0;
+    if (ops[id].wait_for >= 0 && !(ops[ops[id].wait_for].state == OP_DONE &&
+                                   ops[ops[id].wait_for].done_cycle < cycle)) begin
+      return 1'b0;
+    end
     // The partition grants no entry of a thread flushed in this cycle.
     if (op_flushed(id)) return 1'b0;
     // The partition may grant an entry killed in this cycle, and the port drops it in RR.
@@ -1079,11 +1223,35 @@ module rn_agu_tb;
     if (fix_only && !ops[id].fix) return 1'b0;
     if (!is_load) return port_open[p].any_open;
     if (ops[id].fix) begin
-      return (ops[id].due_cycle == cycle || port_open[p].load_budget_open) &&
+      return (ops[id].due_cycle == cycle || kept_now(id) || port_open[p].load_budget_open) &&
           port_open[p].load_fix_pass;
     end
-    if (ops[id].urgent) return port_open[p].load_budget_open && port_open[p].load_urgent_pass;
+    if (ops[id].urgent) begin
+      return (kept_now(id) || port_open[p].load_budget_open) && port_open[p].load_urgent_pass;
+    end
     return port_open[p].load_open;
+  endfunction
+
+  // Loads ready now that the budget or a pending notice holds back
+  function automatic void note_held_loads(int p, bit fix_only);
+    for (int i = 0; i < waitq[p].size(); i++) begin
+      int id;
+      id = waitq[p][i];
+      if (ops[id].kind != KIND_LOAD || ops[id].ready_cycle > cycle || op_flushed(id)) continue;
+      if (ops[id].wait_for >= 0 && ops[ops[id].wait_for].state != OP_DONE) continue;
+      if (fix_only && !ops[id].fix) continue;
+      if (!ops[id].fix && ops[id].urgent && !fresh_now(id) && !port_open[p].load_budget_open) begin
+        hit_cover("returned_needs_budget_after_window");
+      end
+      if (!m_pending[p]) continue;
+      if (ops[id].fix && !port_open[p].load_fix_pass) begin
+        hit_cover($sformatf("fix_hold_age%0d%s", m_notice_age[p],
+                            m_a1_busy[p] == 3'b111 ? "_all_taken" : ""));
+      end else if (!ops[id].fix && ops[id].urgent && !port_open[p].load_urgent_pass) begin
+        hit_cover($sformatf("urgent_hold_age%0d%s", m_notice_age[p],
+                            m_a1_busy[p][1:0] == 2'b11 ? "_both_taken" : ""));
+      end
+    end
   endfunction
 
   task automatic select_ops();
@@ -1096,6 +1264,7 @@ module rn_agu_tb;
       prt_sel[p].valid = 1'b0;
       pick = -1;
       if (in_reset) continue;
+      if (p < 2) note_held_loads(p, fix_only);
       // Urgent entries (fix bits, or a read-epoch cancel since the last grant) go first.
       for (int pass = 0; pass < 2; pass++) begin
         for (int i = 0; i < waitq[p].size(); i++) begin
@@ -1115,6 +1284,27 @@ module rn_agu_tb;
         i = pick;
         id = waitq[p][i];
         is_load = ops[id].kind == KIND_LOAD;
+        if (is_load && m_pending[p]) begin
+          if (ops[id].fix) begin
+            hit_cover($sformatf("fix_pass_age%0d%s", m_notice_age[p],
+                                m_a1_busy[p] == 3'b111 ? "_all_taken" : ""));
+          end else begin
+            hit_cover($sformatf("urgent_pass_age%0d%s", m_notice_age[p],
+                                m_a1_busy[p][1:0] == 2'b11 ? "_both_taken" : ""));
+          end
+        end
+        if (is_load && !ops[id].fix && !ops[id].urgent && m_fresh[p]) begin
+          hit_cover("plain_load_beside_fresh");
+        end
+        if (is_load && kept_now(id)) begin
+          hit_cover("kept_load_granted");
+          if (!port_open[p].load_budget_open) hit_cover("kept_load_past_budget");
+        end
+        // A fresh load granted on the threshold of one where alternation gives it two
+        if (is_load && fresh_now(id) && !kept_now(id) && model_budget() == 1 &&
+            (m_swap ? 1 : 0) != p) begin
+          hit_cover("returned_granted_on_low_threshold");
+        end
         if (is_load && !port_open[p].load_open) begin
           if (ops[id].fix && m_pending[p]) hit_cover("fix_load_past_notice");
           if (!ops[id].fix && m_pending[p]) hit_cover("urgent_load_past_notice");
@@ -1127,12 +1317,26 @@ module rn_agu_tb;
         end
         ops[id].shadow = ops[id].want_shadow ? pick_shadow(ops[id].thread) : '0;
         ops[id].want_shadow = 1'b0;
+        if (ops[id].epoch_cycle >= 0) begin
+          int back;
+          back = cycle - 1 - ops[id].epoch_cycle;
+          if (back < 0 || back >= epoch_hist.size()) begin
+            fail($sformatf("op %0d selected where the epoch of cycle %0d is unknown", id,
+                           ops[id].epoch_cycle));
+          end else begin
+            ops[id].shadow[SHADOW_W-1:EPOCH_LSB] = epoch_hist[epoch_hist.size()-1-back];
+          end
+          ops[id].epoch_cycle = -1;
+        end
         if (ops[id].shadow != '0) hit_cover($sformatf("%sshadowed_select", path_prefix(id)));
         if (ops[id].fix && ops[id].replayed) hit_cover("fix_reissue_after_forward");
         if (fix_only) hit_cover("fix_back_to_back");
         ops[id].state = OP_PIPE;
         ops[id].sel_cycle = cycle;
         ops[id].urgent = 1'b0;
+        ops[id].kept = 1'b0;
+        ops[id].fresh_start = -1;
+        ops[id].fresh_end = -1;
         ops[id].live = 1'b1;
         ops[id].sent = 1'b0;
         ops[id].has_slot = 1'b0;
@@ -1353,6 +1557,7 @@ module rn_agu_tb;
     end
     ops[id].state = final_state;
     ops[id].live  = 1'b0;
+    ops[id].done_cycle = cycle;
   endfunction
 
   function automatic void check_struct(string name, int port, logic [511:0] got,
@@ -1517,35 +1722,41 @@ module rn_agu_tb;
 
     // Budget
     // A corrected load is charged in its select cycle and in the next one.
+    // The port of the only partition with a fresh load needs one, the other port two.
     begin
       int budget;
-      budget = NUM_LD_TRACK;
-      for (int t = 0; t < NUM_THREADS; t++) begin
-        budget = budget - charge_hist[t][0] - charge_hist[t][1] - charge_hist[t][2];
-      end
-      budget = budget - reserve_last;
+      budget = model_budget();
       if (reserve_last != 0) hit_cover("budget_reserved");
+      for (int p = 0; p < 2; p++) begin
+        if (budget + kept_last >= threshold(p) && budget < threshold(p)) begin
+          hit_cover("budget_closed_by_kept");
+        end
+      end
       if (budget < 0) begin
         hit_cover("budget_below_zero");
         budget = 0;
       end
+      if (budget == 1 && m_fresh[0] != m_fresh[1] && low_port() != (m_swap ? 1 : 0)) begin
+        hit_cover($sformatf("fresh_port%0d_decides", low_port()));
+      end
+      if (budget == 1 && m_fresh[0] && m_fresh[1]) hit_cover("fresh_both_alternates");
       for (int p = 0; p < 2; p++) begin
-        int threshold;
-        threshold = ((p == 0) ^ m_swap) ? 1 : 2;
-        if (rpl_agu_load_open[p] !== (budget >= threshold)) begin
+        if (rpl_agu_load_open[p] !== (budget >= threshold(p))) begin
           fail($sformatf(
-               "load_open[%0d] %b, budget %0d threshold %0d",
+               "load_open[%0d] %b, budget %0d threshold %0d, fresh %b%b",
                p,
                rpl_agu_load_open[p],
                budget,
-               threshold
+               threshold(p),
+               m_fresh[1],
+               m_fresh[0]
                ));
         end
         if (port_open[p].load_open !== (rpl_agu_load_open[p] &&
                                         !(fill_notice[p].valid && !exp[p].fill_ready))) begin
           fail($sformatf("port %0d load_open with notice", p));
         end
-        if (port_open[p].load_budget_open !== (budget >= threshold)) begin
+        if (port_open[p].load_budget_open !== (budget >= threshold(p))) begin
           fail($sformatf("port %0d load_budget_open %b", p, port_open[p].load_budget_open));
         end
       end
@@ -1562,8 +1773,8 @@ module rn_agu_tb;
       if (wbs_a1_busy[p] !== m_a1_busy[p]) begin
         fail($sformatf("port %0d A+1 look-ahead %b want %b", p, wbs_a1_busy[p], m_a1_busy[p]));
       end
-      fix_pass = !m_pending[p] || m_a1_busy[p] != 3'b111;
-      urgent_pass = !m_pending[p] || m_a1_busy[p][1:0] != 2'b11;
+      fix_pass = !m_pending[p] || m_notice_age[p] != 0 || m_a1_busy[p] != 3'b111;
+      urgent_pass = !m_pending[p] || m_notice_age[p] != 1 || m_a1_busy[p][1:0] != 2'b11;
       if (port_open[p].load_fix_pass !== fix_pass) begin
         fail($sformatf("port %0d load_fix_pass %b want %b", p, port_open[p].load_fix_pass, fix_pass));
       end
@@ -1576,6 +1787,12 @@ module rn_agu_tb;
       if (m_pending[p] && !fix_pass) hit_cover("fix_pass_closed");
       if (m_pending[p] && urgent_pass) hit_cover("urgent_pass_with_notice");
       if (m_pending[p] && fix_pass && !urgent_pass) hit_cover("urgent_pass_closed_fix_open");
+      if (m_pending[p] && notice_withdrawn_last[p] && !thread_flushed(
+              flush_req | rob_all_flush, thread_of(fill_notice[p].thread)
+          )) begin
+        hit_cover($sformatf("notice_after_withdrawal%s",
+                            m_a1_busy[p][1:0] == 2'b11 ? "_both_taken" : ""));
+      end
     end
 
     // Loads and stores in the pipeline, port 0 first for slot order
@@ -1928,6 +2145,18 @@ module rn_agu_tb;
       end
     end
 
+    // Notice age, cleared when no notice is pending and when a flush of its thread or a kill
+    // of its load withdraws it
+    for (int p = 0; p < 2; p++) begin
+      bit withdrawn;
+      withdrawn = m_pending[p] && (thread_flushed(
+          flush_req | rob_all_flush, thread_of(fill_notice[p].thread)
+      ) || br_killed(fill_notice[p].br_mask, kill_now));
+      if (!m_pending[p] || withdrawn) m_notice_age[p] = 0;
+      else if (m_notice_age[p] < 2) m_notice_age[p]++;
+      notice_withdrawn_last[p] = withdrawn;
+    end
+
     // Compare
     for (int p = 0; p < 2; p++) begin
       check_struct("lsu_req", p, agu_lsu_req[p].valid ? agu_lsu_req[p] : '0, exp[p].req);
@@ -2093,10 +2322,21 @@ module rn_agu_tb;
               hit_cover($sformatf("%s_cancel_%s_flipped", op_kind(id), stage_name(id, age)));
             end
             if (one_thread_flush()) hit_cover("cancel_beside_flush");
+            // The reissue of the erring op wakes its dependents three cycles after the epoch
+            // cancel at the earliest. A load keeps the charge of the grant it lost.
             if ((ops[id].shadow[SHADOW_W-1:EPOCH_LSB] & m_cancel[SHADOW_W-1:EPOCH_LSB]) != '0) begin
-              ops[id].urgent = 1'b1;
+              if (ops[id].kind == KIND_LOAD) begin
+                mark_returned(id, 1'b1);
+                hit_cover($sformatf("%sload_kept_%s", path_prefix(id), stage_name(id, age)));
+              end else begin
+                ops[id].urgent = 1'b1;
+              end
+              requeue(id, $urandom_range(2, 3));
+              if (ops[id].return_ready >= 0) ops[id].ready_cycle = ops[id].return_ready;
+              if (ops[id].return_wait >= 0) ops[id].wait_for = ops[id].return_wait;
+            end else begin
+              requeue(id, $urandom_range(0, 3));
             end
-            requeue(id, $urandom_range(0, 3));
           end else if (age == ex + 1) begin
             if (agu_replay(id)) begin
               // Eligible again in the next cycle, on the corrected path
@@ -2118,9 +2358,15 @@ module rn_agu_tb;
               ops[id].live  = 1'b0;
               if (ops[id].lsu_state == LSU_NONE) fail($sformatf("op %0d missed unseen", id));
             end else begin
-              ops[id].outcome  = random_outcome(10, 10);
               ops[id].replayed = 1'b1;
-              requeue(id, $urandom_range(0, 3));
+              if (ops[id].retry_hit) begin
+                ops[id].outcome = LD_HIT;
+                requeue(id, 0);
+                hit_cover("returned_base_forward_replay");
+              end else begin
+                ops[id].outcome = random_outcome(10, 10);
+                requeue(id, $urandom_range(0, 3));
+              end
             end
           end
         end
@@ -2167,6 +2413,25 @@ module rn_agu_tb;
         end
       end
       fills = keep;
+    end
+
+    // A read-epoch cancel also stops the wakeup of some waiting loads, which become fresh and
+    // wake three cycles later at the earliest.
+    if (m_cancel[SHADOW_W-1:EPOCH_LSB] != '0 && phase_name() == "random") begin
+      for (int p = 0; p < 2; p++) begin
+        for (int i = 0; i < waitq[p].size(); i++) begin
+          int id;
+          id = waitq[p][i];
+          if (ops[id].kind != KIND_LOAD || ops[id].ready_cycle <= cycle || op_flushed(id) ||
+              br_killed(ops[id].mask, kill_now) || $urandom_range(0, 2) != 0) begin
+            continue;
+          end
+          if (fresh_now(id)) hit_cover("fresh_restarted");
+          mark_returned(id, 1'b0);
+          if (ops[id].ready_cycle < cycle + 3) ops[id].ready_cycle = cycle + 3;
+          hit_cover("returned_before_grant");
+        end
+      end
     end
 
     // Partition and LSU apply kill, clear and flush. The LSU drops its loads at the flush
@@ -2227,6 +2492,7 @@ module rn_agu_tb;
     m_slot_confirm_next = slot_confirm_next;
     reserve_last = reserve_now;
     reserve_now  = 0;
+    kept_last = int'(kept_count[0]) + int'(kept_count[1]);
     for (int t = 0; t < NUM_THREADS; t++) begin
       if (rob_all_flush[t]) begin
         charge_hist[t] = '{default: 0};
@@ -2297,7 +2563,16 @@ module rn_agu_tb;
       notice_id[p] = -1;
       hold_id[p]   = -1;
       notice_waits[p] = 0;
+      m_notice_age[p] = 0;
+      notice_withdrawn_last[p] = 1'b0;
+      kept_extra[p] = 0;
+      fresh_extra[p] = 1'b0;
+      m_fresh[p] = 1'b0;
     end
+    fresh_vec = '0;
+    case_cancel_cycle = -1;
+    case_kill_cycle = -1;
+    case_kill = '0;
     for (int c = 0; c < HistWindow; c++) flush_hist[c] = '0;
     for (int w = 0; w < NumProducers; w++) begin
       for (int c = 0; c < ProducerWindow; c++) producers[w][c] = '{default: 0};
@@ -2318,6 +2593,10 @@ module rn_agu_tb;
     fix_loads_last = '{default: 0};
     reserve_now = 0;
     reserve_last = 0;
+    kept_last = 0;
+    kept_count = '0;
+    case_flush_cycle = -1;
+    case_flush = '0;
     flush_copy_next = '0;
     lsu_late_drop = 1'b0;
     lsu_drop_pending = '0;
@@ -2332,6 +2611,346 @@ module rn_agu_tb;
     cycles_since_reset = 0;
   endtask
 
+  // DIRECTED NOTICE CASES
+  // Each case places loads with exact select cycles on one idle port around a fill notice
+  // first offered in cycle f. The port is the one with a budget threshold of one in f, so
+  // that the four slots of the min build take three loads and then an urgent one.
+  // A load ready in the given cycle. A check cycle of -1 leaves its select unchecked.
+  function automatic void directed_load(int port, bit fix, bit urgent, bit kept, thread_t thread,
+                                        int ready_cycle, int select_cycle);
+    int id;
+    if (free_entry(port) < 0) begin
+      fail($sformatf("directed case finds no free entry on port %0d", port));
+      return;
+    end
+    create_op(port, KIND_LOAD, 1'b0, 0, 0, 1'b0, 1'b0, fix ? 100 : 0);
+    id = num_ops - 1;
+    ops[id].base_fix = fix;
+    ops[id].after_single = 1'b0;
+    ops[id].urgent = urgent;
+    ops[id].kept = kept;
+    ops[id].thread = thread;
+    ops[id].ready_cycle = ready_cycle;
+    // A kept charge lasts only while the load is fresh, so the cancel that returned it is
+    // placed five cycles before its select, which falls in the last cycle of the window.
+    if (kept) begin
+      ops[id].fresh_start = select_cycle - 4;
+      ops[id].fresh_end = select_cycle;
+    end
+    if (select_cycle >= 0) begin
+      case_ops.push_back(id);
+      case_cycles.push_back(select_cycle);
+    end
+  endfunction
+
+  // A load that missed before the case, owned by the LSU, and the cycle its notice is taken
+  function automatic void directed_notice(int port, thread_t thread, int offer_cycle,
+                                          int take_cycle);
+    int  id;
+    op_t op;
+    id = num_ops++;
+    op = ops[id];
+    op.state = OP_LSU;
+    op.lsu_state = LSU_OWNED;
+    op.port = port;
+    op.kind = KIND_LOAD;
+    op.uop = UOP_LD;
+    op.dest_tag = preg_t'($urandom_range(1, NUM_PREGS - 1));
+    op.rob_idx = rob_idx_t'(id);
+    op.data = {$urandom(), $urandom()};
+    op.mask = '0;
+    op.fix = 1'b0;
+    op.thread = thread;
+    op.miss_cycle = -1;
+    op.notice_cycle = offer_cycle;
+    ops[id] = op;
+    lsu_owned[port].push_back(id);
+    if (take_cycle >= 0) begin
+      case_ops.push_back(id);
+      case_cycles.push_back(take_cycle);
+    end
+  endfunction
+
+  function automatic bit port_idle(int port);
+    if (waitq[port].size() != 0 || lsu_owned[port].size() != 0) return 1'b0;
+    foreach (active[i]) if (ops[active[i]].port == port) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // Urgent loads without a kept charge are past their fresh window, as when their base also
+  // waits for a fill, so they hold no plain load back.
+  // Case 0: three plain loads fill A+1 from f, an urgent load passes the first offer and
+  // takes f+3, the next urgent load is held at age 1 and passes at age 2.
+  // Case 1: four corrected loads fill A+1 from f, the fifth is held at age 0 and passes at
+  // age 1. All five keep their charges, and the kept count of the port closes the budget to
+  // a plain load on the other port.
+  // Case 2: a notice refused for a flush of its thread is followed by a notice of the other
+  // thread in the next cycle, whose age starts at zero. An urgent load passes it.
+  // Case 3: case 0 on the other port.
+  // No case holds a notice of age one or more with A+1 taken in each of the next three
+  // cycles, which is where the corrected pass changed. Four cycles after the first offer is
+  // one of them then, and the loads already selected always leave that cycle free.
+  function automatic void directed_cases();
+    int start;
+    int k;
+    int f;
+    int p;
+    int q;
+    thread_t t;
+    start = cycle - PhaseFixStreamEnd - 30;
+    if (start < 0 || start % CaseSpacing != 0) return;
+    k = start / CaseSpacing;
+    if (k >= NumCases) return;
+    // The swap bit in f, eight cycles on, is the one of this cycle.
+    f = cycle + 8;
+    p = m_swap ? 1 : 0;
+    q = 1 - p;
+    t = random_thread();
+    if (!port_idle(p) || !port_idle(q)) return;
+    case (k)
+      0, 3: begin
+        for (int n = 3; n >= 1; n--) directed_load(p, 1'b0, 1'b0, 1'b0, t, f - n, f - n);
+        directed_load(p, 1'b0, 1'b1, 1'b0, t, f, f);
+        directed_load(p, 1'b0, 1'b1, 1'b0, t, f + 1, f + 2);
+        directed_notice(p, t, f, f + 4);
+      end
+      1: begin
+        for (int n = 4; n >= 1; n--) directed_load(p, 1'b1, 1'b1, 1'b1, t, f - n, f - n);
+        directed_load(p, 1'b1, 1'b1, 1'b1, t, f, f + 1);
+        directed_load(q, 1'b0, 1'b0, 1'b0, t, f - 3, -1);
+        kept_extra[p] = NUM_LD_TRACK;
+        directed_notice(p, t, f, f + 4);
+      end
+      2: begin
+        if (NUM_THREADS < 2) return;
+        t = thread_t'(1);
+        for (int n = 3; n >= 1; n--) directed_load(p, 1'b1, 1'b1, 1'b1, t, f - n, f - n);
+        directed_load(p, 1'b0, 1'b1, 1'b1, t, f + 1, f + 1);
+        directed_notice(p, thread_t'(0), f, -1);
+        directed_notice(p, t, f + 1, f + 5);
+        case_flush_cycle = f;
+        case_flush = thread_vec_t'(1);
+      end
+      default: ;
+    endcase
+  endfunction
+
+  // The extra kept charges of case 1 last until its notice is taken. Every case has ended
+  // twenty cycles after its start.
+  function automatic void directed_release();
+    int start;
+    start = cycle - PhaseFixStreamEnd - 30;
+    if (start < 0) return;
+    if (start % CaseSpacing == 14) kept_extra = '{0, 0};
+    if (start % CaseSpacing != 20) return;
+    foreach (case_ops[i]) begin
+      int id;
+      int seen;
+      id = case_ops[i];
+      seen = (ops[id].state == OP_LSU || ops[id].lsu_state != LSU_NONE) ? ops[id].take_cycle :
+          ops[id].sel_cycle;
+      if (seen != case_cycles[i]) begin
+        fail($sformatf("directed case op %0d seen in cycle %0d, expected %0d", id, seen,
+                       case_cycles[i]));
+      end
+    end
+    if (case_ops.size() != 0) hit_cover("directed_notice_case");
+    case_ops = {};
+    case_cycles = {};
+  endfunction
+
+  // DIRECTED RETURNED-LOAD CASES
+  // A read-epoch cancel in cycle x returns loads, which are fresh in x+1 to x+5. Loads that
+  // the cancel hits after their grant are selected in x-2 or x-1 with the epoch of x-3 in
+  // their shadow, so the port squashes them in RR or EX. Expected cycles follow from the
+  // budget: four slots less the loads selected in the three cycles before, less the kept
+  // charges of the cycle before.
+  function automatic int returned_load(int port, int ready_cycle, int select_cycle);
+    if (free_entry(port) < 0) begin
+      fail($sformatf("returned case finds no free entry on port %0d", port));
+      return -1;
+    end
+    create_op(port, KIND_LOAD, 1'b0, 0, 0, 1'b0, 1'b0, 0);
+    ops[num_ops-1].after_single = 1'b0;
+    ops[num_ops-1].ready_cycle = ready_cycle;
+    case_ops.push_back(num_ops - 1);
+    case_cycles.push_back(select_cycle);
+    return num_ops - 1;
+  endfunction
+
+  // A store selected in the given cycle with the read epoch of another in its shadow. Its
+  // first attempt reads a flipped base from the register file, and the cancel of that epoch
+  // makes it ready again for the second select.
+  function automatic void squashed_store(int port, int select_cycle, int epoch_cycle,
+                                         int second_select);
+    int id;
+    if (free_entry(port) < 0) begin
+      fail($sformatf("returned case finds no free entry on port %0d", port));
+      return;
+    end
+    create_op(port, KIND_STORE, 1'b0, 0, 0, 1'b0, 1'b0, 0);
+    id = num_ops - 1;
+    for (int n = 0; n < 40 && ops[id].base_tag == '0; n++) ops[id].base_tag = alloc_base_tag();
+    if (ops[id].base_tag == '0) begin
+      fail("returned case finds no free base register");
+      return;
+    end
+    ops[id].base = {$urandom(), $urandom()};
+    ops[id].after_single = 1'b0;
+    ops[id].ready_cycle = select_cycle;
+    ops[id].epoch_cycle = epoch_cycle;
+    ops[id].return_ready = second_select;
+    ops[id].flip_base = 1'b1;
+    case_ops.push_back(id);
+    case_cycles.push_back(second_select);
+  endfunction
+
+  // A corrected store whose branch is killed in the cycle after its select, in RR
+  function automatic void killed_store(int port, int select_cycle);
+    int id;
+    int b;
+    if (free_entry(port) < 0) begin
+      fail($sformatf("returned case finds no free entry on port %0d", port));
+      return;
+    end
+    b = 0;
+    while (b < BR_MASK_W && !tag_live[b]) b++;
+    if (b == BR_MASK_W) begin
+      fail("returned case finds no live branch tag");
+      return;
+    end
+    create_op(port, KIND_STORE, 1'b0, 0, 0, 1'b0, 1'b0, 100);
+    id = num_ops - 1;
+    ops[id].ready_cycle = select_cycle;
+    ops[id].mask = '0;
+    ops[id].mask[b] = 1'b1;
+    case_kill_cycle = select_cycle + 1;
+    case_kill = ops[id].mask;
+    case_ops.push_back(id);
+    case_cycles.push_back(select_cycle);
+  endfunction
+
+  // A load whose wakeup the cancel in x stops: fresh, with the epoch flag, never charged
+  function automatic void stopped_load(int id, int x);
+    ops[id].urgent = 1'b1;
+    ops[id].fresh_start = x + 1;
+    ops[id].fresh_end = x + 5;
+  endfunction
+
+  // Cycle x after start+10 whose swap bit, k cycles on, names the given port as the low one
+  function automatic int cancel_cycle(int k, int low);
+    int x;
+    x = cycle + 10;
+    if ((m_swap ^ ((x + k - cycle) % 2 == 1)) != (low == 1)) x++;
+    return x;
+  endfunction
+
+  // Case 0 and 1: a returned load L on port p becomes ready in x+3 while port q streams
+  // plain loads. The plain load P2 of port p is selected in x+1 beside the fresh L, so the
+  // fresh load holds no plain load back. With four slots the budget is one in x+2 to x+4,
+  // L takes it in x+3 on the threshold of one that alternation would give port q, and the
+  // plain loads of port q wait until x+5 and x+6. A corrected store of port q selected in
+  // x-3 is killed in RR.
+  // Case 2: both partitions hold a returned load ready in x+1 on a budget of one. The swap
+  // bit picks the first, and the second, then alone fresh, takes the budget of one in x+3.
+  // Case 3 and 4: a load squashed by the cancel keeps its charge until x+5 and wakes in x+6,
+  // after its window. The budget of one is then port q's, and the load waits for x+7. A
+  // store of port p with a flipped base from the register file is squashed in RR by the
+  // same cancel and selected again in x+3, and one of port q in EX, selected again in x+2.
+  // Case 5: four loads squashed by the cancel keep the four slots of the min build, and
+  // their bases wait for R, a plain load of port 0 sent back by a forwarding replay in x.
+  // With four slots the kept charges close the budget to R until x+6, the first cycle after
+  // the window, whose budget still holds the charges of x+5, so R goes in x+7. With eight
+  // slots R goes at once in x+1. The four loads follow its completion.
+  function automatic void returned_cases();
+    int start;
+    int k;
+    int x;
+    int p;
+    int q;
+    int id;
+    bit min_build;
+    start = cycle - ReturnedStart;
+    if (start < 0 || start % ReturnedSpacing != 0) return;
+    k = start / ReturnedSpacing;
+    if (k >= NumReturnedCases) return;
+    if (!port_idle(0) || !port_idle(1)) begin
+      fail($sformatf("returned case %0d finds its ports busy", k));
+      return;
+    end
+    min_build = NUM_LD_TRACK == 4;
+    p = k % 2;
+    q = 1 - p;
+    case (k)
+      0, 1: begin
+        x = cancel_cycle(3, q);
+        void'(returned_load(p, x, x));
+        void'(returned_load(p, x + 1, x + 1));
+        void'(returned_load(q, x + 1, x + 1));
+        void'(returned_load(q, x + 2, min_build ? x + 5 : x + 2));
+        void'(returned_load(q, x + 3, min_build ? x + 6 : x + 3));
+        id = returned_load(p, x + 3, x + 3);
+        stopped_load(id, x);
+        killed_store(q, x - 3);
+      end
+      2: begin
+        int first;
+        x = cycle + 10;
+        first = (m_swap ^ ((x + 1 - cycle) % 2 == 1)) ? 1 : 0;
+        void'(returned_load(0, x - 1, x - 1));
+        void'(returned_load(0, x, x));
+        void'(returned_load(1, x, x));
+        for (int port = 0; port < 2; port++) begin
+          id = returned_load(port, x + 1, (port == first || !min_build) ? x + 1 : x + 3);
+          stopped_load(id, x);
+        end
+      end
+      3, 4: begin
+        x = cancel_cycle(6, q);
+        id = returned_load(p, x - 2, min_build ? x + 7 : x + 6);
+        ops[id].epoch_cycle = x - 3;
+        ops[id].return_ready = x + 6;
+        squashed_store(p, x - 1, x - 3, x + 3);
+        squashed_store(q, x - 2, x - 3, x + 2);
+        void'(returned_load(q, x + 3, x + 3));
+        void'(returned_load(q, x + 3, x + 4));
+        void'(returned_load(q, x + 3, min_build ? x + 6 : x + 5));
+      end
+      5: begin
+        int base;
+        int r_select;
+        x = cycle + 10;
+        r_select = min_build ? x + 7 : x + 1;
+        base = returned_load(0, x - 6, r_select);
+        ops[base].outcome = LD_REPLAY;
+        ops[base].retry_hit = 1'b1;
+        for (int n = 0; n < 4; n++) begin
+          id = returned_load(n % 2, x - 2 + n / 2, r_select + 7 + n / 2);
+          ops[id].epoch_cycle = x - 3;
+          ops[id].return_wait = base;
+        end
+      end
+      default: ;
+    endcase
+    case_cancel_cycle = x;
+  endfunction
+
+  function automatic void returned_release();
+    int start;
+    start = cycle - ReturnedStart;
+    if (start < 0 || start % ReturnedSpacing != 40) return;
+    foreach (case_ops[i]) begin
+      if (ops[case_ops[i]].sel_cycle != case_cycles[i]) begin
+        fail($sformatf("returned case %0d op %0d selected in cycle %0d, expected %0d",
+                       start / ReturnedSpacing, case_ops[i], ops[case_ops[i]].sel_cycle,
+                       case_cycles[i]));
+      end
+    end
+    if (case_ops.size() != 0) hit_cover($sformatf("returned_case%0d", start / ReturnedSpacing));
+    case_ops = {};
+    case_cycles = {};
+  endfunction
+
   // TRAFFIC
   function automatic kind_e agu_kind();
     return ($urandom_range(0, 3) != 0) ? KIND_LOAD : KIND_STORE;
@@ -2341,6 +2960,14 @@ module rn_agu_tb;
     string phase;
     phase = phase_name();
     if (in_reset) return;
+    if (phase == "notice") begin
+      directed_release();
+      directed_cases();
+    end
+    if (phase == "returned") begin
+      returned_release();
+      returned_cases();
+    end
     for (int p = 0; p < 2; p++) begin
       case (phase)
         "basic": begin
@@ -2364,6 +2991,7 @@ module rn_agu_tb;
           end
         end
         // Plain loads stream on AGU0 while corrected loads issue on AGU1
+        "notice": ;
         "fixstream": begin
           if (p == 0 && waitq[p].size() < 3) create_op(p, KIND_LOAD, 1'b0, 5, 0, 1'b0, 1'b0, 0);
           if (p == 1 && waitq[p].size() < 2) create_op(p, KIND_LOAD, 1'b1, 20, 15, 1'b0, 1'b0, 100);
@@ -2640,8 +3268,30 @@ module rn_agu_tb;
       "parity_names_single",
       "fix_single_named_load",
       "fix_single_named_store",
-      "fix_single_named_data"
+      "fix_single_named_data",
+      // pending notices and kept charges
+      "urgent_pass_age0_both_taken",
+      "urgent_hold_age1_both_taken",
+      "urgent_pass_age2",
+      "fix_hold_age0_all_taken",
+      "fix_pass_age1",
+      "budget_closed_by_kept",
+      "kept_count_mixed",
+      "kept_load_granted",
+      "kept_load_past_budget",
+      "load_kept_rr",
+      "load_kept_ex",
+      "directed_notice_case",
+      // returned loads
+      "kept_dropped_at_window_end",
+      "plain_load_beside_fresh",
+      "returned_before_grant",
+      "returned_base_forward_replay",
+      "fresh_port0_decides",
+      "fresh_port1_decides",
+      "fresh_both_alternates"
     };
+    for (int k = 0; k < NumReturnedCases; k++) required.push_back($sformatf("returned_case%0d", k));
     for (int a = 1; a <= 6; a++) begin
       string stage;
       stage = (a == 1) ? "rr" : (a == 2) ? "ex" : $sformatf("age%0d", a);
@@ -2680,6 +3330,7 @@ module rn_agu_tb;
       required.push_back("slot_kept_beside_flush");
       required.push_back("epoch_cancel_of_flushed_thread");
       required.push_back("epoch_cancel_beside_flush");
+      required.push_back("notice_after_withdrawal_both_taken");
       for (int a = 1; a <= 6; a++) begin
         string stage;
         stage = (a == 1) ? "rr" : (a == 2) ? "ex" : $sformatf("age%0d", a);
@@ -2687,8 +3338,13 @@ module rn_agu_tb;
         if (a <= 3) required.push_back($sformatf("store_keep_%s", stage));
       end
     end
-    // With eight slots two ports can never empty the budget.
-    if (NUM_LD_TRACK < 8) required.push_back("budget_empty");
+    // With eight slots two ports can never empty the budget, and the returned-load cases
+    // leave it open.
+    if (NUM_LD_TRACK < 8) begin
+      required.push_back("budget_empty");
+      required.push_back("returned_granted_on_low_threshold");
+      required.push_back("returned_needs_budget_after_window");
+    end
     foreach (required[i]) begin
       if (!hits.exists(required[i])) fail($sformatf("case %s never reached", required[i]));
     end

@@ -81,6 +81,8 @@ module rn_prf_file_tb
       .agu_rpl_slot_req   ('0),
       .agu_rpl_slot_thread('0),
       .agu_rpl_reserve    ('0),
+      .prt_rpl_kept_count ('0),
+      .prt_rpl_fresh      ('0),
       .rpl_agu_slot_grant (queue_slot_grant),
       .agu_rpl_resolve    ('0),
       .rpl_agu_load_open  (queue_load_open),

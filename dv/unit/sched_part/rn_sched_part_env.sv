@@ -29,6 +29,8 @@ module rn_sched_part_env
   logic     [MAX_ENTRIES-1:0] prt_dsp_valid_vec;
   logic     [    ENT_IDX_W:0] prt_dsp_free_count;
   ent_count_t [NUM_THREADS-1:0] prt_dsp_thread_count;
+  ent_count_t prt_rpl_kept_count;
+  logic prt_rpl_fresh;
 
   always_comb begin
     dut_in = stim;
@@ -63,7 +65,9 @@ module rn_sched_part_env
       .prt_bus_launch_copy(prt_bus_launch_copy),
       .prt_dsp_valid_vec (prt_dsp_valid_vec),
       .prt_dsp_free_count(prt_dsp_free_count),
-      .prt_dsp_thread_count(prt_dsp_thread_count)
+      .prt_dsp_thread_count(prt_dsp_thread_count),
+      .prt_rpl_kept_count(prt_rpl_kept_count),
+      .prt_rpl_fresh(prt_rpl_fresh)
   );
 
   // MODEL AND COMPARISON
@@ -100,6 +104,12 @@ module rn_sched_part_env
           fail($sformatf("thread %0d count %0d, model %0d", t, prt_dsp_thread_count[t],
                          model.thread_count(t)));
         end
+      end
+      if (int'(prt_rpl_kept_count) != model.kept_count()) begin
+        fail($sformatf("kept count %0d, model %0d", prt_rpl_kept_count, model.kept_count()));
+      end
+      if (prt_rpl_fresh !== model.any_fresh()) begin
+        fail($sformatf("fresh output %b, model %b", prt_rpl_fresh, model.any_fresh()));
       end
       // tag and shadow of an idle bus are free
       if (prt_bus_launch.valid !== model.launch.valid ||
@@ -756,6 +766,309 @@ module rn_sched_part_env
     cycle_expect(idle_in(), "plain load", 1'b1, 5);
   endtask
 
+  // Checks the kept count after the last edge
+  task automatic expect_kept(string what, int want);
+    if (int'(prt_rpl_kept_count) != want) begin
+      fail($sformatf("%s: kept count %0d, expected %0d", what, prt_rpl_kept_count, want));
+    end
+  endtask
+
+  // The read epoch that may be cancelled the given number of cycles from now, which is
+  // never the current epoch of that cycle
+  function automatic shadow_t cancel_bit(int ahead);
+    return shadow_t'(1) << (EPOCH_LSB + (cycle_count + ahead + 1) % NUM_EPOCHS);
+  endfunction
+
+  function automatic part_in_t budget_closed_in();
+    part_in_t in;
+    in = idle_in();
+    in.open.load_open = 1'b0;
+    in.open.load_budget_open = 1'b0;
+    return in;
+  endfunction
+
+  // An issued load that a read-epoch cancel sends back keeps its charge and is granted on
+  // it with the budget closed, on the plain path and on the corrected one, and the grant
+  // spends the charge. A store keeps nothing, and a kill drops the charge.
+  task automatic directed_kept_load();
+    part_in_t in;
+    empty_partition();
+
+    // load A (entry 2) and store S (entry 9) are ready under a read epoch, plain load B
+    // (entry 6) is younger
+    in = idle_in();
+    for (int k = 0; k < 3; k++) begin
+      in.write[k].valid = 1'b1;
+      in.write[k].ent = ready_entry(DIRECTED_TAG + preg_t'(120 + k));
+      in.write[k].ent.kind.is_load = 1'b1;
+    end
+    in.write[0].idx = ent_idx_t'(2);
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 123;
+    in.write[0].ent.src1.shadow = cancel_bit(4);
+    in.write[1].idx = ent_idx_t'(9);
+    in.write[1].ent.kind.is_load = 1'b0;
+    in.write[1].ent.src1.tag = DIRECTED_TAG + 123;
+    in.write[1].ent.src1.shadow = cancel_bit(4);
+    in.write[2].idx = ent_idx_t'(6);
+    step(in);
+    cycle_expect(idle_in(), "A issues on the budget", 1'b1, 2);
+    cycle_expect(idle_in(), "S issues", 1'b1, 9);
+    cycle_expect(budget_closed_in(), "B held by the budget", 1'b0, 0);
+    expect_kept("before the cancel", 0);
+
+    in = budget_closed_in();
+    in.cancel = cancel_bit(0);
+    cycle_expect(in, "epoch cancel of A and S", 1'b0, 0);
+    expect_kept("A keeps its charge, S does not", 1);
+    cycle_expect(budget_closed_in(), "A waits for its producer", 1'b0, 0);
+    expect_kept("A still kept", 1);
+
+    // the reissued producer brings a read epoch that is cancelled later
+    in = budget_closed_in();
+    in.open.load_urgent_pass = 1'b0;
+    in.bus[BUS_MDU] = '{valid: 1'b1, tag: DIRECTED_TAG + 123, shadow: cancel_bit(6)};
+    cycle_expect(in, "A held by its pass, S alone", 1'b1, 9);
+    expect_kept("A kept while held by its pass", 1);
+    cycle_expect(budget_closed_in(), "A on its kept charge with the budget closed", 1'b1, 2);
+    expect_kept("grant spends the charge", 0);
+    in = budget_closed_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(2), fix: '0};
+    cycle_expect(in, "plain revert of A", 1'b0, 0);
+    cycle_expect(budget_closed_in(), "A without a charge waits for the budget", 1'b0, 0);
+    cycle_expect(idle_in(), "A on the budget", 1'b1, 2);
+
+    // A is sent back again and squashed with a fix bit, and takes the corrected path on its
+    // kept charge after its due cycle. C (entry 11) waits behind the closed budget.
+    in = idle_in();
+    in.open.load_open = 1'b0;
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(9)};
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(11);
+    in.write[0].ent = ready_entry(DIRECTED_TAG + 124);
+    in.write[0].ent.kind.is_load = 1'b1;
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 125;
+    in.write[0].ent.src1.shadow = cancel_bit(10);
+    in.write[0].ent.br_mask = 16'h0002;
+    cycle_expect(in, "release S and write C", 1'b0, 0);
+    in = idle_in();
+    in.open.load_open = 1'b0;
+    in.cancel = cancel_bit(0);
+    cycle_expect(in, "A is cancelled again", 1'b0, 0);
+    expect_kept("A kept again", 1);
+    in = budget_closed_in();
+    in.hold = '{valid: 1'b1, idx: ent_idx_t'(2)};
+    in.revert[1] = '{valid: 1'b1, idx: ent_idx_t'(2), fix: 2'b01};
+    in.bus[BUS_LD0] = '{valid: 1'b1, tag: DIRECTED_TAG + 123, shadow: '0};
+    cycle_expect(in, "fix bit of A written under its hold", 1'b0, 0);
+    in = budget_closed_in();
+    in.open.load_fix_pass = 1'b0;
+    cycle_expect(in, "A due, held by its pass", 1'b0, 0);
+    cycle_expect(budget_closed_in(), "corrected A on its kept charge", 1'b1, 2, 1'b1);
+    expect_kept("corrected grant spends the charge", 0);
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(2)};
+    cycle_expect(in, "release A in the closed cycle", 1'b0, 0);
+
+    // C issues and is sent back, then a kill drops its charge
+    cycle_expect(idle_in(), "B", 1'b1, 6);
+    cycle_expect(idle_in(), "C", 1'b1, 11);
+    cycle_expect(idle_in(), "both in flight", 1'b0, 0);
+    cycle_expect(idle_in(), "both in flight", 1'b0, 0);
+    in = idle_in();
+    in.cancel = cancel_bit(0);
+    if (in.cancel != model.shadow[11][0]) fail("stimulus: C does not hold the epoch due");
+    cycle_expect(in, "C is cancelled", 1'b0, 0);
+    expect_kept("C kept", 1);
+    in = idle_in();
+    in.kill = 16'h0002;
+    cycle_expect(in, "C killed", 1'b0, 0);
+    expect_kept("kill drops the charge", 0);
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(6)};
+    cycle_expect(in, "release B", 1'b0, 0);
+  endtask
+
+  // Checks the fresh output after the last edge
+  task automatic expect_fresh(string what, logic want);
+    if (prt_rpl_fresh !== want) begin
+      fail($sformatf("%s: fresh output %b, expected %b", what, prt_rpl_fresh, want));
+    end
+  endtask
+
+  function automatic part_in_t plain_closed_in();
+    part_in_t in;
+    in = idle_in();
+    in.open.load_open = 1'b0;
+    in.open.any_open  = 1'b0;
+    return in;
+  endfunction
+
+  // A load that a read-epoch cancel finds waiting or sends back is fresh for the five cycles
+  // after the cancel, and one sent back after its grant keeps its charge as long. Plain loads
+  // and stores go on beside a fresh load. The window starts again on a new hit and ends at
+  // the load's grant, a kill or a flush. An issued load that only a stopped wakeup names
+  // stays issued and is not fresh.
+  task automatic directed_returned_load();
+    part_in_t in;
+    empty_partition();
+
+    // load A (entry 2) is ready under a read epoch, plain load P (entry 5) and store S
+    // (entry 8) are younger
+    in = idle_in();
+    for (int k = 0; k < 3; k++) begin
+      in.write[k].valid = 1'b1;
+      in.write[k].ent = ready_entry(DIRECTED_TAG + preg_t'(130 + k));
+      in.write[k].ent.kind.is_load = 1'b1;
+    end
+    in.write[0].idx = ent_idx_t'(2);
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 133;
+    in.write[0].ent.src1.shadow = cancel_bit(2);
+    in.write[1].idx = ent_idx_t'(5);
+    in.write[2].idx = ent_idx_t'(8);
+    in.write[2].ent.kind.is_load = 1'b0;
+    step(in);
+    cycle_expect(idle_in(), "A issues", 1'b1, 2);
+    in = plain_closed_in();
+    in.cancel = cancel_bit(0);
+    cycle_expect(in, "epoch cancel returns A", 1'b0, 0);
+    expect_kept("A keeps its charge", 1);
+    expect_fresh("A is fresh", 1'b1);
+
+    // P and S go in the window, which lasts five cycles, and then the charge lapses
+    cycle_expect(idle_in(), "plain load P beside the fresh load", 1'b1, 5);
+    cycle_expect(idle_in(), "store S beside the fresh load", 1'b1, 8);
+    cycle_expect(idle_in(), "A waits, third cycle", 1'b0, 0);
+    cycle_expect(idle_in(), "A waits, fourth cycle", 1'b0, 0);
+    expect_kept("A still kept in the fifth cycle", 1);
+    expect_fresh("A still fresh in the fifth cycle", 1'b1);
+    cycle_expect(idle_in(), "A waits, fifth cycle", 1'b0, 0);
+    expect_kept("charge lapses with the window", 0);
+    expect_fresh("window over", 1'b0);
+
+    // A wakes after its window and now needs the budget
+    in = budget_closed_in();
+    in.bus[BUS_MDU] = '{valid: 1'b1, tag: DIRECTED_TAG + 133, shadow: '0};
+    cycle_expect(in, "A without its charge waits for the budget", 1'b0, 0);
+    cycle_expect(idle_in(), "A on the budget", 1'b1, 2);
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(2)};
+    in.rel[1] = '{valid: 1'b1, idx: ent_idx_t'(5)};
+    cycle_expect(in, "release A and P", 1'b0, 0);
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(8)};
+    cycle_expect(in, "release S", 1'b0, 0);
+
+    // load B (entry 3) is returned, hit again by a stopped wakeup two cycles later, and
+    // granted on its charge with the budget closed in the last cycle of its new window,
+    // two cycles after its first window would have ended. Plain load Q (entry 6) goes first.
+    in = idle_in();
+    for (int k = 0; k < 2; k++) begin
+      in.write[k].valid = 1'b1;
+      in.write[k].ent = ready_entry(DIRECTED_TAG + preg_t'(134 + k));
+      in.write[k].ent.kind.is_load = 1'b1;
+    end
+    in.write[0].idx = ent_idx_t'(3);
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 136;
+    in.write[0].ent.src1.shadow = cancel_bit(2);
+    in.write[1].idx = ent_idx_t'(6);
+    step(in);
+    cycle_expect(idle_in(), "B issues", 1'b1, 3);
+    in = plain_closed_in();
+    in.cancel = cancel_bit(0);
+    cycle_expect(in, "epoch cancel returns B", 1'b0, 0);
+    cycle_expect(idle_in(), "plain load Q beside the fresh load", 1'b1, 6);
+    in = idle_in();
+    in.cancel = cancel_bit(0);
+    in.bus[BUS_LD0] = '{valid: 1'b1, tag: DIRECTED_TAG + 136, shadow: cancel_bit(0)};
+    cycle_expect(in, "stopped wakeup hits B again", 1'b0, 0);
+    cycle_expect(idle_in(), "B waits, first cycle of the new window", 1'b0, 0);
+    cycle_expect(idle_in(), "B waits, second cycle", 1'b0, 0);
+    cycle_expect(idle_in(), "B waits, third cycle", 1'b0, 0);
+    expect_kept("B kept past its first window", 1);
+    cycle_expect(idle_in(), "B waits, fourth cycle", 1'b0, 0);
+    in = budget_closed_in();
+    in.bus[BUS_MDU] = '{valid: 1'b1, tag: DIRECTED_TAG + 136, shadow: '0};
+    cycle_expect(in, "B on its charge in the fifth cycle", 1'b1, 3);
+    expect_kept("grant spends the charge", 0);
+    expect_fresh("grant ends the window", 1'b0);
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(3)};
+    in.rel[1] = '{valid: 1'b1, idx: ent_idx_t'(6)};
+    cycle_expect(in, "release B and Q", 1'b0, 0);
+
+    // a kill of fresh load C (entry 1) in the cycle that plain load R (entry 7) goes
+    in = idle_in();
+    for (int k = 0; k < 2; k++) begin
+      in.write[k].valid = 1'b1;
+      in.write[k].ent = ready_entry(DIRECTED_TAG + preg_t'(137 + k));
+      in.write[k].ent.kind.is_load = 1'b1;
+    end
+    in.write[0].idx = ent_idx_t'(1);
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 139;
+    in.write[0].ent.src1.shadow = cancel_bit(2);
+    in.write[0].ent.br_mask = 16'h0002;
+    in.write[1].idx = ent_idx_t'(7);
+    step(in);
+    cycle_expect(idle_in(), "C issues", 1'b1, 1);
+    in = plain_closed_in();
+    in.cancel = cancel_bit(0);
+    cycle_expect(in, "epoch cancel returns C", 1'b0, 0);
+    in = idle_in();
+    in.kill = 16'h0002;
+    cycle_expect(in, "C killed while R goes", 1'b1, 7);
+    expect_kept("kill drops the charge", 0);
+    expect_fresh("kill ends the window", 1'b0);
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(7)};
+    cycle_expect(in, "release R", 1'b0, 0);
+
+    // issued load E (entry 9) has a plain source that a stopped wakeup names, so E stays
+    // issued and is neither fresh nor charged. Its epoch flag still counts after a revert.
+    in = idle_in();
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(9);
+    in.write[0].ent = ready_entry(DIRECTED_TAG + 140);
+    in.write[0].ent.kind.is_load = 1'b1;
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 141;
+    step(in);
+    cycle_expect(idle_in(), "E issues", 1'b1, 9);
+    in = idle_in();
+    in.cancel = cancel_bit(0);
+    in.bus[BUS_LD1] = '{valid: 1'b1, tag: DIRECTED_TAG + 141, shadow: cancel_bit(0)};
+    cycle_expect(in, "stopped wakeup names a source of issued E", 1'b0, 0);
+    expect_fresh("E stays issued and is not fresh", 1'b0);
+    expect_kept("E keeps no charge", 0);
+    in = budget_closed_in();
+    in.revert[0] = '{valid: 1'b1, idx: ent_idx_t'(9), fix: '0};
+    cycle_expect(in, "plain revert of E", 1'b0, 0);
+    cycle_expect(budget_closed_in(), "urgent E has no charge to pass the budget", 1'b0, 0);
+    cycle_expect(idle_in(), "E on the budget", 1'b1, 9);
+
+    // issued load F (entry 4) waits on a tracked load, and one cancel sends it back by that
+    // load while a stopped wakeup names its source, so F is fresh without a charge. A flush
+    // ends the window.
+    in = idle_in();
+    in.rel[0] = '{valid: 1'b1, idx: ent_idx_t'(9)};
+    in.write[0].valid = 1'b1;
+    in.write[0].idx = ent_idx_t'(4);
+    in.write[0].ent = ready_entry(DIRECTED_TAG + 142);
+    in.write[0].ent.kind.is_load = 1'b1;
+    in.write[0].ent.src1.tag = DIRECTED_TAG + 143;
+    in.write[0].ent.src1.shadow = shadow_t'(1);
+    cycle_expect(in, "release E and write F", 1'b0, 0);
+    cycle_expect(idle_in(), "F issues", 1'b1, 4);
+    in = idle_in();
+    in.cancel = shadow_t'(1) | cancel_bit(0);
+    in.bus[BUS_LD1] = '{valid: 1'b1, tag: DIRECTED_TAG + 143, shadow: cancel_bit(0)};
+    cycle_expect(in, "load cancel sends F back beside a stopped wakeup", 1'b0, 0);
+    expect_fresh("F is fresh", 1'b1);
+    expect_kept("F holds no read epoch and keeps no charge", 0);
+    in = idle_in();
+    in.flush = '1;
+    cycle_expect(in, "F flushed", 1'b0, 0);
+    expect_fresh("flush ends the window", 1'b0);
+  endtask
+
   // A held entry sits out its cycle while a younger one is granted. The hold of an
   // entry that a cancel sent back to waiting comes with the revert that writes its
   // fix bits, and the entry takes the corrected path in the next cycle.
@@ -1263,7 +1576,11 @@ module rn_sched_part_env
     if (NUM_SRC > 2) directed_three_sources();
     directed_fix();
     directed_urgent();
-    if (PART_CLASS == CLASS_AGU) directed_due_load();
+    if (PART_CLASS == CLASS_AGU) begin
+      directed_due_load();
+      directed_kept_load();
+      directed_returned_load();
+    end
     directed_hold();
     directed_scrub();
     if (NUM_THREADS > 1) begin

@@ -95,6 +95,21 @@ package rn_sched_part_tb_pkg;
     int fix_load_held;       // load with fix bits held by its own pass with load_open set
     int urgent_load_taken;   // load urgent by the epoch flag granted with load_open clear
     int urgent_load_held;    // the same held by the budget or its pass with load_open set
+    int kept_set;            // issued load sent back by a read-epoch cancel, keeping its charge
+    int kept_taken;          // load granted on its kept charge with the budget closed
+    int kept_fix_taken;      // the same on the corrected path
+    int kept_dropped;        // kept charge dropped by a kill, flush or release
+    int kept_most;           // most kept charges at once
+    int fresh_set;           // load made fresh by a read-epoch cancel
+    int fresh_restart;       // fresh load hit again, which starts its window anew
+    int fresh_ended;         // window ended with the load still waiting
+    int kept_lapsed;         // kept charge ended with its window, the load still waiting
+    int lapsed_on_budget;    // such a load granted later on the budget
+    int fresh_killed;        // fresh load killed
+    int fresh_flushed;       // fresh load flushed
+    int plain_beside_fresh;  // plain load granted while a fresh load waits
+    int stopped_issued;      // issued load that a stopped wakeup names and that stays issued
+    int store_beside_fresh;  // store granted while a fresh load waits
   } part_events_t;
 
   class rn_sched_part_model;
@@ -128,6 +143,10 @@ package rn_sched_part_tb_pkg;
     int held_last;  // entry held in the last cycle, -1 for none
     bit epoch_flag[MAX_ENTRIES];  // a read-epoch cancel has hit it since its last grant or write
     bit due[MAX_ENTRIES];  // reverted with fix bits in the last cycle
+    bit kept[MAX_ENTRIES];  // returned after its grant, charged while fresh
+    bit fresh[MAX_ENTRIES];  // load returned by a read-epoch cancel
+    int fresh_left[MAX_ENTRIES];  // cycles of its window still to come
+    bit lapsed[MAX_ENTRIES];  // kept charge ended with the window before the grant
 
     // results of evaluate()
     bit eligible[MAX_ENTRIES];
@@ -136,6 +155,7 @@ package rn_sched_part_tb_pkg;
     shadow_t shadow_now[MAX_ENTRIES][MAX_SRC];
     bit hit[MAX_ENTRIES];
     bit epoch_hit[MAX_ENTRIES];  // the cancel names a read epoch it holds
+    bit epoch_held[MAX_ENTRIES];  // the same, by the shadow held at the start of the cycle
     bit urgent[MAX_ENTRIES];
     bit woken_any[MAX_ENTRIES];
     bit three_woken[MAX_ENTRIES];  // waiting on three sources, each woken by its own bus
@@ -161,6 +181,10 @@ package rn_sched_part_tb_pkg;
         thread[i]      = '0;
         epoch_flag[i]  = 0;
         due[i]         = 0;
+        kept[i]        = 0;
+        fresh[i]       = 0;
+        fresh_left[i]  = 0;
+        lapsed[i]      = 0;
         for (int s = 0; s < MAX_SRC; s++) begin
           tag[i][s]    = '0;
           ready[i][s]  = 0;
@@ -217,7 +241,8 @@ package rn_sched_part_tb_pkg;
     endfunction
 
     // A load with fix bits may pass the budget in the cycle after its revert, and a load
-    // urgent by the epoch flag alone has a pass of its own
+    // urgent by the epoch flag alone has a pass of its own. A load that kept its charge
+    // passes the budget while the charge lasts.
     function bit port_ok(int i, port_open_t open);
       bit slots;
       slots = part_class == CLASS_MDU || part_class == CLASS_FP;
@@ -226,8 +251,10 @@ package rn_sched_part_tb_pkg;
       end
       if (slots && kind[i].is_div) return open.div_open;
       if (part_class == CLASS_AGU && kind[i].is_load) begin
-        if (has_fix_now(i)) return (open.load_budget_open || due[i]) && open.load_fix_pass;
-        if (epoch_flag[i]) return open.load_budget_open && open.load_urgent_pass;
+        if (has_fix_now(i)) begin
+          return (open.load_budget_open || due[i] || kept[i]) && open.load_fix_pass;
+        end
+        if (epoch_flag[i]) return (open.load_budget_open || kept[i]) && open.load_urgent_pass;
         return open.load_open;
       end
       return open.any_open;
@@ -290,7 +317,8 @@ package rn_sched_part_tb_pkg;
           all_ready &= ready_now[i][s];
         end
         hit[i] = (start & in.cancel) != '0;
-        epoch_hit[i] = (start & in.cancel & (shadow_t'((1 << NUM_EPOCHS) - 1) << EPOCH_LSB)) != '0;
+        epoch_held[i] = (start & in.cancel & (shadow_t'((1 << NUM_EPOCHS) - 1) << EPOCH_LSB)) != '0;
+        epoch_hit[i] = epoch_held[i];
         // a wakeup that the epoch cancel stops marks its consumer too
         for (int s = 0; s < num_src; s++) begin
           for (int b = 0; b < NUM_BUS; b++) begin
@@ -363,6 +391,17 @@ package rn_sched_part_tb_pkg;
         if (part_class == CLASS_AGU && kind[pick].is_load) begin
           if (expected.fix && due[pick] && !in.open.load_budget_open) events.due_granted++;
           if (!expected.fix && epoch_flag[pick] && !in.open.load_open) events.urgent_load_taken++;
+          if (kept[pick] && !in.open.load_budget_open) begin
+            if (expected.fix) events.kept_fix_taken++;
+            else events.kept_taken++;
+          end
+          if (lapsed[pick] && !kept[pick]) events.lapsed_on_budget++;
+        end
+        if (part_class == CLASS_AGU && !kind[pick].is_load && any_fresh()) begin
+          events.store_beside_fresh++;
+        end
+        if (part_class == CLASS_AGU && kind[pick].is_load && !urgent[pick] && any_fresh()) begin
+          events.plain_beside_fresh++;
         end
         for (int i = 0; i < num_entries; i++) begin
           if (eligible[i] && i != pick) events.waits_behind_older++;
@@ -402,13 +441,13 @@ package rn_sched_part_tb_pkg;
       held_last = in.hold.valid ? int'(in.hold.idx) : -1;
       for (int i = 0; i < num_entries; i++) begin
         bit was_flagged;
-        was_flagged = epoch_flag[i];
         bit granted;
         bit reverted;
         bit released;
         bit in_flight;  // issued at the start of the cycle
         bit [MAX_SRC-1:0] fix_set;
         int slot;
+        was_flagged = epoch_flag[i];
         granted  = expected.valid && int'(expected.idx) == i;
         in_flight = valid[i] && issued[i];
         reverted = 0;
@@ -427,8 +466,20 @@ package rn_sched_part_tb_pkg;
         end
 
         due[i] = fix_set != '0;
+        if (kept[i] && (flushed(i, in) || slot < 0 && ((mask[i] & in.kill) != '0 || released)))
+        begin
+          events.kept_dropped++;
+        end
+        if (fresh[i] && flushed(i, in)) events.fresh_flushed++;
+        else if (fresh[i] && slot < 0 && (mask[i] & in.kill) != '0) events.fresh_killed++;
+        if (flushed(i, in) || slot >= 0) begin
+          fresh[i]      = 0;
+          fresh_left[i] = 0;
+          lapsed[i]     = 0;
+        end
         if (flushed(i, in)) begin
           events.flushed_entries++;
+          kept[i]        = 0;
           epoch_flag[i]  = 0;
           valid[i]       = 0;
           issued[i]      = 0;
@@ -454,6 +505,7 @@ package rn_sched_part_tb_pkg;
           own[i]         = '0;
           fix_granted[i] = 0;
           epoch_flag[i]  = 0;
+          kept[i]        = 0;
           mask[i]        = e.br_mask;
           for (int s = 0; s < MAX_SRC; s++) begin
             src_state_t src;
@@ -500,7 +552,37 @@ package rn_sched_part_tb_pkg;
 
           if (valid[i] && epoch_hit[i] && !was_flagged) events.epoch_flags++;
           epoch_flag[i] = !granted && (was_flagged || epoch_hit[i]);
+          // A load that the epoch cancel finds waiting or sends back is fresh for five cycles,
+          // and one sent back after its grant keeps that grant's charge as long. A stopped
+          // wakeup that names a source of an issued load leaves it issued and not fresh.
           valid[i] = valid[i] && (mask[i] & in.kill) == '0 && !released;
+          if (part_class == CLASS_AGU && valid[i] && issued[i] && kind[i].is_load && epoch_hit[i] &&
+              !hit[i]) begin
+            events.stopped_issued++;
+          end
+          if (part_class != CLASS_AGU || !valid[i] || granted) begin
+            fresh[i]      = 0;
+            fresh_left[i] = 0;
+            kept[i]       = 0;
+            lapsed[i]     = 0;
+          end else if (kind[i].is_load && epoch_hit[i] && (!issued[i] || hit[i])) begin
+            if (fresh[i]) events.fresh_restart++;
+            if (issued[i] && epoch_held[i] && !kept[i]) events.kept_set++;
+            events.fresh_set++;
+            kept[i]       = kept[i] || (issued[i] && epoch_held[i]);
+            fresh[i]      = 1;
+            fresh_left[i] = 5;
+            lapsed[i]     = 0;
+          end else if (fresh[i] && fresh_left[i] == 1) begin
+            events.fresh_ended++;
+            if (kept[i]) events.kept_lapsed++;
+            lapsed[i]     = kept[i];
+            fresh[i]      = 0;
+            fresh_left[i] = 0;
+            kept[i]       = 0;
+          end else if (fresh[i]) begin
+            fresh_left[i]--;
+          end
           if (granted) begin
             issued[i] = 1;
             own[i]    = (part_class == CLASS_ALU && !has_fix_now(i)) ? in.epoch : '0;
@@ -541,6 +623,7 @@ package rn_sched_part_tb_pkg;
       events.writes += writes;
       if (expected.valid) events.grants++;
       if (free_count() == 0) events.full_cycles++;
+      if (kept_count() > events.kept_most) events.kept_most = kept_count();
 
       // Bus launch: a held corrected grant goes out one cycle late unless this
       // cycle squashes it, otherwise a plain grant goes out at once.
@@ -591,6 +674,18 @@ package rn_sched_part_tb_pkg;
       int count;
       count = 0;
       for (int i = 0; i < num_entries; i++) count += int'(valid[i] && int'(thread[i]) == t);
+      return count;
+    endfunction
+
+    function bit any_fresh();
+      for (int i = 0; i < num_entries; i++) if (fresh[i]) return 1;
+      return 0;
+    endfunction
+
+    function int kept_count();
+      int count;
+      count = 0;
+      for (int i = 0; i < num_entries; i++) count += int'(kept[i]);
       return count;
     endfunction
 

@@ -213,6 +213,18 @@ module rn_sched_part_tb;
         ev.due_granted, ev.fix_load_held);
     $display("  %0d urgent by the flag granted without load_open, %0d held with load_open set",
              ev.urgent_load_taken, ev.urgent_load_held);
+    $display(
+        "  %0d kept charges set, %0d granted on them with the budget closed (%0d corrected),",
+        ev.kept_set, ev.kept_taken, ev.kept_fix_taken);
+    $display("  %0d dropped by a kill, flush or release, at most %0d at once", ev.kept_dropped,
+             ev.kept_most);
+    $display("  %0d loads made fresh (%0d again while fresh), %0d windows ended waiting,",
+             ev.fresh_set, ev.fresh_restart, ev.fresh_ended);
+    $display("  %0d charges lapsed with their window (%0d granted later on the budget),",
+             ev.kept_lapsed, ev.lapsed_on_budget);
+    $display("  %0d fresh loads killed, %0d flushed, %0d plain loads and %0d stores beside,",
+             ev.fresh_killed, ev.fresh_flushed, ev.plain_beside_fresh, ev.store_beside_fresh);
+    $display("  %0d stopped wakeups of an issued load that stays issued", ev.stopped_issued);
   endtask
 
   // Every case the stimulus must reach in a run, checked by name at the end
@@ -269,6 +281,21 @@ module rn_sched_part_tb;
       if (ev.fix_load_held == 0) missing = {missing, " fix_load_held"};
       if (ev.urgent_load_taken == 0) missing = {missing, " urgent_load_taken"};
       if (ev.urgent_load_held == 0) missing = {missing, " urgent_load_held"};
+      if (ev.kept_set == 0) missing = {missing, " kept_set"};
+      if (ev.kept_taken == 0) missing = {missing, " kept_taken"};
+      if (ev.kept_fix_taken == 0) missing = {missing, " kept_fix_taken"};
+      if (ev.kept_dropped == 0) missing = {missing, " kept_dropped"};
+      if (ev.kept_most < 2) missing = {missing, " kept_most"};
+      if (ev.fresh_set == 0) missing = {missing, " fresh_set"};
+      if (ev.fresh_restart == 0) missing = {missing, " fresh_restart"};
+      if (ev.fresh_ended == 0) missing = {missing, " fresh_ended"};
+      if (ev.kept_lapsed == 0) missing = {missing, " kept_lapsed"};
+      if (ev.lapsed_on_budget == 0) missing = {missing, " lapsed_on_budget"};
+      if (ev.fresh_killed == 0) missing = {missing, " fresh_killed"};
+      if (ev.fresh_flushed == 0) missing = {missing, " fresh_flushed"};
+      if (ev.plain_beside_fresh == 0) missing = {missing, " plain_beside_fresh"};
+      if (ev.stopped_issued == 0) missing = {missing, " stopped_issued"};
+      if (ev.store_beside_fresh == 0) missing = {missing, " store_beside_fresh"};
     end
     if (NUM_THREADS > 1) begin
       if (ev.thread_writes[0] == 0 || ev.thread_writes[1] == 0) begin
