@@ -940,6 +940,722 @@ class rn_test_ecc_contend_notice_chain extends rn_test_contend_base;
   endfunction
 endclass
 
+// RETURNED LOADS
+// Loads that an epoch cancel returns to waiting, against the plain loads, the
+// fill notices and the load budget of their port
+class rn_test_contend_epoch_base extends rn_test_contend_base;
+  int a1_owner[int];  // load in A + 1 by 2 * cycle + port, its sequence number
+
+  function new(rn_env env);
+    super.new(env);
+  endfunction
+
+  // A + 1 LOG
+  virtual function void cycle_hook(int cycle);
+    super.cycle_hook(cycle);
+    if (env.in_reset || env.rob.flush_driven) return;
+    for (int port = 0; port < 2; port++) begin
+      rn_uop uop;
+      if (!env.sample_lsu_req[port].valid || !env.sample_lsu_req[port].is_load) continue;
+      uop = book.lookup(env.sample_lsu_req[port].rob_idx, 1'b0);
+      if (uop != null) a1_owner[2 * (cycle + 1) + port] = uop.seq;
+    end
+  endfunction
+
+  function bit a1_taken(int port, int cycle, rn_uop except);
+    int key = 2 * cycle + port;
+    return a1_owner.exists(key) && (except == null || a1_owner[key] != except.seq);
+  endfunction
+
+  function bit offered_at(rn_uop uop, int cycle);
+    if (uop == null || !notice_log.exists(uop.seq)) return 1'b0;
+    foreach (notice_log[uop.seq][i]) if (notice_log[uop.seq][i] == cycle) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function int loads_granted(rn_instr items[string], int first, int last);
+    int count = 0;
+    foreach (items[name]) begin
+      rn_uop uop = uop_of(items[name]);
+      if (uop == null || !uop.is_load() || !grant_log.exists(uop.seq)) continue;
+      foreach (grant_log[uop.seq][i]) if (grant_log[uop.seq][i] inside {[first : last]}) count++;
+    end
+    return count;
+  endfunction
+
+  // Latency that puts a miss's first notice offer at the given cycle of the
+  // clean run, from the probe run's request
+  function int latency_for(rn_uop miss, int probe_origin, int cycle);
+    return cycle - (request_at(miss, 0) - probe_origin);
+  endfunction
+
+  function string a1_text(int port, int first, int last, rn_uop except);
+    string text = "";
+    for (int c = first; c <= last; c++) text = {text, a1_taken(port, c, except) ? "1" : "0"};
+    return text;
+  endfunction
+endclass
+
+// EPOCH SIBLING AGAINST A PENDING NOTICE AND THE LOAD BUDGET
+// R reads flipped register 5 in S, and L, woken by R, is selected back to
+// back in S + 1 and returned to waiting by R's epoch cancel. R's corrected
+// reissue in S + 4 wakes L again in its wake cycle W = S + 6. Six loads of a
+// later group, three for each AGU port, are selected from S + gap on and, in
+// the clean run, fill the A + 1 cycles of both ports around W. In the notice
+// case M0 and M1 miss before the group of R, and their notices are first
+// offered on port 0 and port 1 at swept offsets from S. In the budget case
+// the six loads of the clean run take every tracker slot of the smallest
+// build in the three cycles before W. A hit K ahead of the stream moves L to
+// the other AGU port. The flipped run moves the plain loads around L, so the
+// stream cases are read from the clean run.
+class rn_test_ecc_contend_epoch extends rn_test_contend_epoch_base;
+  localparam int FLOOD = 6;
+  localparam int PROBE_LATENCY = 30;
+  localparam int FIRST_OFFSET = 4;  // notice offers from S
+  localparam int LAST_OFFSET = 8;
+  localparam string AGE_CASE[3] = '{
+      "notice on L's port first offered in W",
+      "notice on L's port refused in W - 1 and pending in W",
+      "notice on L's port refused in W - 2 and W - 1 and pending in W"
+  };
+  localparam string FULL_CASE =
+      "clean run: notice first offered in W, A + 1 taken on L's port in W to W + 2";
+  localparam string BUDGET_CASE =
+      "clean run: loads selected in W - 3 to W - 1 leave no tracker slot beside L's";
+  localparam string LISTED_CASE =
+      "listed: notice first offered in W - 1, A + 1 taken on L's port in W + 1 and W + 2";
+
+  bit notice_case;
+  int wait_worst = -1;
+  int listed_worst = -1;
+
+  function new(rn_env env, bit notice_case);
+    super.new(env);
+    this.notice_case = notice_case;
+    delay_figure = notice_case ? "ecc_contend_epoch_notice_delay_cycles"
+                               : "ecc_contend_epoch_budget_delay_cycles";
+    if (notice_case) begin
+      foreach (AGE_CASE[age]) must_reach(AGE_CASE[age]);
+      // With four tracker slots the budget spreads the six loads, and L's port
+      // does not get A + 1 in all of W to W + 2
+      if (NUM_LD_TRACK > 4) must_reach(FULL_CASE);
+    end
+    if (NUM_LD_TRACK <= 4) must_reach(BUDGET_CASE);
+  endfunction
+
+  function string notices_text(rn_instr items[string], int origin);
+    if (!notice_case) return "";
+    return $sformatf(", notices M0 %s M1 %s", notices_of(uop_of(items["m0"]), origin),
+                     notices_of(uop_of(items["m1"]), origin));
+  endfunction
+
+  function void epoch_round(int gap, bit shift, int latency[2], int fill_other[2], bit flipped,
+                            ref rn_instr items[string]);
+    items.delete();
+    wait_idle();
+    group_end();
+    if (shift) begin
+      items["k"] = op_imm(UOP_LD, 21, 0, 32'h600);
+      items["k"].outcome = OUTCOME_HIT;
+    end
+    if (notice_case)
+      for (int k = 0; k < 2; k++) begin
+        string name = $sformatf("m%0d", k);
+        items[name] = op_imm(UOP_LD, 20 - k, 0, 32'(32'h640 + 8 * k));
+        items[name].outcome = OUTCOME_MISS;
+        items[name].fill_latency = latency[k];
+        items[name].fill_other = fill_other[k];
+      end
+    if (shift || notice_case) begin
+      group_end();
+      wait_cycles(LOAD_GAP);
+    end
+    items["r"] = op(UOP_XOR, 25, 5, 5);
+    items["l"] = op_imm(UOP_LD, 26, 25, 32'h720);
+    items["l"].outcome = OUTCOME_HIT;
+    items["d"] = op(UOP_ADD, 27, 26, 1);
+    group_end();
+    wait_cycles(gap - 1);
+    for (int k = 0; k < FLOOD; k++) begin
+      string name = $sformatf("x%0d", k);
+      items[name] = op_imm(UOP_LD, 10 + k, 0, 32'(32'h780 + 8 * k));
+      items[name].outcome = OUTCOME_HIT;
+    end
+    group_end();
+    if (flipped) void'(flip_on(items["r"], 1, single_mask()));
+  endfunction
+
+  // Offsets are those of the notices on L's port and on the other port
+  task run_epoch(int gap, bit shift, int own_offset, int other_offset, int parity);
+    string kind = notice_case ? $sformatf("X at d + %0d, notices at S + %0d on L's port and S + %0d on the other",
+                                          gap, own_offset, other_offset)
+                              : $sformatf("X at d + %0d", gap);
+    string what = $sformatf("%s, K %0d, parity %0d", kind, shift, parity);
+    rn_instr probe[string];
+    rn_instr clean[string];
+    rn_instr dirty[string];
+    int latency[2] = '{PROBE_LATENCY, PROBE_LATENCY};
+    int fill_other[2] = '{0, 0};
+    int offset[2];
+    int port;
+    int select;
+    int clean_origin;
+    int dirty_origin;
+    int wake;
+    int age = -1;
+    int charged;
+    int clean_wake;
+    int clean_charged;
+    int clean_offer = -1;
+    string clean_busy = "";
+    int late_r;
+    int late_l;
+    int late_request;
+    int late_d;
+    bit shape;
+    bit fixed;
+    bit listed;
+    rn_uop own;
+    rn_uop l;
+    string busy = "";
+
+    set_register(1, random_value());
+    load_values(5, 5);
+    settle();
+
+    // The probe run finds the ports and request cycles of M0, M1 and L
+    start_on(parity);
+    epoch_round(gap, shift, latency, fill_other, 1'b0, probe);
+    settle();
+    foreach (probe[name]) if (!done(probe[name])) return;
+    port = uop_of(probe["l"]).lsu_port;
+    if (notice_case) begin
+      int probe_origin = uop_of(probe["r"]).dispatch_cycle;
+      int probe_select = first_grant(uop_of(probe["r"])) - probe_origin;
+      for (int k = 0; k < 2; k++) begin
+        rn_uop miss = uop_of(probe[$sformatf("m%0d", k)]);
+        offset[k] = k == port ? own_offset : other_offset;
+        latency[k] = latency_for(miss, probe_origin, probe_select + offset[k]);
+        fill_other[k] = miss.lsu_port != k;
+      end
+    end
+
+    start_on(parity);
+    epoch_round(gap, shift, latency, fill_other, 1'b0, clean);
+    settle();
+    foreach (clean[name]) if (!done(clean[name])) return;
+    clean_origin = uop_of(clean["r"]).dispatch_cycle;
+    select = first_grant(uop_of(clean["r"]));
+    l = uop_of(clean["l"]);
+    shape = select - clean_origin == 3 && l.lsu_port == port && request_count(l) == 1
+        && request_at(l, 0) - 2 == select + 1
+        && uop_of(clean["x0"]).dispatch_cycle - clean_origin == gap;
+    if (notice_case)
+      for (int k = 0; k < 2; k++) begin
+        rn_uop miss = uop_of(clean[$sformatf("m%0d", k)]);
+        if (first_notice(miss) - select != offset[k] || miss.complete_channel != CMP_LD0 + k)
+          shape = 1'b0;
+      end
+    if (!keep_shape($sformatf("%s: clean S %0d, L on AGU%0d request %0d, X taken %0d%s, shape %0d",
+                              what, select - clean_origin, l.lsu_port, request_at(l, 0) - select,
+                              uop_of(clean["x0"]).dispatch_cycle - clean_origin,
+                              notices_text(clean, select), shape), shape))
+      return;
+
+    // Stream of the clean run around the cycle W that R's reissue will wake L in
+    clean_wake = select + 1 + DELAY_BOUND;
+    for (int c = clean_wake - 2; c <= clean_wake + 3; c++)
+      clean_busy = {clean_busy, a1_taken(port, c, l) ? "1" : "0"};
+    clean_charged = loads_granted(clean, clean_wake - 3, clean_wake - 1);
+    if (notice_case)
+      clean_offer = first_notice(uop_of(clean[$sformatf("m%0d", port)])) - clean_wake;
+
+    zero_count();
+    start_on(parity);
+    epoch_round(gap, shift, latency, fill_other, 1'b1, dirty);
+    settle();
+    foreach (dirty[name]) if (!done(dirty[name])) return;
+    dirty_origin = uop_of(dirty["r"]).dispatch_cycle;
+    if (notice_case)
+      for (int k = 0; k < 2; k++) begin
+        string name = $sformatf("m%0d", k);
+        if (first_notice(uop_of(dirty[name])) - dirty_origin
+            != first_notice(uop_of(clean[name])) - clean_origin) begin
+          results.push_back({what, ": the flipped run's notice moved to another cycle, not measured"});
+          return;
+        end
+      end
+    corrected++;
+    check_counters(what);
+
+    // Flipped run, measured from its own S
+    select = select - clean_origin + dirty_origin;
+    late_r = late_of(clean["r"], dirty["r"], clean_origin, dirty_origin);
+    late_l = late_of(clean["l"], dirty["l"], clean_origin, dirty_origin);
+    late_request = request_late(clean["l"], dirty["l"], clean_origin, dirty_origin);
+    late_d = late_of(clean["d"], dirty["d"], clean_origin, dirty_origin);
+    fixed = corrected_grant_at(uop_of(dirty["r"]), select + 4) && late_r == DELAY_BOUND;
+    wake = select + 1 + late_r;
+    l = uop_of(dirty["l"]);
+    for (int c = wake - 2; c <= wake + 3; c++) busy = {busy, a1_taken(port, c, l) ? "1" : "0"};
+    charged = loads_granted(dirty, wake - 3, wake - 1);
+    if (notice_case) begin
+      own = uop_of(dirty[$sformatf("m%0d", port)]);
+      if (offered_at(own, wake)) age = wake - first_notice(own);
+    end
+    listed = age == 1 && a1_taken(port, wake + 1, l) && a1_taken(port, wake + 2, l);
+
+    if (fixed) begin
+      if (notice_case) begin
+        if (age >= 0 && age < 3) note_reached(AGE_CASE[age]);
+        note_reached(FULL_CASE, clean_offer == 0 && clean_busy.substr(2, 4) == "111");
+        if (listed) note_reached(LISTED_CASE);
+      end
+      note_reached(BUDGET_CASE, clean_charged + 1 >= NUM_LD_TRACK);
+    end
+    results.push_back($sformatf(
+                      "%s: S cycle %0d, W %0d, L on AGU%0d%s, A + 1 on L's port W - 2 to W + 3 %s (clean %s), %0d loads in W - 3 to W - 1 (clean %0d), late R %0d L %0d request %0d D %0d, grants R %s L %s%s%s",
+                      what, select, wake - select, port,
+                      notice_case ? $sformatf(", notice age in W %0d", age) : "", busy, clean_busy,
+                      charged, clean_charged, late_r, late_l, late_request, late_d,
+                      grants_of(uop_of(dirty["r"]), select),
+                      grants_of(l, select), notices_text(dirty, select),
+                      listed ? ", listed case" : ""));
+
+    // R's corrected reissue wakes L in W, and L goes ahead of the younger
+    // loads, of the budget and of the notice, so L and D move with R
+    judge_corrected(kind, "R", late_r);
+    if (notice_case)
+      for (int k = 0; k < 2; k++) begin
+        rn_uop miss = uop_of(dirty[$sformatf("m%0d", k)]);
+        judge_notice($sformatf("%s, M%0d", kind, k), miss, select);
+        if (notice_wait(miss) > wait_worst) wait_worst = notice_wait(miss);
+      end
+    if (listed) begin
+      // The notice came first, and L waits for it like any load
+      if (late_l > listed_worst) listed_worst = late_l;
+      if (late_d > listed_worst) listed_worst = late_d;
+      return;
+    end
+    judge(kind, "L", late_l, late_r, late_r);
+    judge(kind, "L's request", late_request, late_r, late_r);
+    judge(kind, "D", late_d, late_r, late_r);
+    if (late_l > worst) worst = late_l;
+    if (late_d > worst) worst = late_d;
+  endtask
+
+  // Notices on both ports in one cycle, then crossed
+  virtual task body();
+    set_register(2, random_value());
+    wait_idle();
+    for (int parity = 0; parity < 2; parity++)
+      for (int shift = 0; shift < 2; shift++)
+      if (notice_case) begin
+        for (int gap = 2; gap <= 3; gap++)
+          for (int own = FIRST_OFFSET; own <= LAST_OFFSET && !env.stopped(); own++) begin
+            run_epoch(gap, shift, own, own, parity);
+            if (own != FIRST_OFFSET + LAST_OFFSET - own)
+              run_epoch(gap, shift, own, FIRST_OFFSET + LAST_OFFSET - own, parity);
+          end
+      end else begin
+        for (int gap = 2; gap <= 5 && !env.stopped(); gap++) run_epoch(gap, shift, 0, 0, parity);
+      end
+    require_flips_done();
+  endtask
+
+  virtual function void final_check();
+    super.final_check();
+    if (listed_worst >= 0)
+      $display("RN_INFO %s: L or D up to %0d cycles late, not judged", LISTED_CASE, listed_worst);
+    if (!notice_case) return;
+    if (wait_worst < 0) book.error("no fill notice taken in a flipped run");
+    else env.figure("ecc_contend_epoch_notice_wait_cycles", real'(wait_worst), "cycles");
+  endfunction
+endclass
+
+// TWO RETURNED LOADS ON ONE PORT
+// R0 and R read flipped register 5 in S - 1 and S, and their loads L0 and L,
+// on one AGU port, are selected in S and S + 1. The two epoch cancels return
+// both, and the corrected reissues wake L0 again in S + 5 and L in S + 6. In
+// the clean run Y1 to Y3, plain hits on that port, are selected in S + 2 to
+// S + 4 (Y3 later in the smallest build), and a miss M offers its notice on
+// that port from a swept offset around S + 5. The other port gets three plain
+// hits or three stores, the stores leaving the budget to L's port.
+class rn_test_ecc_contend_pair extends rn_test_contend_epoch_base;
+  localparam int PROBE_LATENCY = 30;
+  localparam int SPREAD = 2;  // notice offers from W0 - 2 to W0 + 2
+  localparam string SHAPE_CASE =
+      "clean run: Y1 to Y3 selected in S + 2 to S + 4, notice first offered in L0's wake cycle";
+  localparam string BUDGET_SHAPE_CASE =
+      "clean run: Y1 and Y2 selected in S + 2 and S + 3, notice first offered in L0's wake cycle";
+  localparam string AGE_CASE = "notice pending in L's wake cycle with A + 1 of L0 in W + 2";
+
+  int wait_worst = -1;
+
+  function new(rn_env env);
+    super.new(env);
+    delay_figure = "ecc_contend_epoch_pair_delay_cycles";
+    // With four tracker slots the budget cannot give one port five loads in
+    // five cycles, so Y3 goes later there
+    if (NUM_LD_TRACK > 4) must_reach(SHAPE_CASE);
+    else must_reach(BUDGET_SHAPE_CASE);
+  endfunction
+
+  // The store between L0 and L keeps both on one port, and each Y follows
+  // an item of the other port
+  function void pair_round(bit shift, bit stores, int latency, bit fill_other, bit flipped,
+                           ref rn_instr items[string]);
+    items.delete();
+    wait_idle();
+    group_end();
+    if (shift) begin
+      items["k"] = op_imm(UOP_LD, 21, 0, 32'h600);
+      items["k"].outcome = OUTCOME_HIT;
+    end
+    items["m"] = op_imm(UOP_LD, 20, 0, 32'h640);
+    items["m"].outcome = OUTCOME_MISS;
+    items["m"].fill_latency = latency;
+    items["m"].fill_other = fill_other;
+    group_end();
+    wait_cycles(LOAD_GAP);
+    items["r0"] = op(UOP_XOR, 24, 5, 5);
+    items["l0"] = op_imm(UOP_LD, 28, 24, 32'h700);
+    items["l0"].outcome = OUTCOME_HIT;
+    items["d0"] = op(UOP_ADD, 29, 28, 1);
+    items["s"] = store(UOP_SD, 0, 1, 32'h740);
+    group_end();
+    items["r"] = op(UOP_XOR, 25, 5, 5);
+    items["l"] = op_imm(UOP_LD, 26, 25, 32'h720);
+    items["l"].outcome = OUTCOME_HIT;
+    items["d"] = op(UOP_ADD, 27, 26, 1);
+    group_end();
+    wait_cycles(1);
+    for (int k = 1; k <= 3; k++) begin
+      string other = $sformatf("o%0d", k);
+      string name = $sformatf("y%0d", k);
+      if (stores) items[other] = store(UOP_SD, 0, 1, 32'(32'h7c0 + 8 * k));
+      else begin
+        items[other] = op_imm(UOP_LD, 13 + k, 0, 32'(32'h7c0 + 8 * k));
+        items[other].outcome = OUTCOME_HIT;
+      end
+      items[name] = op_imm(UOP_LD, 9 + k, 0, 32'(32'h780 + 8 * k));
+      items[name].outcome = OUTCOME_HIT;
+    end
+    group_end();
+    if (flipped) void'(flip_on(items["r0"], 1, single_mask()));
+  endfunction
+
+  task run_pair(bit shift, bit stores, int offset, int parity);
+    string kind = $sformatf("notice at W0 %s %0d, %s on the other port", offset < 0 ? "-" : "+",
+                            offset < 0 ? -offset : offset, stores ? "stores" : "loads");
+    string what = $sformatf("%s, K %0d, parity %0d", kind, shift, parity);
+    rn_instr probe[string];
+    rn_instr clean[string];
+    rn_instr dirty[string];
+    rn_uop miss;
+    rn_uop l0;
+    rn_uop l;
+    int latency;
+    bit fill_other;
+    int port;
+    int probe_origin;
+    int clean_origin;
+    int dirty_origin;
+    int select;
+    int clean_offer;
+    int age = -1;
+    int late_r0;
+    int late_r;
+    int late_l0;
+    int late_l;
+    int late_request0;
+    int late_request;
+    int late_d0;
+    int late_d;
+    bit shape;
+    bit stream = 1'b1;
+    bit stream_two = 1'b1;
+    bit fixed;
+    string clean_busy;
+    string busy;
+    int late_of_loads[$];
+
+    set_register(1, random_value());
+    load_values(5, 5);
+    settle();
+
+    // The probe run finds L's port and M's request
+    start_on(parity);
+    pair_round(shift, stores, PROBE_LATENCY, 1'b0, 1'b0, probe);
+    settle();
+    foreach (probe[name]) if (!done(probe[name])) return;
+    port = uop_of(probe["l"]).lsu_port;
+    probe_origin = uop_of(probe["r"]).dispatch_cycle;
+    miss = uop_of(probe["m"]);
+    latency = latency_for(miss, probe_origin,
+                          first_grant(uop_of(probe["r"])) - probe_origin + DELAY_BOUND + offset);
+    fill_other = miss.lsu_port != port;
+
+    start_on(parity);
+    pair_round(shift, stores, latency, fill_other, 1'b0, clean);
+    settle();
+    foreach (clean[name]) if (!done(clean[name])) return;
+    clean_origin = uop_of(clean["r"]).dispatch_cycle;
+    select = first_grant(uop_of(clean["r"]));
+    l0 = uop_of(clean["l0"]);
+    l = uop_of(clean["l"]);
+    clean_offer = first_notice(uop_of(clean["m"])) - select;
+    shape = select - clean_origin == 3 && first_grant(uop_of(clean["r0"])) == select - 1
+        && l0.lsu_port == port && l.lsu_port == port && request_count(l0) == 1
+        && request_count(l) == 1 && request_at(l0, 0) == select + 2
+        && request_at(l, 0) == select + 3 && clean_offer == DELAY_BOUND + offset
+        && uop_of(clean["m"]).complete_channel == CMP_LD0 + port;
+    for (int k = 1; k <= 3; k++) begin
+      rn_uop y = uop_of(clean[$sformatf("y%0d", k)]);
+      if (y.lsu_port != port || request_at(y, 0) != select + 3 + k) begin
+        stream = 1'b0;
+        if (k < 3) stream_two = 1'b0;
+      end
+    end
+    clean_busy = a1_text(port, select + 3, select + 10, null);
+    if (!keep_shape($sformatf(
+                    "%s: clean S %0d, L0 and L on AGU%0d requests %0d %0d, Y on L's port %0d, A + 1 on L's port S + 3 to S + 10 %s, notice %s",
+                    what, select - clean_origin, port, request_at(l0, 0) - select,
+                    request_at(l, 0) - select, stream, clean_busy,
+                    notices_of(uop_of(clean["m"]), select)), shape))
+      return;
+
+    zero_count();
+    start_on(parity);
+    pair_round(shift, stores, latency, fill_other, 1'b1, dirty);
+    settle();
+    foreach (dirty[name]) if (!done(dirty[name])) return;
+    dirty_origin = uop_of(dirty["r"]).dispatch_cycle;
+    if (first_notice(uop_of(dirty["m"])) - dirty_origin
+        != first_notice(uop_of(clean["m"])) - clean_origin) begin
+      results.push_back({what, ": the flipped run's notice moved to another cycle, not measured"});
+      return;
+    end
+    corrected += 2;
+    check_counters(what);
+
+    // Flipped run, measured from its own S
+    select = select - clean_origin + dirty_origin;
+    late_r0 = late_of(clean["r0"], dirty["r0"], clean_origin, dirty_origin);
+    late_r = late_of(clean["r"], dirty["r"], clean_origin, dirty_origin);
+    late_l0 = late_of(clean["l0"], dirty["l0"], clean_origin, dirty_origin);
+    late_l = late_of(clean["l"], dirty["l"], clean_origin, dirty_origin);
+    late_request0 = request_late(clean["l0"], dirty["l0"], clean_origin, dirty_origin);
+    late_request = request_late(clean["l"], dirty["l"], clean_origin, dirty_origin);
+    late_d0 = late_of(clean["d0"], dirty["d0"], clean_origin, dirty_origin);
+    late_d = late_of(clean["d"], dirty["d"], clean_origin, dirty_origin);
+    fixed = corrected_grant_at(uop_of(dirty["r0"]), select + 3)
+        && corrected_grant_at(uop_of(dirty["r"]), select + 4);
+    l0 = uop_of(dirty["l0"]);
+    l = uop_of(dirty["l"]);
+    busy = a1_text(port, select + 3, select + 10, null);
+    if (offered_at(uop_of(dirty["m"]), select + 6))
+      age = select + 6 - first_notice(uop_of(dirty["m"]));
+    if (fixed) begin
+      note_reached(SHAPE_CASE, stream && offset == 0);
+      note_reached(BUDGET_SHAPE_CASE, stream_two && offset == 0);
+      note_reached(AGE_CASE, age >= 0 && a1_taken(port, select + 8, null));
+    end
+    results.push_back($sformatf(
+                      "%s: S cycle %0d, A + 1 on L's port S + 3 to S + 10 %s (clean %s), notice age in W %0d, late R0 %0d R %0d L0 %0d L %0d requests %0d %0d D0 %0d D %0d, grants R0 %s R %s L0 %s L %s Y %s %s %s, notice %s",
+                      what, select, busy, clean_busy, age, late_r0, late_r, late_l0, late_l,
+                      late_request0, late_request, late_d0, late_d,
+                      grants_of(uop_of(dirty["r0"]), select), grants_of(uop_of(dirty["r"]), select),
+                      grants_of(l0, select), grants_of(l, select),
+                      grants_of(uop_of(dirty["y1"]), select), grants_of(uop_of(dirty["y2"]), select),
+                      grants_of(uop_of(dirty["y3"]), select), notices_of(uop_of(dirty["m"]), select)));
+
+    // Each load's request moves with its completion, a hit completing in A + 4
+    judge_corrected(kind, "R0", late_r0);
+    judge_corrected(kind, "R", late_r);
+    judge(kind, "L0", late_l0, late_r0, DELAY_BOUND);
+    judge(kind, "L", late_l, late_r, DELAY_BOUND);
+    judge(kind, "L0's request", late_request0, late_l0, late_l0);
+    judge(kind, "L's request", late_request, late_l, late_l);
+    judge(kind, "D0", late_d0, 0, DELAY_BOUND);
+    judge(kind, "D", late_d, 0, DELAY_BOUND);
+    judge_notice(kind, uop_of(dirty["m"]), select);
+    late_of_loads = '{late_l0, late_l, late_d0, late_d};
+    if (notice_wait(uop_of(dirty["m"])) > wait_worst) wait_worst = notice_wait(uop_of(dirty["m"]));
+    foreach (late_of_loads[i]) if (late_of_loads[i] > worst) worst = late_of_loads[i];
+  endtask
+
+  virtual task body();
+    set_register(2, random_value());
+    wait_idle();
+    for (int parity = 0; parity < 2; parity++)
+      for (int shift = 0; shift < 2; shift++)
+        for (int stores = 0; stores < 2; stores++)
+          for (int offset = -SPREAD; offset <= SPREAD && !env.stopped(); offset++)
+            run_pair(shift, stores, offset, parity);
+    require_flips_done();
+  endtask
+
+  virtual function void final_check();
+    super.final_check();
+    if (wait_worst < 0) book.error("no fill notice taken in a flipped run");
+    else env.figure("ecc_contend_epoch_pair_notice_wait_cycles", real'(wait_worst), "cycles");
+  endfunction
+endclass
+
+// RETURNED LOAD NEVER GRANTED BEFORE THE CANCEL
+// R reads flipped register 5 in S and wakes L, whose select is held in S + 1
+// and S + 2 by O1 and O2, older plain loads of its partition taken one group
+// later. They read nothing in S, so R's cancel does not return them. The
+// cancel in S + 3 stops L's wakeup before its first grant, and the corrected
+// reissue wakes L again in W = S + 6. Two later groups stream plain loads on
+// the other AGU port from d + gap on, with stores or more plain loads on L's
+// port between them, so that in the smallest build the stream takes the
+// budget around W. The stores beside O1 and O2 leave the budget to L.
+class rn_test_ecc_contend_late extends rn_test_contend_epoch_base;
+  localparam int STREAM = 6;  // loads on the other port
+  localparam string HELD_CASE = "L held by O1 and O2 in S + 1 and S + 2, first granted after the cancel";
+  localparam string BUDGET_CASE =
+      "clean run: loads selected in W - 3 to W - 1 leave at most one tracker slot";
+
+  function new(rn_env env);
+    super.new(env);
+    delay_figure = "ecc_contend_epoch_late_delay_cycles";
+    must_reach(HELD_CASE);
+    if (NUM_LD_TRACK <= 4) must_reach(BUDGET_CASE);
+  endfunction
+
+  function void late_round(int gap, bit shift, bit stores, bit flipped, ref rn_instr items[string]);
+    items.delete();
+    wait_idle();
+    group_end();
+    if (shift) begin
+      items["k"] = op_imm(UOP_LD, 21, 0, 32'h600);
+      items["k"].outcome = OUTCOME_HIT;
+      group_end();
+      wait_cycles(LOAD_GAP);
+    end
+    items["r"] = op(UOP_XOR, 25, 5, 5);
+    group_end();
+    items["o1"] = op_imm(UOP_LD, 12, 0, 32'h6c0);
+    items["o1"].outcome = OUTCOME_HIT;
+    items["f1"] = store(UOP_SD, 0, 1, 32'h6d0);
+    items["o2"] = op_imm(UOP_LD, 13, 0, 32'h6c8);
+    items["o2"].outcome = OUTCOME_HIT;
+    items["f2"] = store(UOP_SD, 0, 1, 32'h6d8);
+    items["l"] = op_imm(UOP_LD, 26, 25, 32'h720);
+    items["l"].outcome = OUTCOME_HIT;
+    items["d"] = op(UOP_ADD, 27, 26, 1);
+    group_end();
+    wait_cycles(gap - 1);
+    for (int k = 0; k < STREAM; k++) begin
+      string name = $sformatf("x%0d", k);
+      items[name] = op_imm(UOP_LD, 10 + k, 0, 32'(32'h780 + 8 * k));
+      items[name].outcome = OUTCOME_HIT;
+      name = $sformatf("y%0d", k);
+      if (stores) items[name] = store(UOP_SD, 0, 1, 32'(32'h7c0 + 8 * k));
+      else begin
+        items[name] = op_imm(UOP_LD, 16 + k, 0, 32'(32'h800 + 8 * k));
+        items[name].outcome = OUTCOME_HIT;
+      end
+      if (k % 3 == 2) group_end();
+    end
+    if (flipped) void'(flip_on(items["r"], 1, single_mask()));
+  endfunction
+
+  task run_late(int gap, bit shift, bit stores, int parity);
+    string kind = $sformatf("stream at d + %0d, %s on L's port", gap, stores ? "stores" : "loads");
+    string what = $sformatf("%s, K %0d, parity %0d", kind, shift, parity);
+    rn_instr clean[string];
+    rn_instr dirty[string];
+    rn_uop l;
+    int port;
+    int select;
+    int clean_origin;
+    int dirty_origin;
+    int wake;
+    int charged;
+    int late_r;
+    int late_l;
+    int late_request;
+    int late_d;
+    bit shape;
+    bit held;
+
+    set_register(1, random_value());
+    load_values(5, 5);
+    settle();
+
+    start_on(parity);
+    late_round(gap, shift, stores, 1'b0, clean);
+    settle();
+    foreach (clean[name]) if (!done(clean[name])) return;
+    clean_origin = uop_of(clean["r"]).dispatch_cycle;
+    select = first_grant(uop_of(clean["r"]));
+    l = uop_of(clean["l"]);
+    port = l.lsu_port;
+    shape = select - clean_origin == 3 && uop_of(clean["o1"]).lsu_port == port && uop_of(clean["o2"]).lsu_port == port
+        && request_at(uop_of(clean["o1"]), 0) == select + 3
+        && request_at(uop_of(clean["o2"]), 0) == select + 4
+        && request_count(l) == 1 && request_at(l, 0) >= select + 5;
+
+    wake = select + 1 + DELAY_BOUND;
+    charged = loads_granted(clean, wake - 3, wake - 1);
+    if (!keep_shape($sformatf(
+                    "%s: clean S %0d, L on AGU%0d request %0d, O1 %0d O2 %0d, %0d loads in W - 3 to W - 1, shape %0d",
+                    what, select - clean_origin, port, request_at(l, 0) - select,
+                    request_at(uop_of(clean["o1"]), 0) - select,
+                    request_at(uop_of(clean["o2"]), 0) - select, charged, shape), shape))
+      return;
+
+    zero_count();
+    start_on(parity);
+    late_round(gap, shift, stores, 1'b1, dirty);
+    settle();
+    foreach (dirty[name]) if (!done(dirty[name])) return;
+    dirty_origin = uop_of(dirty["r"]).dispatch_cycle;
+    corrected++;
+    check_counters(what);
+
+    select = select - clean_origin + dirty_origin;
+    late_r = late_of(clean["r"], dirty["r"], clean_origin, dirty_origin);
+    late_l = late_of(clean["l"], dirty["l"], clean_origin, dirty_origin);
+    late_request = request_late(clean["l"], dirty["l"], clean_origin, dirty_origin);
+    late_d = late_of(clean["d"], dirty["d"], clean_origin, dirty_origin);
+    l = uop_of(dirty["l"]);
+    held = first_grant(l) > select + 3 && first_grant(uop_of(dirty["o1"])) == select + 1
+        && first_grant(uop_of(dirty["o2"])) == select + 2;
+    if (corrected_grant_at(uop_of(dirty["r"]), select + 4)) begin
+      note_reached(HELD_CASE, held);
+      note_reached(BUDGET_CASE, held && charged + 1 >= NUM_LD_TRACK);
+    end
+    results.push_back($sformatf(
+                      "%s: S cycle %0d, L on AGU%0d, clean L request %0d, %0d loads in W - 3 to W - 1 in the clean run, late R %0d L %0d request %0d D %0d, grants R %s L %s O1 %s O2 %s, A + 1 on the other port W - 2 to W + 3 %s",
+                      what, select, port, request_at(uop_of(clean["l"]), 0) - clean_origin - 3,
+                      charged, late_r, late_l, late_request, late_d,
+                      grants_of(uop_of(dirty["r"]), select), grants_of(l, select),
+                      grants_of(uop_of(dirty["o1"]), select), grants_of(uop_of(dirty["o2"]), select),
+                      a1_text(1 - port, select + 4, select + 9, null)));
+
+    judge_corrected(kind, "R", late_r);
+    judge(kind, "L", late_l, 0, DELAY_BOUND);
+    judge(kind, "L's request", late_request, late_l, late_l);
+    judge(kind, "D", late_d, 0, DELAY_BOUND);
+    if (late_l > worst) worst = late_l;
+    if (late_d > worst) worst = late_d;
+  endtask
+
+  virtual task body();
+    set_register(2, random_value());
+    wait_idle();
+    for (int parity = 0; parity < 2; parity++)
+      for (int shift = 0; shift < 2; shift++)
+        for (int stores = 0; stores < 2; stores++)
+          for (int gap = 2; gap <= 5 && !env.stopped(); gap++) run_late(gap, shift, stores, parity);
+    require_flips_done();
+  endtask
+endclass
+
 function automatic rn_test create_contend_test(string name, rn_env env);
   case (name)
     "ecc_contend_alu", "ecc_contend_load": begin
@@ -960,6 +1676,18 @@ function automatic rn_test create_contend_test(string name, rn_env env);
     end
     "ecc_contend_notice_chain": begin
       rn_test_ecc_contend_notice_chain test = new(env);
+      return test;
+    end
+    "ecc_contend_epoch_notice", "ecc_contend_epoch_budget": begin
+      rn_test_ecc_contend_epoch test = new(env, name == "ecc_contend_epoch_notice");
+      return test;
+    end
+    "ecc_contend_epoch_pair": begin
+      rn_test_ecc_contend_pair test = new(env);
+      return test;
+    end
+    "ecc_contend_epoch_late": begin
+      rn_test_ecc_contend_late test = new(env);
       return test;
     end
     default: return null;
