@@ -21,7 +21,11 @@ floating-point partition was reviewed before its RTL, together with the fix
 bits of an op that a cancel removes while its own check finds an error (rows
 48 to 52). The rule that lets corrected reissues and the ops of their epoch
 cancel go first in select, with the load-port passes that go with it, was
-reviewed before its RTL against the requirements alone (rows 53 to 59). The plan at first shared one register file between integer and
+reviewed before its RTL against the requirements alone (rows 53 to 59). The
+notice age and the kept charge, which let the loads of an epoch cancel pass a
+pending fill notice and the load budget, were reviewed the same way (rows 60
+to 66), and the five-cycle window that bounds the kept charge and gives the
+port the budget first was reviewed twice more (rows 67 to 71). The plan at first shared one register file between integer and
 FP registers and had a two-cycle class of short FP ops with a read epoch. The
 kill change held up in every case worked through, because a launch of a killed
 op reaches the CAMs and the register status by the next cycle, and a reused tag
@@ -587,6 +591,115 @@ covers it. Test names are runs of ``make test``.
        The scrub compare is no deeper than the CAM compare that feeds the
        request vector, and the pick after the request keeps its depth.
      - ``make formal``, ``make pnr``
+   * - 60
+     - Two loads that epoch cancels of one register returned to waiting, on
+       one port and eligible in consecutive cycles, after three plain loads
+       and with a fill notice first offered in the first one's wake cycle.
+       The first passes the notice at age 0, and the second is held at age 1
+       with ``A + 1`` taken in the next two cycles, six cycles late.
+     - Minor
+     - None. Once the plain loads are selected, the notice's last free cycle
+       is the second load's ``A + 1``. Holding plain loads off the port would
+       meet the case and was not built (rows 68 and 71). Listed as a known
+       issue.
+     - ``ecc_contend_epoch_pair`` (listed)
+   * - 61
+     - A load whose wakeup the epoch cancel stopped before its first grant
+       has no charge to keep. In the min build the budget can go to the other
+       port in its wake cycle and close in the next, and it is six cycles
+       late.
+     - Minor
+     - The port of a partition with a fresh load gets the lower budget
+       threshold for five cycles, and the other port needs two. Where other
+       reissues also charge the budget, the load can still miss, which is
+       listed.
+     - ``ecc_contend_epoch_late``, unit ``agu``
+   * - 62
+     - With kept charges the budget counts a charge twice for a cycle or two
+       and can go below zero, which an unsigned count would wrap.
+     - Serious if unsigned
+     - The budget stays a signed count, and below zero only closes select.
+       The notes say that a charge may count twice.
+     - ``ecc_contend_epoch_budget`` (min build), unit ``agu``
+   * - 63
+     - A kill or flush in the cycle that sets a kept flag could leave the flag
+       on a freed entry, which would hold a budget slot until the entry is
+       written again.
+     - Serious if the set wins
+     - The flags are cleared whenever the entry does not stay valid, so a
+       kill or flush wins over the set.
+     - Unit ``sched_part``, checker of ``rn_sched_part``, ``make formal``
+   * - 64
+     - A registered count would reach the budget of ``S + 6``, one cycle after
+       the first grant's charge lapses, and younger loads could then fill the
+       tracker beside the kept load.
+     - Serious if registered
+     - The count comes from the flags without a register, and the notes say
+       why.
+     - ``ecc_contend_epoch_budget`` (min build)
+   * - 65
+     - A corrected load due in ``S + 6`` and a load returned to waiting that
+       wakes in ``S + 6`` in the same partition cannot both be selected, and
+       the closed cycle after a corrected grant adds one more.
+     - Minor
+     - None. One select serves one of them, the older, and the case is
+       listed with the reissues of one partition. With one flipped register
+       it needs a second reader whose read comes before the scrub's write.
+     - None, from the review's reasoning
+   * - 66
+     - The age is right only if a refused notice stays offered and unchanged.
+       A notice dropped and offered again would restart its four cycles, and
+       a notice withdrawn after a kill of its load would leave its age to the
+       next one.
+     - Serious
+     - The interface requires the LSU to keep a refused notice unchanged
+       unless its thread is flushed or its load killed, and the age restarts
+       on both of those.
+     - Unit ``agu``, checker of ``rn_agu_load``
+   * - 67
+     - A kept charge that lasted until its load's grant can close the budget
+       for good. In the min build four kept loads whose base chains also wait
+       for loads that a forwarding replay sent back leave a budget of zero,
+       and the replayed loads are never selected. Found by reasoning on the
+       partition checker before the second review.
+     - Serious
+     - A returned load is fresh for a bounded window after the cancel, and
+       its kept charge and its port's budget priority end with the window.
+     - Unit ``agu`` (four kept loads whose bases wait on a replayed load),
+       unit ``sched_part`` (a window that ends before the grant)
+   * - 68
+     - A hold of plain loads while a load of the partition waits for its
+       epoch reissue, which would meet row 60, deadlocks through a
+       forwarding replay (the held load produces store data that the replayed
+       load in the waiting load's chain needs) and lasts a whole fill latency
+       when the chain waits for a miss.
+     - Serious
+     - Not built.
+     - None, from the review's reasoning
+   * - 69
+     - A four-cycle window ends in ``S + 7``, and a third-level load, which
+       wakes in ``S + 8``, then meets the budget without its charge or the
+       priority and is six cycles late in the min build.
+     - Serious
+     - The window is five cycles, ``S + 4`` to ``S + 8``.
+     - Unit ``sched_part`` (a kept grant in the fifth cycle), ``make formal``
+   * - 70
+     - Four reissues of errors on one port in consecutive ``A + 1`` cycles
+       with a notice first offered in the first of them. A fifth returned
+       load then cannot take its ``A + 1`` without delaying the notice past
+       four cycles.
+     - Minor
+     - None. The notice keeps its bound, and the load is listed with the
+       other returned loads that meet a notice at age 1.
+     - None, from the review's reasoning
+   * - 71
+     - Even with a bounded window, a hold of plain loads idles the port while
+       the returned load waits for its producer, so a plain load woken by a
+       fill misses its one-cycle target and an oldest ready load waits with
+       no older ready entry.
+     - Serious
+     - The hold is not built, and row 60 stays listed.
+     - None, from the review's reasoning
 
 The failing cases of rows 18 and 22 could not be built at the ports until
 the check of row 42. Before it an entry got its fix bits only in R1 of an op

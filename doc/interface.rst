@@ -628,8 +628,11 @@ Store data
 Fill ready
   A notice is refused while a load hit owns the load port's broadcast slot
   (a load in ``A + 1`` on that port), and a pending notice holds new loads off
-  that port, so a notice of a thread not being flushed is taken at most four
-  cycles after it is first offered. The slot is reserved at the load's grant,
+  that port, except the reissues of a register-file error that cannot delay
+  it past its bound, so a notice of a thread not being flushed is taken at
+  most four cycles after it is first offered. The LSU must keep a refused
+  notice offered and unchanged until it is taken, unless its thread is
+  flushed or its load is killed in that cycle. The slot is reserved at the load's grant,
   so a load squashed, killed or flushed before its request still refuses a notice in the cycle that would have been its ``A + 1``.
 
 Flush
@@ -734,10 +737,13 @@ reissues only that micro-op, which then corrects up to three words.
   of either, three levels deep at most), however many registers are found in
   one cycle. These micro-ops go ahead of every other micro-op of their
   partition in select until their reissue is granted, so an older micro-op
-  that becomes eligible at the same time does not delay them. A corrected
-  load may also pass a pending fill notice when that cannot delay the notice,
-  and in ``S + 4`` it is not held by the load budget, which kept a slot for
-  it. A micro-op whose two sources are flipped pays once.
+  that becomes eligible at the same time does not delay them. A load among
+  them may pass a pending fill notice when that cannot delay the notice past
+  its four cycles. The load budget keeps a slot for a corrected load in
+  ``S + 4``. For five cycles after the epoch cancel (``S + 4`` to ``S + 8``)
+  a load that the cancel returned to waiting keeps the budget slot of its
+  earlier grant, and its port gets the budget ahead of the other load port.
+  A micro-op whose two sources are flipped pays once.
 * Every other micro-op that depends on an erring one (a dependent of a
   multiply, load, store-data or FP micro-op, which broadcast only after their
   check, or a fourth level of dependents) is woken exactly five cycles late
@@ -768,14 +774,28 @@ reissues only that micro-op, which then corrects up to three words.
     one of the two reissues is six or seven cycles late. With one flipped
     register both readers and the dependent are five cycles late.
   * A corrected load whose port has a load in ``A + 1`` in this cycle and
-    each of the next three while a fill notice is offered. The four selects
-    before it on that port must then all be corrected loads, which needs one
-    that a cancel had already delayed past its own ``S + 4``. It waits for
-    the notice.
-  * A load returned to waiting by an epoch cancel, on the plain path, whose
-    port has a load in ``A + 1`` in each of the next two cycles while a fill
-    notice is pending, or whose port's load budget is closed. It waits like
-    any load.
+    each of the next three while a fill notice is first offered in this
+    cycle. The four selects before it on that port must then all be
+    corrected loads, which needs one that a cancel had already delayed past
+    its own ``S + 4``. It waits for the notice.
+  * A load returned to waiting by an epoch cancel, on the plain path, in the
+    cycle after a fill notice's first offer on its port, when that port has a
+    load in ``A + 1`` in each of the next two cycles. Its own ``A + 1`` would
+    take the notice's last cycle, so it waits one cycle and is six cycles
+    late. One of those loads must be another reissue of an error, a load
+    that passed the notice in its first offer cycle (the dependent of a
+    reader of the same register selected one cycle earlier, say) or a
+    corrected load selected two cycles before it.
+  * Two reissues of one partition that become eligible in the same cycle,
+    such as a corrected load due in the cycle that a load returned to waiting
+    by the epoch cancel wakes. One select serves the older, and a corrected
+    grant closes the next cycle.
+  * A load that the epoch cancel returned to waiting before its first grant
+    (its wakeup was stopped while older micro-ops held its select) holds no
+    slot of the load budget. Its port gets the budget first for five cycles,
+    but where other reissues of errors also charge the budget (corrected
+    loads, kept slots) it can wait past its bound in the build with four
+    tracked loads.
 * A micro-op is four cycles late instead of five when its execute cycle
   ``E`` found the error and the scrub writes the corrected word of that register into the array
   at the end of ``E``, ``E + 1`` or ``E + 2``. It reissues without the
@@ -866,7 +886,12 @@ Where requests meet
      - The masks of that cycle are applied to the group as it is taken.
    * - Fill notice and a load hit on one load port
      - The notice waits while a load is in ``A + 1``. A pending notice stops
-       new loads on that port.
+       new loads on that port, except reissues of a register-file error that
+       cannot delay it past four cycles.
+   * - A load returned to waiting by a read-epoch cancel and loads on the
+       other AGU port
+     - For five cycles after the cancel its port gets the load budget ahead
+       of the other port.
    * - Multiply and divide on the MDU write port
      - A multiply reserves its slot at select. The divider takes the next free
        slot and holds its result, never starving. A killed or cancelled

@@ -500,26 +500,65 @@ writes zero and completes with the machine-check flag, so its slot is resolved.
 A fill notice is taken only when no load is in ``A + 1`` on that port, because
 a fill and a hit use the same bus and write-port spacing. A pending notice
 keeps new loads off the port, so it is taken at most four cycles after its
-first offer. Two kinds of urgent load may pass it, because they cannot delay
-it:
+first offer (``f``), by ``f + 4``. The loads selected before ``f`` reach
+``A + 1`` by ``f + 3``, so ``f + 4`` is free at the first offer. Each port
+keeps the notice's age, the cycles it has been refused (0, 1, or 2 and more),
+in a two-bit flop that restarts when the notice is taken, withdrawn for a
+flush of its thread, or killed. Urgent loads may pass the notice when another
+cycle with ``A + 1`` free by ``f + 4`` stays beside their own ``A + 1``:
 
-* A load with a fix bit, when ``A + 1`` of its port is free in one of the next
-  three cycles. Its own ``A + 1`` is four cycles on.
-* A load urgent by the epoch flag alone, when ``A + 1`` is free in one of the
-  next two cycles. It is on the plain path, and its ``A + 1`` is three cycles
-  on.
+* A load with a fix bit, whose ``A + 1`` is four cycles on, passes from age 1
+  on, and at age 0 when ``A + 1`` is free in one of the next three cycles.
+* A load urgent by the epoch flag alone, on the plain path with its
+  ``A + 1`` three cycles on, passes at age 0 and from age 2 on. At age 1 it
+  passes when ``A + 1`` is free in one of the next two cycles.
 
-No load selected later can take the free cycle, so the notice is taken there.
-The look-ahead is the write-slot scheduler's registered chain of loads
-already selected (``wbs_agu_a1_busy``), so the pass adds no depth to select.
+Every pass leaves a free cycle by ``f + 4`` that only a later select could
+take, and that select is checked in turn, so the notice still meets its
+bound. The look-ahead is the write-slot scheduler's registered chain of loads
+already selected (``wbs_agu_a1_busy``), and the age is a flop, so the pass
+adds no depth to select.
 
 A load squashed in ``A + 1`` for a single-bit base error is charged by the load
 budget once more in that cycle (``agu_rpl_reserve``), so the budget of the
 next cycle, its ``S + 4``, holds a slot for its corrected reissue. In that
 cycle the partition grants the reverted entry without the budget. The entry
 knows it from a one-cycle flop set by the revert with fix bits, which only this
-squash sends on a load port. The budget is a signed count and may go below
-zero for a few cycles after such a reissue, which only closes select.
+squash sends on a load port.
+
+A load that a read-epoch cancel returns to waiting is fresh for five cycles.
+The cancel of an error found in ``S + 2`` falls in ``S + 3``, so the window
+runs from ``S + 4`` to ``S + 8`` and holds the wake cycles of the first three
+levels of dependents (``S + 6`` to ``S + 8``). A load that the cancel took back
+after its grant is at most in ``A`` and has taken no slot. While any load of
+an AGU partition is fresh:
+
+* its port gets the lower budget threshold, and the other port needs two
+  (when both partitions or neither hold a fresh load, the thresholds
+  alternate as before);
+* a fresh load that the cancel took back after its grant keeps that grant's
+  charge (``ent_kept_q``) and is granted without the budget. Each AGU
+  partition sends the count of its kept flags (``prt_rpl_kept_count``) to the
+  tracker, which subtracts it from the budget. The first grant's charge lasts
+  through the budget of ``S + 4`` and the kept flag enters that of ``S + 5``,
+  so the count is not registered.
+
+The fresh, age and kept flops of an entry clear on its grant, its dispatch
+write, a kill and a flush, and the window ends after five cycles whatever the
+load waits for. The end matters, because a returned load can also wait for a
+load that a forwarding replay or a miss sent back to the plain path, which
+needs the budget. Four kept charges that lasted until their loads' grants
+could close the budget of the build with four tracked loads for good. The
+threshold choice and the kept count come from flops (``prt_rpl_fresh`` is an
+OR over the partition's fresh bits), so they add no depth after the request
+vector. A charge may be counted twice for a cycle or two (the first grant's
+with the kept flag, the kept flag with the next grant's), which only closes
+select early, and the budget is a signed count that may go below zero.
+
+Plain loads are not held off the port while a load is fresh. Such a hold
+would keep the ``A + 1`` cycles before the fresh load's own free for a
+notice, but it would also idle the port while the fresh load waits for its
+producer and delay the first dependent of a fill past its one-cycle target.
 
 Select does not wait for the kill of its own cycle, so a partition may grant
 an AGU entry that is killed in that cycle. The AGU's RR stage registers the

@@ -262,6 +262,46 @@ Before urgent entries went first, all four failed in every build (6 cycles
 for the ALU tests, 7 for the load tests, 8 in the min build of the notice
 test).
 
+Returned loads against the load port
+------------------------------------
+
+Four tests run a load L that R's read-epoch cancel returns to waiting, L
+being R's dependent on an AGU port, against a busy port, clean and flipped as
+above and on both cycle parities. L wakes again in ``W = S + 6``. The stream
+cases are read from the clean run, because the flipped run moves the younger
+loads, and each test fails when a case is not reached.
+
+* ``ecc_contend_epoch_notice`` misses two loads before R's group and takes
+  six hits after it, three for each AGU port, so that in the clean run
+  ``A + 1`` of L's port is taken in ``W`` to ``W + 2``. The two fill notices
+  are first offered from ``S + 4`` to ``S + 8``, which puts the notice of
+  L's port at age 0, 1 and 2 in ``W``. L, its request and its dependent must
+  be exactly as late as R, five cycles, and every notice must be taken
+  within four cycles of its first offer.
+* ``ecc_contend_epoch_budget`` runs the same streams without the misses and
+  takes the six hits from ``d + 2`` to ``d + 5``, so that in the min build
+  the loads of ``W - 3`` to ``W - 1`` and L fill every tracker slot. It judges
+  as above.
+* ``ecc_contend_epoch_pair`` has two readers of the register, R0 and R, one
+  cycle apart, with dependent loads L0 and L on one port, three plain hits
+  on that port that the clean run selects in the three cycles before L0's
+  wake cycle, and a notice first offered around that cycle. The loads and
+  their dependents must be at most five cycles late and every notice taken
+  within four cycles. In the min build the budget cannot give one port all
+  five loads, so a weaker case is required there.
+* ``ecc_contend_epoch_late`` has older loads of L's partition hold its select
+  in ``S + 1`` and ``S + 2``, so the cancel stops L's wakeup before its first
+  grant, while the other port streams loads. L must be at most five cycles
+  late.
+
+Before the notice age and the kept charge, ``ecc_contend_epoch_notice``
+failed in every build (6 cycles), ``ecc_contend_epoch_budget`` in the min
+build (6 and 7), and ``ecc_contend_epoch_pair`` in every build (6 and 7).
+``ecc_contend_epoch_pair`` still fails with 6 in the default and max builds
+and is listed, because the port takes the three plain hits before the notice
+arrives. ``ecc_contend_epoch_late`` passes on the tree before the change as
+well, so it does not show the fault it was written for, and that is listed.
+
 ``ecc_corr_shadow`` and ``ecc_corr_slot_reuse`` need a corrected ALU op
 selected in the cycle before its load's miss. A plain older op can no longer
 push the corrected op there, so each blocker round runs clean first, and
