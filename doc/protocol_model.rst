@@ -45,8 +45,9 @@ Micro-ops
 The message and pipeline models run the same five micro-ops in program order:
 loads ``L0`` and ``L1``, and ALU ops ``C``, ``G`` and ``K``. Registers written
 outside the model (``X``, and ``Z`` in the pipeline model) are always ready.
-Each run starts from one of five dataflow shapes. In the pipeline model ``L1``
-runs on either AGU in shape 0, on AGU0 in shape 2 and on AGU1 in the others.
+Each run starts from one of five dataflow shapes, and the pipeline model has
+two more. In the pipeline model ``L1`` runs on either AGU in shape 0, on AGU0
+in shapes 2, 5 and 6 and on AGU1 in the others.
 
 .. list-table::
    :header-rows: 1
@@ -89,6 +90,27 @@ runs on either AGU in shape 0, on AGU0 in shape 2 and on AGU1 in the others.
      - ``C``, ``G``
      - As shape 3 with ``G`` on ALU0, so two readers of ``X`` share a
        partition (pipeline model only)
+   * - 5
+     - ``C``
+     - ``X``, ``Z``
+     - ``L1``, ``X``
+     - ``G``, ``C``
+     - A load reads an ALU result, so the read-epoch cancel of ``C`` can
+       return ``L1`` to waiting while it is issued (pipeline model only)
+   * - 6
+     - ``G``
+     - ``X``, ``Z``
+     - ``C``, ``L0``
+     - ``L1``, ``X``
+     - A load returned by the epoch cancel of ``C`` also waits for ``L0``,
+       which a forwarding replay sends back as a plain load on the same
+       partition (pipeline model only)
+
+The indices of the micro-ops give their program order, so in shapes 5 and 6
+``L1`` is dispatched before its base producer (``C`` or ``G``) and waits for
+its tag like that of a producer in flight. A kill at ``L1`` then also kills
+that producer. In shape 6 a kill at ``G`` would leave ``L1`` without its
+base, so only the kill at ``L1`` is taken there.
 
 Message model
 -------------
@@ -166,12 +188,14 @@ step. Every update in a cycle reads the state at the start of the cycle.
      - Contents
    * - Partitions
      - ALU0 (``C``, ``K``, and ``G`` in shape 4), ALU1 (``G``), AGU0
-       (``L0``), AGU0 or AGU1 (``L1``), select with entries with fix bits
-       ahead of the others and oldest first within each, one per partition
-       per cycle, and the registered bit that closes the cycle after a
-       corrected grant to entries without fix bits
+       (``L0``), AGU0 or AGU1 (``L1``), select with urgent entries ahead of
+       the others and oldest first within each, one per partition per cycle,
+       and the registered bit that closes the cycle after a corrected grant
+       to entries without fix bits
    * - Entry
-     - Valid, issued, per source ready, shadow and fix bit
+     - Valid, issued, per source ready, shadow and fix bit, and for a load
+       the epoch flag, the fresh bit with its three-bit age and the kept
+       charge
    * - Register status
      - Speculative ready and shadow per register
    * - Buses
@@ -184,23 +208,29 @@ step. Every update in a cycle reads the state at the start of the cycle.
    * - Replay unit
      - One tracker slot, the loads charged in the last three cycles, the
        corrected loads selected in the last cycle, the loads squashed in
-       ``A + 1`` in the last cycle and their due bit, the threshold swap bit,
-       cycle mod 4, the registered epoch error flag
+       ``A + 1`` in the last cycle and their due bit, the kept charges of the
+       last cycle, the threshold swap bit (overridden while one AGU partition
+       alone holds a fresh load), cycle mod 4, the registered epoch error
+       flag
    * - Load ports
-     - Per port the chain of selected loads by the step of their ``A + 1``,
-       and per offered notice the cycles it has been refused
+     - Per port the chain of selected loads by the step of their ``A + 1``
+       and the notice age, and per offered notice the cycles it has been
+       refused
    * - Register file
      - Final value present, one bit flip (in ``X``, ``Z`` or a result) that
        stays for the rest of the run
    * - DS2
      - Zero to three micro-ops per cycle in program order
 
-Runs start from the six shape and port pairs above. The environment chooses,
+Runs start from the eight shape and port pairs above. The environment chooses,
 before each cycle, the LSU outcome of a load reaching ``A + 4``, when and on
-which load port a fill notice is offered, one bit flip in ``X``, ``Z`` or a
+which load port a fill notice is offered, in shape 5 one notice of a load
+that missed before the run (offered while a load of the model is still to be
+granted, its broadcast left out), one bit flip in ``X``, ``Z`` or a
 load result that a waiting micro-op reads, the number of micro-ops (zero to
-two) rename hands over, and one branch kill at ``L1`` or ``G`` or one full
-flush. A kill at a program point kills that op and every younger one, and
+two) rename hands over, and one branch kill at ``L1`` or ``G`` (only at
+``L1`` in shape 6) or one full flush. A kill at a program point kills that
+op and every younger one, and
 select does not see it in its own cycle (rule 17). Each load may miss or
 replay once. A shadow is eight bits, one tracker slot bit and four
 read-epoch bits, and every holder applies the cycle's confirm and cancel.
@@ -251,6 +281,18 @@ fix bits, the load-port chain and the budget reservation it reaches all 30
 of its cover points in 243,264 states (30 s with two threads,
 ``MODEL_THREADS=2 model/run.sh build/model cancel_pipe``), and its two-slot
 copy passes with 459,495 states.
+
+With the notice age, the kept charge, the five-cycle window of a returned
+load, its choice of threshold and shapes 5 and 6, the pipeline model passes
+with 355,895 states and all 36 cover points reached, 42.8 s wall and 85.4 s
+of CPU time with two threads (``MODEL_THREADS=2 model/run.sh build_model
+cancel_pipe``, load average near 3). With two threads the two-slot copy
+passes with 668,319 states in 77.1 s wall and 153.8 s of CPU time
+(``model/run.sh --two-slot build_model cancel_pipe``), and the liveness copy
+passes its search and its liveness pass with 711,782 states and 2,980,682
+rules fired in 244.2 s wall and 306.1 s of CPU time
+(``model/run.sh --liveness build_live cancel_pipe``, load average 3 to 5
+with a fault run alongside). The liveness copy has no time limit.
 
 Two-thread model
 ----------------
@@ -444,7 +486,7 @@ Properties
      - Assertion: one launch on each bus and one op in the EX (or ``A``)
        cycle of each port per cycle
    * - Tracker slots never over-subscribed, with the double charge of a
-       corrected load
+       corrected load and the kept charge
      - Assertion at allocation
      - Assertion at allocation in ``A + 1``
    * - Tracker slots always resolved
@@ -459,8 +501,9 @@ Properties
        took that cycle or it was cancelled or killed (rule 15)
    * - A fill notice is taken at most four cycles after its first offer
      - Not applicable
-     - Assertion in every cycle the notice is refused, and the chain covers
-       every load in ``A + 1`` (assertion)
+     - Assertion in every cycle the notice is refused, also for the notice of
+       a load outside the model, and the chain covers every load in
+       ``A + 1`` (assertion)
    * - No corrected op raises a single-bit replay
      - By the issue rule
      - Assertion where a replay is raised (``R1``, ``A + 1``)
@@ -481,7 +524,11 @@ event that is bounded per run (a miss, a forwarding replay, one bit flip, one
 kill), so every run drains into such a quiet state and a hang there fires
 the watchdog. A livelock that keeps records in flight without end is caught
 only by the liveness pass of the liveness copy, which ``make model`` leaves
-out.
+out. In shape 6 a kept charge that lasts until the grant closes the
+one-slot budget to ``L0`` for good while ``L1`` waits for it through ``G``,
+and the run stops in such a quiet state (see Deliberate test bugs). An
+invariant also checks that a fresh load is waiting and carries the epoch
+flag.
 
 The liveness pass of rumur checks that a state in which the property holds
 can be reached from every state. A flush ends the run in one step and can be requested in any
@@ -491,16 +538,25 @@ killing and flushing at any point, after which the run must finish on its
 own. In the message model this also gives the deadlock check its meaning,
 because a state that can still flush always has a successor.
 
-The pipeline and FP models have 28 cover points each and the message model
+The pipeline model has 36 cover points, the FP model 28 and the message model
 seven, on the collision corners that the test cases list. A cover point that
-is never reached fails the run.
+is never reached fails the run. Three of the pipeline model's cover points
+came with the returned-load window:
+
+* the port of the only fresh partition grants a load on the threshold of one
+  in a cycle in which the swap would have given it two,
+* a kept charge ends with the window before its load is granted (shape 6
+  only),
+* a kill withdraws a notice that had been refused, so the age restarts.
 
 Results
 -------
 
 The tables below are of the models before urgent select. Of the models
 changed with it, only the pipeline model and its two-slot copy were run
-again (see Cut to the time limit).
+again, also after the notice age and the kept charge, and after the
+returned-load window together with the pipeline model's liveness copy (see
+Cut to the time limit).
 
 ``make model`` with its default of every verifier on every core passed on
 the revision before the FP model in 2 minutes 10 seconds, on an 8-core
@@ -640,17 +696,30 @@ silent or open. Each is a rule of the specification.
    next cycle. The
    registered budget (slots less the loads charged in ``S - 1`` to ``S - 3``)
    with thresholds one and two, swapped every cycle, always leaves a free slot,
-   so no same-cycle reuse is needed.
+   so no same-cycle reuse is needed. While exactly one AGU partition holds a
+   fresh load (rule 14), its port takes the threshold of one and the other
+   port that of two, and the swap applies again when both or neither do.
 #. The budget charges selected loads whether or not they later take a slot. A
    load squashed before ``A + 1`` takes no slot and does not broadcast.
 #. A notice is pending while the LSU offers it and it is not taken in that
-   cycle. A pending notice on a port blocks AGU select of loads on that port in
-   that cycle, except a load with fix bits when the port's ``A + 1`` chain
-   (loads selected earlier, by the step of their ``A + 1``) has a free step in
-   the next three cycles. A notice is taken at most four cycles after its
-   first offer. The LSU keeps a notice offered until it is taken and offers at
-   most one notice per port. The notice may use either load port, and its data
-   follows on the same port.
+   cycle. Each port counts the cycles its current notice has been refused
+   (the notice age, 0 at the first offer, 1 in the next cycle and 2 from then
+   on), and clears the count when no notice is offered, when the notice is
+   taken, when it is refused for a flush of its thread and when its load is
+   killed, because the notice is then withdrawn. A pending notice
+   on a port blocks AGU select of plain loads on that port in that cycle. Two
+   kinds of urgent load may pass it, where ``busy`` is the port's ``A + 1``
+   chain (loads selected earlier, by the step of their ``A + 1``):
+
+   * A load with fix bits passes at age 1 or more, or when the chain has a
+     free step in the next three cycles.
+   * A load urgent by the epoch flag alone passes unless the age is exactly 1
+     and the next two steps of the chain are both taken.
+
+   A notice is taken at most four cycles after its first offer. The LSU keeps
+   a notice offered until it is taken and offers at most one notice per port.
+   The notice may use either load port, and its data follows on the same
+   port.
 #. A kill frees the slot of a killed load in the kill cycle with neither
    confirm nor cancel. The load's later outcome is ignored by position. A kill
    and a cancel on the same entry in one cycle free the entry without a
@@ -668,9 +737,12 @@ silent or open. Each is a rule of the specification.
    takes no slot and makes no broadcast in ``A + 1``.
 #. An entry is granted on the corrected path when any of its fix bits is set.
    The grant sets a registered bit of the partition, and in the next cycle
-   only entries with fix bits are eligible there. Eligible entries with fix
-   bits go ahead of older entries without them, and are oldest first among
-   themselves.
+   only entries with fix bits are eligible there. An entry is urgent while it
+   has a fix bit or its epoch flag, which a read-epoch cancel that meets its
+   shadow or stops the wakeup of one of its sources sets, and its next grant,
+   dispatch write, kill or flush clears. Eligible urgent entries go ahead of
+   older entries that are not urgent, and are oldest first among themselves.
+   The pipeline model keeps the epoch flag on loads only.
 #. A corrected ALU op launches its tag from its ``RR`` record in ``S' + 1``,
    with that record's shadow after the cycle's confirm and without a read
    epoch. The launch is dropped when the cycle's cancel meets the record or
@@ -684,6 +756,25 @@ silent or open. Each is a rule of the specification.
    notice on its port is refused in that cycle. A load squashed in ``A + 1``
    for a single-bit base error is charged once more in that cycle, and in the
    next cycle (its ``S + 4``) its entry is selected without the budget.
+
+   A load entry that a read-epoch cancel hits (its shadow holds the epoch, or
+   the cancel stops a wakeup of its base) is fresh for the five cycles after
+   the cancel when it was waiting or the cancel returns it to waiting. For a
+   cancel in ``S + 3`` that is ``S + 4`` to ``S + 8``, up to the wake cycle
+   of a third-level dependent. A load that the cancel leaves issued is not
+   made fresh. A new hit starts the five cycles again, and the next grant,
+   dispatch write, kill or flush ends them early. A load that was issued when
+   the cancel hit its shadow (before its ``A + 1``) also keeps its charge for
+   those cycles. The kept charges are counted by the budget of the cycle
+   after they are set, so they enter the budget of ``S + 5``, and a load with
+   a kept charge is granted without the budget. It still obeys rule 6 and
+   urgent select. While its AGU partition holds a fresh load, the port gets
+   the lower threshold of rule 4. The window holds no plain load off the
+   port, because a hold idles the port and delays the first dependent of a fill
+   past its one-cycle target. The kept charge ends with the window, because
+   the returned load may wait for a load that a miss or a forwarding replay
+   sent back as a plain load, which needs the budget. A charge kept until the
+   grant would then never end (shape 6 reaches this).
 #. An op that found a single-bit error is selected in ``S + 4``, unless it is
    cancelled or killed, or an older entry with fix bits of its partition is
    eligible in that cycle. An older plain entry, a pending fill (with the
@@ -832,6 +923,57 @@ described below, with the same results. On the revision before the FP model
 the pipeline livelock row passed, 245,942 states and no error, in a copy of
 the pipeline model with the liveness property but without the choice to stop
 kills and flushes.
+
+We ran every row of the pipeline model and of its two copies on this
+revision (``MODEL_THREADS=2 model/run.sh --faults build_faults cancel_pipe``,
+13 minutes 55 seconds at a load average of 3 to 5, then ``--faults
+build_faults2 pipe_two_slot`` and ``--faults build_faults2 pipe_liveness``):
+
+* The equivalent rows on the late launch, ``RC``, the notice age's one-cycle
+  test and the corrected pass at age 0 reach exactly the model's 355,895
+  states, because with two loads the changed lines never decide a select
+  (see What the models leave out).
+* The row that clears the notice age on every refusal also reaches 355,895
+  states and breaks no property. It is caught only by the cover point of a
+  kill that withdraws a refused notice, and the notice bound is not stressed
+  by it.
+* The row that drops the kept charge breaks no property (354,540 states),
+  because no property checks the delay of a returned load, and is caught only
+  by the cover point of a grant on a kept charge.
+* The row that grants the kept load without counting its charge in the
+  budget over-subscribes the tracker.
+* The row that opens the cycle after a corrected grant to entries without
+  fix bits fails on "corrected op not selected in ``S + 4``" (159,452 states
+  when run alone).
+* The livelock row of the liveness copy is caught by the liveness pass, at
+  771,846 states in 407 s.
+* The two-slot row that drops the reservation of a squashed load is not
+  caught. Its copy passes with 670,173 states.
+
+The rows of the window gave these results:
+
+* A fresh window and kept charge that last until the grant fire the
+  watchdog in shape 6, in a trace of 36 cycles (315,842 states). A
+  forwarding replay sends ``L0`` back as a plain load in the cycle in which
+  the epoch cancel of ``C`` returns ``L1`` with a kept charge. The charge
+  closes the one-slot budget to ``L0``, and ``L1`` waits for ``L0`` through
+  ``G``.
+* A kept charge that outlives the window (the fresh bit still ends) fires
+  the watchdog in shape 6 in the same way (322,489 states).
+* With the threshold choice reversed (the fresh port needs two) the model
+  reaches 358,209 states and breaks no property. Only the cover point of a
+  grant on the lower threshold fails.
+* A load made fresh while the cancel leaves it issued reaches exactly the
+  model's 355,895 states, because no run has an epoch hit on a load that
+  stays issued.
+
+With no hold left, it is the kept charge that deadlocks in the first row. We
+also ran a copy in which only the fresh bit never ends and the kept charge
+still ends after five cycles. It passes with 355,409 states and every cover
+point reached, so nothing in the model catches a fresh bit that outlives its
+window. Such a bit only sets the thresholds, and in shapes 5 and 6 both
+loads run on AGU0, where it never holds a load off. That copy is not a row of
+the table.
 
 The row of the two-thread model that ignores every outcome in ``F + 1`` was
 first listed with the shadow invariant as its message, and the search
@@ -997,6 +1139,37 @@ ready bits first, and the run fails on the watchdog.
      - Over-subscribed tracker
      - Not caught (243,064 states in the pipeline model, and the two-slot
        copy passes too), because two loads cannot fill the tracker
+   * - An epoch-urgent load passes a notice at age 1 without the test of the
+       next two cycles
+     - Notice bound
+     - Not caught (equivalent), the case needs more loads than the model has
+   * - The notice age is cleared on every refusal
+     - Notice bound
+     - Only by the cover point of a kill that withdraws a refused notice, at
+       the model's states
+   * - A corrected load passes a notice at age 0 whatever the chain holds
+     - Notice bound
+     - Not caught (equivalent), as above
+   * - A load returned by the epoch cancel keeps no charge
+     - Delay
+     - Not caught by a property, only by the cover points of a grant on a
+       kept charge and of a kept charge ending with the window
+   * - The budget does not count the kept charges
+     - Over-subscription
+     - Tracker over-subscribed
+   * - The fresh window and the kept charge last until the grant
+     - Deadlock
+     - Watchdog (shape 6), through the kept charge
+   * - The kept charge outlives the fresh window
+     - Deadlock
+     - Watchdog (shape 6)
+   * - The port of the only fresh partition gets the threshold of two
+     - Delay
+     - Not caught by a property, only by the cover point of a grant on the
+       lower threshold
+   * - A load that the epoch cancel leaves issued is made fresh
+     - Delay
+     - Not caught (equivalent), no run reaches the case
 
 What the models leave out
 -------------------------
@@ -1033,17 +1206,44 @@ What the models leave out
   fills and bypasses from the pipeline model.
 * The pipeline model runs one tracker slot, in which the port with threshold
   two never selects. The two-slot copy below covers that port.
-* The mark that an epoch cancel leaves on an entry, and the urgent select it
-  gives. In the pipeline model only entries with fix bits go first. The
-  two-thread and FP models keep plain oldest-first select, a pending notice
-  that holds off every load and no charge for a squashed load, as the design
-  had them before urgent entries.
+* The epoch flag of ALU entries. In the pipeline model only loads carry it,
+  and only ``L1`` in shapes 5 and 6 can be hit, so among ALU entries only
+  those with fix bits go first. The two-thread and FP models keep plain
+  oldest-first select, a pending notice that holds off every load, no charge
+  for a squashed load and no kept charge, as the design had them before
+  urgent entries.
 * A load port chain with more than two loads in it. With two loads the chain
   never fills three steps, so a corrected load is never held by a notice in
   the model, and the four-cycle notice bound is not stressed by it. The
   reservation of a squashed load's charge is not needed with two loads
   either, and its deliberate test bug is not caught (see Deliberate test
   bugs).
+* Most of the notice-age rule. An epoch-urgent load passes a notice at age 0
+  only in the two-slot copy, because with one slot the budget keeps ``L0``
+  out of ``A + 1`` in the cycles in which ``L1`` is eligible again. No run
+  reaches an epoch-urgent load at age 1 or 2 against a notice, or a
+  corrected load at age 1 or more with the next three steps of the chain
+  taken. These need three to five consecutive cycles with a load in
+  ``A + 1`` on one port around a second urgent load, which two loads and one
+  outside notice cannot give. The deliberate test bugs on those lines are
+  therefore equivalent, and the case of the change with six younger loads is
+  left to the testbench.
+* The delay bound of a load returned by the epoch cancel. No property checks
+  it, so the model shows the kept charge and the threshold of the fresh port
+  only by cover points, and the kept charge also by the over-subscription it
+  prevents when the budget leaves it out. The two failing cases that the
+  window was made for (three younger plain loads on one port ahead of two
+  returned loads, and younger loads of both ports taking the budget of four)
+  need more loads and slots than the model has. The model therefore does not
+  show whether the five-cycle window without a hold keeps the first case
+  within its bound, and the deliberate test bug that reverses the threshold
+  choice is caught only by its cover point.
+* Only ``L1`` in shapes 5 and 6 can be returned by an epoch cancel, and it
+  runs on AGU0 there, so AGU1 is never the fresh port and both partitions
+  are never fresh at once. A fresh bit that never ends is therefore not
+  caught, and only the kept charge that ends with it is checked (see
+  Deliberate test bugs). No run has an epoch hit on a load that stays
+  issued, so the rule that such a load is not made fresh is not exercised.
 * What the cut of the pipeline model removed (see Cut to the time limit):
   three micro-ops in one DS2 cycle, a kill at ``C`` or at ``K`` alone, a flip
   in an ALU result, and ``L1`` on AGU0 in shapes 1 and 3 and on AGU1 in
@@ -1081,9 +1281,12 @@ What the models leave out
 Two-slot copy
 -------------
 
-The two-slot copy sets ``TRACK`` to two, adds a cover point for two loads
-selected in one cycle and drops the cover point of a load held off in a
+The two-slot copy sets ``TRACK`` to two, adds cover points for two loads
+selected in one cycle and for an epoch-urgent load that passes a notice at
+age 0, and drops the cover point of a load held off in a
 corrected load's ``A + 1``, because with two slots and two loads the budget
-never holds one load off for the other's second charge. A copy that keeps
-that cover point fails on it alone, with the same 443,122 states. The copy
-has 28 cover points, and its result is given under Results.
+never holds one load off for the other's second charge. On the revision
+before urgent select a copy that kept that cover point failed on it alone,
+with the same 443,122 states, and it has not been tried since. The copy now
+has 37 cover points, and its result is given under Results and under Cut to
+the time limit.

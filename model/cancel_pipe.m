@@ -8,6 +8,7 @@ const
   TRACK: 1;                -- tracker slots
   SHMAX: 255;              -- slot bits 0 to 3, read-epoch bits 4 to 7
   EPOCH0: 16;
+  EPOCHS: 240;
   ADVMAX: 1;               -- misses or forwarding replays per load
   FLIPS: 1;                -- single-bit register errors per run
   DMAX: 2;                 -- micro-ops entering DS2 per cycle
@@ -80,6 +81,15 @@ var
   due: array [0..1] of boolean;          -- load reverted in A+1 last cycle, may pass the budget
   chain: array [0..1] of array [0..3] of boolean;  -- step k: a selected load in A+1 in 3 - k cycles
   nwait: array [0..1] of 0..4;           -- cycles the offered notice was refused
+  noticeage: array [0..1] of 0..2;       -- per port, refusals of the current notice
+  outside: array [0..1] of boolean;      -- notice of a load outside the model offered
+  outsidewait: 0..4;
+  outsideleft: boolean;
+  epochhit: array [0..1] of boolean;     -- load hit by a read-epoch cancel since its grant
+  keep: array [0..1] of boolean;         -- budget charge kept over an epoch revert
+  fresh: array [0..1] of boolean;        -- returned by a read-epoch cancel, within five cycles
+  freshage: array [0..1] of 0..4;
+  keeps: 0..2;                           -- kept charges of last cycle
   swap: boolean;
   eperr: boolean;
 
@@ -226,10 +236,32 @@ begin
   return x;
 end;
 
+function freshport(q: 0..1): boolean;
+begin
+  return exists f: 0..1 do fresh[f] & port(f) = q endexists;
+end;
+
+-- A port whose partition alone holds a fresh load gets the threshold of one.
+function threshold(o: op_t): 1..2;
+begin
+  if freshport(port(o)) != freshport(1 - port(o)) then
+    if freshport(port(o)) then return 1; else return 2; endif;
+  endif;
+  if (port(o) = 0) = swap then return 2; else return 1; endif;
+end;
+
 function fixentry(o: op_t): boolean;
 begin
   if ent[o][0].fix then return true; endif;
   if nsrc(o) = 2 then return ent[o][1].fix; endif;
+  return false;
+end;
+
+-- Only loads carry the epoch flag here.
+function urgententry(o: op_t): boolean;
+begin
+  if fixentry(o) then return true; endif;
+  if isload(o) then return epochhit[o]; endif;
   return false;
 end;
 
@@ -243,6 +275,12 @@ procedure clearentry(o: op_t);
 begin
   undefine issued[o];
   undefine ent[o];
+  if isload(o) then
+    epochhit[o] := false;
+    keep[o] := false;
+    fresh[o] := false;
+    freshage[o] := 0;
+  endif;
 end;
 
 procedure droprec(o: op_t);
@@ -262,10 +300,14 @@ end;
 procedure clearloadport();
 begin
   resv := 0;
+  keeps := 0;
   for q := 0 to 1 do
     due[q] := false;
+    noticeage[q] := 0;
+    outside[q] := false;
     for k := 0 to 3 do chain[q][k] := false; endfor;
   endfor;
+  outsidewait := 0;
 end;
 
 -- A run that is over has no successor but "finished", so what it leaves in
@@ -290,6 +332,7 @@ begin
   clearloadport();
   swap := false;
   eperr := false;
+  outsideleft := false;
   idle := 0;
   killpt := NONE;
 end;
@@ -323,9 +366,11 @@ begin
     fixload := 0;
     swap := false;
     resv := 0;
+    keeps := 0;
     for q := 0 to 1 do due[q] := false; endfor;
   endif;
-  if forall o: 0..1 do phase[o] != PRE & phase[o] != ENTRY & fill[o] = FNONE endforall then
+  if forall o: 0..1 do phase[o] != PRE & phase[o] != ENTRY & fill[o] = FNONE endforall
+     & !outside[0] & !outside[1] then
     for q := 0 to 1 do
       for k := 0 to 3 do chain[q][k] := false; endfor;
     endfor;
@@ -370,6 +415,13 @@ var
   wsh: 0..SHMAX;
   fixbit: boolean;
   revert: array [op_t] of boolean;
+  hit: array [0..1] of boolean;
+  returned: array [0..1] of boolean;
+  kept: array [0..1] of boolean;
+  keepcount: 0..2;
+  nextage: array [0..1] of 0..2;
+  outsidetaken: array [0..1] of boolean;
+  pass: boolean;
   progress: boolean;
   ok: boolean;
   p: op_t;
@@ -455,8 +507,29 @@ begin
   for o: op_t do
     undefine nent[o];
     revert[o] := false;
+    if isload(o) then
+      hit[o] := false;
+      returned[o] := false;
+      kept[o] := false;
+    endif;
     if phase[o] = ENTRY then
       revert[o] := issued[o] & meets(entryshadow(o), cancel);
+
+      -- A load returned to waiting by the epoch cancel before its A+1 keeps
+      -- its budget charge. A stopped wakeup marks it urgent and fresh but
+      -- keeps nothing, because the entry was never charged. A load that the
+      -- cancel leaves issued is not made fresh.
+      if isload(o) then
+        hit[o] := meets(entryshadow(o), cancel & EPOCHS);
+        kept[o] := issued[o] & hit[o];
+        for i := 0 to 3 do
+          if obus[i].v then
+            if obus[i].tag = src[o][0] & meets(obus[i].sh, cancel & EPOCHS) then hit[o] := true; endif;
+          endif;
+        endfor;
+        returned[o] := hit[o] & (!issued[o] | revert[o]);
+        cover "epoch cancel returns an issued load" revert[o] & hit[o];
+      endif;
       cover "kill in the cycle of a cancel on the same entry" kill[o] & meets(entryshadow(o), cancel);
       for i := 0 to 3 do
         if obus[i].v then
@@ -503,13 +576,20 @@ begin
   for q := 0 to 1 do
     a1busy[q] := chain[q][3];
     accept[q] := NONE;
+    outsidetaken[q] := false;
+    nextage[q] := 0;
   endfor;
   for o: op_t do
     if isload(o) & orec[o].pos = A1 then
       assert a1busy[port(o)] "load in A+1 missing from the chain";
     endif;
   endfor;
+  -- The notice of a load killed in this cycle is withdrawn, so its port's
+  -- age starts again from zero.
   for o: op_t do
+    if isload(o) & fill[o] = FVALID & kill[o] then
+      cover "kill withdraws a refused notice" noticeage[fport[o]] > 0;
+    endif;
     if isload(o) & fill[o] = FVALID & !kill[o] then
       if a1busy[fport[o]] then
         cover "fill notice waits for a load in A+1" true;
@@ -517,6 +597,7 @@ begin
           exists f: 0..1 do orec[f].pos = A1 & orec[f].fix & port(f) = fport[o] endexists;
         assert nwait[o] < 4 "fill notice taken more than four cycles after its first offer";
         nwait[o] := nwait[o] + 1;
+        if noticeage[fport[o]] < 2 then nextage[fport[o]] := noticeage[fport[o]] + 1; else nextage[fport[o]] := 2; endif;
       else
         accept[fport[o]] := o;
         cover "fill notice on the other load port" fport[o] != port(o);
@@ -525,7 +606,20 @@ begin
     endif;
   endfor;
   for q := 0 to 1 do
-    pending[q] := exists f: 0..1 do fill[f] = FVALID & fport[f] = q & accept[q] != f endexists;
+    if outside[q] then
+      if a1busy[q] then
+        cover "outside notice waits for a load in A+1" true;
+        assert outsidewait < 4 "fill notice taken more than four cycles after its first offer";
+        outsidewait := outsidewait + 1;
+        if noticeage[q] < 2 then nextage[q] := noticeage[q] + 1; else nextage[q] := 2; endif;
+      else
+        outsidetaken[q] := true;
+      endif;
+    endif;
+  endfor;
+  for q := 0 to 1 do
+    pending[q] := (outside[q] & !outsidetaken[q])
+      | exists f: 0..1 do fill[f] = FVALID & fport[f] = q & accept[q] != f endexists;
   endfor;
 
   -- SELECT
@@ -534,7 +628,11 @@ begin
   -- see the kill of its own cycle, so a killed entry can still be granted and
   -- a killed load is charged like a squashed one.
   budget := TRACK - selh[0] - selh[1] - selh[2];
-  budget := budget - resv;
+  budget := budget - resv - keeps;
+  keepcount := 0;
+  for o := 0 to 1 do
+    if keep[o] then keepcount := keepcount + 1; endif;
+  endfor;
   for i := 0 to 3 do sel[i] := NONE; endfor;
   for o: op_t do
     closed[o] := false;
@@ -545,14 +643,13 @@ begin
           if !nent[o][s].rdy then ok := false; endif;
         endif;
       endfor;
-      -- A corrected load in its due cycle passes the budget, which holds its
-      -- slot. It passes a pending notice when the port's A+1 is free in one of
-      -- the next three cycles, ahead of its own A+1, so the notice is taken
-      -- no later.
+      -- A corrected load in its due cycle and a load with a kept charge pass
+      -- the budget, which already holds their slots.
       if isload(o) & fixentry(o) & due[o] then
         cover "corrected load due with the budget closed" ok & budget < 1;
+      elsif isload(o) & keep[o] then
       elsif isload(o) then
-        if (port(o) = 0) = swap then
+        if threshold(o) = 2 then
           if budget < 2 then
             cover "load held off by the budget" ok;
             ok := false;
@@ -565,10 +662,25 @@ begin
           endif;
         endif;
       endif;
+
+      -- PENDING NOTICE
+      -- An urgent load passes only while a free A+1 no later than the
+      -- notice's deadline (first offer plus four) is left for the notice. A
+      -- corrected load's own A+1 is four cycles on, past the deadline from
+      -- age one. A plain load's is three cycles on, so at age one it needs a
+      -- free cycle in the next two and at age zero the deadline is still open.
+      pass := true;
       if isload(o) then
         if pending[port(o)] then
-          if fixentry(o) & !(chain[port(o)][0] & chain[port(o)][1] & chain[port(o)][2]) then
-            cover "corrected load passes a pending fill" ok;
+          if fixentry(o) then
+            pass := noticeage[port(o)] >= 1 | !(chain[port(o)][0] & chain[port(o)][1] & chain[port(o)][2]);
+          elsif epochhit[o] then
+            pass := !(noticeage[port(o)] = 1 & chain[port(o)][2] & chain[port(o)][1]);
+          else
+            pass := false;
+          endif;
+          if pass then
+            cover "corrected load passes a pending fill" ok & fixentry(o);
           else
             cover "load held off by a pending fill" ok;
             ok := false;
@@ -590,13 +702,18 @@ begin
     endif;
   endfor;
 
-  -- Entries with fix bits go ahead of older plain entries.
-  for pass := 0 to 1 do
+  -- Urgent entries go ahead of older plain entries.
+  for round := 0 to 1 do
     for o: op_t do
-      if elig[o] & sel[part[o]] = NONE & (pass = 1 | fixentry(o)) then
+      if elig[o] & sel[part[o]] = NONE & (round = 1 | urgententry(o)) then
         sel[part[o]] := o;
+        cover "load granted on its kept charge with the budget closed"
+          isload(o) & keep[o] & budget < threshold(o);
+        cover "fresh port grants a load on the lower threshold"
+          isload(o) & !keep[o] & !(fixentry(o) & due[o]) & budget < 2
+          & (port(o) = 0) = swap & freshport(port(o));
         cover "corrected grant ahead of an older entry"
-          pass = 0 & exists f: op_t do f < o & elig[f] & part[f] = part[o] endexists;
+          round = 0 & exists f: op_t do f < o & elig[f] & part[f] = part[o] endexists;
         cover "corrected grant right after a corrected grant" fixonly[part[o]] & fixentry(o);
         cover "entry granted in its kill cycle" kill[o];
         cover "load granted in its kill cycle" kill[o] & isload(o);
@@ -630,7 +747,7 @@ begin
   -- The watchdog counts only cycles with nothing in flight. A cycle in which
   -- rename or the LSU holds back counts as progress, so it fires only on paths
   -- where the cluster alone stops moving.
-  progress := ev != 0 | d != 0 | accept[0] != NONE | accept[1] != NONE;
+  progress := ev != 0 | d != 0 | accept[0] != NONE | accept[1] != NONE | outsidetaken[0] | outsidetaken[1];
   for o: op_t do
     if (phase[o] = PRE & !kill[o]) | fill[o] = FWAIT | orec[o].pos != IDLE then progress := true; endif;
   endfor;
@@ -893,6 +1010,12 @@ begin
     if sel[i] != NONE then
       p := sel[i];
       issued[p] := true;
+      if isload(p) then
+        epochhit[p] := false;
+        keep[p] := false;
+        fresh[p] := false;
+        freshage[p] := 0;
+      endif;
       undefine rec[p];
       rec[p].fix := fixentry(p);
       rec[p].late := kill[p];
@@ -919,6 +1042,24 @@ begin
   for o: op_t do
     if phase[o] = ENTRY then
       if revert[o] then issued[o] := false; endif;
+
+      -- A new hit restarts the window. The kept charge ends with it, because
+      -- the load may wait for a plain load that needs the budget.
+      if isload(o) then
+        epochhit[o] := epochhit[o] | hit[o];
+        if returned[o] then
+          fresh[o] := true;
+          freshage[o] := 0;
+          keep[o] := keep[o] | kept[o];
+        elsif freshage[o] = 4 then
+          cover "kept charge ends with the window" keep[o];
+          fresh[o] := false;
+          freshage[o] := 0;
+          keep[o] := false;
+        elsif fresh[o] then
+          freshage[o] := freshage[o] + 1;
+        endif;
+      endif;
       for s := 0 to nsrc(o) - 1 do
         fixbit := ent[o][s].fix;
         ent[o][s] := nent[o][s];
@@ -941,6 +1082,12 @@ begin
       phase[o] := ENTRY;
       issued[o] := false;
       undefine ent[o];
+      if isload(o) then
+        epochhit[o] := false;
+        keep[o] := false;
+        fresh[o] := false;
+        freshage[o] := 0;
+      endif;
       for s := 0 to nsrc(o) - 1 do
         ent[o][s].fix := false;
         if !producer(o, s) then
@@ -996,7 +1143,12 @@ begin
   selh[0] := loads;
   fixload := fixloads;
   resv := nresv;
+  keeps := keepcount;
   due := ndue;
+  noticeage := nextage;
+  for q := 0 to 1 do
+    if outsidetaken[q] then outside[q] := false; outsidewait := 0; endif;
+  endfor;
   chain := nchain;
   swap := !swap;
   age();
@@ -1005,11 +1157,12 @@ begin
 end;
 
 -- RULES
--- A branch kill is taken at L1 or at G, and a full flush anywhere.
+-- A branch kill is taken at L1 or at G, and a full flush anywhere. In shape 6
+-- a kill at G would leave L1 without its base, so only L1 is killed there.
 ruleset d: 0..DMAX; ev: 0..5 do
   rule "clock"
     !finished() & outcomes_known() & (d = 0 | ndisp + d <= killpt)
-    & (ev = 0 | ((ev = 1 | ev = 3) & killpt = NONE & !flushed) | (ev = 5 & !flushed))
+    & (ev = 0 | ((ev = 1 | (ev = 3 & src[1][0] != 3)) & killpt = NONE & !flushed) | (ev = 5 & !flushed))
   ==>
   begin
     clock(d, ev);
@@ -1029,12 +1182,28 @@ end;
 
 ruleset o: 0..1; q: 0..1 do
   rule "lsu fill notice valid"
-    fill[o] = FWAIT & !exists f: 0..1 do f != o & fill[f] = FVALID & fport[f] = q endexists
+    fill[o] = FWAIT & !outside[q] & !exists f: 0..1 do f != o & fill[f] = FVALID & fport[f] = q endexists
   ==>
   begin
     fill[o] := FVALID;
     fport[o] := q;
     nwait[o] := 0;
+  end;
+end;
+
+-- The LSU may offer one notice of a load that missed before the run, only
+-- while a load of the model is still to be granted. Its broadcast has no
+-- reader and is left out.
+ruleset q: 0..1 do
+  rule "lsu outside notice valid"
+    outsideleft & !outside[q]
+    & !exists f: 0..1 do fill[f] = FVALID & fport[f] = q endexists
+    & exists o: 0..1 do phase[o] = PRE | phase[o] = ENTRY endexists
+  ==>
+  begin
+    outside[q] := true;
+    outsideleft := false;
+    outsidewait := 0;
   end;
 end;
 
@@ -1064,9 +1233,13 @@ end;
 -- Shapes: 0 two loads into C; 1 L1 chases L0; 2 L1 joins at G and K reads C,
 -- and L1 has a base of its own;
 -- 3 C and G are siblings on separate ALU partitions and K joins them; 4 as 3
--- with C, G and K in ALU0, so two readers of X share one partition. L1 runs on
--- either AGU in shape 0, on AGU0 in shape 2 and on AGU1 in the others.
-ruleset shape: 0..4; l1port: 0..1 do
+-- with C, G and K in ALU0, so two readers of X share one partition; 5 L1 takes
+-- its base from C; 6 L1 takes its base from G, which joins C and L0.
+-- L1 runs on either AGU in shape 0, on AGU0 in shapes 2, 5 and 6 and on AGU1
+-- in the others.
+-- In shapes 5 and 6 L1 is dispatched before its producer and waits for its tag
+-- like that of a producer in flight, and a kill at L1 also kills it.
+ruleset shape: 0..6; l1port: 0..1 do
   startstate "graph"
   begin
     src[0][0] := EXT;  src[0][1] := NOSRC;
@@ -1090,9 +1263,25 @@ ruleset shape: 0..4; l1port: 0..1 do
         src[2][0] := 0;  src[2][1] := EXT;
         src[3][0] := 1;  src[3][1] := EXT;
         src[4][0] := 2;  src[4][1] := 3;
+      case 5:
+        src[1][0] := 2;
+        src[2][0] := EXT;  src[2][1] := EXT2;
+        src[3][0] := 1;  src[3][1] := EXT;
+        src[4][0] := 3;  src[4][1] := 2;
+      case 6:
+        src[1][0] := 3;
+        src[2][0] := EXT;  src[2][1] := EXT2;
+        src[3][0] := 2;  src[3][1] := 0;
+        src[4][0] := 1;  src[4][1] := EXT;
     endswitch;
     part[0] := 2;
-    if shape = 0 then part[1] := 2 + l1port; elsif shape = 2 then part[1] := 2; else part[1] := 3; endif;
+    if shape = 0 then
+      part[1] := 2 + l1port;
+    elsif shape = 2 | shape = 5 | shape = 6 then
+      part[1] := 2;
+    else
+      part[1] := 3;
+    endif;
     part[2] := 0;
     if shape = 4 then part[3] := 0; else part[3] := 1; endif;
     part[4] := 0;
@@ -1120,6 +1309,13 @@ ruleset shape: 0..4; l1port: 0..1 do
     clearloadport();
     undefine nwait;
     for i := 0 to 3 do fixonly[i] := false; endfor;
+    for o := 0 to 1 do
+      epochhit[o] := false;
+      keep[o] := false;
+      fresh[o] := false;
+      freshage[o] := 0;
+    endfor;
+    outsideleft := shape = 5;
     swap := false;
     eperr := false;
     ndisp := 0;
@@ -1180,6 +1376,10 @@ invariant "a corrected op carries no inherited bit before its address cycle"
     (rec[o].pos = RR | rec[o].pos = RC | rec[o].pos = EX | rec[o].pos = AG)
       -> (rec[o].fix -> rec[o].sh = 0)
   endforall;
+
+-- The fresh bit ends with a grant and with the entry.
+invariant "a fresh load waits and carries the epoch flag"
+  forall o: 0..1 do fresh[o] -> (phase[o] = ENTRY & epochhit[o] & !issued[o]) endforall;
 
 -- A killed grant is dropped in RR, so it never reaches EX, the LSU or a
 -- completion, and a record of a killed op is always such a grant.

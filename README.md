@@ -322,9 +322,9 @@ taken in the second cycle after resolution.
 | One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic, six on the entry hold, the scrub notice and the check-only records, eighteen on the FP logic and eight on the urgent select and the load-port passes | 71 rows, 69 killed, `m005` and `m050` waived as equivalent on eqy proofs. `m011`, `m018`, `m028`, `m042` and `m077` left when the partition's per-source lines became a loop over two or three sources and the register status covered both files, `m020` when the store-data port read either file, and `m036`, `m039` and `m041` when the scrub queue moved into a module of its own per file. `m078` to `m086` were drawn in their place and `m087` to `m096` on the FP units and port. The FP units joined the mutant step only with `m097` to `m104`, which were drawn one FP area at a time: three-source ready, the class compare of tags, the FP slot table, the FP divider's slot claim, the third-source read of dispatch, the flags and the FP file's scrub. Of these eight, a bound checker assertion of the write-slot table catches `m100` and the testbench checks catch the rest. `m083` moved to `ecc_corr_ports`, whose corrected store data reaches its line. `m005` became equivalent when the all-ones tag left both files, and its proof covers the steering alone, in the default, min, max and pnr builds, with DS2 destination tags inside their files `m105` to `m112`, on the blocker rows, the load eligibility terms, the epoch mark, the notice passes and the budget reservation, are killed by the partition and AGU unit benches | `make mutants`, `dv/mutants/equiv/prove.py` |
 | Partition proofs, one thread (4 entries, 4-bit tags with the class bit): valid plus free equals size, issue bound (cycles with an urgent grant count as closed for a plain entry), no plain grant while an urgent entry is eligible, every grant the oldest eligible entry of its urgency, the epoch mark set and cleared as specified, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
 | Partition proofs, two threads (4 entries, 4-bit tags with the class bit, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
-| Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, a two-thread pipeline model with a flush per thread, and an FP pipeline model with a three-source consumer of two loads and an FMA | pass, 1,348,708, 274,715 and 177,730 states for the message, two-thread and FP models, the longest 154 s, 5 min 47 s in all with two threads per verifier (`MODEL_THREADS=2`) on a shared eight-core machine, on the models before urgent select, which these three keep. The pipeline model with urgent select for fix-bit entries, the load-port passes and the budget reservation: pass, 243,264 states, 30 s with two threads (`MODEL_THREADS=2 model/run.sh build/model cancel_pipe`) | `make model` |
-| Protocol model copies outside `make model`: liveness of the pipeline, two-thread and FP models, and the pipeline model with two tracker slots | pass, 482,162, 549,420, 355,457 and 443,122 states on the models before urgent select. The two-slot copy of this tree's pipeline model passes with 459,495 states, and the liveness copies were not run again | `model/run.sh --liveness`, `model/run.sh --two-slot` |
-| Planted protocol model faults (deliberate test bugs) | 35 caught, two more shown unreachable at exactly the pipeline model's states, on the models before urgent select. Of the three rows added with it, two are caught and the one that drops the budget reservation is not (listed) | `model/run.sh --faults` (the three new rows run one at a time) |
+| Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, a two-thread pipeline model with a flush per thread, and an FP pipeline model with a three-source consumer of two loads and an FMA | pass, 1,348,708, 274,715 and 177,730 states for the message, two-thread and FP models, the longest 154 s, 5 min 47 s in all with two threads per verifier (`MODEL_THREADS=2`) on a shared eight-core machine, on the models before urgent select, which these three keep. The pipeline model with urgent select, the notice age, the budget reservation and the five-cycle window of a returned load (kept charge, threshold choice): pass, 355,895 states, 42.8 s with two threads (`MODEL_THREADS=2 model/run.sh build_model cancel_pipe`) | `make model` |
+| Protocol model copies outside `make model`: liveness of the pipeline, two-thread and FP models, and the pipeline model with two tracker slots | pass, 482,162, 549,420, 355,457 and 443,122 states on the models before urgent select. On this tree's pipeline model the two-slot copy passes with 668,319 states in 77 s and the liveness copy with 711,782 states in 244 s (two threads, liveness pass on one), and the other liveness copies were not run again | `model/run.sh --liveness`, `model/run.sh --two-slot` |
+| Planted protocol model faults (deliberate test bugs) | 35 caught, two more shown unreachable at exactly the pipeline model's states, on the models before urgent select. Of the three rows added with it, two are caught and the one that drops the budget reservation is not (listed). On this tree's pipeline model and its two copies all rows were run. Of the five added with the notice age and the kept charge, one is caught by a property, two only by cover points and two are not caught (listed). Of the four on the returned-load window, the two whose window or kept charge never ends are caught by the watchdog, both through the kept charge, the one that reverses the threshold choice only by a cover point, and the one that makes a load fresh while it stays issued reaches no new state. A fresh bit that alone never ends is not caught (listed). The closed-cycle row is caught on the corrected op's S + 4 check, and the two-slot reservation row is still not caught | `model/run.sh --faults` |
 | Full-size default build with the FP partition, synthesis at 2.5 ns, RTL before urgent select (not run on this tree) | 884,234 cells, netlist worst slack −731.2 ps before any repair (4,560 of 85,149 endpoints failing; dispatch's credit check −731.2 ps, the FMA's last stage into R1 −700.3 ps), layout estimate slack +4.4 ps; 16 min 27 s with four threads on a shared machine | `make synth` |
 | The FP units alone at 2.5 ns: FMA (four stages), short ops, conversions, divide and square root | netlist −287.0, −54.6, −221.4 and −294.3 ps before repair, layout estimate 0.0, +53.6, +34.7 and +15.3 ps | `make synth-unit UNIT=rn_fma` (and `rn_fp_short`, `rn_fp_cvt`, `rn_fdiv`) |
 | Integer tree before the FP partition, synthesis at 2.5 ns | 655,119 cells, netlist worst slack −497.7 ps before any repair, layout estimate slack +10.9 ps | `make synth` |
@@ -588,8 +588,18 @@ Each item that has a test or check is also listed where it lives
   load is needed: with two loads the tracker never fills, and the fault that
   drops the reservation is not caught (`model/run.sh --faults`). The
   two-thread and FP models keep plain oldest-first select and the load rules
-  from before urgent select, and no model has the epoch mark. The AGU unit
-  bench checks the reservation against its own budget model.
+  from before urgent select, and only the pipeline model has the epoch flag,
+  on loads only. The AGU unit bench checks the reservation against its own
+  budget model. Nor do they show the delay bound of a load that a
+  read-epoch cancel returns to waiting. Three younger plain loads on one port
+  ahead of two returned loads need more loads than the pipeline model runs,
+  the fault that reverses the threshold choice is caught only by a cover
+  point, and a fresh bit that alone never ends is not caught, because only
+  AGU0 is ever fresh in the model.
+- The pipeline protocol model reaches the notice-age pass of an epoch-urgent
+  load at age 0 only, and in its two-slot copy only. The passes at age 1 or
+  more need more loads than the model runs, so the three faults on those
+  lines reach no new state (`model/run.sh --faults`).
 - In the FP protocol model the three-source consumer reads the FMA, so the
   FP partition never has two eligible entries, and select contention, the
   closed cycle and the write slots of the FP port are not model-checked.
