@@ -594,8 +594,8 @@ layout run, with the clock at 2.5 ns, separate minimum and maximum delays on
 every port, and no clock uncertainty, derate or repair margin in the
 constraints. We ran it whole with ``JOBS=6``, so that the
 flow, the proofs and the netlist compile used six threads, on the RTL of
-this tree with urgent select and the load-port passes. That RTL was laid out
-anew, and no earlier layout of the build was patched.
+this tree with the notice age, the kept charge and the returned-load window.
+That RTL was laid out anew, and no earlier layout of the build was patched.
 
 .. list-table::
    :header-rows: 1
@@ -605,16 +605,16 @@ anew, and no earlier layout of the build was patched.
      - This tree, with the FP partition
    * - Cells after synthesis
      -
-     - 416,216
+     - 417,068
    * - Netlist worst slack before repair (ps)
      -
-     - −571.8 (1,498 of 45,294 endpoints failing)
+     - −628.8 (1,658 of 45,390 endpoints failing)
    * - Layout estimate of synthesis (ps)
      -
-     - +2.1
+     - +1.5
    * - Cells after routing, less fill and tap cells
      - 318,681
-     - 525,670
+     - 534,687
    * - Unrouted nets
      - 0
      - 0
@@ -623,16 +623,16 @@ anew, and no earlier layout of the build was patched.
      - 0
    * - Setup slack, slow corner (ps)
      - +207.7
-     - +103.9
+     - +80.4
    * - Setup slack, fast corner (ps)
      - +906.2
-     - +872.9
+     - +890.9
    * - Hold slack, slow corner (ps)
      - +58.0
-     - +45.6
+     - +28.4
    * - Hold slack, fast corner (ps)
      - +18.7
-     - +21.3
+     - +15.1
    * - Synthesized netlist equal to the RTL
      - yes
      - yes
@@ -643,21 +643,21 @@ anew, and no earlier layout of the build was patched.
      - pass, pass
      - pass, pass
 
-The synthesized netlist fails by up to 571.8 ps before repair, worst in the
-FP port, then dispatch (−564.9 ps), the replay unit's load budget and scrub
-pick (−463.1 ps) and the write-slot scheduler (−323.7 ps). The worst
-partition path misses by 230.9 ps. Layout repairs every one of them. After
-detailed placement the setup slack is +179.0 ps at the slow corner and
-+950.6 ps at the fast corner, and after routing it is +103.9 ps and
-+872.9 ps. The worst routed path at the slow corner runs, as before, from the
-rename group input (``ren_dsp_group``) into the first dispatch stage's
-producer-partition read (``u_dispatch.ds1_read_part_q``).
+The synthesized netlist fails by up to 628.8 ps before repair, worst in
+dispatch, then the FP port (−625.4 ps), the replay unit's load budget and
+scrub pick (−409.5 ps) and the AGU partitions (−304.8 and −275.1 ps). Layout
+repairs every one of them. After detailed placement the setup slack is
++295.0 ps at the slow corner and +1,030.5 ps at the fast corner, and after
+routing it is +80.4 ps and +890.9 ps. The worst routed path at the slow
+corner runs, as before, from the rename group input (``ren_dsp_group``) into
+the first dispatch stage's producer-partition read
+(``u_dispatch.ds1_read_part_q``).
 
-The repair after the clock tree inserted 19,859 hold buffers against the
-ports' minimum input delay of 50 ps, and the thinnest hold margin left is
-+21.3 ps at the fast corner, from the FP port's correction stage register
-into its execute stage register (``u_fpu.u_issue.u_rc_stage.stage_q`` to
-``u_ex_stage.stage_q``).
+The repair after the clock tree inserted 23,706 hold buffers against the
+ports' minimum input delay of 50 ps, and the repair after global routing
+11,125 more. The thinnest hold margin left is +15.1 ps at the fast corner,
+from the MDU port's correction stage register into its execute stage
+register (``u_mdu.u_issue.u_rc_stage.stage_q`` to ``u_ex_stage.stage_q``).
 
 No FP op runs on the netlist. The FP tests time each completion from the FP
 partition's grant, which the testbench reads from a combinational net that
@@ -665,11 +665,11 @@ the netlist does not keep, so the two netlist runs are the integer tests
 ``reset_traffic`` and ``alu_chain``. The equivalence proofs cover the FP
 partition with the rest of the design.
 
-The run that counts took 36 minutes 2 seconds on an eight-core machine with
-nothing else running. The layout's own peak memory was 7.1 GB, in detailed
-routing. The memory of synthesis and of the proofs was not sampled in this
-run, and in the earlier run of the tree before urgent select each proof
-peaked at about 14 GB.
+The run that counts took 17 minutes 54 seconds on an eight-core machine with
+one two-thread model check running beside it. The layout's own peak memory
+was 7.1 GB, in detailed routing. The memory of synthesis and of the proofs
+was not sampled in this run, and in an earlier run of the tree before urgent
+select each proof peaked at about 14 GB.
 
 .. list-table::
    :header-rows: 1
@@ -677,21 +677,21 @@ peaked at about 14 GB.
    * - Step
      - Wall time
    * - Synthesis
-     - 4 min 22 s
+     - 2 min 27 s
    * - ``reset_traffic`` from X on the synthesized netlist
-     - 12 s
+     - 5 s
    * - ``alu_chain`` on the synthesized netlist
-     - 362 s
+     - 123 s
    * - Proof of the synthesized netlist
-     - 347 s
+     - 191 s
    * - Layout, floorplan to GDS
-     - 14 min 11 s
+     - 7 min 13 s
    * - Proof of the routed netlist
-     - 327 s
+     - 174 s
 
-The same steps of the tree before urgent select took 16 minutes 22 seconds
-in all on a nearly idle machine. We did not find out why each step of
-this run took two to three and a half times as long.
+The same run took 36 minutes 2 seconds on the tree before this change and
+16 minutes 22 seconds on the tree before urgent select. Why the middle run
+took twice as long was not found.
 
 Three earlier runs of the tree before urgent select, with the machine loaded by other jobs
 whose builds filled its memory, did not finish. The first lost the router to

@@ -59,9 +59,12 @@ own.
   at most five cycles late, for one register or several found in one cycle,
   with the listed cases at six (see the known issues). The corrected reissue
   and the ops its read-epoch cancel returned to waiting go ahead of every
-  other op of their partition in select, and a corrected load may pass a
-  pending fill notice and, in its first select cycle, the load budget, so
-  contention at the port does not add to the five cycles. An ALU or MDU
+  other op of their partition in select. A load among them may pass a
+  pending fill notice where the notice's four cycles allow, a corrected load
+  passes the load budget in its first select cycle, and for five cycles after
+  the cancel a returned load keeps the budget slot of its squashed grant and
+  its port gets the budget first, so contention at the port does not add to
+  the five cycles outside the listed cases. An ALU or MDU
   micro-op that a cancel removes after its register read still has its final
   sources checked, so it reissues through the correction instead of reading
   the flipped word again. The scrub engine cleans the array behind it, from a
@@ -192,17 +195,14 @@ does not fail the target either. Other targets:
 their totals. It must finish within 30 minutes on eight cores, and its CPU
 time within what two cores finish in 90 minutes. The last `.ci/run` of this
 tree, on a clean clone with an empty HOME and eight cores with nothing else
-running, passed in 29.4 minutes and 201.0 CPU minutes: lint 103 s, elab
-9 s, test 1,263 s, formal 214 s and mutants 176 s (4.8, 0.4, 160.0, 17.4
-and 18.4 CPU minutes). That is within the wall limit and over the CPU
-limit, and it is listed under the known issues. The test step had 352 runs
-pass and the 7 listed runs fail as listed, and the mutant step 69 rows
-killed and the two waived. The proofs took 17.4 CPU minutes, against 15.3
-before urgent select. The tree before the six `ecc_contend` rows of the earlier change
-and its stricter checks took 1,163 s and 148.1 CPU minutes in its test step
-on a machine as slow as this one, against 880 s and 56.9 CPU minutes when it
-was first measured beside a coverage run, and one `stress` run alone took
-53 s to 94 s from one try to the next there. `make coverage` is not part of it. With the FP
+running, passed in 12.5 minutes and 82.8 CPU minutes: lint 57 s, elab 4 s,
+test 469 s, formal 123 s and mutants 99 s (2.7, 0.2, 59.2, 9.5 and 11.2 CPU
+minutes). That is within both limits. The test step had 362 runs pass and
+the 9 listed runs fail as listed, and the mutant step 82 rows killed and the
+two waived. The tree before this change took 29.4 minutes and 201.0 CPU
+minutes, over the CPU limit, on another machine of the same kind and with
+fewer runs in each step, so the figures depend on the machine more than on
+the tree. `make coverage` is not part of it. With the FP
 partition its Verilator models take about 2 GB a compile and a model of
 the FP port bench alone compiles for over half an hour, so it runs in
 `make regress` as a release-time run. An earlier state of this tree ran
@@ -262,6 +262,11 @@ the two-thread cluster.
 | The same, a corrected load with a fill notice refused in its select cycle, one register | at most 5 | 5 | 5 | 5 | `make test` (`ecc_contend_load`) |
 | The same, a corrected load after loads on both AGU ports in the three cycles before its select cycle, and fill notices around it | at most 5 | 5 | 5 | 5 | `make test` (`ecc_contend_budget`) |
 | The same, four corrected loads selected in four consecutive cycles on one AGU port with a fill notice pending, each load | at most 5 | 5 | 5 | 5 | `make test` (`ecc_contend_notice_chain`) |
+| The same, a load that the reader's read-epoch cancel returned to waiting, with six younger loads filling `A + 1` of its port around its wake cycle and fill notices at age 0, 1 and 2 there | at most 5 | 5 | 5 | 5 | `make test` (`ecc_contend_epoch_notice`) |
+| The same, with the younger loads of both AGU ports taking the load budget while it waits | at most 5 | 5 | 5 | 5 | `make test` (`ecc_contend_epoch_budget`) |
+| The same, a returned load that older loads kept from its first grant, with the other AGU port streaming loads | at most 5 | 5 | 5 | 5 | `make test` (`ecc_contend_epoch_late`) |
+| The same, two returned loads of two readers one cycle apart on one port, after three plain hits there and with a fill notice first offered in the first one's wake cycle | at most 5 | 6 | 5 | 6 | `make test` (`ecc_contend_epoch_pair`, listed in default and max) |
+| Fill notice, first offer to take, worst in the returned-load tests, cycles | at most 4 | 4 | 3 | 4 | `make test` (`ecc_contend_epoch_notice`, `ecc_contend_epoch_pair`) |
 | The same, a miss cancelling a corrected issue, against the run without the flip | at most 5 | 1 | 1 | 1 | `make test` (`ecc_bound_miss`) |
 | A bit that flips back after each scrub: a reader of two such registers, and the second of two readers of one, cycles late (one return to the plain path, then the corrected path) | at most 9 (the test's bound) | 9 | 9 | 9 | `make test` (`scrub_reflip`, `scrub_reflip_lone`) |
 | Kill output to the first correct-path group taken, cycles | second cycle after resolution | 1 | 1 | 1 | `make test` (`branch_mispredict`) |
@@ -319,8 +324,8 @@ taken in the second cycle after resolution.
 | A multiply of one thread flushed at every offset from its dispatch through one cycle past its completion, the MDU write-slot table empty from `F + 2` to `F + 7` of each flush | pass, default and max | `make test` (`smt_flush_slot`) |
 | Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | every seed of the test list passes on this tree in `make test`, and the further seeds of `smt_stress`, with errors on both threads, and of `smt_random` passed in `make regress` on the tree before urgent select | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
 | Line and branch coverage of `rtl/`, and the cover points of the test plan | 99.1% of lines (3,372 of 3,403), 97.8% of branches (1,348 of 1,378), all 99 cover points hit, `dv/coverage/known_not_hit` empty, over 313 passing runs of the CI list, on the tree before urgent select (not run on this tree). The run failed, because the model of the FP port's unit bench did not compile within 2,400 s, so its two rows are not counted. On the integer tree before the FP partition: 99.7% of lines and 99.0% of branches | `make coverage` |
-| One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic, six on the entry hold, the scrub notice and the check-only records, eighteen on the FP logic and eight on the urgent select and the load-port passes | 71 rows, 69 killed, `m005` and `m050` waived as equivalent on eqy proofs. `m011`, `m018`, `m028`, `m042` and `m077` left when the partition's per-source lines became a loop over two or three sources and the register status covered both files, `m020` when the store-data port read either file, and `m036`, `m039` and `m041` when the scrub queue moved into a module of its own per file. `m078` to `m086` were drawn in their place and `m087` to `m096` on the FP units and port. The FP units joined the mutant step only with `m097` to `m104`, which were drawn one FP area at a time: three-source ready, the class compare of tags, the FP slot table, the FP divider's slot claim, the third-source read of dispatch, the flags and the FP file's scrub. Of these eight, a bound checker assertion of the write-slot table catches `m100` and the testbench checks catch the rest. `m083` moved to `ecc_corr_ports`, whose corrected store data reaches its line. `m005` became equivalent when the all-ones tag left both files, and its proof covers the steering alone, in the default, min, max and pnr builds, with DS2 destination tags inside their files `m105` to `m112`, on the blocker rows, the load eligibility terms, the epoch mark, the notice passes and the budget reservation, are killed by the partition and AGU unit benches | `make mutants`, `dv/mutants/equiv/prove.py` |
-| Partition proofs, one thread (4 entries, 4-bit tags with the class bit): valid plus free equals size, issue bound (cycles with an urgent grant count as closed for a plain entry), no plain grant while an urgent entry is eligible, every grant the oldest eligible entry of its urgency, the epoch mark set and cleared as specified, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
+| One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic, six on the entry hold, the scrub notice and the check-only records, eighteen on the FP logic, five on the urgent select and the load-port passes, and sixteen on the notice age, the kept charge, the returned-load window and the thresholds | 84 rows, 82 killed, `m005` and `m050` waived as equivalent on eqy proofs. `m011`, `m018`, `m028`, `m042` and `m077` left when the partition's per-source lines became a loop over two or three sources and the register status covered both files, `m020` when the store-data port read either file, and `m036`, `m039` and `m041` when the scrub queue moved into a module of its own per file. `m078` to `m086` were drawn in their place and `m087` to `m096` on the FP units and port. The FP units joined the mutant step only with `m097` to `m104`, which were drawn one FP area at a time: three-source ready, the class compare of tags, the FP slot table, the FP divider's slot claim, the third-source read of dispatch, the flags and the FP file's scrub. Of these eight, a bound checker assertion of the write-slot table catches `m100` and the testbench checks catch the rest. `m083` moved to `ecc_corr_ports`, whose corrected store data reaches its line. `m005` became equivalent when the all-ones tag left both files, and its proof covers the steering alone, in the default, min, max and pnr builds, with DS2 destination tags inside their files. `m105`, `m106` and `m110` to `m112`, on the blocker rows, the load eligibility terms, the epoch mark and the budget reservation, and `m113` to `m128` are killed by the partition and AGU unit benches. `m107` to `m109` left when the notice age and the kept charge rewrote their lines. `m123` counts the returned-load window down instead of up, which still ends it after five cycles, so only the partition checker's assertion on the window's age kills it | `make mutants`, `dv/mutants/equiv/prove.py` |
+| Partition proofs, one thread (4 entries, 4-bit tags with the class bit): valid plus free equals size, issue bound (cycles with an urgent grant count as closed for a plain entry), no plain grant while an urgent entry is eligible, every grant the oldest eligible entry of its urgency, the epoch mark set and cleared as specified, the fresh window, its age and the kept charge of a returned load against an abstract model, a fresh load never issued, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
 | Partition proofs, two threads (4 entries, 4-bit tags with the class bit, entries of both threads): the same properties under a flush of either thread or both, the count of each thread, and an entry of the thread not flushed neither freed nor changed by a one-thread flush | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
 | Protocol models: message model, pipeline model with a corrected-path op and grants in their kill cycle, a two-thread pipeline model with a flush per thread, and an FP pipeline model with a three-source consumer of two loads and an FMA | pass, 1,348,708, 274,715 and 177,730 states for the message, two-thread and FP models, the longest 154 s, 5 min 47 s in all with two threads per verifier (`MODEL_THREADS=2`) on a shared eight-core machine, on the models before urgent select, which these three keep. The pipeline model with urgent select, the notice age, the budget reservation and the five-cycle window of a returned load (kept charge, threshold choice): pass, 355,895 states, 42.8 s with two threads (`MODEL_THREADS=2 model/run.sh build_model cancel_pipe`) | `make model` |
 | Protocol model copies outside `make model`: liveness of the pipeline, two-thread and FP models, and the pipeline model with two tracker slots | pass, 482,162, 549,420, 355,457 and 443,122 states on the models before urgent select. On this tree's pipeline model the two-slot copy passes with 668,319 states in 77 s and the liveness copy with 711,782 states in 244 s (two threads, liveness pass on one), and the other liveness copies were not run again | `model/run.sh --liveness`, `model/run.sh --two-slot` |
@@ -329,20 +334,21 @@ taken in the second cycle after resolution.
 | The FP units alone at 2.5 ns: FMA (four stages), short ops, conversions, divide and square root | netlist −287.0, −54.6, −221.4 and −294.3 ps before repair, layout estimate 0.0, +53.6, +34.7 and +15.3 ps | `make synth-unit UNIT=rn_fma` (and `rn_fp_short`, `rn_fp_cvt`, `rn_fdiv`) |
 | Integer tree before the FP partition, synthesis at 2.5 ns | 655,119 cells, netlist worst slack −497.7 ps before any repair, layout estimate slack +10.9 ps | `make synth` |
 | Integer tree before the FP partition, after global placement, resizing, detailed placement and the timing repair after placement, layout build's config and SDC | 795,071 cells after repair; setup slack +415.5 ps at the slow corner and +995.0 ps at the fast corner, no failing endpoint. Not run on this tree | `make pnr-place PNR_BUILD=default` |
-| Layout build with the FP partition, synthesis at 2.5 ns, two threads | 416,216 cells, netlist worst slack −571.8 ps before any repair (1,498 of 45,294 endpoints failing; the FP port), layout estimate slack +2.1 ps | `make pnr` |
-| Layout build (2 ALU partitions, 8 entries in every partition, 96 integer and 96 FP registers) with the FP partition, two threads, run whole | 525,670 cells, every net routed, 0 router DRC violations, setup slack +103.9 ps (slow) and +872.9 ps (fast), hold slack +45.6 ps (slow) and +21.3 ps (fast), with no clock uncertainty, derate or repair margin in the constraints; 36 min 2 s with six threads, layout peak memory 7.1 GB | `make pnr` |
-| Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both (347 s and 327 s) | `make pnr` |
-| Layout build, synthesized netlist in the simulator | `reset_traffic` from X passes with every control output known (12 s), `alu_chain` passes (362 s). No FP op runs on the netlist | `make pnr` |
+| Layout build with the FP partition, synthesis at 2.5 ns, two threads | 417,068 cells, netlist worst slack −628.8 ps before any repair (1,658 of 45,390 endpoints failing; dispatch and the FP port), layout estimate slack +1.5 ps | `make pnr` |
+| Layout build (2 ALU partitions, 8 entries in every partition, 96 integer and 96 FP registers) with the FP partition, two threads, run whole | 534,687 cells, every net routed, 0 router DRC violations, setup slack +80.4 ps (slow) and +890.9 ps (fast), hold slack +28.4 ps (slow) and +15.1 ps (fast), with no clock uncertainty, derate or repair margin in the constraints; 17 min 54 s with six threads, layout peak memory 7.1 GB | `make pnr` |
+| Layout build, equivalence of the synthesized and the routed netlist to the RTL | equivalent, both (191 s and 174 s) | `make pnr` |
+| Layout build, synthesized netlist in the simulator | `reset_traffic` from X passes with every control output known (5 s), `alu_chain` passes (123 s). No FP op runs on the netlist | `make pnr` |
 
 Lint, elaboration, the unit testbenches, the top-level tests of the test
 list, the proofs and the mutants run in CI, and the further seeds and
 coverage in `make regress`. `make pnr JOBS=6`
 ran the layout build with the FP partition whole, without the unit-by-unit
-fallback, with two threads, on the RTL of this tree, in 36 minutes 2 seconds
-on an eight-core machine with nothing else running. The layout was made anew
-from this RTL, with no patch of an earlier layout, so the tree holds no
-engineering-change scripts. The tree before urgent select took 16 minutes 22
-seconds for the same run, and three runs of that tree on the machine loaded
+fallback, with two threads, on the RTL of this tree, in 17 minutes 54 seconds
+on an eight-core machine with one two-thread model check beside it. The
+layout was made anew from this RTL, with no patch of an earlier layout, so
+the tree holds no engineering-change scripts. The tree before this change
+took 36 minutes 2 seconds and the tree before urgent select 16 minutes 22
+seconds for the same run, and three runs of the latter on the machine loaded
 by other jobs did not finish, for lack of memory (see the known issues).
 `doc/timing.rst` gives each step's time. `make synth`, `make pnr`,
 `make pnr-flow` and `make model` run outside CI.
@@ -362,6 +368,10 @@ under the known issues with its best figure:
   an erring ALU op that reads the same flipped register, both when two or
   three registers are found in one cycle: 6 cycles (`make test`,
   `ecc_held_back_after_revert` and `ecc_bound_dependent_queued`).
+- The same bound for two loads that epoch cancels returned to waiting on
+  one port in consecutive cycles, with three plain hits before them and a
+  fill notice first offered between them: 6 cycles (`make test`,
+  `ecc_contend_epoch_pair`, listed in the default and max builds).
 - The same bound, by reasoning and with no test, for two error reissues of
   one partition that become eligible two cycles apart when two or three
   registers are found in one cycle (one of them six or seven cycles late),
@@ -379,8 +389,8 @@ its synthesized netlist, taken before any repair, has a worst slack of
 −731.2 ps. The full-size build of this tree's RTL has not been synthesized. Its placement has not been run,
 so whether it meets the clock after placement and repair is not known. The
 layout build with the FP partition meets 2.5 ns at both corners after
-routing (`make pnr`, +103.9 ps setup at the slow corner), from a synthesized
-netlist that missed by 571.8 ps before repair.
+routing (`make pnr`, +80.4 ps setup at the slow corner), from a synthesized
+netlist that missed by 628.8 ps before repair.
 
 ### Two-thread cover points
 
@@ -509,26 +519,36 @@ Each item that has a test or check is also listed where it lives
   reasoning, with no test, a corrected load replayed by forwarding while the
   scrub queue is busy with other registers is 6 cycles late too.
 - The reader and the dependents that the read-epoch cancel returned to
-  waiting go ahead of plain ops, but the interface lists cases they do not
-  cover, found by reasoning and reached by no test. With two or three
-  registers found in one cycle, two error reissues of one partition that
-  become eligible two cycles apart cannot both be on time, because a
-  corrected grant closes the next cycle, so one of them is six or seven
-  cycles late. A corrected load whose port has a load in
-  `A + 1` in each of the next three cycles while a fill notice is pending
-  waits for the notice, which needs four corrected loads before it on that
-  port, one of them already delayed by a cancel. A plain-path load returned
-  to waiting by the epoch cancel waits when the next two are taken or the
-  load budget is closed.
+  waiting go ahead of plain ops, and a returned load passes a pending fill
+  notice and the load budget where the notice's bound allows, but the
+  interface lists cases they do not cover. One is tested: two loads that
+  epoch cancels of one register return to waiting, waking in consecutive
+  cycles on one port after three plain hits there, meet a notice first
+  offered in the first one's wake cycle, and the second is 6 cycles late
+  (`ecc_contend_epoch_pair`, listed in the default and max builds). Holding
+  plain loads off the port for a few cycles after the cancel would meet it,
+  but it idles the port and delays the first dependent of a fill past its
+  one-cycle target, so it was not built. The others come from reasoning and the
+  design reviews and are reached by no test. With two or three registers
+  found in one cycle, two error reissues of one partition that become
+  eligible two cycles apart cannot both be on time, because a corrected
+  grant closes the next cycle, so one of them is six or seven cycles late.
+  Two reissues of one partition eligible in the same cycle are served one
+  at a time. A corrected load whose port has a load in `A + 1` in this cycle
+  and each of the next three while a fill notice is first offered waits for
+  the notice. A returned load that was never granted before the cancel
+  keeps no budget slot, and where other reissues also charge the budget of
+  the min build it can wait past its bound. `ecc_contend_epoch_late`, written
+  for that load, passes on the tree before the change too, so it does not
+  show the case.
   Dependents that were never woken before the error (those of a multiply,
   load, store-data or FP reader, and a fourth level) are woken five cycles
   late and then selected oldest first, so the bound is not stated for them.
-- `.ci/run` took 29.4 minutes and 201.0 CPU minutes on this tree's last
-  run, within its limit of 30 minutes on eight cores and over its limit of
-  180 CPU minutes. Its test step alone took 160.0 CPU minutes, and the
-  proofs 17.4. How much of the CPU time comes from the machine, which ran
-  the same steps of earlier trees at very different speeds, was not
-  settled.
+- The CPU time of `.ci/run` depends on the machine. This tree took 82.8 CPU
+  minutes, within the limit of 180, and the tree before it 201.0 on another
+  machine of the same kind, over the limit. Why machines of one kind run the
+  same steps at such different speeds was not settled, so a slow machine may
+  again take this tree past the limit.
 - The random generator never gives a load destination x0, and no directed
   test does, so the rule that a micro-op with destination tag 0 reports its
   result is checked at the top level for ALU, jump, MDU and FP ops, not for
@@ -555,7 +575,10 @@ Each item that has a test or check is also listed where it lives
   corrected grant, which only fix-bit entries may use. The partition's issue
   bound counts those cycles as closed, so the proofs do not show that a plain
   op cannot wait without end while errors keep arriving. Urgent entries come
-  only from errors, and the epoch mark lasts one grant.
+  only from errors, and the epoch mark lasts one grant. For five cycles
+  after an epoch cancel returns a load of one AGU partition, the other AGU
+  port needs a budget of two, and loads that keep their charge close the
+  budget to other loads.
 - A run of corrected multiplies takes back every far divider claim, so the
   divider waits for the length of the run, at most the MDU partition's size.
 - A multiply killed in its select cycle gives back write slot `S + 6`, which
@@ -576,9 +599,9 @@ Each item that has a test or check is also listed where it lives
   the clock tree step, and two more ended with a proof that gave no answer
   within its 1,800 s budget (once each netlist). The routed netlist of the
   second of these was proved equal when the proof ran again alone.
-- The hold slack of the layout build at the fast corner is +21.3 ps with the
+- The hold slack of the layout build at the fast corner is +15.1 ps with the
   FP partition (+18.7 ps on release 1.1), the thinnest margin of its
-  sign-off.
+  sign-off, after 34,831 hold buffers.
 - The pipeline and FP models are cut down to stay within the five-minute
   limit of `make model`, and `doc/protocol_model.rst` lists what each model
   leaves out. The liveness passes of the pipeline, two-thread and FP models
