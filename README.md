@@ -218,9 +218,15 @@ versions and notes on them are in `tools/README.rst`.
 The figures below come from the make target named with each, run on this
 tree. The test figures hold for every seed of `dv/tests/testlist`, which a
 `.ci/run` of this tree ran. The test part of `make regress` (the test lists
-and `dv/tests/regresslist`, without `make coverage`) was not run on this
-tree. On the tree before urgent select it ran with seven jobs on an otherwise quiet eight-core machine in 46 minutes 9 seconds:
-454 of its 471 runs passed and the 17 listed runs failed as listed. An
+and `dv/tests/regresslist`, without `make coverage`) ran on this tree with
+eight jobs in 14 minutes 56 seconds: 482 of its 495 runs passed, the 12
+listed runs failed as listed, and `smt_stress` seed 8 of the default build
+failed on the stress model's own blocking of flipped registers, which is now
+listed (see the known issues). Seed 52 of `smt_stress` in the min build,
+listed before, passed and has left the list. On the tree before urgent
+select the same part ran in 46 minutes 9 seconds with seven jobs on a
+slower machine, with 454 of its 471 runs passing and the 17 listed runs
+failing as listed. An
 earlier run of the test part, under a load average of 12
 to 38, took 1 hour 46 minutes, and 37 long random runs (`stress`,
 `smt_stress`, `random_xinit`) reached the limit of 300 seconds a run. Each of
@@ -314,15 +320,15 @@ taken in the second cycle after resolution.
 | Error registers one cycle after the event for every kind, saturation, the scrub queue across a flush, a new flip on the corrected path counted once, parity beside two single-bit sources, a scrub whose register is rewritten in each of its cycles | pass in default, min and max | `make test` (`ecc_count_timing`, `apb_regs`, `scrub_flush`, `ecc_corr_new_flip`, `parity_two_single`, `scrub_rewrite`) |
 | A reader on the store-data, ALU, load and multiply ports whose execute cycle falls in each cycle from three before to four after the scrub's write of its flipped register, found first by another port | pass in default, min and max, every port four cycles late where the write falls in its execute cycle or the next, five where it falls later, on time where it falls earlier | `make test` (`scrub_revert`) |
 | A store whose address half finds a flip on its base while older stores hold its data half back, so that the data half reads the same register in the scrub's write cycle or later | pass in default, min and max, CNT_CORR counting the register once, for the address half only | `make test` (`scrub_revert`) |
-| Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | seeds 1 to 3 of each build pass on this tree in `make test`, and seeds 4 to 10 of each build and seeds 39 and 61 of max passed in `make regress` on the tree before urgent select | `make test` (`stress`), `make regress` for the other seeds |
-| Seeds 31 to 60 of `stress`, `smt_stress`, `random`, `smt_random` and `smt_flush_random` in default, min and max, and 61 to 70 of the stress tests in default and max (490 runs) | 482 passed on the tree before the fixes of this release. The eight failures were the store-data checker's revert rule (five seeds), the stress model's count of a store's second reader (two seeds) and seed 39's missing case. With the fixes, each failing seed but 39 passes when run alone, and 39, listed then, passed in `make regress` on the tree before urgent select | the test runner's batch on a list of these seeds, then `make test TEST=… SEED=… PARAMS=…` for each failing seed |
+| Mixed stress with every error source at once (misses, fills, replays, single- and double-bit flips, parity errors, mispredicts, flushes, backpressure, APB checks), 10 seeds in each of default, min and max, 20,000 retired micro-ops each | seeds 1 to 3 of each build pass on this tree in `make test`, and seeds 4 to 10 of each build and seeds 39 and 61 of max pass in `make regress` on this tree | `make test` (`stress`), `make regress` for the other seeds |
+| Seeds 31 to 60 of `stress`, `smt_stress`, `random`, `smt_random` and `smt_flush_random` in default, min and max, and 61 to 70 of the stress tests in default and max (490 runs) | 482 passed on the tree before the fixes of this release. The eight failures were the store-data checker's revert rule (five seeds), the stress model's count of a store's second reader (two seeds) and seed 39's missing case. With the fixes, each failing seed but 39 passes when run alone, and 39, listed then, passes in `make regress` on this tree | the test runner's batch on a list of these seeds, then `make test TEST=… SEED=… PARAMS=…` for each failing seed |
 | Two-thread select: every grant the oldest eligible op of either thread, issue bound per op, in a partition of each kind | pass, default and max, 3 seeds each, every round with consumers waiting on grants of the other thread | `make test` (`smt_fair_select`) |
 | Dispatch reserve changed over APB while both threads run, a thread holding its limit in 12 to 18 partitions (default) and 6 to 8 (max) | pass, default and max | `make test` (`smt_reserve_apb`) |
 | Flush of one thread in each pipeline position of each port type (58 to 60 positions a run, corrected-path ops in RC among them) with the other thread's work beside it, and in the cycle of and after a kill, clear, cancel, confirm, fill notice, corrected-path op, divide completion and error event of the other thread, all 16 branch tags in use at the end | pass, default and max | `make test` (`smt_flush_position`, `smt_flush_beside`) |
 | Flush of one thread from SC to R1 of a multiply, a store and a divide (21 positions a run), with an op of the other thread eligible in the same cycle and granted one stage behind, a divide of the other thread waiting for the divider, and the two store addresses in one stage of the two address ports | pass, default and max, every position reached | `make test` (`smt_flush_position`) |
 | A register freed by a one-thread flush handed to the other thread in `F + 2` (36 a run), its value checked by a later reader | pass, default and max | `make test` (`smt_reg_reuse`) |
 | A multiply of one thread flushed at every offset from its dispatch through one cycle past its completion, the MDU write-slot table empty from `F + 2` to `F + 7` of each flush | pass, default and max | `make test` (`smt_flush_slot`) |
-| Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | every seed of the test list passes on this tree in `make test`, and the further seeds of `smt_stress`, with errors on both threads, and of `smt_random` passed in `make regress` on the tree before urgent select | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
+| Both threads with random work, interleave patterns and one-thread and full flushes, and the mixed stress with both threads (every error source, traffic, misses, replays, mispredicts and flushes on both), 10 seeds of `smt_stress` and 3 of the others in each build, each thread to 20,000 retired micro-ops | every seed of the test list passes on this tree in `make test`, and the further seeds of `smt_stress`, with errors on both threads, and of `smt_random` pass in `make regress` on this tree, but for seed 8 of `smt_stress` in the default build (listed) | `make test` (`smt_random`, `smt_flush_random`, `smt_stress`), `make regress` for the further seeds |
 | Line and branch coverage of `rtl/`, and the cover points of the test plan | 99.1% of lines (3,372 of 3,403), 97.8% of branches (1,348 of 1,378), all 99 cover points hit, `dv/coverage/known_not_hit` empty, over 313 passing runs of the CI list, on the tree before urgent select (not run on this tree). The run failed, because the model of the FP port's unit bench did not compile within 2,400 s, so its two rows are not counted. On the integer tree before the FP partition: 99.7% of lines and 99.0% of branches | `make coverage` |
 | One-line RTL faults (deliberate test bugs), ten of the rows on the two-thread logic, six on the entry hold, the scrub notice and the check-only records, eighteen on the FP logic, five on the urgent select and the load-port passes, and sixteen on the notice age, the kept charge, the returned-load window and the thresholds | 84 rows, 82 killed, `m005` and `m050` waived as equivalent on eqy proofs. `m011`, `m018`, `m028`, `m042` and `m077` left when the partition's per-source lines became a loop over two or three sources and the register status covered both files, `m020` when the store-data port read either file, and `m036`, `m039` and `m041` when the scrub queue moved into a module of its own per file. `m078` to `m086` were drawn in their place and `m087` to `m096` on the FP units and port. The FP units joined the mutant step only with `m097` to `m104`, which were drawn one FP area at a time: three-source ready, the class compare of tags, the FP slot table, the FP divider's slot claim, the third-source read of dispatch, the flags and the FP file's scrub. Of these eight, a bound checker assertion of the write-slot table catches `m100` and the testbench checks catch the rest. `m083` moved to `ecc_corr_ports`, whose corrected store data reaches its line. `m005` became equivalent when the all-ones tag left both files, and its proof covers the steering alone, in the default, min, max and pnr builds, with DS2 destination tags inside their files. `m105`, `m106` and `m110` to `m112`, on the blocker rows, the load eligibility terms, the epoch mark and the budget reservation, and `m113` to `m128` are killed by the partition and AGU unit benches. `m107` to `m109` left when the notice age and the kept charge rewrote their lines. `m123` counts the returned-load window down instead of up, which still ends it after five cycles, so only the partition checker's assertion on the window's age kills it | `make mutants`, `dv/mutants/equiv/prove.py` |
 | Partition proofs, one thread (4 entries, 4-bit tags with the class bit): valid plus free equals size, issue bound (cycles with an urgent grant count as closed for a plain entry), no plain grant while an urgent entry is eligible, every grant the oldest eligible entry of its urgency, the epoch mark set and cleared as specified, the fresh window, its age and the kept charge of a returned load against an abstract model, a fresh load never issued, granted again only after a revert or cancel, released once, never dropped, a write killed in its cycle leaves the entry free | proved (unbounded, abc pdr), ALU, MDU and AGU partitions and the three-source FP partition | `make formal` |
@@ -673,8 +679,16 @@ Each item that has a test or check is also listed where it lives
   towards a case still missing (seed 39 of the max build, listed before,
   now passes on its own merit). A case can still be missed by a seed whose
   traffic never offers it, and the run then fails its own check. Seed 52 of
-  `smt_stress` in the min build, run outside the lists, fails that way: no
-  single-bit error lands on a value written by a replayed load.
+  `smt_stress` in the min build failed that way on earlier trees (no
+  single-bit error landed on a value written by a replayed load) and passes
+  on this one, whose timing offers the case.
+- The stress model keeps new random code from reading a register that holds
+  a flip, but not the code a thread runs again after a flush. Seed 8 of
+  `smt_stress` in the default build (`make regress`) flushes thread 1 while
+  its x24 maps to a register with a double-bit flip, the code run again
+  reads it, and the cluster's machine check of that read is reported as a
+  machine check without an error. The row is listed. The seed passes on the
+  two trees before this change, whose timing differs.
 - The stress tests hold a few flipped registers at a time, so the scrub
   queue never comes near its bound there, and a register that the queue
   loses goes unseen if it is written again before the bound runs out.
@@ -695,9 +709,8 @@ Each item that has a test or check is also listed where it lives
   the rate measured is 0.80 (`make test`, `fp_throughput`). The layout build
   has eight entries too. The rows of `fp_throughput` in the min build are
   listed.
-- `make regress` and `make coverage` were not run on this tree, only on the
-  tree before urgent select, so the further seeds and the coverage figures
-  are of that tree.
+- `make coverage` was not run on this tree, only on the tree before urgent
+  select, so the coverage figures are of that tree.
 - `make coverage` fails on the tree before urgent select: the Verilator model of the FP port's
   unit bench (`fpu`) puts most of its code in one C++ file of 122 MB, which
   did not compile within the build limit of 2,400 s, so that bench's rows
