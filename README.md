@@ -195,9 +195,10 @@ does not fail the target either. Other targets:
 their totals. It must finish within 30 minutes on eight cores, and its CPU
 time within what two cores finish in 90 minutes. The last `.ci/run` of this
 tree, on a clean clone with an empty HOME and eight cores with nothing else
-running, passed in 12.5 minutes and 82.8 CPU minutes: lint 57 s, elab 4 s,
-test 469 s, formal 123 s and mutants 99 s (2.7, 0.2, 59.2, 9.5 and 11.2 CPU
-minutes). That is within both limits. The test step had 362 runs pass and
+running, passed in 14.7 minutes and 98.4 CPU minutes: lint 56 s, elab 4 s,
+test 571 s, formal 133 s and mutants 114 s (2.9, 0.2, 72.3, 10.3 and 12.7
+CPU minutes). That is within both limits. A run of the same code an hour
+earlier on the same machine took 12.5 minutes and 82.8 CPU minutes. The test step had 362 runs pass and
 the 9 listed runs fail as listed, and the mutant step 82 rows killed and the
 two waived. The tree before this change took 29.4 minutes and 201.0 CPU
 minutes, over the CPU limit, on another machine of the same kind and with
@@ -550,8 +551,8 @@ Each item that has a test or check is also listed where it lives
   Dependents that were never woken before the error (those of a multiply,
   load, store-data or FP reader, and a fourth level) are woken five cycles
   late and then selected oldest first, so the bound is not stated for them.
-- The CPU time of `.ci/run` depends on the machine. This tree took 82.8 CPU
-  minutes, within the limit of 180, and the tree before it 201.0 on another
+- The CPU time of `.ci/run` depends on the machine. This tree took 82.8 and
+  98.4 CPU minutes, within the limit of 180, and the tree before it 201.0 on another
   machine of the same kind, over the limit. Why machines of one kind run the
   same steps at such different speeds was not settled, so a slow machine may
   again take this tree past the limit.
